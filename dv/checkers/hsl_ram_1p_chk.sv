@@ -1,0 +1,30 @@
+// Bound assertions for hsl_ram_1p.
+module hsl_ram_1p_chk #(
+    parameter int WIDTH  = 32,
+    parameter int DEPTH  = 64,
+    parameter int ADDR_W = 6
+) (
+    input logic              clk,
+    input logic              en,
+    input logic              we,
+    input logic [ADDR_W-1:0] addr
+);
+
+  a_addr_range :
+  assert property (@(posedge clk) en |-> addr < DEPTH);
+
+  a_known_control :
+  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+
+endmodule
+
+bind hsl_ram_1p hsl_ram_1p_chk #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_hsl_ram_1p_chk (
+    .clk (clk),
+    .en  (en),
+    .we  (we),
+    .addr(addr)
+);
