@@ -1,0 +1,201 @@
+Test plan
+=========
+
+Every test is a class-based SystemVerilog testbench that runs under the simulator and under Verilator, checks itself, has a cycle watchdog and prints PASS or FAIL. Expected values come from the reference model ``hsl_model_pkg`` or from an independent implementation inside the test, never from the design. Random tests run on fixed seeds in CI. Top-level tests run both builds unless a row says otherwise, with assertions on, from a random initial state, and with the memory model adding random latency and backpressure.
+
+Checks
+------
+
+The scoreboard compares every result record with the model's expected record (``hsl_model::map_tile``):
+
+* header fields (status, flags, score, second-best score, mapping quality, query and reference range, path, chain and item counts, penalty, job tag, tile index) are compared exactly,
+* the path is compared vertex by vertex,
+* the CIGAR is checked by ``hsl_model::check_cigar`` for consumption, base-by-base ``=`` and ``X``, item boundaries and per-item penalty against the model's Gotoh DP,
+* per-anchor scores and predecessors, when a test taps them, are compared bit for bit, and each transition of the chosen chains is checked against equation 1 in double precision within 1/16,
+* pair results from the path finder are compared path by path (vertices, distance, rank, truncation flag).
+
+Model self-tests
+----------------
+
+The model is tested on its own before it checks the design. These tests use hand-computed values and independent implementations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - what it checks
+   * - ``model_lc``
+     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, the range candidate and a valid predecessor hidden by the range maximum, and 20,000 random transitions within the 0.0525 bound of double precision
+   * - ``model_gpf``
+     - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, and 400 random small DAGs against the exhaustive enumerator
+   * - ``model_align``
+     - edit distance on known pairs, Gotoh against a brute-force enumerator of every alignment on 300 random tiny pairs, wavefront word counts worked by hand, overflow by words and by length, and the CIGAR checker on good and bad run lists, merged gaps and random tracebacks
+   * - ``model_record``
+     - mapping quality corners and its error against the real ratio, whole records for a line, a searched SNP diamond, a listed bubble with a zero-length allele, bin 0 of the eight-unit partition, the three-path bubble and an unmapped tile, and the capacity and traffic sums
+
+Directed tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - stimulus and checks
+   * - ``top_smoke``
+     - one job, one tile, a line of three vertices. The record, the completion entry and the interrupt are checked.
+   * - ``top_partition``
+     - the two 35 bp bins of the eight-unit partition as two jobs, one read each, records against the model
+   * - ``top_three_path``
+     - the three-path bubble with its sequential region on the large build. A monitor on the row item handshake checks that S1, S2 and S3 run on rows 0 to 2 and that the diamond items are placed on rows 0 and 1 while row 2 is busy.
+   * - ``top_bubble_wide``
+     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), paths verified in waves, bridge and record against the model
+   * - ``top_bubble_k``
+     - a listed bubble with 7 alleles and k = 4, so the bubble table supplies more paths than the search would
+   * - ``top_empty_allele``
+     - SNP, indel and zero-length-allele bubbles, reads along each allele
+   * - ``top_heap_overflow``
+     - a vertex with 300 out-edges in the middle of a search, truncation flag in the pair and PATH_TRUNCATED in the record, the search still finishing
+   * - ``top_spad_overflow``
+     - a bridge whose wavefront needs more than 128 words in the M region, and one longer than 2,048 bases. The record has the I and D runs and the OVERFLOW flag.
+   * - ``top_rmq_hidden``
+     - a repeat in which an invalid anchor with a higher score hides a valid older predecessor, chain scores against the model
+   * - ``top_item_stretches``
+     - chains of many anchors with mismatches and indels between anchors, so that items are anchor-to-anchor stretches. The item count and the per-item penalties are checked.
+   * - ``top_truncated``
+     - a result capacity smaller than the record, status TRUNCATED and full counts in the header
+   * - ``top_capacity``
+     - tiles that break each inequality of the capacity bound by one byte and tiles that meet it exactly
+   * - ``top_split_change``
+     - consecutive jobs with different buffer splits, with and without the same image
+   * - ``top_prefetch``
+     - a short tile followed by a job with a large bin, an error response on the last prefetch beat, an abort during a prefetch followed by a job naming the same image
+   * - ``top_prefetch_error``
+     - an error response on the next bin's prefetch while the current tile computes
+   * - ``top_same_address``
+     - a bin rewritten at the same address with a new generation, which must be loaded afresh and give records of the new image
+   * - ``top_bins_same_ids``
+     - two bins with the same vertex IDs and different edges, back to back
+   * - ``top_three_jobs``
+     - three jobs with different penalties and bins and short tiles, every record and completion
+   * - ``top_abort``
+     - abort of the running, the next, an unfetched and an already completed job, abort during alignment followed by a normal job, and abort during the last tile of a job followed by a job naming the same image
+   * - ``top_record_errors``
+     - write error on each piece of a record split at 4 KB, read error on a tile descriptor, on anchors and on a query
+   * - ``top_fatal``
+     - error on a submission ring read and on a completion write
+   * - ``top_reset``
+     - reset in mid-traffic and a register access in the first cycle after the synchronized reset
+   * - ``top_many_items``
+     - a 10 kb read on the small build with many items per row and a small ring margin, with a forward-progress assertion
+
+Random tests
+------------
+
+The generator builds pangenome bins with a backbone and SNP, indel, nested and empty-allele bubbles, with sequential vertex lengths around 50 bp and bubble vertex lengths around 108 bp, splits vertices longer than 1,024 bases and writes the bubble table. Reads are sampled along haplotype paths with substitutions and indels, seeded with exact k-mer matches and grouped into tiles of up to 4,096 anchors. Penalties, gamma, k, K_gc, the threshold and the split are drawn per job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - setting
+   * - ``top_random``
+     - mixed jobs, backpressure and random latency, every record against the model
+   * - ``top_random_errors``
+     - as ``top_random`` with error responses on every request class
+   * - ``top_random_small_graphs``
+     - bins of at most 12 vertices, every pair result checked against the exhaustive enumerator
+   * - ``unit_gpf_random``
+     - the path finder alone on random bins, heap and pair results against the model
+
+Measurements
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - target and rule (algorithm specification, traffic and measurement rules)
+   * - ``perf_lc``
+     - at least 0.9 anchors per cycle on 2,000-anchor tiles with a 120-cycle memory latency
+   * - ``perf_traffic``
+     - AXI bytes within 5% of equation 5 at β = 10 and β = 50, with the query term and both excess figures reported
+   * - ``perf_rows``
+     - PE-row utilization of 75% in alignment and edit-distance modes on bubble-dense tiles, with the path-finder wait and the traceback wait reported beside it
+   * - ``unit_gpf_heap``
+     - insert every 2 cycles and extract-min every 3 with at least 192 entries held
+   * - ``perf_mode``
+     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
+   * - ``unit_pea_row``
+     - cycles per pass of a row (one pass per 4 cycles)
+   * - ``unit_rmq``
+     - one update and one query per cycle, results against a brute-force range maximum, and the window margin assertion
+
+Cover points
+------------
+
+* anchor candidates: start wins, window predecessor wins, range candidate wins, range candidate invalid, tie between start and predecessor, tie between two predecessors, saturated sum
+* log2 table: every ``e`` from 0 to 16 and both table halves
+* pairs: 0, 1, 2 to 4 paths, listed bubble, bubble of more than R paths, zero-length allele as bridge, truncation by heap, by node store and by path length, threshold reached before k paths
+* bridges: chosen by edit distance, by distance, by rank, every path overflowed
+* graph chaining: start wins, nearer pair wins a tie, ``d`` saturated at 65,535
+* mapping quality: 0, 60, no second-best chain, second-best equal to best
+* items: anchor match, anchor step, bridge with empty query side, bridge with empty path side, overflow by words, overflow by length, CIGAR run merged across items
+* records: OK, TRUNCATED, CAPACITY, IR_OVERFLOW, BUS_ERROR, BAD_ANCHORS, BAD_TILE, UNMAPPED
+* topology: swap, same-image reuse, split change, prefetch error, abort during prefetch
+* errors on every request class, and abort in every job state
+
+Review cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - case
+     - covered by
+   * - DR-1
+     - ``top_split_change``
+   * - DR-2
+     - ``top_prefetch``
+   * - DR-3
+     - ``top_bins_same_ids``
+   * - DR-4
+     - ``top_many_items``
+   * - DR-5
+     - ``top_abort`` (abort during alignment, then a normal job)
+   * - DR-6
+     - ``top_record_errors``
+   * - DR-7
+     - ``top_three_jobs``
+   * - DR-8
+     - ``top_abort``
+   * - DR-9
+     - ``unit_pea_row`` and synthesis of hsl_pea and hsl_spad with macros mapped
+   * - DR-10
+     - ``perf_rows`` on the large build
+   * - DR-11
+     - ``perf_rows`` (path-finder wait reported separately)
+   * - DR-12
+     - ``perf_traffic``
+   * - DR-13
+     - ``perf_mode``
+   * - DR-14
+     - ``unit_rmq``, ``unit_gpf_heap`` and synthesis of hsl_rmq and hsl_gpf with memories mapped
+   * - DR-15
+     - ``top_truncated``
+   * - whole-chain items
+     - ``top_item_stretches`` and ``model_record`` (items per anchor pair)
+   * - bin rewritten at the same address
+     - ``top_same_address``
+   * - bubble alleles beyond k
+     - ``top_bubble_k``, ``top_bubble_wide`` and ``model_record`` (listed paths)
+   * - RMQ hiding a valid predecessor
+     - ``top_rmq_hidden`` and ``model_lc``
+   * - abort hanging the next same-image job
+     - ``top_abort`` (abort during the last tile, then a job naming the same image)
+   * - traceback rate
+     - ``perf_rows`` (traceback wait) and ``top_many_items``

@@ -1,0 +1,3 @@
+dv/model/hsl_model_pkg.sv
+dv/unit/model/hsl_model_test_pkg.sv
+dv/unit/model/tb_model_lc.sv
