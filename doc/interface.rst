@@ -349,7 +349,7 @@ Job descriptor (64 B)
      - bases
    * - 327:320, 335:328, 343:336, 351:344, 359:352
      - x, o1, e1, o2, e2
-     - dual gap-affine penalties
+     - dual gap-affine penalties, x, e1 and e2 at least 1
    * - 367:360
      - distance threshold factor
      - unsigned, 4 fraction bits
@@ -629,6 +629,8 @@ Status and error codes
      - ALIGN (an address not 32 B aligned)
    * - 0x09
      - ANCHOR_COUNT
+   * - 0x0A
+     - PENALTY (x, e1 or e2 is 0, so the wavefront cannot advance)
    * - 0x10, 0x11
      - read SLVERR, read DECERR
    * - 0x12, 0x13
@@ -650,7 +652,7 @@ Errors
 - An error on a tile descriptor read fails that tile without a record. The completion counts it and names it.
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
 - An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching, sets STATUS.FATAL, FATAL (code 1 for a submission read, 2 for a completion write) and IRQ_STATUS.FATAL, and keeps ``irq`` high until reset if IRQ_ENABLE.FATAL is set.
-- Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, ALIGN, BIN_SIZE.
+- Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
 
 Topology reuse

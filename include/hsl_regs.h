@@ -85,4 +85,29 @@
 #define HSL_JOB_ABORTED       4u
 #define HSL_JOB_BAD_DESC      8u
 
+/* Error codes */
+#define HSL_ERR_NONE          0x00u
+#define HSL_ERR_K_RANGE       0x01u
+#define HSL_ERR_SPLIT_SUM     0x02u
+#define HSL_ERR_ZERO_SIZE     0x03u
+#define HSL_ERR_ANCHOR_ORDER  0x04u
+#define HSL_ERR_BIN_SIZE      0x05u
+#define HSL_ERR_KGC_RANGE     0x06u
+#define HSL_ERR_BIN_FORMAT    0x07u
+#define HSL_ERR_ALIGN         0x08u
+#define HSL_ERR_ANCHOR_COUNT  0x09u
+#define HSL_ERR_PENALTY       0x0Au
+#define HSL_ERR_RD_SLVERR     0x10u
+#define HSL_ERR_RD_DECERR     0x11u
+#define HSL_ERR_WR_SLVERR     0x12u
+#define HSL_ERR_WR_DECERR     0x13u
+#define HSL_ERR_CAPACITY      0x20u
+#define HSL_ERR_IR_OVERFLOW   0x21u
+#define HSL_ERR_TRUNCATED     0x22u
+#define HSL_ERR_ABORTED       0x30u
+
+/* Fatal codes */
+#define HSL_FATAL_SQ_READ     0x01u
+#define HSL_FATAL_CQ_WRITE    0x02u
+
 #endif

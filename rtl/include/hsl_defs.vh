@@ -124,6 +124,7 @@ localparam [7:0] HSL_ERR_KGC_RANGE = 8'h06;
 localparam [7:0] HSL_ERR_BIN_FORMAT = 8'h07;
 localparam [7:0] HSL_ERR_ALIGN = 8'h08;
 localparam [7:0] HSL_ERR_ANCHOR_COUNT = 8'h09;
+localparam [7:0] HSL_ERR_PENALTY = 8'h0A;
 localparam [7:0] HSL_ERR_RD_SLVERR = 8'h10;
 localparam [7:0] HSL_ERR_RD_DECERR = 8'h11;
 localparam [7:0] HSL_ERR_WR_SLVERR = 8'h12;

@@ -1,0 +1,339 @@
+// Random and directed traffic through hsl_dma against the memory, buffer and client models.
+module tb_hsl_dma;
+  import tb_hsl_dma_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int DRAIN_CYCLES = 60000;
+  localparam real MIN_RD_RATE = 0.95;
+  localparam real MIN_WR_RATE = 0.95;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hsl_dma_if dif (.clk(clk));
+
+  hsl_dma #(
+      .GLB_ROW_W(10)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (dif.rst_n),
+      .m_axi_awid      (dif.awid),
+      .m_axi_awaddr    (dif.awaddr),
+      .m_axi_awlen     (dif.awlen),
+      .m_axi_awsize    (dif.awsize),
+      .m_axi_awburst   (dif.awburst),
+      .m_axi_awcache   (dif.awcache),
+      .m_axi_awprot    (dif.awprot),
+      .m_axi_awvalid   (dif.awvalid),
+      .m_axi_awready   (dif.awready),
+      .m_axi_wdata     (dif.wdata),
+      .m_axi_wstrb     (dif.wstrb),
+      .m_axi_wlast     (dif.wlast),
+      .m_axi_wvalid    (dif.wvalid),
+      .m_axi_wready    (dif.wready),
+      .m_axi_bid       (dif.bid),
+      .m_axi_bresp     (dif.bresp),
+      .m_axi_bvalid    (dif.bvalid),
+      .m_axi_bready    (dif.bready),
+      .m_axi_arid      (dif.arid),
+      .m_axi_araddr    (dif.araddr),
+      .m_axi_arlen     (dif.arlen),
+      .m_axi_arsize    (dif.arsize),
+      .m_axi_arburst   (dif.arburst),
+      .m_axi_arcache   (dif.arcache),
+      .m_axi_arprot    (dif.arprot),
+      .m_axi_arvalid   (dif.arvalid),
+      .m_axi_arready   (dif.arready),
+      .m_axi_rid       (dif.rid),
+      .m_axi_rdata     (dif.rdata),
+      .m_axi_rresp     (dif.rresp),
+      .m_axi_rlast     (dif.rlast),
+      .m_axi_rvalid    (dif.rvalid),
+      .m_axi_rready    (dif.rready),
+      .rd_req_valid    (dif.rd_req_valid),
+      .rd_req_ready    (dif.rd_req_ready),
+      .rd_req          (dif.rd_req),
+      .rd_valid        (dif.rd_valid),
+      .rd_ready        (dif.rd_ready),
+      .rd_data         (dif.rd_data),
+      .rd_resp         (dif.rd_resp),
+      .rd_last         (dif.rd_last),
+      .rd_tag          (dif.rd_tag),
+      .rd_done_valid   (dif.rd_done_valid),
+      .rd_done_ready   (dif.rd_done_ready),
+      .rd_done         (dif.rd_done),
+      .wr_req_valid    (dif.wr_req_valid),
+      .wr_req_ready    (dif.wr_req_ready),
+      .wr_req          (dif.wr_req),
+      .wr_inline_data  (dif.wr_inline_data),
+      .wr_done_valid   (dif.wr_done_valid),
+      .wr_done_ready   (dif.wr_done_ready),
+      .wr_done         (dif.wr_done),
+      .glb_fill_req    (dif.fill_req),
+      .glb_fill_we     (dif.fill_we),
+      .glb_fill_addr   (dif.fill_addr),
+      .glb_fill_wdata  (dif.fill_wdata),
+      .glb_fill_gnt    (dif.fill_gnt),
+      .glb_src_req     (dif.src_req),
+      .glb_src_we      (dif.src_we),
+      .glb_src_addr    (dif.src_addr),
+      .glb_src_wdata   (dif.src_wdata),
+      .glb_src_gnt     (dif.src_gnt),
+      .glb_src_rvalid  (dif.src_rvalid),
+      .glb_src_rdata   (dif.src_rdata),
+      .dma_prf_rd_beat (dif.prf_rd_beat),
+      .dma_prf_rd_class(dif.prf_rd_class),
+      .dma_prf_wr_beat (dif.prf_wr_beat),
+      .dma_prf_wr_class(dif.prf_wr_class)
+  );
+
+  dma_env env;
+  int     cycle = 0;
+  int     errors = 0;
+  int     prf_rd_beats = 0;
+  int     prf_wr_beats = 0;
+  int     r_fires = 0;
+  int     w_fires = 0;
+  int     rd_class_expect = -1;
+  int     wr_class_expect = -1;
+  string  test_name;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("FAIL: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // MODEL CLOCKING
+  // Models sample handshakes at the rising edge and drive at the falling edge.
+  initial begin
+    wait (env != null);
+    forever begin
+      @(posedge clk);
+      env.sample();
+      // PERFORMANCE EVENTS
+      if (dif.rst_n) begin
+        if (dif.rvalid && dif.rready) r_fires++;
+        if (dif.wvalid && dif.wready) w_fires++;
+        if (dif.prf_rd_beat) begin
+          prf_rd_beats++;
+          if (rd_class_expect >= 0 && dif.prf_rd_class != rd_class_expect) begin
+            $display("FAIL: read beat event with class %0d, expected %0d", dif.prf_rd_class,
+                     rd_class_expect);
+            errors++;
+          end
+        end
+        if (dif.prf_wr_beat) begin
+          prf_wr_beats++;
+          if (wr_class_expect >= 0 && dif.prf_wr_class != wr_class_expect) begin
+            $display("FAIL: write beat event with class %0d, expected %0d", dif.prf_wr_class,
+                     wr_class_expect);
+            errors++;
+          end
+        end
+      end
+      @(negedge clk);
+      env.drive();
+    end
+  end
+
+  task automatic apply_reset(int cycles, dma_req first = null);
+    @(negedge clk);
+    dif.rst_n = 1'b0;
+    env.clients.idle();
+    dif.arready = 1'b0;
+    dif.awready = 1'b0;
+    dif.wready = 1'b0;
+    dif.rvalid = 1'b0;
+    dif.bvalid = 1'b0;
+    dif.fill_gnt = 1'b0;
+    dif.src_gnt = 1'b0;
+    dif.src_rvalid = 1'b0;
+    repeat (cycles) @(posedge clk);
+    env.flush();
+    @(negedge clk);
+    dif.rst_n = 1'b1;
+    r_fires = 0;
+    w_fires = 0;
+    prf_rd_beats = 0;
+    prf_wr_beats = 0;
+    if (first != null) begin
+      env.clients.offered[first.client] = first;
+      dif.rd_req_valid[first.client] = 1'b1;
+      dif.rd_req[first.client*90+:90] = first.pack();
+    end
+  endtask
+
+  // Waits for every queued and accepted request to finish.
+  task automatic drain(string phase);
+    int waited = 0;
+    while (env.busy() != 0 && waited < DRAIN_CYCLES) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (env.busy() != 0) begin
+      $display("FAIL: %s left %0d requests after %0d cycles", phase, env.busy(), waited);
+      errors++;
+    end
+  endtask
+
+  task automatic queue_random(int per_client);
+    for (int n = 0; n < per_client; n++) begin
+      for (int c = 0; c < 4; c++) env.clients.add(env.gen.make(c, 0));
+      for (int c = 0; c < 2; c++) env.clients.add(env.gen.make(c, 1));
+    end
+  endtask
+
+  // DIRECTED
+  // Single beats, an exact page, a request ending on a page boundary and
+  // reads that cross 4 KB in the middle of a burst, for every client.
+  task automatic test_directed();
+    int unsigned offsets[5] = '{0, 127, 120, 125, 3};
+    int unsigned sizes[5] = '{1, 1, 8, 12, 128};
+    dma_req req;
+    env.knobs.set_ideal(20);
+    env.knobs.fixed_latency = 0;
+    for (int k = 0; k < 5; k++) begin
+      for (int c = 0; c < 4; c++) begin
+        req = env.gen.make(c, 0, sizes[k]);
+        req.addr = {28'(k * 4 + c + 1), 12'h000} + offsets[k] * 32;
+        req.glb = (c == 3 ? 16'h4000 : 16'h0000) + k * 200;
+        env.clients.add(req);
+      end
+      for (int c = 0; c < 2; c++) begin
+        env.clients.add(env.gen.make(c, 1, sizes[k]));
+      end
+    end
+    drain("directed");
+  endtask
+
+  task automatic test_random(int rounds, int per_client, int unsigned err_permille);
+    dma_content::err_permille = err_permille;
+    for (int r = 0; r < rounds; r++) begin
+      if (!env.knobs.randomize()) begin
+        $display("FAIL: knob randomization");
+        errors++;
+      end
+      env.knobs.fixed_latency = 0;
+      env.knobs.interleave = 1;
+      queue_random(per_client);
+      drain($sformatf("random round %0d", r));
+    end
+    dma_content::err_permille = 0;
+  endtask
+
+  // Reset with requests, bursts and beats in flight, then a request offered
+  // in the first cycle after the reset ends.
+  task automatic test_reset();
+    dma_req req;
+    void'(env.knobs.randomize());
+    env.knobs.fixed_latency = 0;
+    queue_random(6);
+    repeat ($urandom_range(600, 150)) @(posedge clk);
+    req = env.gen.make(0, 0, 20);
+    apply_reset(3, req);
+    drain("first request after reset");
+    queue_random(4);
+    drain("traffic after reset");
+  endtask
+
+  // Long fill read at a fixed 120-cycle latency with no backpressure. The
+  // rate is taken over the R beats from the first to the last.
+  task automatic test_read_rate();
+    dma_req req;
+    real rate;
+    env.knobs.set_ideal(120);
+    env.mem.clear_window();
+    req = env.gen.make(2, 0, 4096);
+    req.addr = 40'h00_0123_4000;
+    req.glb = 0;
+    rd_class_expect = req.cls;
+    env.clients.add(req);
+    drain("read rate");
+    rate = real'(env.mem.r_count) / real'(env.mem.r_last - env.mem.r_first + 1);
+    $display("read rate: %0d beats in %0d cycles, %0.3f beats per cycle at 120-cycle latency",
+             env.mem.r_count, env.mem.r_last - env.mem.r_first + 1, rate);
+    if (rate < MIN_RD_RATE) begin
+      $display("FAIL: read rate %0.3f below %0.2f", rate, MIN_RD_RATE);
+      errors++;
+    end
+    env.mem.clear_window();
+    req = env.gen.make(0, 0, 4096);
+    req.addr = 40'h00_0456_0000;
+    rd_class_expect = req.cls;
+    env.clients.add(req);
+    drain("data client rate");
+    repeat (4) @(posedge clk);
+    rd_class_expect = -1;
+    rate = real'(env.mem.r_count) / real'(env.mem.r_last - env.mem.r_first + 1);
+    $display("data client read rate: %0.3f beats per cycle", rate);
+    if (rate < MIN_RD_RATE) begin
+      $display("FAIL: data client read rate %0.3f below %0.2f", rate, MIN_RD_RATE);
+      errors++;
+    end
+  endtask
+
+  // Long record write with the buffer granting every cycle and a short B
+  // latency, so only the engine can hold the W channel back.
+  task automatic test_write_rate();
+    dma_req req;
+    real rate;
+    env.knobs.set_ideal(16);
+    env.mem.clear_window();
+    req = env.gen.make(1, 1, 2048);
+    wr_class_expect = req.cls;
+    env.clients.add(req);
+    drain("write rate");
+    repeat (4) @(posedge clk);
+    wr_class_expect = -1;
+    rate = real'(env.mem.w_count) / real'(env.mem.w_last - env.mem.w_first + 1);
+    $display("write rate: %0d beats in %0d cycles, %0.3f beats per cycle", env.mem.w_count,
+             env.mem.w_last - env.mem.w_first + 1, rate);
+    if (rate < MIN_WR_RATE) begin
+      $display("FAIL: write rate %0.3f below %0.2f", rate, MIN_WR_RATE);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    // Reset falls after time zero so the asynchronous reset sees an edge
+    // whatever the starting state.
+    dif.rst_n = 1'b1;
+    #1 dif.rst_n = 1'b0;
+    env = new(dif);
+    apply_reset(4);
+
+    if (test_name == "all" || test_name == "directed") test_directed();
+    if (test_name == "all" || test_name == "random") test_random(6, 12, 0);
+    if (test_name == "all" || test_name == "errors") test_random(3, 12, 8);
+    if (test_name == "all" || test_name == "reset") test_reset();
+    if (test_name == "all" || test_name == "rate") begin
+      test_read_rate();
+      test_write_rate();
+    end
+    repeat (20) @(posedge clk);
+
+    errors += env.sb.errors;
+    if (prf_rd_beats != r_fires || prf_wr_beats != w_fires) begin
+      $display("FAIL: %0d read and %0d write beat events for %0d R and %0d W beats", prf_rd_beats,
+               prf_wr_beats, r_fires, w_fires);
+      errors++;
+    end
+    if (env.sb.rd_requests_done + env.sb.wr_requests_done == 0) begin
+      $display("FAIL: no request completed");
+      errors++;
+    end
+    if (env.mem.rd_max_seen > 16 || env.mem.wr_max_seen > 8) errors++;
+    $display("requests: %0d reads, %0d writes, %0d with error responses", env.sb.rd_requests_done,
+             env.sb.wr_requests_done, env.sb.error_requests);
+    $display("beats: %0d to data clients, %0d filled, peak outstanding %0d reads %0d writes",
+             env.sb.rd_beats, env.sb.fill_beats, env.mem.rd_max_seen, env.mem.wr_max_seen);
+    if (errors == 0) $display("PASS: tb_hsl_dma %s", test_name);
+    else $error("FAIL: tb_hsl_dma %s with %0d errors", test_name, errors);
+    $finish;
+  end
+endmodule

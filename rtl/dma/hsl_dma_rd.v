@@ -1,0 +1,513 @@
+// DMA read engine with a 16-slot reorder buffer that returns data in issue order.
+module hsl_dma_rd #(
+    parameter integer GLB_ROW_W = 10
+) (
+    clk,
+    rst_n,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req,
+    rd_valid,
+    rd_ready,
+    rd_data,
+    rd_resp,
+    rd_last,
+    rd_tag,
+    rd_done_valid,
+    rd_done_ready,
+    rd_done,
+    glb_fill_req,
+    glb_fill_we,
+    glb_fill_addr,
+    glb_fill_wdata,
+    glb_fill_gnt,
+    prf_beat,
+    prf_class
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+
+  localparam integer CLIENTS = HSL_DMA_RD_CLIENTS;
+  localparam integer DATA_CLIENTS = 2;
+  localparam integer CLIENT_W = 2;
+  localparam integer BEATS_W = HSL_DREQ_BYTES_W - HSL_BEAT_SHIFT;
+  localparam integer LEN_W = 3;
+  localparam integer SLOTS = HSL_MAX_RD_OUTSTANDING;
+  localparam integer SLOT_W = 4;
+  localparam integer USED_W = SLOT_W + 1;
+  localparam integer ARRIVED_W = LEN_W + 1;
+  localparam integer ROB_DEPTH = SLOTS * HSL_MAX_BURST_BEATS;
+  localparam integer ROB_ADDR_W = SLOT_W + LEN_W;
+  localparam integer GLB_USED_W = HSL_GLB_BANK_W + GLB_ROW_W;
+  localparam integer OUT_DEPTH = 4;
+  localparam integer OUT_COUNT_W = 3;
+  localparam [USED_W-1:0] SLOTS_FULL = SLOTS[USED_W-1:0];
+  localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH[OUT_COUNT_W:0];
+
+  // SPLITTER METADATA
+  localparam integer META_JSLOT_LSB = 0;
+  localparam integer META_CLASS_LSB = META_JSLOT_LSB + HSL_SLOT_W;
+  localparam integer META_TAG_LSB = META_CLASS_LSB + HSL_CLASS_W;
+  localparam integer META_CLIENT_LSB = META_TAG_LSB + HSL_DREQ_TAG_W;
+  localparam integer META_W = META_CLIENT_LSB + CLIENT_W;
+
+  // OUTPUT ENTRY
+  localparam integer OUT_GLB_LSB = 0;
+  localparam integer OUT_META_LSB = OUT_GLB_LSB + HSL_GLB_ADDR_W;
+  localparam integer OUT_LAST_BIT = OUT_META_LSB + META_W;
+  localparam integer OUT_RESP_LSB = OUT_LAST_BIT + 1;
+  localparam integer OUT_DATA_LSB = OUT_RESP_LSB + 2;
+  localparam integer OUT_W = OUT_DATA_LSB + HSL_DATA_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 READ CHANNELS
+  output wire [HSL_AXI_ID_W-1:0] m_axi_arid;
+  output wire [HSL_ADDR_W-1:0] m_axi_araddr;
+  output wire [HSL_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [HSL_AXI_ID_W-1:0] m_axi_rid;
+  input wire [HSL_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  // Beats are counted per slot, so RLAST is checked only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire m_axi_rlast;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+  // CLIENTS
+  input wire [CLIENTS-1:0] rd_req_valid;
+  output wire [CLIENTS-1:0] rd_req_ready;
+  input wire [CLIENTS*HSL_DREQ_W-1:0] rd_req;
+  output wire [DATA_CLIENTS-1:0] rd_valid;
+  input wire [DATA_CLIENTS-1:0] rd_ready;
+  output wire [HSL_DATA_W-1:0] rd_data;
+  output wire [1:0] rd_resp;
+  output wire rd_last;
+  output wire [HSL_DREQ_TAG_W-1:0] rd_tag;
+  output wire [CLIENTS-DATA_CLIENTS-1:0] rd_done_valid;
+  input wire [CLIENTS-DATA_CLIENTS-1:0] rd_done_ready;
+  output wire [HSL_DDONE_W-1:0] rd_done;
+
+  // GLOBAL BUFFER FILL PORT
+  output wire glb_fill_req;
+  output wire glb_fill_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_fill_addr;
+  output wire [HSL_DATA_W-1:0] glb_fill_wdata;
+  input wire glb_fill_gnt;
+
+  // PERFORMANCE EVENT
+  output wire prf_beat;
+  output wire [HSL_CLASS_W-1:0] prf_class;
+
+  integer i;
+
+  // ENABLE AFTER RESET
+  reg active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // CLIENT ARBITRATION
+  wire [   CLIENTS-1:0] arb_req;
+  wire [   CLIENTS-1:0] arb_grant;
+  wire                  split_in_ready;
+  wire                  req_fire;
+  reg  [HSL_DREQ_W-1:0] req_sel;
+  reg  [  CLIENT_W-1:0] req_client;
+
+  assign arb_req = rd_req_valid & {CLIENTS{active_q}};
+  assign rd_req_ready = arb_grant & {CLIENTS{split_in_ready}};
+  assign req_fire = |(rd_req_valid & rd_req_ready);
+
+  hsl_arb_age #(
+      .N(CLIENTS)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (arb_req),
+      .advance(req_fire),
+      .grant  (arb_grant)
+  );
+
+  always @(*) begin
+    req_sel    = {HSL_DREQ_W{1'b0}};
+    req_client = {CLIENT_W{1'b0}};
+    for (i = 0; i < CLIENTS; i = i + 1) begin
+      if (arb_grant[i]) begin
+        req_sel    = req_sel | rd_req[i*HSL_DREQ_W+:HSL_DREQ_W];
+        req_client = req_client | i[CLIENT_W-1:0];
+      end
+    end
+  end
+
+  // SPLITTER
+  wire [    HSL_ADDR_W-1:0] burst_addr;
+  wire [         LEN_W-1:0] burst_len;
+  wire [HSL_GLB_ADDR_W-1:0] burst_glb;
+  wire                      burst_last;
+  wire [        META_W-1:0] burst_meta;
+  wire                      burst_valid;
+  wire                      burst_ready;
+  wire [        META_W-1:0] req_meta;
+
+  assign req_meta = {
+    req_client,
+    req_sel[HSL_DREQ_TAG_LSB+:HSL_DREQ_TAG_W],
+    req_sel[HSL_DREQ_CLASS_LSB+:HSL_CLASS_W],
+    req_sel[HSL_DREQ_SLOT_LSB+:HSL_SLOT_W]
+  };
+
+  hsl_dma_split #(
+      .META_W(META_W)
+  ) u_split (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (req_fire),
+      .in_ready   (split_in_ready),
+      .in_addr    (req_sel[HSL_DREQ_ADDR_LSB+:HSL_ADDR_W]),
+      .in_beats   (req_sel[HSL_DREQ_BYTES_LSB+HSL_BEAT_SHIFT+:BEATS_W]),
+      .in_glb     (req_sel[HSL_DREQ_GLB_LSB+:HSL_GLB_ADDR_W]),
+      .in_meta    (req_meta),
+      .burst_valid(burst_valid),
+      .burst_ready(burst_ready),
+      .burst_addr (burst_addr),
+      .burst_len  (burst_len),
+      .burst_glb  (burst_glb),
+      .burst_last (burst_last),
+      .burst_meta (burst_meta)
+  );
+
+  // SLOT ALLOCATION
+  // A burst takes the next reorder slot in issue order and uses the slot
+  // number as its AXI ID, so an ID is free again once its slot has drained.
+  reg  [SLOT_W-1:0] alloc_slot_q;
+  reg  [SLOT_W-1:0] head_slot_q;
+  reg  [USED_W-1:0] used_q;
+  wire              ar_in_ready;
+  wire              alloc;
+  wire              free;
+
+  // A slot freed by the drain is taken again in the same cycle, which keeps
+  // the 120-cycle round trip within the 128 beats of the buffer.
+  assign burst_ready = ar_in_ready && ((used_q != SLOTS_FULL) || free);
+  assign alloc = burst_valid && burst_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_slot_q <= {SLOT_W{1'b0}};
+      used_q       <= {USED_W{1'b0}};
+    end else begin
+      if (alloc) begin
+        alloc_slot_q <= alloc_slot_q + 1'b1;
+      end
+      if (alloc && !free) begin
+        used_q <= used_q + 1'b1;
+      end else if (free && !alloc) begin
+        used_q <= used_q - 1'b1;
+      end
+    end
+  end
+
+  // BURST TABLE
+  reg [         LEN_W-1:0] table_len_q [0:SLOTS-1];
+  reg                      table_last_q[0:SLOTS-1];
+  reg [HSL_GLB_ADDR_W-1:0] table_glb_q [0:SLOTS-1];
+  reg [        META_W-1:0] table_meta_q[0:SLOTS-1];
+
+  always @(posedge clk) begin
+    if (alloc) begin
+      table_len_q[alloc_slot_q]  <= burst_len;
+      table_last_q[alloc_slot_q] <= burst_last;
+      table_glb_q[alloc_slot_q]  <= burst_glb;
+      table_meta_q[alloc_slot_q] <= burst_meta;
+    end
+  end
+
+  // AR CHANNEL
+  localparam integer AR_W = HSL_AXI_ID_W + HSL_ADDR_W + LEN_W;
+
+  wire [ AR_W-1:0] ar_out;
+  wire [LEN_W-1:0] ar_len;
+
+  hsl_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (alloc),
+      .in_ready (ar_in_ready),
+      .in_data  ({alloc_slot_q, burst_addr, burst_len}),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (ar_out)
+  );
+
+  assign {m_axi_arid, m_axi_araddr, ar_len} = ar_out;
+  assign m_axi_arlen = {{(HSL_AXI_LEN_W - LEN_W) {1'b0}}, ar_len};
+  assign m_axi_arsize = HSL_AXI_SIZE_32B;
+  assign m_axi_arburst = HSL_AXI_BURST_INCR;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot = 3'b000;
+
+  // R CAPTURE
+  // Every R beat has a reserved slot, so the channel is never stalled.
+  reg                   beat_valid_q;
+  reg [     SLOT_W-1:0] beat_slot_q;
+  reg [ HSL_DATA_W-1:0] beat_data_q;
+  reg [            1:0] beat_resp_q;
+  reg                   prf_beat_q;
+  reg [HSL_CLASS_W-1:0] prf_class_q;
+
+  assign m_axi_rready = active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      prf_beat_q   <= 1'b0;
+    end else begin
+      beat_valid_q <= m_axi_rvalid && m_axi_rready;
+      prf_beat_q   <= beat_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      beat_slot_q <= m_axi_rid;
+      beat_data_q <= m_axi_rdata;
+      beat_resp_q <= m_axi_rresp;
+    end
+    prf_class_q <= table_meta_q[beat_slot_q][META_CLASS_LSB+:HSL_CLASS_W];
+  end
+
+  assign prf_beat  = prf_beat_q;
+  assign prf_class = prf_class_q;
+
+  // REORDER BUFFER
+  // Beats of one ID arrive in order, so a count per slot locates the next
+  // beat and tells the drain how far the slot has filled.
+  reg  [ ARRIVED_W-1:0] arrived_q   [    0:SLOTS-1];
+  reg  [           1:0] resp_q      [0:ROB_DEPTH-1];
+  reg  [     LEN_W-1:0] head_beat_q;
+  wire [ ARRIVED_W-1:0] beat_index;
+  wire [ROB_ADDR_W-1:0] rob_wr_addr;
+  wire [ROB_ADDR_W-1:0] rob_rd_addr;
+  wire [HSL_DATA_W-1:0] rob_rd_data;
+  wire                  drain;
+
+  assign beat_index  = arrived_q[beat_slot_q];
+  assign rob_wr_addr = {beat_slot_q, beat_index[LEN_W-1:0]};
+  assign rob_rd_addr = {head_slot_q, head_beat_q};
+
+  hsl_ram_1r1w #(
+      .WIDTH (HSL_DATA_W),
+      .DEPTH (ROB_DEPTH),
+      .ADDR_W(ROB_ADDR_W)
+  ) u_rob (
+      .clk    (clk),
+      .rd_en  (drain),
+      .rd_addr(rob_rd_addr),
+      .rd_data(rob_rd_data),
+      .wr_en  (beat_valid_q),
+      .wr_addr(rob_wr_addr),
+      .wr_data(beat_data_q)
+  );
+
+  always @(posedge clk) begin
+    if (beat_valid_q) begin
+      resp_q[rob_wr_addr] <= beat_resp_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        arrived_q[i] <= {ARRIVED_W{1'b0}};
+      end
+    end else begin
+      if (beat_valid_q) begin
+        arrived_q[beat_slot_q] <= beat_index + 1'b1;
+      end
+      if (free) begin
+        arrived_q[head_slot_q] <= {ARRIVED_W{1'b0}};
+      end
+    end
+  end
+
+  // DRAIN
+  wire [      LEN_W-1:0] head_len;
+  wire                   head_ready;
+  wire                   credit;
+  wire [OUT_COUNT_W-1:0] out_count;
+  reg                    pend_q;
+
+  assign head_len = table_len_q[head_slot_q];
+  assign head_ready = (arrived_q[head_slot_q] > {1'b0, head_beat_q});
+  assign credit = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, pend_q}) < OUT_LIMIT;
+  assign drain = head_ready && credit;
+  assign free = drain && (head_beat_q == head_len);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot_q <= {SLOT_W{1'b0}};
+      head_beat_q <= {LEN_W{1'b0}};
+      pend_q      <= 1'b0;
+    end else begin
+      pend_q <= drain;
+      if (free) begin
+        head_slot_q <= head_slot_q + 1'b1;
+        head_beat_q <= {LEN_W{1'b0}};
+      end else if (drain) begin
+        head_beat_q <= head_beat_q + 1'b1;
+      end
+    end
+  end
+
+  // Read metadata is staged beside the RAM read so both reach the FIFO together.
+  reg [               1:0] pend_resp_q;
+  reg                      pend_last_q;
+  reg [        META_W-1:0] pend_meta_q;
+  reg [HSL_GLB_ADDR_W-1:0] pend_glb_q;
+
+  always @(posedge clk) begin
+    if (drain) begin
+      pend_resp_q <= resp_q[rob_rd_addr];
+      pend_last_q <= table_last_q[head_slot_q] && (head_beat_q == head_len);
+      pend_meta_q <= table_meta_q[head_slot_q];
+      pend_glb_q  <= table_glb_q[head_slot_q] + {{(HSL_GLB_ADDR_W - LEN_W) {1'b0}}, head_beat_q};
+    end
+  end
+
+  // OUTPUT QUEUE
+  wire             out_valid;
+  wire             out_ready;
+  wire [OUT_W-1:0] out_data;
+  // The drain credit keeps room for every read, so the FIFO ready is only
+  // checked by assertion.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire             out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsl_fifo #(
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .COUNT_W(OUT_COUNT_W)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pend_q),
+      .in_ready (out_in_ready),
+      .in_data  ({rob_rd_data, pend_resp_q, pend_last_q, pend_meta_q, pend_glb_q}),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  wire [      CLIENT_W-1:0] out_client;
+  wire [HSL_DREQ_TAG_W-1:0] out_tag;
+  wire [   HSL_CLASS_W-1:0] out_class;
+  wire [    HSL_SLOT_W-1:0] out_jslot;
+  wire [               1:0] out_resp;
+  wire                      out_last;
+  wire                      out_fill;
+
+  assign out_client = out_data[OUT_META_LSB+META_CLIENT_LSB+:CLIENT_W];
+  assign out_tag = out_data[OUT_META_LSB+META_TAG_LSB+:HSL_DREQ_TAG_W];
+  assign out_class = out_data[OUT_META_LSB+META_CLASS_LSB+:HSL_CLASS_W];
+  assign out_jslot = out_data[OUT_META_LSB+META_JSLOT_LSB+:HSL_SLOT_W];
+  assign out_resp = out_data[OUT_RESP_LSB+:2];
+  assign out_last = out_data[OUT_LAST_BIT];
+  assign out_fill = out_client[1];
+
+  // DATA CLIENTS
+  assign rd_valid[0] = out_valid && !out_fill && !out_client[0];
+  assign rd_valid[1] = out_valid && !out_fill && out_client[0];
+  assign rd_data = out_data[OUT_DATA_LSB+:HSL_DATA_W];
+  assign rd_resp = out_resp;
+  assign rd_last = out_last;
+  assign rd_tag = out_tag;
+
+  // FILL CLIENTS
+  // The last beat of a fill request waits for the done register, so its
+  // done can be loaded in the cycle the write is granted.
+  reg                    done_valid_q;
+  reg                    done_client_q;
+  reg  [HSL_DDONE_W-1:0] done_q;
+  reg  [            1:0] fill_worst_q;
+  wire [            1:0] fill_worst;
+  wire                   fill_fire;
+  wire [HSL_DDONE_W-1:0] done_next;
+
+  assign glb_fill_req = out_valid && out_fill && (!out_last || !done_valid_q);
+  assign glb_fill_we = 1'b1;
+  assign glb_fill_addr = {
+    {(HSL_GLB_ADDR_W - GLB_USED_W) {1'b0}}, out_data[OUT_GLB_LSB+:GLB_USED_W]
+  };
+  assign glb_fill_wdata = out_data[OUT_DATA_LSB+:HSL_DATA_W];
+  assign fill_fire = glb_fill_req && glb_fill_gnt;
+  assign fill_worst = (out_resp > fill_worst_q) ? out_resp : fill_worst_q;
+
+  assign done_next[HSL_DDONE_TAG_LSB+:HSL_DREQ_TAG_W] = out_tag;
+  assign done_next[HSL_DDONE_RESP_LSB+:2] = fill_worst;
+  assign done_next[HSL_DDONE_CLASS_LSB+:HSL_CLASS_W] = out_class;
+  assign done_next[HSL_DDONE_SLOT_LSB+:HSL_SLOT_W] = out_jslot;
+
+  assign out_ready = out_fill ? (glb_fill_req && glb_fill_gnt) : rd_ready[out_client[0]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q  <= 1'b0;
+      done_client_q <= 1'b0;
+      done_q        <= {HSL_DDONE_W{1'b0}};
+      fill_worst_q  <= HSL_RESP_OKAY;
+    end else begin
+      if (fill_fire && out_last) begin
+        done_valid_q  <= 1'b1;
+        done_client_q <= out_client[0];
+        done_q        <= done_next;
+        fill_worst_q  <= HSL_RESP_OKAY;
+      end else begin
+        if (fill_fire) begin
+          fill_worst_q <= fill_worst;
+        end
+        if (done_valid_q && rd_done_ready[done_client_q]) begin
+          done_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign rd_done_valid[0] = done_valid_q && !done_client_q;
+  assign rd_done_valid[1] = done_valid_q && done_client_q;
+  assign rd_done = done_q;
+
+endmodule
