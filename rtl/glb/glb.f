@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/glb/hsl_glb_map.v
+rtl/glb/hsl_glb.v
