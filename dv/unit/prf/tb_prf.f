@@ -1,0 +1,3 @@
+-f rtl/prf/prf.f
+dv/checkers/hsl_prf_chk.sv
+dv/unit/prf/tb_hsl_prf.sv

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/prf/hsl_prf_counter.v
+rtl/prf/hsl_prf.v
