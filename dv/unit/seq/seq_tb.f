@@ -1,0 +1,7 @@
+-f rtl/hsl_large.f
+-f rtl/models.f
+-f rtl/seq/seq.f
+dv/checkers/hsl_fifo_chk.sv
+dv/checkers/hsl_skid_chk.sv
+dv/checkers/hsl_seq_chk.sv
+dv/unit/seq/tb_hsl_seq.sv

@@ -1,0 +1,1355 @@
+// Jobs, tiles, topology reuse, aborts and row feeding through hsl_seq against behavioural models.
+`timescale 1ns / 1ps
+
+interface hsl_seq_if #(
+    parameter int ROWS = 4
+) (
+    input logic clk
+);
+  logic            rst_n;
+  logic [  1583:0] cmd_job_ctx;
+  logic [     2:0] cmd_job_live;
+  logic            cmd_seq_job_valid;
+  logic            seq_cmd_job_ready;
+  logic [     1:0] cmd_seq_job_slot;
+  logic [     2:0] cmd_seq_abort;
+  logic            seq_cmd_tile_valid;
+  logic            cmd_seq_tile_ready;
+  logic [    69:0] seq_cmd_tile;
+  logic            seq_cmd_job_valid;
+  logic            cmd_seq_job_done_ready;
+  logic [    21:0] seq_cmd_job;
+  logic            seq_dma_td_req_valid;
+  logic            dma_seq_td_req_ready;
+  logic [    89:0] seq_dma_td_req;
+  logic            dma_seq_td_valid;
+  logic            seq_dma_td_ready;
+  logic [   255:0] dma_rd_data;
+  logic [     1:0] dma_rd_resp;
+  logic            dma_rd_last;
+  logic [     3:0] dma_rd_tag;
+  logic            seq_dma_load_req_valid;
+  logic            dma_seq_load_req_ready;
+  logic [    89:0] seq_dma_load_req;
+  logic            seq_dma_pf_req_valid;
+  logic            dma_seq_pf_req_ready;
+  logic [    89:0] seq_dma_pf_req;
+  logic [     1:0] dma_seq_done_valid;
+  logic [     1:0] seq_dma_done_ready;
+  logic [    11:0] dma_rd_done;
+  logic            glb_query_req;
+  logic            glb_query_we;
+  logic [    15:0] glb_query_addr;
+  logic [   255:0] glb_query_wdata;
+  logic            glb_query_gnt;
+  logic            glb_query_rvalid;
+  logic [   255:0] glb_query_rdata;
+  logic            glb_path_req;
+  logic            glb_path_we;
+  logic [    15:0] glb_path_addr;
+  logic [   255:0] glb_path_wdata;
+  logic            glb_path_gnt;
+  logic            glb_path_rvalid;
+  logic [   255:0] glb_path_rdata;
+  logic [   251:0] seq_xcmd;
+  logic            seq_pea_cmd_valid;
+  logic            pea_seq_cmd_ready;
+  logic            pea_seq_done_valid;
+  logic            seq_pea_done_ready;
+  logic [     2:0] pea_seq_done_op;
+  logic [     1:0] seq_pea_mode;
+  logic            seq_gpf_cmd_valid;
+  logic            gpf_seq_cmd_ready;
+  logic            gpf_seq_done_valid;
+  logic            seq_gpf_done_ready;
+  logic            seq_gpf_swap;
+  logic            seq_flt_cmd_valid;
+  logic            flt_seq_cmd_ready;
+  logic            flt_seq_done_valid;
+  logic            seq_flt_done_ready;
+  logic [     2:0] flt_seq_done_op;
+  logic            seq_tbk_cmd_valid;
+  logic            tbk_seq_cmd_ready;
+  logic            tbk_seq_done_valid;
+  logic            seq_tbk_done_ready;
+  logic            flt_seq_item_valid;
+  logic            seq_flt_item_ready;
+  logic [   143:0] flt_seq_item;
+  logic [ROWS-1:0] seq_pea_item_valid;
+  logic [ROWS-1:0] pea_seq_item_ready;
+  logic [   143:0] seq_pea_item;
+  logic [ROWS-1:0] seq_pea_sbuf_we;
+  logic            seq_pea_sbuf_path;
+  logic            seq_pea_sbuf_slot;
+  logic [     3:0] seq_pea_sbuf_addr;
+  logic [   255:0] seq_pea_sbuf_data;
+  logic [ROWS-1:0] pea_seq_row_busy;
+  logic            flt_seq_tile_valid;
+  logic            seq_flt_tile_ready;
+  logic [    69:0] flt_seq_tile;
+  logic [     5:0] seq_prf_stall;
+  logic            seq_prf_tile_done;
+endinterface
+
+// Formats and codes used by the models, typed from the interface specification.
+package seq_tb_pkg;
+  localparam int JCTX_W = 528;
+  localparam int OP_LC = 0, OP_GC = 1, OP_EDIT = 2, OP_ALIGN = 3, OP_WB = 4, OP_RELEASE = 5;
+  localparam int REC_OK = 0, REC_CAPACITY = 1, REC_BUS_ERROR = 3, REC_BAD_TILE = 7;
+  localparam int JOB_OK = 0, JOB_TILE_ERRORS = 1, JOB_BUS_ERROR = 3, JOB_ABORTED = 4;
+  localparam int CLASS_TILE_DESC = 2, CLASS_ANCHOR = 3, CLASS_QUERY = 4, CLASS_TOPOLOGY = 5;
+  localparam int MAX_BASES = 2048;
+
+  // One tile of a job as the host wrote it.
+  class tile_spec;
+    int index;
+    int anchors;
+    longint query_len;
+    longint anchor_addr;
+    longint query_addr;
+    bit desc_error;
+    bit load_error;
+    int expect_status;
+    int record_status;  // seen in the WRITEBACK operation, -1 when none
+    int ops[$];
+    bit result_seen;
+  endclass
+
+  class job_spec;
+    int id;
+    int slot;
+    longint tag;
+    longint bin_addr;
+    longint bin_size;
+    longint bin_gen;
+    longint table_addr;
+    int banks[4];
+    bit pf_error;
+    bit abort;
+    bit abort_on_prefetch;
+    int abort_after_ops;
+    bit expect_prefetch;
+    int expect_status;
+    tile_spec tiles[$];
+    int prefetches;
+    int loads_seen;
+    bit done;
+    int done_cycle;
+    int first_request_cycle;
+  endclass
+
+  // Independent word-address map of a job's split.
+  function automatic int half_base(int banks[4], int which, int half, int row_w);
+    int bank;
+    bank = 0;
+    for (int k = 0; k < which; k++) bank += 2 * banks[k];
+    bank += half * banks[which];
+    return bank << row_w;
+  endfunction
+endpackage
+
+module tb_hsl_seq #(
+    parameter int ROWS      = 4,
+    parameter int GLB_ROW_W = 8
+);
+  import seq_tb_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam longint BANK_BYTES = 64'd32 << GLB_ROW_W;
+
+  logic clk = 1'b0;
+  logic dut_clk;
+  always #5 clk = ~clk;
+
+  // The design is clocked a little after the models sample, so the models
+  // always see the values before the edge.
+  assign #1 dut_clk = clk;
+
+  hsl_seq_if #(ROWS) vif (.clk(clk));
+
+  hsl_seq #(
+      .ROWS     (ROWS),
+      .GLB_ROW_W(GLB_ROW_W)
+  ) dut (
+      .clk                   (dut_clk),
+      .rst_n                 (vif.rst_n),
+      .cmd_job_ctx           (vif.cmd_job_ctx),
+      .cmd_job_live          (vif.cmd_job_live),
+      .cmd_seq_job_valid     (vif.cmd_seq_job_valid),
+      .seq_cmd_job_ready     (vif.seq_cmd_job_ready),
+      .cmd_seq_job_slot      (vif.cmd_seq_job_slot),
+      .cmd_seq_abort         (vif.cmd_seq_abort),
+      .seq_cmd_tile_valid    (vif.seq_cmd_tile_valid),
+      .cmd_seq_tile_ready    (vif.cmd_seq_tile_ready),
+      .seq_cmd_tile          (vif.seq_cmd_tile),
+      .seq_cmd_job_valid     (vif.seq_cmd_job_valid),
+      .cmd_seq_job_done_ready(vif.cmd_seq_job_done_ready),
+      .seq_cmd_job           (vif.seq_cmd_job),
+      .seq_dma_td_req_valid  (vif.seq_dma_td_req_valid),
+      .dma_seq_td_req_ready  (vif.dma_seq_td_req_ready),
+      .seq_dma_td_req        (vif.seq_dma_td_req),
+      .dma_seq_td_valid      (vif.dma_seq_td_valid),
+      .seq_dma_td_ready      (vif.seq_dma_td_ready),
+      .dma_rd_data           (vif.dma_rd_data),
+      .dma_rd_resp           (vif.dma_rd_resp),
+      .dma_rd_last           (vif.dma_rd_last),
+      .dma_rd_tag            (vif.dma_rd_tag),
+      .seq_dma_load_req_valid(vif.seq_dma_load_req_valid),
+      .dma_seq_load_req_ready(vif.dma_seq_load_req_ready),
+      .seq_dma_load_req      (vif.seq_dma_load_req),
+      .seq_dma_pf_req_valid  (vif.seq_dma_pf_req_valid),
+      .dma_seq_pf_req_ready  (vif.dma_seq_pf_req_ready),
+      .seq_dma_pf_req        (vif.seq_dma_pf_req),
+      .dma_seq_done_valid    (vif.dma_seq_done_valid),
+      .seq_dma_done_ready    (vif.seq_dma_done_ready),
+      .dma_rd_done           (vif.dma_rd_done),
+      .glb_query_req         (vif.glb_query_req),
+      .glb_query_we          (vif.glb_query_we),
+      .glb_query_addr        (vif.glb_query_addr),
+      .glb_query_wdata       (vif.glb_query_wdata),
+      .glb_query_gnt         (vif.glb_query_gnt),
+      .glb_query_rvalid      (vif.glb_query_rvalid),
+      .glb_query_rdata       (vif.glb_query_rdata),
+      .glb_path_req          (vif.glb_path_req),
+      .glb_path_we           (vif.glb_path_we),
+      .glb_path_addr         (vif.glb_path_addr),
+      .glb_path_wdata        (vif.glb_path_wdata),
+      .glb_path_gnt          (vif.glb_path_gnt),
+      .glb_path_rvalid       (vif.glb_path_rvalid),
+      .glb_path_rdata        (vif.glb_path_rdata),
+      .seq_xcmd              (vif.seq_xcmd),
+      .seq_pea_cmd_valid     (vif.seq_pea_cmd_valid),
+      .pea_seq_cmd_ready     (vif.pea_seq_cmd_ready),
+      .pea_seq_done_valid    (vif.pea_seq_done_valid),
+      .seq_pea_done_ready    (vif.seq_pea_done_ready),
+      .pea_seq_done_op       (vif.pea_seq_done_op),
+      .seq_pea_mode          (vif.seq_pea_mode),
+      .seq_gpf_cmd_valid     (vif.seq_gpf_cmd_valid),
+      .gpf_seq_cmd_ready     (vif.gpf_seq_cmd_ready),
+      .gpf_seq_done_valid    (vif.gpf_seq_done_valid),
+      .seq_gpf_done_ready    (vif.seq_gpf_done_ready),
+      .seq_gpf_swap          (vif.seq_gpf_swap),
+      .seq_flt_cmd_valid     (vif.seq_flt_cmd_valid),
+      .flt_seq_cmd_ready     (vif.flt_seq_cmd_ready),
+      .flt_seq_done_valid    (vif.flt_seq_done_valid),
+      .seq_flt_done_ready    (vif.seq_flt_done_ready),
+      .flt_seq_done_op       (vif.flt_seq_done_op),
+      .seq_tbk_cmd_valid     (vif.seq_tbk_cmd_valid),
+      .tbk_seq_cmd_ready     (vif.tbk_seq_cmd_ready),
+      .tbk_seq_done_valid    (vif.tbk_seq_done_valid),
+      .seq_tbk_done_ready    (vif.seq_tbk_done_ready),
+      .flt_seq_item_valid    (vif.flt_seq_item_valid),
+      .seq_flt_item_ready    (vif.seq_flt_item_ready),
+      .flt_seq_item          (vif.flt_seq_item),
+      .seq_pea_item_valid    (vif.seq_pea_item_valid),
+      .pea_seq_item_ready    (vif.pea_seq_item_ready),
+      .seq_pea_item          (vif.seq_pea_item),
+      .seq_pea_sbuf_we       (vif.seq_pea_sbuf_we),
+      .seq_pea_sbuf_path     (vif.seq_pea_sbuf_path),
+      .seq_pea_sbuf_slot     (vif.seq_pea_sbuf_slot),
+      .seq_pea_sbuf_addr     (vif.seq_pea_sbuf_addr),
+      .seq_pea_sbuf_data     (vif.seq_pea_sbuf_data),
+      .pea_seq_row_busy      (vif.pea_seq_row_busy),
+      .flt_seq_tile_valid    (vif.flt_seq_tile_valid),
+      .seq_flt_tile_ready    (vif.seq_flt_tile_ready),
+      .flt_seq_tile          (vif.flt_seq_tile),
+      .seq_prf_stall         (vif.seq_prf_stall),
+      .seq_prf_tile_done     (vif.seq_prf_tile_done)
+  );
+
+  // ---------------------------------------------------------------------
+  // Behavioural models as classes sharing one environment.
+  // ---------------------------------------------------------------------
+
+  // Host memory and the global buffer, both in 32 B words.
+  class memory_model;
+    logic [255:0] host[longint];
+    logic [255:0] glb[int];
+    bit error_word[longint];
+
+    function logic [255:0] host_word(longint addr);
+      if (host.exists(addr >> 5)) return host[addr>>5];
+      return '0;
+    endfunction
+
+    function logic [255:0] glb_word(int addr);
+      if (glb.exists(addr)) return glb[addr];
+      return '0;
+    endfunction
+
+    function void fill_random(longint addr, int words);
+      for (int k = 0; k < words; k++) begin
+        logic [255:0] w;
+        for (int b = 0; b < 8; b++) w[b*32+:32] = $urandom();
+        host[(addr>>5)+k] = w;
+      end
+    endfunction
+
+    // base n of a packed area starting at byte address addr
+    function int host_base(longint addr, longint n);
+      logic [255:0] w;
+      w = host_word(addr + 32 * (n / 128));
+      return int'(w[2*(n%128)+:2]);
+    endfunction
+  endclass
+
+  // A pending DMA completion.
+  class dma_done_item;
+    int due;
+    int client;
+    logic [11:0] payload;
+    longint addr;
+    int words;
+    int glb_addr;
+    bit error;
+    bit filled;
+  endclass
+
+  class dma_model;
+    virtual hsl_seq_if #(ROWS) vif;
+    memory_model mem;
+    int now;
+    int pf_latency_min = 40;
+    int pf_latency_max = 200;
+    // descriptor beats
+    longint td_addr_q[$];
+    int td_due_q[$];
+    bit td_last_q[$];
+    dma_done_item dones[$];
+    int load_requests;
+    int pf_requests;
+    bit td_fire;
+    bit done_fire;
+
+    function new(virtual hsl_seq_if #(ROWS) vif, memory_model mem);
+      this.vif = vif;
+      this.mem = mem;
+    endfunction
+
+    function void sample (int cycle);
+      now = cycle;
+      td_fire = vif.dma_seq_td_valid && vif.seq_dma_td_ready;
+      done_fire = (vif.dma_seq_done_valid != 0);
+      if (td_fire) begin
+        void'(td_addr_q.pop_front());
+        void'(td_due_q.pop_front());
+        void'(td_last_q.pop_front());
+      end
+      if (done_fire) void'(dones.pop_front());
+      if (vif.seq_dma_td_req_valid && vif.dma_seq_td_req_ready) begin
+        longint addr = vif.seq_dma_td_req[39:0];
+        int beats = int'(vif.seq_dma_td_req[63:40]) / 32;
+        int due = now + $urandom_range(30, 4);
+        for (int k = 0; k < beats; k++) begin
+          td_addr_q.push_back(addr + 32 * k);
+          td_due_q.push_back(due + k);
+          td_last_q.push_back(k == beats - 1);
+        end
+      end
+      if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
+        load_requests++;
+        add_done(0, vif.seq_dma_load_req, $urandom_range(80, 10));
+      end
+      if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready) begin
+        pf_requests++;
+        add_done(1, vif.seq_dma_pf_req, $urandom_range(pf_latency_max, pf_latency_min));
+      end
+    endfunction
+
+    // Fill data reaches the buffer before the completion, as through port 0.
+    function void add_done(int client, logic [89:0] request, int latency);
+      dma_done_item d = new();
+      int last_due = now;
+      d.client = client;
+      d.addr = request[39:0];
+      d.words = int'(request[63:40]) / 32;
+      d.glb_addr = int'(request[89:74]);
+      d.error = 1'b0;
+      for (int k = 0; k < d.words; k++) begin
+        if (mem.error_word.exists((d.addr >> 5) + k)) d.error = 1'b1;
+      end
+      foreach (dones[i]) if (dones[i].due > last_due) last_due = dones[i].due;
+      d.due = ((now + latency) > last_due) ? now + latency : last_due + 1;
+      d.payload = {request[69:68], request[67:64], d.error ? 2'b10 : 2'b00, request[73:70]};
+      dones.push_back(d);
+    endfunction
+
+    function void drive();
+      vif.dma_seq_td_req_ready   = ($urandom_range(99) < 70);
+      vif.dma_seq_load_req_ready = ($urandom_range(99) < 70);
+      vif.dma_seq_pf_req_ready   = ($urandom_range(99) < 70);
+      if (td_due_q.size() > 0 && td_due_q[0] <= now) begin
+        vif.dma_seq_td_valid = 1'b1;
+        vif.dma_rd_data = mem.host_word(td_addr_q[0]);
+        vif.dma_rd_resp = mem.error_word.exists(td_addr_q[0] >> 5) ? 2'b10 : 2'b00;
+        vif.dma_rd_last = td_last_q[0];
+      end else begin
+        vif.dma_seq_td_valid = 1'b0;
+        vif.dma_rd_data = '0;
+        vif.dma_rd_resp = 2'b00;
+        vif.dma_rd_last = 1'b0;
+      end
+      vif.dma_rd_tag = '0;
+      if (dones.size() > 0 && dones[0].due <= now) begin
+        dma_done_item d = dones[0];
+        if (!d.filled) begin
+          for (int k = 0; k < d.words; k++) mem.glb[d.glb_addr+k] = mem.host_word(d.addr + 32 * k);
+          d.filled = 1'b1;
+        end
+        vif.dma_seq_done_valid = (d.client == 0) ? 2'b01 : 2'b10;
+        vif.dma_rd_done = d.payload;
+      end else begin
+        vif.dma_seq_done_valid = 2'b00;
+        vif.dma_rd_done = '0;
+      end
+    endfunction
+  endclass
+
+  // Grants and read data of feeder ports 4 and 5.
+  class glb_model;
+    virtual hsl_seq_if #(ROWS) vif;
+    memory_model mem;
+    bit query_read;
+    bit path_read;
+    int query_addr;
+    int path_addr;
+
+    function new(virtual hsl_seq_if #(ROWS) vif, memory_model mem);
+      this.vif = vif;
+      this.mem = mem;
+    endfunction
+
+    function void sample ();
+      query_read = vif.glb_query_req && vif.glb_query_gnt;
+      path_read  = vif.glb_path_req && vif.glb_path_gnt;
+      query_addr = int'(vif.glb_query_addr);
+      path_addr  = int'(vif.glb_path_addr);
+    endfunction
+
+    function void drive();
+      vif.glb_query_rvalid = query_read;
+      vif.glb_query_rdata = query_read ? mem.glb_word(query_addr) : '0;
+      vif.glb_path_rvalid = path_read;
+      vif.glb_path_rdata = path_read ? mem.glb_word(path_addr) : '0;
+      vif.glb_query_gnt = vif.glb_query_req && ($urandom_range(99) < 60);
+      vif.glb_path_gnt = vif.glb_path_req && ($urandom_range(99) < 60);
+    endfunction
+  endclass
+
+  // Expected bases of one item, taken from host memory.
+  class item_expect;
+    int id;
+    int q_bases[$];
+    int p_bases[$];
+    bit edit;
+    int first_row;
+    int rows;
+    int rank;
+    bit align;
+  endclass
+
+  // ---------------------------------------------------------------------
+  // Environment state
+  // ---------------------------------------------------------------------
+  memory_model mem;
+  dma_model dma;
+  glb_model glb;
+  job_spec jobs[$];
+  job_spec slot_job[3];
+  job_spec issue_q[$];  // jobs waiting to be handed over
+  item_expect expects[int];
+  int cycle = 0;
+  int errors = 0;
+  int next_item_id = 1;
+
+  // execute models
+  int pea_due = -1;
+  int pea_op;
+  int gpf_due = -1;
+  bit gpf_wait_pea;
+  int flt_due = -1;
+  int flt_op;
+  int tbk_due = -1;
+  bit tbk_wait_items;
+  bit align_items_made;
+  logic [251:0] cur_xcmd;
+  int wb_due_q[$];
+  logic [69:0] wb_tres_q[$];
+  logic [143:0] item_out_q[$];
+  int items_open;  // handed to flt stream and not yet finished by a row
+  bit flt_wait_items;
+  // rows
+  int row_busy_left[ROWS];
+  int row_read_slot[ROWS];
+  logic [255:0] sbuf[ROWS][2][2][16];
+  // mode measurement
+  int last_issue_cycle = -1;
+  int last_issue_mode = -1;
+  int stall_count = 0;
+  int switch_exact = 0;
+  int switch_other = 0;
+  // half ownership
+  bit anchor_owned[2];
+  bit seq_owned[2];
+  bit ir_owned[2];
+  job_spec anchor_owner[2];
+  job_spec seq_owner[2];
+  job_spec ir_owner[2];
+  int wb_parity_q[$];
+  int cur_parity;
+  int swaps = 0;
+  int overlap_seen = 0;
+  bit executing;
+  int items_checked = 0;
+  int multicast_seen = 0;
+
+  int last_load_parity = 0;
+  bit debug = $test$plusargs("debug");
+
+  function automatic bit abort_live();
+    for (int s = 0; s < 3; s++) if (slot_job[s] != null && slot_job[s].abort) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic job_spec job_of_slot(int slot);
+    return slot_job[slot];
+  endfunction
+
+  function automatic tile_spec tile_of(job_spec job, int index);
+    foreach (job.tiles[i]) if (job.tiles[i].index == index) return job.tiles[i];
+    return null;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Generators
+  // ---------------------------------------------------------------------
+  longint host_next = 64'h10_0000;
+
+  function automatic longint alloc(int bytes);
+    longint a = host_next;
+    host_next += ((bytes + 4095) / 4096 + 1) * 4096;
+    return a;
+  endfunction
+
+  function automatic longint make_bin(int seq_words);
+    longint addr = alloc(64 + seq_words * 32);
+    logic [255:0] header = '0;
+    header[31:0] = 32'h424C_5348;
+    header[255:224] = 32'd64;
+    mem.host[addr>>5] = header;
+    mem.host[(addr>>5)+1] = '0;
+    mem.fill_random(addr + 64, seq_words);
+    return addr;
+  endfunction
+
+  function automatic job_spec make_job(int id, longint bin_addr, longint bin_gen, int tiles, int a,
+                                       int i, int s, int t);
+    job_spec job = new();
+    job.id = id;
+    job.tag = 32'h1000 + id;
+    job.bin_addr = bin_addr;
+    job.bin_size = 64 + 64 * 32;
+    job.bin_gen = bin_gen;
+    job.banks[0] = a;
+    job.banks[1] = i;
+    job.banks[2] = s;
+    job.banks[3] = t;
+    job.expect_status = JOB_OK;
+    job.table_addr = alloc(32 * tiles);
+    job.first_request_cycle = -1;
+    for (int k = 0; k < tiles; k++) begin
+      tile_spec tile;
+      tile = new();
+      tile.index = k;
+      tile.anchors = $urandom_range(60, 2);
+      tile.query_len = $urandom_range(3000, 200);
+      tile.anchor_addr = alloc(16 * tile.anchors + 32);
+      tile.query_addr = alloc(int'(tile.query_len / 4) + 64);
+      mem.fill_random(tile.anchor_addr, (tile.anchors + 1) / 2);
+      mem.fill_random(tile.query_addr, int'((tile.query_len + 127) / 128));
+      tile.expect_status = REC_OK;
+      tile.record_status = -1;
+      job.tiles.push_back(tile);
+    end
+    return job;
+  endfunction
+
+  // Writes the tile table after the test has edited the tiles.
+  function automatic void write_table(job_spec job);
+    foreach (job.tiles[k]) begin
+      tile_spec tile = job.tiles[k];
+      logic [255:0] td = '0;
+      td[31:0] = 32'h5000 + job.id * 64 + k;
+      td[63:32] = tile.query_len[31:0];
+      td[103:64] = tile.anchor_addr[39:0];
+      td[116:104] = tile.anchors[12:0];
+      td[167:128] = tile.query_addr[39:0];
+      td[231:192] = 40'h80_0000 + 40'(job.id * 4096 + k * 256);
+      td[255:232] = 24'd64;
+      mem.host[(job.table_addr>>5)+k] = td;
+      if (tile.desc_error) mem.error_word[(job.table_addr>>5)+k] = 1'b1;
+      if (tile.load_error) mem.error_word[tile.query_addr>>5] = 1'b1;
+    end
+    if (job.pf_error) mem.error_word[(job.bin_addr>>5)+5] = 1'b1;
+  endfunction
+
+  // Independent capacity bound of the algorithm specification.
+  function automatic bit fits(job_spec job, tile_spec tile);
+    longint a_room = job.banks[0] * BANK_BYTES;
+    longint i_room = job.banks[1] * BANK_BYTES;
+    longint s_room = job.banks[2] * BANK_BYTES;
+    longint t_room = job.banks[3] * BANK_BYTES;
+    longint rc = 64, rp = 64;
+    longint ir_need = 8 * tile.anchors + (((32 * rc + 64 * rp) * tile.anchors + 255) >> 8);
+    return (16 * tile.anchors <= a_room) && (32 * ((tile.query_len + 127) / 128) <= s_room) &&
+        (ir_need <= i_room) && (job.bin_size <= t_room);
+  endfunction
+
+  function automatic logic [527:0] job_ctx(job_spec job);
+    logic [527:0] ctx = '0;
+    ctx[31:0] = job.tag[31:0];
+    ctx[47:32] = 16'(job.tiles.size());
+    ctx[55:48] = 8'd2;
+    ctx[63:56] = 8'd4;
+    ctx[103:64] = job.bin_addr[39:0];
+    ctx[159:128] = job.bin_size[31:0];
+    ctx[191:160] = job.bin_gen[31:0];
+    ctx[231:192] = job.table_addr[39:0];
+    ctx[263:256] = 8'(job.banks[0]);
+    ctx[271:264] = 8'(job.banks[1]);
+    ctx[279:272] = 8'(job.banks[2]);
+    ctx[287:280] = 8'(job.banks[3]);
+    ctx[375:368] = 8'd64;
+    ctx[383:376] = 8'd64;
+    ctx[527:512] = 16'(job.id);
+    return ctx;
+  endfunction
+
+  // Items of the executing tile: a bubble with more paths than its block,
+  // path-record items and plain stretches.
+  function automatic void make_items(bit edit);
+    job_spec job = job_of_slot(int'(cur_xcmd[4:3]));
+    tile_spec tile = tile_of(job, int'(cur_xcmd[20:5]));
+    int parity = int'(cur_xcmd[3+239]);
+    int count = edit ? 7 : $urandom_range(6, 2);
+    int ir_base = half_base(job.banks, 1, parity, GLB_ROW_W);
+    longint seq_area = job.bin_addr + 64;
+    int bubble_q_start = $urandom_range(int'(tile.query_len) - 1, 0);
+    int bubble_q_len = $urandom_range(300, 0);
+    for (int k = 0; k < count; k++) begin
+      logic [143:0] item = '0;
+      item_expect e = new();
+      int q_start, q_len, p_len;
+      bit use_path;
+      e.id   = next_item_id++;
+      e.edit = edit;
+      if (edit && k < 5) begin
+        e.first_row = (ROWS > 1) ? 1 : 0;
+        e.rows = (ROWS > 2) ? 3 : 1;
+        e.rank = k;
+        q_start = bubble_q_start;
+        q_len = bubble_q_len;
+      end else begin
+        e.first_row = 0;
+        e.rows = 0;
+        e.rank = 0;
+        q_start = $urandom_range(int'(tile.query_len) - 1, 0);
+        q_len = $urandom_range(400, 0);
+        if ($urandom_range(9) == 0) q_len = $urandom_range(2600, 2000);
+      end
+      if (q_start + q_len > tile.query_len) q_len = int'(tile.query_len) - q_start;
+      use_path = edit || ($urandom_range(1) == 1);
+      item[15:0] = 16'(e.id);
+      item[16] = edit;
+      item[48:17] = 32'(q_start);
+      item[60:49] = 12'(q_len);
+      item[117:114] = 4'(e.first_row);
+      item[122:118] = 5'(e.rows);
+      item[127:123] = 5'(e.rank);
+      item[141:140] = cur_xcmd[4:3];
+      item[142] = 1'(parity);
+      for (int b = 0; b < q_len && b < MAX_BASES; b++)
+      e.q_bases.push_back(mem.host_base(tile.query_addr, q_start + b));
+      if (use_path) begin
+        // a path record in the IR half with up to six stretches
+        int rec = ir_base + 16 + 8 * (e.id % 16);
+        int stretches = $urandom_range(6, 0);
+        logic [255:0] header = '0;
+        p_len = 0;
+        header[35:20] = 16'(stretches);
+        mem.glb[rec] = header;
+        for (int v = 0; v < stretches; v++) begin
+          int base = $urandom_range(64 * 128 - 200, 0);
+          int len = $urandom_range(150, 0);
+          logic [255:0] w = mem.glb_word(rec + 1 + v / 4);
+          w[(v%4)*64+16+:24] = 24'(base);
+          w[(v%4)*64+40+:16] = 16'(len);
+          mem.glb[rec+1+v/4] = w;
+          for (int b = 0; b < len; b++) begin
+            if (e.p_bases.size() < MAX_BASES)
+              e.p_bases.push_back(mem.host_base(seq_area, base + b));
+          end
+          p_len += len;
+        end
+        item[72:61] = 12'(p_len);
+        item[88:73] = 16'(rec);
+        item[89] = 1'b1;
+      end else begin
+        int base = $urandom_range(64 * 128 - 400, 0);
+        p_len = $urandom_range(300, 0);
+        item[72:61] = 12'(p_len);
+        item[113:90] = 24'(base);
+        for (int b = 0; b < p_len; b++) e.p_bases.push_back(mem.host_base(seq_area, base + b));
+      end
+      item[143] = (k == count - 1);
+      expects[e.id] = e;
+      item_out_q.push_back(item);
+      items_open++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------
+  bit pea_cmd_fire, gpf_cmd_fire, flt_cmd_fire, tbk_cmd_fire;
+
+  task automatic note_op(int op);
+    job_spec  job = job_of_slot(int'(vif.seq_xcmd[4:3]));
+    tile_spec tile;
+    if (job == null) begin
+      $display("FAIL: operation %0d for an empty slot %0d", op, vif.seq_xcmd[4:3]);
+      errors++;
+      return;
+    end
+    tile = tile_of(job, int'(vif.seq_xcmd[20:5]));
+    if (tile == null) begin
+      $display("FAIL: operation %0d for unknown tile %0d of job %0d", op, vif.seq_xcmd[20:5],
+               job.id);
+      errors++;
+      return;
+    end
+    tile.ops.push_back(op);
+    if (debug) $display("%0d: job %0d tile %0d op %0d", cycle, job.id, tile.index, op);
+    if (op == OP_WB) tile.record_status = int'(vif.seq_xcmd[251:244]);
+    if (job.abort && job.abort_after_ops > 0) begin
+      job.abort_after_ops--;
+    end
+  endtask
+
+  task automatic sample ();
+    int parity;
+    job_spec job;
+    pea_cmd_fire = vif.seq_pea_cmd_valid && vif.pea_seq_cmd_ready;
+    gpf_cmd_fire = vif.seq_gpf_cmd_valid && vif.gpf_seq_cmd_ready;
+    flt_cmd_fire = vif.seq_flt_cmd_valid && vif.flt_seq_cmd_ready;
+    tbk_cmd_fire = vif.seq_tbk_cmd_valid && vif.tbk_seq_cmd_ready;
+    parity = int'(vif.seq_xcmd[3+239]);
+
+    // operation log, one entry per operation taken by its first unit
+    if (flt_cmd_fire) begin
+      note_op(int'(vif.seq_xcmd[2:0]));
+      cur_xcmd = vif.seq_xcmd;
+    end else if (tbk_cmd_fire && vif.seq_xcmd[2:0] == OP_RELEASE) begin
+      note_op(OP_RELEASE);
+      cur_xcmd = vif.seq_xcmd;
+    end
+
+    // IR half use: LC needs its parity free, writeback frees it
+    if (flt_cmd_fire && vif.seq_xcmd[2:0] == OP_LC) begin
+      if (ir_owned[parity] && !(ir_owner[parity] != null && ir_owner[parity].abort)) begin
+        $display("FAIL: LC on IR half %0d before its writeback finished", parity);
+        errors++;
+      end
+      ir_owned[parity] = 1'b1;
+      ir_owner[parity] = job_of_slot(int'(vif.seq_xcmd[4:3]));
+      cur_parity = parity;
+      executing = 1'b1;
+    end
+    if (flt_cmd_fire && vif.seq_xcmd[2:0] == OP_WB) begin
+      ir_owned[parity] = 1'b1;
+      wb_parity_q.push_back(parity);
+      executing = 1'b0;
+    end
+
+    // unit models take commands
+    if (pea_cmd_fire) begin
+      pea_op  = int'(vif.seq_xcmd[2:0]);
+      pea_due = cycle + ((pea_op == OP_LC) ? $urandom_range(120, 20) : $urandom_range(40, 5));
+      if (vif.seq_pea_mode != 2'd0) begin
+        $display("FAIL: chain operation issued in mode %0d", vif.seq_pea_mode);
+        errors++;
+      end
+    end
+    if (gpf_cmd_fire) begin
+      gpf_wait_pea = (pea_due >= 0);
+      gpf_due = gpf_wait_pea ? -1 : cycle + $urandom_range(60, 0);
+    end
+    if (flt_cmd_fire) begin
+      flt_op = int'(vif.seq_xcmd[2:0]);
+      cur_xcmd = vif.seq_xcmd;
+      flt_wait_items = 1'b0;
+      case (flt_op)
+        OP_LC:   flt_due = cycle + $urandom_range(30, 3);
+        OP_GC:   flt_due = cycle + $urandom_range(30, 3);
+        OP_EDIT: begin
+          make_items(1'b1);
+          flt_wait_items = 1'b1;
+          flt_due = -1;
+        end
+        OP_ALIGN: begin
+          make_items(1'b0);
+          align_items_made = 1'b1;
+          flt_due = cycle + $urandom_range(20, 1);
+        end
+        OP_WB: begin
+          logic [69:0] tres = '0;
+          tres[1:0]   = vif.seq_xcmd[4:3];
+          tres[17:2]  = vif.seq_xcmd[20:5];
+          tres[25:18] = vif.seq_xcmd[251:244];
+          wb_due_q.push_back(cycle + $urandom_range(60, 5));
+          wb_tres_q.push_back(tres);
+          flt_due = -1;
+        end
+        default: flt_due = -1;
+      endcase
+    end
+    if (tbk_cmd_fire) begin
+      if (vif.seq_xcmd[2:0] == OP_ALIGN) begin
+        tbk_wait_items = 1'b1;
+        tbk_due = -1;
+      end else begin
+        tbk_wait_items = 1'b0;
+        tbk_due = cycle + $urandom_range(10, 1);
+      end
+    end
+
+    // half releases seen by the model
+    if (vif.pea_seq_done_valid && vif.pea_seq_done_op == OP_LC) anchor_owned[cur_parity] = 1'b0;
+    if (vif.flt_seq_done_valid && vif.flt_seq_done_op == OP_WB) begin
+      ir_owned[wb_parity_q.pop_front()] = 1'b0;
+    end
+
+    // loads: a half is written only after its owner released it
+    if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
+      job = job_of_slot(int'(vif.seq_dma_load_req[69:68]));
+      for (int h = 0; h < 2; h++) begin
+        int glb_addr = int'(vif.seq_dma_load_req[89:74]);
+        if (vif.seq_dma_load_req[67:64] == CLASS_ANCHOR && glb_addr == half_base(
+                job.banks, 0, h, GLB_ROW_W
+            )) begin
+          if (anchor_owned[h] && !abort_live() && !anchor_owner[h].abort) begin
+            $display("FAIL: anchors loaded into half %0d before its LC finished", h);
+            errors++;
+          end
+          anchor_owned[h] = 1'b1;
+          anchor_owner[h] = job;
+        end
+        if (vif.seq_dma_load_req[67:64] == CLASS_QUERY && glb_addr == half_base(
+                job.banks, 2, h, GLB_ROW_W
+            )) begin
+          if (seq_owned[h] && !abort_live() && !seq_owner[h].abort) begin
+            $display("FAIL: query loaded into half %0d before its alignment finished", h);
+            errors++;
+          end
+          seq_owned[h] = 1'b1;
+          seq_owner[h] = job;
+        end
+      end
+      if (executing) overlap_seen++;
+      last_load_parity = (int'(vif.seq_dma_load_req[89:74]) ==
+                          half_base(job.banks, 0, 1, GLB_ROW_W)) ? 1 : last_load_parity;
+      if (int'(vif.seq_dma_load_req[89:74]) == half_base(job.banks, 0, 0, GLB_ROW_W))
+        last_load_parity = 0;
+      job.loads_seen++;
+      if (job.first_request_cycle < 0) job.first_request_cycle = cycle;
+    end
+    if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready) begin
+      job = job_of_slot(int'(vif.seq_dma_pf_req[69:68]));
+      job.prefetches++;
+      if (job.abort_on_prefetch) begin
+        job.abort = 1'b1;
+        job.abort_after_ops = 0;
+      end
+      if (job.first_request_cycle < 0) job.first_request_cycle = cycle;
+      if (int'(vif.seq_dma_pf_req[89:74]) != half_base(
+              job.banks, 3, int'(vif.seq_dma_pf_req[70]), GLB_ROW_W
+          )) begin
+        $display("FAIL: prefetch of job %0d to buffer address %0h", job.id,
+                 vif.seq_dma_pf_req[89:74]);
+        errors++;
+      end
+    end
+    if (vif.seq_gpf_swap) swaps++;
+    // a failed load gives both halves back
+    if (vif.dma_seq_done_valid[0] && vif.dma_rd_done[5]) begin
+      anchor_owned[last_load_parity] = 1'b0;
+      seq_owned[last_load_parity] = 1'b0;
+    end
+
+    // tile and job results
+    if (vif.seq_cmd_tile_valid && vif.cmd_seq_tile_ready) begin
+      tile_spec tile;
+      job  = job_of_slot(int'(vif.seq_cmd_tile[1:0]));
+      tile = tile_of(job, int'(vif.seq_cmd_tile[17:2]));
+      if (tile == null || tile.result_seen) begin
+        $display("FAIL: unexpected tile result %h", vif.seq_cmd_tile);
+        errors++;
+      end else begin
+        tile.result_seen = 1'b1;
+        if (tile.desc_error && (vif.seq_cmd_tile[25:18] != REC_BUS_ERROR ||
+                                vif.seq_cmd_tile[37:34] != CLASS_TILE_DESC)) begin
+          $display("FAIL: descriptor error of job %0d tile %0d reported as %h", job.id, tile.index,
+                   vif.seq_cmd_tile);
+          errors++;
+        end
+      end
+    end
+    if (vif.seq_cmd_job_valid && vif.cmd_seq_job_done_ready) begin
+      job = job_of_slot(int'(vif.seq_cmd_job[1:0]));
+      job.done = 1'b1;
+      job.done_cycle = cycle;
+      if (debug) $display("%0d: job %0d done status %0d", cycle, job.id, vif.seq_cmd_job[9:2]);
+      if (int'(vif.seq_cmd_job[9:2]) != job.expect_status) begin
+        $display("FAIL: job %0d status %0d, expected %0d", job.id, vif.seq_cmd_job[9:2],
+                 job.expect_status);
+        errors++;
+      end
+      slot_job[job.slot] = null;
+    end
+
+    // rows: sequence buffer writes and item hand-over
+    for (int r = 0; r < ROWS; r++) begin
+      if (vif.seq_pea_sbuf_we[r]) begin
+        sbuf[r][vif.seq_pea_sbuf_slot][vif.seq_pea_sbuf_path][vif.seq_pea_sbuf_addr] =
+            vif.seq_pea_sbuf_data;
+      end
+      if (vif.seq_pea_item_valid[r] && vif.pea_seq_item_ready[r]) take_item(r);
+    end
+    if ($countones(vif.seq_pea_sbuf_we) > 1) multicast_seen++;
+
+    // mode switch figure
+    if ((pea_cmd_fire || (vif.seq_pea_item_valid & vif.pea_seq_item_ready) != 0)) begin
+      int mode = pea_cmd_fire ? 0 : (vif.seq_pea_item[16] ? 2 : 1);
+      if (last_issue_mode >= 0 && mode != last_issue_mode) begin
+        if (cycle - last_issue_cycle - stall_count == 3) switch_exact++;
+        else switch_other++;
+      end
+      last_issue_mode = mode;
+      last_issue_cycle = cycle;
+      stall_count = 0;
+    end else begin
+      stall_count += int'(vif.seq_prf_stall[4]) + int'(vif.seq_prf_stall[0]);
+    end
+  endtask
+
+  // A row checks its slot against host memory when it takes the item.
+  task automatic take_item(int r);
+    logic [143:0] item = vif.seq_pea_item;
+    int id = int'(item[15:0]);
+    int slot = row_read_slot[r];
+    item_expect e;
+    row_read_slot[r] = 1 - slot;
+    if (!expects.exists(id)) begin
+      $display("FAIL: row %0d got unknown item %0d", r, id);
+      errors++;
+      return;
+    end
+    e = expects[id];
+    if (e.edit && e.rows != 0 && r != (e.first_row + (e.rank % e.rows)) % ROWS) begin
+      $display("FAIL: bubble item %0d rank %0d on row %0d", id, e.rank, r);
+      errors++;
+    end
+    if (vif.seq_pea_mode != (e.edit ? 2'd2 : 2'd1)) begin
+      $display("FAIL: item %0d handed over in mode %0d", id, vif.seq_pea_mode);
+      errors++;
+    end
+    foreach (e.q_bases[b]) begin
+      if (int'(sbuf[r][slot][0][b/128][2*(b%128)+:2]) != e.q_bases[b]) begin
+        $display("FAIL: item %0d row %0d slot %0d query base %0d", id, r, slot, b);
+        if (debug) begin
+          $display("  q_start %0d q_len %0d word0 %h", item[48:17], item[60:49],
+                   sbuf[r][slot][0][0][31:0]);
+          for (int x = 0; x < 16; x++) $write("%0d", e.q_bases[x]);
+          $display("");
+        end
+        errors++;
+        break;
+      end
+    end
+    foreach (e.p_bases[b]) begin
+      if (int'(sbuf[r][slot][1][b/128][2*(b%128)+:2]) != e.p_bases[b]) begin
+        $display("FAIL: item %0d row %0d slot %0d path base %0d", id, r, slot, b);
+        errors++;
+        break;
+      end
+    end
+    items_checked++;
+    row_busy_left[r] = $urandom_range(40, 4);
+    expects.delete(id);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------
+  bit job_valid;
+  job_spec offered;
+
+  task automatic drive();
+    if (tile_fire) vif.flt_seq_tile_valid = 1'b0;
+    if (item_fire) vif.flt_seq_item_valid = 1'b0;
+    tile_fire = 1'b0;
+    item_fire = 1'b0;
+    // command unit: jobs in order, aborts held until the result is taken
+    if (vif.cmd_seq_job_valid && vif.seq_cmd_job_ready) begin
+      offered = null;
+    end
+    if (offered == null && issue_q.size() > 0) begin
+      int free_slot = -1;
+      for (int s = 0; s < 3; s++) if (slot_job[s] == null && free_slot < 0) free_slot = s;
+      if (free_slot >= 0) begin
+        offered = issue_q.pop_front();
+        offered.slot = free_slot;
+        slot_job[free_slot] = offered;
+        vif.cmd_job_ctx[free_slot*JCTX_W+:JCTX_W] = job_ctx(offered);
+      end
+    end
+    vif.cmd_seq_job_valid = (offered != null);
+    vif.cmd_seq_job_slot  = (offered != null) ? 2'(offered.slot) : 2'd0;
+    for (int s = 0; s < 3; s++) begin
+      vif.cmd_job_live[s] = (slot_job[s] != null);
+      vif.cmd_seq_abort[s] = (slot_job[s] != null) && slot_job[s].abort &&
+          (slot_job[s].abort_after_ops == 0) && (offered != slot_job[s]);
+    end
+    vif.cmd_seq_tile_ready = ($urandom_range(99) < 80);
+    vif.cmd_seq_job_done_ready = ($urandom_range(99) < 80);
+
+    dma.drive();
+    glb.drive();
+
+    // pea
+    vif.pea_seq_cmd_ready = 1'b1;
+    vif.pea_seq_done_valid = (pea_due >= 0 && cycle >= pea_due);
+    vif.pea_seq_done_op = 3'(pea_op);
+    if (vif.pea_seq_done_valid) begin
+      pea_due = -1;
+      if (pea_op == OP_LC && gpf_wait_pea) begin
+        gpf_wait_pea = 1'b0;
+        gpf_due = cycle + $urandom_range(60, 0);
+      end
+    end
+    // gpf
+    vif.gpf_seq_cmd_ready  = ($urandom_range(99) < 70);
+    vif.gpf_seq_done_valid = (gpf_due >= 0 && cycle >= gpf_due);
+    if (vif.gpf_seq_done_valid) gpf_due = -1;
+    // flt: operation done, writeback done with the tile result
+    vif.flt_seq_cmd_ready = ($urandom_range(99) < 70);
+    if (flt_wait_items && items_open == 0 && item_out_q.size() == 0) begin
+      flt_wait_items = 1'b0;
+      flt_due = cycle + $urandom_range(10, 1);
+    end
+    vif.flt_seq_done_valid = 1'b0;
+    vif.flt_seq_done_op = 3'(flt_op);
+    if (flt_due >= 0 && cycle >= flt_due && (flt_op != OP_ALIGN || item_out_q.size() == 0)) begin
+      vif.flt_seq_done_valid = 1'b1;
+      flt_due = -1;
+    end else if (wb_due_q.size() > 0 && cycle >= wb_due_q[0] && !vif.flt_seq_tile_valid) begin
+      vif.flt_seq_done_valid = 1'b1;
+      vif.flt_seq_done_op = 3'(OP_WB);
+      vif.flt_seq_tile_valid = 1'b1;
+      vif.flt_seq_tile = wb_tres_q.pop_front();
+      void'(wb_due_q.pop_front());
+    end
+    // flt items
+    if (!vif.flt_seq_item_valid && item_out_q.size() > 0) begin
+      vif.flt_seq_item_valid = 1'b1;
+      vif.flt_seq_item = item_out_q.pop_front();
+    end
+    // tbk
+    vif.tbk_seq_cmd_ready = ($urandom_range(99) < 70);
+    if (tbk_wait_items && align_items_made && items_open == 0 && item_out_q.size() == 0 &&
+        !vif.flt_seq_item_valid && flt_due < 0) begin
+      tbk_wait_items = 1'b0;
+      align_items_made = 1'b0;
+      tbk_due = cycle + $urandom_range(10, 1);
+    end
+    vif.tbk_seq_done_valid = (tbk_due >= 0 && cycle >= tbk_due);
+    if (vif.tbk_seq_done_valid) begin
+      if (!vif.seq_tbk_cmd_valid) seq_owned[cur_parity] = 1'b0;
+      tbk_due = -1;
+    end
+    // rows
+    for (int r = 0; r < ROWS; r++) begin
+      if (row_busy_left[r] > 0) begin
+        row_busy_left[r]--;
+        if (row_busy_left[r] == 0) items_open--;
+      end
+      vif.pea_seq_row_busy[r]   = (row_busy_left[r] > 0);
+      vif.pea_seq_item_ready[r] = (row_busy_left[r] == 0);
+    end
+  endtask
+
+  // handshakes that complete at this edge clear the model's valid
+  bit tile_fire, item_fire;
+
+  task automatic retire();
+    tile_fire = vif.flt_seq_tile_valid && vif.seq_flt_tile_ready;
+    item_fire = vif.flt_seq_item_valid && vif.seq_flt_item_ready;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    if (vif.rst_n) begin
+      dma.sample(cycle);
+      glb.sample();
+      sample ();
+      retire();
+    end
+    @(negedge clk);
+    if (vif.rst_n) drive();
+  endtask
+
+  task automatic wait_jobs(int count);
+    int done_count;
+    do begin
+      step();
+      done_count = 0;
+      foreach (jobs[j]) if (jobs[j].done) done_count++;
+    end while (done_count < count);
+  endtask
+
+  task automatic submit(job_spec job);
+    write_table(job);
+    jobs.push_back(job);
+    issue_q.push_back(job);
+  endtask
+
+  initial begin
+    job_spec a, b, c, d, e, f, g, h;
+    longint bin_x, bin_y, bin_z;
+    mem = new();
+    dma = new(vif, mem);
+    glb = new(vif, mem);
+    vif.rst_n = 1'b0;
+    vif.cmd_job_ctx = '0;
+    vif.cmd_job_live = '0;
+    vif.cmd_seq_job_valid = 1'b0;
+    vif.cmd_seq_job_slot = '0;
+    vif.cmd_seq_abort = '0;
+    vif.cmd_seq_tile_ready = 1'b0;
+    vif.cmd_seq_job_done_ready = 1'b0;
+    vif.dma_seq_td_req_ready = 1'b0;
+    vif.dma_seq_td_valid = 1'b0;
+    vif.dma_rd_data = '0;
+    vif.dma_rd_resp = '0;
+    vif.dma_rd_last = 1'b0;
+    vif.dma_rd_tag = '0;
+    vif.dma_seq_load_req_ready = 1'b0;
+    vif.dma_seq_pf_req_ready = 1'b0;
+    vif.dma_seq_done_valid = '0;
+    vif.dma_rd_done = '0;
+    vif.glb_query_gnt = 1'b0;
+    vif.glb_query_rvalid = 1'b0;
+    vif.glb_query_rdata = '0;
+    vif.glb_path_gnt = 1'b0;
+    vif.glb_path_rvalid = 1'b0;
+    vif.glb_path_rdata = '0;
+    vif.pea_seq_cmd_ready = 1'b0;
+    vif.pea_seq_done_valid = 1'b0;
+    vif.pea_seq_done_op = '0;
+    vif.gpf_seq_cmd_ready = 1'b0;
+    vif.gpf_seq_done_valid = 1'b0;
+    vif.flt_seq_cmd_ready = 1'b0;
+    vif.flt_seq_done_valid = 1'b0;
+    vif.flt_seq_done_op = '0;
+    vif.tbk_seq_cmd_ready = 1'b0;
+    vif.tbk_seq_done_valid = 1'b0;
+    vif.flt_seq_item_valid = 1'b0;
+    vif.flt_seq_item = '0;
+    vif.pea_seq_item_ready = '0;
+    vif.pea_seq_row_busy = '0;
+    vif.flt_seq_tile_valid = 1'b0;
+    vif.flt_seq_tile = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      row_busy_left[r] = 0;
+      row_read_slot[r] = 0;
+    end
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    vif.rst_n = 1'b1;
+
+    bin_x = make_bin(64);
+    bin_y = make_bin(64);
+    bin_z = make_bin(64);
+
+    // NORMAL JOB, THEN THE SAME IMAGE WITH BAD AND OVERSIZED TILES
+    a = make_job(0, bin_x, 1, 4, 4, 4, 4, 4);
+    a.expect_prefetch = 1'b1;
+    b = make_job(1, bin_x, 1, 3, 4, 4, 4, 4);
+    b.tiles[0].anchors = 0;
+    b.tiles[0].expect_status = REC_BAD_TILE;
+    b.tiles[1].query_len = 16 * BANK_BYTES + 1000;
+    b.tiles[1].expect_status = REC_CAPACITY;
+    b.tiles[2].load_error = 1'b1;
+    b.tiles[2].expect_status = REC_BUS_ERROR;
+    b.expect_status = JOB_TILE_ERRORS;
+    // prefetch error of the next job, then a job on the first image
+    c = make_job(2, bin_y, 7, 2, 4, 4, 4, 4);
+    c.pf_error = 1'b1;
+    c.expect_prefetch = 1'b1;
+    c.expect_status = JOB_BUS_ERROR;
+    d = make_job(3, bin_x, 1, 3, 4, 4, 4, 4);
+    d.tiles[1].desc_error = 1'b1;
+    d.expect_status = JOB_TILE_ERRORS;
+    submit(a);
+    submit(b);
+    submit(c);
+    submit(d);
+    wait_jobs(4);
+
+    if (a.prefetches != 1 || b.prefetches != 0 || c.prefetches != 1 || d.prefetches != 0) begin
+      $display("FAIL: prefetches %0d %0d %0d %0d, expected 1 0 1 0", a.prefetches, b.prefetches,
+               c.prefetches, d.prefetches);
+      errors++;
+    end
+    foreach (c.tiles[k]) begin
+      if (c.tiles[k].ops.size() != 0) begin
+        $display("FAIL: tile %0d of the failed prefetch job ran", k);
+        errors++;
+      end
+    end
+
+    mem.error_word.delete((c.bin_addr >> 5) + 5);
+
+    // SPLIT CHANGE IS A BARRIER
+    e = make_job(4, bin_x, 1, 3, 4, 4, 4, 4);
+    f = make_job(5, bin_x, 1, 3, 3, 5, 4, 4);
+    f.expect_prefetch = 1'b1;
+    submit(e);
+    submit(f);
+    wait_jobs(6);
+    if (f.first_request_cycle <= e.done_cycle) begin
+      $display("FAIL: job of a new split requested at %0d before the previous job ended at %0d",
+               f.first_request_cycle, e.done_cycle);
+      errors++;
+    end
+    if (f.prefetches != 1) begin
+      $display("FAIL: new split loaded its image %0d times", f.prefetches);
+      errors++;
+    end
+
+    // ABORT DURING A SLOW PREFETCH, THEN A JOB ON THE SAME IMAGE
+    dma.pf_latency_min = 600;
+    dma.pf_latency_max = 700;
+    g = make_job(6, bin_z, 3, 3, 3, 5, 4, 4);
+    g.abort_on_prefetch = 1'b1;
+    g.expect_status = JOB_ABORTED;
+    h = make_job(7, bin_z, 3, 3, 3, 5, 4, 4);
+    submit(g);
+    submit(h);
+    wait_jobs(8);
+    dma.pf_latency_min = 40;
+    dma.pf_latency_max = 200;
+    if (g.prefetches != 1 || h.prefetches != 1) begin
+      $display("FAIL: aborted prefetch %0d, reload by the next job %0d", g.prefetches,
+               h.prefetches);
+      errors++;
+    end
+
+    // ABORT IN MID-EXECUTE
+    begin
+      job_spec m = make_job(8, bin_z, 3, 4, 3, 5, 4, 4);
+      job_spec n = make_job(9, bin_z, 3, 2, 3, 5, 4, 4);
+      m.abort = 1'b1;
+      m.abort_after_ops = 7;
+      m.expect_status = JOB_ABORTED;
+      submit(m);
+      submit(n);
+      wait_jobs(10);
+    end
+
+    // RANDOM JOBS
+    for (int j = 10; j < 16; j++) begin
+      longint bin_list[3] = '{bin_x, bin_y, bin_z};
+      job_spec r = make_job(
+          j, bin_list[$urandom_range(2)], (j == 12) ? 9 : 1, $urandom_range(4, 1), 4, 4, 4, 4
+      );
+      submit(r);
+    end
+    wait_jobs(16);
+    repeat (100) step();
+
+    // RECORD STATUS AND OPERATION ORDER PER TILE
+    foreach (jobs[j]) begin
+      foreach (jobs[j].tiles[k]) begin
+        tile_spec tile = jobs[j].tiles[k];
+        int expected_ops[$];
+        if (!fits(jobs[j], tile) && tile.expect_status == REC_OK) tile.expect_status = REC_CAPACITY;
+        if (tile.anchors == 0) tile.expect_status = REC_BAD_TILE;
+        if (jobs[j].abort || jobs[j].pf_error) continue;
+        if (tile.desc_error) begin
+          if (tile.ops.size() != 0 || !tile.result_seen) begin
+            $display("FAIL: job %0d tile %0d with a descriptor error", jobs[j].id, k);
+            errors++;
+          end
+          continue;
+        end
+        if (tile.expect_status == REC_OK) expected_ops = '{OP_LC, OP_EDIT, OP_GC, OP_ALIGN, OP_WB};
+        else expected_ops = '{OP_WB};
+        if (tile.ops != expected_ops || tile.record_status != tile.expect_status ||
+            !tile.result_seen) begin
+          $display("FAIL: job %0d tile %0d ops %p status %0d result %0d, expected %p status %0d",
+                   jobs[j].id, k, tile.ops, tile.record_status, tile.result_seen, expected_ops,
+                   tile.expect_status);
+          errors++;
+        end
+      end
+      if (jobs[j].abort) begin
+        foreach (jobs[j].tiles[k]) begin
+          int ops[$] = jobs[j].tiles[k].ops;
+          if (ops.size() > 0 && ops[ops.size()-1] == OP_ALIGN) begin
+            $display("FAIL: aborted tile %0d ended in ALIGN without RELEASE", k);
+            errors++;
+          end
+        end
+      end
+    end
+
+    if (swaps < 3) begin
+      $display("FAIL: only %0d swaps", swaps);
+      errors++;
+    end
+    if (overlap_seen == 0) begin
+      $display("FAIL: no load overlapped Execute");
+      errors++;
+    end
+    if (switch_exact < 10 || items_checked < 50 || multicast_seen == 0) begin
+      $display("FAIL: %0d exact mode switches, %0d items, %0d multicast writes", switch_exact,
+               items_checked, multicast_seen);
+      errors++;
+    end
+    $display("mode switches: %0d measured at 3 cycles, %0d longer (idle between tiles)",
+             switch_exact, switch_other);
+    if (errors == 0)
+      $display(
+          "PASS: tb_hsl_seq ROWS=%0d, %0d jobs, %0d items, %0d swaps",
+          ROWS,
+          jobs.size(),
+          items_checked,
+          swaps
+      );
+    else $display("FAIL: tb_hsl_seq with %0d errors", errors);
+    if (errors != 0) $fatal(1, "tb_hsl_seq failed");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,411 @@
+// One feeder lane: gathers packed bases from the global buffer into sequence-buffer words.
+module hsl_seq_feed_lane (
+    input wire clk,
+    input wire rst_n,
+
+    // COMMAND
+    input  wire        cmd_valid,
+    output wire        cmd_ready,
+    input  wire        cmd_topo,       // area is the topology sequence area
+    input  wire        cmd_use_path,
+    input  wire [15:0] cmd_path_addr,
+    input  wire [15:0] cmd_area_base,
+    input  wire [31:0] cmd_start,
+    input  wire [11:0] cmd_length,
+    input  wire [15:0] topo_base,
+    input  wire        topo_clear,
+
+    // GLOBAL BUFFER PORT
+    output wire         glb_req,
+    output wire         glb_we,
+    output wire [ 15:0] glb_addr,
+    output wire [255:0] glb_wdata,
+    input  wire         glb_gnt,
+    input  wire         glb_rvalid,
+    input  wire [255:0] glb_rdata,
+
+    // SEQUENCE BUFFER WORDS
+    output wire         out_valid,
+    input  wire         out_ready,
+    output wire [  3:0] out_addr,
+    output wire [255:0] out_data,
+    output wire         done
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  localparam integer BASE_OFF_W = 7;
+  localparam integer COUNT_W = 8;
+  localparam integer TOTAL_W = 12;
+  localparam integer FIFO_DEPTH = 8;
+  localparam integer FIFO_COUNT_W = 4;
+  localparam integer OUT_W = HSL_DATA_W + 4;
+  localparam integer ENTRY_IDX_W = 9;
+  localparam [TOTAL_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[TOTAL_W-1:0];
+  localparam [COUNT_W-1:0] WORD_BASES = 8'd128;
+  localparam [4:0] CREDIT_LIMIT = FIFO_DEPTH[4:0] - 5'd1;
+
+  // STATES
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_HEADER = 3'd1;
+  localparam [2:0] ST_RECORD = 3'd2;
+  localparam [2:0] ST_ENTRY = 3'd3;
+  localparam [2:0] ST_DATA = 3'd4;
+  localparam [2:0] ST_FLUSH = 3'd5;
+  localparam [2:0] ST_DRAIN = 3'd6;
+
+  // READ KINDS
+  localparam [1:0] RD_HEADER = 2'd0;
+  localparam [1:0] RD_RECORD = 2'd1;
+  localparam [1:0] RD_ENTRY = 2'd2;
+  localparam [1:0] RD_DATA = 2'd3;
+
+  reg  [               2:0] state_q;
+  reg                       use_path_q;
+  reg                       topo_q;
+  reg  [HSL_GLB_ADDR_W-1:0] path_addr_q;
+  reg  [HSL_GLB_ADDR_W-1:0] area_q;
+  // Bases past the 16-bit word address of a half cannot occur, so the top
+  // bits of a start position are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [    HSL_QPOS_W-1:0] start_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [       TOTAL_W-1:0] total_q;
+  reg  [   ENTRY_IDX_W-1:0] entries_q;
+  reg  [   ENTRY_IDX_W-1:0] entry_q;
+  reg  [    HSL_DATA_W-1:0] entry_word_q;
+  reg                       cache_valid_q;
+  reg  [HSL_GLB_ADDR_W-1:0] cache_words_q;
+
+  // read port
+  reg                       req_q;
+  reg  [HSL_GLB_ADDR_W-1:0] addr_q;
+  reg  [               1:0] kind_q;
+  reg                       wait_q;
+  reg  [               1:0] rd_kind_q;
+  reg  [    BASE_OFF_W-1:0] rd_off_q;
+  reg  [       COUNT_W-1:0] rd_count_q;
+
+  // current stretch
+  reg                       stretch_q;
+  reg  [HSL_GLB_ADDR_W-1:0] cur_addr_q;
+  reg  [    BASE_OFF_W-1:0] cur_off_q;
+  reg  [       TOTAL_W-1:0] cur_left_q;
+
+  // accumulator
+  reg                       align_valid_q;
+  reg  [    HSL_DATA_W-1:0] align_q;
+  reg  [       COUNT_W-1:0] align_count_q;
+  reg  [    HSL_DATA_W-1:0] acc_q;
+  reg  [       COUNT_W-1:0] fill_q;
+  reg  [               3:0] word_q;
+
+  wire                      read_fire;
+  wire                      rdata_here;
+  wire [       COUNT_W-1:0] step_room;
+  wire [       COUNT_W-1:0] step_count;
+  wire [  FIFO_COUNT_W-1:0] fifo_count;
+  wire [               2:0] tokens;
+  wire                      credit;
+  wire                      push;
+  wire [    HSL_DATA_W-1:0] push_data;
+  wire                      fifo_in_ready;
+  wire                      pipe_empty;
+
+  assign read_fire = req_q && glb_gnt;
+  assign rdata_here = glb_rvalid && wait_q;
+  assign step_room = WORD_BASES - {1'b0, cur_off_q};
+  assign step_count = (cur_left_q < {4'd0, step_room}) ? cur_left_q[COUNT_W-1:0] : step_room;
+  assign tokens = {2'd0, req_q && (kind_q == RD_DATA)} +
+      {2'd0, wait_q && (rd_kind_q == RD_DATA)} + {2'd0, align_valid_q};
+  assign credit = ({1'b0, fifo_count} + {2'd0, tokens}) < CREDIT_LIMIT;
+  assign pipe_empty = !req_q && !wait_q && !align_valid_q;
+
+  // FIELDS OF THE ARRIVING WORD
+  // Only the sequence offset of the bin header and the sequence stretch of a
+  // path entry are needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    HSL_PENT_W-1:0] entry;
+  wire [    HSL_QPOS_W-1:0] entry_start;
+  wire [              31:0] header_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [HSL_GLB_ADDR_W-1:0] header_words;
+  wire [   ENTRY_IDX_W-1:0] record_entries;
+  wire [       TOTAL_W-1:0] entry_length;
+  wire [              15:0] entry_length_full;
+
+  assign header_offset = glb_rdata[HSL_BH_SEQ_OFF_LSB+:HSL_BH_FIELD_W];
+  assign header_words = header_offset[HSL_BEAT_SHIFT+:HSL_GLB_ADDR_W];
+  assign record_entries = glb_rdata[HSL_PREC_VERTICES_LSB+:ENTRY_IDX_W];
+  assign entry = entry_word_q[entry_q[1:0]*HSL_PENT_W+:HSL_PENT_W];
+  assign entry_start = {{(HSL_QPOS_W - 24) {1'b0}}, entry[HSL_PENT_SEQ_BASE_LSB+:24]};
+  assign entry_length_full = entry[HSL_PENT_SEQ_LEN_LSB+:16];
+  assign entry_length = (entry_length_full > {4'd0, total_q}) ? total_q :
+      entry_length_full[TOTAL_W-1:0];
+
+  // CONTROL
+  wire [TOTAL_W-1:0] cmd_total;
+  wire [HSL_GLB_ADDR_W-1:0] area_base_now;
+  wire stretch_end;
+
+  assign cmd_total = (cmd_length > MAX_BASES) ? MAX_BASES : cmd_length;
+  assign area_base_now = topo_q ? (topo_base + cache_words_q) : area_q;
+  assign stretch_end = stretch_q && (cur_left_q == {TOTAL_W{1'b0}});
+  assign cmd_ready = (state_q == ST_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= ST_IDLE;
+      use_path_q    <= 1'b0;
+      topo_q        <= 1'b0;
+      path_addr_q   <= {HSL_GLB_ADDR_W{1'b0}};
+      area_q        <= {HSL_GLB_ADDR_W{1'b0}};
+      start_q       <= {HSL_QPOS_W{1'b0}};
+      total_q       <= {TOTAL_W{1'b0}};
+      entries_q     <= {ENTRY_IDX_W{1'b0}};
+      entry_q       <= {ENTRY_IDX_W{1'b0}};
+      entry_word_q  <= {HSL_DATA_W{1'b0}};
+      cache_valid_q <= 1'b0;
+      cache_words_q <= {HSL_GLB_ADDR_W{1'b0}};
+      req_q         <= 1'b0;
+      addr_q        <= {HSL_GLB_ADDR_W{1'b0}};
+      kind_q        <= RD_DATA;
+      wait_q        <= 1'b0;
+      rd_kind_q     <= RD_DATA;
+      rd_off_q      <= {BASE_OFF_W{1'b0}};
+      rd_count_q    <= {COUNT_W{1'b0}};
+      stretch_q     <= 1'b0;
+      cur_addr_q    <= {HSL_GLB_ADDR_W{1'b0}};
+      cur_off_q     <= {BASE_OFF_W{1'b0}};
+      cur_left_q    <= {TOTAL_W{1'b0}};
+    end else begin
+      // read tracking, data returns the cycle after the grant
+      wait_q <= read_fire;
+      if (read_fire) begin
+        rd_kind_q  <= kind_q;
+        rd_off_q   <= cur_off_q;
+        rd_count_q <= step_count;
+        req_q      <= 1'b0;
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          if (cmd_valid) begin
+            use_path_q <= cmd_use_path;
+            topo_q <= cmd_topo;
+            path_addr_q <= cmd_path_addr;
+            area_q <= cmd_area_base;
+            start_q <= cmd_start;
+            total_q <= cmd_total;
+            entry_q <= {ENTRY_IDX_W{1'b0}};
+            if (cmd_total == {TOTAL_W{1'b0}}) begin
+              state_q <= ST_FLUSH;
+            end else if (cmd_topo && !cache_valid_q) begin
+              req_q   <= 1'b1;
+              addr_q  <= topo_base;
+              kind_q  <= RD_HEADER;
+              state_q <= ST_HEADER;
+            end else if (cmd_use_path) begin
+              req_q   <= 1'b1;
+              addr_q  <= cmd_path_addr;
+              kind_q  <= RD_RECORD;
+              state_q <= ST_RECORD;
+            end else begin
+              state_q <= ST_DATA;
+            end
+          end
+        end
+
+        ST_HEADER: begin
+          if (rdata_here) begin
+            cache_valid_q <= 1'b1;
+            cache_words_q <= header_words;
+            if (use_path_q) begin
+              req_q   <= 1'b1;
+              addr_q  <= path_addr_q;
+              kind_q  <= RD_RECORD;
+              state_q <= ST_RECORD;
+            end else begin
+              state_q <= ST_DATA;
+            end
+          end
+        end
+
+        ST_RECORD: begin
+          if (rdata_here) begin
+            entries_q <= record_entries;
+            if (record_entries == {ENTRY_IDX_W{1'b0}}) begin
+              state_q <= ST_FLUSH;
+            end else begin
+              req_q   <= 1'b1;
+              addr_q  <= path_addr_q + 1'b1;
+              kind_q  <= RD_ENTRY;
+              state_q <= ST_ENTRY;
+            end
+          end
+        end
+
+        ST_ENTRY: begin
+          if (rdata_here) begin
+            entry_word_q <= glb_rdata;
+            state_q      <= ST_DATA;
+          end
+        end
+
+        ST_DATA: begin
+          // open the next stretch
+          if (!stretch_q) begin
+            stretch_q <= 1'b1;
+            if (use_path_q) begin
+              cur_addr_q <= area_base_now + entry_start[BASE_OFF_W+:HSL_GLB_ADDR_W];
+              cur_off_q <= entry_start[BASE_OFF_W-1:0];
+              cur_left_q <= entry_length;
+              total_q <= total_q - entry_length;
+            end else begin
+              cur_addr_q <= area_base_now + start_q[BASE_OFF_W+:HSL_GLB_ADDR_W];
+              cur_off_q <= start_q[BASE_OFF_W-1:0];
+              cur_left_q <= total_q;
+              total_q <= {TOTAL_W{1'b0}};
+            end
+          end else if (!req_q && !stretch_end && credit) begin
+            req_q  <= 1'b1;
+            addr_q <= cur_addr_q;
+            kind_q <= RD_DATA;
+          end else if (stretch_end && !req_q) begin
+            stretch_q <= 1'b0;
+            if (use_path_q && (total_q != {TOTAL_W{1'b0}}) && (entry_q + 1'b1 < entries_q)) begin
+              entry_q <= entry_q + 1'b1;
+              if (entry_q[1:0] == 2'd3) begin
+                req_q <= 1'b1;
+                addr_q  <= path_addr_q + 1'b1 + {{(HSL_GLB_ADDR_W - ENTRY_IDX_W + 2) {1'b0}},
+                                                 entry_q[ENTRY_IDX_W-1:2]} + 1'b1;
+                kind_q <= RD_ENTRY;
+                state_q <= ST_ENTRY;
+              end
+            end else begin
+              state_q <= ST_FLUSH;
+            end
+          end
+          if (read_fire && (kind_q == RD_DATA)) begin
+            cur_addr_q <= cur_addr_q + 1'b1;
+            cur_off_q  <= {BASE_OFF_W{1'b0}};
+            cur_left_q <= cur_left_q - {{(TOTAL_W - COUNT_W) {1'b0}}, step_count};
+          end
+        end
+
+        ST_FLUSH: begin
+          if (pipe_empty && fifo_in_ready) begin
+            state_q <= ST_DRAIN;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (fifo_count == {FIFO_COUNT_W{1'b0}} && !out_valid) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+
+      if (topo_clear) begin
+        cache_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign done = (state_q == ST_DRAIN) && (fifo_count == {FIFO_COUNT_W{1'b0}}) && !out_valid;
+
+  // ALIGN STAGE
+  wire [HSL_DATA_W-1:0] shifted;
+  wire [HSL_DATA_W-1:0] keep_mask;
+
+  assign shifted = glb_rdata >> {rd_off_q, 1'b0};
+  assign keep_mask = (rd_count_q[7]) ? {HSL_DATA_W{1'b1}} :
+      ~({HSL_DATA_W{1'b1}} << {rd_count_q[6:0], 1'b0});
+
+  // ACCUMULATE STAGE
+  wire [2*HSL_DATA_W-1:0] combined;
+  wire [     COUNT_W-1:0] fill_next;
+  wire                    emit;
+  wire                    flush_emit;
+
+  assign combined = {{HSL_DATA_W{1'b0}}, acc_q} |
+      ({{HSL_DATA_W{1'b0}}, align_q} << {fill_q[6:0], 1'b0});
+  assign fill_next = fill_q + align_count_q;
+  assign emit = align_valid_q && fill_next[7];
+  assign flush_emit = (state_q == ST_FLUSH) && pipe_empty && fifo_in_ready &&
+      (fill_q != {COUNT_W{1'b0}});
+  assign push = emit || flush_emit;
+  assign push_data = emit ? combined[HSL_DATA_W-1:0] : acc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_valid_q <= 1'b0;
+      align_count_q <= {COUNT_W{1'b0}};
+      fill_q        <= {COUNT_W{1'b0}};
+      word_q        <= 4'd0;
+    end else begin
+      align_valid_q <= rdata_here && (rd_kind_q == RD_DATA);
+      if (rdata_here) begin
+        align_count_q <= rd_count_q;
+      end
+
+      if (align_valid_q) begin
+        fill_q <= {1'b0, fill_next[6:0]};
+      end else if (flush_emit) begin
+        fill_q <= {COUNT_W{1'b0}};
+      end
+
+      if (push) begin
+        word_q <= word_q + 4'd1;
+      end
+      if ((state_q == ST_IDLE) && cmd_valid) begin
+        word_q <= 4'd0;
+        fill_q <= {COUNT_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdata_here) begin
+      align_q <= shifted & keep_mask;
+    end
+    if (align_valid_q) begin
+      acc_q <= emit ? combined[2*HSL_DATA_W-1:HSL_DATA_W] : combined[HSL_DATA_W-1:0];
+    end else if (flush_emit || ((state_q == ST_IDLE) && cmd_valid)) begin
+      acc_q <= {HSL_DATA_W{1'b0}};
+    end
+  end
+
+  // OUTPUT QUEUE
+  wire [OUT_W-1:0] fifo_out;
+
+  hsl_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (fifo_in_ready),
+      .in_data  ({word_q, push_data}),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  assign out_data  = fifo_out[HSL_DATA_W-1:0];
+  assign out_addr  = fifo_out[HSL_DATA_W+:4];
+
+  assign glb_req   = req_q;
+  assign glb_we    = 1'b0;
+  assign glb_addr  = addr_q;
+  assign glb_wdata = {HSL_DATA_W{1'b0}};
+
+endmodule

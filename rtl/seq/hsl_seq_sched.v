@@ -1,0 +1,346 @@
+// Row scheduler: ready queue, row placement and item hand-over to the PE rows.
+module hsl_seq_sched #(
+    parameter integer ROWS = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ITEMS FROM THE FILTER
+    input  wire         flt_seq_item_valid,
+    output wire         seq_flt_item_ready,
+    input  wire [143:0] flt_seq_item,
+
+    // ITEMS TO THE ROWS
+    output wire [ROWS-1:0] seq_pea_item_valid,
+    input  wire [ROWS-1:0] pea_seq_item_ready,
+    output wire [   143:0] seq_pea_item,
+    input  wire [ROWS-1:0] pea_seq_row_busy,
+
+    // MODE
+    output wire       item_req_valid,
+    output wire [1:0] item_req_mode,
+    input  wire       item_grant,
+    output wire       item_pending,
+    output wire       item_issue,
+
+    // FEEDER COMMANDS
+    output wire            query_cmd_valid,
+    input  wire            query_cmd_ready,
+    output wire [ROWS-1:0] query_cmd_rows,
+    output wire            query_cmd_slot,
+    output wire [   143:0] query_cmd_item,
+    output wire            path_cmd_valid,
+    input  wire            path_cmd_ready,
+    output wire [ROWS-1:0] path_cmd_rows,
+    output wire            path_cmd_slot,
+    output wire [   143:0] path_cmd_item,
+    input  wire            query_done_valid,
+    input  wire [ROWS-1:0] query_done_rows,
+    input  wire            path_done_valid,
+    input  wire [ROWS-1:0] path_done_rows,
+
+    output wire stall_spad
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer QUEUE_W = HSL_ITEM_W + ROW_W + 1;
+  localparam integer RANK_W = 5;
+  localparam integer BLOCK_W = 5;
+  localparam integer MOD_W = RANK_W + 4;
+
+  genvar r;
+  integer                  i;
+
+  // INTAKE AND TARGET ROW
+  // A bubble's edit-distance item goes to first_row + rank mod rows. The
+  // remainder is formed by five restoring steps on the 5-bit rank.
+  wire                     in_valid;
+  wire                     in_ready;
+  wire    [HSL_ITEM_W-1:0] in_item;
+
+  hsl_skid #(
+      .WIDTH(HSL_ITEM_W)
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (flt_seq_item_valid),
+      .in_ready (seq_flt_item_ready),
+      .in_data  (flt_seq_item),
+      .out_valid(in_valid),
+      .out_ready(in_ready),
+      .out_data (in_item)
+  );
+
+  wire [RANK_W-1:0] in_rank;
+  wire [BLOCK_W-1:0] in_block;
+  wire [3:0] in_first;
+  wire in_fixed;
+  reg [MOD_W-1:0] remainder;
+  wire [ROW_W-1:0] in_row;
+
+  assign in_rank  = in_item[HSL_ITEM_RANK_LSB+:RANK_W];
+  assign in_block = in_item[HSL_ITEM_ROWS_LSB+:BLOCK_W];
+  assign in_first = in_item[HSL_ITEM_FIRST_ROW_LSB+:4];
+  assign in_fixed = in_item[HSL_ITEM_EDIT_BIT] && (in_block != {BLOCK_W{1'b0}});
+
+  always @(*) begin
+    remainder = {{(MOD_W - RANK_W) {1'b0}}, in_rank};
+    for (i = 4; i >= 0; i = i - 1) begin
+      if (remainder >= ({{(MOD_W - BLOCK_W) {1'b0}}, in_block} << i)) begin
+        remainder = remainder - ({{(MOD_W - BLOCK_W) {1'b0}}, in_block} << i);
+      end
+    end
+  end
+
+  // The block wraps around the array, so only the row bits of the sum are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [3:0] in_row_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_row_full = in_first + remainder[3:0];
+  assign in_row = in_row_full[ROW_W-1:0];
+
+  // READY QUEUE
+  wire                  head_valid;
+  wire                  head_ready;
+  wire [   QUEUE_W-1:0] head;
+  wire [HSL_ITEM_W-1:0] head_item;
+  wire [     ROW_W-1:0] head_row;
+  wire                  head_fixed;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsl_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(ROWS)
+  ) u_ready_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  ({in_fixed, in_row, in_item}),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_data (head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign head_item  = head[HSL_ITEM_W-1:0];
+  assign head_row   = head[HSL_ITEM_W+:ROW_W];
+  assign head_fixed = head[QUEUE_W-1];
+
+  // ROW STATE
+  // Each row fills its two sequence slots alternately, and the row reads
+  // them in the same order, so the slot being filled is never the one in use.
+  reg  [      ROWS-1:0] pend_q;
+  reg  [      ROWS-1:0] fill_slot_q;
+  reg  [      ROWS-1:0] query_need_q;
+  reg  [      ROWS-1:0] query_busy_q;
+  reg  [      ROWS-1:0] path_need_q;
+  reg  [      ROWS-1:0] path_busy_q;
+  reg  [HSL_ITEM_W-1:0] row_item_q   [0:ROWS-1];
+
+  wire [      ROWS-1:0] loaded;
+  wire [      ROWS-1:0] open_rows;
+  wire [      ROWS-1:0] idle_rows;
+
+  assign loaded    = pend_q & ~query_need_q & ~path_need_q;
+  assign open_rows = ~pend_q;
+  assign idle_rows = ~pend_q & ~pea_seq_row_busy;
+
+  // PLACEMENT
+  reg  [ROW_W-1:0] open_pick;
+  reg  [ROW_W-1:0] idle_pick;
+  wire [ROW_W-1:0] place_row;
+  wire             place;
+
+  always @(*) begin
+    open_pick = {ROW_W{1'b0}};
+    idle_pick = {ROW_W{1'b0}};
+    for (i = ROWS - 1; i >= 0; i = i - 1) begin
+      if (open_rows[i]) begin
+        open_pick = i[ROW_W-1:0];
+      end
+      if (idle_rows[i]) begin
+        idle_pick = i[ROW_W-1:0];
+      end
+    end
+  end
+
+  assign place_row = head_fixed ? head_row : ((idle_rows != {ROWS{1'b0}}) ? idle_pick : open_pick);
+  assign place = head_valid && open_rows[place_row];
+  assign head_ready = place;
+
+  // FEEDER COMMANDS
+  // The query gap of a bubble is written once to every row waiting for the
+  // same query range in the same slot.
+  reg  [ROW_W-1:0] query_pick;
+  reg  [ROW_W-1:0] path_pick;
+  reg              query_any;
+  reg              path_any;
+  wire [ ROWS-1:0] query_todo;
+  wire [ ROWS-1:0] path_todo;
+
+  assign query_todo = query_need_q & ~query_busy_q;
+  assign path_todo  = path_need_q & ~path_busy_q;
+
+  always @(*) begin
+    query_pick = {ROW_W{1'b0}};
+    path_pick  = {ROW_W{1'b0}};
+    query_any  = 1'b0;
+    path_any   = 1'b0;
+    for (i = ROWS - 1; i >= 0; i = i - 1) begin
+      if (query_todo[i]) begin
+        query_pick = i[ROW_W-1:0];
+        query_any  = 1'b1;
+      end
+      if (path_todo[i]) begin
+        path_pick = i[ROW_W-1:0];
+        path_any  = 1'b1;
+      end
+    end
+  end
+
+  wire [HSL_ITEM_W-1:0] query_item;
+  wire [ROWS-1:0] query_group;
+
+  assign query_item = row_item_q[query_pick];
+
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_group
+      assign query_group[r] = query_todo[r] && (fill_slot_q[r] == fill_slot_q[query_pick]) &&
+          (row_item_q[r][HSL_ITEM_Q_START_LSB+:HSL_QPOS_W+HSL_ITEM_LEN_W] ==
+           query_item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W+HSL_ITEM_LEN_W]) &&
+          (row_item_q[r][HSL_ITEM_SLOT_LSB+:HSL_SLOT_W+1] ==
+           query_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W+1]);
+    end
+  endgenerate
+
+  wire query_fire;
+  wire path_fire;
+  wire [ROWS-1:0] path_onehot;
+
+  assign query_cmd_valid = query_any;
+  assign query_cmd_rows = query_group;
+  assign query_cmd_slot = fill_slot_q[query_pick];
+  assign query_cmd_item = query_item;
+  assign query_fire = query_cmd_valid && query_cmd_ready;
+
+  assign path_onehot = {{(ROWS - 1) {1'b0}}, 1'b1} << path_pick;
+  assign path_cmd_valid = path_any;
+  assign path_cmd_rows = path_onehot;
+  assign path_cmd_slot = fill_slot_q[path_pick];
+  assign path_cmd_item = row_item_q[path_pick];
+  assign path_fire = path_cmd_valid && path_cmd_ready;
+
+  // HAND-OVER
+  // A row is offered its item only while it shows ready, and the offer is
+  // registered, so the hand-over completes in the cycle after the pick.
+  reg  [      ROWS-1:0] offer_q;
+  reg  [HSL_ITEM_W-1:0] offer_item_q;
+  reg  [     ROW_W-1:0] offer_pick;
+  reg                   offer_any;
+  wire [      ROWS-1:0] offer_ok;
+  wire                  offer_fire;
+  wire                  offer_free;
+  wire [HSL_ITEM_W-1:0] offer_item;
+  wire                  pick_fire;
+
+  assign offer_fire = |(offer_q & pea_seq_item_ready);
+  assign offer_free = (offer_q == {ROWS{1'b0}}) || offer_fire;
+  assign offer_ok   = loaded & pea_seq_item_ready & ~offer_q;
+
+  always @(*) begin
+    offer_pick = {ROW_W{1'b0}};
+    offer_any  = 1'b0;
+    for (i = ROWS - 1; i >= 0; i = i - 1) begin
+      if (offer_ok[i]) begin
+        offer_pick = i[ROW_W-1:0];
+        offer_any  = 1'b1;
+      end
+    end
+  end
+
+  assign offer_item = row_item_q[offer_pick];
+  assign item_req_valid = offer_any && offer_free;
+  assign item_req_mode = offer_item[HSL_ITEM_EDIT_BIT] ? HSL_MODE_EDIT : HSL_MODE_ALIGN;
+  assign pick_fire = item_req_valid && item_grant;
+  assign item_pending = (offer_q != {ROWS{1'b0}});
+  assign item_issue = offer_fire;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q      <= {ROWS{1'b0}};
+      offer_item_q <= {HSL_ITEM_W{1'b0}};
+    end else begin
+      if (pick_fire) begin
+        offer_q      <= {{(ROWS - 1) {1'b0}}, 1'b1} << offer_pick;
+        offer_item_q <= offer_item;
+      end else if (offer_fire) begin
+        offer_q <= {ROWS{1'b0}};
+      end
+    end
+  end
+
+  assign seq_pea_item_valid = offer_q;
+  assign seq_pea_item = offer_item_q;
+
+  // ROW STATE UPDATE
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_row
+      wire placed_here;
+      wire picked_here;
+
+      assign placed_here = place && (place_row == r);
+      assign picked_here = pick_fire && (offer_pick == r);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_q[r]       <= 1'b0;
+          fill_slot_q[r]  <= 1'b0;
+          query_need_q[r] <= 1'b0;
+          query_busy_q[r] <= 1'b0;
+          path_need_q[r]  <= 1'b0;
+          path_busy_q[r]  <= 1'b0;
+        end else begin
+          if (placed_here) begin
+            pend_q[r]       <= 1'b1;
+            query_need_q[r] <= 1'b1;
+            path_need_q[r]  <= 1'b1;
+          end else if (picked_here) begin
+            pend_q[r]      <= 1'b0;
+            fill_slot_q[r] <= !fill_slot_q[r];
+          end
+
+          if (query_fire && query_group[r]) begin
+            query_busy_q[r] <= 1'b1;
+          end
+          if (query_done_valid && query_done_rows[r]) begin
+            query_busy_q[r] <= 1'b0;
+            query_need_q[r] <= 1'b0;
+          end
+
+          if (path_fire && path_onehot[r]) begin
+            path_busy_q[r] <= 1'b1;
+          end
+          if (path_done_valid && path_done_rows[r]) begin
+            path_busy_q[r] <= 1'b0;
+            path_need_q[r] <= 1'b0;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (placed_here) begin
+          row_item_q[r] <= head_item;
+        end
+      end
+    end
+  endgenerate
+
+  assign stall_spad = |(loaded & ~pea_seq_row_busy & ~pea_seq_item_ready);
+
+endmodule

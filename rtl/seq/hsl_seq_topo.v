@@ -1,0 +1,334 @@
+// Topology halves, their tags, the next-bin prefetch and the half swap.
+module hsl_seq_topo #(
+    parameter integer GLB_ROW_W = 10
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [1583:0] cmd_job_ctx,
+
+    // JOB STATE
+    input  wire [5:0] order_slots,
+    input  wire [1:0] order_count,
+    input  wire [2:0] job_kill,
+    input  wire [2:0] cmd_seq_abort,
+    input  wire [2:0] job_split_change,
+    input  wire       job_done_valid,
+    input  wire [1:0] job_done_slot,
+    output wire [2:0] pf_busy,
+    output wire       pf_fail_valid,
+    output wire [1:0] pf_fail_slot,
+    output wire [1:0] pf_fail_resp,
+
+    // PREFETCH REQUESTS
+    output wire        seq_dma_pf_req_valid,
+    input  wire        dma_seq_pf_req_ready,
+    output wire [89:0] seq_dma_pf_req,
+    input  wire        pf_done_valid,
+    input  wire [11:0] pf_done,
+
+    // EXECUTE START
+    input  wire [ 1:0] exec_slot,
+    output wire        exec_topo_ready,
+    output wire        exec_topo_half,
+    output wire [15:0] exec_topo_base,
+    input  wire        exec_start,
+    output wire        seq_gpf_swap,
+    output wire        topo_changed
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  localparam integer SPLIT_W = 4 * HSL_JD_BANKS_W;
+  localparam integer TAG_W = HSL_ADDR_W + HSL_JD_BIN_SIZE_W + HSL_JD_BIN_GEN_W + SPLIT_W;
+
+  genvar h;
+  genvar s;
+
+  // JOB IMAGE TAGS
+  wire [TAG_W-1:0] job_tag[0:HSL_NUM_SLOTS-1];
+
+  generate
+    for (s = 0; s < HSL_NUM_SLOTS; s = s + 1) begin : g_job_tag
+      assign job_tag[s] = {
+        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:SPLIT_W],
+        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_BIN_GEN_LSB+:HSL_JD_BIN_GEN_W],
+        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_JD_BIN_SIZE_W],
+        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_BIN_ADDR_LSB+:HSL_ADDR_W]
+      };
+    end
+  endgenerate
+
+  // HALF STATE
+  reg  [        TAG_W-1:0] tag_q          [              0:1];
+  reg  [              1:0] valid_q;
+  reg  [              1:0] loading_q;
+  reg  [   HSL_SLOT_W-1:0] loader_q       [              0:1];
+  reg  [              1:0] owner_valid_q;
+  reg  [   HSL_SLOT_W-1:0] owner_q        [              0:1];
+  reg                      active_q;
+  reg                      active_valid_q;
+
+  // JOB ASSIGNMENT
+  reg  [HSL_NUM_SLOTS-1:0] assigned_q;
+  reg  [HSL_NUM_SLOTS-1:0] job_half_q;
+
+  wire [   HSL_SLOT_W-1:0] order          [0:HSL_NUM_SLOTS-1];
+  wire [HSL_NUM_SLOTS-1:0] order_valid;
+
+  generate
+    for (s = 0; s < HSL_NUM_SLOTS; s = s + 1) begin : g_order
+      assign order[s] = order_slots[s*HSL_SLOT_W+:HSL_SLOT_W];
+      assign order_valid[s] = (order_count > s);
+    end
+  endgenerate
+
+  // the oldest job without a half
+  wire                  cand_valid;
+  wire [HSL_SLOT_W-1:0] cand_slot;
+  wire                  cand_is_head;
+
+  assign cand_valid = (order_valid[0] && !assigned_q[order[0]]) ||
+      (order_valid[1] && !assigned_q[order[1]]) || (order_valid[2] && !assigned_q[order[2]]);
+  assign cand_slot = (order_valid[0] && !assigned_q[order[0]]) ? order[0] :
+      (order_valid[1] && !assigned_q[order[1]]) ? order[1] : order[2];
+  assign cand_is_head = (cand_slot == order[0]);
+
+  wire [1:0] cand_match;
+  wire [1:0] half_free;
+  wire       cand_barrier;
+  wire       cand_fresh;
+
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_half
+      assign cand_match[h] = (valid_q[h] || loading_q[h]) && (tag_q[h] == job_tag[cand_slot]);
+      assign half_free[h]  = !loading_q[h] && !owner_valid_q[h];
+    end
+  endgenerate
+
+  assign cand_barrier = job_split_change[cand_slot];
+  assign cand_fresh   = cand_barrier && cand_is_head;
+
+  // PREFETCH CONTROL
+  reg                   req_valid_q;
+  reg  [HSL_DREQ_W-1:0] req_q;
+  reg                   pf_active_q;
+  reg                   pf_half_q;
+
+  wire                  req_fire;
+  wire                  cand_leaving;
+  wire                  assign_match;
+  wire                  assign_load;
+  wire                  load_half;
+  wire                  load_start;
+  wire                  load_slot_is_cand;
+  wire [HSL_SLOT_W-1:0] load_slot;
+  wire                  load_target;
+
+  // A job of a new split reuses nothing, and it is only considered once it
+  // is the oldest job, so the previous job's writeback has finished.
+  assign cand_leaving = job_done_valid && (job_done_slot == cand_slot);
+  assign assign_match = cand_valid && !cand_leaving && !job_kill[cand_slot] && !cand_barrier &&
+      (cand_match != 2'b00);
+  assign load_half = half_free[!active_q] ? !active_q : active_q;
+  assign assign_load = cand_valid && !cand_leaving && !job_kill[cand_slot] && !pf_active_q &&
+      (cand_fresh || (!cand_barrier && (cand_match == 2'b00))) &&
+      (cand_fresh || (half_free != 2'b00));
+
+  // RELOAD OF AN OWNER WHOSE HALF WAS LEFT INVALID
+  reg [HSL_NUM_SLOTS-1:0] reload_need;
+  integer j;
+
+  always @(*) begin
+    for (j = 0; j < HSL_NUM_SLOTS; j = j + 1) begin
+      reload_need[j] = assigned_q[j] && !job_kill[j] &&
+          owner_valid_q[job_half_q[j]] && (owner_q[job_half_q[j]] == j[HSL_SLOT_W-1:0]) &&
+          !valid_q[job_half_q[j]] && !loading_q[job_half_q[j]];
+    end
+  end
+
+  wire                  reload_valid;
+  wire [HSL_SLOT_W-1:0] reload_slot;
+
+  assign reload_valid = (reload_need != {HSL_NUM_SLOTS{1'b0}}) && !pf_active_q;
+  assign reload_slot = reload_need[0] ? 2'd0 : reload_need[1] ? 2'd1 : 2'd2;
+
+  assign load_start = reload_valid || assign_load;
+  assign load_slot_is_cand = !reload_valid;
+  assign load_slot = reload_valid ? reload_slot : cand_slot;
+  assign load_target = reload_valid ? job_half_q[reload_slot] :
+      (cand_fresh ? !active_q : load_half);
+
+  wire [1:0] taking_half;
+
+  assign taking_half[0] = (assign_match && !cand_match[1]) ||
+      (!assign_match && load_start && !load_target);
+  assign taking_half[1] = (assign_match && cand_match[1]) ||
+      (!assign_match && load_start && load_target);
+
+  // TARGET ADDRESS
+  wire [HSL_GLB_ADDR_W-1:0] load_base;
+  wire [HSL_GLB_ADDR_W-1:0] exec_base;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsl_glb_map #(
+      .GLB_ROW_W(GLB_ROW_W)
+  ) u_load_map (
+      .anchor_banks(cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .ir_banks    (cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .seq_banks   (cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .topo_banks  (cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .half        (load_target),
+      .anchor_base (),
+      .anchor_words(),
+      .ir_base     (),
+      .ir_words    (),
+      .seq_base    (),
+      .seq_words   (),
+      .topo_base   (load_base),
+      .topo_words  (),
+      .split_error ()
+  );
+
+  hsl_glb_map #(
+      .GLB_ROW_W(GLB_ROW_W)
+  ) u_exec_map (
+      .anchor_banks(cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .ir_banks    (cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .seq_banks   (cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .topo_banks  (cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .half        (job_half_q[exec_slot]),
+      .anchor_base (),
+      .anchor_words(),
+      .ir_base     (),
+      .ir_words    (),
+      .seq_base    (),
+      .seq_words   (),
+      .topo_base   (exec_base),
+      .topo_words  (),
+      .split_error ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign req_fire = req_valid_q && dma_seq_pf_req_ready;
+
+  wire done_ok;
+  wire done_error;
+
+  assign done_ok = pf_done_valid && !pf_done[HSL_DDONE_RESP_LSB+1];
+  assign done_error = pf_done_valid && pf_done[HSL_DDONE_RESP_LSB+1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q[0]       <= {TAG_W{1'b0}};
+      tag_q[1]       <= {TAG_W{1'b0}};
+      valid_q        <= 2'b00;
+      loading_q      <= 2'b00;
+      loader_q[0]    <= {HSL_SLOT_W{1'b0}};
+      loader_q[1]    <= {HSL_SLOT_W{1'b0}};
+      owner_valid_q  <= 2'b00;
+      owner_q[0]     <= {HSL_SLOT_W{1'b0}};
+      owner_q[1]     <= {HSL_SLOT_W{1'b0}};
+      active_q       <= 1'b0;
+      active_valid_q <= 1'b0;
+      assigned_q     <= {HSL_NUM_SLOTS{1'b0}};
+      job_half_q     <= {HSL_NUM_SLOTS{1'b0}};
+      req_valid_q    <= 1'b0;
+      req_q          <= {HSL_DREQ_W{1'b0}};
+      pf_active_q    <= 1'b0;
+      pf_half_q      <= 1'b0;
+    end else begin
+      // killed jobs need no half
+      if (cand_valid && job_kill[cand_slot]) begin
+        assigned_q[cand_slot] <= 1'b1;
+      end
+
+      if (assign_match) begin
+        assigned_q[cand_slot] <= 1'b1;
+        job_half_q[cand_slot] <= cand_match[1];
+        owner_valid_q[cand_match[1]] <= 1'b1;
+        owner_q[cand_match[1]] <= cand_slot;
+      end else if (load_start) begin
+        if (load_slot_is_cand) begin
+          assigned_q[load_slot] <= 1'b1;
+          job_half_q[load_slot] <= load_target;
+        end
+        if (cand_fresh && load_slot_is_cand) begin
+          valid_q <= 2'b00;
+        end
+        valid_q[load_target]       <= 1'b0;
+        loading_q[load_target]     <= 1'b1;
+        loader_q[load_target]      <= load_slot;
+        owner_valid_q[load_target] <= 1'b1;
+        owner_q[load_target]       <= load_slot;
+        tag_q[load_target]         <= job_tag[load_slot];
+        if (active_q == load_target) begin
+          active_valid_q <= 1'b0;
+        end
+        pf_active_q <= 1'b1;
+        pf_half_q <= load_target;
+        req_valid_q <= 1'b1;
+        req_q <= {
+          load_base,
+          {3'd0, load_target},
+          load_slot,
+          HSL_CLASS_TOPOLOGY,
+          cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_DREQ_BYTES_W],
+          cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_BIN_ADDR_LSB+:HSL_ADDR_W]
+        };
+      end
+
+      if (req_fire) begin
+        req_valid_q <= 1'b0;
+      end
+
+      // The tag turns valid only when every beat came back OKAY and the
+      // loading job was not aborted meanwhile.
+      if (pf_done_valid) begin
+        pf_active_q <= 1'b0;
+        loading_q[pf_half_q] <= 1'b0;
+        valid_q[pf_half_q] <= done_ok && !cmd_seq_abort[loader_q[pf_half_q]];
+      end
+
+      if (exec_start && (!active_valid_q || (active_q != job_half_q[exec_slot]))) begin
+        active_q       <= job_half_q[exec_slot];
+        active_valid_q <= 1'b1;
+      end
+
+      // a finished job gives up its half
+      if (job_done_valid) begin
+        assigned_q[job_done_slot] <= 1'b0;
+        if (owner_valid_q[0] && (owner_q[0] == job_done_slot) && !taking_half[0]) begin
+          owner_valid_q[0] <= 1'b0;
+        end
+        if (owner_valid_q[1] && (owner_q[1] == job_done_slot) && !taking_half[1]) begin
+          owner_valid_q[1] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign seq_dma_pf_req_valid = req_valid_q;
+  assign seq_dma_pf_req = req_q;
+
+  generate
+    for (s = 0; s < HSL_NUM_SLOTS; s = s + 1) begin : g_busy
+      assign pf_busy[s] = pf_active_q && (loader_q[pf_half_q] == s);
+    end
+  endgenerate
+
+  assign pf_fail_valid = done_error;
+  assign pf_fail_slot = loader_q[pf_half_q];
+  assign pf_fail_resp = pf_done[HSL_DDONE_RESP_LSB+:2];
+
+  // EXECUTE VIEW
+  assign exec_topo_ready = assigned_q[exec_slot] && valid_q[job_half_q[exec_slot]] &&
+      !loading_q[job_half_q[exec_slot]];
+  assign exec_topo_half = job_half_q[exec_slot];
+  assign exec_topo_base = exec_base;
+  assign seq_gpf_swap = exec_start && (!active_valid_q || (active_q != job_half_q[exec_slot]));
+  assign topo_changed = pf_done_valid;
+
+endmodule
