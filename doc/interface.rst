@@ -74,7 +74,7 @@ Reset clears every register to its reset value, empties every ring pointer, job 
 Registers
 ---------
 
-All registers are 32 bits. Unmapped addresses read as 0 and writes to them are ignored, with an OKAY response. Writes to read-only registers are ignored with OKAY. Write strobes are honoured per byte on read-write registers. Registers not listed as write-one-to-clear or doorbells take the written value.
+All registers are 32 bits. One read and one write are served at a time. A read returns R three cycles after its AR handshake, and a write returns B two cycles after both its AW and W handshakes. Unmapped addresses read as 0 and writes to them are ignored, with an OKAY response. Writes to read-only registers are ignored with OKAY. Write strobes are honoured per byte on read-write registers. Registers not listed as write-one-to-clear or doorbells take the written value.
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +197,8 @@ All registers are 32 bits. Unmapped addresses read as 0 and writes to them are i
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It is driven from a flop, so it follows a change one cycle later. IRQ_STATUS.COMPLETION is set when the B response of a completion entry write arrives. If that happens in the same cycle as a write of 1 to the bit, the bit stays set.
 
+Counter events are registered for one cycle before they count. An event in the same cycle as a clear is dropped, and the cycle counter runs from the first edge after reset. Row busy cycles count only in alignment and edit-distance modes, and the chaining cycle counter includes the graph chaining pass.
+
 .. list-table:: Performance counters (64 bits, index n)
    :header-rows: 1
 
@@ -291,6 +293,12 @@ Ordering rules where requests meet
      - no effect.
    * - ABORT naming an index that does not belong to a held job and is not in the range from SQ_HEAD to SQ_TAIL
      - held as pending, like an unfetched entry. It takes effect if the host later submits that index.
+   * - ABORT of a job that failed its descriptor check and is not yet completed
+     - the job completes as ABORTED with class NONE.
+   * - ABORT arriving after the job's last result but before its completion write is issued
+     - no effect.
+   * - a second ABORT while one is pending
+     - it replaces the pending one only if it goes pending itself. ABORT_STATUS[11:0] reads 0 while nothing is pending.
    * - record body writes and the record header
      - the header is written after every body write of the record has its B response, and carries the final status.
    * - record writes and the job's completion entry
@@ -626,7 +634,7 @@ Status and error codes
    * - 0x07
      - BIN_FORMAT (bad magic)
    * - 0x08
-     - ALIGN (an address not 32 B aligned)
+     - ALIGN (an address not 32 B aligned, or a bin size that is not a multiple of 32)
    * - 0x09
      - ANCHOR_COUNT
    * - 0x0A
@@ -652,6 +660,7 @@ Errors
 - An error on a tile descriptor read fails that tile without a record. The completion counts it and names it.
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
 - An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching, sets STATUS.FATAL, FATAL (code 1 for a submission read, 2 for a completion write) and IRQ_STATUS.FATAL, and keeps ``irq`` high until reset if IRQ_ENABLE.FATAL is set.
+- After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset.
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
 

@@ -70,6 +70,7 @@ module hsl_cmd_fetch #(
   reg                 zero_bad_q;
   reg                 align_bad_q;
   reg                 size_bad_q;
+  reg                 penalty_bad_q;
 
   wire                start;
   wire                beat_fire;
@@ -191,6 +192,8 @@ module hsl_cmd_fetch #(
       zero_bad_q <= (tile_count == 16'd0) || (bin_size == 32'd0);
       align_bad_q <= (bin_addr_low != 0) || (tile_table_low != 0) || (bin_size[HSL_BEAT_SHIFT-1:0] != 0);
       size_bad_q <= bin_size[31:HSL_BEAT_SHIFT] > {11'd0, topo_words};
+      penalty_bad_q <= (desc_q[HSL_JD_X_LSB+:HSL_PEN_W] == 0) || (desc_q[HSL_JD_E1_LSB+:HSL_PEN_W] == 0) ||
+          (desc_q[HSL_JD_E2_LSB+:HSL_PEN_W] == 0);
     end
   end
 
@@ -205,6 +208,8 @@ module hsl_cmd_fetch #(
       err_code = HSL_ERR_SPLIT_SUM;
     end else if (zero_bad_q) begin
       err_code = HSL_ERR_ZERO_SIZE;
+    end else if (penalty_bad_q) begin
+      err_code = HSL_ERR_PENALTY;
     end else if (align_bad_q) begin
       err_code = HSL_ERR_ALIGN;
     end else if (size_bad_q) begin

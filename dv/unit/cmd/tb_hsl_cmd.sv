@@ -73,6 +73,7 @@ package hsl_cmd_tb_pkg;
   localparam bit [7:0] JOB_BAD_DESC = 8;
   localparam bit [7:0] ERR_NONE = 0, ERR_K_RANGE = 1, ERR_SPLIT_SUM = 2, ERR_ZERO_SIZE = 3;
   localparam bit [7:0] ERR_BIN_SIZE = 5, ERR_KGC_RANGE = 6, ERR_ALIGN = 8, ERR_RD_SLVERR = 8'h10;
+  localparam bit [7:0] ERR_PENALTY = 8'h0A;
   localparam bit [7:0] ERR_ABORTED = 8'h30;
   localparam bit [3:0] CLASS_NONE = 0, CLASS_TOPOLOGY = 5, CLASS_CHECK = 8;
 
@@ -96,7 +97,7 @@ package hsl_cmd_tb_pkg;
       tiles inside {[1 : 6]};
       bad_field dist {
         0 := 85,
-        [1 : 7] := 15
+        [1 : 8] := 15
       };
     }
 
@@ -121,6 +122,9 @@ package hsl_cmd_tb_pkg;
       desc[279:272] = s;
       desc[287:280] = t;
       desc[431:288] = {$urandom, $urandom, $urandom, $urandom, 16'h1234};
+      desc[320] = 1'b1;
+      desc[336] = 1'b1;
+      desc[352] = 1'b1;
       kind = KIND_RUN;
       bad_code = ERR_NONE;
       case (bad_field)
@@ -155,6 +159,18 @@ package hsl_cmd_tb_pkg;
         6: begin
           desc[159:128] = 32'(t * bin_words_max + $urandom_range(1, 100)) << 5;
           bad_code = ERR_BIN_SIZE;
+        end
+        8: begin
+          case ($urandom_range(
+              2
+          ))
+            0: desc[327:320] = 8'd0;
+            1: desc[343:336] = 8'd0;
+            default: desc[359:352] = 8'd0;
+          endcase
+          // A zero penalty ranks before an address fault.
+          if ($urandom_range(1)) desc[64+:5] = 5'd8;
+          bad_code = ERR_PENALTY;
         end
         7: begin
           // Two faults, the earlier code in the check order wins.
