@@ -68,6 +68,7 @@ localparam integer HSL_K_W = 3;
 localparam integer HSL_KGC_MAX = 8;
 localparam integer HSL_KGC_W = 4;
 localparam integer HSL_RMQ_DEPTH = 1024;
+localparam integer HSL_RMQ_LATENCY = 14;  // query cycle to result cycle
 localparam integer HSL_HEAP_DEPTH = 256;
 localparam integer HSL_PATH_NODES = 4096;
 localparam integer HSL_PATH_NODE_W = 12;

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/rmq/hsl_rmq.v
