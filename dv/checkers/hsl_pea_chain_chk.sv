@@ -1,0 +1,264 @@
+// Bound assertions for hsl_pea_chain.
+module hsl_pea_chain_chk #(
+    parameter int WINDOW = 192,
+    parameter int FINAL  = 22
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [251:0] seq_xcmd,
+    input logic         seq_pea_cmd_valid,
+    input logic         pea_seq_cmd_ready,
+    input logic         pea_seq_done_valid,
+    input logic         seq_pea_done_ready,
+    input logic [  2:0] pea_seq_done_op,
+    input logic         glb_req,
+    input logic         glb_we,
+    input logic [ 15:0] glb_addr,
+    input logic         glb_gnt,
+    input logic         glb_rvalid,
+    input logic         pea_rmq_clear,
+    input logic         pea_rmq_upd_valid,
+    input logic         pea_rmq_qry_valid,
+    input logic         rmq_pea_res_valid,
+    input logic         pea_flt_anchor_valid,
+    input logic         flt_pea_anchor_ready,
+    input logic [ 48:0] pea_flt_anchor,
+    input logic         pea_flt_chain_valid,
+    input logic         flt_pea_chain_ready,
+    input logic [160:0] pea_flt_chain,
+    input logic         pea_flt_lc_last,
+    input logic         flt_pea_gc_valid,
+    input logic         pea_flt_gc_ready,
+    input logic [172:0] flt_pea_gc,
+    input logic         pea_flt_gcr_valid,
+    input logic         flt_pea_gcr_ready,
+    input logic [ 40:0] pea_flt_gcr,
+    input logic [  2:0] state,
+    input logic [  2:0] op_code,
+    input logic         advance,
+    input logic         enter_lc,
+    input logic         enter_gc,
+    input logic         word_fifo_ready,
+    input logic         res_fifo_ready,
+    input logic         res_fifo_valid,
+    input logic         res_take,
+    input logic         anchor_fifo_ready,
+    input logic         chain_fifo_ready,
+    input logic         chain_push,
+    input logic         gcr_fifo_ready,
+    input logic         final_fresh,
+    input logic         final_gc
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_LC = 3'd1;
+  localparam logic [2:0] ST_GC = 3'd2;
+  localparam logic [2:0] ST_DONE = 3'd6;
+  localparam logic [2:0] OP_LC = 3'd0;
+  localparam logic [2:0] OP_GC = 3'd1;
+
+  // WINDOW BUDGET
+  // An update leaves one cycle after stage FINAL and the tree shows it to
+  // queries one cycle later, while the last anchor of a range entered
+  // WINDOW + 1 cycles before the query. So WINDOW must be at least FINAL + 1.
+  initial begin
+    a_window_covers_latency :
+    assert (WINDOW >= FINAL + 1)
+    else $error("window %0d does not cover the chaining latency %0d", WINDOW, FINAL + 1);
+  end
+
+  // COMMAND AND DONE HANDSHAKES
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_pea_cmd_valid && !pea_seq_cmd_ready |=> seq_pea_cmd_valid && $stable(
+      seq_xcmd
+  ));
+
+  a_cmd_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_pea_cmd_valid |-> seq_xcmd[2:0] inside {OP_LC, OP_GC});
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_seq_done_valid && !seq_pea_done_ready |=> pea_seq_done_valid && $stable(
+      pea_seq_done_op
+  ));
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) pea_seq_cmd_ready |-> !pea_seq_done_valid);
+
+  // GLOBAL BUFFER PORT
+  a_glb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && !glb_gnt |=> glb_req && $stable(
+      glb_addr
+  ));
+
+  a_glb_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req |-> !glb_we);
+
+  a_word_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_rvalid |-> word_fifo_ready);
+
+  // RESULT STREAMS
+  a_anchor_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_anchor_valid && !flt_pea_anchor_ready |=> pea_flt_anchor_valid && $stable(
+      pea_flt_anchor
+  ));
+
+  a_chain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_chain_valid && !flt_pea_chain_ready |=>
+      pea_flt_chain_valid && $stable(
+      {pea_flt_lc_last, pea_flt_chain}
+  ));
+
+  a_gcr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_gcr_valid && !flt_pea_gcr_ready |=> pea_flt_gcr_valid && $stable(
+      pea_flt_gcr
+  ));
+
+  a_gc_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_pea_gc_valid && !pea_flt_gc_ready |=> flt_pea_gc_valid && $stable(
+      flt_pea_gc
+  ));
+
+  // Credits reserve room at entry, so no result FIFO is ever pushed full.
+  a_anchor_room :
+  assert property (@(posedge clk) disable iff (!rst_n) final_fresh && !final_gc |-> anchor_fifo_ready);
+
+  a_chain_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_push |-> chain_fifo_ready);
+
+  a_gcr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) final_fresh && final_gc |-> gcr_fifo_ready);
+
+  a_chain_count_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) pea_flt_chain_valid |-> pea_flt_chain[148:136] != 0);
+
+  // RANGE QUERY
+  // Answers have a fixed latency and the pipeline never runs ahead of them.
+  a_res_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rmq_pea_res_valid |-> res_fifo_ready);
+
+  a_res_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) res_take |-> res_fifo_valid);
+
+  a_query_in_lc :
+  assert property (@(posedge clk) disable iff (!rst_n) pea_rmq_qry_valid |-> state == ST_LC);
+
+  a_update_in_lc :
+  assert property (@(posedge clk) disable iff (!rst_n) pea_rmq_upd_valid |-> op_code == OP_LC);
+
+  a_clear_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) pea_rmq_clear |-> $past(pea_seq_cmd_ready));
+
+  // ENTRY
+  a_entry_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (enter_lc |-> state == ST_LC) and (enter_gc |-> state == ST_GC) and !(enter_lc && enter_gc));
+
+  a_entry_advances :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_lc || enter_gc |-> advance);
+
+  // PROGRESS
+  // The last chain closes every linear chaining command before its done.
+  int last_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_seen <= 0;
+    else if (pea_seq_cmd_ready && seq_pea_cmd_valid) last_seen <= 0;
+    else if (pea_flt_chain_valid && flt_pea_chain_ready && pea_flt_lc_last)
+      last_seen <= last_seen + 1;
+  end
+
+  a_last_once :
+  assert property (@(posedge clk) disable iff (!rst_n) last_seen <= 1);
+
+  a_lc_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_seq_done_valid && op_code == OP_LC |-> last_seen == 1);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        pea_seq_cmd_ready,
+        pea_seq_done_valid,
+        glb_req,
+        pea_rmq_clear,
+        pea_rmq_upd_valid,
+        pea_rmq_qry_valid,
+        pea_flt_anchor_valid,
+        pea_flt_chain_valid,
+        pea_flt_gc_ready,
+        pea_flt_gcr_valid
+      }
+  ));
+
+  // COVERAGE
+  c_full_rate :
+  cover property (@(posedge clk) disable iff (!rst_n) enter_lc [* 16]);
+
+  c_stall_in_lc :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ST_LC && !advance);
+
+  c_gc_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) enter_gc ##1 enter_gc);
+
+  c_done :
+  cover property (@(posedge clk) disable iff (!rst_n) state == ST_DONE && seq_pea_done_ready);
+
+endmodule
+
+bind hsl_pea_chain hsl_pea_chain_chk #(
+    .WINDOW(WINDOW),
+    .FINAL (FINAL)
+) u_hsl_pea_chain_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .seq_xcmd            (seq_xcmd),
+    .seq_pea_cmd_valid   (seq_pea_cmd_valid),
+    .pea_seq_cmd_ready   (pea_seq_cmd_ready),
+    .pea_seq_done_valid  (pea_seq_done_valid),
+    .seq_pea_done_ready  (seq_pea_done_ready),
+    .pea_seq_done_op     (pea_seq_done_op),
+    .glb_req             (glb_req),
+    .glb_we              (glb_we),
+    .glb_addr            (glb_addr),
+    .glb_gnt             (glb_gnt),
+    .glb_rvalid          (glb_rvalid),
+    .pea_rmq_clear       (pea_rmq_clear),
+    .pea_rmq_upd_valid   (pea_rmq_upd_valid),
+    .pea_rmq_qry_valid   (pea_rmq_qry_valid),
+    .rmq_pea_res_valid   (rmq_pea_res_valid),
+    .pea_flt_anchor_valid(pea_flt_anchor_valid),
+    .flt_pea_anchor_ready(flt_pea_anchor_ready),
+    .pea_flt_anchor      (pea_flt_anchor),
+    .pea_flt_chain_valid (pea_flt_chain_valid),
+    .flt_pea_chain_ready (flt_pea_chain_ready),
+    .pea_flt_chain       (pea_flt_chain),
+    .pea_flt_lc_last     (pea_flt_lc_last),
+    .flt_pea_gc_valid    (flt_pea_gc_valid),
+    .pea_flt_gc_ready    (pea_flt_gc_ready),
+    .flt_pea_gc          (flt_pea_gc),
+    .pea_flt_gcr_valid   (pea_flt_gcr_valid),
+    .flt_pea_gcr_ready   (flt_pea_gcr_ready),
+    .pea_flt_gcr         (pea_flt_gcr),
+    .state               (state_q),
+    .op_code             (op_code_q),
+    .advance             (advance),
+    .enter_lc            (enter_lc),
+    .enter_gc            (enter_gc),
+    .word_fifo_ready     (u_feed.fifo_in_ready),
+    .res_fifo_ready      (u_range.fifo_in_ready),
+    .res_fifo_valid      (u_range.fifo_valid),
+    .res_take            (res_take),
+    .anchor_fifo_ready   (u_out.anchor_in_ready),
+    .chain_fifo_ready    (u_out.chain_in_ready),
+    .chain_push          (u_out.chain_push_q),
+    .gcr_fifo_ready      (u_out.gcr_in_ready),
+    .final_fresh         (final_fresh_q),
+    .final_gc            (op_q[FINAL][0])
+);

@@ -1,0 +1,135 @@
+// Far window candidates: predecessor sums, the maximum tree and the winner's chain state.
+module hsl_pea_chain_far #(
+    parameter integer FAR    = 32,
+    parameter integer LEVELS = 5,   // log2 of FAR rounded up
+    parameter integer NEAR   = 16,
+    parameter integer DELAY  = 9
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              advance,
+    // STAGE 5: PE scores and predecessor scores
+    input  wire [   FAR-1:0] lane_valid,
+    input  wire [FAR*26-1:0] lane_score,
+    input  wire [FAR*24-1:0] hist_score,
+    // TREE ROOT STAGE: chain states and the anchor's index
+    input  wire [FAR*73-1:0] pick_state,
+    input  wire [      11:0] pick_index,
+    // RESULT AFTER DELAY MORE STAGES
+    output wire              best_valid,
+    output wire [      23:0] best_score,
+    output wire [      11:0] best_pred,
+    output wire [      72:0] best_state
+);
+
+  localparam integer TAG_W = LEVELS;
+  localparam integer BEST_W = 24 + 12 + 73;
+
+  genvar lane;
+  genvar stage;
+
+  // LEAVES
+  // Far PE q scores the predecessor NEAR + 1 + q places ahead.
+  reg  [   FAR-1:0] leaf_valid_q;
+  reg  [FAR*24-1:0] leaf_score_q;
+
+  generate
+    for (lane = 0; lane < FAR; lane = lane + 1) begin : g_leaf
+      wire        nonnegative;
+      wire [23:0] sum;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        wins;  // nothing is held here, only the sum is used
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      hsl_pea_chain_acs u_sum (
+          .held       (24'd0),
+          .strict     (1'b0),
+          .pred_score (hist_score[lane*24+:24]),
+          .link_score (lane_score[lane*26+:26]),
+          .wins       (wins),
+          .nonnegative(nonnegative),
+          .sum        (sum)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          leaf_valid_q[lane] <= 1'b0;
+        end else if (advance) begin
+          leaf_valid_q[lane] <= lane_valid[lane] && nonnegative;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance) begin
+          leaf_score_q[lane*24+:24] <= sum;
+        end
+      end
+    end
+  endgenerate
+
+  // TREE
+  wire             tree_valid;
+  wire [     23:0] tree_score;
+  wire [TAG_W-1:0] tree_tag;
+
+  hsl_pea_chain_tree #(
+      .LEAVES(FAR),
+      .LEVELS(LEVELS),
+      .TAG_W (TAG_W)
+  ) u_tree (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .advance   (advance),
+      .leaf_valid(leaf_valid_q),
+      .leaf_score(leaf_score_q),
+      .best_valid(tree_valid),
+      .best_score(tree_score),
+      .best_tag  (tree_tag)
+  );
+
+  // WINNER STATE
+  wire [      72:0] padded_state[0:(1<<TAG_W)-1];
+  wire [      11:0] tag_index;
+  wire [      11:0] pred;
+  reg               best_valid_q[       1:DELAY];
+  reg  [BEST_W-1:0] best_q      [       1:DELAY];
+
+  generate
+    for (lane = 0; lane < (1 << TAG_W); lane = lane + 1) begin : g_pick
+      if (lane < FAR) begin : g_used
+        assign padded_state[lane] = pick_state[lane*73+:73];
+      end else begin : g_pad
+        assign padded_state[lane] = 73'd0;
+      end
+    end
+  endgenerate
+
+  assign tag_index = {{(12 - TAG_W) {1'b0}}, tree_tag};
+  assign pred = pick_index - (tag_index + NEAR[11:0] + 12'd1);
+
+  generate
+    for (stage = 1; stage <= DELAY; stage = stage + 1) begin : g_delay
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          best_valid_q[stage] <= 1'b0;
+        end else if (advance) begin
+          if (stage == 1) best_valid_q[stage] <= tree_valid;
+          else best_valid_q[stage] <= best_valid_q[stage-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance) begin
+          if (stage == 1) best_q[stage] <= {padded_state[tree_tag], pred, tree_score};
+          else best_q[stage] <= best_q[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  assign best_valid = best_valid_q[DELAY];
+  assign best_score = best_q[DELAY][23:0];
+  assign best_pred  = best_q[DELAY][35:24];
+  assign best_state = best_q[DELAY][BEST_W-1:36];
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/pea/hsl_pea_chain_pe.v
+rtl/pea/hsl_pea_chain_acs.v
+rtl/pea/hsl_pea_chain_tree.v
+rtl/pea/hsl_pea_chain_far.v
+rtl/pea/hsl_pea_chain_range.v
+rtl/pea/hsl_pea_chain_feed.v
+rtl/pea/hsl_pea_chain_out.v
+rtl/pea/hsl_pea_chain.v
