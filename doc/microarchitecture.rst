@@ -159,3 +159,112 @@ Performance counters
 --------------------
 
 Events go to ``hsl_prf`` as single-cycle pulses or levels. ``hsl_cmd`` reads counter n by placing n on ``cmd_prf_index``. ``prf_cmd_value`` is valid the next cycle.
+
+IR half layout
+--------------
+
+A tile's IR half is split in two. ``hsl_gpf`` writes path records into the upper half, from ``IR_BASE + IR_WORDS/2`` up to the end. ``hsl_flt`` owns the lower half, which holds the tables below in this order. Addresses are word addresses of 32 B words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - region
+     - place
+     - contents
+   * - anchor links
+     - from ``IR_BASE``, ``ceil(T/4)`` words
+     - one 8 B link per anchor, four per word, anchor i at word i/4, slot i mod 4
+   * - chain table
+     - from the end of the links, one word per kept chain, upward
+     - the local chain (``HSL_CHAIN_*``) and, after GC, its graph chaining result
+   * - pair list
+     - from the top of the lower half, one word per pair, downward
+     - pair results in arrival order, then the selected bridge
+   * - record area
+     - from the end of the chain table, upward
+     - two header words, then the path entries and the CIGAR runs, 8 per word
+
+The chain table and the pair list grow toward each other during LC, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
+
+A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter reads from the anchor half during LC, because the half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
+
+The chain word also carries, from GC onward, the graph chaining score, the predecessor slot, the bridge record address and distance of the winning pair, a successor slot and an on-best bit, both written while the best chain's back pointers are walked.
+
+Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the record's word offset from the pair's first record. The bridge is selected in the pair word as results arrive.
+
+Traceback
+---------
+
+``hsl_tbk`` walks every alignment item back from its end cell through the words the row stored, emits the item's CIGAR runs in forward order and its penalty, and then frees the item's words. It runs from the first item of ALIGN, so rows keep allocating while earlier items are traced.
+
+We make the directory reachable by writing it into the scratchpad itself. A word holds twelve 16-bit offsets in bits 0 to 191, and the row fills the upper 64 bits with links to the words of the source scores. Traceback therefore never reads the row's own score directory, and no extra memory is needed. The layout is in ``rtl/spad/hsl_spad_word.vh``.
+
+.. list-table:: Side fields of a scratchpad word
+   :header-rows: 1
+
+   * - word
+     - bits 192 and up
+   * - M at score s
+     - link to M at s−x, score-0 flag, I1/D1 present at s, I2/D2 present at s
+   * - I1 or D1 at score s
+     - link to M at s−o1−e1, link to the same component at s−e1
+   * - I2 or D2 at score s
+     - link to M at s−o2−e2, link to the same component at s−e2
+   * - trailer (I1 region, first word of the item)
+     - base, pass and lane of the end cell, and the item's word count
+
+A link gives the source score's base address, its word count, and the shift between the two grids as whole words and a lane remainder (``H − H_source = 12·dq + dr``). Moving to a source is a 4-bit lane subtraction with a carry into the pass, with one more diagonal for gap sources, so no divide or directory lookup is needed. A source position outside ``[0, words)`` does not exist.
+
+When an item ends, the row writes the trailer over the I1 word of score 0 before it raises its end. That word is never read, because I1 cannot exist at score 0. An item that is too long to start holds no words and gets no trailer. Traceback keeps its own copy of each ring tail, which is where the next item of that row starts, so the trailer is always at the tail.
+
+Item order
+~~~~~~~~~~
+
+Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) and ``hsl_tbk`` parks one end per row. The walker takes the parked end whose ID equals the next expected ID (0 at ALIGN). A row whose end is parked takes its next item at once. A row whose slot is still full waits in its end state. This cannot deadlock: the oldest untraced item is on a row whose earlier items are all freed, so its slot is empty when it ends.
+
+Walk
+~~~~
+
+The walker reads the trailer, then the M word of the end cell, and then takes one step per component change:
+
+* At an M cell with value h it reads M at s−x (through the link) and the four gap words of score s that exist. The largest candidate not above h is the value before extension (h0), and ``h − h0`` matches are pushed. A mismatch source pushes one X. A candidate that is past the matrix edge is larger than h, so this rule matches the row's bound check.
+* At an I cell it reads the same component at s−e and M at s−o−e on diagonal k+1 and follows the one that equals h, extension first. A D cell uses diagonal k−1 and h−1. Each step pushes one I or D.
+* The M cell with the score-0 flag pushes its value as the final match run.
+
+An M step takes 9 or 10 cycles and a gap step 4. Traceback reads take priority in the bank schedule and return the next cycle.
+
+Runs are pushed onto a 256-entry stack whose newest run stays in a register, so a gap built one base at a time uses one entry. An item has at most 255 runs, because it has at most 128 scores and each score adds at most two. After the walk, the stack is popped into the merger, which joins runs of one operation across item boundaries and holds the last run until the next item shows whether it continues. The run that ends the last item carries ``TILE_END``. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order.
+
+Overflow and release
+~~~~~~~~~~~~~~~~~~~~
+
+An overflowed item gives one I run of its query length and one D run of its path length (zero-length runs are left out) and the penalty ``gap(q_len) + gap(p_len)``. The penalty field has 16 bits, so a larger value is sent as 65,535. Its words, if any, are freed like those of any other item.
+
+RELEASE can arrive while ALIGN is still open. Traceback then answers ALIGN at once, drops every run and penalty still in flight, and frees each parked item without walking it. It answers RELEASE once no row is busy, no end is parked and the walker is idle. The next ALIGN starts again at item 0.
+
+Ports
+~~~~~
+
+.. list-table:: Traceback ports beyond the execute handshake
+   :header-rows: 1
+
+   * - port
+     - width
+     - use
+   * - ``pea_tbk_end_valid``, ``tbk_pea_end_ready``
+     - R
+     - one alignment end stream per row
+   * - ``pea_tbk_end``
+     - R × ``HSL_AEND_W``
+     - the end records, row r in slice r
+   * - ``pea_tbk_row_busy``
+     - R
+     - row busy flags (``pea_seq_row_busy``), used only to finish RELEASE
+   * - ``tbk_spad_*``
+     - 
+     - one read per cycle to any row and region, one free per item
+   * - ``tbk_flt_run``, ``tbk_flt_pen``
+     - ``HSL_CRUN_W``, ``HSL_IPEN_W``
+     - CIGAR runs and item penalties to ``hsl_flt``
+
+The walker is a single unit for all rows. The specification's budget is one walker per four rows and a merger that takes two runs per cycle, so the large build is short of that rate. The unit test reports the walker's busy share and the row-cycles spent waiting on a parked end.

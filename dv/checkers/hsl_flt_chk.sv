@@ -1,0 +1,329 @@
+// Bound assertions for hsl_flt.
+module hsl_flt_chk (
+    input logic clk,
+    input logic rst_n,
+
+    // operations
+    input logic         seq_flt_cmd_valid,
+    input logic         flt_seq_cmd_ready,
+    input logic [251:0] seq_xcmd,
+    input logic         flt_seq_done_valid,
+    input logic         seq_flt_done_ready,
+    input logic [  2:0] flt_seq_done_op,
+
+    // streams out
+    input logic         flt_seq_item_valid,
+    input logic         seq_flt_item_ready,
+    input logic [143:0] flt_seq_item,
+    input logic         flt_seq_tile_valid,
+    input logic         seq_flt_tile_ready,
+    input logic [ 69:0] flt_seq_tile,
+    input logic         flt_pea_gc_valid,
+    input logic         pea_flt_gc_ready,
+    input logic [172:0] flt_pea_gc,
+    input logic         flt_gpf_chain_valid,
+    input logic         gpf_flt_chain_ready,
+    input logic [173:0] flt_gpf_chain,
+    input logic         flt_dma_wr_req_valid,
+    input logic         dma_flt_wr_req_ready,
+    input logic [ 89:0] flt_dma_wr_req,
+    input logic         flt_dma_wr_done_ready,
+    input logic         dma_flt_wr_done_valid,
+
+    // streams in
+    input logic         pea_flt_anchor_valid,
+    input logic         flt_pea_anchor_ready,
+    input logic [ 48:0] pea_flt_anchor,
+    input logic         pea_flt_chain_valid,
+    input logic         flt_pea_chain_ready,
+    input logic [160:0] pea_flt_chain,
+    input logic         pea_flt_gcr_valid,
+    input logic         flt_pea_gcr_ready,
+    input logic [ 40:0] pea_flt_gcr,
+    input logic         pea_flt_ed_valid,
+    input logic         flt_pea_ed_ready,
+    input logic [ 49:0] pea_flt_ed,
+    input logic         gpf_flt_pair_valid,
+    input logic         flt_gpf_pair_ready,
+    input logic [ 72:0] gpf_flt_pair,
+    input logic         tbk_flt_run_valid,
+    input logic         flt_tbk_run_ready,
+    input logic [ 49:0] tbk_flt_run,
+    input logic         tbk_flt_pen_valid,
+    input logic         flt_tbk_pen_ready,
+
+    // buffer port 6
+    input logic         glb_req,
+    input logic         glb_we,
+    input logic [ 15:0] glb_addr,
+    input logic [255:0] glb_wdata,
+    input logic         glb_gnt,
+    input logic         glb_rvalid,
+
+    // internal
+    input logic        edit_item_valid,
+    input logic        align_item_valid,
+    input logic        exec_busy_q,
+    input logic        exec_done_q,
+    input logic        wb_done_q,
+    input logic [10:0] client_gnt,
+    input logic [10:0] client_rvalid,
+    input logic        align_done,
+    input logic [ 7:0] mapq
+);
+
+  localparam logic [2:0] OP_LC = 3'd0;
+  localparam logic [2:0] OP_ALIGN = 3'd3;
+  localparam logic [2:0] OP_WRITEBACK = 3'd4;
+
+  // HANDSHAKES OUT
+  a_item_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_item_valid && !seq_flt_item_ready |=> flt_seq_item_valid && $stable(
+      flt_seq_item
+  ));
+
+  a_tile_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_tile_valid && !seq_flt_tile_ready |=> flt_seq_tile_valid && $stable(
+      flt_seq_tile
+  ));
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_done_valid && !seq_flt_done_ready |=> flt_seq_done_valid && $stable(
+      flt_seq_done_op
+  ));
+
+  a_gc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_pea_gc_valid && !pea_flt_gc_ready |=> flt_pea_gc_valid && $stable(
+      flt_pea_gc
+  ));
+
+  a_chain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_gpf_chain_valid && !gpf_flt_chain_ready |=> flt_gpf_chain_valid && $stable(
+      flt_gpf_chain
+  ));
+
+  a_dma_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_dma_wr_req_valid && !dma_flt_wr_req_ready |=>
+      flt_dma_wr_req_valid && $stable(
+      flt_dma_wr_req
+  ));
+
+  // BUFFER PORT
+  a_glb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && !glb_gnt |=> glb_req && $stable(
+      {glb_we, glb_addr, glb_wdata}
+  ));
+
+  a_glb_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(client_gnt));
+
+  a_glb_grant_follows_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (client_gnt != '0) == (glb_req && glb_gnt));
+
+  a_glb_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_gnt && !glb_we |=> $onehot(
+      client_rvalid
+  ) || !glb_rvalid);
+
+  a_glb_no_stray_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(glb_req && glb_gnt && !glb_we) |=> client_rvalid == '0);
+
+  // HANDSHAKES IN (obligations of the neighbours)
+  a_anchor_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_anchor_valid && !flt_pea_anchor_ready |=>
+      pea_flt_anchor_valid && $stable(
+      pea_flt_anchor
+  ));
+
+  a_chain_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_chain_valid && !flt_pea_chain_ready |=> pea_flt_chain_valid && $stable(
+      pea_flt_chain
+  ));
+
+  a_gcr_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_gcr_valid && !flt_pea_gcr_ready |=> pea_flt_gcr_valid && $stable(
+      pea_flt_gcr
+  ));
+
+  a_ed_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pea_flt_ed_valid && !flt_pea_ed_ready |=> pea_flt_ed_valid && $stable(
+      pea_flt_ed
+  ));
+
+  a_pair_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_flt_pair_valid && !flt_gpf_pair_ready |=> gpf_flt_pair_valid && $stable(
+      gpf_flt_pair
+  ));
+
+  a_run_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbk_flt_run_valid && !flt_tbk_run_ready |=> tbk_flt_run_valid && $stable(
+      tbk_flt_run
+  ));
+
+  a_cmd_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_flt_cmd_valid && !flt_seq_cmd_ready |=> seq_flt_cmd_valid && $stable(
+      seq_xcmd
+  ));
+
+  // INVARIANTS
+  // Edit and alignment items share one stream, so only one side may offer.
+  a_one_item_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(edit_item_valid && align_item_valid));
+
+  a_exec_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !(exec_busy_q && exec_done_q));
+
+  a_exec_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_flt_cmd_valid && flt_seq_cmd_ready && seq_xcmd[2:0] != OP_WRITEBACK |->
+      !exec_busy_q && !exec_done_q);
+
+  a_done_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_done_valid && !exec_done_q |-> wb_done_q && flt_seq_done_op == OP_WRITEBACK);
+
+  a_done_op_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_done_valid |-> flt_seq_done_op <= OP_WRITEBACK);
+
+  a_mapq_range :
+  assert property (@(posedge clk) disable iff (!rst_n) align_done |-> mapq <= 8'd60);
+
+  a_tile_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_tile_valid |-> flt_seq_tile[25:18] <= 8'd7);
+
+  a_record_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_dma_wr_req_valid |-> flt_dma_wr_req[67:64] == 4'd6);
+
+  a_record_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_dma_wr_req_valid |-> flt_dma_wr_req[4:0] == 5'd0 && flt_dma_wr_req[44:40] == 5'd0 &&
+      flt_dma_wr_req[63:40] != '0);
+
+  a_items_edit_or_align :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_seq_item_valid |-> exec_busy_q);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        flt_seq_cmd_ready,
+        flt_seq_done_valid,
+        flt_seq_item_valid,
+        flt_seq_tile_valid,
+        flt_pea_gc_valid,
+        flt_gpf_chain_valid,
+        flt_dma_wr_req_valid,
+        flt_dma_wr_done_ready,
+        glb_req,
+        flt_pea_anchor_ready,
+        flt_pea_chain_ready,
+        flt_pea_gcr_ready,
+        flt_pea_ed_ready,
+        flt_gpf_pair_ready,
+        flt_tbk_run_ready,
+        flt_tbk_pen_ready
+      }
+  ));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !flt_seq_done_valid && !flt_seq_item_valid && !flt_seq_tile_valid && !flt_pea_gc_valid &&
+      !flt_gpf_chain_valid && !flt_dma_wr_req_valid && !glb_req);
+
+  // COVERAGE
+  c_item_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) flt_seq_item_valid && !seq_flt_item_ready);
+
+  c_wb_during_lc :
+  cover property (@(posedge clk) disable iff (!rst_n) flt_dma_wr_req_valid && exec_busy_q);
+
+  c_align_done :
+  cover property (@(posedge clk) disable iff (!rst_n) flt_seq_done_valid && flt_seq_done_op == OP_ALIGN);
+
+  c_lc_done :
+  cover property (@(posedge clk) disable iff (!rst_n) flt_seq_done_valid && flt_seq_done_op == OP_LC);
+
+  c_done_error :
+  cover property (@(posedge clk) disable iff (!rst_n) dma_flt_wr_done_valid && flt_dma_wr_done_ready);
+
+endmodule
+
+bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_flt_cmd_valid    (seq_flt_cmd_valid),
+    .flt_seq_cmd_ready    (flt_seq_cmd_ready),
+    .seq_xcmd             (seq_xcmd),
+    .flt_seq_done_valid   (flt_seq_done_valid),
+    .seq_flt_done_ready   (seq_flt_done_ready),
+    .flt_seq_done_op      (flt_seq_done_op),
+    .flt_seq_item_valid   (flt_seq_item_valid),
+    .seq_flt_item_ready   (seq_flt_item_ready),
+    .flt_seq_item         (flt_seq_item),
+    .flt_seq_tile_valid   (flt_seq_tile_valid),
+    .seq_flt_tile_ready   (seq_flt_tile_ready),
+    .flt_seq_tile         (flt_seq_tile),
+    .flt_pea_gc_valid     (flt_pea_gc_valid),
+    .pea_flt_gc_ready     (pea_flt_gc_ready),
+    .flt_pea_gc           (flt_pea_gc),
+    .flt_gpf_chain_valid  (flt_gpf_chain_valid),
+    .gpf_flt_chain_ready  (gpf_flt_chain_ready),
+    .flt_gpf_chain        (flt_gpf_chain),
+    .flt_dma_wr_req_valid (flt_dma_wr_req_valid),
+    .dma_flt_wr_req_ready (dma_flt_wr_req_ready),
+    .flt_dma_wr_req       (flt_dma_wr_req),
+    .flt_dma_wr_done_ready(flt_dma_wr_done_ready),
+    .dma_flt_wr_done_valid(dma_flt_wr_done_valid),
+    .pea_flt_anchor_valid (pea_flt_anchor_valid),
+    .flt_pea_anchor_ready (flt_pea_anchor_ready),
+    .pea_flt_anchor       (pea_flt_anchor),
+    .pea_flt_chain_valid  (pea_flt_chain_valid),
+    .flt_pea_chain_ready  (flt_pea_chain_ready),
+    .pea_flt_chain        (pea_flt_chain),
+    .pea_flt_gcr_valid    (pea_flt_gcr_valid),
+    .flt_pea_gcr_ready    (flt_pea_gcr_ready),
+    .pea_flt_gcr          (pea_flt_gcr),
+    .pea_flt_ed_valid     (pea_flt_ed_valid),
+    .flt_pea_ed_ready     (flt_pea_ed_ready),
+    .pea_flt_ed           (pea_flt_ed),
+    .gpf_flt_pair_valid   (gpf_flt_pair_valid),
+    .flt_gpf_pair_ready   (flt_gpf_pair_ready),
+    .gpf_flt_pair         (gpf_flt_pair),
+    .tbk_flt_run_valid    (tbk_flt_run_valid),
+    .flt_tbk_run_ready    (flt_tbk_run_ready),
+    .tbk_flt_run          (tbk_flt_run),
+    .tbk_flt_pen_valid    (tbk_flt_pen_valid),
+    .flt_tbk_pen_ready    (flt_tbk_pen_ready),
+    .glb_req              (glb_req),
+    .glb_we               (glb_we),
+    .glb_addr             (glb_addr),
+    .glb_wdata            (glb_wdata),
+    .glb_gnt              (glb_gnt),
+    .glb_rvalid           (glb_rvalid),
+    .edit_item_valid      (edit_item_valid),
+    .align_item_valid     (align_item_valid),
+    .exec_busy_q          (exec_busy_q),
+    .exec_done_q          (exec_done_q),
+    .wb_done_q            (wb_done_q),
+    .client_gnt           (client_gnt),
+    .client_rvalid        (client_rvalid),
+    .align_done           (align_done),
+    .mapq                 (mapq)
+);

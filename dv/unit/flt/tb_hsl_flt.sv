@@ -1,0 +1,806 @@
+// Unit test of hsl_flt against the reference model, with behavioural neighbours.
+`timescale 1ns / 1ps
+
+module tb_hsl_flt #(
+    parameter int ROWS = 16,
+    parameter int GLB_ROW_W = 10,
+    parameter int RANDOM_TILES = 16,
+    parameter int STRESS = 0  // 1 holds every neighbour back more often
+);
+
+  import hsl_model_pkg::*;
+  import tb_hsl_flt_pkg::*;
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int OP_CYCLES = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx = '0;
+  logic [HSL_XCMD_W-1:0] seq_xcmd = '0;
+  logic seq_flt_cmd_valid = 1'b0;
+  logic flt_seq_cmd_ready;
+  logic flt_seq_done_valid;
+  logic seq_flt_done_ready = 1'b1;
+  logic [2:0] flt_seq_done_op;
+  logic flt_seq_item_valid;
+  logic seq_flt_item_ready = 1'b0;
+  logic [HSL_ITEM_W-1:0] flt_seq_item;
+  logic flt_seq_tile_valid;
+  logic seq_flt_tile_ready = 1'b0;
+  logic [HSL_TRES_W-1:0] flt_seq_tile;
+  logic pea_flt_anchor_valid = 1'b0;
+  logic flt_pea_anchor_ready;
+  logic [HSL_ARES_W-1:0] pea_flt_anchor = '0;
+  logic pea_flt_chain_valid = 1'b0;
+  logic flt_pea_chain_ready;
+  logic [HSL_CHAIN_W-1:0] pea_flt_chain = '0;
+  logic pea_flt_lc_last = 1'b0;
+  logic flt_pea_gc_valid;
+  logic pea_flt_gc_ready = 1'b0;
+  logic [HSL_GCI_W-1:0] flt_pea_gc;
+  logic pea_flt_gcr_valid = 1'b0;
+  logic flt_pea_gcr_ready;
+  logic [HSL_GCR_W-1:0] pea_flt_gcr = '0;
+  logic pea_flt_ed_valid = 1'b0;
+  logic flt_pea_ed_ready;
+  logic [HSL_EDR_W-1:0] pea_flt_ed = '0;
+  logic flt_gpf_chain_valid;
+  logic gpf_flt_chain_ready = 1'b0;
+  logic [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  logic gpf_flt_pair_valid = 1'b0;
+  logic flt_gpf_pair_ready;
+  logic [HSL_PAIR_W-1:0] gpf_flt_pair = '0;
+  logic tbk_flt_run_valid = 1'b0;
+  logic flt_tbk_run_ready;
+  logic [HSL_CRUN_W-1:0] tbk_flt_run = '0;
+  logic tbk_flt_pen_valid = 1'b0;
+  logic flt_tbk_pen_ready;
+  logic [HSL_IPEN_W-1:0] tbk_flt_pen = '0;
+  logic glb_req;
+  logic glb_we;
+  logic [15:0] glb_addr;
+  logic [255:0] glb_wdata;
+  logic glb_gnt = 1'b0;
+  logic glb_rvalid = 1'b0;
+  logic [255:0] glb_rdata = '0;
+  logic flt_dma_wr_req_valid;
+  logic dma_flt_wr_req_ready = 1'b0;
+  logic [HSL_DREQ_W-1:0] flt_dma_wr_req;
+  logic dma_flt_wr_done_valid = 1'b0;
+  logic flt_dma_wr_done_ready;
+  logic [HSL_DDONE_W-1:0] dma_wr_done = '0;
+
+  hsl_flt #(
+      .ROWS     (ROWS),
+      .GLB_ROW_W(GLB_ROW_W)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_job_ctx          (cmd_job_ctx),
+      .seq_xcmd             (seq_xcmd),
+      .seq_flt_cmd_valid    (seq_flt_cmd_valid),
+      .flt_seq_cmd_ready    (flt_seq_cmd_ready),
+      .flt_seq_done_valid   (flt_seq_done_valid),
+      .seq_flt_done_ready   (seq_flt_done_ready),
+      .flt_seq_done_op      (flt_seq_done_op),
+      .flt_seq_item_valid   (flt_seq_item_valid),
+      .seq_flt_item_ready   (seq_flt_item_ready),
+      .flt_seq_item         (flt_seq_item),
+      .flt_seq_tile_valid   (flt_seq_tile_valid),
+      .seq_flt_tile_ready   (seq_flt_tile_ready),
+      .flt_seq_tile         (flt_seq_tile),
+      .pea_flt_anchor_valid (pea_flt_anchor_valid),
+      .flt_pea_anchor_ready (flt_pea_anchor_ready),
+      .pea_flt_anchor       (pea_flt_anchor),
+      .pea_flt_chain_valid  (pea_flt_chain_valid),
+      .flt_pea_chain_ready  (flt_pea_chain_ready),
+      .pea_flt_chain        (pea_flt_chain),
+      .pea_flt_lc_last      (pea_flt_lc_last),
+      .flt_pea_gc_valid     (flt_pea_gc_valid),
+      .pea_flt_gc_ready     (pea_flt_gc_ready),
+      .flt_pea_gc           (flt_pea_gc),
+      .pea_flt_gcr_valid    (pea_flt_gcr_valid),
+      .flt_pea_gcr_ready    (flt_pea_gcr_ready),
+      .pea_flt_gcr          (pea_flt_gcr),
+      .pea_flt_ed_valid     (pea_flt_ed_valid),
+      .flt_pea_ed_ready     (flt_pea_ed_ready),
+      .pea_flt_ed           (pea_flt_ed),
+      .flt_gpf_chain_valid  (flt_gpf_chain_valid),
+      .gpf_flt_chain_ready  (gpf_flt_chain_ready),
+      .flt_gpf_chain        (flt_gpf_chain),
+      .gpf_flt_pair_valid   (gpf_flt_pair_valid),
+      .flt_gpf_pair_ready   (flt_gpf_pair_ready),
+      .gpf_flt_pair         (gpf_flt_pair),
+      .tbk_flt_run_valid    (tbk_flt_run_valid),
+      .flt_tbk_run_ready    (flt_tbk_run_ready),
+      .tbk_flt_run          (tbk_flt_run),
+      .tbk_flt_pen_valid    (tbk_flt_pen_valid),
+      .flt_tbk_pen_ready    (flt_tbk_pen_ready),
+      .tbk_flt_pen          (tbk_flt_pen),
+      .glb_req              (glb_req),
+      .glb_we               (glb_we),
+      .glb_addr             (glb_addr),
+      .glb_wdata            (glb_wdata),
+      .glb_gnt              (glb_gnt),
+      .glb_rvalid           (glb_rvalid),
+      .glb_rdata            (glb_rdata),
+      .flt_dma_wr_req_valid (flt_dma_wr_req_valid),
+      .dma_flt_wr_req_ready (dma_flt_wr_req_ready),
+      .flt_dma_wr_req       (flt_dma_wr_req),
+      .dma_flt_wr_done_valid(dma_flt_wr_done_valid),
+      .flt_dma_wr_done_ready(flt_dma_wr_done_ready),
+      .dma_wr_done          (dma_wr_done)
+  );
+
+  // ENVIRONMENT
+  flt_env env;
+  flt_gen gen;
+  flt_buffer buffer;
+  flt_pea_model pea;
+  flt_gpf_model gpf;
+  flt_tbk_model tbk;
+  flt_sink sink;
+  flt_dma_model dma;
+  bit cmd_fired;
+  int tiles_checked;
+  int records_by_status[int];
+  int item_ready_pct;
+  int tile_ready_pct;
+  int gc_ready_pct;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (env != null && env.cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", env.cycle);
+      $finish;
+    end
+  end
+
+  // CLOCKED NEIGHBOURS
+  // Handshakes are sampled at the edge, the neighbours drive one time step
+  // later and the buffer grant follows the request of the new cycle.
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (env != null && rst_n) begin
+        env.cycle++;
+        sample_all();
+        #1;
+        drive_all();
+        #1;
+        glb_gnt = buffer.grant(glb_req);
+      end
+    end
+  end
+
+  function automatic void sample_all();
+    cmd_fired = seq_flt_cmd_valid && flt_seq_cmd_ready;
+    buffer.sample(glb_req, glb_we, glb_addr, glb_wdata, glb_gnt);
+    void'(pea.ares.sample(flt_pea_anchor_ready));
+    void'(pea.chains.sample(flt_pea_chain_ready));
+    void'(pea.gcr.sample(flt_pea_gcr_ready));
+    if (flt_pea_gc_valid && pea_flt_gc_ready) pea.on_gci(flt_pea_gc);
+    if (flt_gpf_chain_valid && gpf_flt_chain_ready) gpf.on_chain(flt_gpf_chain);
+    void'(gpf.pairs.sample(flt_gpf_pair_ready));
+    if (flt_seq_item_valid && seq_flt_item_ready) sink.on_item(flt_seq_item);
+    void'(sink.sample_edr(flt_pea_ed_ready));
+    void'(tbk.runs.sample(flt_tbk_run_ready));
+    void'(tbk.pens.sample(flt_tbk_pen_ready));
+    if (flt_dma_wr_req_valid && dma_flt_wr_req_ready) dma.on_req(flt_dma_wr_req);
+    void'(dma.done.sample(flt_dma_wr_done_ready));
+    if (flt_seq_done_valid && seq_flt_done_ready) env.done_ops.push_back(flt_seq_done_op);
+    if (flt_seq_tile_valid && seq_flt_tile_ready) check_tile(flt_seq_tile);
+  endfunction
+
+  function automatic void drive_all();
+    buffer.drive();
+    glb_rvalid = buffer.rvalid;
+    glb_rdata  = buffer.rdata;
+    pea.ares.drive();
+    pea_flt_anchor_valid = pea.ares.valid;
+    pea_flt_anchor = pea.ares.data;
+    pea.chains.drive();
+    pea_flt_chain_valid = pea.chains.valid;
+    pea_flt_chain = pea.chains.data[HSL_CHAIN_W-1:0];
+    pea_flt_lc_last = pea.chains.valid && pea.chains.data[HSL_CHAIN_W];
+    pea_flt_gc_ready = ($urandom_range(99) < gc_ready_pct);
+    pea.gcr.drive();
+    pea_flt_gcr_valid = pea.gcr.valid;
+    pea_flt_gcr = pea.gcr.data;
+    // The path finder takes its next chain only once its pair results are out,
+    // which bounds how far the filter's chain window must reach back.
+    gpf_flt_chain_ready = gpf.pairs.idle() && ($urandom_range(99) < gpf.chain_ready_pct);
+    gpf.pairs.drive();
+    gpf_flt_pair_valid = gpf.pairs.valid;
+    gpf_flt_pair = gpf.pairs.data;
+    seq_flt_item_ready = ($urandom_range(99) < item_ready_pct);
+    sink.drive_edr();
+    pea_flt_ed_valid = sink.edr_valid;
+    pea_flt_ed = sink.edr_data;
+    tbk.runs.drive();
+    tbk_flt_run_valid = tbk.runs.valid;
+    tbk_flt_run = tbk.runs.data;
+    tbk.pens.drive();
+    tbk_flt_pen_valid = tbk.pens.valid;
+    tbk_flt_pen = tbk.pens.data;
+    dma_flt_wr_req_ready = ($urandom_range(99) < dma.ready_pct);
+    dma.tick();
+    dma.done.drive();
+    dma_flt_wr_done_valid = dma.done.valid;
+    dma_wr_done = dma.done.data;
+    seq_flt_tile_ready = ($urandom_range(99) < tile_ready_pct);
+  endfunction
+
+  // ==========================================================================
+  // SEQUENCER MODEL
+  // ==========================================================================
+
+  task automatic step();
+    @(posedge clk);
+    #3;
+  endtask
+
+  task automatic idle_cycles(int low, int high);
+    repeat ($urandom_range(high, low)) step();
+  endtask
+
+  task automatic issue(int op, flt_case c);
+    seq_xcmd = '0;
+    seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = op;
+    seq_xcmd[HSL_XCMD_TCTX_LSB+:HSL_TCTX_W] = c.tctx();
+    seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W] = c.status_in;
+    seq_flt_cmd_valid = 1'b1;
+    do step(); while (!cmd_fired);
+    seq_flt_cmd_valid = 1'b0;
+    seq_xcmd = {
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    };
+    seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = HSL_OP_RELEASE + 1;
+  endtask
+
+  // Waits for the done of an execute operation, with the neighbours' own ends.
+  task automatic wait_exec(int op, flt_case c, string what);
+    int waited = 0;
+    forever begin
+      int found = -1;
+      foreach (env.done_ops[n]) if (env.done_ops[n] != HSL_OP_WRITEBACK) found = n;
+      if (found >= 0) begin
+        flt_log::equal(env.done_ops[found], op, {c.name, ": done operation of ", what});
+        env.done_ops.delete(found);
+        break;
+      end
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: no done for %s after %0d cycles (gc state %0d sent %0d received %0d)",
+                 c.name, what, OP_CYCLES, dut.u_gc.sd_state_q, dut.u_gc.sent_q,
+                 dut.u_gc.received_q);
+        $display("pend_valid %0b gcr_valid %0b items %0d queue %0d", dut.u_gc.pend_valid,
+                 pea_flt_gcr_valid, pea.gc_items, pea.gcr.queue.size());
+        $finish;
+      end
+      step();
+    end
+  endtask
+
+  task automatic wait_until_free(int parity);
+    int waited = 0;
+    while (env.wb_busy[parity] != 0) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: writeback of IR half %0d never finished", parity);
+        $finish;
+      end
+      step();
+    end
+  endtask
+
+  task automatic run_writeback(flt_case c);
+    env.wb_busy[c.parity]++;
+    if (env.writebacks.size() == 0) dma.start_record();
+    env.writebacks.push_back(c);
+    issue(HSL_OP_WRITEBACK, c);
+  endtask
+
+  task automatic run_tile(flt_case c);
+    int waited;
+    wait_until_free(c.parity);
+    cmd_job_ctx[c.slot*HSL_JCTX_W+:HSL_JCTX_W] = c.job();
+    if (c.header_only()) begin
+      // the sequencer asks for these only between tiles
+      run_writeback(c);
+      return;
+    end
+
+    buffer.load(c);
+    env.exec = c;
+    if (env.writebacks.size() != 0) env.overlapped_writebacks++;
+    env.dropped_chains += c.all_chains.size() - c.rec.chains.size();
+    if (c.rec.best_list.size() > 1) env.multi_chain_records++;
+    if (!c.is_unmapped && !c.rec.flags[FLAG_NO_SECOND]) env.second_scores++;
+    gpf.start(c);
+    pea.start_lc(c);
+    issue(HSL_OP_LC, c);
+
+    // the array releases the anchor half at its own LC done
+    waited = 0;
+    while (!pea.lc_idle()) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: anchor results or chains never taken", c.name);
+        $finish;
+      end
+      step();
+    end
+    buffer.scribble(c.anchor_base(), (c.tile_data.anchors.size() + 1) / 2);
+    wait_exec(HSL_OP_LC, c, "LC");
+    waited = 0;
+    while (!gpf.done()) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: the path finder never got its last chain", c.name);
+        $finish;
+      end
+      step();
+    end
+
+    idle_cycles(0, 6);
+    sink.start_edit(c);
+    issue(HSL_OP_EDIT, c);
+    wait_exec(HSL_OP_EDIT, c, "EDIT");
+    if (!c.ir_overflow)
+      flt_log::equal(sink.edit_pos, sink.edit_expect.size(), {c.name, ": edit items"});
+    if (!sink.edr_idle()) flt_log::error({c.name, ": EDIT done with results still open"});
+
+    idle_cycles(0, 6);
+    pea.start_gc();
+    issue(HSL_OP_GC, c);
+    wait_exec(HSL_OP_GC, c, "GC");
+    if (!c.ir_overflow)
+      flt_log::equal(pea.gc_items, c.is_unmapped ? 1 : c.rec.chains.size(), {c.name, ": GC items"});
+    if (!pea.gcr.idle()) flt_log::error({c.name, ": GC done with results not taken"});
+
+    idle_cycles(0, 6);
+    sink.start_align();
+    issue(HSL_OP_ALIGN, c);
+    wait_exec(HSL_OP_ALIGN, c, "ALIGN");
+    if (!c.ir_overflow)
+      flt_log::equal(sink.align_pos, c.rec.items.size(), {c.name, ": alignment items"});
+    if (!tbk.idle()) flt_log::error({c.name, ": ALIGN done with runs or penalties not taken"});
+    env.exec = null;
+
+    idle_cycles(0, 4);
+    run_writeback(c);
+  endtask
+
+  task automatic drain();
+    int waited = 0;
+    while (env.writebacks.size() != 0) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: writebacks still open after %0d cycles", OP_CYCLES);
+        $finish;
+      end
+      step();
+    end
+    repeat (20) step();
+  endtask
+
+  // ==========================================================================
+  // TILE RESULTS AND RECORDS
+  // ==========================================================================
+
+  function automatic int expected_status(flt_case c);
+    if (c.header_only()) return c.status_in;
+    if (c.ir_overflow) return HSL_REC_IR_OVERFLOW;
+    if (c.body_resp >= 2 || c.header_resp >= 2) return HSL_REC_BUS_ERROR;
+    if (dma.truncated(c)) return HSL_REC_TRUNCATED;
+    return HSL_REC_OK;
+  endfunction
+
+  function automatic void check_tile(bit [HSL_TRES_W-1:0] tres);
+    flt_case c;
+    int status;
+    int code = HSL_ERR_NONE;
+    int class_code = HSL_CLASS_NONE;
+    int words;
+    string where;
+    if (env.writebacks.size() == 0) begin
+      flt_log::error("tile result with no writeback in flight");
+      return;
+    end
+    c = env.writebacks.pop_front();
+    env.wb_busy[c.parity]--;
+    where  = $sformatf("%s: tile result", c.name);
+    status = expected_status(c);
+    words  = dma.body_words(c);
+    if (words > c.capacity - 2) words = c.capacity - 2;
+    if (words < 0) words = 0;
+    case (status)
+      HSL_REC_CAPACITY: begin
+        code = HSL_ERR_CAPACITY;
+        class_code = HSL_CLASS_COMPUTE;
+      end
+      HSL_REC_IR_OVERFLOW: begin
+        code = HSL_ERR_IR_OVERFLOW;
+        class_code = HSL_CLASS_COMPUTE;
+      end
+      HSL_REC_BAD_ANCHORS: begin
+        code = HSL_ERR_ANCHOR_ORDER;
+        class_code = HSL_CLASS_CHECK;
+      end
+      HSL_REC_BAD_TILE: begin
+        code = HSL_ERR_ANCHOR_COUNT;
+        class_code = HSL_CLASS_CHECK;
+      end
+      HSL_REC_TRUNCATED: begin
+        code = HSL_ERR_TRUNCATED;
+        class_code = HSL_CLASS_RECORD;
+      end
+      HSL_REC_BUS_ERROR: begin
+        if (c.header_only()) begin
+          code = HSL_ERR_RD_SLVERR;
+          class_code = HSL_CLASS_ANCHOR;
+        end else begin
+          int resp = (c.body_resp >= 2 && words != 0) ? c.body_resp : c.header_resp;
+          code = (resp == HSL_RESP_DECERR) ? HSL_ERR_WR_DECERR : HSL_ERR_WR_SLVERR;
+          class_code = HSL_CLASS_RECORD;
+        end
+      end
+      default: ;
+    endcase
+    flt_log::equal(tres[HSL_TRES_SLOT_LSB+:2], c.slot, {where, ": slot"});
+    flt_log::equal(tres[HSL_TRES_INDEX_LSB+:16], c.tile, {where, ": index"});
+    flt_log::equal(tres[HSL_TRES_STATUS_LSB+:8], status, {where, ": status"});
+    flt_log::equal(tres[HSL_TRES_ERR_CODE_LSB+:8], code, {where, ": error code"});
+    flt_log::equal(tres[HSL_TRES_ERR_CLASS_LSB+:4], class_code, {where, ": error class"});
+    flt_log::equal(tres[HSL_TRES_BYTES_LSB+:32], 64 + 32 * words, {where, ": record bytes"});
+    if (!dma.header_seen) flt_log::error({where, ": no header was written"});
+    if (dma.pending.size() != 0) flt_log::error({where, ": record writes still open"});
+    check_record(c, status);
+    if (!records_by_status.exists(status)) records_by_status[status] = 0;
+    records_by_status[status]++;
+    tiles_checked++;
+    if (env.writebacks.size() != 0) dma.start_record();
+  endfunction
+
+  function automatic void check_record(flt_case c, int status);
+    bit [511:0] header;
+    bit [7:0] flags = '0;
+    longint base = c.record_addr;
+    string where = $sformatf("%s: record", c.name);
+    int entries[$];
+    int written_words;
+    hsl_record rec = c.rec;
+
+    header[255:0]   = dma.word(base);
+    header[511:256] = dma.word(base + 32);
+    flt_log::equal(int'(header[HSL_RH_READ_ID_LSB+:32]), c.tile_data.read_id, {where, ": read ID"});
+    flt_log::equal(header[HSL_RH_STATUS_LSB+:8],
+                   c.header_resp >= 2 && !c.header_only() && c.body_resp < 2 ? (dma.truncated(c
+                   ) ? HSL_REC_TRUNCATED : HSL_REC_OK) : status, {where, ": status"});
+    flt_log::equal(int'(header[HSL_RH_JOB_TAG_LSB+:32]), c.params.job_tag, {where, ": job tag"});
+    flt_log::equal(header[HSL_RH_TILE_INDEX_LSB+:16], c.tile, {where, ": tile index"});
+    if (c.header_only() || c.ir_overflow) begin
+      flt_log::equal(header[HSL_RH_FLAGS_LSB+:8], 0, {where, ": header-only flags"});
+      flt_log::equal(header[HSL_RH_PATH_COUNT_LSB+:32], 0, {where, ": header-only path count"});
+      flt_log::equal(header[HSL_RH_CIGAR_COUNT_LSB+:32], 0, {where, ": header-only CIGAR count"});
+      flt_log::equal(header[HSL_RH_SCORE_LSB+:32], 0, {where, ": header-only score"});
+      return;
+    end
+
+    flags = rec.flags;
+    if (dma.truncated(c) && c.body_resp < 2) flags[FLAG_TRUNCATED] = 1;
+    flt_log::equal(header[HSL_RH_FLAGS_LSB+:8], flags, {where, ": flags"});
+    flt_log::equal(header[HSL_RH_MAPQ_LSB+:8], rec.mapq, {where, ": mapping quality"});
+    flt_log::equal(int'(header[HSL_RH_SCORE_LSB+:32]), rec.score, {where, ": score"});
+    flt_log::equal(int'(header[HSL_RH_SECOND_LSB+:32]), rec.second, {where, ": second-best score"});
+    flt_log::equal(header[HSL_RH_QUERY_START_LSB+:32], rec.query_start, {where, ": query start"});
+    flt_log::equal(header[HSL_RH_QUERY_END_LSB+:32], rec.query_end, {where, ": query end"});
+    flt_log::equal(header[HSL_RH_REF_START_LSB+:16], rec.ref_start, {where, ": ref start"});
+    flt_log::equal(header[HSL_RH_REF_END_LSB+:16], rec.ref_end, {where, ": ref end"});
+    flt_log::equal(header[HSL_RH_PATH_COUNT_LSB+:32], rec.path.size(), {where, ": path count"});
+    flt_log::equal(header[HSL_RH_CHAIN_COUNT_LSB+:16], rec.best_list.size(), {where, ": chain count"
+                   });
+    flt_log::equal(header[HSL_RH_ITEM_COUNT_LSB+:16], rec.items.size(), {where, ": item count"});
+    flt_log::equal(header[HSL_RH_PENALTY_LSB+:32], rec.penalty, {where, ": penalty"});
+    if (c.is_unmapped) begin
+      flt_log::equal(header[HSL_RH_CIGAR_COUNT_LSB+:32], 0, {where, ": CIGAR count"});
+      return;
+    end
+
+    // body: path entries, CIGAR with its soft clips, zero padding
+    foreach (rec.path[n]) entries.push_back(rec.path[n]);
+    if (rec.query_start != 0) entries.push_back(int'(rec.query_start << 4) | OP_S);
+    foreach (c.run_ops[n]) entries.push_back(int'(c.run_lens[n] << 4) | c.run_ops[n]);
+    if (rec.query_end != c.tile_data.query.size())
+      entries.push_back(int'((c.tile_data.query.size() - rec.query_end) << 4) | OP_S);
+    flt_log::equal(header[HSL_RH_CIGAR_COUNT_LSB+:32], entries.size() - rec.path.size(), {
+                   where, ": CIGAR count"});
+    written_words = dma.body_words(c);
+    if (written_words > c.capacity - 2) written_words = c.capacity - 2;
+    if (c.body_resp >= 2) return;
+    for (int n = 0; n < written_words * 8; n++) begin
+      bit [255:0] word = dma.word(base + 64 + 32 * (n / 8));
+      int got = word[(n%8)*32+:32];
+      int expected = (n < entries.size()) ? entries[n] : 0;
+      if (got != expected) begin
+        flt_log::error($sformatf("%s: body entry %0d is %h, expected %h", where, n, got, expected));
+        break;
+      end
+    end
+    if (dma.mem.exists((base >> 5) + 2 + written_words))
+      flt_log::error({where, ": a word written past the body"});
+
+    // the CIGAR must also cover the query and path by the reference rules
+    if (!dma.truncated(c)) begin
+      hsl_cigar_run runs[$];
+      longint penalty;
+      string problem;
+      for (int n = rec.path.size(); n < entries.size(); n++) begin
+        hsl_cigar_run run = new(entries[n] & 15, entries[n] >>> 4);
+        runs.push_back(run);
+      end
+      problem = c.model.check_cigar(runs, c.tile_data.query, rec, penalty);
+      if (problem != "") flt_log::error({where, ": CIGAR ", problem});
+      else flt_log::equal(penalty, rec.penalty, {where, ": CIGAR penalty"});
+    end
+  endfunction
+
+  // ==========================================================================
+  // MAPPING QUALITY PIPELINE ON ITS OWN
+  // ==========================================================================
+
+  logic mapq_in_valid = 1'b0;
+  logic [23:0] mapq_best = '0;
+  logic [23:0] mapq_second = '0;
+  logic mapq_out_valid;
+  logic [7:0] mapq_value;
+  int mapq_expected[$];
+  int mapq_checked;
+  int mapq_directed;
+
+  hsl_flt_mapq u_mapq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mapq_in_valid),
+      .best     (mapq_best),
+      .second   (mapq_second),
+      .out_valid(mapq_out_valid),
+      .mapq     (mapq_value)
+  );
+
+  function automatic int mapq_operand(int kind);
+    case (kind)
+      0: return $urandom_range(8388607);
+      1: return $urandom_range(255);
+      2: return -$urandom_range(8388607);
+      3: return 8388607;
+      4: return 0;
+      5: return 1 << $urandom_range(22);
+      default: return $urandom_range(4096);
+    endcase
+  endfunction
+
+  function automatic int mapq_with(int s1, int s2, int e, longint r);
+    longint q = (60 * longint'(s2) * r + (longint'(1) << (e + 14))) >> (e + 15);
+    return (q >= 60) ? 0 : 60 - int'(q);
+  endfunction
+
+  // For every table index, operands whose result moves when R[m] is off by
+  // one. The second score is placed next to a rounding step of the product.
+  function automatic void mapq_sensitive(ref int best[$], ref int second[$]);
+    int e = 22;
+    longint half = longint'(1) << (e + 14);
+    for (int m = 0; m < 256; m++) begin
+      int r = flt_ref::reciprocal(m);
+      int s1 = (256 + m) << 14;
+      bit found_below = 0;
+      bit found_above = 0;
+      for (int j = 20; j < 59 && !(found_below && found_above); j++) begin
+        longint centre = (2 * j * half - half) / (60 * longint'(r));
+        for (longint s2 = centre - 3; s2 <= centre + 3; s2++) begin
+          int q;
+          bit below;
+          bit above;
+          if (s2 <= 0 || s2 >= s1) continue;
+          q = mapq_with(s1, int'(s2), e, r);
+          below = !found_below && (q != mapq_with(s1, int'(s2), e, r - 1));
+          above = !found_above && (q != mapq_with(s1, int'(s2), e, r + 1));
+          if (below || above) begin
+            best.push_back(s1);
+            second.push_back(int'(s2));
+            found_below |= below;
+            found_above |= above;
+          end
+        end
+      end
+      if (!(found_below && found_above))
+        flt_log::error($sformatf("no sensitive mapping quality operands for m = %0d", m));
+    end
+  endfunction
+
+  task automatic run_mapq_vectors(int best[$], int second[$]);
+    foreach (best[n]) begin
+      mapq_best = best[n][23:0];
+      mapq_second = second[n][23:0];
+      mapq_in_valid = 1'b1;
+      mapq_expected.push_back(flt_ref::mapq(best[n], second[n]));
+      @(posedge clk);
+      #1;
+    end
+    mapq_in_valid = 1'b0;
+  endtask
+
+  task automatic run_mapq(int count);
+    int best  [$];
+    int second[$];
+    mapq_sensitive(best, second);
+    run_mapq_vectors(best, second);
+    mapq_directed = best.size();
+    for (int n = 0; n < count; n++) begin
+      int s1 = mapq_operand($urandom_range(6));
+      int s2 = ($urandom_range(3) == 0) ? s1 - $urandom_range(3) : mapq_operand($urandom_range(6));
+      if (s2 > 8388607 || s2 < -8388607) s2 = 0;
+      mapq_best = s1[23:0];
+      mapq_second = s2[23:0];
+      mapq_in_valid = 1'b1;
+      mapq_expected.push_back(flt_ref::mapq(s1, s2));
+      @(posedge clk);
+      #1;
+      mapq_in_valid = 1'b0;
+      if ($urandom_range(3) == 0) repeat ($urandom_range(3)) @(posedge clk);
+      #1;
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && mapq_out_valid) begin
+      if (mapq_expected.size() == 0) begin
+        flt_log::error("mapping quality out with nothing in flight");
+      end else begin
+        flt_log::equal(mapq_value, mapq_expected.pop_front(), "standalone mapping quality");
+        mapq_checked++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // TEST
+  // ==========================================================================
+
+  initial begin
+    flt_case cases[$];
+    flt_case c;
+
+    env = new();
+    gen = new();
+    gen.rows = ROWS;
+    buffer = new();
+    buffer.env = env;
+    pea = new();
+    pea.env = env;
+    gpf = new();
+    gpf.env = env;
+    gpf.buffer = buffer;
+    tbk = new();
+    sink = new();
+    sink.env = env;
+    sink.buffer = buffer;
+    sink.tbk = tbk;
+    sink.rows = ROWS;
+    dma = new();
+    dma.env = env;
+    dma.buffer = buffer;
+
+    item_ready_pct = STRESS ? 40 : 80;
+    tile_ready_pct = STRESS ? 30 : 70;
+    gc_ready_pct = STRESS ? 40 : 80;
+    if (STRESS) begin
+      buffer.gnt_pct = 35;
+      pea.ares.pct = 40;
+      pea.chains.pct = 40;
+      pea.gcr.pct = 40;
+      gpf.chain_ready_pct = 30;
+      gpf.pairs.pct = 40;
+      tbk.runs.pct = 40;
+      tbk.pens.pct = 40;
+      dma.ready_pct = 30;
+      dma.max_delay = 150;
+      sink.edr_max_delay = 120;
+    end
+
+    // reset with the inputs idle
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #3;
+
+    fork
+      run_mapq(3000);
+    join_none
+
+    // directed tiles
+    c = gen.make("line", 0, 40);
+    cases.push_back(c);
+    c = gen.make("bubbles", 5, 35);
+    cases.push_back(c);
+    c = gen.make("unmapped", 3, 30);
+    c.params.min_score = 64'sd1 << 28;
+    cases.push_back(c);
+    c = gen.make("truncated", 5, 40);
+    c.capacity = 3;
+    cases.push_back(c);
+    c = gen.make("body_slverr", 4, 40);
+    c.body_resp = HSL_RESP_SLVERR;
+    cases.push_back(c);
+    c = gen.make("body_decerr", 4, 40);
+    c.body_resp = HSL_RESP_DECERR;
+    cases.push_back(c);
+    c = gen.make("header_slverr", 4, 40);
+    c.header_resp = HSL_RESP_SLVERR;
+    cases.push_back(c);
+    c = gen.make("overflowed_bridges", 6, 35);
+    c.overflow_pct = 40;
+    cases.push_back(c);
+    c = gen.make("ir_overflow_run", 6, 40);
+    c.params.min_score = 0;
+    cases.push_back(c);
+    cases.push_back(gen.header_only("capacity", HSL_REC_CAPACITY));
+    cases.push_back(gen.header_only("ir_overflow", HSL_REC_IR_OVERFLOW));
+    cases.push_back(gen.header_only("load_bus_error", HSL_REC_BUS_ERROR));
+    cases.push_back(gen.header_only("bad_anchors", HSL_REC_BAD_ANCHORS));
+    cases.push_back(gen.header_only("bad_tile", HSL_REC_BAD_TILE));
+
+    // random tiles
+    for (int n = 0; n < RANDOM_TILES; n++) begin
+      c = gen.make($sformatf("random_%0d", n), $urandom_range(8, 1), $urandom_range(50, 15));
+      if ($urandom_range(5) == 0) c.overflow_pct = 30;
+      if ($urandom_range(7) == 0) c.capacity = $urandom_range(8, 3);
+      cases.push_back(c);
+    end
+
+    foreach (cases[n]) begin
+      cases[n].compute();
+      if (cases[n].name == "ir_overflow_run") begin
+        if (cases[n].rec.chains.size() < 2)
+          flt_log::error("the IR overflow tile kept fewer than two chains");
+        cases[n].shrink_ir();
+      end
+      run_tile(cases[n]);
+    end
+    drain();
+
+    // coverage of the run
+    if (!records_by_status.exists(HSL_REC_TRUNCATED))
+      flt_log::error("no record was truncated at its capacity");
+    if (mapq_directed < 512 || mapq_checked < 3000 + mapq_directed)
+      flt_log::error($sformatf("only %0d mapping qualities checked", mapq_checked));
+    flt_log::equal(tiles_checked, cases.size(), "tile results");
+    flt_log::equal(env.done_ops.size(), cases.size(), "writeback dones");
+    foreach (env.done_ops[n])
+    flt_log::equal(env.done_ops[n], HSL_OP_WRITEBACK, "operation of a writeback done");
+
+    if (env.edit_items < 10) flt_log::error($sformatf("only %0d edit items", env.edit_items));
+    if (env.overflowed_results == 0) flt_log::error("no overflowed edit-distance result");
+    if (env.bridge_items < 5) flt_log::error($sformatf("only %0d bridge items", env.bridge_items));
+    if (env.multi_chain_records < 3) flt_log::error("too few records with several chains");
+    if (env.second_scores < 3) flt_log::error("too few records with a second-best score");
+    if (env.dropped_chains == 0) flt_log::error("no chain fell below the minimum score");
+    if (env.overlapped_writebacks == 0) flt_log::error("no writeback overlapped the next tile");
+    $display(
+        "tb_hsl_flt: %0d edit items (%0d overflowed), %0d bridge items, %0d multi-chain records",
+        env.edit_items, env.overflowed_results, env.bridge_items, env.multi_chain_records);
+    $display("tb_hsl_flt: %0d second-best scores, %0d dropped chains, %0d overlapped writebacks",
+             env.second_scores, env.dropped_chains, env.overlapped_writebacks);
+    $display("tb_hsl_flt: %0d tiles, %0d checks, %0d mapping qualities, %0d cycles", tiles_checked,
+             flt_log::checks, mapq_checked, env.cycle);
+    if (flt_log::errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", flt_log::errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,14 @@
++incdir+rtl/include
++incdir+rtl/flt
+rtl/common/hsl_arb_age.v
+rtl/common/hsl_fifo.v
+rtl/common/hsl_ram_1p.v
+rtl/flt/hsl_flt_port.v
+rtl/flt/hsl_flt_lc.v
+rtl/flt/hsl_flt_edit.v
+rtl/flt/hsl_flt_gc.v
+rtl/flt/hsl_flt_mapq.v
+rtl/flt/hsl_flt_runs.v
+rtl/flt/hsl_flt_align.v
+rtl/flt/hsl_flt_wb.v
+rtl/flt/hsl_flt.v

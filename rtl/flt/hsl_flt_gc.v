@@ -1,0 +1,311 @@
+// Graph chaining items per kept chain and the graph chaining results into the chain table.
+module hsl_flt_gc (
+    input wire clk,
+    input wire rst_n,
+
+    // TILE
+    input  wire        start,
+    input  wire [12:0] chain_count,
+    input  wire [15:0] pair_count,
+    input  wire [15:0] chain_base,
+    input  wire [15:0] region_top,
+    input  wire [ 3:0] kgc,
+    output wire        done,
+    output reg  [23:0] best_score,
+    output reg  [11:0] best_index,
+
+    // ITEMS AND RESULTS
+    output wire         flt_pea_gc_valid,
+    input  wire         pea_flt_gc_ready,
+    output wire [172:0] flt_pea_gc,
+    input  wire         pea_flt_gcr_valid,
+    output wire         flt_pea_gcr_ready,
+    input  wire [ 40:0] pea_flt_gcr,
+
+    // BUFFER CLIENTS (chain and pair reads, chain updates)
+    output wire         send_req,
+    output wire [ 15:0] send_addr,
+    input  wire         send_gnt,
+    input  wire         send_rvalid,
+    output wire         result_req,
+    output wire [ 15:0] result_addr,
+    output wire [255:0] result_wdata,
+    input  wire         result_gnt,
+    input  wire [255:0] glb_rdata
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+  `include "hsl_flt_ir.vh"
+
+  localparam integer GA = HSL_GLB_ADDR_W;
+  localparam integer SLOTS = HSL_KGC_MAX;
+  localparam integer BRIDGE_W = GA + HSL_DIST_W;
+  localparam integer PEND_W = 1 + HSL_CHAIN_W + SLOTS * BRIDGE_W;
+  localparam integer PEND_DEPTH = 4;
+  localparam [15:0] D_MAX = 16'hFFFF;
+
+  // SEND STATES
+  localparam [2:0] SD_IDLE = 3'd0;
+  localparam [2:0] SD_CHAIN = 3'd1;
+  localparam [2:0] SD_CHAIN_WAIT = 3'd2;
+  localparam [2:0] SD_MATCH = 3'd3;
+  localparam [2:0] SD_PAIR = 3'd4;
+  localparam [2:0] SD_PAIR_WAIT = 3'd5;
+  localparam [2:0] SD_SLOT = 3'd6;
+  localparam [2:0] SD_SEND = 3'd7;
+
+  reg  [               2:0] sd_state_q;
+  reg  [              12:0] chain_q;
+  reg  [              15:0] pair_q;
+  reg  [   HSL_CHAIN_W-1:0] chain_word_q;
+  reg                       peek_valid_q;
+  reg  [    HSL_DATA_W-1:0] peek_q;
+  reg  [         SLOTS-1:0] cand_valid_q;
+  reg  [      SLOTS*16-1:0] cand_d_q;
+  reg  [SLOTS*BRIDGE_W-1:0] cand_bridge_q;
+  reg  [              12:0] sent_q;
+  reg  [              12:0] received_q;
+  reg                       marker_q;
+  reg                       done_q;
+
+  wire                      pend_ready;
+  wire                      last_chain;
+
+  // CANDIDATE OF THE PEEKED PAIR
+  wire [              11:0] peek_a;
+  wire [              11:0] peek_b;
+  wire [               5:0] peek_paths;
+  wire                      peek_best;
+  wire [    HSL_DIST_W-1:0] peek_dr;
+  wire [            GA-1:0] peek_addr;
+  wire [    HSL_QPOS_W-1:0] peek_gap;
+  // slots stop at K_gc
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [              11:0] peek_slot_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [               2:0] peek_slot;
+  wire [      HSL_QPOS_W:0] diff_up;
+  wire [      HSL_QPOS_W:0] diff_down;
+  wire [      HSL_QPOS_W:0] diff_abs;
+  wire [              15:0] peek_d;
+
+  assign peek_a = peek_q[FLT_PW_A_LSB+:12];
+  assign peek_b = peek_q[FLT_PW_B_LSB+:12];
+  assign peek_paths = peek_q[FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
+  assign peek_best = (peek_paths > 6'd1) && peek_q[FLT_PW_BEST_VALID_BIT];
+  assign peek_dr = peek_best ? peek_q[FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] :
+      peek_q[FLT_PW_DIST_LSB+:HSL_DIST_W];
+  assign peek_addr = peek_best ? peek_q[FLT_PW_BEST_ADDR_LSB+:GA] : peek_q[FLT_PW_REC_ADDR_LSB+:GA];
+  assign peek_gap = peek_q[FLT_PW_GAP_LSB+:HSL_QPOS_W];
+  assign peek_slot_full = peek_b - peek_a - 12'd1;
+  assign peek_slot = peek_slot_full[2:0];
+
+  // Both differences are formed at once, so |dr - dq| costs one adder delay.
+  assign diff_up = {{(HSL_QPOS_W + 1 - HSL_DIST_W) {1'b0}}, peek_dr} - {1'b0, peek_gap};
+  assign diff_down = {1'b0, peek_gap} - {{(HSL_QPOS_W + 1 - HSL_DIST_W) {1'b0}}, peek_dr};
+  assign diff_abs = diff_up[HSL_QPOS_W] ? diff_down : diff_up;
+  assign peek_d = (diff_abs[HSL_QPOS_W:16] != 0) ? D_MAX : diff_abs[15:0];
+
+  assign last_chain = (chain_q + 13'd1 == chain_count);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sd_state_q    <= SD_IDLE;
+      chain_q       <= 13'd0;
+      pair_q        <= 16'd0;
+      chain_word_q  <= {HSL_CHAIN_W{1'b0}};
+      peek_valid_q  <= 1'b0;
+      peek_q        <= {HSL_DATA_W{1'b0}};
+      cand_valid_q  <= {SLOTS{1'b0}};
+      cand_d_q      <= {(SLOTS * 16) {1'b0}};
+      cand_bridge_q <= {(SLOTS * BRIDGE_W) {1'b0}};
+      sent_q        <= 13'd0;
+      marker_q      <= 1'b0;
+    end else begin
+      case (sd_state_q)
+        SD_IDLE: begin
+          if (start) begin
+            chain_q      <= 13'd0;
+            pair_q       <= 16'd0;
+            peek_valid_q <= 1'b0;
+            sent_q       <= 13'd0;
+            marker_q     <= (chain_count == 13'd0);
+            chain_word_q <= {HSL_CHAIN_W{1'b0}};
+            cand_valid_q <= {SLOTS{1'b0}};
+            sd_state_q   <= (chain_count == 13'd0) ? SD_SEND : SD_CHAIN;
+          end
+        end
+        SD_CHAIN: begin
+          if (send_gnt) begin
+            sd_state_q <= SD_CHAIN_WAIT;
+          end
+        end
+        SD_CHAIN_WAIT: begin
+          if (send_rvalid) begin
+            chain_word_q <= glb_rdata[HSL_CHAIN_W-1:0];
+            cand_valid_q <= {SLOTS{1'b0}};
+            sd_state_q   <= SD_MATCH;
+          end
+        end
+        SD_MATCH: begin
+          if (peek_valid_q && (peek_b == chain_q[11:0])) begin
+            sd_state_q <= SD_SLOT;
+          end else if (peek_valid_q || (pair_q == pair_count)) begin
+            sd_state_q <= SD_SEND;
+          end else begin
+            sd_state_q <= SD_PAIR;
+          end
+        end
+        SD_PAIR: begin
+          if (send_gnt) begin
+            sd_state_q <= SD_PAIR_WAIT;
+          end
+        end
+        SD_PAIR_WAIT: begin
+          if (send_rvalid) begin
+            peek_q       <= glb_rdata;
+            peek_valid_q <= 1'b1;
+            pair_q       <= pair_q + 16'd1;
+            sd_state_q   <= SD_MATCH;
+          end
+        end
+        SD_SLOT: begin
+          // Slots beyond K_gc cannot occur, since the path finder pairs only
+          // the K_gc previous chains.
+          if ({1'b0, peek_slot} < kgc) begin
+            cand_valid_q[peek_slot] <= (peek_paths != 6'd0);
+            cand_d_q[peek_slot*16+:16] <= peek_d;
+            cand_bridge_q[peek_slot*BRIDGE_W+:BRIDGE_W] <= {peek_dr, peek_addr};
+          end
+          peek_valid_q <= 1'b0;
+          sd_state_q   <= SD_MATCH;
+        end
+        default: begin
+          if (pea_flt_gc_ready && pend_ready) begin
+            sent_q <= sent_q + 13'd1;
+            if (marker_q || last_chain) begin
+              sd_state_q <= SD_IDLE;
+            end else begin
+              chain_q    <= chain_q + 13'd1;
+              sd_state_q <= SD_CHAIN;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign send_req = (sd_state_q == SD_CHAIN) || (sd_state_q == SD_PAIR);
+  assign send_addr = (sd_state_q == SD_CHAIN) ? chain_base + {3'd0, chain_q} :
+      region_top - 16'd1 - pair_q;
+
+  // ITEM
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_cand
+      assign flt_pea_gc[HSL_GCI_CAND_LSB+s*HSL_GCAND_W+HSL_GCAND_VALID_BIT] = cand_valid_q[s];
+      assign flt_pea_gc[HSL_GCI_CAND_LSB+s*HSL_GCAND_W+HSL_GCAND_D_LSB+:16] = cand_d_q[s*16+:16];
+    end
+  endgenerate
+
+  assign flt_pea_gc[HSL_GCI_INDEX_LSB+:12] = chain_q[11:0];
+  assign flt_pea_gc[HSL_GCI_SCORE_LSB+:HSL_SCORE_W] =
+      chain_word_q[HSL_CHAIN_SCORE_LSB+:HSL_SCORE_W];
+  assign flt_pea_gc[HSL_GCI_LAST_BIT] = marker_q || last_chain;
+  assign flt_pea_gc_valid = (sd_state_q == SD_SEND) && pend_ready;
+
+  // PENDING RESULTS
+  wire                      pend_valid;
+  wire [        PEND_W-1:0] pend;
+  wire                      pend_marker;
+  wire                      gcr_here;
+  wire [   HSL_CHAIN_W-1:0] pend_chain;
+  wire [SLOTS*BRIDGE_W-1:0] pend_bridge;
+  // occupancy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [               2:0] pend_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsl_fifo #(
+      .WIDTH(PEND_W),
+      .DEPTH(PEND_DEPTH)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (flt_pea_gc_valid && pea_flt_gc_ready),
+      .in_ready (pend_ready),
+      .in_data  ({cand_bridge_q, chain_word_q, marker_q}),
+      .out_valid(pend_valid),
+      .out_ready(gcr_here && flt_pea_gcr_ready),
+      .out_data (pend),
+      .count    (pend_count)
+  );
+
+  assign pend_marker = pend[0];
+  assign pend_chain  = pend[1+:HSL_CHAIN_W];
+  assign pend_bridge = pend[1+HSL_CHAIN_W+:SLOTS*BRIDGE_W];
+
+  // RESULT WRITE
+  wire [           11:0] gcr_index;
+  wire [HSL_SCORE_W-1:0] gcr_score;
+  wire                   gcr_pred_valid;
+  wire [            2:0] gcr_pred;
+  wire [   BRIDGE_W-1:0] gcr_bridge;
+
+  assign gcr_index = pea_flt_gcr[HSL_GCR_INDEX_LSB+:12];
+  assign gcr_score = pea_flt_gcr[HSL_GCR_SCORE_LSB+:HSL_SCORE_W];
+  assign gcr_pred_valid = pea_flt_gcr[HSL_GCR_PRED_VALID_BIT];
+  assign gcr_pred = pea_flt_gcr[HSL_GCR_PRED_LSB+:3];
+  assign gcr_bridge = pend_bridge[gcr_pred*BRIDGE_W+:BRIDGE_W];
+  assign gcr_here = pea_flt_gcr_valid && pend_valid;
+
+  assign result_req = gcr_here && !pend_marker;
+  assign result_addr = chain_base + {4'd0, gcr_index};
+  assign result_wdata = {
+    {(HSL_DATA_W - FLT_CW_BRIDGE_DIST_LSB - HSL_DIST_W) {1'b0}},
+    gcr_pred_valid ? gcr_bridge : {BRIDGE_W{1'b0}},
+    gcr_pred,
+    gcr_pred_valid,
+    gcr_score,
+    pend_chain
+  };
+  assign flt_pea_gcr_ready = pend_valid && (pend_marker || result_gnt);
+
+  // BEST CHAIN
+  // Results come in chain order, so a strictly larger score keeps the
+  // lowest index on a tie.
+  reg best_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_q <= 1'b0;
+      best_score   <= {HSL_SCORE_W{1'b0}};
+      best_index   <= 12'd0;
+      received_q   <= 13'd0;
+      done_q       <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (start) begin
+        best_valid_q <= 1'b0;
+        best_score   <= {HSL_SCORE_W{1'b0}};
+        best_index   <= 12'd0;
+        received_q   <= 13'd0;
+      end else if (gcr_here && flt_pea_gcr_ready) begin
+        received_q <= received_q + 13'd1;
+        if (!pend_marker && (!best_valid_q || ($signed(gcr_score) > $signed(best_score)))) begin
+          best_valid_q <= 1'b1;
+          best_score   <= gcr_score;
+          best_index   <= gcr_index;
+        end
+        if ((sd_state_q == SD_IDLE) && (received_q + 13'd1 == sent_q)) begin
+          done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign done = done_q;
+
+endmodule

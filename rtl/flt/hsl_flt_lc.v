@@ -1,0 +1,452 @@
+// Linear chaining intake: anchor links, chain filter, chain table, chains to the path finder, pair list.
+module hsl_flt_lc (
+    input wire clk,
+    input wire rst_n,
+
+    // TILE
+    input  wire        start,
+    input  wire [12:0] anchors,
+    input  wire [15:0] anchor_base,
+    input  wire [15:0] link_base,
+    input  wire [15:0] chain_base,
+    input  wire [15:0] region_top,
+    input  wire [31:0] min_score,
+    output wire        done,
+    output reg  [12:0] chain_count,
+    output reg  [15:0] pair_count,
+    output reg         path_truncated,
+    output wire        overflow,
+    output wire        pairs_written,
+
+    // ANCHOR RESULTS AND CHAINS
+    input  wire         pea_flt_anchor_valid,
+    output wire         flt_pea_anchor_ready,
+    input  wire [ 48:0] pea_flt_anchor,
+    input  wire         pea_flt_chain_valid,
+    output wire         flt_pea_chain_ready,
+    input  wire [160:0] pea_flt_chain,
+    input  wire         pea_flt_lc_last,
+
+    // PATH FINDER
+    output wire         flt_gpf_chain_valid,
+    input  wire         gpf_flt_chain_ready,
+    output wire [173:0] flt_gpf_chain,
+    input  wire         gpf_flt_pair_valid,
+    output wire         flt_gpf_pair_ready,
+    input  wire [ 72:0] gpf_flt_pair,
+
+    // BUFFER CLIENTS (anchor read, link, chain and pair writes)
+    output wire         anchor_req,
+    output wire [ 15:0] anchor_addr,
+    input  wire         anchor_gnt,
+    input  wire         anchor_rvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [255:0] glb_rdata,      // only the anchor coordinates are used
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         link_req,
+    output wire [ 15:0] link_addr,
+    output wire [255:0] link_wdata,
+    input  wire         link_gnt,
+    output wire         chain_req,
+    output wire [ 15:0] chain_addr,
+    output wire [255:0] chain_wdata,
+    input  wire         chain_gnt,
+    output wire         pair_req,
+    output wire [ 15:0] pair_addr,
+    output wire [255:0] pair_wdata,
+    input  wire         pair_gnt
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+  `include "hsl_flt_ir.vh"
+
+  localparam integer GA = HSL_GLB_ADDR_W;
+  localparam integer AW = HSL_ANCHOR_IDX_W;
+  localparam integer COORD_W = HSL_OFFSET_W + HSL_QPOS_W;
+  localparam integer AHEAD = 4;
+  localparam integer WRITE_W = GA + HSL_DATA_W;
+  localparam integer WINDOW = 16;
+
+  reg                  active_q;
+
+  // ANCHOR READ-AHEAD
+  // Coordinates are read from the anchor half ahead of the results, because
+  // the half is released as soon as the array finishes chaining.
+  reg  [         12:0] read_word_q;
+  reg  [         12:0] words_q;
+  reg                  read_req_q;
+  reg                  read_wait_q;
+  wire [          2:0] ahead_count;
+  wire                 ahead_valid;
+  wire                 ahead_pop;
+  wire [2*COORD_W-1:0] ahead_in;
+  wire [2*COORD_W-1:0] ahead_word;
+  wire                 read_room;
+  // the read credit keeps room, so the FIFO is never full on arrival
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 ahead_in_ready;  // always set, the read credit keeps room
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ahead_in = {
+    glb_rdata[HSL_AN_W+HSL_AN_Q_END_LSB+:HSL_QPOS_W],
+    glb_rdata[HSL_AN_W+HSL_AN_R_END_LSB+:HSL_OFFSET_W],
+    glb_rdata[HSL_AN_Q_END_LSB+:HSL_QPOS_W],
+    glb_rdata[HSL_AN_R_END_LSB+:HSL_OFFSET_W]
+  };
+  assign read_room = ({1'b0, ahead_count} + {3'd0, read_req_q} + {3'd0, read_wait_q}) < 4'd4;
+
+  hsl_fifo #(
+      .WIDTH(2 * COORD_W),
+      .DEPTH(AHEAD)
+  ) u_ahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (anchor_rvalid),
+      .in_ready (ahead_in_ready),
+      .in_data  (ahead_in),
+      .out_valid(ahead_valid),
+      .out_ready(ahead_pop),
+      .out_data (ahead_word),
+      .count    (ahead_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_word_q <= 13'd0;
+      words_q     <= 13'd0;
+      read_req_q  <= 1'b0;
+      read_wait_q <= 1'b0;
+    end else if (start) begin
+      read_word_q <= 13'd0;
+      words_q     <= (anchors + 13'd1) >> 1;
+      read_req_q  <= 1'b0;
+      read_wait_q <= 1'b0;
+    end else begin
+      read_wait_q <= anchor_gnt;
+      if (anchor_gnt) begin
+        read_req_q  <= 1'b0;
+        read_word_q <= read_word_q + 13'd1;
+      end else if (active_q && !read_req_q && read_room && (read_word_q != words_q)) begin
+        read_req_q <= 1'b1;
+      end
+    end
+  end
+
+  assign anchor_req  = read_req_q;
+  assign anchor_addr = anchor_base + {3'd0, read_word_q};
+
+  // ANCHOR LINKS
+  wire [        AW-1:0] ares_index;
+  wire                  ares_pred_valid;
+  wire [        AW-1:0] ares_pred;
+  wire [FLT_LINK_W-1:0] link_entry;
+  wire [   COORD_W-1:0] ares_coord;
+  wire                  ares_take;
+  wire                  link_flush;
+  wire                  link_fifo_ready;
+  reg  [HSL_DATA_W-1:0] link_word_q;
+  reg  [          12:0] taken_q;
+
+  assign ares_index = pea_flt_anchor[HSL_ARES_INDEX_LSB+:AW];
+  assign ares_pred_valid = pea_flt_anchor[HSL_ARES_PRED_VALID_BIT];
+  assign ares_pred = pea_flt_anchor[HSL_ARES_PRED_LSB+:AW];
+  assign ares_coord = ares_index[0] ? ahead_word[COORD_W+:COORD_W] : ahead_word[0+:COORD_W];
+
+  assign link_entry[FLT_LINK_PRED_VALID_BIT] = ares_pred_valid;
+  assign link_entry[FLT_LINK_PRED_LSB+:AW] = ares_pred;
+  assign link_entry[FLT_LINK_PRED_LSB+AW+:FLT_LINK_R_END_LSB-FLT_LINK_PRED_LSB-AW] = 3'd0;
+  assign link_entry[FLT_LINK_R_END_LSB+:HSL_OFFSET_W] = ares_coord[0+:HSL_OFFSET_W];
+  assign link_entry[FLT_LINK_Q_END_LSB+:HSL_QPOS_W] = ares_coord[HSL_OFFSET_W+:HSL_QPOS_W];
+
+  assign link_flush = (ares_index[1:0] == 2'd3) || ({1'b0, ares_index} == anchors - 13'd1);
+  assign ares_take = pea_flt_anchor_valid && ahead_valid && (link_fifo_ready || !link_flush);
+  assign ahead_pop = ares_take && (ares_index[0] || ({1'b0, ares_index} == anchors - 13'd1));
+  assign flt_pea_anchor_ready = ahead_valid && (link_fifo_ready || !link_flush);
+
+  wire [HSL_DATA_W-1:0] link_word_next;
+  genvar slot;
+  generate
+    for (slot = 0; slot < FLT_LINKS_PER_WORD; slot = slot + 1) begin : g_link_slot
+      assign link_word_next[slot*FLT_LINK_W+:FLT_LINK_W] = (ares_index[1:0] == slot) ?
+          link_entry : link_word_q[slot*FLT_LINK_W+:FLT_LINK_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_word_q <= {HSL_DATA_W{1'b0}};
+      taken_q     <= 13'd0;
+    end else if (start) begin
+      link_word_q <= {HSL_DATA_W{1'b0}};
+      taken_q     <= 13'd0;
+    end else if (ares_take) begin
+      link_word_q <= link_flush ? {HSL_DATA_W{1'b0}} : link_word_next;
+      taken_q     <= taken_q + 13'd1;
+    end
+  end
+
+  wire               link_out_valid;
+  wire [WRITE_W-1:0] link_out;
+  // occupancy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        1:0] link_fill;  // unused
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsl_fifo #(
+      .WIDTH(WRITE_W),
+      .DEPTH(2)
+  ) u_link_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ares_take && link_flush),
+      .in_ready (link_fifo_ready),
+      .in_data  ({link_base + {6'd0, ares_index[AW-1:2]}, link_word_next}),
+      .out_valid(link_out_valid),
+      .out_ready(link_gnt),
+      .out_data (link_out),
+      .count    (link_fill)
+  );
+
+  assign link_req   = link_out_valid;
+  assign link_addr  = link_out[HSL_DATA_W+:GA];
+  assign link_wdata = link_out[0+:HSL_DATA_W];
+
+  // CHAIN FILTER
+  wire [ HSL_SCORE_W-1:0] chain_score;
+  wire                    chain_keep;
+  wire                    chain_take;
+  wire                    chain_fifo_ready;
+  wire                    table_full;
+  wire                    out_free;
+  reg                     out_valid_q;
+  reg  [HSL_ICHAIN_W-1:0] out_q;
+  reg                     held_valid_q;
+  reg  [ HSL_CHAIN_W-1:0] held_q;
+  reg  [          AW-1:0] held_index_q;
+  reg                     flush_q;
+  reg                     closed_q;
+  reg  [  HSL_QPOS_W-1:0] window_q_start_q [0:WINDOW-1];
+  reg  [  HSL_QPOS_W-1:0] window_q_end_q   [0:WINDOW-1];
+
+  assign chain_score = pea_flt_chain[HSL_CHAIN_SCORE_LSB+:HSL_SCORE_W];
+  assign chain_keep = $signed(
+      {{(32 - HSL_SCORE_W) {chain_score[HSL_SCORE_W-1]}}, chain_score}
+  ) >= $signed(
+      min_score
+  );
+  assign out_free = !out_valid_q || gpf_flt_chain_ready;
+  assign chain_take = pea_flt_chain_valid && active_q && !flush_q && !closed_q && out_free &&
+      chain_fifo_ready;
+  assign flt_pea_chain_ready = active_q && !flush_q && !closed_q && out_free && chain_fifo_ready;
+
+  // The chain table grows upward and the pair list downward, so they meet
+  // only when the lower half is full.
+  assign table_full = ({1'b0, chain_base} + {4'd0, chain_count} + 17'd1) >
+      ({1'b0, region_top} - {1'b0, pair_count});
+
+  reg chain_overflow_q;
+  integer w;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q      <= 1'b0;
+      out_q            <= {HSL_ICHAIN_W{1'b0}};
+      held_valid_q     <= 1'b0;
+      held_q           <= {HSL_CHAIN_W{1'b0}};
+      held_index_q     <= {AW{1'b0}};
+      flush_q          <= 1'b0;
+      closed_q         <= 1'b0;
+      chain_count      <= 13'd0;
+      chain_overflow_q <= 1'b0;
+      for (w = 0; w < WINDOW; w = w + 1) begin
+        window_q_start_q[w] <= {HSL_QPOS_W{1'b0}};
+        window_q_end_q[w]   <= {HSL_QPOS_W{1'b0}};
+      end
+    end else if (start) begin
+      out_valid_q      <= 1'b0;
+      held_valid_q     <= 1'b0;
+      flush_q          <= 1'b0;
+      closed_q         <= 1'b0;
+      chain_count      <= 13'd0;
+      chain_overflow_q <= 1'b0;
+    end else begin
+      if (gpf_flt_chain_ready) begin
+        out_valid_q <= 1'b0;
+      end
+
+      if (chain_take) begin
+        flush_q <= pea_flt_lc_last;
+        if (chain_keep && !table_full) begin
+          held_valid_q                       <= 1'b1;
+          held_q                             <= pea_flt_chain;
+          held_index_q                       <= chain_count[AW-1:0];
+          chain_count                        <= chain_count + 13'd1;
+          window_q_start_q[chain_count[3:0]] <= pea_flt_chain[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
+          window_q_end_q[chain_count[3:0]]   <= pea_flt_chain[HSL_CHAIN_Q_END_LSB+:HSL_QPOS_W];
+          if (held_valid_q) begin
+            out_valid_q <= 1'b1;
+            out_q       <= {1'b0, held_q, held_index_q};
+          end
+        end
+        if (chain_keep && table_full) begin
+          chain_overflow_q <= 1'b1;
+        end
+      end else if (flush_q && out_free) begin
+        // The last kept chain carries the last bit. A tile that kept none
+        // sends an empty marker so that the path finder can finish.
+        flush_q <= 1'b0;
+        closed_q <= 1'b1;
+        out_valid_q <= 1'b1;
+        held_valid_q <= 1'b0;
+        out_q        <= held_valid_q ? {1'b1, held_q, held_index_q} :
+            {1'b1, {HSL_CHAIN_W{1'b0}}, {AW{1'b0}}};
+      end
+    end
+  end
+
+  assign flt_gpf_chain_valid = out_valid_q;
+  assign flt_gpf_chain = out_q;
+
+  wire               chain_out_valid;
+  wire [WRITE_W-1:0] chain_out;
+  // occupancy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        1:0] chain_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsl_fifo #(
+      .WIDTH(WRITE_W),
+      .DEPTH(2)
+  ) u_chain_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(chain_take && chain_keep && !table_full),
+      .in_ready(chain_fifo_ready),
+      .in_data({
+        chain_base + {3'd0, chain_count}, {(HSL_DATA_W - HSL_CHAIN_W) {1'b0}}, pea_flt_chain
+      }),
+      .out_valid(chain_out_valid),
+      .out_ready(chain_gnt),
+      .out_data(chain_out),
+      .count(chain_fill)
+  );
+
+  assign chain_req   = chain_out_valid;
+  assign chain_addr  = chain_out[HSL_DATA_W+:GA];
+  assign chain_wdata = chain_out[0+:HSL_DATA_W];
+
+  // PAIR LIST
+  wire [        AW-1:0] pair_a;
+  wire [        AW-1:0] pair_b;
+  wire [HSL_QPOS_W-1:0] pair_q_end_a;
+  wire [HSL_QPOS_W-1:0] pair_gap;
+  wire                  pair_fifo_ready;
+  wire                  pair_take;
+  wire                  pair_full;
+  wire [HSL_DATA_W-1:0] pair_word;
+
+  assign pair_a = gpf_flt_pair[HSL_PAIR_A_LSB+:AW];
+  assign pair_b = gpf_flt_pair[HSL_PAIR_B_LSB+:AW];
+  assign pair_q_end_a = window_q_end_q[pair_a[3:0]];
+  assign pair_gap = window_q_start_q[pair_b[3:0]] - pair_q_end_a;
+  assign pair_full = ({1'b0, chain_base} + {4'd0, chain_count}) >=
+      ({1'b0, region_top} - {1'b0, pair_count});
+  assign pair_take = gpf_flt_pair_valid && pair_fifo_ready;
+  assign flt_gpf_pair_ready = pair_fifo_ready;
+
+  assign pair_word = {
+    {(HSL_DATA_W - FLT_PW_GAP_LSB - HSL_QPOS_W) {1'b0}},
+    pair_gap,
+    pair_q_end_a,
+    gpf_flt_pair[HSL_PAIR_DIST_LSB+:HSL_DIST_W],
+    gpf_flt_pair[HSL_PAIR_REC_ADDR_LSB+:GA],
+    gpf_flt_pair[HSL_PAIR_FIRST_ROW_LSB+:HSL_ROW_ID_W],
+    gpf_flt_pair[HSL_PAIR_BUBBLE_BIT],
+    gpf_flt_pair[HSL_PAIR_TRUNC_BIT],
+    gpf_flt_pair[HSL_PAIR_PATHS_LSB+:HSL_PAIR_PATHS_W],
+    pair_b,
+    pair_a
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_count     <= 16'd0;
+      path_truncated <= 1'b0;
+    end else if (start) begin
+      pair_count     <= 16'd0;
+      path_truncated <= 1'b0;
+    end else if (pair_take) begin
+      path_truncated <= path_truncated | gpf_flt_pair[HSL_PAIR_TRUNC_BIT];
+      if (!pair_full) begin
+        pair_count <= pair_count + 16'd1;
+      end
+    end
+  end
+
+  // A pair that finds the lower half full is dropped and the tile ends
+  // with IR_OVERFLOW.
+  reg pair_overflow_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_overflow_q <= 1'b0;
+    end else if (start) begin
+      pair_overflow_q <= 1'b0;
+    end else if (pair_take && pair_full) begin
+      pair_overflow_q <= 1'b1;
+    end
+  end
+
+  wire               pair_out_valid;
+  wire [WRITE_W-1:0] pair_out;
+  // occupancy is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        1:0] pair_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsl_fifo #(
+      .WIDTH(WRITE_W),
+      .DEPTH(2)
+  ) u_pair_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pair_take && !pair_full),
+      .in_ready (pair_fifo_ready),
+      .in_data  ({region_top - 16'd1 - pair_count, pair_word}),
+      .out_valid(pair_out_valid),
+      .out_ready(pair_gnt),
+      .out_data (pair_out),
+      .count    (pair_fill)
+  );
+
+  assign pair_req      = pair_out_valid;
+  assign pair_addr     = pair_out[HSL_DATA_W+:GA];
+  assign pair_wdata    = pair_out[0+:HSL_DATA_W];
+  assign pairs_written = !pair_out_valid && !gpf_flt_pair_valid;
+
+  // DONE
+  reg done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      done_q   <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (start) begin
+        active_q <= 1'b1;
+      end else if (active_q && closed_q && !out_valid_q && !link_out_valid && !chain_out_valid &&
+                   (taken_q == anchors)) begin
+        active_q <= 1'b0;
+        done_q   <= 1'b1;
+      end
+    end
+  end
+
+  assign done = done_q;
+
+  assign overflow = chain_overflow_q || pair_overflow_q;
+
+endmodule
