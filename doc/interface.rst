@@ -486,7 +486,7 @@ An edge entry is 4 B with the destination vertex ID in bits 15:0. A vertex's out
    * - 95:64
      - offset of the bubble's first path in the path list area
 
-A path in the path list area is a 4 B word with the vertex count in bits 15:0, followed by the interior vertex IDs (2 B each, entry and exit excluded), padded to 4 B. A zero-length allele is a path with no interior vertex. Paths of a bubble follow each other.
+Bubble entries are sorted by entry vertex, then exit vertex, and the header's section offsets are multiples of 32. A path in the path list area is a 4 B word with the vertex count in bits 15:0, followed by the interior vertex IDs (2 B each, entry and exit excluded), padded to 4 B. A zero-length allele is a path with no interior vertex. Paths of a bubble follow each other.
 
 Packed sequences hold 2 bits per base (A 0, C 1, G 2, T 3), base n in bits 2(n mod 128)+1 : 2(n mod 128) of the 32 B word n/128. The packed query of a tile uses the same layout.
 

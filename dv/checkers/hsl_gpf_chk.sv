@@ -1,0 +1,383 @@
+// Bound assertions for hsl_gpf, its heap, arc cache and search.
+module hsl_gpf_heap_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clear,
+    input logic        req_valid,
+    input logic        req_ready,
+    input logic        req_extract,
+    input logic [47:0] req_key,
+    input logic [47:0] top_key,
+    input logic [47:0] level1_key,
+    input logic [ 8:0] level1_count,
+    input logic [ 8:0] occupancy,
+    input logic        empty,
+    input logic        full,
+    input logic        drop
+);
+
+  logic accept;
+  assign accept = req_valid && req_ready;
+
+  // REQUEST HANDSHAKE
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req_extract
+  ) && $stable(
+      req_key
+  ));
+
+  a_no_extract_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_extract |-> !empty);
+
+  // ISSUE SPACING
+  a_insert_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> !accept);
+
+  a_extract_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |=> !(req_valid && req_ready && req_extract) [* 2]);
+
+  // OCCUPANCY
+  a_occupancy_range :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 9'd256);
+
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (empty == (occupancy == 9'd0)) && (full == (occupancy == 9'd256)));
+
+  a_occupancy_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      clear
+  ) |-> occupancy == $past(
+      occupancy
+  ) + (($past(
+      accept
+  ) && !$past(
+      req_extract
+  ) && !$past(
+      full
+  )) ? 1 : 0) - (($past(
+      accept
+  ) && $past(
+      req_extract
+  )) ? 1 : 0));
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> empty);
+
+  a_drop_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) drop == (accept && !req_extract && full));
+
+  // HEAP ORDER AT THE TOP
+  a_root_below_child :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (level1_count != 0) |-> top_key <= level1_key);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {req_ready, occupancy, empty, full, drop}
+  ));
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) full && accept && !req_extract);
+
+endmodule
+
+module hsl_gpf_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [251:0] seq_xcmd,
+    input logic         seq_gpf_cmd_valid,
+    input logic         gpf_seq_cmd_ready,
+    input logic         gpf_seq_done_valid,
+    input logic         seq_gpf_done_ready,
+    input logic         glb_req,
+    input logic         glb_we,
+    input logic [ 15:0] glb_addr,
+    input logic [255:0] glb_wdata,
+    input logic         glb_gnt,
+    input logic         glb_rvalid,
+    input logic         flt_gpf_chain_valid,
+    input logic         gpf_flt_chain_ready,
+    input logic [173:0] flt_gpf_chain,
+    input logic         gpf_flt_pair_valid,
+    input logic         flt_gpf_pair_ready,
+    input logic [ 72:0] gpf_flt_pair,
+    input logic [  8:0] gpf_prf_heap_occ,
+    input logic         gpf_prf_heap_full,
+    input logic         cache_glb_req,
+    input logic         rec_glb_req,
+    input logic [ 15:0] region_end,
+    input logic [  2:0] k,
+    input logic [  5:0] state
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+
+  logic read_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_pending <= 1'b0;
+    else read_pending <= glb_req && glb_gnt && !glb_we;
+  end
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !gpf_seq_cmd_ready && !gpf_seq_done_valid && !gpf_flt_chain_ready &&
+          !gpf_flt_pair_valid && !glb_req);
+
+  // COMMAND AND DONE
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_gpf_cmd_valid && !gpf_seq_cmd_ready |=> seq_gpf_cmd_valid && $stable(
+      seq_xcmd
+  ));
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_seq_done_valid && !seq_gpf_done_ready |=> gpf_seq_done_valid);
+
+  a_done_idle_command :
+  assert property (@(posedge clk) disable iff (!rst_n) gpf_seq_done_valid |-> !gpf_seq_cmd_ready);
+
+  // CHAINS IN, PAIRS OUT
+  a_chain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_gpf_chain_valid && !gpf_flt_chain_ready |=> flt_gpf_chain_valid && $stable(
+      flt_gpf_chain
+  ));
+
+  a_pair_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_flt_pair_valid && !flt_gpf_pair_ready |=> gpf_flt_pair_valid && $stable(
+      gpf_flt_pair
+  ));
+
+  a_pair_paths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_flt_pair_valid |-> gpf_flt_pair[HSL_PAIR_BUBBLE_BIT] ?
+          gpf_flt_pair[HSL_PAIR_PATHS_LSB+:HSL_PAIR_PATHS_W] <= HSL_BUBBLE_PATHS_MAX :
+          gpf_flt_pair[HSL_PAIR_PATHS_LSB+:HSL_PAIR_PATHS_W] <= k);
+
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_flt_pair_valid |-> gpf_flt_pair[HSL_PAIR_A_LSB+:12] < gpf_flt_pair[HSL_PAIR_B_LSB+:12]);
+
+  // BUFFER PORT
+  a_glb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && !glb_gnt |=> glb_req && $stable(
+      glb_we
+  ) && $stable(
+      glb_addr
+  ) && (!glb_we || $stable(
+      glb_wdata
+  )));
+
+  a_glb_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cache_glb_req && rec_glb_req));
+
+  a_glb_rvalid_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_rvalid |-> read_pending);
+
+  a_glb_write_region :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_we |-> glb_addr < region_end);
+
+  // HEAP COUNTERS
+  a_heap_occ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_prf_heap_occ <= 9'd256 && (gpf_prf_heap_full == (gpf_prf_heap_occ == 9'd256)));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        gpf_seq_cmd_ready,
+        gpf_seq_done_valid,
+        gpf_flt_chain_ready,
+        gpf_flt_pair_valid,
+        glb_req,
+        state
+      }
+  ));
+
+  c_bubble_pair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gpf_flt_pair_valid && flt_gpf_pair_ready && gpf_flt_pair[HSL_PAIR_BUBBLE_BIT]);
+
+  c_truncated_pair :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      gpf_flt_pair_valid && flt_gpf_pair_ready && gpf_flt_pair[HSL_PAIR_TRUNC_BIT]);
+
+endmodule
+
+module hsl_gpf_cache_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        invalidate,
+    input logic        req_valid,
+    input logic        req_ready,
+    input logic [15:0] req_addr,
+    input logic        resp_valid,
+    input logic        glb_req,
+    input logic [15:0] glb_addr,
+    input logic        glb_gnt,
+    input logic        glb_rvalid
+);
+
+  logic waiting;  // a request was taken and not yet answered
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waiting <= 1'b0;
+    else if (req_valid && req_ready) waiting <= 1'b1;
+    else if (resp_valid) waiting <= 1'b0;
+  end
+
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req_addr
+  ));
+
+  a_resp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> waiting);
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> !req_ready);
+
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && !glb_gnt |=> glb_req && $stable(
+      glb_addr
+  ));
+
+  a_fill_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_gnt |=> glb_rvalid);
+
+  c_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_valid && !glb_rvalid);
+
+  c_invalidate_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) invalidate && waiting);
+
+endmodule
+
+module hsl_gpf_search_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        start,
+    input logic        done,
+    input logic        path_valid,
+    input logic        path_taken,
+    input logic [ 8:0] path_vertices,
+    input logic [ 4:0] found,
+    input logic [ 2:0] k,
+    input logic [12:0] nodes,
+    input logic        heap_drop,
+    input logic        truncated
+);
+
+  a_path_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_valid && !path_taken |=> path_valid && $stable(
+      path_vertices
+  ));
+
+  a_path_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_valid |-> path_vertices >= 9'd2 && path_vertices <= 9'd256);
+
+  a_found_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> found <= {2'd0, k});
+
+  a_node_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) nodes <= 13'd4096);
+
+  a_drop_truncates :
+  assert property (@(posedge clk) disable iff (!rst_n) heap_drop |=> truncated);
+
+  a_taken_only_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) path_taken |-> path_valid);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !path_valid && !done);
+
+endmodule
+
+bind hsl_gpf_heap hsl_gpf_heap_chk u_hsl_gpf_heap_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .req_valid   (req_valid),
+    .req_ready   (req_ready),
+    .req_extract (req_extract),
+    .req_key     (req_key),
+    .top_key     (top_key),
+    .level1_key  (level1_key),
+    .level1_count(tree_count[0]),
+    .occupancy   (occupancy),
+    .empty       (empty),
+    .full        (full),
+    .drop        (drop)
+);
+
+bind hsl_gpf hsl_gpf_chk u_hsl_gpf_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .seq_xcmd           (seq_xcmd),
+    .seq_gpf_cmd_valid  (seq_gpf_cmd_valid),
+    .gpf_seq_cmd_ready  (gpf_seq_cmd_ready),
+    .gpf_seq_done_valid (gpf_seq_done_valid),
+    .seq_gpf_done_ready (seq_gpf_done_ready),
+    .glb_req            (glb_req),
+    .glb_we             (glb_we),
+    .glb_addr           (glb_addr),
+    .glb_wdata          (glb_wdata),
+    .glb_gnt            (glb_gnt),
+    .glb_rvalid         (glb_rvalid),
+    .flt_gpf_chain_valid(flt_gpf_chain_valid),
+    .gpf_flt_chain_ready(gpf_flt_chain_ready),
+    .flt_gpf_chain      (flt_gpf_chain),
+    .gpf_flt_pair_valid (gpf_flt_pair_valid),
+    .flt_gpf_pair_ready (flt_gpf_pair_ready),
+    .gpf_flt_pair       (gpf_flt_pair),
+    .gpf_prf_heap_occ   (gpf_prf_heap_occ),
+    .gpf_prf_heap_full  (gpf_prf_heap_full),
+    .cache_glb_req      (cache_glb_req),
+    .rec_glb_req        (rec_glb_req),
+    .region_end         (region_end_q),
+    .k                  (k_q),
+    .state              (state_q)
+);
+
+bind hsl_gpf_cache hsl_gpf_cache_chk u_hsl_gpf_cache_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .invalidate(invalidate),
+    .req_valid (req_valid),
+    .req_ready (req_ready),
+    .req_addr  (req_addr),
+    .resp_valid(resp_valid),
+    .glb_req   (glb_req),
+    .glb_addr  (glb_addr),
+    .glb_gnt   (glb_gnt),
+    .glb_rvalid(glb_rvalid)
+);
+
+bind hsl_gpf_search hsl_gpf_search_chk u_hsl_gpf_search_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (start),
+    .done         (done),
+    .path_valid   (path_valid),
+    .path_taken   (path_taken),
+    .path_vertices(path_vertices),
+    .found        (found),
+    .k            (k_q),
+    .nodes        (nodes_q),
+    .heap_drop    (heap_drop),
+    .truncated    (truncated)
+);

@@ -1,0 +1,1479 @@
+// Pair results and path records of hsl_gpf on generated bins, checked by two references.
+`timescale 1ns / 1ps
+
+package tb_hsl_gpf_pkg;
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  localparam int HEAP_ENTRIES = 256;
+  localparam int NODE_ENTRIES = 4096;
+  localparam int MAX_PATH_VERTICES = 256;
+  localparam int ENUM_LIMIT = 4000;
+
+  // ==========================================================================
+  // GRAPH BIN
+  // ==========================================================================
+
+  class gpf_bubble;
+    int entry_vertex;
+    int exit_vertex;
+    int first_row;
+    int paths[$][$];  // interior vertices of each listed path
+  endclass
+
+  class gpf_graph;
+    int length[$];
+    int edges[$][$];
+    gpf_bubble bubbles[$];
+
+    function int add_vertex(int bases);
+      int none[$];
+      length.push_back(bases);
+      edges.push_back(none);
+      return length.size() - 1;
+    endfunction
+
+    function void add_edge(int from_vertex, int to_vertex);
+      edges[from_vertex].push_back(to_vertex);
+    endfunction
+
+    function int seq_base(int vertex);
+      int base = 0;
+      for (int n = 0; n < vertex; n++) base += length[n];
+      return base;
+    endfunction
+
+    function int find_bubble(int entry_vertex, int exit_vertex);
+      foreach (bubbles[n])
+      if (bubbles[n].entry_vertex == entry_vertex && bubbles[n].exit_vertex == exit_vertex)
+        return n;
+      return -1;
+    endfunction
+
+    // Adjacency order is the order the search expands, so it is shuffled.
+    function void shuffle_edges();
+      foreach (edges[v]) edges[v].shuffle();
+    endfunction
+
+    // Bubbles sorted by entry, then exit.
+    function void sort_bubbles();
+      bubbles.sort() with (item.entry_vertex * 65536 + item.exit_vertex);
+    endfunction
+  endclass
+
+  // Backbone of sequential vertices with SNP, indel, nested, multi-allele and
+  // empty-allele bubbles. Vertex IDs are given in topological order.
+  class gpf_graph_gen;
+    int unsigned max_len  = 24;
+    int unsigned segments = 6;
+    int unsigned list_pct = 70;
+
+    function int rand_len(int low, int high);
+      return $urandom_range(high, low);
+    endfunction
+
+    function void bubble_paths(gpf_graph g, int entry_vertex, ref int tails[$],
+                               ref int alleles[$][$], input int depth);
+      int kind = $urandom_range(4, 0);
+      int count;
+      if (depth > 0 && kind == 3) kind = 1;
+      case (kind)
+        0: count = 2;  // SNP
+        1: count = 2;  // indel with an empty allele
+        2: count = $urandom_range(5, 3);  // multi-allele
+        3: count = 2;  // nested
+        default: count = 2;
+      endcase
+      for (int a = 0; a < count; a++) begin
+        int interior[$];
+        if (kind == 1 && a == 1) begin
+          alleles.push_back(interior);
+          tails.push_back(entry_vertex);
+          continue;
+        end
+        if (kind == 3 && a == 0) begin
+          // An allele holding its own bubble.
+          int inner_entry = g.add_vertex(rand_len(1, max_len));
+          int inner_tails[$];
+          int inner_alleles[$][$];
+          int inner_exit;
+          g.add_edge(entry_vertex, inner_entry);
+          bubble_paths(g, inner_entry, inner_tails, inner_alleles, depth + 1);
+          inner_exit = g.add_vertex(rand_len(1, max_len));
+          foreach (inner_tails[t]) g.add_edge(inner_tails[t], inner_exit);
+          foreach (inner_alleles[i]) begin
+            int full[$];
+            full.push_back(inner_entry);
+            for (int n = 0; n < inner_alleles[i].size(); n++) full.push_back(inner_alleles[i][n]);
+            full.push_back(inner_exit);
+            alleles.push_back(full);
+          end
+          if ($urandom_range(99) < list_pct) add_listing(g, inner_entry, inner_exit, inner_alleles);
+          tails.push_back(inner_exit);
+          continue;
+        end
+        begin
+          int steps = (kind == 0) ? 1 : $urandom_range(2, 1);
+          int previous = entry_vertex;
+          for (int s = 0; s < steps; s++) begin
+            int v = g.add_vertex((kind == 0) ? 1 : rand_len(1, max_len));
+            g.add_edge(previous, v);
+            interior.push_back(v);
+            previous = v;
+          end
+          alleles.push_back(interior);
+          tails.push_back(previous);
+        end
+      end
+    endfunction
+
+    function void add_listing(gpf_graph g, int entry_vertex, int exit_vertex, int alleles[$][$]);
+      gpf_bubble bubble = new();
+      bubble.entry_vertex = entry_vertex;
+      bubble.exit_vertex = exit_vertex;
+      bubble.first_row = $urandom_range(15, 0);
+      foreach (alleles[a]) bubble.paths.push_back(alleles[a]);
+      g.bubbles.push_back(bubble);
+    endfunction
+
+    function gpf_graph build();
+      gpf_graph g = new();
+      int previous = g.add_vertex(rand_len(4, max_len));
+      for (int s = 0; s < segments; s++) begin
+        int tails[$];
+        int alleles[$][$];
+        int exit_vertex;
+        bubble_paths(g, previous, tails, alleles, 0);
+        exit_vertex = g.add_vertex(rand_len(4, max_len));
+        foreach (tails[t]) g.add_edge(tails[t], exit_vertex);
+        if ($urandom_range(99) < list_pct) add_listing(g, previous, exit_vertex, alleles);
+        previous = exit_vertex;
+        // Sequential run after the bubble
+        if ($urandom_range(1, 0) == 1) begin
+          int v = g.add_vertex(rand_len(4, max_len));
+          g.add_edge(previous, v);
+          previous = v;
+        end
+      end
+      // A few skip edges make the graph less regular.
+      repeat ($urandom_range(
+          3, 0
+      )) begin
+        int from_vertex = $urandom_range(g.length.size() - 3, 0);
+        int to_vertex = $urandom_range(g.length.size() - 1, from_vertex + 2);
+        bit exists = 0;
+        for (int e = 0; e < g.edges[from_vertex].size(); e++)
+        if (g.edges[from_vertex][e] == to_vertex) exists = 1;
+        if (!exists) g.add_edge(from_vertex, to_vertex);
+      end
+      g.shuffle_edges();
+      g.sort_bubbles();
+      return g;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // CHAINS, PATHS AND PAIRS
+  // ==========================================================================
+
+  class gpf_chain;
+    int index;
+    int vertex;
+    longint q_start;
+    longint q_end;
+    int r_start;
+    int r_end;
+  endclass
+
+  class gpf_path;
+    int vertices[$];
+    longint distance;
+    int rank;
+    bit truncated;  // the search had truncated when this path was found
+    int addr;  // word address of its record
+  endclass
+
+  class gpf_pair;
+    int a;
+    int b;
+    bit bubble;
+    int first_row;
+    bit truncated;
+    bit last;
+    gpf_path paths[$];
+  endclass
+
+  class gpf_job;
+    int k = 4;
+    int kgc = 4;
+    int max_gap = 5000;
+    int factor = 'h20;
+    int slack = 32;
+  endclass
+
+  // Path record space of the tile, filled in order.
+  class gpf_region;
+    int next_free;
+    int region_end;
+
+    function bit take(int vertices, output int addr);
+      int words = 1 + (vertices + 3) / 4;
+      if (next_free + words > region_end) return 0;
+      addr = next_free;
+      next_free += words;
+      return 1;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // REFERENCES
+  // ==========================================================================
+
+  // Path order of the specification: distance, then the vertex lists compared
+  // backward from the target.
+  function automatic bit path_before(gpf_path x, gpf_path y);
+    int i;
+    int j;
+    if (x.distance != y.distance) return x.distance < y.distance;
+    i = x.vertices.size() - 1;
+    j = y.vertices.size() - 1;
+    while (i >= 0 && j >= 0) begin
+      if (x.vertices[i] != y.vertices[j]) return x.vertices[i] < y.vertices[j];
+      i--;
+      j--;
+    end
+    return i < j;
+  endfunction
+
+  function automatic longint path_distance(gpf_graph g, int vertices[$], int r_end_a,
+                                           int r_start_b);
+    longint distance = (g.length[vertices[0]] > r_end_a) ? g.length[vertices[0]] - r_end_a : 0;
+    for (int n = 1; n + 1 < vertices.size(); n++) distance += g.length[vertices[n]];
+    return distance + r_start_b;
+  endfunction
+
+  // Shortest-k search written from the algorithm text: a list searched for
+  // its minimum key, a node list and a settlement count per vertex.
+  class gpf_search_ref;
+    gpf_graph g;
+    longint keys[$];
+    int node_vertex[$];
+    int node_parent[$];
+    int settled[int];
+    bit truncated;
+    int heap_peak;
+    int store_full = 0;  // searches ended by a full node store
+    int heap_drops = 0;
+
+    function new(gpf_graph g);
+      this.g = g;
+    endfunction
+
+    function void expand(int node, int w, longint distance, int va, int vb, int r_start_b,
+                         longint limit);
+      for (int e = 0; e < g.edges[w].size(); e++) begin
+        int x = g.edges[w][e];
+        longint next;
+        if (x <= va || x > vb) continue;
+        next = distance + ((x == vb) ? r_start_b : g.length[x]);
+        if (next > limit) continue;
+        if (keys.size() >= HEAP_ENTRIES) begin
+          truncated = 1;
+          heap_drops++;
+          continue;
+        end
+        keys.push_back((next << 28) | (longint'(x) << 12) | longint'(node));
+        if (keys.size() > heap_peak) heap_peak = keys.size();
+      end
+    endfunction
+
+    function void run(gpf_chain ca, gpf_chain cb, gpf_job job, longint limit, gpf_pair pair,
+                      gpf_region region);
+      int found = 0;
+      int va = ca.vertex;
+      int vb = cb.vertex;
+      keys.delete();
+      node_vertex.delete();
+      node_parent.delete();
+      settled.delete();
+      truncated = 0;
+      heap_peak = 0;
+      node_vertex.push_back(va);
+      node_parent.push_back(-1);
+      expand(0, va, (g.length[va] > ca.r_end) ? g.length[va] - ca.r_end : 0, va, vb, cb.r_start,
+             limit);
+      while (keys.size() != 0 && found < job.k) begin
+        int best = 0;
+        longint key;
+        longint distance;
+        int w;
+        int parent;
+        foreach (keys[n]) if (keys[n] < keys[best]) best = n;
+        key = keys[best];
+        keys.delete(best);
+        distance = key >> 28;
+        w = int'((key >> 12) & 'hFFFF);
+        parent = int'(key & 'hFFF);
+        if (!settled.exists(w)) settled[w] = 0;
+        if (settled[w] >= job.k) continue;
+        if (node_vertex.size() >= NODE_ENTRIES) begin
+          truncated = 1;
+          store_full++;
+          break;
+        end
+        settled[w]++;
+        node_vertex.push_back(w);
+        node_parent.push_back(parent);
+        if (w == vb) begin
+          gpf_path path = new();
+          int n = node_vertex.size() - 1;
+          int addr;
+          while (n >= 0) begin
+            path.vertices.push_front(node_vertex[n]);
+            n = node_parent[n];
+          end
+          path.distance = distance;
+          path.rank = found;
+          found++;
+          if (path.vertices.size() > MAX_PATH_VERTICES) begin
+            truncated = 1;
+          end else if (!region.take(path.vertices.size(), addr)) begin
+            truncated = 1;
+          end else begin
+            path.addr = addr;
+            path.truncated = truncated;
+            pair.paths.push_back(path);
+          end
+        end else begin
+          expand(node_vertex.size() - 1, w, distance, va, vb, cb.r_start, limit);
+        end
+      end
+      pair.truncated = truncated;
+    endfunction
+  endclass
+
+  // Every path of a small graph from v_a to v_b within the threshold, sorted.
+  class gpf_enumerator;
+    gpf_graph g;
+    gpf_path found[$];
+    int stack[$];
+    bit overflow;
+
+    function new(gpf_graph g);
+      this.g = g;
+    endfunction
+
+    function void walk(int v, int vb, longint distance, longint limit, int r_start_b);
+      if (overflow) return;
+      stack.push_back(v);
+      if (v == vb) begin
+        gpf_path path = new();
+        path.vertices = stack;
+        path.distance = distance;
+        found.push_back(path);
+        if (found.size() > ENUM_LIMIT) overflow = 1;
+      end else begin
+        for (int e = 0; e < g.edges[v].size(); e++) begin
+          int x = g.edges[v][e];
+          longint next;
+          if (x <= stack[0] || x > vb) continue;
+          next = distance + ((x == vb) ? r_start_b : g.length[x]);
+          if (next <= limit) walk(x, vb, next, limit, r_start_b);
+        end
+      end
+      void'(stack.pop_back());
+    endfunction
+
+    // Returns 0 when the graph has too many paths to list.
+    function bit run(gpf_chain ca, gpf_chain cb, longint limit, ref gpf_path sorted[$]);
+      found.delete();
+      stack.delete();
+      overflow = 0;
+      walk(ca.vertex, cb.vertex,
+           (g.length[ca.vertex] > ca.r_end) ? g.length[ca.vertex] - ca.r_end : 0, limit,
+           cb.r_start);
+      if (overflow) return 0;
+      sorted.delete();
+      foreach (found[n]) begin
+        int at = sorted.size();
+        for (int m = 0; m < sorted.size(); m++)
+        if (path_before(found[n], sorted[m])) begin
+          at = m;
+          break;
+        end
+        sorted.insert(at, found[n]);
+      end
+      return 1;
+    endfunction
+  endclass
+
+  // Expected pair results of one tile, in the order the unit emits them.
+  class gpf_tile_model;
+    gpf_graph g;
+    gpf_job job;
+    gpf_chain chains[$];
+    gpf_pair pairs[$];
+    gpf_region region;
+    gpf_search_ref search;
+    gpf_enumerator enumerator;
+    int enum_checked = 0;
+    int enum_skipped = 0;
+    int errors = 0;
+
+    function new(gpf_graph g, gpf_job job, int region_start, int region_end);
+      this.g = g;
+      this.job = job;
+      region = new();
+      region.next_free = region_start;
+      region.region_end = region_end;
+      search = new(g);
+      enumerator = new(g);
+    endfunction
+
+    function longint limit(longint estimate);
+      longint t = ((longint'(job.factor) * estimate) >> 4) + job.slack;
+      return (t > (1 << 20) - 1) ? (1 << 20) - 1 : t;
+    endfunction
+
+    function void build();
+      foreach (chains[b]) begin
+        int count = (b < job.kgc) ? b : job.kgc;
+        for (int p = 0; p < count; p++) begin
+          gpf_chain ca = chains[b-1-p];
+          gpf_chain cb = chains[b];
+          gpf_pair  pair = new();
+          longint   estimate = cb.q_start - ca.q_end;
+          pair.a = ca.index;
+          pair.b = cb.index;
+          pair.last = (b == chains.size() - 1) && (p == count - 1);
+          pairs.push_back(pair);
+          if (estimate < 0 || estimate > job.max_gap) continue;
+          begin
+            int listed = g.find_bubble(ca.vertex, cb.vertex);
+            if (listed >= 0) begin
+              gpf_bubble bubble = g.bubbles[listed];
+              pair.bubble = 1;
+              pair.first_row = bubble.first_row;
+              foreach (bubble.paths[r]) begin
+                gpf_path path = new();
+                int addr;
+                path.vertices.push_back(ca.vertex);
+                for (int n = 0; n < bubble.paths[r].size(); n++)
+                path.vertices.push_back(bubble.paths[r][n]);
+                path.vertices.push_back(cb.vertex);
+                path.distance = path_distance(g, path.vertices, ca.r_end, cb.r_start);
+                path.rank = r;
+                if (region.take(path.vertices.size(), addr)) begin
+                  path.addr = addr;
+                  path.truncated = pair.truncated;
+                  pair.paths.push_back(path);
+                end else begin
+                  pair.truncated = 1;
+                end
+              end
+            end else begin
+              gpf_path sorted[$];
+              search.run(ca, cb, job, limit(estimate), pair, region);
+              // The enumerator confirms order and completeness when nothing was cut.
+              if (!pair.truncated) begin
+                if (enumerator.run(ca, cb, limit(estimate), sorted)) begin
+                  int expected = (sorted.size() < job.k) ? sorted.size() : job.k;
+                  enum_checked++;
+                  if (pair.paths.size() != expected) begin
+                    $display("FAIL: pair (%0d,%0d) search gives %0d paths, enumeration %0d",
+                             pair.a, pair.b, pair.paths.size(), expected);
+                    errors++;
+                  end else begin
+                    foreach (pair.paths[n])
+                    if (pair.paths[n].vertices != sorted[n].vertices ||
+                          pair.paths[n].distance != sorted[n].distance) begin
+                      $display("FAIL: pair (%0d,%0d) path %0d differs from enumeration", pair.a,
+                               pair.b, n);
+                      errors++;
+                    end
+                  end
+                end else begin
+                  enum_skipped++;
+                end
+              end
+            end
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // BIN IMAGE
+  // ==========================================================================
+
+  class gpf_image;
+    bit [255:0] words[int];
+    int base;  // word address of the image in the buffer
+    int vertex_off;
+    int edge_off;
+    int bubble_off;
+    int paths_off;
+    int seq_off;
+
+    function void put(longint byte_addr, int bytes, longint unsigned value);
+      for (int n = 0; n < bytes; n++) begin
+        longint at = byte_addr + n;
+        int word_addr = base + int'(at / 32);
+        if (!words.exists(word_addr)) words[word_addr] = '0;
+        words[word_addr][(at%32)*8+:8] = value[n*8+:8];
+      end
+    endfunction
+
+    static function int pad32(int bytes);
+      return (bytes + 31) / 32 * 32;
+    endfunction
+
+    function void build(gpf_graph g, int base_word);
+      int edge_count = 0;
+      int bases = 0;
+      int path_bytes = 0;
+      int edge_index = 0;
+      int path_at;
+      base = base_word;
+      words.delete();
+      foreach (g.length[v]) begin
+        edge_count += g.edges[v].size();
+        bases += g.length[v];
+      end
+      foreach (g.bubbles[b])
+      foreach (g.bubbles[b].paths[p])
+      path_bytes += 4 + 4 * ((g.bubbles[b].paths[p].size() + 1) / 2);
+      vertex_off = 32;
+      edge_off = vertex_off + pad32(8 * g.length.size());
+      bubble_off = edge_off + pad32(4 * edge_count);
+      paths_off = bubble_off + pad32(16 * g.bubbles.size());
+      seq_off = paths_off + pad32(path_bytes);
+      put(0, 4, HSL_BIN_MAGIC);
+      put(4, 2, g.length.size());
+      put(6, 2, g.bubbles.size());
+      put(8, 4, edge_count);
+      put(12, 4, vertex_off);
+      put(16, 4, edge_off);
+      put(20, 4, bubble_off);
+      put(24, 4, paths_off);
+      put(28, 4, seq_off);
+      foreach (g.length[v]) begin
+        put(vertex_off + 8 * v, 3, g.seq_base(v));
+        put(vertex_off + 8 * v + 3, 1, g.edges[v].size());
+        put(vertex_off + 8 * v + 4, 2, g.length[v]);
+        put(vertex_off + 8 * v + 6, 2, edge_index);
+        for (int e = 0; e < g.edges[v].size(); e++) begin
+          put(edge_off + 4 * edge_index, 4, g.edges[v][e]);
+          edge_index++;
+        end
+      end
+      path_at = 0;
+      foreach (g.bubbles[b]) begin
+        gpf_bubble bubble = g.bubbles[b];
+        put(bubble_off + 16 * b, 2, bubble.entry_vertex);
+        put(bubble_off + 16 * b + 2, 2, bubble.exit_vertex);
+        put(bubble_off + 16 * b + 4, 1, bubble.paths.size());
+        put(bubble_off + 16 * b + 5, 1, bubble.first_row);
+        put(bubble_off + 16 * b + 8, 4, path_at);
+        foreach (bubble.paths[p]) begin
+          put(paths_off + path_at, 4, bubble.paths[p].size());
+          for (int n = 0; n < bubble.paths[p].size(); n++)
+          put(paths_off + path_at + 4 + 2 * n, 2, bubble.paths[p][n]);
+          path_at += 4 + 4 * ((bubble.paths[p].size() + 1) / 2);
+        end
+      end
+    endfunction
+  endclass
+
+endpackage
+
+interface hsl_gpf_if (
+    input logic clk
+);
+  logic          rst_n;
+  logic [1583:0] cmd_job_ctx;
+  logic [ 251:0] seq_xcmd;
+  logic          seq_gpf_cmd_valid;
+  logic          gpf_seq_cmd_ready;
+  logic          gpf_seq_done_valid;
+  logic          seq_gpf_done_ready;
+  logic          seq_gpf_swap;
+  logic          glb_req;
+  logic          glb_we;
+  logic [  15:0] glb_addr;
+  logic [ 255:0] glb_wdata;
+  logic          glb_gnt;
+  logic          glb_rvalid;
+  logic [ 255:0] glb_rdata;
+  logic          flt_gpf_chain_valid;
+  logic          gpf_flt_chain_ready;
+  logic [ 173:0] flt_gpf_chain;
+  logic          gpf_flt_pair_valid;
+  logic          flt_gpf_pair_ready;
+  logic [  72:0] gpf_flt_pair;
+  logic [   8:0] gpf_prf_heap_occ;
+  logic          gpf_prf_heap_full;
+endinterface
+
+import tb_hsl_gpf_pkg::*;
+
+// Global buffer port with random grants, one cycle of read latency.
+class gpf_buffer;
+  virtual hsl_gpf_if vif;
+  bit [255:0] words[int];
+  int unsigned grant_pct = 70;
+  bit read_pending;
+  int read_addr;
+  int writes = 0;
+  int reads = 0;
+
+  function new(virtual hsl_gpf_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void load(gpf_image image);
+    foreach (image.words[addr]) words[addr] = image.words[addr];
+  endfunction
+
+  function void sample ();
+    read_pending = 0;
+    if (vif.glb_req && vif.glb_gnt) begin
+      if (vif.glb_we) begin
+        words[int'(vif.glb_addr)] = vif.glb_wdata;
+        writes++;
+      end else begin
+        read_pending = 1;
+        read_addr = int'(vif.glb_addr);
+        reads++;
+      end
+    end
+  endfunction
+
+  function void drive();
+    vif.glb_rvalid = read_pending;
+    vif.glb_rdata  = (read_pending && words.exists(read_addr)) ? words[read_addr] : '0;
+    vif.glb_gnt    = vif.glb_req && ($urandom_range(99) < grant_pct);
+  endfunction
+
+  function bit [255:0] word(int addr);
+    return words.exists(addr) ? words[addr] : '0;
+  endfunction
+endclass
+
+// Offers the chains of a tile in order, with gaps, then waits for done.
+class gpf_chain_driver;
+  virtual hsl_gpf_if vif;
+  bit [173:0] queue[$];
+  int unsigned gap_pct = 30;
+  int unsigned pair_ready_pct = 70;
+
+  function new(virtual hsl_gpf_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void load(gpf_chain chains[$]);
+    queue.delete();
+    foreach (chains[n]) begin
+      bit [173:0] entry = '0;
+      entry[HSL_ICHAIN_INDEX_LSB+:12] = chains[n].index;
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_VERTEX_LSB+:16] = chains[n].vertex;
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_Q_START_LSB+:32] = chains[n].q_start;
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_Q_END_LSB+:32] = chains[n].q_end;
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_R_START_LSB+:16] = chains[n].r_start;
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_R_END_LSB+:16] = chains[n].r_end;
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_COUNT_LSB+:13] = 1 + $urandom_range(20, 0);
+      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_SCORE_LSB+:24] = $urandom();
+      entry[HSL_ICHAIN_LAST_BIT] = (n == chains.size() - 1);
+      queue.push_back(entry);
+    end
+    // A tile without chains sends one closing entry with no anchors.
+    if (chains.size() == 0) begin
+      bit [173:0] entry = '0;
+      entry[HSL_ICHAIN_LAST_BIT] = 1'b1;
+      queue.push_back(entry);
+    end
+  endfunction
+
+  bit chain_taken;
+
+  function void sample ();
+    chain_taken = vif.flt_gpf_chain_valid && vif.gpf_flt_chain_ready;
+    if (chain_taken) void'(queue.pop_front());
+  endfunction
+
+  // An offer stays until taken. The next one may follow after a gap.
+  function void drive();
+    if (!vif.flt_gpf_chain_valid || chain_taken) begin
+      if (queue.size() != 0 && $urandom_range(99) >= gap_pct) begin
+        vif.flt_gpf_chain_valid = 1'b1;
+        vif.flt_gpf_chain = queue[0];
+      end else begin
+        vif.flt_gpf_chain_valid = 1'b0;
+      end
+    end
+    vif.flt_gpf_pair_ready = ($urandom_range(99) < pair_ready_pct);
+    vif.seq_gpf_done_ready = ($urandom_range(99) < 50);
+  endfunction
+endclass
+
+// Compares every pair result and the records it points at with the model.
+class gpf_scoreboard;
+  gpf_buffer buffer;
+  gpf_tile_model model;
+  gpf_pair expected[$];
+  int errors = 0;
+  int pairs_checked = 0;
+  int paths_checked = 0;
+  int bubble_pairs = 0;
+  int truncated_pairs = 0;
+  int search_paths = 0;
+
+  function new(gpf_buffer buffer);
+    this.buffer = buffer;
+  endfunction
+
+  function void error(string text);
+    $display("FAIL: %s", text);
+    errors++;
+  endfunction
+
+  function void start_tile(gpf_tile_model model);
+    this.model = model;
+    expected   = model.pairs;
+  endfunction
+
+  function gpf_chain chain_of(int index);
+    foreach (model.chains[n]) if (model.chains[n].index == index) return model.chains[n];
+    return null;
+  endfunction
+
+  function void check_record(gpf_pair pair, gpf_path path, int addr);
+    bit [255:0] header = buffer.word(addr);
+    gpf_chain ca = chain_of(pair.a);
+    gpf_chain cb = chain_of(pair.b);
+    int count = path.vertices.size();
+    string where = $sformatf("pair (%0d,%0d) rank %0d at %h", pair.a, pair.b, path.rank, addr);
+    if (header[HSL_PREC_DIST_LSB+:20] != path.distance)
+      error($sformatf(
+            "%s: distance %0d, expected %0d", where, header[HSL_PREC_DIST_LSB+:20], path.distance));
+    if (header[HSL_PREC_VERTICES_LSB+:16] != count)
+      error($sformatf(
+            "%s: %0d vertices, expected %0d", where, header[HSL_PREC_VERTICES_LSB+:16], count));
+    if (header[HSL_PREC_RANK_LSB+:5] != path.rank)
+      error($sformatf("%s: rank %0d", where, header[HSL_PREC_RANK_LSB+:5]));
+    if (header[HSL_PREC_A_LSB+:12] != pair.a || header[HSL_PREC_B_LSB+:12] != pair.b)
+      error($sformatf(
+            "%s: chains (%0d,%0d)", where, header[HSL_PREC_A_LSB+:12], header[HSL_PREC_B_LSB+:12]));
+    if (header[HSL_PREC_TRUNC_BIT] != path.truncated)
+      error($sformatf("%s: truncation bit %0b", where, header[HSL_PREC_TRUNC_BIT]));
+    if (header[HSL_PREC_NEXT_LSB+:16] != addr + 1 + (count + 3) / 4)
+      error($sformatf("%s: next %h", where, header[HSL_PREC_NEXT_LSB+:16]));
+    for (int n = 0; n < count; n++) begin
+      bit [63:0] entry = buffer.word(addr + 1 + n / 4) [(n%4)*64+:64];
+      int v = path.vertices[n];
+      int base = model.g.seq_base(v);
+      int length = model.g.length[v];
+      if (n == 0) begin
+        base += ca.r_end;
+        length = (length > ca.r_end) ? length - ca.r_end : 0;
+      end else if (n == count - 1) begin
+        length = cb.r_start;
+      end
+      if (entry[HSL_PENT_VERTEX_LSB+:16] != v || entry[HSL_PENT_SEQ_BASE_LSB+:24] != base ||
+          entry[HSL_PENT_SEQ_LEN_LSB+:16] != length)
+        error($sformatf(
+              "%s: entry %0d is (%0d, %0d, %0d), expected (%0d, %0d, %0d)",
+              where,
+              n,
+              entry[HSL_PENT_VERTEX_LSB+:16],
+              entry[HSL_PENT_SEQ_BASE_LSB+:24],
+              entry[HSL_PENT_SEQ_LEN_LSB+:16],
+              v,
+              base,
+              length
+              ));
+    end
+    paths_checked++;
+  endfunction
+
+  function void check_pair(bit [72:0] result);
+    gpf_pair pair;
+    int paths;
+    if (expected.size() == 0) begin
+      error($sformatf("unexpected pair result %h", result));
+      return;
+    end
+    pair  = expected.pop_front();
+    paths = result[HSL_PAIR_PATHS_LSB+:HSL_PAIR_PATHS_W];
+    pairs_checked++;
+    if (result[HSL_PAIR_A_LSB+:12] != pair.a || result[HSL_PAIR_B_LSB+:12] != pair.b) begin
+      error($sformatf(
+            "pair (%0d,%0d) arrived, expected (%0d,%0d)",
+            result[HSL_PAIR_A_LSB+:12],
+            result[HSL_PAIR_B_LSB+:12],
+            pair.a,
+            pair.b
+            ));
+      return;
+    end
+    if (paths != pair.paths.size())
+      error($sformatf(
+            "pair (%0d,%0d): %0d paths, expected %0d", pair.a, pair.b, paths, pair.paths.size()));
+    if (result[HSL_PAIR_TRUNC_BIT] != pair.truncated)
+      error($sformatf(
+            "pair (%0d,%0d): truncation %0b, expected %0b",
+            pair.a,
+            pair.b,
+            result[HSL_PAIR_TRUNC_BIT],
+            pair.truncated
+            ));
+    if (result[HSL_PAIR_BUBBLE_BIT] != pair.bubble)
+      error($sformatf("pair (%0d,%0d): bubble %0b", pair.a, pair.b, result[HSL_PAIR_BUBBLE_BIT]));
+    if (pair.bubble && result[HSL_PAIR_FIRST_ROW_LSB+:4] != pair.first_row[3:0])
+      error($sformatf(
+            "pair (%0d,%0d): first row %0d", pair.a, pair.b, result[HSL_PAIR_FIRST_ROW_LSB+:4]));
+    if (result[HSL_PAIR_LAST_BIT] != pair.last)
+      error($sformatf("pair (%0d,%0d): last %0b", pair.a, pair.b, result[HSL_PAIR_LAST_BIT]));
+    if (pair.bubble) bubble_pairs++;
+    if (pair.truncated) truncated_pairs++;
+    if (!pair.bubble) search_paths += pair.paths.size();
+    if (paths != pair.paths.size()) return;
+    if (paths != 0) begin
+      if (result[HSL_PAIR_REC_ADDR_LSB+:16] != pair.paths[0].addr)
+        error($sformatf(
+              "pair (%0d,%0d): records at %h, expected %h",
+              pair.a,
+              pair.b,
+              result[HSL_PAIR_REC_ADDR_LSB+:16],
+              pair.paths[0].addr
+              ));
+      if (result[HSL_PAIR_DIST_LSB+:20] != pair.paths[0].distance)
+        error($sformatf(
+              "pair (%0d,%0d): distance %0d, expected %0d",
+              pair.a,
+              pair.b,
+              result[HSL_PAIR_DIST_LSB+:20],
+              pair.paths[0].distance
+              ));
+    end
+    // Search paths come out in nondecreasing distance.
+    for (int n = 1; n < pair.paths.size(); n++)
+    if (!pair.bubble && pair.paths[n].distance < pair.paths[n-1].distance)
+      error($sformatf("pair (%0d,%0d): distances decrease", pair.a, pair.b));
+    foreach (pair.paths[n]) check_record(pair, pair.paths[n], pair.paths[n].addr);
+  endfunction
+endclass
+
+module tb_hsl_gpf #(
+    parameter int SELECT = 0,  // 0 every case, 1 bubble paths, 2 swap, 3 limits, 4 random
+    parameter int RANDOM_TILES = 12,
+    parameter int ROWS = 16
+);
+  import tb_hsl_gpf_pkg::*;
+
+  localparam int CASE_ALL = 0;
+  localparam int CASE_BUBBLE = 1;
+  localparam int CASE_SWAP = 2;
+  localparam int CASE_LIMITS = 3;
+  localparam int CASE_RANDOM = 4;
+
+  localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int TILE_CYCLES = 400000;
+  localparam int IR_BASE = 'h2000;
+  localparam int IR_WORDS = 'h2000;
+  localparam int TOPO_BASE = 'h6000;
+  localparam int MIN_ENUM_CHECKS = 40;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  hsl_gpf_if gpf_if (.clk(clk));
+
+  hsl_gpf #(
+      .ROWS(ROWS)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (gpf_if.rst_n),
+      .cmd_job_ctx        (gpf_if.cmd_job_ctx),
+      .seq_xcmd           (gpf_if.seq_xcmd),
+      .seq_gpf_cmd_valid  (gpf_if.seq_gpf_cmd_valid),
+      .gpf_seq_cmd_ready  (gpf_if.gpf_seq_cmd_ready),
+      .gpf_seq_done_valid (gpf_if.gpf_seq_done_valid),
+      .seq_gpf_done_ready (gpf_if.seq_gpf_done_ready),
+      .seq_gpf_swap       (gpf_if.seq_gpf_swap),
+      .glb_req            (gpf_if.glb_req),
+      .glb_we             (gpf_if.glb_we),
+      .glb_addr           (gpf_if.glb_addr),
+      .glb_wdata          (gpf_if.glb_wdata),
+      .glb_gnt            (gpf_if.glb_gnt),
+      .glb_rvalid         (gpf_if.glb_rvalid),
+      .glb_rdata          (gpf_if.glb_rdata),
+      .flt_gpf_chain_valid(gpf_if.flt_gpf_chain_valid),
+      .gpf_flt_chain_ready(gpf_if.gpf_flt_chain_ready),
+      .flt_gpf_chain      (gpf_if.flt_gpf_chain),
+      .gpf_flt_pair_valid (gpf_if.gpf_flt_pair_valid),
+      .flt_gpf_pair_ready (gpf_if.flt_gpf_pair_ready),
+      .gpf_flt_pair       (gpf_if.gpf_flt_pair),
+      .gpf_prf_heap_occ   (gpf_if.gpf_prf_heap_occ),
+      .gpf_prf_heap_full  (gpf_if.gpf_prf_heap_full)
+  );
+
+  gpf_buffer buffer;
+  gpf_chain_driver driver;
+  gpf_scoreboard scoreboard;
+  gpf_graph_gen generator;
+  gpf_tile_model last_model;
+  int ir_words = IR_WORDS;
+  int swap_noise_permille = 0;
+  int cycle = 0;
+  int errors = 0;
+  int tiles = 0;
+  int enum_checked = 0;
+  int enum_skipped = 0;
+  int heap_peak = 0;
+  int store_full = 0;
+  int heap_drops = 0;
+  bit cmd_fire;
+  bit done_fire;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (gpf_if.gpf_prf_heap_occ > heap_peak) heap_peak = gpf_if.gpf_prf_heap_occ;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    cmd_fire  = gpf_if.seq_gpf_cmd_valid && gpf_if.gpf_seq_cmd_ready;
+    done_fire = gpf_if.gpf_seq_done_valid && gpf_if.seq_gpf_done_ready;
+    buffer.sample();
+    driver.sample();
+    if (gpf_if.gpf_flt_pair_valid && gpf_if.flt_gpf_pair_ready)
+      scoreboard.check_pair(gpf_if.gpf_flt_pair);
+    if (gpf_if.glb_req && gpf_if.glb_gnt && gpf_if.glb_we &&
+        (gpf_if.glb_addr < IR_BASE + ir_words / 2 || gpf_if.glb_addr >= IR_BASE + ir_words)) begin
+      $display("FAIL: write to %h outside the path record region", gpf_if.glb_addr);
+      errors++;
+    end
+    @(negedge clk);
+    buffer.drive();
+    driver.drive();
+    if (cmd_fire) gpf_if.seq_gpf_cmd_valid = 1'b0;
+    // Extra swaps with the same bin loaded only cost refills.
+    gpf_if.seq_gpf_swap = ($urandom_range(999) < swap_noise_permille);
+  endtask
+
+  function automatic bit [251:0] command(int op, int slot);
+    bit [251:0] xcmd = '0;
+    bit [HSL_TCTX_W-1:0] tctx = '0;
+    tctx[HSL_TCTX_SLOT_LSB+:2] = slot;
+    tctx[HSL_TCTX_IR_BASE_LSB+:16] = IR_BASE;
+    tctx[HSL_TCTX_IR_WORDS_LSB+:16] = ir_words;
+    tctx[HSL_TCTX_TOPO_BASE_LSB+:16] = TOPO_BASE;
+    tctx[HSL_TCTX_READ_ID_LSB+:32] = $urandom();
+    xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = op;
+    xcmd[HSL_XCMD_TCTX_LSB+:HSL_TCTX_W] = tctx;
+    return xcmd;
+  endfunction
+
+  // Fills every slot with noise and the tile's slot with the job.
+  function automatic void set_job(gpf_job job, int slot);
+    for (int s = 0; s < HSL_NUM_SLOTS; s++) begin
+      bit [HSL_JCTX_W-1:0] ctx;
+      for (int n = 0; n < HSL_JCTX_W; n += 32) ctx[n+:32] = $urandom();
+      if (s == slot) begin
+        ctx[HSL_JD_K_LSB+:8] = job.k;
+        ctx[HSL_JD_KGC_LSB+:8] = job.kgc;
+        ctx[HSL_JD_MAX_GAP_LSB+:16] = job.max_gap;
+        ctx[HSL_JD_THRESH_LSB+:8] = job.factor;
+        ctx[HSL_JD_SLACK_LSB+:16] = job.slack;
+      end
+      gpf_if.cmd_job_ctx[s*HSL_JCTX_W+:HSL_JCTX_W] = ctx;
+    end
+  endfunction
+
+  // Chains along a random haplotype, with some chains off it.
+  function automatic void make_chains(gpf_graph g, int keep_pct, int off_pct,
+                                      ref gpf_chain chains[$]);
+    int hap[$];
+    longint hap_q[int];
+    longint q = $urandom_range(50, 0);
+    int v = 0;
+    bit used[int];
+    forever begin
+      hap.push_back(v);
+      hap_q[v] = q;
+      q += g.length[v] + $urandom_range(2, 0);
+      if (g.edges[v].size() == 0) break;
+      v = g.edges[v][$urandom_range(g.edges[v].size()-1, 0)];
+    end
+    chains.delete();
+    for (int u = 0; u < g.length.size(); u++) begin
+      bit on_hap = hap_q.exists(u);
+      longint base_q;
+      gpf_chain chain;
+      if (on_hap && $urandom_range(99) >= keep_pct) continue;
+      if (!on_hap && $urandom_range(99) >= off_pct) continue;
+      if (on_hap) begin
+        base_q = hap_q[u];
+      end else begin
+        base_q = 0;
+        foreach (hap[n]) if (hap[n] < u) base_q = hap_q[hap[n]] + $urandom_range(8, 0);
+      end
+      chain = new();
+      chain.vertex = u;
+      chain.r_start = $urandom_range(g.length[u] - 1, 0);
+      chain.r_end = $urandom_range(g.length[u], chain.r_start + 1);
+      chain.q_start = base_q + chain.r_start;
+      chain.q_end = base_q + chain.r_end;
+      chains.push_back(chain);
+    end
+    foreach (chains[n]) chains[n].index = n;
+  endfunction
+
+  // Resets the unit and the testbench side of every port.
+  task automatic reset_unit(int cycles);
+    @(negedge clk);
+    gpf_if.rst_n = 1'b0;
+    gpf_if.seq_gpf_cmd_valid = 1'b0;
+    gpf_if.flt_gpf_chain_valid = 1'b0;
+    gpf_if.glb_rvalid = 1'b0;
+    buffer.read_pending = 0;
+    driver.queue.delete();
+    scoreboard.expected.delete();
+    repeat (cycles) begin
+      @(posedge clk);
+      if (gpf_if.gpf_seq_cmd_ready || gpf_if.gpf_flt_chain_ready || gpf_if.gpf_flt_pair_valid ||
+          gpf_if.gpf_seq_done_valid || gpf_if.glb_req) begin
+        $display("FAIL: a handshake is open during reset");
+        errors++;
+      end
+    end
+    @(negedge clk);
+    gpf_if.rst_n = 1'b1;
+  endtask
+
+  // With reset_after set, the unit is reset that many cycles into the tile
+  // and nothing of the tile is checked.
+  task automatic run_tile(gpf_graph g, gpf_job job, gpf_chain chains[$], bit swap, string name,
+                          int reset_after = 0);
+    gpf_image image = new();
+    gpf_tile_model model;
+    int slot = $urandom_range(2, 0);
+    int start = cycle;
+    bit done = 0;
+    image.build(g, TOPO_BASE);
+    buffer.load(image);
+    model = new(g, job, IR_BASE + ir_words / 2, IR_BASE + ir_words);
+    model.chains = chains;
+    model.build();
+    last_model = model;
+    errors += model.errors;
+    enum_checked += model.enum_checked;
+    enum_skipped += model.enum_skipped;
+    store_full += model.search.store_full;
+    heap_drops += model.search.heap_drops;
+    scoreboard.start_tile(model);
+    driver.load(chains);
+    set_job(job, slot);
+    if (swap) gpf_if.seq_gpf_swap = 1'b1;
+    gpf_if.seq_xcmd = command(HSL_OP_LC, slot);
+    gpf_if.seq_gpf_cmd_valid = 1'b1;
+    while (!done) begin
+      step();
+      if (done_fire) done = 1;
+      if (reset_after != 0 && cycle - start == reset_after) begin
+        reset_unit(3);
+        $display("tile %s: reset after %0d cycles", name, reset_after);
+        return;
+      end
+      if (cycle - start > TILE_CYCLES) begin
+        $display("FAIL: tile %s not done after %0d cycles", name, TILE_CYCLES);
+        errors++;
+        done = 1;
+      end
+    end
+    if (scoreboard.expected.size() != 0) begin
+      $display("FAIL: tile %s done with %0d pair results missing", name,
+               scoreboard.expected.size());
+      errors++;
+    end
+    if (driver.queue.size() != 0) begin
+      $display("FAIL: tile %s done before taking every chain", name);
+      errors++;
+    end
+    tiles++;
+    $display("tile %s: %0d chains, %0d pairs, %0d cycles", name, chains.size(), model.pairs.size(),
+             cycle - start);
+  endtask
+
+  // An operation other than linear chaining is answered at once.
+  task automatic run_other_op();
+    int start = cycle;
+    bit done = 0;
+    gpf_if.seq_xcmd = command(HSL_OP_EDIT, 0);
+    gpf_if.seq_gpf_cmd_valid = 1'b1;
+    while (!done && cycle - start < 100) begin
+      step();
+      if (done_fire) done = 1;
+    end
+    if (!done) begin
+      $display("FAIL: no done for an EDIT command");
+      errors++;
+    end
+  endtask
+
+  // DIRECTED GRAPHS
+
+  function automatic gpf_chain chain_at(gpf_graph g, int vertex, longint q_at, int r_start,
+                                        int r_end);
+    gpf_chain chain = new();
+    chain.vertex  = vertex;
+    chain.r_start = r_start;
+    chain.r_end   = r_end;
+    chain.q_start = q_at + r_start;
+    chain.q_end   = q_at + r_end;
+    return chain;
+  endfunction
+
+  // Three-path bubble of the reference paper (Fig. 6, Section IV-E) and the
+  // two single-base diamonds after it.
+  task automatic test_three_path_bubble();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_bubble bubble = new();
+    gpf_chain chains[$];
+    int lengths[17] = '{40, 25, 25, 20, 20, 20, 60, 60, 60, 40, 50, 1, 1, 50, 1, 1, 50};
+    foreach (lengths[n]) void'(g.add_vertex(lengths[n]));
+    g.add_edge(0, 1);
+    g.add_edge(0, 3);
+    g.add_edge(0, 6);
+    g.add_edge(1, 2);
+    g.add_edge(2, 9);
+    g.add_edge(3, 4);
+    g.add_edge(4, 5);
+    g.add_edge(5, 9);
+    g.add_edge(6, 7);
+    g.add_edge(7, 8);
+    g.add_edge(8, 9);
+    g.add_edge(9, 10);
+    g.add_edge(10, 11);
+    g.add_edge(10, 12);
+    g.add_edge(11, 13);
+    g.add_edge(12, 13);
+    g.add_edge(13, 14);
+    g.add_edge(13, 15);
+    g.add_edge(14, 16);
+    g.add_edge(15, 16);
+    bubble.entry_vertex = 0;
+    bubble.exit_vertex = 9;
+    bubble.first_row = 0;
+    bubble.paths.push_back('{1, 2});
+    bubble.paths.push_back('{3, 4, 5});
+    bubble.paths.push_back('{6, 7, 8});
+    g.bubbles.push_back(bubble);
+    // The read follows S3, then the second allele of each diamond.
+    chains.push_back(chain_at(g, 0, 0, 4, 40));
+    chains.push_back(chain_at(g, 9, 220, 0, 40));
+    chains.push_back(chain_at(g, 10, 260, 0, 50));
+    chains.push_back(chain_at(g, 13, 311, 0, 50));
+    chains.push_back(chain_at(g, 16, 362, 0, 48));
+    foreach (chains[n]) chains[n].index = n;
+    job.k   = 4;
+    job.kgc = 4;
+    run_tile(g, job, chains, 1, "three_path_bubble");
+    // The case only means something if the pairs look as in the paper.
+    foreach (last_model.pairs[n]) begin
+      gpf_pair pair = last_model.pairs[n];
+      int wanted = -1;
+      if (pair.a == 0 && pair.b == 1) wanted = 3;
+      if ((pair.a == 2 && pair.b == 3) || (pair.a == 3 && pair.b == 4)) wanted = 2;
+      if (ir_words == IR_WORDS && wanted >= 0 && pair.paths.size() != wanted) begin
+        $display("FAIL: three-path case: pair (%0d,%0d) has %0d paths, expected %0d", pair.a,
+                 pair.b, pair.paths.size(), wanted);
+        errors++;
+      end
+    end
+  endtask
+
+  // More listed alleles than PE rows.
+  task automatic test_many_alleles();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_bubble bubble = new();
+    gpf_chain chains[$];
+    void'(g.add_vertex(30));
+    for (int a = 1; a <= 20; a++) begin
+      void'(g.add_vertex(a));
+      g.add_edge(0, a);
+    end
+    void'(g.add_vertex(30));
+    for (int a = 1; a <= 20; a++) g.add_edge(a, 21);
+    bubble.entry_vertex = 0;
+    bubble.exit_vertex = 21;
+    bubble.first_row = 3;
+    for (int a = 20; a >= 1; a--) bubble.paths.push_back('{a});
+    g.bubbles.push_back(bubble);
+    chains.push_back(chain_at(g, 0, 10, 2, 30));
+    chains.push_back(chain_at(g, 21, 50, 1, 25));
+    foreach (chains[n]) chains[n].index = n;
+    job.k = 2;
+    run_tile(g, job, chains, 1, "many_alleles");
+  endtask
+
+  // A record region too small for every path: paths that do not fit are
+  // dropped and flagged.
+  task automatic test_region_full();
+    ir_words = 24;
+    test_many_alleles();
+    ir_words = 40;
+    test_three_path_bubble();
+    ir_words = IR_WORDS;
+  endtask
+
+  // A wide fan fills the heap in the middle of the search.
+  task automatic test_heap_overflow();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int first_layer = 200;
+    int second_layer = 60;
+    int sink;
+    void'(g.add_vertex(10));
+    for (int n = 0; n < first_layer; n++) begin
+      void'(g.add_vertex($urandom_range(6, 1)));
+      g.add_edge(0, 1 + n);
+    end
+    for (int n = 0; n < second_layer; n++) void'(g.add_vertex($urandom_range(6, 1)));
+    sink = g.add_vertex(20);
+    for (int n = 0; n < first_layer; n++)
+      for (int e = 0; e < 3; e++)
+        g.add_edge(1 + n, 1 + first_layer + ((n * 7 + e * 13) % second_layer));
+    for (int n = 0; n < second_layer; n++) g.add_edge(1 + first_layer + n, sink);
+    g.shuffle_edges();
+    chains.push_back(chain_at(g, 0, 0, 1, 10));
+    chains.push_back(chain_at(g, sink, 30, 5, 20));
+    foreach (chains[n]) chains[n].index = n;
+    job.k = 4;
+    job.factor = 'hFF;
+    job.slack = 'hFFFF;
+    run_tile(g, job, chains, 1, "heap_overflow");
+    if (heap_peak != 256) begin
+      $display("FAIL: heap peaked at %0d, the overflow case never filled it", heap_peak);
+      errors++;
+    end
+  endtask
+
+  // Two bins with the same vertex IDs and lengths but other edges, loaded at
+  // the same place with a swap between them.
+  task automatic test_swap_invalidate();
+    gpf_graph first = new();
+    gpf_graph second = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int lengths[4] = '{12, 7, 9, 15};
+    foreach (lengths[n]) begin
+      void'(first.add_vertex(lengths[n]));
+      void'(second.add_vertex(lengths[n]));
+    end
+    first.add_edge(0, 1);
+    first.add_edge(0, 2);
+    first.add_edge(1, 3);
+    first.add_edge(2, 3);
+    second.add_edge(0, 3);
+    second.add_edge(0, 1);
+    second.add_edge(1, 2);
+    second.add_edge(2, 3);
+    chains.push_back(chain_at(first, 0, 0, 2, 12));
+    chains.push_back(chain_at(first, 3, 30, 4, 15));
+    foreach (chains[n]) chains[n].index = n;
+    run_tile(first, job, chains, 1, "swap_first_bin");
+    run_tile(second, job, chains, 1, "swap_second_bin");
+    run_tile(first, job, chains, 1, "swap_first_bin_again");
+  endtask
+
+  // A vertex popped again after its k settlements must not expand: here a
+  // second expansion of the hub would overflow the heap.
+  task automatic test_settle_limit();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int hub;
+    int target;
+    void'(g.add_vertex(8));
+    for (int n = 0; n < 40; n++) begin
+      void'(g.add_vertex(1 + n % 3));
+      g.add_edge(0, 1 + n);
+    end
+    hub = g.add_vertex(2);
+    for (int n = 0; n < 40; n++) g.add_edge(1 + n, hub);
+    for (int n = 0; n < 150; n++) begin
+      void'(g.add_vertex(5 + n % 7));
+      g.add_edge(hub, hub + 1 + n);
+    end
+    target = g.add_vertex(30);
+    for (int n = 0; n < 150; n++) g.add_edge(hub + 1 + n, target);
+    chains.push_back(chain_at(g, 0, 0, 2, 8));
+    chains.push_back(chain_at(g, target, 40, 10, 30));
+    foreach (chains[n]) chains[n].index = n;
+    job.k = 1;
+    job.factor = 'h40;
+    job.slack = 'h100;
+    run_tile(g, job, chains, 1, "settle_limit");
+  endtask
+
+  // Layers of eight vertices, each joined to every vertex of the next, fill
+  // the path-node store before the target is reached.
+  task automatic test_node_store_full();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int width = 8;
+    int layers = 130;
+    int target;
+    void'(g.add_vertex(5));
+    for (int l = 0; l < layers; l++)
+      for (int w = 0; w < width; w++) void'(g.add_vertex(1 + (l + w) % 4));
+    target = g.add_vertex(9);
+    for (int w = 0; w < width; w++) g.add_edge(0, 1 + w);
+    for (int l = 0; l + 1 < layers; l++)
+      for (int w = 0; w < width; w++)
+        for (int x = 0; x < width; x++) g.add_edge(1 + l * width + w, 1 + (l + 1) * width + x);
+    for (int w = 0; w < width; w++) g.add_edge(1 + (layers - 1) * width + w, target);
+    chains.push_back(chain_at(g, 0, 0, 1, 5));
+    chains.push_back(chain_at(g, target, 400, 3, 9));
+    foreach (chains[n]) chains[n].index = n;
+    job.k = 4;
+    job.factor = 'hFF;
+    job.slack = 'hFFFF;
+    run_tile(g, job, chains, 1, "node_store_full");
+  endtask
+
+  // Tiles with no chain and with one chain.
+  task automatic test_small_tiles();
+    gpf_graph g = generator.build();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    run_tile(g, job, chains, 1, "no_chain");
+    chains.push_back(chain_at(g, 1, 5, 0, 1));
+    chains[0].index = 0;
+    run_tile(g, job, chains, 0, "one_chain");
+  endtask
+
+  // Reset in the middle of a search, then a tile offered in the first cycle
+  // after reset.
+  task automatic test_reset();
+    for (int t = 0; t < 3; t++) begin
+      gpf_graph g;
+      gpf_job job = new();
+      gpf_chain chains[$];
+      generator.segments = 8;
+      generator.max_len = 12;
+      g = generator.build();
+      make_chains(g, 80, 10, chains);
+      run_tile(g, job, chains, 1, $sformatf("reset_%0d", t), $urandom_range(600, 40));
+      make_chains(g, 80, 10, chains);
+      run_tile(g, job, chains, 0, $sformatf("after_reset_%0d", t));
+    end
+  endtask
+
+  task automatic test_random(int count);
+    for (int t = 0; t < count; t++) begin
+      gpf_graph g;
+      gpf_job job = new();
+      gpf_chain chains[$];
+      generator.segments = $urandom_range(12, 3);
+      generator.max_len = $urandom_range(30, 3);
+      g = generator.build();
+      job.k = $urandom_range(4, 1);
+      job.kgc = $urandom_range(8, 1);
+      job.max_gap = ($urandom_range(3, 0) == 0) ? $urandom_range(200, 10) : 5000;
+      job.factor = $urandom_range('h40, 'h10);
+      job.slack = $urandom_range(64, 0);
+      make_chains(g, 70, 15, chains);
+      swap_noise_permille = (t % 2 == 1) ? 20 : 0;
+      // Some tiles reuse the loaded bin without a swap.
+      run_tile(g, job, chains, 1, $sformatf("random_%0d", t));
+      if ($urandom_range(2, 0) == 0) begin
+        job.k = $urandom_range(4, 1);
+        make_chains(g, 60, 20, chains);
+        run_tile(g, job, chains, 0, $sformatf("random_%0d_again", t));
+      end
+      swap_noise_permille = 0;
+    end
+  endtask
+
+  initial begin
+    buffer = new(gpf_if);
+    driver = new(gpf_if);
+    scoreboard = new(buffer);
+    generator = new();
+    gpf_if.rst_n = 1'b0;
+    gpf_if.seq_gpf_cmd_valid = 1'b0;
+    gpf_if.seq_xcmd = '0;
+    gpf_if.cmd_job_ctx = '0;
+    gpf_if.seq_gpf_swap = 1'b0;
+    gpf_if.flt_gpf_chain_valid = 1'b0;
+    gpf_if.flt_gpf_chain = '0;
+    gpf_if.flt_gpf_pair_ready = 1'b0;
+    gpf_if.seq_gpf_done_ready = 1'b0;
+    gpf_if.glb_gnt = 1'b0;
+    gpf_if.glb_rvalid = 1'b0;
+    gpf_if.glb_rdata = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    gpf_if.rst_n = 1'b1;
+
+    if (SELECT == CASE_ALL) run_other_op();
+    if (SELECT == CASE_ALL || SELECT == CASE_BUBBLE) begin
+      test_three_path_bubble();
+      test_many_alleles();
+    end
+    if (SELECT == CASE_ALL || SELECT == CASE_SWAP) test_swap_invalidate();
+    if (SELECT == CASE_ALL) test_small_tiles();
+    if (SELECT == CASE_ALL || SELECT == CASE_LIMITS) begin
+      test_heap_overflow();
+      test_region_full();
+      test_settle_limit();
+      test_node_store_full();
+    end
+    if (SELECT == CASE_ALL || SELECT == CASE_RANDOM) test_random(RANDOM_TILES);
+    if (SELECT == CASE_ALL) test_reset();
+
+    errors += scoreboard.errors;
+    $display("gpf: %0d tiles, %0d pairs, %0d paths checked, %0d bubble pairs, %0d truncated pairs",
+             tiles, scoreboard.pairs_checked, scoreboard.paths_checked, scoreboard.bubble_pairs,
+             scoreboard.truncated_pairs);
+    $display(
+        "gpf: %0d searches confirmed by enumeration, %0d too large to enumerate, heap peak %0d",
+        enum_checked, enum_skipped, heap_peak);
+    $display("gpf: %0d inserts dropped at a full heap, %0d searches ended by a full node store",
+             heap_drops, store_full);
+    if ((SELECT == CASE_ALL || SELECT == CASE_LIMITS) && (heap_drops == 0 || store_full == 0)) begin
+      $display("FAIL: the heap overflow or the node store limit was never reached");
+      errors++;
+    end
+    if ((SELECT == CASE_ALL || SELECT == CASE_RANDOM) && enum_checked < MIN_ENUM_CHECKS) begin
+      $display("FAIL: only %0d searches were confirmed by enumeration", enum_checked);
+      errors++;
+    end
+    if (SELECT == CASE_ALL && (scoreboard.bubble_pairs < 3 || scoreboard.search_paths < 20)) begin
+      $display("FAIL: the run did not reach enough bubble and search cases");
+      errors++;
+    end
+    if (SELECT == CASE_BUBBLE && scoreboard.bubble_pairs != 2) begin
+      $display("FAIL: %0d bubble pairs, expected 2", scoreboard.bubble_pairs);
+      errors++;
+    end
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+endmodule

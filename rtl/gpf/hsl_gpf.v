@@ -1,0 +1,721 @@
+// Graph path finder: chain pairs, shortest-k searches, bubble paths and path records.
+module hsl_gpf #(
+    parameter integer ROWS = 16
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [1583:0] cmd_job_ctx,          // HSL_NUM_SLOTS * HSL_JCTX_W
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 251:0] seq_xcmd,             // HSL_XCMD_W, status field unused
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire          seq_gpf_cmd_valid,
+    output wire          gpf_seq_cmd_ready,
+    output wire          gpf_seq_done_valid,
+    input  wire          seq_gpf_done_ready,
+    input  wire          seq_gpf_swap,
+    output wire          glb_req,
+    output wire          glb_we,
+    output wire [  15:0] glb_addr,             // HSL_GLB_ADDR_W
+    output wire [ 255:0] glb_wdata,            // HSL_DATA_W
+    input  wire          glb_gnt,
+    input  wire          glb_rvalid,
+    input  wire [ 255:0] glb_rdata,
+    input  wire          flt_gpf_chain_valid,
+    output wire          gpf_flt_chain_ready,
+    input  wire [ 173:0] flt_gpf_chain,        // HSL_ICHAIN_W
+    output wire          gpf_flt_pair_valid,
+    input  wire          flt_gpf_pair_ready,
+    output wire [  72:0] gpf_flt_pair,         // HSL_PAIR_W
+    output wire [   8:0] gpf_prf_heap_occ,
+    output wire          gpf_prf_heap_full
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  // SIZES
+  // The small build's topology half holds at most 13 banks of 8 KiB, so
+  // fewer than 16,384 vertex entries fit and the table is sized for that.
+  localparam integer DIST_VERTICES = (ROWS > 4) ? 65536 : 16384;
+  localparam integer GA = HSL_GLB_ADDR_W;
+  localparam integer HIST = HSL_KGC_MAX;
+  localparam integer HIST_W = 3;
+  localparam [20:0] DIST_LIMIT = (1 << HSL_DIST_W) - 1;
+
+  // STATES
+  localparam [5:0] ST_IDLE = 6'd0;
+  localparam [5:0] ST_HEADER = 6'd1;
+  localparam [5:0] ST_HEADER_WAIT = 6'd2;
+  localparam [5:0] ST_CHAIN = 6'd3;
+  localparam [5:0] ST_PAIR = 6'd4;
+  localparam [5:0] ST_GAP = 6'd5;
+  localparam [5:0] ST_LIMIT = 6'd6;
+  localparam [5:0] ST_PROBE = 6'd7;
+  localparam [5:0] ST_PROBE_WAIT = 6'd8;
+  localparam [5:0] ST_BUBBLE = 6'd9;
+  localparam [5:0] ST_ALLELE = 6'd10;
+  localparam [5:0] ST_ALLELE_WAIT = 6'd11;
+  localparam [5:0] ST_INNER = 6'd12;
+  localparam [5:0] ST_INNER_WAIT = 6'd13;
+  localparam [5:0] ST_SEARCH = 6'd14;
+  localparam [5:0] ST_SEARCH_WAIT = 6'd15;
+  localparam [5:0] ST_RECORD = 6'd16;
+  localparam [5:0] ST_RECORD_WAIT = 6'd17;
+  localparam [5:0] ST_RESULT = 6'd18;
+  localparam [5:0] ST_DONE = 6'd19;
+  localparam [5:0] ST_BOOT = 6'd20;  // first cycle out of reset, takes no command
+  localparam [5:0] ST_SCALE = 6'd21;
+  localparam [5:0] ST_GAP_HIGH = 6'd22;
+
+  reg  [           5:0] state_q;
+  reg  [           5:0] record_return_q;  // where a record write goes back to
+
+  // COMMAND
+  // Field views of wide buses, of which only a few fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  HSL_OP_W-1:0] cmd_op;
+  wire [HSL_TCTX_W-1:0] cmd_tctx;
+  wire [HSL_SLOT_W-1:0] cmd_slot;
+  wire [HSL_JCTX_W-1:0] cmd_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  cmd_accept;
+
+  assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
+  assign cmd_tctx = seq_xcmd[HSL_XCMD_TCTX_LSB+:HSL_TCTX_W];
+  assign cmd_slot = cmd_tctx[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W];
+  // Slot 3 does not exist, so it reads slot 2 rather than past the bus.
+  assign cmd_job = (cmd_slot == 2'd0) ? cmd_job_ctx[0+:HSL_JCTX_W] :
+      (cmd_slot == 2'd1) ? cmd_job_ctx[HSL_JCTX_W+:HSL_JCTX_W] :
+      cmd_job_ctx[2*HSL_JCTX_W+:HSL_JCTX_W];
+  assign cmd_accept = seq_gpf_cmd_valid && (state_q == ST_IDLE);
+
+  // TILE PARAMETERS
+  reg [HSL_K_W-1:0] k_q;
+  reg [HSL_KGC_W-1:0] kgc_q;
+  reg [HSL_GAP_W-1:0] max_gap_q;
+  reg [7:0] factor_q;
+  reg [15:0] slack_q;
+  reg [GA-1:0] topo_base_q;
+  reg [GA-1:0] region_end_q;
+
+  // BIN HEADER
+  reg [GA-1:0] vertex_base_q;
+  reg [GA-1:0] edge_base_q;
+  reg [GA-1:0] bubble_base_q;
+  reg [31:0] paths_offset_q;
+  reg [15:0] bubble_count_q;
+
+  // CHAIN HISTORY
+  reg [HSL_ANCHOR_IDX_W-1:0] hist_index_q[0:HIST-1];
+  reg [HSL_VERTEX_W-1:0] hist_vertex_q[0:HIST-1];
+  reg [HSL_QPOS_W-1:0] hist_q_end_q[0:HIST-1];
+  reg [HSL_OFFSET_W-1:0] hist_r_end_q[0:HIST-1];
+  reg [HIST_W-1:0] hist_head_q;
+  reg [HSL_KGC_W-1:0] hist_count_q;
+
+  // CURRENT CHAIN (b)
+  reg [HSL_ANCHOR_IDX_W-1:0] b_index_q;
+  reg [HSL_VERTEX_W-1:0] b_vertex_q;
+  reg [HSL_QPOS_W-1:0] b_q_start_q;
+  reg [HSL_OFFSET_W-1:0] b_r_start_q;
+  reg [HSL_QPOS_W-1:0] b_q_end_q;
+  reg [HSL_OFFSET_W-1:0] b_r_end_q;
+  reg b_last_q;
+  reg [HSL_KGC_W-1:0] pairs_q;  // predecessors b pairs with
+  reg [HSL_KGC_W-1:0] pair_q;  // p of the pair in work
+
+  // CURRENT PAIR (a)
+  reg [HSL_ANCHOR_IDX_W-1:0] a_index_q;
+  reg [HSL_VERTEX_W-1:0] a_vertex_q;
+  reg [HSL_QPOS_W-1:0] a_q_end_q;
+  reg [HSL_OFFSET_W-1:0] a_r_end_q;
+  reg [32:0] gap_q;
+  reg [16:0] gap_low_q;  // low half and its carry
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [23:0] scaled_q;  // fraction bits dropped
+  reg [15:0] part_low_q;
+  reg [15:0] part_high_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [20:0] limit_q;
+
+  // PAIR RESULT
+  reg [HSL_PAIR_PATHS_W-1:0] stored_q;
+  reg truncated_q;
+  reg bubble_q;
+  reg [HSL_ROW_ID_W-1:0] first_row_q;
+  reg [GA-1:0] first_record_q;
+  reg [HSL_DIST_W-1:0] first_dist_q;
+  reg [GA-1:0] free_q;
+  reg result_valid_q;
+  reg searched_q;  // the pair ran a search, so its flags count
+
+  // BUBBLE LOOKUP AND ALLELES
+  reg [16:0] low_q;
+  reg [16:0] high_q;
+  reg [16:0] mid_q;
+  reg [5:0] alleles_q;
+  reg [5:0] allele_q;
+  reg [31:0] allele_area_q;  // byte offset of the allele's count word in the image
+  reg [31:0] inner_byte_q;  // byte offset of the next interior vertex
+  reg [15:0] inner_count_q;
+  reg [15:0] inner_q;
+
+  // RECORD REQUEST
+  reg [8:0] record_vertices_q;
+  reg record_reverse_q;
+  reg record_start_q;
+
+  // SUBMODULE WIRES
+  wire search_start;
+  wire search_path_taken;
+  wire pair_truncated;
+  wire search_done;
+  wire search_truncated;
+  wire [4:0] search_found;
+  wire search_path_valid;
+  wire [8:0] search_path_vertices;
+  wire search_path_we;
+  wire [7:0] search_path_index;
+  wire [HSL_VERTEX_W-1:0] search_path_vertex;
+  wire search_cache_valid;
+  wire [GA-1:0] search_cache_addr;
+
+  wire cache_req_valid;
+  wire cache_req_ready;
+  wire [GA-1:0] cache_req_addr;
+  wire cache_resp_valid;
+  wire [HSL_DATA_W-1:0] cache_resp_data;
+  wire cache_glb_req;
+  wire [GA-1:0] cache_glb_addr;
+
+  wire rec_busy;
+  wire rec_done;
+  wire [HSL_DIST_W-1:0] rec_distance;
+  wire rec_cache_valid;
+  wire [GA-1:0] rec_cache_addr;
+  wire rec_glb_req;
+  wire [GA-1:0] rec_glb_addr;
+  wire [HSL_DATA_W-1:0] rec_glb_wdata;
+  wire path_we;
+  wire [7:0] path_index;
+  wire [HSL_VERTEX_W-1:0] path_vertex;
+
+  // CHAIN INTAKE
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HSL_CHAIN_W-1:0] in_chain;
+  wire in_last;
+  wire in_marker;
+  wire chain_accept;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_chain = flt_gpf_chain[HSL_ICHAIN_CHAIN_LSB+:HSL_CHAIN_W];
+  assign in_last = flt_gpf_chain[HSL_ICHAIN_LAST_BIT];
+  // A last entry with no anchors only closes an empty tile.
+  assign in_marker = in_last &&
+      (in_chain[HSL_CHAIN_COUNT_LSB+:HSL_ANCHOR_CNT_W] == {HSL_ANCHOR_CNT_W{1'b0}});
+  assign chain_accept = flt_gpf_chain_valid && (state_q == ST_CHAIN);
+
+  // ADDRESSES
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16:0] mid_next;
+  wire [5:0] pairs_next;
+  reg [GA-1:0] main_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mid_next = (low_q + high_q) >> 1;
+
+  // WORD FIELDS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HSL_DATA_W-1:0] word;
+  wire [HSL_BB_W-1:0] bubble_entry;
+  wire [31:0] allele_word;
+  wire [15:0] inner_vertex;
+  wire [31:0] probe_key;
+  wire [31:0] pair_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign word = cache_resp_data;
+  assign bubble_entry = word[mid_q[0]*HSL_BB_W+:HSL_BB_W];
+  assign allele_word = word[allele_area_q[4:2]*32+:32];
+  assign inner_vertex = word[inner_byte_q[4:1]*16+:16];
+  assign probe_key = {bubble_entry[HSL_BB_ENTRY_LSB+:16], bubble_entry[HSL_BB_EXIT_LSB+:16]};
+  assign pair_key = {a_vertex_q, b_vertex_q};
+
+  always @(*) begin
+    case (state_q)
+      ST_HEADER: main_addr = topo_base_q;
+      ST_PROBE:  main_addr = bubble_base_q + mid_q[16:1];
+      ST_ALLELE: main_addr = topo_base_q + allele_area_q[20:5];
+      default:   main_addr = topo_base_q + inner_byte_q[20:5];
+    endcase
+  end
+
+  // PAIRING
+  assign pair_truncated = truncated_q || (searched_q && search_truncated);
+  assign pairs_next = {2'd0, hist_count_q} < {2'd0, kgc_q} ? {2'd0, hist_count_q} : {2'd0, kgc_q};
+
+  // A record needs its header word and one word per four vertices.
+  wire [GA-1:0] record_words;
+  wire record_fits;
+
+  assign record_words = 16'd1 + {9'd0, record_vertices_q[8:2]} + {15'd0, (record_vertices_q[1:0] != 2'd0)};
+  assign record_fits = ({1'b0, free_q} + {1'b0, record_words}) <= {1'b0, region_end_q};
+
+  // PREDECESSOR SLOT
+  wire [HIST_W-1:0] a_slot;
+
+  assign a_slot = hist_head_q - 3'd1 - pair_q[HIST_W-1:0];
+
+  // THRESHOLD
+  wire [20:0] limit_sum;
+
+  assign limit_sum = {1'b0, scaled_q[23:4]} + {5'd0, slack_q};
+
+  // MAIN CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q           <= ST_BOOT;
+      record_return_q   <= ST_IDLE;
+      k_q               <= {HSL_K_W{1'b0}};
+      kgc_q             <= {HSL_KGC_W{1'b0}};
+      max_gap_q         <= {HSL_GAP_W{1'b0}};
+      factor_q          <= 8'd0;
+      slack_q           <= 16'd0;
+      topo_base_q       <= {GA{1'b0}};
+      region_end_q      <= {GA{1'b0}};
+      vertex_base_q     <= {GA{1'b0}};
+      edge_base_q       <= {GA{1'b0}};
+      bubble_base_q     <= {GA{1'b0}};
+      paths_offset_q    <= 32'd0;
+      bubble_count_q    <= 16'd0;
+      hist_head_q       <= {HIST_W{1'b0}};
+      hist_count_q      <= {HSL_KGC_W{1'b0}};
+      b_index_q         <= {HSL_ANCHOR_IDX_W{1'b0}};
+      b_vertex_q        <= {HSL_VERTEX_W{1'b0}};
+      b_q_start_q       <= {HSL_QPOS_W{1'b0}};
+      b_r_start_q       <= {HSL_OFFSET_W{1'b0}};
+      b_q_end_q         <= {HSL_QPOS_W{1'b0}};
+      b_r_end_q         <= {HSL_OFFSET_W{1'b0}};
+      b_last_q          <= 1'b0;
+      pairs_q           <= {HSL_KGC_W{1'b0}};
+      pair_q            <= {HSL_KGC_W{1'b0}};
+      a_index_q         <= {HSL_ANCHOR_IDX_W{1'b0}};
+      a_vertex_q        <= {HSL_VERTEX_W{1'b0}};
+      a_q_end_q         <= {HSL_QPOS_W{1'b0}};
+      a_r_end_q         <= {HSL_OFFSET_W{1'b0}};
+      gap_q             <= 33'd0;
+      gap_low_q         <= 17'd0;
+      scaled_q          <= 24'd0;
+      part_low_q        <= 16'd0;
+      part_high_q       <= 16'd0;
+      limit_q           <= 21'd0;
+      stored_q          <= {HSL_PAIR_PATHS_W{1'b0}};
+      truncated_q       <= 1'b0;
+      bubble_q          <= 1'b0;
+      first_row_q       <= {HSL_ROW_ID_W{1'b0}};
+      first_record_q    <= {GA{1'b0}};
+      first_dist_q      <= {HSL_DIST_W{1'b0}};
+      free_q            <= {GA{1'b0}};
+      result_valid_q    <= 1'b0;
+      searched_q        <= 1'b0;
+      low_q             <= 17'd0;
+      high_q            <= 17'd0;
+      mid_q             <= 17'd0;
+      alleles_q         <= 6'd0;
+      allele_q          <= 6'd0;
+      allele_area_q     <= 32'd0;
+      inner_byte_q      <= 32'd0;
+      inner_count_q     <= 16'd0;
+      inner_q           <= 16'd0;
+      record_vertices_q <= 9'd0;
+      record_reverse_q  <= 1'b0;
+      record_start_q    <= 1'b0;
+    end else begin
+      record_start_q <= 1'b0;
+
+      case (state_q)
+
+        // TILE START
+        ST_IDLE: begin
+          if (cmd_accept) begin
+            k_q <= cmd_job[HSL_JD_K_LSB+:HSL_K_W];
+            kgc_q <= cmd_job[HSL_JD_KGC_LSB+:HSL_KGC_W];
+            max_gap_q <= cmd_job[HSL_JD_MAX_GAP_LSB+:HSL_GAP_W];
+            factor_q <= cmd_job[HSL_JD_THRESH_LSB+:8];
+            slack_q <= cmd_job[HSL_JD_SLACK_LSB+:HSL_JD_SLACK_W];
+            topo_base_q <= cmd_tctx[HSL_TCTX_TOPO_BASE_LSB+:GA];
+            free_q       <= cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA] +
+                {1'b0, cmd_tctx[HSL_TCTX_IR_WORDS_LSB+1+:GA-1]};
+            region_end_q <= cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA] + cmd_tctx[HSL_TCTX_IR_WORDS_LSB+:GA];
+            hist_head_q <= {HIST_W{1'b0}};
+            hist_count_q <= {HSL_KGC_W{1'b0}};
+            state_q <= (cmd_op == HSL_OP_LC) ? ST_HEADER : ST_DONE;
+          end
+        end
+        ST_HEADER: begin
+          if (cache_req_ready) begin
+            state_q <= ST_HEADER_WAIT;
+          end
+        end
+        ST_HEADER_WAIT: begin
+          if (cache_resp_valid) begin
+            vertex_base_q  <= topo_base_q + word[HSL_BH_VERTEX_OFF_LSB+5+:GA];
+            edge_base_q    <= topo_base_q + word[HSL_BH_EDGE_OFF_LSB+5+:GA];
+            bubble_base_q  <= topo_base_q + word[HSL_BH_BUBBLE_OFF_LSB+5+:GA];
+            paths_offset_q <= word[HSL_BH_PATHS_OFF_LSB+:32];
+            bubble_count_q <= word[HSL_BH_BUBBLE_COUNT_LSB+:16];
+            state_q        <= ST_CHAIN;
+          end
+        end
+
+        // CHAINS AND PAIRS
+        ST_CHAIN: begin
+          if (chain_accept) begin
+            if (in_marker) begin
+              state_q <= ST_DONE;
+            end else begin
+              b_index_q   <= flt_gpf_chain[HSL_ICHAIN_INDEX_LSB+:HSL_ANCHOR_IDX_W];
+              b_vertex_q  <= in_chain[HSL_CHAIN_VERTEX_LSB+:HSL_VERTEX_W];
+              b_q_start_q <= in_chain[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
+              b_r_start_q <= in_chain[HSL_CHAIN_R_START_LSB+:HSL_OFFSET_W];
+              b_q_end_q   <= in_chain[HSL_CHAIN_Q_END_LSB+:HSL_QPOS_W];
+              b_r_end_q   <= in_chain[HSL_CHAIN_R_END_LSB+:HSL_OFFSET_W];
+              b_last_q    <= in_last;
+              pairs_q     <= pairs_next[HSL_KGC_W-1:0];
+              pair_q      <= {HSL_KGC_W{1'b0}};
+              state_q     <= ST_PAIR;
+            end
+          end
+        end
+        ST_PAIR: begin
+          if (pair_q == pairs_q) begin
+            hist_head_q <= hist_head_q + 3'd1;
+            hist_count_q <= (hist_count_q == HIST[HSL_KGC_W-1:0]) ? hist_count_q : hist_count_q + 4'd1;
+            state_q <= b_last_q ? ST_DONE : ST_CHAIN;
+          end else begin
+            a_index_q      <= hist_index_q[a_slot];
+            a_vertex_q     <= hist_vertex_q[a_slot];
+            a_q_end_q      <= hist_q_end_q[a_slot];
+            a_r_end_q      <= hist_r_end_q[a_slot];
+            stored_q       <= {HSL_PAIR_PATHS_W{1'b0}};
+            truncated_q    <= 1'b0;
+            bubble_q       <= 1'b0;
+            first_row_q    <= {HSL_ROW_ID_W{1'b0}};
+            first_record_q <= free_q;
+            first_dist_q   <= {HSL_DIST_W{1'b0}};
+            searched_q     <= 1'b0;
+            state_q        <= ST_GAP;
+          end
+        end
+        // The 33-bit difference is formed in two halves.
+        ST_GAP: begin
+          gap_low_q <= {1'b0, b_q_start_q[15:0]} + {1'b0, ~a_q_end_q[15:0]} + 17'd1;
+          state_q   <= ST_GAP_HIGH;
+        end
+        ST_GAP_HIGH: begin
+          gap_q <= {
+            {1'b0, b_q_start_q[31:16]} + {1'b1, ~a_q_end_q[31:16]} + {16'd0, gap_low_q[16]},
+            gap_low_q[15:0]
+          };
+          state_q <= ST_LIMIT;
+        end
+        ST_LIMIT: begin
+          part_low_q  <= factor_q * gap_q[7:0];
+          part_high_q <= factor_q * gap_q[15:8];
+          low_q       <= 17'd0;
+          high_q      <= {1'b0, bubble_count_q};
+          if (gap_q[32] || (gap_q[31:0] > {16'd0, max_gap_q})) begin
+            result_valid_q <= 1'b1;
+            state_q        <= ST_RESULT;
+          end else begin
+            state_q <= ST_SCALE;
+          end
+        end
+        ST_SCALE: begin
+          scaled_q <= {8'd0, part_low_q} + {part_high_q, 8'd0};
+          state_q  <= ST_PROBE;
+        end
+
+        // BUBBLE TABLE LOOKUP
+        // The table is sorted by entry, then exit, so the lookup is a
+        // binary search of at most 17 probes.
+        ST_PROBE: begin
+          limit_q <= (limit_sum > DIST_LIMIT) ? DIST_LIMIT : limit_sum;
+          if (low_q == high_q) begin
+            state_q <= ST_SEARCH;
+          end else if (cache_req_ready) begin
+            mid_q   <= mid_next;
+            state_q <= ST_PROBE_WAIT;
+          end
+        end
+        ST_PROBE_WAIT: begin
+          if (cache_resp_valid) begin
+            if (probe_key == pair_key) begin
+              bubble_q      <= 1'b1;
+              first_row_q   <= bubble_entry[HSL_BB_FIRST_ROW_LSB+:HSL_ROW_ID_W];
+              alleles_q     <= bubble_entry[HSL_BB_PATH_COUNT_LSB+:6];
+              allele_q      <= 6'd0;
+              allele_area_q <= paths_offset_q + bubble_entry[HSL_BB_PATHS_OFF_LSB+:32];
+              state_q       <= ST_BUBBLE;
+            end else begin
+              if (probe_key < pair_key) begin
+                low_q <= mid_q + 17'd1;
+              end else begin
+                high_q <= mid_q;
+              end
+              state_q <= ST_PROBE;
+            end
+          end
+        end
+
+        // LISTED ALLELES
+        ST_BUBBLE: begin
+          if (allele_q == alleles_q) begin
+            result_valid_q <= 1'b1;
+            state_q        <= ST_RESULT;
+          end else begin
+            state_q <= ST_ALLELE;
+          end
+        end
+        ST_ALLELE: begin
+          if (cache_req_ready) begin
+            state_q <= ST_ALLELE_WAIT;
+          end
+        end
+        ST_ALLELE_WAIT: begin
+          if (cache_resp_valid) begin
+            inner_count_q <= allele_word[15:0];
+            inner_q       <= 16'd0;
+            inner_byte_q  <= allele_area_q + 32'd4;
+            state_q       <= ST_INNER;
+          end
+        end
+        ST_INNER: begin
+          if (inner_q == inner_count_q) begin
+            // The next allele starts at the next 4 B boundary.
+            allele_area_q     <= inner_byte_q + {30'd0, inner_byte_q[1], 1'b0};
+            record_vertices_q <= inner_count_q[8:0] + 9'd2;
+            record_reverse_q  <= 1'b0;
+            record_return_q   <= ST_BUBBLE;
+            state_q           <= ST_RECORD;
+          end else if (cache_req_ready) begin
+            state_q <= ST_INNER_WAIT;
+          end
+        end
+        ST_INNER_WAIT: begin
+          if (cache_resp_valid) begin
+            inner_q      <= inner_q + 16'd1;
+            inner_byte_q <= inner_byte_q + 32'd2;
+            state_q      <= ST_INNER;
+          end
+        end
+
+        // SHORTEST-K SEARCH
+        ST_SEARCH: begin
+          searched_q <= 1'b1;
+          state_q    <= ST_SEARCH_WAIT;
+        end
+        ST_SEARCH_WAIT: begin
+          if (search_done) begin
+            result_valid_q <= 1'b1;
+            state_q        <= ST_RESULT;
+          end else if (search_path_valid) begin
+            record_vertices_q <= search_path_vertices;
+            record_reverse_q  <= 1'b1;
+            record_return_q   <= ST_SEARCH_WAIT;
+            state_q           <= ST_RECORD;
+          end
+        end
+
+        // RECORD WRITE
+        ST_RECORD: begin
+          if (record_fits) begin
+            record_start_q <= 1'b1;
+            state_q        <= ST_RECORD_WAIT;
+          end else begin
+            // A path that does not fit the record region is dropped and flagged.
+            truncated_q <= 1'b1;
+            allele_q    <= allele_q + 6'd1;
+            state_q     <= record_return_q;
+          end
+        end
+        ST_RECORD_WAIT: begin
+          if (rec_done) begin
+            free_q   <= free_q + record_words;
+            stored_q <= stored_q + 6'd1;
+            allele_q <= allele_q + 6'd1;
+            if (stored_q == {HSL_PAIR_PATHS_W{1'b0}}) begin
+              first_dist_q <= rec_distance;
+            end
+            state_q <= record_return_q;
+          end
+        end
+
+        // PAIR RESULT
+        ST_RESULT: begin
+          if (flt_gpf_pair_ready) begin
+            result_valid_q <= 1'b0;
+            pair_q         <= pair_q + 4'd1;
+            state_q        <= ST_PAIR;
+          end
+        end
+
+        ST_BOOT: begin
+          state_q <= ST_IDLE;
+        end
+
+        // TILE DONE
+        default: begin
+          if (seq_gpf_done_ready) begin
+            state_q <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // History entry of chain b, written once its pairs are done because with
+  // eight predecessors the oldest one sits in the slot b will take.
+  always @(posedge clk) begin
+    if ((state_q == ST_PAIR) && (pair_q == pairs_q)) begin
+      hist_index_q[hist_head_q]  <= b_index_q;
+      hist_vertex_q[hist_head_q] <= b_vertex_q;
+      hist_q_end_q[hist_head_q]  <= b_q_end_q;
+      hist_r_end_q[hist_head_q]  <= b_r_end_q;
+    end
+  end
+
+  // PATH BUFFER FILL
+  // Alleles are written in path order, searches from the target backward.
+  wire allele_we;
+
+  assign allele_we = ((state_q == ST_ALLELE_WAIT) && cache_resp_valid) ||
+      ((state_q == ST_INNER_WAIT) && cache_resp_valid) ||
+      ((state_q == ST_INNER) && (inner_q == inner_count_q));
+  assign path_we = allele_we || search_path_we;
+  assign path_index = !allele_we ? search_path_index :
+      (state_q == ST_ALLELE_WAIT) ? 8'd0 :
+      (state_q == ST_INNER_WAIT) ? inner_q[7:0] + 8'd1 : inner_count_q[7:0] + 8'd1;
+  assign path_vertex = !allele_we ? search_path_vertex :
+      (state_q == ST_ALLELE_WAIT) ? a_vertex_q :
+      (state_q == ST_INNER_WAIT) ? inner_vertex : b_vertex_q;
+
+  // ARC CACHE
+  assign cache_req_valid = rec_busy ? rec_cache_valid :
+      (state_q == ST_SEARCH_WAIT) ? search_cache_valid :
+      (state_q == ST_HEADER) || (state_q == ST_PROBE && low_q != high_q) ||
+      (state_q == ST_ALLELE) || (state_q == ST_INNER && inner_q != inner_count_q);
+  assign cache_req_addr = rec_busy ? rec_cache_addr :
+      (state_q == ST_SEARCH_WAIT) ? search_cache_addr :
+      (state_q == ST_PROBE) ? bubble_base_q + mid_next[16:1] : main_addr;
+
+  hsl_gpf_cache u_cache (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .invalidate(seq_gpf_swap),
+      .req_valid (cache_req_valid),
+      .req_ready (cache_req_ready),
+      .req_addr  (cache_req_addr),
+      .resp_valid(cache_resp_valid),
+      .resp_data (cache_resp_data),
+      .glb_req   (cache_glb_req),
+      .glb_addr  (cache_glb_addr),
+      .glb_gnt   (glb_gnt),
+      .glb_rvalid(glb_rvalid),
+      .glb_rdata (glb_rdata)
+  );
+
+  // PATH RECORDS
+  hsl_gpf_rec u_rec (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .path_we         (path_we),
+      .path_index      (path_index),
+      .path_vertex     (path_vertex),
+      .start           (record_start_q),
+      .reverse         (record_reverse_q),
+      .vertices        (record_vertices_q),
+      .record_addr     (free_q),
+      .vertex_base     (vertex_base_q),
+      .r_end_a         (a_r_end_q),
+      .r_start_b       (b_r_start_q),
+      .rank            (bubble_q ? allele_q[4:0] : search_found - 5'd1),
+      .chain_a         (a_index_q),
+      .chain_b         (b_index_q),
+      .truncated       (pair_truncated),
+      .busy            (rec_busy),
+      .done            (rec_done),
+      .distance        (rec_distance),
+      .cache_req_valid (rec_cache_valid),
+      .cache_req_ready (cache_req_ready),
+      .cache_req_addr  (rec_cache_addr),
+      .cache_resp_valid(cache_resp_valid),
+      .cache_resp_data (cache_resp_data),
+      .glb_req         (rec_glb_req),
+      .glb_addr        (rec_glb_addr),
+      .glb_wdata       (rec_glb_wdata),
+      .glb_gnt         (glb_gnt)
+  );
+
+  // BUFFER PORT
+  assign glb_req = cache_glb_req || rec_glb_req;
+  assign glb_we = rec_glb_req;
+  assign glb_addr = rec_glb_req ? rec_glb_addr : cache_glb_addr;
+  assign glb_wdata = rec_glb_wdata;
+
+  // SEARCH ENGINE
+  assign search_start = (state_q == ST_SEARCH);
+  assign search_path_taken = ((state_q == ST_RECORD) && !record_fits && !bubble_q) ||
+      ((state_q == ST_RECORD_WAIT) && rec_done && !bubble_q);
+
+  hsl_gpf_search #(
+      .DIST_VERTICES(DIST_VERTICES)
+  ) u_search (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (search_start),
+      .source          (a_vertex_q),
+      .source_end      (a_r_end_q),
+      .target          (b_vertex_q),
+      .target_start    (b_r_start_q),
+      .limit           (limit_q),
+      .k               (k_q),
+      .vertex_base     (vertex_base_q),
+      .edge_base       (edge_base_q),
+      .done            (search_done),
+      .truncated       (search_truncated),
+      .found           (search_found),
+      .path_valid      (search_path_valid),
+      .path_vertices   (search_path_vertices),
+      .path_taken      (search_path_taken),
+      .path_we         (search_path_we),
+      .path_index      (search_path_index),
+      .path_vertex     (search_path_vertex),
+      .cache_req_valid (search_cache_valid),
+      .cache_req_ready (cache_req_ready),
+      .cache_req_addr  (search_cache_addr),
+      .cache_resp_valid(cache_resp_valid),
+      .cache_resp_data (cache_resp_data),
+      .heap_occupancy  (gpf_prf_heap_occ),
+      .heap_full       (gpf_prf_heap_full)
+  );
+
+  // OUTPUTS
+  assign gpf_seq_cmd_ready = (state_q == ST_IDLE);
+  assign gpf_seq_done_valid = (state_q == ST_DONE);
+  assign gpf_flt_chain_ready = (state_q == ST_CHAIN);
+  assign gpf_flt_pair_valid = result_valid_q;
+  assign gpf_flt_pair = {
+    b_last_q && (pair_q == pairs_q - 4'd1),
+    first_dist_q,
+    first_record_q,
+    first_row_q,
+    bubble_q,
+    pair_truncated,
+    stored_q,
+    a_index_q,
+    b_index_q
+  };
+
+endmodule
