@@ -9,10 +9,16 @@ seed=$3
 parameters=$4
 workdir=$5
 
+# RANDOM_START=MODULE is not a parameter: it starts MODULE from random register values.
 overrides=()
+start=()
 if [[ $parameters != - ]]; then
   for assignment in ${parameters//,/ }; do
-    overrides+=("-G${assignment}")
+    if [[ $assignment == RANDOM_START=* ]]; then
+      start=(--two-state="random:${seed}" --two-state-module "${assignment#RANDOM_START=}")
+    else
+      overrides+=("-G${assignment}")
+    fi
   done
 fi
 
@@ -24,5 +30,5 @@ if ! poppy sim --lint-only "${common[@]}"; then
   exit 90
 fi
 
-echo "+ poppy sim ${common[*]} --seed $seed"
-exec poppy sim "${common[@]}" --seed "$seed"
+echo "+ poppy sim ${common[*]} ${start[*]} --seed $seed"
+exec poppy sim "${common[@]}" "${start[@]}" --seed "$seed"
