@@ -382,7 +382,19 @@ module hsl_dma_rd_chk (
     input logic [3:0] beat_slot_q,
     input logic [3:0] head_slot_q,
     input logic [3:0] alloc_slot_q,
-    input logic       drain
+    input logic       drain,
+    input logic       bypass,
+    input logic       drain_ram,
+    input logic [6:0] rob_rd_addr,
+    input logic [6:0] rob_wr_addr,
+    input logic       m_axi_rvalid,
+    input logic       m_axi_rready,
+    input logic [3:0] m_axi_rid,
+    input logic [2:0] head_beat_q,
+    input logic [3:0] head_pending_q,
+    input logic       head_last_q,
+    input logic [3:0] head_arrived,
+    input logic [2:0] head_len
 );
 
   a_used_range :
@@ -406,8 +418,49 @@ module hsl_dma_rd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) free && beat_valid_q |->
       beat_slot_q != head_slot_q);
 
+  // HEAD STATE
+  // The registered head state must match the slot counters and the table.
+  a_head_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) used_q != 5'd0 |->
+      {1'b0, head_pending_q} == {1'b0, head_arrived} - {2'b00, head_beat_q});
+
+  a_head_last :
+  assert property (@(posedge clk) disable iff (!rst_n) used_q != 5'd0 |->
+      head_last_q == (head_beat_q == head_len));
+
+  a_head_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) used_q == 5'd0 |->
+      head_pending_q == 4'd0 && head_beat_q == 3'd0);
+
+  // DRAIN SOURCES
+  a_drain_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bypass && drain_ram));
+
+  a_drain_is_source :
+  assert property (@(posedge clk) disable iff (!rst_n) drain == (bypass || drain_ram));
+
+  a_bypass_head :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |->
+      m_axi_rvalid && m_axi_rready && m_axi_rid == head_slot_q);
+
+  a_bypass_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) bypass |=> !beat_valid_q);
+
+  a_read_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_ram && beat_valid_q |->
+      rob_rd_addr != rob_wr_addr);
+
   c_alloc_on_free :
   cover property (@(posedge clk) disable iff (!rst_n) alloc && free && used_q == 5'd16);
+
+  c_free_alloc_next :
+  cover property (@(posedge clk) disable iff (!rst_n) free && alloc && used_q == 5'd1);
+
+  c_bypass_free_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass && free && alloc);
+
+  c_drain_ram_free :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_ram && free);
 
 endmodule
 
@@ -513,18 +566,30 @@ bind hsl_dma hsl_dma_chk u_hsl_dma_chk (
 );
 
 bind hsl_dma_rd hsl_dma_rd_chk u_hsl_dma_rd_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .used_q      (used_q),
-    .pend_q      (pend_q),
-    .out_in_ready(out_in_ready),
-    .alloc       (alloc),
-    .free        (free),
-    .beat_valid_q(beat_valid_q),
-    .beat_slot_q (beat_slot_q),
-    .head_slot_q (head_slot_q),
-    .alloc_slot_q(alloc_slot_q),
-    .drain       (drain)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .used_q        (used_q),
+    .pend_q        (pend_q),
+    .out_in_ready  (out_in_ready),
+    .alloc         (alloc),
+    .free          (free),
+    .beat_valid_q  (beat_valid_q),
+    .beat_slot_q   (beat_slot_q),
+    .head_slot_q   (head_slot_q),
+    .alloc_slot_q  (alloc_slot_q),
+    .drain         (drain),
+    .bypass        (bypass),
+    .drain_ram     (drain_ram),
+    .rob_rd_addr   (rob_rd_addr),
+    .rob_wr_addr   (rob_wr_addr),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .m_axi_rid     (m_axi_rid),
+    .head_beat_q   (head_beat_q),
+    .head_pending_q(head_pending_q),
+    .head_last_q   (head_last_q),
+    .head_arrived  (arrived_q[head_slot_q]),
+    .head_len      (table_len_q[head_slot_q])
 );
 
 bind hsl_dma_wr hsl_dma_wr_chk u_hsl_dma_wr_chk (

@@ -170,13 +170,13 @@ module hsl_dma_rd #(
   end
 
   // SPLITTER
-  wire [    HSL_ADDR_W-1:0] burst_addr;
-  wire [         LEN_W-1:0] burst_len;
-  wire [HSL_GLB_ADDR_W-1:0] burst_glb;
-  wire                      burst_last;
-  wire [        META_W-1:0] burst_meta;
-  wire                      burst_valid;
-  wire                      burst_ready;
+  wire [    HSL_ADDR_W-1:0] split_addr;
+  wire [         LEN_W-1:0] split_len;
+  wire [HSL_GLB_ADDR_W-1:0] split_glb;
+  wire                      split_last;
+  wire [        META_W-1:0] split_meta;
+  wire                      split_valid;
+  wire                      split_ready;
   wire [        META_W-1:0] req_meta;
 
   assign req_meta = {
@@ -197,18 +197,57 @@ module hsl_dma_rd #(
       .in_beats   (req_sel[HSL_DREQ_BYTES_LSB+HSL_BEAT_SHIFT+:BEATS_W]),
       .in_glb     (req_sel[HSL_DREQ_GLB_LSB+:HSL_GLB_ADDR_W]),
       .in_meta    (req_meta),
-      .burst_valid(burst_valid),
-      .burst_ready(burst_ready),
-      .burst_addr (burst_addr),
-      .burst_len  (burst_len),
-      .burst_glb  (burst_glb),
-      .burst_last (burst_last),
-      .burst_meta (burst_meta)
+      .burst_valid(split_valid),
+      .burst_ready(split_ready),
+      .burst_addr (split_addr),
+      .burst_len  (split_len),
+      .burst_glb  (split_glb),
+      .burst_last (split_last),
+      .burst_meta (split_meta)
   );
+
+  // BURST QUEUE
+  // Allocation depends on the R beat that frees a slot, so the queue keeps
+  // that path out of the splitter and the client request ready.
+  localparam integer BURST_W = HSL_ADDR_W + LEN_W + HSL_GLB_ADDR_W + 1 + META_W;
+  localparam integer BURST_DEPTH = 2;
+  localparam integer BURST_COUNT_W = 2;
+
+  wire [       BURST_W-1:0] burst_out;
+  wire [    HSL_ADDR_W-1:0] burst_addr;
+  wire [         LEN_W-1:0] burst_len;
+  wire [HSL_GLB_ADDR_W-1:0] burst_glb;
+  wire                      burst_last;
+  wire [        META_W-1:0] burst_meta;
+  wire                      burst_valid;
+  wire                      burst_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ BURST_COUNT_W-1:0] burst_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsl_fifo #(
+      .WIDTH  (BURST_W),
+      .DEPTH  (BURST_DEPTH),
+      .COUNT_W(BURST_COUNT_W)
+  ) u_burst_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (split_valid),
+      .in_ready (split_ready),
+      .in_data  ({split_addr, split_len, split_glb, split_last, split_meta}),
+      .out_valid(burst_valid),
+      .out_ready(burst_ready),
+      .out_data (burst_out),
+      .count    (burst_count)
+  );
+
+  assign {burst_addr, burst_len, burst_glb, burst_last, burst_meta} = burst_out;
 
   // SLOT ALLOCATION
   // A burst takes the next reorder slot in issue order and uses the slot
-  // number as its AXI ID, so an ID is free again once its slot has drained.
+  // number as its AXI ID. A slot is freed when its last beat leaves the
+  // buffer, which is never before that beat is on the R channel, so an ID is
+  // not reused while its burst is outstanding.
   reg  [SLOT_W-1:0] alloc_slot_q;
   reg  [SLOT_W-1:0] head_slot_q;
   reg  [USED_W-1:0] used_q;
@@ -216,8 +255,9 @@ module hsl_dma_rd #(
   wire              alloc;
   wire              free;
 
-  // A slot freed by the drain is taken again in the same cycle, which keeps
-  // the 120-cycle round trip within the 128 beats of the buffer.
+  // A slot freed by the drain is taken again in the same cycle and its AR is
+  // presented in the next. With the last beat bypassed, an ID is idle for
+  // one cycle between its last R beat and its next AR.
   assign burst_ready = ar_in_ready && ((used_q != SLOTS_FULL) || free);
   assign alloc = burst_valid && burst_ready;
 
@@ -278,53 +318,110 @@ module hsl_dma_rd #(
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot = 3'b000;
 
-  // R CAPTURE
+  // R ARRIVAL
   // Every R beat has a reserved slot, so the channel is never stalled.
-  reg                   beat_valid_q;
-  reg [     SLOT_W-1:0] beat_slot_q;
-  reg [ HSL_DATA_W-1:0] beat_data_q;
-  reg [            1:0] beat_resp_q;
-  reg                   prf_beat_q;
-  reg [HSL_CLASS_W-1:0] prf_class_q;
+  // Beats of one ID arrive in order, so a count per slot places the next
+  // beat and tells the drain how far the slot has filled.
+  reg  [ARRIVED_W-1:0] arrived_q[0:SLOTS-1];
+  wire                 r_fire;
+  wire [ARRIVED_W-1:0] r_index;
 
   assign m_axi_rready = active_q;
+  assign r_fire = m_axi_rvalid && m_axi_rready;
+  assign r_index = arrived_q[m_axi_rid];
+
+  // HEAD SLOT
+  // The head state is kept in registers, so an R beat that frees the head
+  // slot reaches the allocation through a few gates.
+  reg  [    LEN_W-1:0] head_beat_q;
+  reg  [ARRIVED_W-1:0] head_pending_q;  // received and not yet drained
+  reg                  head_last_q;  // head_beat_q is the last beat of the burst
+  reg                  beat_valid_q;
+  reg  [   SLOT_W-1:0] beat_slot_q;
+  reg  [    LEN_W-1:0] beat_index_q;
+  wire                 r_head;
+  wire                 head_awaited;  // next beat not yet on R
+  wire                 head_in_capture;
+  wire                 head_in_ram;
+  wire                 credit;
+  wire                 bypass;
+  wire                 drain_ram;
+  wire                 drain;
+
+  assign r_head = r_fire && (m_axi_rid == head_slot_q);
+  assign head_awaited = (head_pending_q == {ARRIVED_W{1'b0}});
+  assign head_in_capture = beat_valid_q && (beat_slot_q == head_slot_q) &&
+      (beat_index_q == head_beat_q);
+  assign head_in_ram = !head_awaited && !head_in_capture;
+
+  // DRAIN SOURCE
+  // The beat the head is waiting for skips the buffer. Any other beat is
+  // read from the buffer once its write has completed.
+  assign bypass = r_head && head_awaited && credit;
+  assign drain_ram = head_in_ram && credit;
+  assign drain = bypass || drain_ram;
+  assign free = drain && head_last_q;
+
+  // BEAT CAPTURE
+  reg                   beat_seen_q;
+  reg [ HSL_DATA_W-1:0] beat_data_q;
+  reg [            1:0] beat_resp_q;
+  reg [HSL_CLASS_W-1:0] beat_class_q;
+  reg                   prf_beat_q;
+  reg [HSL_CLASS_W-1:0] prf_class_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
+      beat_seen_q  <= 1'b0;
       prf_beat_q   <= 1'b0;
     end else begin
-      beat_valid_q <= m_axi_rvalid && m_axi_rready;
-      prf_beat_q   <= beat_valid_q;
+      beat_valid_q <= r_fire && !bypass;
+      beat_seen_q  <= r_fire;
+      prf_beat_q   <= beat_seen_q;
     end
   end
 
+  // The class is looked up on arrival, because the slot of a bypassed last
+  // beat is written by the next allocation in the same cycle.
   always @(posedge clk) begin
-    if (m_axi_rvalid && m_axi_rready) begin
-      beat_slot_q <= m_axi_rid;
-      beat_data_q <= m_axi_rdata;
-      beat_resp_q <= m_axi_rresp;
+    if (r_fire) begin
+      beat_slot_q  <= m_axi_rid;
+      beat_index_q <= r_index[LEN_W-1:0];
+      beat_data_q  <= m_axi_rdata;
+      beat_resp_q  <= m_axi_rresp;
+      beat_class_q <= table_meta_q[m_axi_rid][META_CLASS_LSB+:HSL_CLASS_W];
     end
-    prf_class_q <= table_meta_q[beat_slot_q][META_CLASS_LSB+:HSL_CLASS_W];
+    prf_class_q <= beat_class_q;
   end
 
   assign prf_beat  = prf_beat_q;
   assign prf_class = prf_class_q;
 
+  // Clearing on free comes after the arrival update, because the beat that
+  // frees a slot also counts on it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        arrived_q[i] <= {ARRIVED_W{1'b0}};
+      end
+    end else begin
+      if (r_fire) begin
+        arrived_q[m_axi_rid] <= r_index + 1'b1;
+      end
+      if (free) begin
+        arrived_q[head_slot_q] <= {ARRIVED_W{1'b0}};
+      end
+    end
+  end
+
   // REORDER BUFFER
-  // Beats of one ID arrive in order, so a count per slot locates the next
-  // beat and tells the drain how far the slot has filled.
-  reg  [ ARRIVED_W-1:0] arrived_q   [    0:SLOTS-1];
   reg  [           1:0] resp_q      [0:ROB_DEPTH-1];
-  reg  [     LEN_W-1:0] head_beat_q;
-  wire [ ARRIVED_W-1:0] beat_index;
   wire [ROB_ADDR_W-1:0] rob_wr_addr;
   wire [ROB_ADDR_W-1:0] rob_rd_addr;
   wire [HSL_DATA_W-1:0] rob_rd_data;
-  wire                  drain;
 
-  assign beat_index  = arrived_q[beat_slot_q];
-  assign rob_wr_addr = {beat_slot_q, beat_index[LEN_W-1:0]};
+  assign rob_wr_addr = {beat_slot_q, beat_index_q};
   assign rob_rd_addr = {head_slot_q, head_beat_q};
 
   hsl_ram_1r1w #(
@@ -333,7 +430,7 @@ module hsl_dma_rd #(
       .ADDR_W(ROB_ADDR_W)
   ) u_rob (
       .clk    (clk),
-      .rd_en  (drain),
+      .rd_en  (drain_ram),
       .rd_addr(rob_rd_addr),
       .rd_data(rob_rd_data),
       .wr_en  (beat_valid_q),
@@ -347,64 +444,81 @@ module hsl_dma_rd #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        arrived_q[i] <= {ARRIVED_W{1'b0}};
-      end
-    end else begin
-      if (beat_valid_q) begin
-        arrived_q[beat_slot_q] <= beat_index + 1'b1;
-      end
-      if (free) begin
-        arrived_q[head_slot_q] <= {ARRIVED_W{1'b0}};
-      end
-    end
-  end
-
   // DRAIN
-  wire [      LEN_W-1:0] head_len;
-  wire                   head_ready;
-  wire                   credit;
   wire [OUT_COUNT_W-1:0] out_count;
   reg                    pend_q;
+  reg                    pend_bypass_q;
 
-  assign head_len = table_len_q[head_slot_q];
-  assign head_ready = (arrived_q[head_slot_q] > {1'b0, head_beat_q});
   assign credit = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, pend_q}) < OUT_LIMIT;
-  assign drain = head_ready && credit;
-  assign free = drain && (head_beat_q == head_len);
+
+  // NEXT HEAD
+  // The slot after the head may be allocated in the cycle the head is freed,
+  // so its length is taken from the burst queue then.
+  wire [   SLOT_W-1:0] head_next_slot;
+  wire [ARRIVED_W-1:0] next_pending;
+  wire [    LEN_W-1:0] next_len;
+  wire [    LEN_W-1:0] head_len;
+  wire [    LEN_W-1:0] head_beat_next;
+  wire [ARRIVED_W-1:0] pending_kept;
+
+  assign head_next_slot = head_slot_q + 1'b1;
+  assign next_pending = arrived_q[head_next_slot] +
+      {{(ARRIVED_W - 1) {1'b0}}, r_fire && (m_axi_rid == head_next_slot)};
+  assign next_len = (alloc && (alloc_slot_q == head_next_slot)) ? burst_len :
+      table_len_q[head_next_slot];
+  assign head_len = table_len_q[head_slot_q];
+  assign head_beat_next = head_beat_q + 1'b1;
+  assign pending_kept = head_pending_q + {{(ARRIVED_W - 1) {1'b0}}, r_head} -
+      {{(ARRIVED_W - 1) {1'b0}}, drain};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_slot_q <= {SLOT_W{1'b0}};
-      head_beat_q <= {LEN_W{1'b0}};
-      pend_q      <= 1'b0;
+      head_slot_q    <= {SLOT_W{1'b0}};
+      head_beat_q    <= {LEN_W{1'b0}};
+      head_pending_q <= {ARRIVED_W{1'b0}};
+      head_last_q    <= 1'b0;
+      pend_q         <= 1'b0;
+      pend_bypass_q  <= 1'b0;
     end else begin
-      pend_q <= drain;
+      pend_q        <= drain;
+      pend_bypass_q <= bypass;
       if (free) begin
-        head_slot_q <= head_slot_q + 1'b1;
-        head_beat_q <= {LEN_W{1'b0}};
-      end else if (drain) begin
-        head_beat_q <= head_beat_q + 1'b1;
+        head_slot_q    <= head_next_slot;
+        head_beat_q    <= {LEN_W{1'b0}};
+        head_pending_q <= next_pending;
+        head_last_q    <= (next_len == {LEN_W{1'b0}});
+      end else begin
+        head_pending_q <= pending_kept;
+        if (drain) begin
+          head_beat_q <= head_beat_next;
+          head_last_q <= (head_beat_next == head_len);
+        end else if (alloc && (used_q == {USED_W{1'b0}})) begin
+          head_last_q <= (burst_len == {LEN_W{1'b0}});
+        end
       end
     end
   end
 
-  // Read metadata is staged beside the RAM read so both reach the FIFO together.
-  reg [               1:0] pend_resp_q;
-  reg                      pend_last_q;
-  reg [        META_W-1:0] pend_meta_q;
-  reg [HSL_GLB_ADDR_W-1:0] pend_glb_q;
+  // Read metadata is staged beside the RAM read so both reach the FIFO
+  // together. A bypassed beat is still in the capture register then.
+  reg  [               1:0] pend_resp_q;
+  reg                       pend_last_q;
+  reg  [        META_W-1:0] pend_meta_q;
+  reg  [HSL_GLB_ADDR_W-1:0] pend_glb_q;
+  wire [    HSL_DATA_W-1:0] pend_data;
+  wire [               1:0] pend_resp;
 
   always @(posedge clk) begin
     if (drain) begin
       pend_resp_q <= resp_q[rob_rd_addr];
-      pend_last_q <= table_last_q[head_slot_q] && (head_beat_q == head_len);
+      pend_last_q <= table_last_q[head_slot_q] && head_last_q;
       pend_meta_q <= table_meta_q[head_slot_q];
       pend_glb_q  <= table_glb_q[head_slot_q] + {{(HSL_GLB_ADDR_W - LEN_W) {1'b0}}, head_beat_q};
     end
   end
+
+  assign pend_data = pend_bypass_q ? beat_data_q : rob_rd_data;
+  assign pend_resp = pend_bypass_q ? beat_resp_q : pend_resp_q;
 
   // OUTPUT QUEUE
   wire             out_valid;
@@ -425,7 +539,7 @@ module hsl_dma_rd #(
       .rst_n    (rst_n),
       .in_valid (pend_q),
       .in_ready (out_in_ready),
-      .in_data  ({rob_rd_data, pend_resp_q, pend_last_q, pend_meta_q, pend_glb_q}),
+      .in_data  ({pend_data, pend_resp, pend_last_q, pend_meta_q, pend_glb_q}),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_data),

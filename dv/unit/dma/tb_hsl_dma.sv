@@ -4,8 +4,9 @@ module tb_hsl_dma;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int DRAIN_CYCLES = 60000;
-  localparam real MIN_RD_RATE = 0.95;
+  localparam real MIN_RD_RATE = 0.99;
   localparam real MIN_WR_RATE = 0.95;
+  localparam int OFFSET_SWEEP = 48;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -208,6 +209,19 @@ module tb_hsl_dma;
       end
     end
     drain("directed");
+
+    // A second read at every offset around the drain of a first one, so one
+    // of them is allocated in the cycle that frees the only busy slot.
+    for (int gap = 0; gap < OFFSET_SWEEP; gap++) begin
+      req = env.gen.make(0, 0, 8);
+      req.addr[11:0] = 0;
+      env.clients.add(req);
+      repeat (gap) @(posedge clk);
+      req = env.gen.make(1, 0, (gap / 8) % 2 == 0 ? 1 : 8);
+      req.addr[11:0] = 0;
+      env.clients.add(req);
+      drain($sformatf("read pair %0d cycles apart", gap));
+    end
   endtask
 
   task automatic test_random(int rounds, int per_client, int unsigned err_permille);
