@@ -47,6 +47,7 @@ module hsl_seq_chk #(
     input logic [   143:0] seq_pea_item,
     input logic [ROWS-1:0] seq_pea_sbuf_we,
     input logic [     5:0] seq_prf_stall,
+    input logic            seq_prf_tile_done,
     input logic            seq_gpf_swap
 );
 
@@ -176,6 +177,17 @@ module hsl_seq_chk #(
       }
   ));
 
+  // RESET
+  // Checked from the second edge in reset, because a run from a random start
+  // may see its first edge before any falling edge of rst_n.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |->
+      !seq_cmd_tile_valid && !seq_cmd_job_valid && !seq_dma_td_req_valid &&
+      !seq_dma_load_req_valid && !seq_dma_pf_req_valid && !glb_query_req && !glb_path_req &&
+      !seq_pea_cmd_valid && !seq_gpf_cmd_valid && !seq_flt_cmd_valid && !seq_tbk_cmd_valid &&
+      (seq_pea_item_valid == '0) && (seq_pea_sbuf_we == '0) && !seq_gpf_swap &&
+      (seq_prf_stall == '0) && !seq_prf_tile_done);
+
   // MODE SWITCH
   // Cycles from the last old-mode issue to the first new-mode issue, less the
   // dependency stalls counted in between, are never below three. The
@@ -278,5 +290,6 @@ bind hsl_seq hsl_seq_chk #(
     .seq_pea_item          (seq_pea_item),
     .seq_pea_sbuf_we       (seq_pea_sbuf_we),
     .seq_prf_stall         (seq_prf_stall),
+    .seq_prf_tile_done     (seq_prf_tile_done),
     .seq_gpf_swap          (seq_gpf_swap)
 );

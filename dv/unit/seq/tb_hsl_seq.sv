@@ -1,4 +1,4 @@
-// Jobs, tiles, topology reuse, aborts and row feeding through hsl_seq against behavioural models.
+// Jobs, tiles, topology reuse, aborts, resets and row feeding through hsl_seq against models.
 `timescale 1ns / 1ps
 
 interface hsl_seq_if #(
@@ -134,6 +134,7 @@ package seq_tb_pkg;
     int prefetches;
     int loads_seen;
     bit done;
+    bit abandoned;  // live at a reset, so never completes
     int done_cycle;
     int first_request_cycle;
   endclass
@@ -309,6 +310,8 @@ module tb_hsl_seq #(
     virtual hsl_seq_if #(ROWS) vif;
     memory_model mem;
     int now;
+    int load_latency_min = 10;
+    int load_latency_max = 80;
     int pf_latency_min = 40;
     int pf_latency_max = 200;
     // descriptor beats
@@ -348,12 +351,27 @@ module tb_hsl_seq #(
       end
       if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
         load_requests++;
-        add_done(0, vif.seq_dma_load_req, $urandom_range(80, 10));
+        add_done(0, vif.seq_dma_load_req, $urandom_range(load_latency_max, load_latency_min));
       end
       if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready) begin
         pf_requests++;
         add_done(1, vif.seq_dma_pf_req, $urandom_range(pf_latency_max, pf_latency_min));
       end
+    endfunction
+
+    // Transfers in flight are lost when the block is reset.
+    function void flush();
+      td_addr_q.delete();
+      td_due_q.delete();
+      td_last_q.delete();
+      dones.delete();
+      td_fire   = 1'b0;
+      done_fire = 1'b0;
+    endfunction
+
+    function bit load_pending();
+      foreach (dones[i]) if (dones[i].client == 0) return 1'b1;
+      return 1'b0;
     endfunction
 
     // Fill data reaches the buffer before the completion, as through port 0.
@@ -417,6 +435,11 @@ module tb_hsl_seq #(
     function new(virtual hsl_seq_if #(ROWS) vif, memory_model mem);
       this.vif = vif;
       this.mem = mem;
+    endfunction
+
+    function void flush();
+      query_read = 1'b0;
+      path_read  = 1'b0;
     endfunction
 
     function void sample ();
@@ -515,7 +538,17 @@ module tb_hsl_seq #(
     return slot_job[slot];
   endfunction
 
+  // A request or result must name a live job.
+  function automatic job_spec live_job(int slot, string what);
+    if (slot_job[slot] == null) begin
+      $display("FAIL: %s for empty slot %0d at cycle %0d", what, slot, cycle);
+      errors++;
+    end
+    return slot_job[slot];
+  endfunction
+
   function automatic tile_spec tile_of(job_spec job, int index);
+    if (job == null) return null;
     foreach (job.tiles[i]) if (job.tiles[i].index == index) return job.tiles[i];
     return null;
   endfunction
@@ -830,8 +863,10 @@ module tb_hsl_seq #(
     end
 
     // loads: a half is written only after its owner released it
-    if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
-      job = job_of_slot(int'(vif.seq_dma_load_req[69:68]));
+    job = null;
+    if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready)
+      job = live_job(int'(vif.seq_dma_load_req[69:68]), "load request");
+    if (job != null) begin
       for (int h = 0; h < 2; h++) begin
         int glb_addr = int'(vif.seq_dma_load_req[89:74]);
         if (vif.seq_dma_load_req[67:64] == CLASS_ANCHOR && glb_addr == half_base(
@@ -863,8 +898,10 @@ module tb_hsl_seq #(
       job.loads_seen++;
       if (job.first_request_cycle < 0) job.first_request_cycle = cycle;
     end
-    if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready) begin
-      job = job_of_slot(int'(vif.seq_dma_pf_req[69:68]));
+    job = null;
+    if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready)
+      job = live_job(int'(vif.seq_dma_pf_req[69:68]), "prefetch request");
+    if (job != null) begin
       job.prefetches++;
       if (job.abort_on_prefetch) begin
         job.abort = 1'b1;
@@ -904,8 +941,10 @@ module tb_hsl_seq #(
         end
       end
     end
-    if (vif.seq_cmd_job_valid && vif.cmd_seq_job_done_ready) begin
-      job = job_of_slot(int'(vif.seq_cmd_job[1:0]));
+    job = null;
+    if (vif.seq_cmd_job_valid && vif.cmd_seq_job_done_ready)
+      job = live_job(int'(vif.seq_cmd_job[1:0]), "job result");
+    if (job != null) begin
       job.done = 1'b1;
       job.done_cycle = cycle;
       if (debug) $display("%0d: job %0d done status %0d", cycle, job.id, vif.seq_cmd_job[9:2]);
@@ -993,6 +1032,7 @@ module tb_hsl_seq #(
   // ---------------------------------------------------------------------
   bit job_valid;
   job_spec offered;
+  bit tile_fire, item_fire;  // handshakes completed at this edge
 
   task automatic drive();
     if (tile_fire) vif.flt_seq_tile_valid = 1'b0;
@@ -1088,59 +1128,19 @@ module tb_hsl_seq #(
     end
   endtask
 
-  // handshakes that complete at this edge clear the model's valid
-  bit tile_fire, item_fire;
-
   task automatic retire();
     tile_fire = vif.flt_seq_tile_valid && vif.seq_flt_tile_ready;
     item_fire = vif.flt_seq_item_valid && vif.seq_flt_item_ready;
   endtask
 
   // ---------------------------------------------------------------------
-  // Sequence
+  // Reset
   // ---------------------------------------------------------------------
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $fatal(1, "watchdog");
-    end
-  end
+  int quiet_failures = 0;
 
-  task automatic step();
-    @(posedge clk);
-    if (vif.rst_n) begin
-      dma.sample(cycle);
-      glb.sample();
-      sample ();
-      retire();
-    end
-    @(negedge clk);
-    if (vif.rst_n) drive();
-  endtask
-
-  task automatic wait_jobs(int count);
-    int done_count;
-    do begin
-      step();
-      done_count = 0;
-      foreach (jobs[j]) if (jobs[j].done) done_count++;
-    end while (done_count < count);
-  endtask
-
-  task automatic submit(job_spec job);
-    write_table(job);
-    jobs.push_back(job);
-    issue_q.push_back(job);
-  endtask
-
-  initial begin
-    job_spec a, b, c, d, e, f, g, h;
-    longint bin_x, bin_y, bin_z;
-    mem = new();
-    dma = new(vif, mem);
-    glb = new(vif, mem);
-    vif.rst_n = 1'b0;
+  // Neighbouring units are reset with the sequencer, so their outputs drop
+  // at the same time.
+  task automatic idle_inputs();
     vif.cmd_job_ctx = '0;
     vif.cmd_job_live = '0;
     vif.cmd_seq_job_valid = 1'b0;
@@ -1180,12 +1180,235 @@ module tb_hsl_seq #(
     vif.pea_seq_row_busy = '0;
     vif.flt_seq_tile_valid = 1'b0;
     vif.flt_seq_tile = '0;
+  endtask
+
+  // Valids, requests, writes and events must be low. Readies only need to be
+  // known, because a ready alone starts no transfer.
+  task automatic check_quiet(string when);
+    logic [ROWS-1:0] item_valid = vif.seq_pea_item_valid;
+    logic [ROWS-1:0] sbuf_we = vif.seq_pea_sbuf_we;
+    logic [18:0] events = {
+      vif.seq_cmd_tile_valid,
+      vif.seq_cmd_job_valid,
+      vif.seq_dma_td_req_valid,
+      vif.seq_dma_load_req_valid,
+      vif.seq_dma_pf_req_valid,
+      vif.glb_query_req,
+      vif.glb_path_req,
+      vif.seq_pea_cmd_valid,
+      vif.seq_gpf_cmd_valid,
+      vif.seq_flt_cmd_valid,
+      vif.seq_tbk_cmd_valid,
+      vif.seq_gpf_swap,
+      vif.seq_prf_stall,
+      vif.seq_prf_tile_done
+    };
+    logic [8:0] readies = {
+      vif.seq_cmd_job_ready,
+      vif.seq_dma_td_ready,
+      vif.seq_dma_done_ready,
+      vif.seq_pea_done_ready,
+      vif.seq_gpf_done_ready,
+      vif.seq_flt_done_ready,
+      vif.seq_tbk_done_ready,
+      vif.seq_flt_item_ready,
+      vif.seq_flt_tile_ready
+    };
+    if (events !== '0 || item_valid !== '0 || sbuf_we !== '0 || $isunknown(readies)) begin
+      if (quiet_failures < 5)
+        $display(
+            "FAIL: outputs not quiet %s at %0t: events %b items %b sbuf %b readies %b",
+            when,
+            $time,
+            events,
+            item_valid,
+            sbuf_we,
+            readies
+        );
+      quiet_failures++;
+      errors++;
+    end
+  endtask
+
+  // Holds the reset for a number of edges and checks the outputs after each.
+  task automatic hold_reset(int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      @(negedge clk);
+      check_quiet("during reset");
+    end
+  endtask
+
+  // Clears what the models hold for the design, as a reset of their own.
+  function automatic void flush_models();
+    dma.flush();
+    glb.flush();
+    foreach (jobs[j]) if (!jobs[j].done) jobs[j].abandoned = 1'b1;
+    issue_q.delete();
+    offered = null;
+    for (int s = 0; s < 3; s++) slot_job[s] = null;
+    expects.delete();
+    pea_due = -1;
+    gpf_due = -1;
+    gpf_wait_pea = 1'b0;
+    flt_due = -1;
+    flt_wait_items = 1'b0;
+    tbk_due = -1;
+    tbk_wait_items = 1'b0;
+    align_items_made = 1'b0;
+    wb_due_q.delete();
+    wb_tres_q.delete();
+    item_out_q.delete();
+    items_open = 0;
     for (int r = 0; r < ROWS; r++) begin
       row_busy_left[r] = 0;
       row_read_slot[r] = 0;
     end
-    repeat (3) @(posedge clk);
+    last_issue_cycle = -1;
+    last_issue_mode = -1;
+    stall_count = 0;
+    for (int h = 0; h < 2; h++) begin
+      anchor_owned[h] = 1'b0;
+      seq_owned[h] = 1'b0;
+      ir_owned[h] = 1'b0;
+      anchor_owner[h] = null;
+      seq_owner[h] = null;
+      ir_owner[h] = null;
+    end
+    wb_parity_q.delete();
+    cur_parity = 0;
+    executing = 1'b0;
+    last_load_parity = 0;
+    tile_fire = 1'b0;
+    item_fire = 1'b0;
+  endfunction
+
+  // Jobs handed over, a load outstanding and items inside the design.
+  function automatic bit traffic_in_flight();
+    int live = 0;
+    int items_outside = item_out_q.size() + int'(vif.flt_seq_item_valid);
+    for (int s = 0; s < 3; s++) if (slot_job[s] != null && slot_job[s] != offered) live++;
+    return (live >= 2) && dma.load_pending() && (expects.size() > items_outside);
+  endfunction
+
+  // Resets the design in mid-traffic, at an edge-free point of the cycle.
+  task automatic reset_in_traffic(int limit, output int reset_cycle);
+    int waited = 0;
+    int passes = $urandom_range(20, 1);
+    while (passes > 0 && waited < limit) begin
+      step();
+      waited++;
+      if (traffic_in_flight()) passes--;
+    end
+    if (!traffic_in_flight()) begin
+      $display("FAIL: no point with jobs, loads and items in flight within %0d cycles", limit);
+      errors++;
+    end
+    $display("reset at cycle %0d with %0d items inside the design", cycle,
+             expects.size() - item_out_q.size() - int'(vif.flt_seq_item_valid));
+    #3 vif.rst_n = 1'b0;
+    idle_inputs();
+    reset_cycle = cycle;
+    #1 check_quiet("at the reset edge");
+    hold_reset($urandom_range(6, 2));
+    flush_models();
+    vif.rst_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    if (vif.rst_n) begin
+      dma.sample(cycle);
+      glb.sample();
+      sample ();
+      retire();
+    end
     @(negedge clk);
+    if (vif.rst_n) drive();
+  endtask
+
+  task automatic wait_jobs(int count);
+    int done_count;
+    do begin
+      step();
+      done_count = 0;
+      foreach (jobs[j]) if (jobs[j].done || jobs[j].abandoned) done_count++;
+    end while (done_count < count);
+  endtask
+
+  // Record status and operation order of every tile.
+  task automatic check_records();
+    foreach (jobs[j]) begin
+      if (jobs[j].abandoned) continue;
+      foreach (jobs[j].tiles[k]) begin
+        tile_spec tile = jobs[j].tiles[k];
+        int expected_ops[$];
+        if (!fits(jobs[j], tile) && tile.expect_status == REC_OK) tile.expect_status = REC_CAPACITY;
+        if (tile.anchors == 0) tile.expect_status = REC_BAD_TILE;
+        if (jobs[j].abort || jobs[j].pf_error) continue;
+        if (tile.desc_error) begin
+          if (tile.ops.size() != 0 || !tile.result_seen) begin
+            $display("FAIL: job %0d tile %0d with a descriptor error", jobs[j].id, k);
+            errors++;
+          end
+          continue;
+        end
+        if (tile.expect_status == REC_OK) expected_ops = '{OP_LC, OP_EDIT, OP_GC, OP_ALIGN, OP_WB};
+        else expected_ops = '{OP_WB};
+        if (tile.ops != expected_ops || tile.record_status != tile.expect_status ||
+          !tile.result_seen) begin
+          $display("FAIL: job %0d tile %0d ops %p status %0d result %0d, expected %p status %0d",
+                   jobs[j].id, k, tile.ops, tile.record_status, tile.result_seen, expected_ops,
+                   tile.expect_status);
+          errors++;
+        end
+      end
+      if (jobs[j].abort) begin
+        foreach (jobs[j].tiles[k]) begin
+          int ops[$] = jobs[j].tiles[k].ops;
+          if (ops.size() > 0 && ops[ops.size()-1] == OP_ALIGN) begin
+            $display("FAIL: aborted tile %0d ended in ALIGN without RELEASE", k);
+            errors++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic submit(job_spec job);
+    write_table(job);
+    jobs.push_back(job);
+    issue_q.push_back(job);
+  endtask
+
+  initial begin
+    // Locals of this static block carry no initializers, because an
+    // initializer would run at time zero before the models exist.
+    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh;
+    longint bin_x, bin_y, bin_z;
+    longint bin_list[3];
+    int reset_cycle;
+    mem = new();
+    dma = new(vif, mem);
+    glb = new(vif, mem);
+    flush_models();
+    idle_inputs();
+
+    // The outputs are checked from the first edge on, because a run from a
+    // random start may see no falling edge of the reset.
+    vif.rst_n = 1'b0;
+    hold_reset(3);
     vif.rst_n = 1'b1;
 
     bin_x = make_bin(64);
@@ -1267,63 +1490,46 @@ module tb_hsl_seq #(
     end
 
     // ABORT IN MID-EXECUTE
-    begin
-      job_spec m = make_job(8, bin_z, 3, 4, 3, 5, 4, 4);
-      job_spec n = make_job(9, bin_z, 3, 2, 3, 5, 4, 4);
-      m.abort = 1'b1;
-      m.abort_after_ops = 7;
-      m.expect_status = JOB_ABORTED;
-      submit(m);
-      submit(n);
-      wait_jobs(10);
-    end
+    m = make_job(8, bin_z, 3, 4, 3, 5, 4, 4);
+    n = make_job(9, bin_z, 3, 2, 3, 5, 4, 4);
+    m.abort = 1'b1;
+    m.abort_after_ops = 7;
+    m.expect_status = JOB_ABORTED;
+    submit(m);
+    submit(n);
+    wait_jobs(10);
 
     // RANDOM JOBS
+    bin_list = '{bin_x, bin_y, bin_z};
     for (int j = 10; j < 16; j++) begin
-      longint bin_list[3] = '{bin_x, bin_y, bin_z};
-      job_spec r = make_job(
-          j, bin_list[$urandom_range(2)], (j == 12) ? 9 : 1, $urandom_range(4, 1), 4, 4, 4, 4
-      );
+      r = make_job(j, bin_list[$urandom_range(2)], (j == 12) ? 9 : 1, $urandom_range(4, 1), 4, 4, 4,
+                   4);
       submit(r);
     end
     wait_jobs(16);
+
+    // RESET IN MID-TRAFFIC, THEN A FRESH JOB
+    for (int j = 16; j < 19; j++) begin
+      r = make_job(j, bin_x, 1, 6, 4, 4, 4, 4);
+      submit(r);
+    end
+    dma.load_latency_min = 200;
+    dma.load_latency_max = 400;
+    reset_in_traffic(50000, reset_cycle);
+    dma.load_latency_min = 10;
+    dma.load_latency_max = 80;
+    fresh = make_job(19, bin_x, 1, 3, 4, 4, 4, 4);
+    fresh.expect_prefetch = 1'b1;
+    submit(fresh);
+    wait_jobs(jobs.size());
+    if (fresh.prefetches != 1 || fresh.first_request_cycle <= reset_cycle) begin
+      $display("FAIL: fresh job after reset: %0d prefetches, first request at %0d, reset at %0d",
+               fresh.prefetches, fresh.first_request_cycle, reset_cycle);
+      errors++;
+    end
     repeat (100) step();
 
-    // RECORD STATUS AND OPERATION ORDER PER TILE
-    foreach (jobs[j]) begin
-      foreach (jobs[j].tiles[k]) begin
-        tile_spec tile = jobs[j].tiles[k];
-        int expected_ops[$];
-        if (!fits(jobs[j], tile) && tile.expect_status == REC_OK) tile.expect_status = REC_CAPACITY;
-        if (tile.anchors == 0) tile.expect_status = REC_BAD_TILE;
-        if (jobs[j].abort || jobs[j].pf_error) continue;
-        if (tile.desc_error) begin
-          if (tile.ops.size() != 0 || !tile.result_seen) begin
-            $display("FAIL: job %0d tile %0d with a descriptor error", jobs[j].id, k);
-            errors++;
-          end
-          continue;
-        end
-        if (tile.expect_status == REC_OK) expected_ops = '{OP_LC, OP_EDIT, OP_GC, OP_ALIGN, OP_WB};
-        else expected_ops = '{OP_WB};
-        if (tile.ops != expected_ops || tile.record_status != tile.expect_status ||
-            !tile.result_seen) begin
-          $display("FAIL: job %0d tile %0d ops %p status %0d result %0d, expected %p status %0d",
-                   jobs[j].id, k, tile.ops, tile.record_status, tile.result_seen, expected_ops,
-                   tile.expect_status);
-          errors++;
-        end
-      end
-      if (jobs[j].abort) begin
-        foreach (jobs[j].tiles[k]) begin
-          int ops[$] = jobs[j].tiles[k].ops;
-          if (ops.size() > 0 && ops[ops.size()-1] == OP_ALIGN) begin
-            $display("FAIL: aborted tile %0d ended in ALIGN without RELEASE", k);
-            errors++;
-          end
-        end
-      end
-    end
+    check_records();
 
     if (swaps < 3) begin
       $display("FAIL: only %0d swaps", swaps);
