@@ -220,7 +220,7 @@ When an item ends, the row writes the trailer over the I1 word of score 0 before
 Item order
 ~~~~~~~~~~
 
-Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) and ``hsl_tbk`` parks one end per row. The walker takes the parked end whose ID equals the next expected ID (0 at ALIGN). A row whose end is parked takes its next item at once. A row whose slot is still full waits in its end state. This cannot deadlock: the oldest untraced item is on a row whose earlier items are all freed, so its slot is empty when it ends.
+Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the next expected ID (0 at ALIGN) is always at the head of one queue, and the walker compares only the heads. A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. This cannot deadlock: the oldest untraced item is on a row whose earlier items are all freed, so its queue is empty when it ends.
 
 Walk
 ~~~~
@@ -231,7 +231,7 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 * At an I cell it reads the same component at s−e and M at s−o−e on diagonal k+1 and follows the one that equals h, extension first. A D cell uses diagonal k−1 and h−1. Each step pushes one I or D.
 * The M cell with the score-0 flag pushes its value as the final match run.
 
-An M step takes 9 or 10 cycles and a gap step 4. Traceback reads take priority in the bank schedule and return the next cycle.
+An M step takes 9 or 10 cycles and a gap step 5. Traceback reads take priority in the bank schedule and return the next cycle.
 
 Runs are pushed onto a 256-entry stack whose newest run stays in a register, so a gap built one base at a time uses one entry. An item has at most 255 runs, because it has at most 128 scores and each score adds at most two. After the walk, the stack is popped into the merger, which joins runs of one operation across item boundaries and holds the last run until the next item shows whether it continues. The run that ends the last item carries ``TILE_END``. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order.
 
@@ -240,7 +240,7 @@ Overflow and release
 
 An overflowed item gives one I run of its query length and one D run of its path length (zero-length runs are left out) and the penalty ``gap(q_len) + gap(p_len)``. The penalty field has 16 bits, so a larger value is sent as 65,535. Its words, if any, are freed like those of any other item.
 
-RELEASE can arrive while ALIGN is still open. Traceback then answers ALIGN at once, drops every run and penalty still in flight, and frees each parked item without walking it. It answers RELEASE once no row is busy, no end is parked and the walker is idle. The next ALIGN starts again at item 0.
+RELEASE can arrive while ALIGN is still open. Traceback then answers ALIGN at once, drops every run and penalty still in flight, and frees each parked item without walking it. It answers RELEASE once no row is busy, every end queue is empty and the walker is idle. The next ALIGN starts again at item 0.
 
 Ports
 ~~~~~
@@ -267,4 +267,11 @@ Ports
      - ``HSL_CRUN_W``, ``HSL_IPEN_W``
      - CIGAR runs and item penalties to ``hsl_flt``
 
-The walker is a single unit for all rows. The specification's budget is one walker per four rows and a merger that takes two runs per cycle, so the large build is short of that rate. The unit test reports the walker's busy share and the row-cycles spent waiting on a parked end.
+The walker is a single unit for all rows. The specification's budget is one walker per four rows and a merger that takes two runs per cycle, so the large build is short of that rate. The unit test reports the walker's busy share and the row-cycles spent waiting on a full end queue.
+
+Row bank port
+~~~~~~~~~~~~~
+
+Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. A fetch round reads M at s−x and the four gap banks in its first slot and the two M opening sources in the next two, and skips slots whose source is out of range. A pass writes all five banks in one cycle.
+
+The next pass of a score is fetched while the current one extends. The finished pass goes to a write buffer, and when the next pass's words are already in, that pass starts at once and the buffered write takes its bank slot during it. In the row test, passes after the first of their score are 4.6 cycles apart, against the budget of 4. A pass whose three M sources are all present needs 5 to 6 cycles, because the last M read returns only after the extension of the current pass has ended. The first pass of every score also pays for the directory lookup and a three-round fetch.

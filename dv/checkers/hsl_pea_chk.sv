@@ -1,0 +1,134 @@
+// Bound assertions for a PE row.
+module hsl_pea_row_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         item_valid,
+    input logic         item_ready,
+    input logic         busy,
+    input logic         spad_req,
+    input logic         spad_we,
+    input logic [   4:0] spad_en,
+    input logic [  34:0] spad_addr,
+    input logic [1279:0] spad_wdata,
+    input logic         spad_gnt,
+    input logic         spad_rvalid,
+    input logic         alloc_valid,
+    input logic         alloc_first,
+    input logic [  7:0] alloc_words,
+    input logic         alloc_ready,
+    input logic         ed_valid,
+    input logic         ed_ready,
+    input logic [ 49:0] ed,
+    input logic         end_valid,
+    input logic         end_ready,
+    input logic [ 61:0] end_data,
+    input logic         pend_any,
+    input logic         pass_finish,
+    input logic         wpend,
+    input logic         fetch_issue
+);
+
+  // SCRATCHPAD PORT
+  a_spad_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_req && !spad_gnt |=> spad_req && $stable({spad_we, spad_en, spad_addr}));
+
+  a_spad_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_req && spad_we && !spad_gnt |=> $stable(spad_wdata));
+
+  a_spad_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_req |-> spad_en != 5'd0);
+
+  a_spad_write_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_req && spad_we && spad_en != 5'b00010 |-> spad_en == 5'b11111 || spad_en == 5'b00111);
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_req && spad_gnt && !spad_we |=> spad_rvalid);
+
+  a_one_read_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_rvalid |-> pend_any);
+
+  // ALLOCATION
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_ready |=> alloc_valid && $stable({alloc_first, alloc_words}));
+
+  a_alloc_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> alloc_words != 8'd0);
+
+  // RESULTS
+  a_ed_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ed_valid && !ed_ready |=> ed_valid && $stable(ed));
+
+  a_end_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && !end_ready |=> end_valid && $stable(end_data));
+
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ed_valid && end_valid));
+
+  // ITEM
+  a_ready_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) item_ready == !busy);
+
+  a_results_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (ed_valid || end_valid) |-> busy);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({item_ready, busy, spad_req, alloc_valid, ed_valid, end_valid}));
+
+  // COVERAGE
+  c_spad_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) spad_req && !spad_gnt);
+
+  // PASS OVERLAP
+  a_wbuf_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_finish |-> !wpend);
+
+  a_write_before_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n) wpend |-> !fetch_issue);
+
+  c_overlapped_write :
+  cover property (@(posedge clk) disable iff (!rst_n) wpend && spad_gnt && busy);
+
+  c_alloc_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_ready);
+
+  c_overflow_end :
+  cover property (@(posedge clk) disable iff (!rst_n) end_valid && end_data[36]);
+
+endmodule
+
+bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .item_valid  (item_valid),
+    .item_ready  (item_ready),
+    .busy        (busy),
+    .spad_req    (spad_req),
+    .spad_we     (spad_we),
+    .spad_en     (spad_en),
+    .spad_addr   (spad_addr),
+    .spad_wdata  (spad_wdata),
+    .spad_gnt    (spad_gnt),
+    .spad_rvalid (spad_rvalid),
+    .alloc_valid (alloc_valid),
+    .alloc_first (alloc_first),
+    .alloc_words (alloc_words),
+    .alloc_ready (alloc_ready),
+    .ed_valid    (ed_valid),
+    .ed_ready    (ed_ready),
+    .ed          (ed),
+    .end_valid   (end_valid),
+    .end_ready   (end_ready),
+    .end_data    (end_data),
+    .pend_any    (|pend_mask_q),
+    .pass_finish (pass_finish),
+    .wpend       (wpend_q),
+    .fetch_issue (fetch_issue)
+);

@@ -1,0 +1,126 @@
+// Bound assertions for the scratchpad rings and bank schedule.
+module hsl_spad_ring_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [7:0] head_q,
+    input logic [7:0] tail_q,
+    input logic [7:0] item_words_q,
+    input logic       alloc_valid,
+    input logic       alloc_first,
+    input logic       alloc_ready,
+    input logic       alloc_overflow,
+    input logic       alloc_take,
+    input logic [7:0] alloc_words,
+    input logic       free_valid,
+    input logic [7:0] free_words
+);
+
+  // RING
+  // Live words are [tail, head), so an allocation never reaches a live word.
+  a_used_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 8'(head_q - tail_q) <= 8'd128);
+
+  a_alloc_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_take |-> 9'(8'(head_q - tail_q)) + 9'(alloc_words) <= 9'd128);
+
+  a_free_live_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> 9'(free_words) <= 9'(8'(head_q - tail_q)));
+
+  a_item_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) item_words_q <= 8'd128);
+
+  a_overflow_only_when_over :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && alloc_overflow |->
+      (alloc_first ? 9'd0 : 9'(item_words_q)) + 9'(alloc_words) > 9'd128);
+
+  a_ready_implies_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ready && !alloc_overflow |-> alloc_take);
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) 8'(head_q - tail_q) == 8'd128);
+
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_overflow);
+
+endmodule
+
+bind hsl_spad_ring hsl_spad_ring_chk u_hsl_spad_ring_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .head_q        (head_q),
+    .tail_q        (tail_q),
+    .item_words_q  (item_words_q),
+    .alloc_valid   (alloc_valid),
+    .alloc_first   (alloc_first),
+    .alloc_ready   (alloc_ready),
+    .alloc_overflow(alloc_overflow),
+    .alloc_take    (alloc_take),
+    .alloc_words   (alloc_words),
+    .free_valid    (free_valid),
+    .free_words    (free_words)
+);
+
+module hsl_spad_chk #(
+    parameter int ROWS = 16
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [ROWS-1:0] pea_spad_req,
+    input logic [ROWS-1:0] spad_pea_gnt,
+    input logic [ROWS-1:0] spad_pea_rvalid,
+    input logic [ROWS-1:0] pea_spad_we,
+    input logic            tbk_spad_req,
+    input logic [     3:0] tbk_spad_row,
+    input logic            spad_tbk_rvalid
+);
+
+  // TRACEBACK PORT
+  a_tbk_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req |=> spad_tbk_rvalid);
+
+  a_tbk_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_tbk_rvalid |-> $past(tbk_spad_req));
+
+  a_tbk_row :
+  assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req |-> tbk_spad_row < ROWS);
+
+  // ROW SCHEDULE
+  for (genvar row = 0; row < ROWS; row++) begin : g_row
+    a_traceback_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbk_spad_req && tbk_spad_row == row |-> !spad_pea_gnt[row]);
+
+    a_row_served :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pea_spad_req[row] && !(tbk_spad_req && tbk_spad_row == row) |-> spad_pea_gnt[row]);
+
+    a_gnt_needs_req :
+    assert property (@(posedge clk) disable iff (!rst_n) spad_pea_gnt[row] |-> pea_spad_req[row]);
+
+    a_read_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spad_pea_gnt[row] && !pea_spad_we[row] |=> spad_pea_rvalid[row]);
+
+    c_held :
+    cover property (@(posedge clk) disable iff (!rst_n) pea_spad_req[row] && !spad_pea_gnt[row]);
+  end
+
+endmodule
+
+bind hsl_spad hsl_spad_chk #(
+    .ROWS(ROWS)
+) u_hsl_spad_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pea_spad_req   (pea_spad_req),
+    .spad_pea_gnt   (spad_pea_gnt),
+    .spad_pea_rvalid(spad_pea_rvalid),
+    .pea_spad_we    (pea_spad_we),
+    .tbk_spad_req   (tbk_spad_req),
+    .tbk_spad_row   (tbk_spad_row),
+    .spad_tbk_rvalid(spad_tbk_rvalid)
+);

@@ -1,0 +1,284 @@
+// Scratchpad bank schedule and ring allocation against a reference model.
+`timescale 1ns / 1ps
+
+interface spad_if #(
+    parameter int ROWS = 2
+) (
+    input logic clk
+);
+  logic                 rst_n;
+  logic [     ROWS-1:0] req;
+  logic [     ROWS-1:0] we;
+  logic [   5*ROWS-1:0] en;
+  logic [  35*ROWS-1:0] addr;
+  logic [1280*ROWS-1:0] wdata;
+  logic [     ROWS-1:0] gnt;
+  logic [     ROWS-1:0] rvalid;
+  logic [1280*ROWS-1:0] rdata;
+  logic [     ROWS-1:0] alloc_valid;
+  logic [     ROWS-1:0] alloc_first;
+  logic [   8*ROWS-1:0] alloc_words;
+  logic [     ROWS-1:0] alloc_ready;
+  logic [     ROWS-1:0] overflow;
+  logic [   7*ROWS-1:0] alloc_base;
+  logic                 tbk_req;
+  logic [          3:0] tbk_row;
+  logic [          2:0] tbk_region;
+  logic [          6:0] tbk_addr;
+  logic                 tbk_rvalid;
+  logic [        255:0] tbk_rdata;
+  logic                 free_valid;
+  logic [          3:0] free_row;
+  logic [          8:0] free_words;
+endinterface
+
+// Reference of one row: ring pointers, item words and the five banks.
+class spad_row_model;
+  int           head = 0;
+  int           tail = 0;
+  int           item_words = 0;
+  logic [255:0] bank         [5][128];
+  bit           written      [5][128];
+
+  function int used();
+    return head - tail;
+  endfunction
+
+  // Returns {ready, overflow} for an allocation request and applies it.
+  function void alloc(bit first, int words, output bit ready, output bit over, output int base);
+    int after;
+    after = (first ? 0 : item_words) + words;
+    over  = after > 128;
+    ready = over || (used() + words <= 128);
+    base  = head % 128;
+    if (ready && !over) begin
+      head += words;
+      item_words = after;
+    end
+  endfunction
+
+  function void free(int words);
+    tail += words;
+  endfunction
+endclass
+
+module tb_spad;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int ROWS = 2;
+  localparam int CYCLES = 40000;
+
+  logic clk = 1'b0;
+  always #0.87 clk = !clk;
+
+  spad_if #(.ROWS(ROWS)) vif (.clk(clk));
+
+  hsl_spad #(
+      .ROWS(ROWS)
+  ) u_spad (
+      .clk                 (clk),
+      .rst_n               (vif.rst_n),
+      .pea_spad_req        (vif.req),
+      .pea_spad_we         (vif.we),
+      .pea_spad_en         (vif.en),
+      .pea_spad_addr       (vif.addr),
+      .pea_spad_wdata      (vif.wdata),
+      .spad_pea_gnt        (vif.gnt),
+      .spad_pea_rvalid     (vif.rvalid),
+      .spad_pea_rdata      (vif.rdata),
+      .pea_spad_alloc_valid(vif.alloc_valid),
+      .pea_spad_alloc_first(vif.alloc_first),
+      .pea_spad_alloc_words(vif.alloc_words),
+      .spad_pea_alloc_ready(vif.alloc_ready),
+      .spad_pea_overflow   (vif.overflow),
+      .spad_pea_alloc_base (vif.alloc_base),
+      .tbk_spad_req        (vif.tbk_req),
+      .tbk_spad_row        (vif.tbk_row),
+      .tbk_spad_region     (vif.tbk_region),
+      .tbk_spad_addr       (vif.tbk_addr),
+      .spad_tbk_rvalid     (vif.tbk_rvalid),
+      .spad_tbk_rdata      (vif.tbk_rdata),
+      .tbk_spad_free_valid (vif.free_valid),
+      .tbk_spad_free_row   (vif.free_row),
+      .tbk_spad_free_words (vif.free_words)
+  );
+
+  spad_row_model model[ROWS];
+  int            errors = 0;
+  int            checks = 0;
+  int            stalls = 0;
+  int            overflows = 0;
+  int            full_waits = 0;
+
+  // Expected read data one cycle after each granted read.
+  bit            row_read_q    [ROWS][5];
+  logic [255:0]  row_expect_q  [ROWS][5];
+  bit            row_known_q   [ROWS][5];
+  bit            tbk_read_q;
+  logic [255:0]  tbk_expect_q;
+  bit            tbk_known_q;
+
+  // Per-row item state for the stimulus.
+  int            item_live     [ROWS];
+  int            item_alloc    [ROWS][$];
+  bit            item_first    [ROWS];
+
+  function void fail(string text);
+    $display("FAIL: %s", text);
+    errors++;
+  endfunction
+
+  initial begin
+    for (int r = 0; r < ROWS; r++) begin
+      model[r] = new();
+      item_first[r] = 1;
+    end
+    vif.rst_n       = 1'b0;
+    vif.req         = '0;
+    vif.we          = '0;
+    vif.en          = '0;
+    vif.addr        = '0;
+    vif.wdata       = '0;
+    vif.alloc_valid = '0;
+    vif.alloc_first = '0;
+    vif.alloc_words = '0;
+    vif.tbk_req     = 1'b0;
+    vif.tbk_row     = '0;
+    vif.tbk_region  = '0;
+    vif.tbk_addr    = '0;
+    vif.free_valid  = 1'b0;
+    vif.free_row    = '0;
+    vif.free_words  = '0;
+    repeat (4) @(posedge clk);
+    vif.rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(posedge clk);
+
+      // CHECK THE CYCLE THAT JUST ENDED
+      for (int r = 0; r < ROWS; r++) begin
+        bit expect_gnt;
+        expect_gnt = vif.req[r] && !(vif.tbk_req && vif.tbk_row == r);
+        checks++;
+        if (vif.gnt[r] !== expect_gnt) fail($sformatf("row %0d grant %b", r, vif.gnt[r]));
+        begin
+          bit any_read;
+          any_read = 0;
+          for (int g = 0; g < 5; g++) any_read |= row_read_q[r][g];
+          if (vif.rvalid[r] !== any_read) fail($sformatf("row %0d rvalid %b", r, vif.rvalid[r]));
+        end
+        for (int g = 0; g < 5; g++) begin
+          if (row_read_q[r][g] && row_known_q[r][g] &&
+              vif.rdata[(r*5+g)*256+:256] !== row_expect_q[r][g])
+            fail($sformatf("row %0d region %0d read data", r, g));
+        end
+        if (vif.req[r] && !expect_gnt) stalls++;
+      end
+      if (vif.tbk_rvalid !== tbk_read_q) fail("traceback rvalid");
+      if (tbk_read_q && tbk_known_q && vif.tbk_rdata !== tbk_expect_q) fail("traceback read data");
+
+      // Reads issued in the cycle that just ended return in the next one.
+      tbk_read_q = vif.tbk_req;
+      if (vif.tbk_req) begin
+        tbk_known_q  = model[vif.tbk_row].written[vif.tbk_region][vif.tbk_addr];
+        tbk_expect_q = model[vif.tbk_row].bank[vif.tbk_region][vif.tbk_addr];
+      end
+      // Every enabled bank of a granted row is accessed in the same cycle.
+      for (int r = 0; r < ROWS; r++) begin
+        for (int g = 0; g < 5; g++) begin
+          int ad;
+          bit on;
+          ad = vif.addr[(r*5+g)*7+:7];
+          on = vif.gnt[r] && vif.en[r*5+g];
+          row_read_q[r][g] = on && !vif.we[r];
+          if (row_read_q[r][g]) begin
+            row_known_q[r][g]  = model[r].written[g][ad];
+            row_expect_q[r][g] = model[r].bank[g][ad];
+          end
+          if (on && vif.we[r]) begin
+            model[r].bank[g][ad]    = vif.wdata[(r*5+g)*256+:256];
+            model[r].written[g][ad] = 1;
+          end
+        end
+      end
+
+      // ALLOCATION AND FREE
+      for (int r = 0; r < ROWS; r++) begin
+        if (vif.alloc_valid[r]) begin
+          bit ready;
+          bit over;
+          int base;
+          int words;
+          words = vif.alloc_words[r*8+:8];
+          model[r].alloc(vif.alloc_first[r], words, ready, over, base);
+          if (vif.alloc_ready[r] !== ready || vif.overflow[r] !== over ||
+              (ready && !over && vif.alloc_base[r*7+:7] !== base[6:0]))
+            fail($sformatf("row %0d alloc ready %b ovf %b base %0d, expected %b %b %0d", r,
+                           vif.alloc_ready[r], vif.overflow[r], vif.alloc_base[r*7+:7], ready,
+                           over, base));
+          if (!ready) full_waits++;
+          if (ready && !over) begin
+            item_alloc[r].push_back(words);
+            item_first[r] = 0;
+          end
+          if (over) overflows++;
+        end
+      end
+      if (vif.free_valid) model[vif.free_row].free(vif.free_words);
+
+      // NEXT STIMULUS
+      vif.free_valid <= 1'b0;
+      vif.alloc_valid <= '0;
+      for (int r = 0; r < ROWS; r++) begin
+        // A row holds its access until granted, as a PE row does.
+        if (!vif.req[r] || vif.gnt[r]) begin
+          bit write;
+          write = $urandom_range(0, 2) == 0;
+          vif.req[r] <= ($urandom_range(0, 3) != 0);
+          vif.we[r]  <= write;
+          vif.en[r*5+:5] <= $urandom_range(1, 31);
+          for (int g = 0; g < 5; g++) begin
+            vif.addr[(r*5+g)*7+:7] <= $urandom_range(0, 127);
+            vif.wdata[(r*5+g)*256+:256] <= {$urandom, $urandom, $urandom, $urandom, $urandom,
+                                            $urandom, $urandom, $urandom};
+          end
+        end
+        if ($urandom_range(0, 5) == 0) begin
+          vif.alloc_valid[r]       <= 1'b1;
+          vif.alloc_first[r]       <= item_first[r];
+          vif.alloc_words[r*8+:8]  <= ($urandom_range(0, 9) == 0) ? $urandom_range(40, 140) :
+              $urandom_range(1, 12);
+        end
+        if ($urandom_range(0, 30) == 0) item_first[r] = 1;
+      end
+      vif.tbk_req    <= ($urandom_range(0, 4) == 0);
+      vif.tbk_row    <= $urandom_range(0, ROWS - 1);
+      vif.tbk_region <= $urandom_range(0, 4);
+      vif.tbk_addr   <= $urandom_range(0, 127);
+
+      // Free the oldest live allocation of a random row, as traceback would.
+      begin
+        int r;
+        r = $urandom_range(0, ROWS - 1);
+        if (item_alloc[r].size() != 0 && $urandom_range(0, 3) == 0) begin
+          vif.free_valid <= 1'b1;
+          vif.free_row   <= r;
+          vif.free_words <= item_alloc[r].pop_front();
+        end
+      end
+    end
+
+    $display("spad: %0d checks, %0d row stalls behind traceback, %0d ring-full waits, %0d overflows",
+             checks, stalls, full_waits, overflows);
+    if (overflows == 0 || full_waits == 0 || stalls == 0) fail("stimulus missed a case");
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(CYCLES * 2.0 + 1000.0);
+    $display("FAIL: watchdog");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,643 @@
+// Alignment rows, scratchpad and traceback together: CIGAR runs and item penalties of whole tiles.
+`timescale 1ns / 1ps
+
+interface tbk_if #(
+    parameter int ROWS = 4
+) (
+    input logic clk
+);
+  logic         rst_n;
+  logic [527:0] job_ctx    [3];
+  logic         item_valid [ROWS];
+  logic         item_ready [ROWS];
+  logic [143:0] item       [ROWS];
+  logic         sbuf_we    [ROWS];
+  logic         sbuf_path  [ROWS];
+  logic         sbuf_slot  [ROWS];
+  logic [  3:0] sbuf_addr  [ROWS];
+  logic [255:0] sbuf_data  [ROWS];
+  logic         row_busy   [ROWS];
+  logic [251:0] xcmd;
+  logic         cmd_valid;
+  logic         cmd_ready;
+  logic         done_valid;
+  logic         done_ready;
+  logic         run_valid;
+  logic         run_ready;
+  logic [ 49:0] run;
+  logic         pen_valid;
+  logic         pen_ready;
+  logic [ 32:0] pen;
+endinterface
+
+// One alignment item of a tile with its expected result.
+class tbk_item;
+  int                id;
+  bit                last;
+  byte unsigned      query   [$];
+  byte unsigned      path    [$];
+  longint            penalty;
+  bit                overflow;
+
+  // Random path, query mutated from it, and now and then a long random tail.
+  function void build(int path_len, int sub_pct, int indel_pct, int tail_len);
+    int position;
+    query.delete();
+    path.delete();
+    for (int i = 0; i < path_len; i++) path.push_back($urandom_range(0, 3));
+    position = 0;
+    while (position < path_len) begin
+      int roll;
+      roll = $urandom_range(0, 99);
+      if (roll < indel_pct) begin
+        int length;
+        length = $urandom_range(1, 6);
+        if ($urandom_range(0, 1)) begin
+          for (int i = 0; i < length; i++) query.push_back($urandom_range(0, 3));
+        end else begin
+          position += length;
+        end
+      end else if (roll < indel_pct + sub_pct) begin
+        query.push_back((path[position] + $urandom_range(1, 3)) % 4);
+        position++;
+      end else begin
+        query.push_back(path[position]);
+        position++;
+      end
+    end
+    for (int i = 0; i < tail_len; i++) query.push_back($urandom_range(0, 3));
+    if (query.size() == 0 && path.size() == 0) path.push_back($urandom_range(0, 3));
+  endfunction
+
+  // Expected penalty and overflow from the reference model.
+  function void expect_from(hsl_model_pkg::hsl_model model);
+    hsl_model_pkg::hsl_item      item;
+    hsl_model_pkg::hsl_cigar_run runs     [$];
+    item = new();
+    item.q_start = 0;
+    item.q_len = query.size();
+    item.path_seq = path;
+    model.align_item(item, query, runs);
+    penalty  = item.penalty;
+    overflow = item.overflow;
+  endfunction
+endclass
+
+// Feeds the items handed to one row: sequence slot first, then the item.
+class tbk_row_driver;
+  virtual tbk_if vif;
+  int            row;
+  bit            slot;
+  bit            idle;
+  mailbox #(tbk_item) items;
+  int            job_slot;
+
+  function new(virtual tbk_if vif, int row);
+    this.vif   = vif;
+    this.row   = row;
+    this.slot  = 0;
+    this.idle  = 1;
+    this.items = new(1);
+  endfunction
+
+  task write_side(bit is_path, byte unsigned bases[$]);
+    int words;
+    words = (bases.size() + 127) / 128;
+    if (words > 16) words = 16;
+    for (int w = 0; w < words; w++) begin
+      logic [255:0] data;
+      data = '0;
+      for (int b = 0; b < 128; b++) begin
+        if (w * 128 + b < bases.size()) data[b*2+:2] = bases[w*128+b][1:0];
+      end
+      @(posedge vif.clk);
+      vif.sbuf_we[row]   <= 1'b1;
+      vif.sbuf_path[row] <= is_path;
+      vif.sbuf_slot[row] <= slot;
+      vif.sbuf_addr[row] <= w[3:0];
+      vif.sbuf_data[row] <= data;
+    end
+    @(posedge vif.clk);
+    vif.sbuf_we[row] <= 1'b0;
+  endtask
+
+  task run();
+    forever begin
+      tbk_item      item;
+      logic [143:0] word;
+      items.get(item);
+      write_side(1'b0, item.query);
+      write_side(1'b1, item.path);
+      word = '0;
+      word[15:0] = item.id[15:0];
+      word[60:49] = (item.query.size() > 4095) ? 12'd4095 : item.query.size();
+      word[72:61] = (item.path.size() > 4095) ? 12'd4095 : item.path.size();
+      word[141:140] = job_slot[1:0];
+      word[143] = item.last;
+      @(posedge vif.clk);
+      vif.item_valid[row] <= 1'b1;
+      vif.item[row]       <= word;
+      do @(posedge vif.clk); while (!vif.item_ready[row]);
+      vif.item_valid[row] <= 1'b0;
+      slot = !slot;
+      idle = 1;
+    end
+  endtask
+endclass
+
+// Splits the tile's CIGAR at item boundaries and checks each share.
+class tbk_scoreboard;
+  hsl_model_pkg::hsl_model model;
+  int errors = 0;
+  int items_checked = 0;
+  int runs_seen = 0;
+
+  function new(hsl_model_pkg::hsl_model model);
+    this.model = model;
+  endfunction
+
+  function void fail(string text);
+    $display("FAIL: %s", text);
+    errors++;
+  endfunction
+
+  function longint share_penalty(byte ops[$]);
+    longint cost;
+    int i;
+    cost = 0;
+    i = 0;
+    while (i < ops.size()) begin
+      int j;
+      j = i;
+      while (j < ops.size() && ops[j] == ops[i]) j++;
+      if (ops[i] == hsl_model_pkg::OP_X) cost += model.params.x * (j - i);
+      else if (ops[i] == hsl_model_pkg::OP_I || ops[i] == hsl_model_pkg::OP_D)
+        cost += model.gap_cost(j - i);
+      i = j;
+    end
+    return cost;
+  endfunction
+
+  function void check_tile(tbk_item items[$], logic [49:0] runs[$], logic [32:0] pens[$]);
+    byte ops[$];
+    int  cursor;
+
+    // RUN STREAM
+    foreach (runs[n]) begin
+      int op;
+      int length;
+      op = runs[n][3:0];
+      length = runs[n][31:4];
+      if (length == 0) fail($sformatf("run %0d has length 0", n));
+      if (runs[n][49] != (n == runs.size() - 1)) fail($sformatf("tile end flag on run %0d", n));
+      if (n > 0 && runs[n-1][3:0] == op) fail($sformatf("runs %0d and %0d not merged", n - 1, n));
+      for (int b = 0; b < length; b++) ops.push_back(op);
+    end
+    runs_seen += runs.size();
+
+    // PENALTIES
+    if (pens.size() != items.size())
+      fail($sformatf("%0d penalties for %0d items", pens.size(), items.size()));
+
+    // SHARES
+    cursor = 0;
+    foreach (items[n]) begin
+      tbk_item it;
+      int      q;
+      int      p;
+      byte     share[$];
+      longint  expect_pen;
+      it = items[n];
+      q  = 0;
+      p  = 0;
+      while ((q < it.query.size() || p < it.path.size()) && cursor < ops.size()) begin
+        byte op;
+        op = ops[cursor];
+        cursor++;
+        share.push_back(op);
+        if (op == hsl_model_pkg::OP_EQ || op == hsl_model_pkg::OP_X) begin
+          if (q >= it.query.size() || p >= it.path.size()) begin
+            fail($sformatf("item %0d: diagonal op past the item end", it.id));
+            break;
+          end
+          if ((op == hsl_model_pkg::OP_EQ) != (it.query[q] == it.path[p]))
+            fail($sformatf("item %0d: op %0d at query %0d path %0d", it.id, op, q, p));
+          q++;
+          p++;
+        end else if (op == hsl_model_pkg::OP_I) begin
+          if (q >= it.query.size()) begin
+            fail($sformatf("item %0d: insertion past the query end", it.id));
+            break;
+          end
+          q++;
+        end else if (op == hsl_model_pkg::OP_D) begin
+          if (p >= it.path.size()) begin
+            fail($sformatf("item %0d: deletion past the path end", it.id));
+            break;
+          end
+          p++;
+        end else begin
+          fail($sformatf("item %0d: operation code %0d", it.id, op));
+          break;
+        end
+      end
+      if (q != it.query.size() || p != it.path.size()) begin
+        fail($sformatf("item %0d: consumed %0d/%0d query and %0d/%0d path", it.id, q,
+                       it.query.size(), p, it.path.size()));
+        return;
+      end
+      if (it.overflow) begin
+        foreach (share[b]) begin
+          if (share[b] != ((b < it.query.size()) ? hsl_model_pkg::OP_I : hsl_model_pkg::OP_D))
+            fail($sformatf("item %0d: overflow share is not I then D", it.id));
+        end
+        expect_pen = it.penalty > 65535 ? 65535 : it.penalty;
+      end else begin
+        expect_pen = it.penalty;
+        if (share_penalty(share) != it.penalty)
+          fail($sformatf("item %0d: CIGAR costs %0d, Gotoh %0d", it.id, share_penalty(share),
+                         it.penalty));
+      end
+      if (n < pens.size()) begin
+        if (pens[n][15:0] != it.id[15:0] || pens[n][31:16] != expect_pen ||
+            pens[n][32] != it.overflow)
+          fail($sformatf("item %0d: penalty record id %0d pen %0d ovf %0d, expected %0d %0d",
+                         it.id, pens[n][15:0], pens[n][31:16], pens[n][32], expect_pen,
+                         it.overflow));
+      end
+      items_checked++;
+    end
+    if (cursor != ops.size()) fail($sformatf("%0d CIGAR bases after the last item", ops.size() - cursor));
+  endfunction
+endclass
+
+module tb_tbk;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int ROWS = 4;
+  localparam int TILES = 14;
+  localparam int WATCHDOG = 3000000;
+
+  logic clk = 1'b0;
+  always #0.87 clk = !clk;
+
+  tbk_if #(.ROWS(ROWS)) vif (.clk(clk));
+
+  // ROWS AND SCRATCHPAD
+  logic [                   ROWS-1:0] spad_req;
+  logic [                   ROWS-1:0] spad_we;
+  logic [                 5*ROWS-1:0] spad_en;
+  logic [                35*ROWS-1:0] spad_addr;
+  logic [              1280*ROWS-1:0] spad_wdata;
+  logic [                   ROWS-1:0] spad_gnt;
+  logic [                   ROWS-1:0] spad_rvalid;
+  logic [              1280*ROWS-1:0] spad_rdata;
+  logic [                   ROWS-1:0] alloc_valid;
+  logic [                   ROWS-1:0] alloc_first;
+  logic [                 8*ROWS-1:0] alloc_words;
+  logic [                   ROWS-1:0] alloc_ready;
+  logic [                   ROWS-1:0] alloc_overflow;
+  logic [                 7*ROWS-1:0] alloc_base;
+  logic [                   ROWS-1:0] end_valid;
+  logic [                   ROWS-1:0] end_ready;
+  logic [                62*ROWS-1:0] end_data;
+  logic [                   ROWS-1:0] row_busy;
+  logic                               tbk_req;
+  logic [                        3:0] tbk_row;
+  logic [                        2:0] tbk_region;
+  logic [                        6:0] tbk_addr;
+  logic                               tbk_rvalid;
+  logic [                      255:0] tbk_rdata;
+  logic                               free_valid;
+  logic [                        3:0] free_row;
+  logic [                        8:0] free_words;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
+    hsl_pea_row #(
+        .ROW_INDEX(r)
+    ) u_row (
+        .clk           (clk),
+        .rst_n         (vif.rst_n),
+        .cmd_job_ctx   ({vif.job_ctx[2], vif.job_ctx[1], vif.job_ctx[0]}),
+        .item_valid    (vif.item_valid[r]),
+        .item_ready    (vif.item_ready[r]),
+        .item          (vif.item[r]),
+        .sbuf_we       (vif.sbuf_we[r]),
+        .sbuf_path     (vif.sbuf_path[r]),
+        .sbuf_slot     (vif.sbuf_slot[r]),
+        .sbuf_addr     (vif.sbuf_addr[r]),
+        .sbuf_data     (vif.sbuf_data[r]),
+        .busy          (row_busy[r]),
+        .spad_req      (spad_req[r]),
+        .spad_we       (spad_we[r]),
+        .spad_en       (spad_en[r*5+:5]),
+        .spad_addr     (spad_addr[r*35+:35]),
+        .spad_wdata    (spad_wdata[r*1280+:1280]),
+        .spad_gnt      (spad_gnt[r]),
+        .spad_rvalid   (spad_rvalid[r]),
+        .spad_rdata    (spad_rdata[r*1280+:1280]),
+        .alloc_valid   (alloc_valid[r]),
+        .alloc_first   (alloc_first[r]),
+        .alloc_words   (alloc_words[r*8+:8]),
+        .alloc_ready   (alloc_ready[r]),
+        .alloc_overflow(alloc_overflow[r]),
+        .alloc_base    (alloc_base[r*7+:7]),
+        .ed_valid      (),
+        .ed_ready      (1'b1),
+        .ed            (),
+        .end_valid     (end_valid[r]),
+        .end_ready     (end_ready[r]),
+        .end_data      (end_data[r*62+:62])
+    );
+    assign vif.row_busy[r] = row_busy[r];
+  end
+
+  hsl_spad #(
+      .ROWS(ROWS)
+  ) u_spad (
+      .clk                 (clk),
+      .rst_n               (vif.rst_n),
+      .pea_spad_req        (spad_req),
+      .pea_spad_we         (spad_we),
+      .pea_spad_en         (spad_en),
+      .pea_spad_addr       (spad_addr),
+      .pea_spad_wdata      (spad_wdata),
+      .spad_pea_gnt        (spad_gnt),
+      .spad_pea_rvalid     (spad_rvalid),
+      .spad_pea_rdata      (spad_rdata),
+      .pea_spad_alloc_valid(alloc_valid),
+      .pea_spad_alloc_first(alloc_first),
+      .pea_spad_alloc_words(alloc_words),
+      .spad_pea_alloc_ready(alloc_ready),
+      .spad_pea_overflow   (alloc_overflow),
+      .spad_pea_alloc_base (alloc_base),
+      .tbk_spad_req        (tbk_req),
+      .tbk_spad_row        (tbk_row),
+      .tbk_spad_region     (tbk_region),
+      .tbk_spad_addr       (tbk_addr),
+      .spad_tbk_rvalid     (tbk_rvalid),
+      .spad_tbk_rdata      (tbk_rdata),
+      .tbk_spad_free_valid (free_valid),
+      .tbk_spad_free_row   (free_row),
+      .tbk_spad_free_words (free_words)
+  );
+
+  // TRACEBACK
+  hsl_tbk #(
+      .ROWS(ROWS)
+  ) u_tbk (
+      .clk                (clk),
+      .rst_n              (vif.rst_n),
+      .cmd_job_ctx        ({vif.job_ctx[2], vif.job_ctx[1], vif.job_ctx[0]}),
+      .seq_xcmd           (vif.xcmd),
+      .seq_tbk_cmd_valid  (vif.cmd_valid),
+      .tbk_seq_cmd_ready  (vif.cmd_ready),
+      .tbk_seq_done_valid (vif.done_valid),
+      .seq_tbk_done_ready (vif.done_ready),
+      .pea_tbk_end_valid  (end_valid),
+      .tbk_pea_end_ready  (end_ready),
+      .pea_tbk_end        (end_data),
+      .pea_tbk_row_busy   (row_busy),
+      .tbk_spad_req       (tbk_req),
+      .tbk_spad_row       (tbk_row),
+      .tbk_spad_region    (tbk_region),
+      .tbk_spad_addr      (tbk_addr),
+      .spad_tbk_rvalid    (tbk_rvalid),
+      .spad_tbk_rdata     (tbk_rdata),
+      .tbk_spad_free_valid(free_valid),
+      .tbk_spad_free_row  (free_row),
+      .tbk_spad_free_words(free_words),
+      .tbk_flt_run_valid  (vif.run_valid),
+      .flt_tbk_run_ready  (vif.run_ready),
+      .tbk_flt_run        (vif.run),
+      .tbk_flt_pen_valid  (vif.pen_valid),
+      .flt_tbk_pen_ready  (vif.pen_ready),
+      .tbk_flt_pen        (vif.pen)
+  );
+
+  // MONITOR
+  logic [49:0] runs_got[$];
+  logic [32:0] pens_got[$];
+  int          dones = 0;
+  int          cycles = 0;
+  int          end_wait_cycles = 0;
+  int          busy_cycles = 0;
+  int          walk_cycles = 0;
+  bit          finished = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (vif.rst_n) begin
+      if (vif.run_valid && vif.run_ready) runs_got.push_back(vif.run);
+      if (vif.pen_valid && vif.pen_ready) pens_got.push_back(vif.pen);
+      if (vif.done_valid && vif.done_ready) dones++;
+      for (int r = 0; r < ROWS; r++) begin
+        if (end_valid[r] && !end_ready[r]) end_wait_cycles++;
+        if (row_busy[r]) busy_cycles++;
+      end
+      if (u_tbk.wk_state_q != 0) walk_cycles++;
+      vif.run_ready <= ($urandom_range(0, 4) != 0);
+      vif.pen_ready <= ($urandom_range(0, 4) != 0);
+    end
+    if (cycles > WATCHDOG && !finished) begin
+      $display("FAIL: watchdog after %0d cycles", cycles);
+      $finish;
+    end
+  end
+
+  // TEST
+  hsl_model_pkg::hsl_job_params params    [3];
+  hsl_model_pkg::hsl_model      models    [3];
+  tbk_row_driver                drivers   [ROWS];
+  tbk_scoreboard                boards    [3];
+  int                           errors = 0;
+  int                           items_total = 0;
+  int                           overflows = 0;
+  int                           releases = 0;
+
+  function automatic logic [527:0] context_word(hsl_model_pkg::hsl_job_params pen);
+    logic [527:0] word;
+    word = '0;
+    word[327:320] = pen.x[7:0];
+    word[335:328] = pen.o1[7:0];
+    word[343:336] = pen.e1[7:0];
+    word[351:344] = pen.o2[7:0];
+    word[359:352] = pen.e2[7:0];
+    return word;
+  endfunction
+
+  task automatic command(logic [2:0] op, int slot);
+    @(posedge clk);
+    vif.xcmd      <= '0;
+    vif.xcmd[2:0] <= op;
+    vif.xcmd[4:3] <= slot[1:0];
+    vif.cmd_valid <= 1'b1;
+    do @(posedge clk); while (!vif.cmd_ready);
+    vif.cmd_valid <= 1'b0;
+  endtask
+
+  task automatic wait_dones(int count);
+    while (dones < count) @(posedge clk);
+  endtask
+
+  function automatic tbk_item make_item(int id, hsl_model_pkg::hsl_model model);
+    tbk_item it;
+    int      roll;
+    it = new();
+    it.id = id;
+    roll = $urandom_range(0, 99);
+    if (roll < 2) begin
+      it.build($urandom_range(1, 30), 5, 2, 2100);
+    end else if (roll < 10) begin
+      it.build($urandom_range(20, 120), 8, 4, $urandom_range(60, 200));
+    end else if (roll < 40) begin
+      it.build($urandom_range(1, 12), 10, 5, 0);
+    end else if (roll < 85) begin
+      it.build($urandom_range(10, 80), $urandom_range(0, 12), $urandom_range(0, 6), 0);
+    end else begin
+      it.build($urandom_range(80, 400), $urandom_range(0, 6), $urandom_range(0, 3), 0);
+    end
+    it.expect_from(model);
+    return it;
+  endfunction
+
+  // Hands items in order to whichever row driver is free first.
+  task automatic dispatch(tbk_item items[$], int slot, int count);
+    for (int n = 0; n < count; n++) begin
+      int chosen;
+      chosen = -1;
+      while (chosen < 0) begin
+        for (int r = 0; r < ROWS; r++) begin
+          if (chosen < 0 && drivers[r].idle) chosen = r;
+        end
+        if (chosen < 0) @(posedge clk);
+      end
+      drivers[chosen].idle = 0;
+      drivers[chosen].job_slot = slot;
+      drivers[chosen].items.put(items[n]);
+      @(posedge clk);
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      while (!drivers[r].idle) @(posedge clk);
+    end
+  endtask
+
+  task automatic run_tile(int tile, int slot, int count);
+    tbk_item items[$];
+    int      start_dones;
+    for (int n = 0; n < count; n++) items.push_back(make_item(n, models[slot]));
+    items[count-1].last = 1'b1;
+    runs_got.delete();
+    pens_got.delete();
+    start_dones = dones;
+    command(3'd3, slot);
+    dispatch(items, slot, count);
+    wait_dones(start_dones + 1);
+    // ALIGN is answered when it is taken, so the tile ends with its tile-end run.
+    while (pens_got.size() < count || runs_got.size() == 0 || !runs_got[$][49]) @(posedge clk);
+    repeat (5) @(posedge clk);
+    boards[slot].check_tile(items, runs_got, pens_got);
+    foreach (items[n]) if (items[n].overflow) overflows++;
+    items_total += count;
+    $display("tile %0d: %0d items, %0d runs, slot %0d", tile, count, runs_got.size(), slot);
+  endtask
+
+  // A tile ended early: some items run, then RELEASE must free everything.
+  task automatic run_killed_tile(int tile, int slot, int count, int sent);
+    tbk_item items[$];
+    int      start_dones;
+    for (int n = 0; n < count; n++) items.push_back(make_item(n, models[slot]));
+    runs_got.delete();
+    pens_got.delete();
+    start_dones = dones;
+    command(3'd3, slot);
+    dispatch(items, slot, sent);
+    repeat ($urandom_range(0, 300)) @(posedge clk);
+    command(3'd5, slot);
+    wait_dones(start_dones + 2);
+    repeat (5) @(posedge clk);
+    for (int r = 0; r < ROWS; r++) begin
+      if (row_busy[r]) begin
+        $display("FAIL: row %0d busy after release", r);
+        errors++;
+      end
+    end
+    if (u_spad.g_row[0].u_ring.head_q != u_spad.g_row[0].u_ring.tail_q ||
+        u_spad.g_row[1].u_ring.head_q != u_spad.g_row[1].u_ring.tail_q ||
+        u_spad.g_row[2].u_ring.head_q != u_spad.g_row[2].u_ring.tail_q ||
+        u_spad.g_row[3].u_ring.head_q != u_spad.g_row[3].u_ring.tail_q) begin
+      $display("FAIL: ring words left after release of tile %0d", tile);
+      errors++;
+    end
+    foreach (pens_got[n]) begin
+      if (pens_got[n][15:0] != n) begin
+        $display("FAIL: released tile %0d penalty %0d has id %0d", tile, n, pens_got[n][15:0]);
+        errors++;
+      end
+    end
+    releases++;
+    $display("tile %0d: released after %0d of %0d items, %0d penalties out", tile, sent, count,
+             pens_got.size());
+  endtask
+
+  initial begin
+    for (int s = 0; s < 3; s++) begin
+      params[s] = new();
+      models[s] = new(params[s], null);
+      boards[s] = new(models[s]);
+    end
+    params[1].x  = $urandom_range(1, 8);
+    params[1].o1 = $urandom_range(0, 10);
+    params[1].e1 = $urandom_range(1, 4);
+    params[1].o2 = $urandom_range(10, 30);
+    params[1].e2 = 1;
+    params[2].x  = 2;
+    params[2].o1 = 4;
+    params[2].e1 = 2;
+    params[2].o2 = 12;
+    params[2].e2 = 1;
+    for (int s = 0; s < 3; s++) vif.job_ctx[s] = context_word(params[s]);
+
+    vif.rst_n      = 1'b0;
+    vif.xcmd       = '0;
+    vif.cmd_valid  = 1'b0;
+    vif.done_ready = 1'b1;
+    vif.run_ready  = 1'b1;
+    vif.pen_ready  = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      vif.item_valid[r] = 1'b0;
+      vif.item[r]       = '0;
+      vif.sbuf_we[r]    = 1'b0;
+      vif.sbuf_path[r]  = 1'b0;
+      vif.sbuf_slot[r]  = 1'b0;
+      vif.sbuf_addr[r]  = '0;
+      vif.sbuf_data[r]  = '0;
+      drivers[r]        = new(vif, r);
+    end
+    repeat (5) @(posedge clk);
+    vif.rst_n = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      automatic int row = r;
+      fork
+        drivers[row].run();
+      join_none
+    end
+
+    for (int t = 0; t < TILES; t++) begin
+      int slot;
+      slot = t % 3;
+      if (t == 4 || t == 9) run_killed_tile(t, slot, 30, $urandom_range(3, 12));
+      else run_tile(t, slot, (t == 0) ? 1 : $urandom_range(10, 40));
+    end
+
+    finished = 1;
+    for (int s = 0; s < 3; s++) errors += boards[s].errors;
+    $display("tbk: %0d items in %0d tiles, %0d overflowed, %0d releases, %0d cycles",
+             items_total, TILES, overflows, releases, cycles);
+    $display("tbk: walker busy %0.1f%% of cycles, rows waited %0d row-cycles on traceback",
+             100.0 * walk_cycles / cycles, end_wait_cycles);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+endmodule

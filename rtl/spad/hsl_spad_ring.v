@@ -1,0 +1,69 @@
+// Word ring of one PE row with per-item overflow detection.
+module hsl_spad_ring (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_first,
+    alloc_words,
+    alloc_ready,
+    alloc_overflow,
+    alloc_base,
+    free_valid,
+    free_words
+);
+
+  `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire alloc_valid;
+  input wire alloc_first;
+  input wire [7:0] alloc_words;
+  output wire alloc_ready;
+  output wire alloc_overflow;
+  output wire [HSL_SPAD_WORD_ADDR_W-1:0] alloc_base;
+  input wire free_valid;
+  input wire [7:0] free_words;
+
+  localparam integer AW = HSL_SPAD_WORD_ADDR_W;
+  localparam integer PTR_W = AW + 1;
+  localparam [8:0] RING_WORDS = HSL_SPAD_REGION_WORDS[8:0];
+
+  // Words are handed out in order from the head and come back in order at
+  // the tail, so the live words are always [tail, head).
+  reg  [PTR_W-1:0] head_q;
+  reg  [PTR_W-1:0] tail_q;
+  reg  [      7:0] item_words_q;
+  wire [PTR_W-1:0] used;
+  wire [      8:0] item_after;
+  wire             item_over;
+  wire             ring_room;
+  wire             alloc_take;
+
+  assign used = head_q - tail_q;
+  assign item_after = (alloc_first ? 9'd0 : {1'b0, item_words_q}) + {1'b0, alloc_words};
+  assign item_over = item_after > RING_WORDS;
+  assign ring_room = ({1'b0, used} + {1'b0, alloc_words}) <= RING_WORDS;
+  assign alloc_take = alloc_valid && !item_over && ring_room;
+
+  assign alloc_ready = alloc_valid && (item_over || ring_room);
+  assign alloc_overflow = item_over;
+  assign alloc_base = head_q[AW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q       <= {PTR_W{1'b0}};
+      tail_q       <= {PTR_W{1'b0}};
+      item_words_q <= 8'd0;
+    end else begin
+      if (alloc_take) begin
+        head_q       <= head_q + alloc_words[PTR_W-1:0];
+        item_words_q <= item_after[7:0];
+      end
+      if (free_valid) begin
+        tail_q <= tail_q + free_words[PTR_W-1:0];
+      end
+    end
+  end
+
+endmodule

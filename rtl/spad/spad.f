@@ -1,0 +1,2 @@
+rtl/spad/hsl_spad_ring.v
+rtl/spad/hsl_spad.v

@@ -1,0 +1,2 @@
+rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk.v
