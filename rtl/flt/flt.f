@@ -1,5 +1,4 @@
 +incdir+rtl/include
-+incdir+rtl/flt
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
 rtl/common/hsl_ram_1p.v

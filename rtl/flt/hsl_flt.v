@@ -82,7 +82,7 @@ module hsl_flt #(
   `include "hsl_flt_ir.vh"
 
   localparam integer GA = HSL_GLB_ADDR_W;
-  localparam integer NP = FLT_PORTS;
+  localparam integer NP = HSL_FLT_PORTS;
 
   // COMMAND
   wire [  HSL_OP_W-1:0] cmd_op;
@@ -235,30 +235,30 @@ module hsl_flt #(
       .gpf_flt_pair_valid  (gpf_flt_pair_valid),
       .flt_gpf_pair_ready  (flt_gpf_pair_ready),
       .gpf_flt_pair        (gpf_flt_pair),
-      .anchor_req          (client_req[FLT_PORT_ANCHOR]),
-      .anchor_addr         (client_addr[FLT_PORT_ANCHOR*GA+:GA]),
-      .anchor_gnt          (client_gnt[FLT_PORT_ANCHOR]),
-      .anchor_rvalid       (client_rvalid[FLT_PORT_ANCHOR]),
+      .anchor_req          (client_req[HSL_FLT_PORT_ANCHOR]),
+      .anchor_addr         (client_addr[HSL_FLT_PORT_ANCHOR*GA+:GA]),
+      .anchor_gnt          (client_gnt[HSL_FLT_PORT_ANCHOR]),
+      .anchor_rvalid       (client_rvalid[HSL_FLT_PORT_ANCHOR]),
       .glb_rdata           (glb_rdata),
-      .link_req            (client_req[FLT_PORT_LINK]),
-      .link_addr           (client_addr[FLT_PORT_LINK*GA+:GA]),
-      .link_wdata          (client_wdata[FLT_PORT_LINK*HSL_DATA_W+:HSL_DATA_W]),
-      .link_gnt            (client_gnt[FLT_PORT_LINK]),
-      .chain_req           (client_req[FLT_PORT_CHAIN]),
-      .chain_addr          (client_addr[FLT_PORT_CHAIN*GA+:GA]),
-      .chain_wdata         (client_wdata[FLT_PORT_CHAIN*HSL_DATA_W+:HSL_DATA_W]),
-      .chain_gnt           (client_gnt[FLT_PORT_CHAIN]),
-      .pair_req            (client_req[FLT_PORT_PAIR]),
-      .pair_addr           (client_addr[FLT_PORT_PAIR*GA+:GA]),
-      .pair_wdata          (client_wdata[FLT_PORT_PAIR*HSL_DATA_W+:HSL_DATA_W]),
-      .pair_gnt            (client_gnt[FLT_PORT_PAIR])
+      .link_req            (client_req[HSL_FLT_PORT_LINK]),
+      .link_addr           (client_addr[HSL_FLT_PORT_LINK*GA+:GA]),
+      .link_wdata          (client_wdata[HSL_FLT_PORT_LINK*HSL_DATA_W+:HSL_DATA_W]),
+      .link_gnt            (client_gnt[HSL_FLT_PORT_LINK]),
+      .chain_req           (client_req[HSL_FLT_PORT_CHAIN]),
+      .chain_addr          (client_addr[HSL_FLT_PORT_CHAIN*GA+:GA]),
+      .chain_wdata         (client_wdata[HSL_FLT_PORT_CHAIN*HSL_DATA_W+:HSL_DATA_W]),
+      .chain_gnt           (client_gnt[HSL_FLT_PORT_CHAIN]),
+      .pair_req            (client_req[HSL_FLT_PORT_PAIR]),
+      .pair_addr           (client_addr[HSL_FLT_PORT_PAIR*GA+:GA]),
+      .pair_wdata          (client_wdata[HSL_FLT_PORT_PAIR*HSL_DATA_W+:HSL_DATA_W]),
+      .pair_gnt            (client_gnt[HSL_FLT_PORT_PAIR])
   );
 
-  assign client_we[FLT_PORT_ANCHOR] = 1'b0;
-  assign client_we[FLT_PORT_LINK] = 1'b1;
-  assign client_we[FLT_PORT_CHAIN] = 1'b1;
-  assign client_we[FLT_PORT_PAIR] = 1'b1;
-  assign client_wdata[FLT_PORT_ANCHOR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
+  assign client_we[HSL_FLT_PORT_ANCHOR] = 1'b0;
+  assign client_we[HSL_FLT_PORT_LINK] = 1'b1;
+  assign client_we[HSL_FLT_PORT_CHAIN] = 1'b1;
+  assign client_we[HSL_FLT_PORT_PAIR] = 1'b1;
+  assign client_wdata[HSL_FLT_PORT_ANCHOR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // EDIT-DISTANCE ITEMS AND BRIDGES
   wire                  edit_done;
@@ -283,21 +283,21 @@ module hsl_flt #(
       .pea_flt_ed_valid(pea_flt_ed_valid),
       .flt_pea_ed_ready(flt_pea_ed_ready),
       .pea_flt_ed      (pea_flt_ed),
-      .emit_req        (client_req[FLT_PORT_EMIT]),
-      .emit_addr       (client_addr[FLT_PORT_EMIT*GA+:GA]),
-      .emit_gnt        (client_gnt[FLT_PORT_EMIT]),
-      .emit_rvalid     (client_rvalid[FLT_PORT_EMIT]),
-      .result_req      (client_req[FLT_PORT_EDR]),
-      .result_we       (client_we[FLT_PORT_EDR]),
-      .result_addr     (client_addr[FLT_PORT_EDR*GA+:GA]),
-      .result_wdata    (client_wdata[FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W]),
-      .result_gnt      (client_gnt[FLT_PORT_EDR]),
-      .result_rvalid   (client_rvalid[FLT_PORT_EDR]),
+      .emit_req        (client_req[HSL_FLT_PORT_EMIT]),
+      .emit_addr       (client_addr[HSL_FLT_PORT_EMIT*GA+:GA]),
+      .emit_gnt        (client_gnt[HSL_FLT_PORT_EMIT]),
+      .emit_rvalid     (client_rvalid[HSL_FLT_PORT_EMIT]),
+      .result_req      (client_req[HSL_FLT_PORT_EDR]),
+      .result_we       (client_we[HSL_FLT_PORT_EDR]),
+      .result_addr     (client_addr[HSL_FLT_PORT_EDR*GA+:GA]),
+      .result_wdata    (client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W]),
+      .result_gnt      (client_gnt[HSL_FLT_PORT_EDR]),
+      .result_rvalid   (client_rvalid[HSL_FLT_PORT_EDR]),
       .glb_rdata       (glb_rdata)
   );
 
-  assign client_we[FLT_PORT_EMIT] = 1'b0;
-  assign client_wdata[FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
+  assign client_we[HSL_FLT_PORT_EMIT] = 1'b0;
+  assign client_wdata[HSL_FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // GRAPH CHAINING
   wire                   gc_done;
@@ -322,20 +322,20 @@ module hsl_flt #(
       .pea_flt_gcr_valid(pea_flt_gcr_valid),
       .flt_pea_gcr_ready(flt_pea_gcr_ready),
       .pea_flt_gcr      (pea_flt_gcr),
-      .send_req         (client_req[FLT_PORT_GC_SEND]),
-      .send_addr        (client_addr[FLT_PORT_GC_SEND*GA+:GA]),
-      .send_gnt         (client_gnt[FLT_PORT_GC_SEND]),
-      .send_rvalid      (client_rvalid[FLT_PORT_GC_SEND]),
-      .result_req       (client_req[FLT_PORT_GC_RESULT]),
-      .result_addr      (client_addr[FLT_PORT_GC_RESULT*GA+:GA]),
-      .result_wdata     (client_wdata[FLT_PORT_GC_RESULT*HSL_DATA_W+:HSL_DATA_W]),
-      .result_gnt       (client_gnt[FLT_PORT_GC_RESULT]),
+      .send_req         (client_req[HSL_FLT_PORT_GC_SEND]),
+      .send_addr        (client_addr[HSL_FLT_PORT_GC_SEND*GA+:GA]),
+      .send_gnt         (client_gnt[HSL_FLT_PORT_GC_SEND]),
+      .send_rvalid      (client_rvalid[HSL_FLT_PORT_GC_SEND]),
+      .result_req       (client_req[HSL_FLT_PORT_GC_RESULT]),
+      .result_addr      (client_addr[HSL_FLT_PORT_GC_RESULT*GA+:GA]),
+      .result_wdata     (client_wdata[HSL_FLT_PORT_GC_RESULT*HSL_DATA_W+:HSL_DATA_W]),
+      .result_gnt       (client_gnt[HSL_FLT_PORT_GC_RESULT]),
       .glb_rdata        (glb_rdata)
   );
 
-  assign client_we[FLT_PORT_GC_SEND] = 1'b0;
-  assign client_we[FLT_PORT_GC_RESULT] = 1'b1;
-  assign client_wdata[FLT_PORT_GC_SEND*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
+  assign client_we[HSL_FLT_PORT_GC_SEND] = 1'b0;
+  assign client_we[HSL_FLT_PORT_GC_RESULT] = 1'b1;
+  assign client_wdata[HSL_FLT_PORT_GC_SEND*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // ALIGNMENT ITEMS AND RECORD PATH
   wire                    align_done;
@@ -397,12 +397,12 @@ module hsl_flt #(
       .item_valid   (align_item_valid),
       .item_ready   (seq_flt_item_ready),
       .item         (align_item),
-      .glb_req      (client_req[FLT_PORT_ALIGN]),
-      .glb_we       (client_we[FLT_PORT_ALIGN]),
-      .glb_addr     (client_addr[FLT_PORT_ALIGN*GA+:GA]),
-      .glb_wdata    (client_wdata[FLT_PORT_ALIGN*HSL_DATA_W+:HSL_DATA_W]),
-      .glb_gnt      (client_gnt[FLT_PORT_ALIGN]),
-      .glb_rvalid   (client_rvalid[FLT_PORT_ALIGN]),
+      .glb_req      (client_req[HSL_FLT_PORT_ALIGN]),
+      .glb_we       (client_we[HSL_FLT_PORT_ALIGN]),
+      .glb_addr     (client_addr[HSL_FLT_PORT_ALIGN*GA+:GA]),
+      .glb_wdata    (client_wdata[HSL_FLT_PORT_ALIGN*HSL_DATA_W+:HSL_DATA_W]),
+      .glb_gnt      (client_gnt[HSL_FLT_PORT_ALIGN]),
+      .glb_rvalid   (client_rvalid[HSL_FLT_PORT_ALIGN]),
       .glb_rdata    (glb_rdata)
   );
 
@@ -438,13 +438,13 @@ module hsl_flt #(
       .tbk_flt_pen_valid(tbk_flt_pen_valid),
       .flt_tbk_pen_ready(flt_tbk_pen_ready),
       .tbk_flt_pen      (tbk_flt_pen),
-      .glb_req          (client_req[FLT_PORT_RUNS]),
-      .glb_addr         (client_addr[FLT_PORT_RUNS*GA+:GA]),
-      .glb_wdata        (client_wdata[FLT_PORT_RUNS*HSL_DATA_W+:HSL_DATA_W]),
-      .glb_gnt          (client_gnt[FLT_PORT_RUNS])
+      .glb_req          (client_req[HSL_FLT_PORT_RUNS]),
+      .glb_addr         (client_addr[HSL_FLT_PORT_RUNS*GA+:GA]),
+      .glb_wdata        (client_wdata[HSL_FLT_PORT_RUNS*HSL_DATA_W+:HSL_DATA_W]),
+      .glb_gnt          (client_gnt[HSL_FLT_PORT_RUNS])
   );
 
-  assign client_we[FLT_PORT_RUNS] = 1'b1;
+  assign client_we[HSL_FLT_PORT_RUNS] = 1'b1;
 
   // RECORD HEADER FIELDS
   reg [HSL_RH_W-1:0] fields;
@@ -513,13 +513,13 @@ module hsl_flt #(
       .flt_seq_tile_valid(flt_seq_tile_valid),
       .seq_flt_tile_ready(seq_flt_tile_ready),
       .flt_seq_tile(flt_seq_tile),
-      .glb_req(client_req[FLT_PORT_WB]),
-      .glb_addr(client_addr[FLT_PORT_WB*GA+:GA]),
-      .glb_wdata(client_wdata[FLT_PORT_WB*HSL_DATA_W+:HSL_DATA_W]),
-      .glb_gnt(client_gnt[FLT_PORT_WB])
+      .glb_req(client_req[HSL_FLT_PORT_WB]),
+      .glb_addr(client_addr[HSL_FLT_PORT_WB*GA+:GA]),
+      .glb_wdata(client_wdata[HSL_FLT_PORT_WB*HSL_DATA_W+:HSL_DATA_W]),
+      .glb_gnt(client_gnt[HSL_FLT_PORT_WB])
   );
 
-  assign client_we[FLT_PORT_WB] = 1'b1;
+  assign client_we[HSL_FLT_PORT_WB] = 1'b1;
 
   // DONE
   // Execute and writeback answer on one stream, the execute answer first.

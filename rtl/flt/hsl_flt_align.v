@@ -118,10 +118,10 @@ module hsl_flt_align (
   wire [            2:0] word_next;
   wire [           11:0] word_next_index;
 
-  assign word_pred_valid = word_q[FLT_CW_GPRED_VALID_BIT];
-  assign word_pred = word_q[FLT_CW_GPRED_LSB+:3];
-  assign word_next_valid = word_q[FLT_CW_NEXT_VALID_BIT];
-  assign word_next = word_q[FLT_CW_NEXT_LSB+:3];
+  assign word_pred_valid = word_q[HSL_FLT_CW_GPRED_VALID_BIT];
+  assign word_pred = word_q[HSL_FLT_CW_GPRED_LSB+:3];
+  assign word_next_valid = word_q[HSL_FLT_CW_NEXT_VALID_BIT];
+  assign word_next = word_q[HSL_FLT_CW_NEXT_LSB+:3];
   assign word_next_index = cur_q + 12'd1 + {9'd0, word_next};
 
   // PACKER
@@ -134,7 +134,7 @@ module hsl_flt_align (
 
   genvar e;
   generate
-    for (e = 0; e < FLT_ENTRIES_PER_WORD; e = e + 1) begin : g_pack
+    for (e = 0; e < HSL_FLT_ENTRIES_PER_WORD; e = e + 1) begin : g_pack
       assign pack_next[e*32+:32] = (pack_fill_q[2:0] == e) ? {16'd0, push_vertex} :
           pack_q[e*32+:32];
     end
@@ -150,31 +150,31 @@ module hsl_flt_align (
   assign entry_vertex = entry_word_q[entry_q[1:0]*HSL_PENT_W+HSL_PENT_VERTEX_LSB+:16];
 
   // ANCHOR WALK
-  reg  [          GA-1:0] vertex_table_q;
-  reg  [            23:0] seq_base_q;
-  reg  [            11:0] anchor_q;
-  reg                     anchor_next_valid_q;
-  reg  [            11:0] anchor_next_q;
-  reg  [  HSL_QPOS_W-1:0] prev_q_end_q;
-  reg  [HSL_OFFSET_W-1:0] prev_r_end_q;
-  reg  [  HSL_QPOS_W-1:0] link_q_end_q;
-  reg  [HSL_OFFSET_W-1:0] link_r_end_q;
-  reg                     link_next_valid_q;
-  reg  [            11:0] link_next_q;
+  reg  [            GA-1:0] vertex_table_q;
+  reg  [              23:0] seq_base_q;
+  reg  [              11:0] anchor_q;
+  reg                       anchor_next_valid_q;
+  reg  [              11:0] anchor_next_q;
+  reg  [    HSL_QPOS_W-1:0] prev_q_end_q;
+  reg  [  HSL_OFFSET_W-1:0] prev_r_end_q;
+  reg  [    HSL_QPOS_W-1:0] link_q_end_q;
+  reg  [  HSL_OFFSET_W-1:0] link_r_end_q;
+  reg                       link_next_valid_q;
+  reg  [              11:0] link_next_q;
 
-  wire [  FLT_LINK_W-1:0] link_entry;
-  wire [  FLT_LINK_W-1:0] link_reversed;
-  wire [  HSL_DATA_W-1:0] link_word_reversed;
+  wire [HSL_FLT_LINK_W-1:0] link_entry;
+  wire [HSL_FLT_LINK_W-1:0] link_reversed;
+  wire [    HSL_DATA_W-1:0] link_word_reversed;
 
-  assign link_entry = word_q[anchor_q[1:0]*FLT_LINK_W+:FLT_LINK_W];
+  assign link_entry = word_q[anchor_q[1:0]*HSL_FLT_LINK_W+:HSL_FLT_LINK_W];
   assign link_reversed = {
-    link_entry[FLT_LINK_W-1:FLT_LINK_R_END_LSB], 3'd0, anchor_next_q, anchor_next_valid_q
+    link_entry[HSL_FLT_LINK_W-1:HSL_FLT_LINK_R_END_LSB], 3'd0, anchor_next_q, anchor_next_valid_q
   };
 
   generate
-    for (e = 0; e < FLT_LINKS_PER_WORD; e = e + 1) begin : g_link
-      assign link_word_reversed[e*FLT_LINK_W+:FLT_LINK_W] = (anchor_q[1:0] == e) ?
-          link_reversed : word_q[e*FLT_LINK_W+:FLT_LINK_W];
+    for (e = 0; e < HSL_FLT_LINKS_PER_WORD; e = e + 1) begin : g_link
+      assign link_word_reversed[e*HSL_FLT_LINK_W+:HSL_FLT_LINK_W] = (anchor_q[1:0] == e) ?
+          link_reversed : word_q[e*HSL_FLT_LINK_W+:HSL_FLT_LINK_W];
     end
   endgenerate
 
@@ -196,8 +196,8 @@ module hsl_flt_align (
   assign chain_end_anchor = word_q[HSL_CHAIN_END_ANCHOR_LSB+:12];
   assign next_q_start = next_word_q[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
   assign bridge_gap = next_q_start - chain_q_end;
-  assign next_bridge_addr = next_word_q[FLT_CW_BRIDGE_ADDR_LSB+:GA];
-  assign next_bridge_dist = next_word_q[FLT_CW_BRIDGE_DIST_LSB+:HSL_DIST_W];
+  assign next_bridge_addr = next_word_q[HSL_FLT_CW_BRIDGE_ADDR_LSB+:GA];
+  assign next_bridge_dist = next_word_q[HSL_FLT_CW_BRIDGE_DIST_LSB+:HSL_DIST_W];
 
   // MAPPING QUALITY
   wire                  mapq_valid;
@@ -421,13 +421,13 @@ module hsl_flt_align (
         end
         AL_SCAN_WAIT: begin
           if (glb_rvalid) begin
-            if (!glb_rdata[FLT_CW_ON_BEST_BIT] && (!second_valid_q || ($signed(
-                    glb_rdata[FLT_CW_G_LSB+:HSL_SCORE_W]
+            if (!glb_rdata[HSL_FLT_CW_ON_BEST_BIT] && (!second_valid_q || ($signed(
+                    glb_rdata[HSL_FLT_CW_G_LSB+:HSL_SCORE_W]
                 ) > $signed(
                     second_work_q
                 )))) begin
               second_valid_q <= 1'b1;
-              second_work_q  <= glb_rdata[FLT_CW_G_LSB+:HSL_SCORE_W];
+              second_work_q  <= glb_rdata[HSL_FLT_CW_G_LSB+:HSL_SCORE_W];
             end
             scan_q  <= scan_q + 13'd1;
             state_q <= AL_SCAN;
@@ -454,14 +454,14 @@ module hsl_flt_align (
         AL_PATH_WAIT: begin
           if (glb_rvalid) begin
             word_q <= glb_rdata;
-            if (glb_rdata[FLT_CW_NEXT_VALID_BIT]) begin
-              cur_q <= cur_q + 12'd1 + {9'd0, glb_rdata[FLT_CW_NEXT_LSB+:3]};
+            if (glb_rdata[HSL_FLT_CW_NEXT_VALID_BIT]) begin
+              cur_q <= cur_q + 12'd1 + {9'd0, glb_rdata[HSL_FLT_CW_NEXT_LSB+:3]};
               return_q <= AL_BRIDGE;
             end else begin
               return_q <= AL_HEADER;
             end
             state_q <= (pack_fill_q == 4'd7) ? AL_PACK_WRITE :
-                (glb_rdata[FLT_CW_NEXT_VALID_BIT] ? AL_BRIDGE : AL_HEADER);
+                (glb_rdata[HSL_FLT_CW_NEXT_VALID_BIT] ? AL_BRIDGE : AL_HEADER);
           end
         end
         AL_BRIDGE: begin
@@ -473,7 +473,7 @@ module hsl_flt_align (
         AL_BRIDGE_WAIT: begin
           if (glb_rvalid) begin
             if (entry_q == 9'd0) begin
-              bridge_addr_q <= glb_rdata[FLT_CW_BRIDGE_ADDR_LSB+:GA];
+              bridge_addr_q <= glb_rdata[HSL_FLT_CW_BRIDGE_ADDR_LSB+:GA];
               entry_q       <= 9'd1;
               state_q       <= AL_BRIDGE;
             end else begin
@@ -591,8 +591,8 @@ module hsl_flt_align (
           if (glb_gnt) begin
             anchor_next_valid_q <= 1'b1;
             anchor_next_q       <= anchor_q;
-            if (link_entry[FLT_LINK_PRED_VALID_BIT]) begin
-              anchor_q <= link_entry[FLT_LINK_PRED_LSB+:12];
+            if (link_entry[HSL_FLT_LINK_PRED_VALID_BIT]) begin
+              anchor_q <= link_entry[HSL_FLT_LINK_PRED_LSB+:12];
               state_q  <= AL_REVERSE;
             end else begin
               word_q  <= next_word_q;
@@ -607,10 +607,10 @@ module hsl_flt_align (
         end
         AL_FORWARD_WAIT: begin
           if (glb_rvalid) begin
-            link_q_end_q <= glb_rdata[anchor_q[1:0]*FLT_LINK_W+FLT_LINK_Q_END_LSB+:HSL_QPOS_W];
-            link_r_end_q <= glb_rdata[anchor_q[1:0]*FLT_LINK_W+FLT_LINK_R_END_LSB+:HSL_OFFSET_W];
-            link_next_valid_q <= glb_rdata[anchor_q[1:0]*FLT_LINK_W+FLT_LINK_PRED_VALID_BIT];
-            link_next_q <= glb_rdata[anchor_q[1:0]*FLT_LINK_W+FLT_LINK_PRED_LSB+:12];
+            link_q_end_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_Q_END_LSB+:HSL_QPOS_W];
+            link_r_end_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W];
+            link_next_valid_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_PRED_VALID_BIT];
+            link_next_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_PRED_LSB+:12];
             state_q <= AL_ITEM;
           end
         end
@@ -693,9 +693,9 @@ module hsl_flt_align (
         we = 1'b1;
         addr = chain_base + {4'd0, cur_q};
         wdata = word_q;
-        wdata[FLT_CW_NEXT_VALID_BIT] = next_valid_q;
-        wdata[FLT_CW_NEXT_LSB+:3] = next_q;
-        wdata[FLT_CW_ON_BEST_BIT] = 1'b1;
+        wdata[HSL_FLT_CW_NEXT_VALID_BIT] = next_valid_q;
+        wdata[HSL_FLT_CW_NEXT_LSB+:3] = next_q;
+        wdata[HSL_FLT_CW_ON_BEST_BIT] = 1'b1;
       end
       AL_SCAN: begin
         req  = (scan_q != chain_count);

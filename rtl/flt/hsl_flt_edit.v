@@ -77,12 +77,12 @@ module hsl_flt_edit #(
   wire [           4:0] block_rows;
   wire [           4:0] rows_left;
 
-  assign pair_paths = pair_word_q[FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
-  assign pair_first = pair_word_q[FLT_PW_REC_ADDR_LSB+:GA];
-  assign pair_q_end_a = pair_word_q[FLT_PW_Q_END_A_LSB+:HSL_QPOS_W];
-  assign pair_gap = pair_word_q[FLT_PW_GAP_LSB+:HSL_QPOS_W];
-  assign pair_first_row = pair_word_q[FLT_PW_FIRST_ROW_LSB+:HSL_ROW_ID_W];
-  assign pair_bubble = pair_word_q[FLT_PW_BUBBLE_BIT];
+  assign pair_paths = pair_word_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
+  assign pair_first = pair_word_q[HSL_FLT_PW_REC_ADDR_LSB+:GA];
+  assign pair_q_end_a = pair_word_q[HSL_FLT_PW_Q_END_A_LSB+:HSL_QPOS_W];
+  assign pair_gap = pair_word_q[HSL_FLT_PW_GAP_LSB+:HSL_QPOS_W];
+  assign pair_first_row = pair_word_q[HSL_FLT_PW_FIRST_ROW_LSB+:HSL_ROW_ID_W];
+  assign pair_bubble = pair_word_q[HSL_FLT_PW_BUBBLE_BIT];
 
   // A bubble's block runs from its first row to the last row of the array.
   assign rows_left = ROW_COUNT - {1'b0, pair_first_row};
@@ -126,9 +126,9 @@ module hsl_flt_edit #(
         EM_PAIR_WAIT: begin
           if (emit_rvalid) begin
             pair_word_q <= glb_rdata;
-            record_q    <= glb_rdata[FLT_PW_REC_ADDR_LSB+:GA];
+            record_q    <= glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA];
             path_q      <= 6'd0;
-            if (glb_rdata[FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) begin
+            if (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) begin
               em_state_q <= EM_RECORD;
             end else begin
               pair_q     <= pair_q + 16'd1;
@@ -236,11 +236,11 @@ module hsl_flt_edit #(
   wire [           4:0] best_rank;
   reg                   better;
 
-  assign best_valid = ed_word_q[FLT_PW_BEST_VALID_BIT];
-  assign best_overflow = ed_word_q[FLT_PW_BEST_OVERFLOW_BIT];
-  assign best_edit = ed_word_q[FLT_PW_BEST_EDIT_LSB+:16];
-  assign best_dist = ed_word_q[FLT_PW_BEST_DIST_LSB+:HSL_DIST_W];
-  assign best_rank = ed_word_q[FLT_PW_BEST_RANK_LSB+:5];
+  assign best_valid = ed_word_q[HSL_FLT_PW_BEST_VALID_BIT];
+  assign best_overflow = ed_word_q[HSL_FLT_PW_BEST_OVERFLOW_BIT];
+  assign best_edit = ed_word_q[HSL_FLT_PW_BEST_EDIT_LSB+:16];
+  assign best_dist = ed_word_q[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W];
+  assign best_rank = ed_word_q[HSL_FLT_PW_BEST_RANK_LSB+:5];
 
   // Bridge order: no overflow, smaller edit distance, shorter path, lower rank.
   always @(*) begin
@@ -292,7 +292,7 @@ module hsl_flt_edit #(
         RS_PAIR_WAIT: begin
           if (result_rvalid) begin
             ed_word_q   <= glb_rdata;
-            ed_record_q <= glb_rdata[FLT_PW_REC_ADDR_LSB+:GA] + {4'd0, ed_offset_q};
+            ed_record_q <= glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA] + {4'd0, ed_offset_q};
             rs_state_q  <= RS_RECORD;
           end
         end
@@ -309,12 +309,12 @@ module hsl_flt_edit #(
         end
         RS_COMPARE: begin
           if (better) begin
-            ed_word_q[FLT_PW_BEST_VALID_BIT] <= 1'b1;
-            ed_word_q[FLT_PW_BEST_OVERFLOW_BIT] <= ed_overflow_q;
-            ed_word_q[FLT_PW_BEST_EDIT_LSB+:16] <= ed_dist_q;
-            ed_word_q[FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] <= ed_path_dist_q;
-            ed_word_q[FLT_PW_BEST_RANK_LSB+:5] <= ed_rank_q;
-            ed_word_q[FLT_PW_BEST_ADDR_LSB+:GA] <= ed_record_q;
+            ed_word_q[HSL_FLT_PW_BEST_VALID_BIT] <= 1'b1;
+            ed_word_q[HSL_FLT_PW_BEST_OVERFLOW_BIT] <= ed_overflow_q;
+            ed_word_q[HSL_FLT_PW_BEST_EDIT_LSB+:16] <= ed_dist_q;
+            ed_word_q[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] <= ed_path_dist_q;
+            ed_word_q[HSL_FLT_PW_BEST_RANK_LSB+:5] <= ed_rank_q;
+            ed_word_q[HSL_FLT_PW_BEST_ADDR_LSB+:GA] <= ed_record_q;
           end
           rs_state_q <= RS_WRITE;
         end

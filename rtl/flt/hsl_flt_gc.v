@@ -91,14 +91,14 @@ module hsl_flt_gc (
   wire [      HSL_QPOS_W:0] diff_abs;
   wire [              15:0] peek_d;
 
-  assign peek_a = peek_q[FLT_PW_A_LSB+:12];
-  assign peek_b = peek_q[FLT_PW_B_LSB+:12];
-  assign peek_paths = peek_q[FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
-  assign peek_best = (peek_paths > 6'd1) && peek_q[FLT_PW_BEST_VALID_BIT];
-  assign peek_dr = peek_best ? peek_q[FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] :
-      peek_q[FLT_PW_DIST_LSB+:HSL_DIST_W];
-  assign peek_addr = peek_best ? peek_q[FLT_PW_BEST_ADDR_LSB+:GA] : peek_q[FLT_PW_REC_ADDR_LSB+:GA];
-  assign peek_gap = peek_q[FLT_PW_GAP_LSB+:HSL_QPOS_W];
+  assign peek_a = peek_q[HSL_FLT_PW_A_LSB+:12];
+  assign peek_b = peek_q[HSL_FLT_PW_B_LSB+:12];
+  assign peek_paths = peek_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
+  assign peek_best = (peek_paths > 6'd1) && peek_q[HSL_FLT_PW_BEST_VALID_BIT];
+  assign peek_dr = peek_best ? peek_q[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] :
+      peek_q[HSL_FLT_PW_DIST_LSB+:HSL_DIST_W];
+  assign peek_addr = peek_best ? peek_q[HSL_FLT_PW_BEST_ADDR_LSB+:GA] : peek_q[HSL_FLT_PW_REC_ADDR_LSB+:GA];
+  assign peek_gap = peek_q[HSL_FLT_PW_GAP_LSB+:HSL_QPOS_W];
   assign peek_slot_full = peek_b - peek_a - 12'd1;
   assign peek_slot = peek_slot_full[2:0];
 
@@ -264,7 +264,7 @@ module hsl_flt_gc (
   assign result_req = gcr_here && !pend_marker;
   assign result_addr = chain_base + {4'd0, gcr_index};
   assign result_wdata = {
-    {(HSL_DATA_W - FLT_CW_BRIDGE_DIST_LSB - HSL_DIST_W) {1'b0}},
+    {(HSL_DATA_W - HSL_FLT_CW_BRIDGE_DIST_LSB - HSL_DIST_W) {1'b0}},
     gcr_pred_valid ? gcr_bridge : {BRIDGE_W{1'b0}},
     gcr_pred,
     gcr_pred_valid,

@@ -138,27 +138,27 @@ module hsl_flt_lc (
   assign anchor_addr = anchor_base + {3'd0, read_word_q};
 
   // ANCHOR LINKS
-  wire [        AW-1:0] ares_index;
-  wire                  ares_pred_valid;
-  wire [        AW-1:0] ares_pred;
-  wire [FLT_LINK_W-1:0] link_entry;
-  wire [   COORD_W-1:0] ares_coord;
-  wire                  ares_take;
-  wire                  link_flush;
-  wire                  link_fifo_ready;
-  reg  [HSL_DATA_W-1:0] link_word_q;
-  reg  [          12:0] taken_q;
+  wire [            AW-1:0] ares_index;
+  wire                      ares_pred_valid;
+  wire [            AW-1:0] ares_pred;
+  wire [HSL_FLT_LINK_W-1:0] link_entry;
+  wire [       COORD_W-1:0] ares_coord;
+  wire                      ares_take;
+  wire                      link_flush;
+  wire                      link_fifo_ready;
+  reg  [    HSL_DATA_W-1:0] link_word_q;
+  reg  [              12:0] taken_q;
 
   assign ares_index = pea_flt_anchor[HSL_ARES_INDEX_LSB+:AW];
   assign ares_pred_valid = pea_flt_anchor[HSL_ARES_PRED_VALID_BIT];
   assign ares_pred = pea_flt_anchor[HSL_ARES_PRED_LSB+:AW];
   assign ares_coord = ares_index[0] ? ahead_word[COORD_W+:COORD_W] : ahead_word[0+:COORD_W];
 
-  assign link_entry[FLT_LINK_PRED_VALID_BIT] = ares_pred_valid;
-  assign link_entry[FLT_LINK_PRED_LSB+:AW] = ares_pred;
-  assign link_entry[FLT_LINK_PRED_LSB+AW+:FLT_LINK_R_END_LSB-FLT_LINK_PRED_LSB-AW] = 3'd0;
-  assign link_entry[FLT_LINK_R_END_LSB+:HSL_OFFSET_W] = ares_coord[0+:HSL_OFFSET_W];
-  assign link_entry[FLT_LINK_Q_END_LSB+:HSL_QPOS_W] = ares_coord[HSL_OFFSET_W+:HSL_QPOS_W];
+  assign link_entry[HSL_FLT_LINK_PRED_VALID_BIT] = ares_pred_valid;
+  assign link_entry[HSL_FLT_LINK_PRED_LSB+:AW] = ares_pred;
+  assign link_entry[HSL_FLT_LINK_PRED_LSB+AW+:HSL_FLT_LINK_R_END_LSB-HSL_FLT_LINK_PRED_LSB-AW] = 3'd0;
+  assign link_entry[HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W] = ares_coord[0+:HSL_OFFSET_W];
+  assign link_entry[HSL_FLT_LINK_Q_END_LSB+:HSL_QPOS_W] = ares_coord[HSL_OFFSET_W+:HSL_QPOS_W];
 
   assign link_flush = (ares_index[1:0] == 2'd3) || ({1'b0, ares_index} == anchors - 13'd1);
   assign ares_take = pea_flt_anchor_valid && ahead_valid && (link_fifo_ready || !link_flush);
@@ -168,9 +168,9 @@ module hsl_flt_lc (
   wire [HSL_DATA_W-1:0] link_word_next;
   genvar slot;
   generate
-    for (slot = 0; slot < FLT_LINKS_PER_WORD; slot = slot + 1) begin : g_link_slot
-      assign link_word_next[slot*FLT_LINK_W+:FLT_LINK_W] = (ares_index[1:0] == slot) ?
-          link_entry : link_word_q[slot*FLT_LINK_W+:FLT_LINK_W];
+    for (slot = 0; slot < HSL_FLT_LINKS_PER_WORD; slot = slot + 1) begin : g_link_slot
+      assign link_word_next[slot*HSL_FLT_LINK_W+:HSL_FLT_LINK_W] = (ares_index[1:0] == slot) ?
+          link_entry : link_word_q[slot*HSL_FLT_LINK_W+:HSL_FLT_LINK_W];
     end
   endgenerate
 
@@ -357,7 +357,7 @@ module hsl_flt_lc (
   assign flt_gpf_pair_ready = pair_fifo_ready;
 
   assign pair_word = {
-    {(HSL_DATA_W - FLT_PW_GAP_LSB - HSL_QPOS_W) {1'b0}},
+    {(HSL_DATA_W - HSL_FLT_PW_GAP_LSB - HSL_QPOS_W) {1'b0}},
     pair_gap,
     pair_q_end_a,
     gpf_flt_pair[HSL_PAIR_DIST_LSB+:HSL_DIST_W],

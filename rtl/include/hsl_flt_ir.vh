@@ -1,55 +1,55 @@
 // Layouts of the filter's own tables in the lower half of the IR half.
 
 // ANCHOR LINK (8 B, four per word)
-localparam integer FLT_LINK_W = 64;
-localparam integer FLT_LINK_PRED_VALID_BIT = 0;
-localparam integer FLT_LINK_PRED_LSB = 1;
-localparam integer FLT_LINK_R_END_LSB = 16;
-localparam integer FLT_LINK_Q_END_LSB = 32;
-localparam integer FLT_LINKS_PER_WORD = 4;
+localparam integer HSL_FLT_LINK_W = 64;
+localparam integer HSL_FLT_LINK_PRED_VALID_BIT = 0;
+localparam integer HSL_FLT_LINK_PRED_LSB = 1;
+localparam integer HSL_FLT_LINK_R_END_LSB = 16;
+localparam integer HSL_FLT_LINK_Q_END_LSB = 32;
+localparam integer HSL_FLT_LINKS_PER_WORD = 4;
 
 // CHAIN WORD (local chain, then graph chaining results)
-localparam integer FLT_CW_G_LSB = 161;
-localparam integer FLT_CW_GPRED_VALID_BIT = 185;
-localparam integer FLT_CW_GPRED_LSB = 186;
-localparam integer FLT_CW_BRIDGE_ADDR_LSB = 189;
-localparam integer FLT_CW_BRIDGE_DIST_LSB = 205;
-localparam integer FLT_CW_NEXT_VALID_BIT = 225;
-localparam integer FLT_CW_NEXT_LSB = 226;
-localparam integer FLT_CW_ON_BEST_BIT = 229;
+localparam integer HSL_FLT_CW_G_LSB = 161;
+localparam integer HSL_FLT_CW_GPRED_VALID_BIT = 185;
+localparam integer HSL_FLT_CW_GPRED_LSB = 186;
+localparam integer HSL_FLT_CW_BRIDGE_ADDR_LSB = 189;
+localparam integer HSL_FLT_CW_BRIDGE_DIST_LSB = 205;
+localparam integer HSL_FLT_CW_NEXT_VALID_BIT = 225;
+localparam integer HSL_FLT_CW_NEXT_LSB = 226;
+localparam integer HSL_FLT_CW_ON_BEST_BIT = 229;
 
 // PAIR WORD
-localparam integer FLT_PW_A_LSB = 0;
-localparam integer FLT_PW_B_LSB = 12;
-localparam integer FLT_PW_PATHS_LSB = 24;
-localparam integer FLT_PW_TRUNC_BIT = 30;
-localparam integer FLT_PW_BUBBLE_BIT = 31;
-localparam integer FLT_PW_FIRST_ROW_LSB = 32;
-localparam integer FLT_PW_REC_ADDR_LSB = 36;
-localparam integer FLT_PW_DIST_LSB = 52;
-localparam integer FLT_PW_Q_END_A_LSB = 72;
-localparam integer FLT_PW_GAP_LSB = 104;
-localparam integer FLT_PW_BEST_VALID_BIT = 136;
-localparam integer FLT_PW_BEST_OVERFLOW_BIT = 137;
-localparam integer FLT_PW_BEST_EDIT_LSB = 138;
-localparam integer FLT_PW_BEST_DIST_LSB = 154;
-localparam integer FLT_PW_BEST_RANK_LSB = 174;
-localparam integer FLT_PW_BEST_ADDR_LSB = 179;
+localparam integer HSL_FLT_PW_A_LSB = 0;
+localparam integer HSL_FLT_PW_B_LSB = 12;
+localparam integer HSL_FLT_PW_PATHS_LSB = 24;
+localparam integer HSL_FLT_PW_TRUNC_BIT = 30;
+localparam integer HSL_FLT_PW_BUBBLE_BIT = 31;
+localparam integer HSL_FLT_PW_FIRST_ROW_LSB = 32;
+localparam integer HSL_FLT_PW_REC_ADDR_LSB = 36;
+localparam integer HSL_FLT_PW_DIST_LSB = 52;
+localparam integer HSL_FLT_PW_Q_END_A_LSB = 72;
+localparam integer HSL_FLT_PW_GAP_LSB = 104;
+localparam integer HSL_FLT_PW_BEST_VALID_BIT = 136;
+localparam integer HSL_FLT_PW_BEST_OVERFLOW_BIT = 137;
+localparam integer HSL_FLT_PW_BEST_EDIT_LSB = 138;
+localparam integer HSL_FLT_PW_BEST_DIST_LSB = 154;
+localparam integer HSL_FLT_PW_BEST_RANK_LSB = 174;
+localparam integer HSL_FLT_PW_BEST_ADDR_LSB = 179;
 
 // RECORD AREA
-localparam integer FLT_HEADER_WORDS = 2;
-localparam integer FLT_ENTRIES_PER_WORD = 8;
+localparam integer HSL_FLT_HEADER_WORDS = 2;
+localparam integer HSL_FLT_ENTRIES_PER_WORD = 8;
 
 // BUFFER PORT CLIENTS
-localparam integer FLT_PORT_WB = 0;
-localparam integer FLT_PORT_ANCHOR = 1;
-localparam integer FLT_PORT_LINK = 2;
-localparam integer FLT_PORT_CHAIN = 3;
-localparam integer FLT_PORT_PAIR = 4;
-localparam integer FLT_PORT_EMIT = 5;
-localparam integer FLT_PORT_EDR = 6;
-localparam integer FLT_PORT_GC_SEND = 7;
-localparam integer FLT_PORT_GC_RESULT = 8;
-localparam integer FLT_PORT_ALIGN = 9;
-localparam integer FLT_PORT_RUNS = 10;
-localparam integer FLT_PORTS = 11;
+localparam integer HSL_FLT_PORT_WB = 0;
+localparam integer HSL_FLT_PORT_ANCHOR = 1;
+localparam integer HSL_FLT_PORT_LINK = 2;
+localparam integer HSL_FLT_PORT_CHAIN = 3;
+localparam integer HSL_FLT_PORT_PAIR = 4;
+localparam integer HSL_FLT_PORT_EMIT = 5;
+localparam integer HSL_FLT_PORT_EDR = 6;
+localparam integer HSL_FLT_PORT_GC_SEND = 7;
+localparam integer HSL_FLT_PORT_GC_RESULT = 8;
+localparam integer HSL_FLT_PORT_ALIGN = 9;
+localparam integer HSL_FLT_PORT_RUNS = 10;
+localparam integer HSL_FLT_PORTS = 11;

@@ -78,7 +78,6 @@ module hsl_pea_chain #(
   localparam integer PICK = FOLD_FIRST + TREE_LEVELS;
   localparam integer HIST = FAR + TREE_LEVELS + 1;
   localparam integer GC_SLOTS = HSL_KGC_MAX;
-  localparam integer TAG_W = TREE_LEVELS;
   localparam integer DRAIN_W = 5;
   localparam integer DRAIN_COUNT = FINAL + 1;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN_COUNT[DRAIN_W-1:0];

@@ -65,10 +65,10 @@ module hsl_top #(
     output wire irq
 );
 
-`include "hsl_defs.vh"
-`include "hsl_formats.vh"
-`include "hsl_if.vh"
-`include "hsl_regs.vh"
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+  `include "hsl_regs.vh"
 
   localparam integer WINDOW = HSL_PE_PER_ROW * ROWS;
   localparam integer NP = HSL_GLB_PORTS;
@@ -85,187 +85,190 @@ module hsl_top #(
   );
 
   // JOB CONTEXTS
-  wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
-  wire [         HSL_NUM_SLOTS-1:0] cmd_job_live;
-  wire                              cmd_seq_job_valid;
-  wire                              seq_cmd_job_ready;
-  wire [            HSL_SLOT_W-1:0] cmd_seq_job_slot;
-  wire [         HSL_NUM_SLOTS-1:0] cmd_seq_abort;
-  wire                              seq_cmd_tile_valid;
-  wire                              cmd_seq_tile_ready;
-  wire [            HSL_TRES_W-1:0] seq_cmd_tile;
-  wire                              seq_cmd_job_valid;
-  wire                              cmd_seq_job_done_ready;
-  wire [            HSL_JRES_W-1:0] seq_cmd_job;
+  wire [                  HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  wire [                             HSL_NUM_SLOTS-1:0] cmd_job_live;
+  wire                                                  cmd_seq_job_valid;
+  wire                                                  seq_cmd_job_ready;
+  wire [                                HSL_SLOT_W-1:0] cmd_seq_job_slot;
+  wire [                             HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  wire                                                  seq_cmd_tile_valid;
+  wire                                                  cmd_seq_tile_ready;
+  wire [                                HSL_TRES_W-1:0] seq_cmd_tile;
+  wire                                                  seq_cmd_job_valid;
+  wire                                                  cmd_seq_job_done_ready;
+  wire [                                HSL_JRES_W-1:0] seq_cmd_job;
 
   // DMA CLIENTS
-  wire [ HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_valid;
-  wire [ HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_ready;
-  wire [HSL_DMA_RD_CLIENTS*HSL_DREQ_W-1:0] dma_rd_req;
-  wire [                    1:0] dma_rd_valid;
-  wire [                    1:0] dma_rd_ready;
-  wire [             GD-1:0] dma_rd_data;
-  wire [                    1:0] dma_rd_resp;
-  wire                           dma_rd_last;
-  wire [     HSL_DREQ_TAG_W-1:0] dma_rd_tag;
-  wire [                    1:0] dma_rd_done_valid;
-  wire [                    1:0] dma_rd_done_ready;
-  wire [        HSL_DDONE_W-1:0] dma_rd_done;
-  wire [ HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_valid;
-  wire [ HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_ready;
-  wire [HSL_DMA_WR_CLIENTS*HSL_DREQ_W-1:0] dma_wr_req;
-  wire [             GD-1:0] dma_wr_inline_data;
-  wire [ HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_valid;
-  wire [ HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_ready;
-  wire [        HSL_DDONE_W-1:0] dma_wr_done;
+  wire [                        HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_valid;
+  wire [                        HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_ready;
+  wire [             HSL_DMA_RD_CLIENTS*HSL_DREQ_W-1:0] dma_rd_req;
+  wire [                                           1:0] dma_rd_valid;
+  wire [                                           1:0] dma_rd_ready;
+  wire [                                        GD-1:0] dma_rd_data;
+  wire [                                           1:0] dma_rd_resp;
+  wire                                                  dma_rd_last;
+  wire [                            HSL_DREQ_TAG_W-1:0] dma_rd_tag;
+  wire [                                           1:0] dma_rd_done_valid;
+  wire [                                           1:0] dma_rd_done_ready;
+  wire [                               HSL_DDONE_W-1:0] dma_rd_done;
+  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_valid;
+  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_ready;
+  wire [             HSL_DMA_WR_CLIENTS*HSL_DREQ_W-1:0] dma_wr_req;
+  wire [                                        GD-1:0] dma_wr_inline_data;
+  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_valid;
+  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_ready;
+  wire [                               HSL_DDONE_W-1:0] dma_wr_done;
 
   // GLOBAL BUFFER PORTS
-  wire [     NP-1:0] glb_req;
-  wire [     NP-1:0] glb_we;
-  wire [  NP*GA-1:0] glb_addr;
-  wire [  NP*GD-1:0] glb_wdata;
-  wire [     NP-1:0] glb_gnt;
-  wire [     NP-1:0] glb_rvalid;
-  wire [  NP*GD-1:0] glb_rdata;
+  wire [                                        NP-1:0] glb_req;
+  wire [                                        NP-1:0] glb_we;
+  wire [                                     NP*GA-1:0] glb_addr;
+  wire [                                     NP*GD-1:0] glb_wdata;
+  wire [                                        NP-1:0] glb_gnt;
+  wire [                                        NP-1:0] glb_rvalid;
+  // The fill port only writes, so its read data is left open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                                     NP*GD-1:0] glb_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // EXECUTE CONTROL
-  wire                  seq_pea_cmd_valid;
-  wire                  pea_seq_cmd_ready;
-  wire [HSL_XCMD_W-1:0] seq_xcmd;
-  wire                  pea_seq_done_valid;
-  wire                  seq_pea_done_ready;
-  wire [  HSL_OP_W-1:0] pea_seq_done_op;
-  wire [HSL_MODE_W-1:0] seq_pea_mode;
-  wire                  seq_gpf_cmd_valid;
-  wire                  gpf_seq_cmd_ready;
-  wire                  gpf_seq_done_valid;
-  wire                  seq_gpf_done_ready;
-  wire                  seq_gpf_swap;
-  wire                  seq_flt_cmd_valid;
-  wire                  flt_seq_cmd_ready;
-  wire                  flt_seq_done_valid;
-  wire                  seq_flt_done_ready;
-  wire [  HSL_OP_W-1:0] flt_seq_done_op;
-  wire                  seq_tbk_cmd_valid;
-  wire                  tbk_seq_cmd_ready;
-  wire                  tbk_seq_done_valid;
-  wire                  seq_tbk_done_ready;
+  wire                                                  seq_pea_cmd_valid;
+  wire                                                  pea_seq_cmd_ready;
+  wire [                                HSL_XCMD_W-1:0] seq_xcmd;
+  wire                                                  pea_seq_done_valid;
+  wire                                                  seq_pea_done_ready;
+  wire [                                  HSL_OP_W-1:0] pea_seq_done_op;
+  wire [                                HSL_MODE_W-1:0] seq_pea_mode;
+  wire                                                  seq_gpf_cmd_valid;
+  wire                                                  gpf_seq_cmd_ready;
+  wire                                                  gpf_seq_done_valid;
+  wire                                                  seq_gpf_done_ready;
+  wire                                                  seq_gpf_swap;
+  wire                                                  seq_flt_cmd_valid;
+  wire                                                  flt_seq_cmd_ready;
+  wire                                                  flt_seq_done_valid;
+  wire                                                  seq_flt_done_ready;
+  wire [                                  HSL_OP_W-1:0] flt_seq_done_op;
+  wire                                                  seq_tbk_cmd_valid;
+  wire                                                  tbk_seq_cmd_ready;
+  wire                                                  tbk_seq_done_valid;
+  wire                                                  seq_tbk_done_ready;
 
   // ROW ITEMS AND SEQUENCE BUFFERS
-  wire                  flt_seq_item_valid;
-  wire                  seq_flt_item_ready;
-  wire [HSL_ITEM_W-1:0] flt_seq_item;
-  wire [      ROWS-1:0] seq_pea_item_valid;
-  wire [      ROWS-1:0] pea_seq_item_ready;
-  wire [HSL_ITEM_W-1:0] seq_pea_item;
-  wire [      ROWS-1:0] seq_pea_sbuf_we;
-  wire                  seq_pea_sbuf_path;
-  wire                  seq_pea_sbuf_slot;
-  wire [           3:0] seq_pea_sbuf_addr;
-  wire [        GD-1:0] seq_pea_sbuf_data;
-  wire [      ROWS-1:0] pea_seq_row_busy;
+  wire                                                  flt_seq_item_valid;
+  wire                                                  seq_flt_item_ready;
+  wire [                                HSL_ITEM_W-1:0] flt_seq_item;
+  wire [                                      ROWS-1:0] seq_pea_item_valid;
+  wire [                                      ROWS-1:0] pea_seq_item_ready;
+  wire [                                HSL_ITEM_W-1:0] seq_pea_item;
+  wire [                                      ROWS-1:0] seq_pea_sbuf_we;
+  wire                                                  seq_pea_sbuf_path;
+  wire                                                  seq_pea_sbuf_slot;
+  wire [                                           3:0] seq_pea_sbuf_addr;
+  wire [                                        GD-1:0] seq_pea_sbuf_data;
+  wire [                                      ROWS-1:0] pea_seq_row_busy;
 
   // TILE RESULTS FROM WRITEBACK
-  wire                  flt_seq_tile_valid;
-  wire                  seq_flt_tile_ready;
-  wire [HSL_TRES_W-1:0] flt_seq_tile;
+  wire                                                  flt_seq_tile_valid;
+  wire                                                  seq_flt_tile_ready;
+  wire [                                HSL_TRES_W-1:0] flt_seq_tile;
 
   // RANGE QUERY
-  wire                   pea_rmq_clear;
-  wire                   pea_rmq_upd_valid;
-  wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_upd_index;
-  wire [HSL_SCORE_W-1:0] pea_rmq_upd_score;
-  wire [  HSL_AST_W-1:0] pea_rmq_upd_state;
-  wire                   pea_rmq_qry_valid;
-  wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_index;
-  wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_first;
-  wire                   rmq_pea_res_valid;
-  wire                   rmq_pea_res_found;
-  wire [HSL_ANCHOR_IDX_W-1:0] rmq_pea_res_index;
-  wire [HSL_SCORE_W-1:0] rmq_pea_res_score;
-  wire [  HSL_AST_W-1:0] rmq_pea_res_state;
+  wire                                                  pea_rmq_clear;
+  wire                                                  pea_rmq_upd_valid;
+  wire [                          HSL_ANCHOR_IDX_W-1:0] pea_rmq_upd_index;
+  wire [                               HSL_SCORE_W-1:0] pea_rmq_upd_score;
+  wire [                                 HSL_AST_W-1:0] pea_rmq_upd_state;
+  wire                                                  pea_rmq_qry_valid;
+  wire [                          HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_index;
+  wire [                          HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_first;
+  wire                                                  rmq_pea_res_valid;
+  wire                                                  rmq_pea_res_found;
+  wire [                          HSL_ANCHOR_IDX_W-1:0] rmq_pea_res_index;
+  wire [                               HSL_SCORE_W-1:0] rmq_pea_res_score;
+  wire [                                 HSL_AST_W-1:0] rmq_pea_res_state;
 
   // CHAINING STREAMS
-  wire                   pea_flt_anchor_valid;
-  wire                   flt_pea_anchor_ready;
-  wire [ HSL_ARES_W-1:0] pea_flt_anchor;
-  wire                   pea_flt_chain_valid;
-  wire                   flt_pea_chain_ready;
-  wire [HSL_CHAIN_W-1:0] pea_flt_chain;
-  wire                   pea_flt_lc_last;
-  wire                   flt_pea_gc_valid;
-  wire                   pea_flt_gc_ready;
-  wire [  HSL_GCI_W-1:0] flt_pea_gc;
-  wire                   pea_flt_gcr_valid;
-  wire                   flt_pea_gcr_ready;
-  wire [  HSL_GCR_W-1:0] pea_flt_gcr;
-  wire                   pea_flt_ed_valid;
-  wire                   flt_pea_ed_ready;
-  wire [  HSL_EDR_W-1:0] pea_flt_ed;
+  wire                                                  pea_flt_anchor_valid;
+  wire                                                  flt_pea_anchor_ready;
+  wire [                                HSL_ARES_W-1:0] pea_flt_anchor;
+  wire                                                  pea_flt_chain_valid;
+  wire                                                  flt_pea_chain_ready;
+  wire [                               HSL_CHAIN_W-1:0] pea_flt_chain;
+  wire                                                  pea_flt_lc_last;
+  wire                                                  flt_pea_gc_valid;
+  wire                                                  pea_flt_gc_ready;
+  wire [                                 HSL_GCI_W-1:0] flt_pea_gc;
+  wire                                                  pea_flt_gcr_valid;
+  wire                                                  flt_pea_gcr_ready;
+  wire [                                 HSL_GCR_W-1:0] pea_flt_gcr;
+  wire                                                  pea_flt_ed_valid;
+  wire                                                  flt_pea_ed_ready;
+  wire [                                 HSL_EDR_W-1:0] pea_flt_ed;
 
   // PATH FINDER STREAMS
-  wire                    flt_gpf_chain_valid;
-  wire                    gpf_flt_chain_ready;
-  wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
-  wire                    gpf_flt_pair_valid;
-  wire                    flt_gpf_pair_ready;
-  wire [  HSL_PAIR_W-1:0] gpf_flt_pair;
+  wire                                                  flt_gpf_chain_valid;
+  wire                                                  gpf_flt_chain_ready;
+  wire [                              HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  wire                                                  gpf_flt_pair_valid;
+  wire                                                  flt_gpf_pair_ready;
+  wire [                                HSL_PAIR_W-1:0] gpf_flt_pair;
 
   // SCRATCHPAD
-  wire [           ROWS-1:0] pea_spad_req;
-  wire [           ROWS-1:0] pea_spad_we;
-  wire [         3*ROWS-1:0] pea_spad_region;
-  wire [HSL_SPAD_WORD_ADDR_W*ROWS-1:0] pea_spad_addr;
-  wire [HSL_SPAD_WORD_W*ROWS-1:0] pea_spad_wdata;
-  wire [           ROWS-1:0] spad_pea_gnt;
-  wire [           ROWS-1:0] spad_pea_rvalid;
-  wire [HSL_SPAD_WORD_W*ROWS-1:0] spad_pea_rdata;
-  wire [           ROWS-1:0] pea_spad_alloc_valid;
-  wire [           ROWS-1:0] pea_spad_alloc_first;
-  wire [         8*ROWS-1:0] pea_spad_alloc_words;
-  wire [           ROWS-1:0] spad_pea_alloc_ready;
-  wire [           ROWS-1:0] spad_pea_overflow;
-  wire [HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
-  wire                       tbk_spad_req;
-  wire [   HSL_ROW_ID_W-1:0] tbk_spad_row;
-  wire [                2:0] tbk_spad_region;
-  wire [HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
-  wire                       spad_tbk_rvalid;
-  wire [HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
-  wire                       tbk_spad_free_valid;
-  wire [   HSL_ROW_ID_W-1:0] tbk_spad_free_row;
-  wire [                8:0] tbk_spad_free_words;
+  wire [                                      ROWS-1:0] pea_spad_req;
+  wire [                                      ROWS-1:0] pea_spad_we;
+  wire [                     HSL_SPAD_REGIONS*ROWS-1:0] pea_spad_en;
+  wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_ADDR_W*ROWS-1:0] pea_spad_addr;
+  wire [     HSL_SPAD_REGIONS*HSL_SPAD_WORD_W*ROWS-1:0] pea_spad_wdata;
+  wire [                                      ROWS-1:0] spad_pea_gnt;
+  wire [                                      ROWS-1:0] spad_pea_rvalid;
+  wire [     HSL_SPAD_REGIONS*HSL_SPAD_WORD_W*ROWS-1:0] spad_pea_rdata;
+  wire [                                      ROWS-1:0] pea_spad_alloc_valid;
+  wire [                                      ROWS-1:0] pea_spad_alloc_first;
+  wire [                                    8*ROWS-1:0] pea_spad_alloc_words;
+  wire [                                      ROWS-1:0] spad_pea_alloc_ready;
+  wire [                                      ROWS-1:0] spad_pea_overflow;
+  wire [                 HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
+  wire                                                  tbk_spad_req;
+  wire [                              HSL_ROW_ID_W-1:0] tbk_spad_row;
+  wire [                                           2:0] tbk_spad_region;
+  wire [                      HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
+  wire                                                  spad_tbk_rvalid;
+  wire [                           HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
+  wire                                                  tbk_spad_free_valid;
+  wire [                              HSL_ROW_ID_W-1:0] tbk_spad_free_row;
+  wire [                                           8:0] tbk_spad_free_words;
 
   // TRACEBACK STREAMS
-  wire                  pea_tbk_end_valid;
-  wire                  tbk_pea_end_ready;
-  wire [HSL_AEND_W-1:0] pea_tbk_end;
-  wire                  tbk_flt_run_valid;
-  wire                  flt_tbk_run_ready;
-  wire [HSL_CRUN_W-1:0] tbk_flt_run;
-  wire                  tbk_flt_pen_valid;
-  wire                  flt_tbk_pen_ready;
-  wire [HSL_IPEN_W-1:0] tbk_flt_pen;
+  wire [                                      ROWS-1:0] pea_tbk_end_valid;
+  wire [                                      ROWS-1:0] tbk_pea_end_ready;
+  wire [                           HSL_AEND_W*ROWS-1:0] pea_tbk_end;
+  wire                                                  tbk_flt_run_valid;
+  wire                                                  flt_tbk_run_ready;
+  wire [                                HSL_CRUN_W-1:0] tbk_flt_run;
+  wire                                                  tbk_flt_pen_valid;
+  wire                                                  flt_tbk_pen_ready;
+  wire [                                HSL_IPEN_W-1:0] tbk_flt_pen;
 
   // PERFORMANCE EVENTS
-  wire [HSL_PRF_IDX_W-1:0] cmd_prf_index;
-  wire [              63:0] prf_cmd_value;
-  wire                      cmd_prf_clear;
-  wire                      cmd_prf_freeze;
-  wire                      cmd_prf_job_done;
-  wire                      cmd_prf_cq_full;
-  wire                      dma_prf_rd_beat;
-  wire [   HSL_CLASS_W-1:0] dma_prf_rd_class;
-  wire                      dma_prf_wr_beat;
-  wire [   HSL_CLASS_W-1:0] dma_prf_wr_class;
-  wire                      glb_prf_conflict;
-  wire [          ROWS-1:0] pea_prf_row_busy;
-  wire                      pea_prf_lc_anchor;
-  wire [    HSL_MODE_W-1:0] pea_prf_mode;
-  wire [               8:0] gpf_prf_heap_occ;
-  wire                      gpf_prf_heap_full;
-  wire [               5:0] seq_prf_stall;
-  wire                      seq_prf_tile_done;
+  wire [                             HSL_PRF_IDX_W-1:0] cmd_prf_index;
+  wire [                                          63:0] prf_cmd_value;
+  wire                                                  cmd_prf_clear;
+  wire                                                  cmd_prf_freeze;
+  wire                                                  cmd_prf_job_done;
+  wire                                                  cmd_prf_cq_full;
+  wire                                                  dma_prf_rd_beat;
+  wire [                               HSL_CLASS_W-1:0] dma_prf_rd_class;
+  wire                                                  dma_prf_wr_beat;
+  wire [                               HSL_CLASS_W-1:0] dma_prf_wr_class;
+  wire                                                  glb_prf_conflict;
+  wire [                                      ROWS-1:0] pea_prf_row_busy;
+  wire                                                  pea_prf_lc_anchor;
+  wire [                                HSL_MODE_W-1:0] pea_prf_mode;
+  wire [                                           8:0] gpf_prf_heap_occ;
+  wire                                                  gpf_prf_heap_full;
+  wire [                                           5:0] seq_prf_stall;
+  wire                                                  seq_prf_tile_done;
 
   // COMMAND, REGISTERS AND RINGS
   hsl_cmd #(
@@ -516,21 +519,21 @@ module hsl_top #(
   hsl_rmq #(
       .WINDOW(WINDOW)
   ) u_rmq (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .clear        (pea_rmq_clear),
-      .upd_valid    (pea_rmq_upd_valid),
-      .upd_index    (pea_rmq_upd_index),
-      .upd_score    (pea_rmq_upd_score),
-      .upd_state    (pea_rmq_upd_state),
-      .qry_valid    (pea_rmq_qry_valid),
-      .qry_index    (pea_rmq_qry_index),
-      .qry_first    (pea_rmq_qry_first),
-      .res_valid    (rmq_pea_res_valid),
-      .res_found    (rmq_pea_res_found),
-      .res_index    (rmq_pea_res_index),
-      .res_score    (rmq_pea_res_score),
-      .res_state    (rmq_pea_res_state)
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .clear    (pea_rmq_clear),
+      .upd_valid(pea_rmq_upd_valid),
+      .upd_index(pea_rmq_upd_index),
+      .upd_score(pea_rmq_upd_score),
+      .upd_state(pea_rmq_upd_state),
+      .qry_valid(pea_rmq_qry_valid),
+      .qry_index(pea_rmq_qry_index),
+      .qry_first(pea_rmq_qry_first),
+      .res_valid(rmq_pea_res_valid),
+      .res_found(rmq_pea_res_found),
+      .res_index(rmq_pea_res_index),
+      .res_score(rmq_pea_res_score),
+      .res_state(rmq_pea_res_state)
   );
 
   // PE ARRAY
@@ -594,7 +597,7 @@ module hsl_top #(
       .pea_flt_ed          (pea_flt_ed),
       .pea_spad_req        (pea_spad_req),
       .pea_spad_we         (pea_spad_we),
-      .pea_spad_region     (pea_spad_region),
+      .pea_spad_en         (pea_spad_en),
       .pea_spad_addr       (pea_spad_addr),
       .pea_spad_wdata      (pea_spad_wdata),
       .spad_pea_gnt        (spad_pea_gnt),
@@ -622,7 +625,7 @@ module hsl_top #(
       .rst_n               (rst_sync_n),
       .pea_spad_req        (pea_spad_req),
       .pea_spad_we         (pea_spad_we),
-      .pea_spad_region     (pea_spad_region),
+      .pea_spad_en         (pea_spad_en),
       .pea_spad_addr       (pea_spad_addr),
       .pea_spad_wdata      (pea_spad_wdata),
       .spad_pea_gnt        (spad_pea_gnt),
@@ -690,6 +693,7 @@ module hsl_top #(
       .pea_tbk_end_valid  (pea_tbk_end_valid),
       .tbk_pea_end_ready  (tbk_pea_end_ready),
       .pea_tbk_end        (pea_tbk_end),
+      .pea_tbk_row_busy   (pea_seq_row_busy),
       .tbk_spad_req       (tbk_spad_req),
       .tbk_spad_row       (tbk_spad_row),
       .tbk_spad_region    (tbk_spad_region),
@@ -712,62 +716,62 @@ module hsl_top #(
       .ROWS     (ROWS),
       .GLB_ROW_W(GLB_ROW_W)
   ) u_flt (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .cmd_job_ctx         (cmd_job_ctx),
-      .seq_xcmd            (seq_xcmd),
-      .seq_flt_cmd_valid   (seq_flt_cmd_valid),
-      .flt_seq_cmd_ready   (flt_seq_cmd_ready),
-      .flt_seq_done_valid  (flt_seq_done_valid),
-      .seq_flt_done_ready  (seq_flt_done_ready),
-      .flt_seq_done_op     (flt_seq_done_op),
-      .flt_seq_item_valid  (flt_seq_item_valid),
-      .seq_flt_item_ready  (seq_flt_item_ready),
-      .flt_seq_item        (flt_seq_item),
-      .flt_seq_tile_valid  (flt_seq_tile_valid),
-      .seq_flt_tile_ready  (seq_flt_tile_ready),
-      .flt_seq_tile        (flt_seq_tile),
-      .pea_flt_anchor_valid(pea_flt_anchor_valid),
-      .flt_pea_anchor_ready(flt_pea_anchor_ready),
-      .pea_flt_anchor      (pea_flt_anchor),
-      .pea_flt_chain_valid (pea_flt_chain_valid),
-      .flt_pea_chain_ready (flt_pea_chain_ready),
-      .pea_flt_chain       (pea_flt_chain),
-      .pea_flt_lc_last     (pea_flt_lc_last),
-      .flt_pea_gc_valid    (flt_pea_gc_valid),
-      .pea_flt_gc_ready    (pea_flt_gc_ready),
-      .flt_pea_gc          (flt_pea_gc),
-      .pea_flt_gcr_valid   (pea_flt_gcr_valid),
-      .flt_pea_gcr_ready   (flt_pea_gcr_ready),
-      .pea_flt_gcr         (pea_flt_gcr),
-      .pea_flt_ed_valid    (pea_flt_ed_valid),
-      .flt_pea_ed_ready    (flt_pea_ed_ready),
-      .pea_flt_ed          (pea_flt_ed),
-      .flt_gpf_chain_valid (flt_gpf_chain_valid),
-      .gpf_flt_chain_ready (gpf_flt_chain_ready),
-      .flt_gpf_chain       (flt_gpf_chain),
-      .gpf_flt_pair_valid  (gpf_flt_pair_valid),
-      .flt_gpf_pair_ready  (flt_gpf_pair_ready),
-      .gpf_flt_pair        (gpf_flt_pair),
-      .tbk_flt_run_valid   (tbk_flt_run_valid),
-      .flt_tbk_run_ready   (flt_tbk_run_ready),
-      .tbk_flt_run         (tbk_flt_run),
-      .tbk_flt_pen_valid   (tbk_flt_pen_valid),
-      .flt_tbk_pen_ready   (flt_tbk_pen_ready),
-      .tbk_flt_pen         (tbk_flt_pen),
-      .glb_req             (glb_req[HSL_GLB_PORT_TBK_FLT]),
-      .glb_we              (glb_we[HSL_GLB_PORT_TBK_FLT]),
-      .glb_addr            (glb_addr[HSL_GLB_PORT_TBK_FLT*GA+:GA]),
-      .glb_wdata           (glb_wdata[HSL_GLB_PORT_TBK_FLT*GD+:GD]),
-      .glb_gnt             (glb_gnt[HSL_GLB_PORT_TBK_FLT]),
-      .glb_rvalid          (glb_rvalid[HSL_GLB_PORT_TBK_FLT]),
-      .glb_rdata           (glb_rdata[HSL_GLB_PORT_TBK_FLT*GD+:GD]),
-      .flt_dma_wr_req_valid(dma_wr_req_valid[HSL_DMA_WR_RECORD]),
-      .dma_flt_wr_req_ready(dma_wr_req_ready[HSL_DMA_WR_RECORD]),
-      .flt_dma_wr_req      (dma_wr_req[HSL_DMA_WR_RECORD*HSL_DREQ_W+:HSL_DREQ_W]),
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .cmd_job_ctx          (cmd_job_ctx),
+      .seq_xcmd             (seq_xcmd),
+      .seq_flt_cmd_valid    (seq_flt_cmd_valid),
+      .flt_seq_cmd_ready    (flt_seq_cmd_ready),
+      .flt_seq_done_valid   (flt_seq_done_valid),
+      .seq_flt_done_ready   (seq_flt_done_ready),
+      .flt_seq_done_op      (flt_seq_done_op),
+      .flt_seq_item_valid   (flt_seq_item_valid),
+      .seq_flt_item_ready   (seq_flt_item_ready),
+      .flt_seq_item         (flt_seq_item),
+      .flt_seq_tile_valid   (flt_seq_tile_valid),
+      .seq_flt_tile_ready   (seq_flt_tile_ready),
+      .flt_seq_tile         (flt_seq_tile),
+      .pea_flt_anchor_valid (pea_flt_anchor_valid),
+      .flt_pea_anchor_ready (flt_pea_anchor_ready),
+      .pea_flt_anchor       (pea_flt_anchor),
+      .pea_flt_chain_valid  (pea_flt_chain_valid),
+      .flt_pea_chain_ready  (flt_pea_chain_ready),
+      .pea_flt_chain        (pea_flt_chain),
+      .pea_flt_lc_last      (pea_flt_lc_last),
+      .flt_pea_gc_valid     (flt_pea_gc_valid),
+      .pea_flt_gc_ready     (pea_flt_gc_ready),
+      .flt_pea_gc           (flt_pea_gc),
+      .pea_flt_gcr_valid    (pea_flt_gcr_valid),
+      .flt_pea_gcr_ready    (flt_pea_gcr_ready),
+      .pea_flt_gcr          (pea_flt_gcr),
+      .pea_flt_ed_valid     (pea_flt_ed_valid),
+      .flt_pea_ed_ready     (flt_pea_ed_ready),
+      .pea_flt_ed           (pea_flt_ed),
+      .flt_gpf_chain_valid  (flt_gpf_chain_valid),
+      .gpf_flt_chain_ready  (gpf_flt_chain_ready),
+      .flt_gpf_chain        (flt_gpf_chain),
+      .gpf_flt_pair_valid   (gpf_flt_pair_valid),
+      .flt_gpf_pair_ready   (flt_gpf_pair_ready),
+      .gpf_flt_pair         (gpf_flt_pair),
+      .tbk_flt_run_valid    (tbk_flt_run_valid),
+      .flt_tbk_run_ready    (flt_tbk_run_ready),
+      .tbk_flt_run          (tbk_flt_run),
+      .tbk_flt_pen_valid    (tbk_flt_pen_valid),
+      .flt_tbk_pen_ready    (flt_tbk_pen_ready),
+      .tbk_flt_pen          (tbk_flt_pen),
+      .glb_req              (glb_req[HSL_GLB_PORT_TBK_FLT]),
+      .glb_we               (glb_we[HSL_GLB_PORT_TBK_FLT]),
+      .glb_addr             (glb_addr[HSL_GLB_PORT_TBK_FLT*GA+:GA]),
+      .glb_wdata            (glb_wdata[HSL_GLB_PORT_TBK_FLT*GD+:GD]),
+      .glb_gnt              (glb_gnt[HSL_GLB_PORT_TBK_FLT]),
+      .glb_rvalid           (glb_rvalid[HSL_GLB_PORT_TBK_FLT]),
+      .glb_rdata            (glb_rdata[HSL_GLB_PORT_TBK_FLT*GD+:GD]),
+      .flt_dma_wr_req_valid (dma_wr_req_valid[HSL_DMA_WR_RECORD]),
+      .dma_flt_wr_req_ready (dma_wr_req_ready[HSL_DMA_WR_RECORD]),
+      .flt_dma_wr_req       (dma_wr_req[HSL_DMA_WR_RECORD*HSL_DREQ_W+:HSL_DREQ_W]),
       .dma_flt_wr_done_valid(dma_wr_done_valid[HSL_DMA_WR_RECORD]),
       .flt_dma_wr_done_ready(dma_wr_done_ready[HSL_DMA_WR_RECORD]),
-      .dma_wr_done         (dma_wr_done)
+      .dma_wr_done          (dma_wr_done)
   );
 
   // PERFORMANCE COUNTERS

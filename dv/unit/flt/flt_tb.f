@@ -1,5 +1,4 @@
 +incdir+rtl/include
-+incdir+rtl/flt
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
 rtl/common/hsl_ram_1p.v
@@ -12,7 +11,9 @@ rtl/flt/hsl_flt_runs.v
 rtl/flt/hsl_flt_align.v
 rtl/flt/hsl_flt_wb.v
 rtl/flt/hsl_flt.v
--f dv/checkers.f
+dv/checkers/hsl_arb_age_chk.sv
+dv/checkers/hsl_fifo_chk.sv
+dv/checkers/hsl_ram_1p_chk.sv
 dv/checkers/hsl_flt_chk.sv
 dv/model/hsl_model_pkg.sv
 dv/unit/flt/tb_hsl_flt_pkg.sv
