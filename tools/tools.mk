@@ -11,3 +11,40 @@ tool-versions:
 	@gatesyn --version
 	@laypnr -version
 	@eqcheck --version
+
+# SYNTHESIS
+# Slow corner (SS, 0.63 V, 100 C) RVT cells, as the layout uses for its WC corner.
+SYNTH_ONE := tools/synth_one.sh
+SYNTH_REPORT := tools/synth_report.py
+SYNTH_DIR ?= $(BUILD_DIR)/synth
+SYNTH_LIST ?= syn/units.list
+SYNTH_ONLY ?=
+SYNTH_SDC ?= syn/hsl_top.sdc
+SYNTH_THREADS ?= 8
+SYNTH_EFFORT ?= 2
+SYNTH_PATHS ?= 20
+SYNTH_CELL_LIBS ?= \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS ?= $(notdir $(wildcard rtl/models/fake*.v))
+SYNTH_MACRO_LIBS := $(SYNTH_MACRO_LIBS:.v=.lib)
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+export SYNTH_CELL_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_SDC SYNTH_THREADS SYNTH_EFFORT SYNTH_PATHS
+
+.PHONY: synth-runs
+synth-runs:
+	@mkdir -p $(SYNTH_DIR)
+	@failed=(); runs=(); \
+	while read -r name top parameters sources; do \
+	  if [[ -n "$(SYNTH_ONLY)" && " $(SYNTH_ONLY) " != *" $$name "* ]]; then continue; fi; \
+	  runs+=("$(SYNTH_DIR)/$$name"); \
+	  $(SYNTH_ONE) $$name $$top $$parameters $(SYNTH_DIR)/$$name $$sources || failed+=("$$name"); \
+	done < <(grep -v '^#' $(SYNTH_LIST) | grep .); \
+	[[ $${#runs[@]} -gt 0 ]] || { echo "synth: no run matches '$(SYNTH_ONLY)'"; exit 1; }; \
+	python3 $(SYNTH_REPORT) table $(SYNTH_DIR)/summary.rst "$${runs[@]}" || failed+=(table); \
+	if [[ $${#failed[@]} -gt 0 ]]; then echo "synth: failed: $${failed[*]}"; exit 1; fi; \
+	echo "synth: $${#runs[@]} runs, table in $(SYNTH_DIR)/summary.rst"
