@@ -22,10 +22,10 @@ lint: lint-rtl lint-dv
 lint-rtl:
 	@for build in $(BUILDS); do \
 	  for top in $$(scripts/list_tops.sh rtl/hsl_$$build.f hsl_top_$$build); do \
-	    echo "+ verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/hsl_$$build.f --top-module $$top"; \
-	    verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/hsl_$$build.f --top-module $$top; \
-	    echo "+ slang -q -Werror -f rtl/hsl_$$build.f --top $$top"; \
-	    slang -q -Werror -f rtl/hsl_$$build.f --top $$top; \
+	    echo "+ verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/hsl_$$build.f -f rtl/models.f --top-module $$top"; \
+	    verilator --lint-only -Wall rtl/lint_waivers.vlt -f rtl/hsl_$$build.f -f rtl/models.f --top-module $$top; \
+	    echo "+ slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f --top $$top"; \
+	    slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f --top $$top; \
 	  done; \
 	done
 	@echo "lint-rtl: clean on $(BUILDS)"
@@ -59,7 +59,10 @@ mutants-ci:
 	@echo "+ scripts/mutants_ci.sh $(BUILD_DIR)/mutants"
 	@scripts/mutants_ci.sh $(BUILD_DIR)/mutants
 
+# SYNTHESIS
+synth: synth-runs
+
 # NOT BUILT YET
-coverage formal synth pnr model:
+coverage formal pnr model:
 	@echo "make $@: not built yet"
 	@exit 1

@@ -5,7 +5,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets: both AXI ports face registered logic outside the block.
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock clk -max 500 $data_inputs
 set_input_delay -clock clk -min 50 $data_inputs
 set_output_delay -clock clk -max 500 [all_outputs]

@@ -1,0 +1,130 @@
+Synthesis and timing
+====================
+
+Every unit is synthesized alone at the sizes of both builds, and each build is also synthesized whole from ``hsl_top_small`` and ``hsl_top_large``. All runs target the 575 MHz clock (1.739 ns) at the ASAP7 slow corner, and the clock is never relaxed to make a unit pass. The tool, its version and its options are described in ``tools/README.rst``.
+
+Setup
+-----
+
+We use the same library set and constraints for every run.
+
+- Standard cells are the RVT libraries of the slow corner (SS, 0.63 V, 100 C): AO, INVBUF, OA, SEQ and SIMPLE. These are the libraries that the layout uses for its WC corner.
+- The cells that the layout does not place are left out: the ``x1p`` and ``xp`` sizes, scan flops (``SDF*``) and integrated clock gates (``ICG*``).
+- SRAM and register-file macros stay black boxes. Their timing comes from the fakeram and fakeregfile Liberty files, so a path into or out of a macro is timed against its own setup and clock-to-output figures.
+- Constraints come from ``syn/hsl_top.sdc``. The clock has 50 ps of uncertainty, and every data port has a 500 ps input or output budget, so a path from an input straight to an output has about 690 ps.
+- Unit ports are constrained as if they were block ports. A path that crosses two units at the top level is therefore checked in two halves of 500 ps.
+
+The runs are listed in ``syn/units.list``, one line each, with the top module, its parameters and its file lists. ``make synth`` runs them all and fails if any run fails or its reports cannot be read. ``make synth SYNTH_ONLY="pea_small flt_large"`` runs a subset. Netlists and reports go to ``build/synth/<run>/``, and ``build/synth/summary.rst`` collects the figures.
+
+Reading the figures
+-------------------
+
+The slack in the tables is the one that synthesis optimizes against. It includes an estimate of the placed wires, the clock tree and the port buffers. Synthesis trades any spare time for area, so a path that meets the clock normally ends within a few tens of picoseconds of zero. A slack close to zero is not a warning sign. A negative slack means that synthesis could not close the path.
+
+Depth is the number of logic cells on the latest path, without the launching flop or macro. At this corner a cell costs 30 to 60 ps, so a register-to-register path of more than about 35 cells is close to the limit.
+
+Each run also times the netlist with ideal clocks and unbuffered fan-out. That figure is pessimistic on nets with a high fan-out, which the layout buffers, and it is kept in ``summary.rst`` only as a cross-check.
+
+Results per unit
+----------------
+
+The figures below are from one ``make synth`` run of all unit lines in ``syn/units.list``. Area includes the macros. Each row is measured again by ``make synth SYNTH_ONLY=<run>``.
+
+==========  ========================  =========  =========  ======  ==========  ==========  =====
+Run         Parameters                Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
+==========  ========================  =========  =========  ======  ==========  ==========  =====
+dma_small   GLB_ROW_W=8               19,860     5,360      4       4,040       14          34
+dma_large   GLB_ROW_W=10              20,102     5,424      4       4,076       76          16
+cmd_small   ROWS=4, GLB_ROW_W=8       11,995     3,362      0       1,746       8           31
+cmd_large   ROWS=16, GLB_ROW_W=10     11,975     3,362      0       1,745       3           31
+glb_small   GLB_ROW_W=8               79,833     746        32      97,626      5           14
+glb_large   GLB_ROW_W=10              87,577     778        128     363,338     1           12
+seq_small   ROWS=4, GLB_ROW_W=8       49,795     11,204     0       7,247       3           37
+seq_large   ROWS=16, GLB_ROW_W=10     64,927     14,856     0       9,448       10          34
+rmq_small   WINDOW=48                 26,732     6,908      136     18,229      21          20
+rmq_large   WINDOW=192                26,662     6,908      136     18,231      15          20
+pea_small   ROWS=4                    709,261    125,751    8       100,602     -225        49
+pea_large   ROWS=16                   2,658,537  460,505    20      370,125     -416        51
+spad_small  ROWS=4                    8,661      135        40      61,775      60          25
+spad_large  ROWS=16                   34,212     533        160     247,158     8           24
+gpf_small   ROWS=4                    80,425     20,786     4       22,867      16          35
+gpf_large   ROWS=16                   79,824     20,791     7       31,102      8           28
+tbk_small   ROWS=4                    24,489     6,171      0       3,625       42          28
+tbk_large   ROWS=16                   36,210     9,375      0       5,398       6           29
+flt_small   ROWS=4, GLB_ROW_W=8       36,412     9,151      0       5,894       22          33
+flt_large   ROWS=16, GLB_ROW_W=10     36,368     9,151      0       5,885       7           28
+prf_small   ROWS=4                    8,851      1,946      0       1,400       6           34
+prf_large   ROWS=16                   12,638     2,738      0       1,978       15          36
+==========  ========================  =========  =========  ======  ==========  ==========  =====
+
+The longest run was ``pea_large`` at 392 s. All runs together took 11 minutes on 8 threads.
+
+Failing paths
+-------------
+
+Among the unit runs, only ``hsl_pea`` misses the clock. In the large build the miss is beyond what synthesis can recover, so it stops aiming at the clock on that unit. The worst paths are listed below.
+
+=========  ==========  =====  ==================================================  ===============================================
+Run        Slack (ps)  Depth  Start                                               End
+=========  ==========  =====  ==================================================  ===============================================
+pea_large  -416        51     ``g_row[7].u_row.ext_count_q[2]``                   ``g_row[7].u_row.lane_m_q[11]``
+pea_large  -271        18     ``g_row[4].u_row.fetch_prologue_q``                 ``pea_spad_req[4]`` (output)
+pea_large  -264        22     ``g_row[14].u_row.fetch_prologue_q``                ``pea_spad_addr[490]`` (output)
+pea_large  -258        19     ``g_row[0].u_row.fetch_pass_q``                     ``pea_spad_req[0]`` (output)
+pea_small  -225        35     ``u_chain.op_q[0]``                                 ``u_chain.g_pe[21].u_pe.dq1_q``
+pea_small  -213        49     ``g_row[1].u_row.ext_count_q[1]``                   ``g_row[1].u_row.lane_m_q[1]``
+pea_small  -173        17     ``g_row[0].u_row.fetch_pass_q``                     ``pea_spad_addr[7]`` (output)
+=========  ==========  =====  ==================================================  ===============================================
+
+The three groups have separate causes.
+
+- Wavefront extension in ``rtl/pea/hsl_pea_row.v``. ``ext_count_q`` selects the PE through ``pe_index``, and ``lane_m_q`` is then updated at that index with the extension run. A variable-index read, an add and a variable-index write fall in one cycle. The index should be decoded one stage earlier, or the update should be split over two stages.
+- Scratchpad requests in ``rtl/pea/hsl_pea_row.v``. ``pea_spad_req`` and ``pea_spad_addr`` are built combinationally from ``fetch_prologue_q`` and ``fetch_pass_q``, and 17 to 22 cells do not fit the 500 ps output budget. These outputs should be registered.
+- Anchor broadcast in ``rtl/pea/hsl_pea_chain.v`` and ``rtl/pea/hsl_pea_chain_pe.v``. ``op_q[0]`` drives every PE of the array, and each PE subtracts query ends into ``dq1_q`` (33 bits) in the same cycle. An earlier run missed in the same way on ``gamma_q`` feeding the 16 by 16 multiply into ``product3_q``. A registered copy of the broadcast fields per row would take the fan-out off the arithmetic.
+
+The size of ``hsl_pea`` also needs attention. At 2.66 million cells and 460,000 flops in the large build it holds about 87% of the cells of all large-build units together.
+
+Close paths
+-----------
+
+These paths meet the clock but have little room to spare. Their slack is within 25 ps and the depth is 30 cells or more, so a small change can push them over.
+
+- ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` (37 cells, 3 ps in the small build).
+- ``rtl/seq/hsl_seq_jobs.v``: ``u_td_queue.count_q`` into ``fetch_addr_q`` (34 cells).
+- ``rtl/cmd/hsl_cmd_jobs.v``: ``tile_q`` into ``g_slot[*].bytes_q`` (31 cells, 3 ps).
+- ``rtl/prf/hsl_prf_counter.v``: ``carry_q`` into ``high_q``, the upper part of the 48-bit counters (34 to 36 cells).
+- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``.
+- ``rtl/flt/hsl_flt_mapq.v``: ``times_q`` into the 15 by 16 multiply ``high_q``, which missed by 11 ps in an earlier run.
+- ``rtl/flt/hsl_flt.v`` and ``rtl/flt/hsl_flt_align.v``: ``tctx_q`` into ``glb_wdata`` and ``glb_addr``, and ``link_q_end_q`` or ``link_r_end_q`` into ``flt_seq_item``. These are paths to outputs of 17 to 21 cells, and they missed by up to 33 ps in an earlier run.
+
+Combinational paths from an input to an output are found in ``hsl_spad`` (``pea_spad_alloc_first`` to ``spad_pea_alloc_ready``, 15 cells). At the top level they join logic in ``hsl_pea`` on both sides, so they must be checked again in the whole-build run.
+
+Whole builds
+------------
+
+``top_small`` was run once, after ``rtl/top/hsl_top.v`` had been brought in line with the unit ports. It took 113 s.
+
+=========  =========  =========  ======  ==========  ==========  =====
+Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
+=========  =========  =========  ======  ==========  ==========  =====
+top_small  1,020,892  188,748    224     319,590     -342        56
+=========  =========  =========  ======  ==========  ==========  =====
+
+The worst paths are the wavefront extension of ``hsl_pea_row`` again (``u_pea.g_row[3].u_row.src_dr_q`` into ``lane_m_q``, 56 cells, -342 ps). Because that miss is out of reach, synthesis stops aiming at the clock, and other paths may miss by less as a side effect. They must be checked again once ``hsl_pea`` is fixed.
+
+- ``m_axi_rvalid`` into ``u_dma.u_rd.u_burst_fifo`` (12 cells, -37 ps).
+- ``u_rst_sync.sync_q`` into ``s_axil_awready`` and ``s_axil_wready`` (4 cells, -27 ps). The synchronized reset reaches these outputs unbuffered, so the layout is expected to repair this path.
+
+``top_large`` was not run. ``pea_large`` alone took 392 to 542 s and about 10 GB of memory, so the large build is expected to come close to the 15-minute limit that ``make synth`` sets on one run.
+
+Synthesis warnings
+------------------
+
+Synthesis reports reads that can go past the end of an array. There, simulation returns x while the netlist returns any value.
+
+- ``rtl/pea/hsl_pea_row.v``: ``cmd_job_ctx``, ``delta_q``, ``src_entry_q``, ``src_ptr_q``, ``lane_m_q``, ``window_q`` and others.
+- ``rtl/tbk/hsl_tbk.v``: ``cmd_job_ctx``, and ``tail_q`` in the small build, where a write index is also wider than ``tail_q`` needs.
+- ``rtl/flt/hsl_flt.v``: ``cmd_job_ctx``.
+- ``rtl/spad/hsl_spad.v``: ``row_tbk_rdata`` in the small build.
+
+``rtl/pea/hsl_pea_pe.v`` also reads ``p_len`` and ``q_len`` inside a function instead of through its arguments. The full messages are in ``build/synth/<run>/synth.log``.
