@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Draw mutant lines with shuf and append them to the mutant table.
 
-Usage: mutants_draw.py COUNT [UNIT ...]
+Usage: mutants_draw.py COUNT KIND [UNIT ...]
+
+KIND is control, data or any. Half of the table is drawn from control lines.
 """
 
 import pathlib
@@ -39,7 +41,11 @@ CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=| < | > | <= .*[<>=]|&&|\|\||\?")
 DECLARATION = re.compile(r"^\s*(localparam|parameter|input|output|inout|wire|reg|integer|genvar|`)")
 
 
-def candidates(units):
+def kind_of(code):
+    return "control" if CONTROL.search(code) else "data"
+
+
+def candidates(units, kind):
     rows = []
     for path in sorted((ROOT / "rtl").glob("*/*.v")):
         unit = path.parent.name
@@ -48,6 +54,8 @@ def candidates(units):
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0]
             if DECLARATION.match(code):
+                continue
+            if kind != "any" and kind_of(code) != kind:
                 continue
             if code.strip() and any(re.search(op[1], code) for op in OPERATORS):
                 rows.append(f"{path.relative_to(ROOT)}:{number}")
@@ -76,9 +84,12 @@ def default_test(unit):
 
 def main():
     count = int(sys.argv[1])
-    units = set(sys.argv[2:])
+    kind = sys.argv[2]
+    if kind not in ("control", "data", "any"):
+        sys.exit("KIND must be control, data or any")
+    units = set(sys.argv[3:])
     drawn, last_id = existing()
-    pool = [row for row in candidates(units) if row not in drawn]
+    pool = [row for row in candidates(units, kind) if row not in drawn]
 
     # The random stream comes from the committed seed, so a draw can be repeated.
     seed = SEED.read_text().strip()
@@ -102,7 +113,7 @@ def main():
             name, pattern, replacement = usable[int(number) % len(usable)]
             mutated = re.sub(pattern, replacement, code, count=1)
             unit = pathlib.Path(file_name).parent.name
-            kind = "control" if CONTROL.search(code) else "data"
+            kind = kind_of(code)
             last_id += 1
             table.write(
                 "\t".join(
