@@ -1,7 +1,8 @@
 // Bound assertions for hsl_pea_chain.
 module hsl_pea_chain_chk #(
     parameter int WINDOW = 192,
-    parameter int FINAL  = 22
+    parameter int FINAL  = 22,
+    parameter int ROWS   = 16
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -36,8 +37,15 @@ module hsl_pea_chain_chk #(
     input logic [  2:0] state,
     input logic [  2:0] op_code,
     input logic         advance,
-    input logic         enter_lc,
-    input logic         enter_gc,
+    input logic         advance_hist,
+    input logic         advance_far,
+    input logic         fill_lc,
+    input logic         fill_gc,
+    input logic         slot_valid,
+    input logic         op_valid,
+    input logic [158:0] op,
+    input logic [ 15:0] gamma,
+    input logic [ 15:0] max_gap,
     input logic         word_fifo_ready,
     input logic         res_fifo_ready,
     input logic         res_fifo_valid,
@@ -56,6 +64,11 @@ module hsl_pea_chain_chk #(
   localparam logic [2:0] ST_DONE = 3'd6;
   localparam logic [2:0] OP_LC = 3'd0;
   localparam logic [2:0] OP_GC = 3'd1;
+  localparam int OP_VERTEX = 15;
+  localparam int OP_R_END = 31;
+  localparam int OP_Q_END = 47;
+  localparam int OP_SPAN = 79;
+  localparam int OP_START = 87;
 
   // WINDOW BUDGET
   // An update leaves one cycle after stage FINAL and the tree shows it to
@@ -147,7 +160,7 @@ module hsl_pea_chain_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) res_take |-> res_fifo_valid);
 
   a_query_in_lc :
-  assert property (@(posedge clk) disable iff (!rst_n) pea_rmq_qry_valid |-> state == ST_LC);
+  assert property (@(posedge clk) disable iff (!rst_n) pea_rmq_qry_valid |-> $past(state == ST_LC));
 
   a_update_in_lc :
   assert property (@(posedge clk) disable iff (!rst_n) pea_rmq_upd_valid |-> op_code == OP_LC);
@@ -158,10 +171,41 @@ module hsl_pea_chain_chk #(
   // ENTRY
   a_entry_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (enter_lc |-> state == ST_LC) and (enter_gc |-> state == ST_GC) and !(enter_lc && enter_gc));
+      (fill_lc |-> state == ST_LC) and (fill_gc |-> state == ST_GC) and !(fill_lc && fill_gc));
 
   a_entry_advances :
-  assert property (@(posedge clk) disable iff (!rst_n) enter_lc || enter_gc |-> advance);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_lc || fill_gc |=> slot_valid && advance);
+
+  a_slot_advances :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid |-> advance);
+
+  // REPLICATED REGISTERS
+  // Synthesis keeps the copies apart, so they must hold exactly the value of
+  // the register they stand for.
+  a_advance_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance_hist == advance && advance_far == advance);
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row_copies
+    a_row_enable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hsl_pea_chain.g_row[row].row_advance_q == advance &&
+        hsl_pea_chain.g_row[row].row_enter_q == slot_valid);
+
+    a_row_fields :
+    assert property (@(posedge clk) disable iff (!rst_n) op_valid |->
+        hsl_pea_chain.g_row[row].row_gc_q == op[0] &&
+        hsl_pea_chain.g_row[row].row_vertex_q == op[OP_VERTEX+:16] &&
+        hsl_pea_chain.g_row[row].row_r_end_q == op[OP_R_END+:16] &&
+        hsl_pea_chain.g_row[row].row_q_end_q == op[OP_Q_END+:32] &&
+        hsl_pea_chain.g_row[row].row_span_q[0] == op[OP_SPAN+:8] &&
+        hsl_pea_chain.g_row[row].row_start_q[0] == op[OP_START+:24]);
+
+    a_row_job :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_valid |->
+        hsl_pea_chain.g_row[row].row_gamma_q == gamma &&
+        hsl_pea_chain.g_row[row].row_max_gap_q == max_gap);
+  end
 
   // PROGRESS
   // The last chain closes every linear chaining command before its done.
@@ -199,13 +243,13 @@ module hsl_pea_chain_chk #(
 
   // COVERAGE
   c_full_rate :
-  cover property (@(posedge clk) disable iff (!rst_n) enter_lc [* 16]);
+  cover property (@(posedge clk) disable iff (!rst_n) fill_lc [* 16]);
 
   c_stall_in_lc :
-  cover property (@(posedge clk) disable iff (!rst_n) state == ST_LC && !advance);
+  cover property (@(posedge clk) disable iff (!rst_n) state == ST_LC && !fill_lc);
 
   c_gc_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) enter_gc ##1 enter_gc);
+  cover property (@(posedge clk) disable iff (!rst_n) fill_gc ##1 fill_gc);
 
   c_done :
   cover property (@(posedge clk) disable iff (!rst_n) state == ST_DONE && seq_pea_done_ready);
@@ -214,7 +258,8 @@ endmodule
 
 bind hsl_pea_chain hsl_pea_chain_chk #(
     .WINDOW(WINDOW),
-    .FINAL (FINAL)
+    .FINAL (FINAL),
+    .ROWS  (ROWS)
 ) u_hsl_pea_chain_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -248,9 +293,16 @@ bind hsl_pea_chain hsl_pea_chain_chk #(
     .pea_flt_gcr         (pea_flt_gcr),
     .state               (state_q),
     .op_code             (op_code_q),
-    .advance             (advance),
-    .enter_lc            (enter_lc),
-    .enter_gc            (enter_gc),
+    .advance             (advance_q),
+    .advance_hist        (advance_hist_q),
+    .advance_far         (advance_far_q),
+    .fill_lc             (fill_lc),
+    .fill_gc             (fill_gc),
+    .slot_valid          (slot_valid_q),
+    .op_valid            (op_valid_q[0]),
+    .op                  (op_q[0]),
+    .gamma               (gamma_q),
+    .max_gap             (max_gap_q),
     .word_fifo_ready     (u_feed.fifo_in_ready),
     .res_fifo_ready      (u_range.fifo_in_ready),
     .res_fifo_valid      (u_range.fifo_valid),

@@ -56,8 +56,11 @@ module hsl_pea_chain #(
   `include "hsl_if.vh"
 
   // PIPELINE PLAN
-  // An anchor enters stage 0 and its score is final in stage FINAL. The range
-  // query leaves at entry and its answer is scored from stage RMQ_STAGE. Window
+  // An anchor is taken into the entry slot one cycle before stage 0, so that
+  // the pipeline enable and the broadcast copies come from registers. It
+  // enters stage 0 on the next advance and its score is final in stage
+  // FINAL. The range query leaves from the slot as the anchor enters stage 0
+  // and its answer is scored from stage RMQ_STAGE. Window
   // predecessors up to NEAR behind are folded one per stage in stages 7 to
   // FINAL as their scores become final. Farther ones go through the tree, and
   // their best meets the range candidate in stage MERGE.
@@ -78,6 +81,7 @@ module hsl_pea_chain #(
   localparam integer PICK = FOLD_FIRST + TREE_LEVELS;
   localparam integer HIST = FAR + TREE_LEVELS + 1;
   localparam integer GC_SLOTS = HSL_KGC_MAX;
+  localparam integer LANES = HSL_PE_PER_ROW;
   localparam integer DRAIN_W = 5;
   localparam integer DRAIN_COUNT = FINAL + 1;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN_COUNT[DRAIN_W-1:0];
@@ -159,9 +163,15 @@ module hsl_pea_chain #(
   wire                  feed_valid;
   wire                  gc_in_valid;
   wire [ HSL_GCI_W-1:0] gc_item;
-  wire                  enter_lc;
-  wire                  enter_gc;
-  wire                  advance;
+  wire                  fill_lc;
+  wire                  fill_gc;
+  reg  [           2:0] state_next;
+  wire                  advance_next;
+  reg                   advance_q;
+  (* keep *)
+  reg                   advance_hist_q;
+  (* keep *)
+  reg                   advance_far_q;
 
   assign cmd = seq_xcmd;
   assign cmd_op = cmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
@@ -176,57 +186,77 @@ module hsl_pea_chain #(
     endcase
   end
 
-  assign enter_lc = (state_q == ST_LC) && feed_valid && room_lc && (entered_q != anchors_q);
-  assign enter_gc = (state_q == ST_GC) && gc_in_valid && room_gc;
-  assign advance  = enter_lc || enter_gc || (state_q == ST_DRAIN);
+  // The entry slot is free in every cycle, because an anchor in the slot
+  // always advances into stage 0 in the next one.
+  assign fill_lc = (state_q == ST_LC) && feed_valid && room_lc && (entered_q != anchors_q);
+  assign fill_gc = (state_q == ST_GC) && gc_in_valid && room_gc;
+
+  always @(*) begin
+    state_next = state_q;
+    case (state_q)
+      ST_IDLE: begin
+        if (cmd_take) begin
+          if (cmd_op == HSL_OP_LC) state_next = ST_LC;
+          else if (cmd_op == HSL_OP_GC) state_next = ST_GC;
+          else state_next = ST_DONE;
+        end
+      end
+      ST_LC: begin
+        if (entered_q == anchors_q || (fill_lc && entered_q + 13'd1 == anchors_q)) begin
+          state_next = ST_DRAIN;
+        end
+      end
+      ST_GC: begin
+        if (fill_gc && gc_item[HSL_GCI_LAST_BIT]) state_next = ST_DRAIN;
+      end
+      ST_DRAIN: begin
+        if (drain_q == DRAIN_CYCLES) state_next = ST_FLUSH;
+      end
+      ST_FLUSH: state_next = ST_FINISH;
+      ST_FINISH: begin
+        if (drained) state_next = ST_DONE;
+      end
+      ST_DONE: begin
+        if (seq_pea_done_ready) state_next = ST_IDLE;
+      end
+      default:  state_next = ST_IDLE;
+    endcase
+  end
+
+  // PIPELINE ENABLE
+  // The enable of the whole datapath is a register. The history, the far
+  // tree and every PE row hold their own copies of it.
+  assign advance_next = fill_lc || fill_gc || (state_next == ST_DRAIN);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= ST_IDLE;
-      op_code_q <= HSL_OP_LC;
-      anchors_q <= 13'd0;
-      entered_q <= 13'd0;
-      drain_q   <= {DRAIN_W{1'b0}};
-      start_q   <= 1'b0;
+      state_q        <= ST_IDLE;
+      op_code_q      <= HSL_OP_LC;
+      anchors_q      <= 13'd0;
+      entered_q      <= 13'd0;
+      drain_q        <= {DRAIN_W{1'b0}};
+      start_q        <= 1'b0;
+      advance_q      <= 1'b0;
+      advance_hist_q <= 1'b0;
+      advance_far_q  <= 1'b0;
     end else begin
-      start_q <= cmd_take;
-      case (state_q)
-        ST_IDLE: begin
-          if (cmd_take) begin
-            op_code_q <= cmd_op;
-            anchors_q <= cmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_ANCHORS_LSB+:HSL_ANCHOR_CNT_W];
-            entered_q <= 13'd0;
-            if (cmd_op == HSL_OP_LC) state_q <= ST_LC;
-            else if (cmd_op == HSL_OP_GC) state_q <= ST_GC;
-            else state_q <= ST_DONE;
-          end
-        end
-        ST_LC: begin
-          if (enter_lc) entered_q <= entered_q + 13'd1;
-          if (entered_q == anchors_q || (enter_lc && entered_q + 13'd1 == anchors_q)) begin
-            state_q <= ST_DRAIN;
-            drain_q <= {DRAIN_W{1'b0}};
-          end
-        end
-        ST_GC: begin
-          if (enter_gc && gc_item[HSL_GCI_LAST_BIT]) begin
-            state_q <= ST_DRAIN;
-            drain_q <= {DRAIN_W{1'b0}};
-          end
-        end
-        ST_DRAIN: begin
-          drain_q <= drain_q + {{(DRAIN_W - 1) {1'b0}}, 1'b1};
-          if (drain_q == DRAIN_CYCLES) state_q <= ST_FLUSH;
-        end
-        ST_FLUSH: state_q <= ST_FINISH;
-        ST_FINISH: begin
-          if (drained) state_q <= ST_DONE;
-        end
-        ST_DONE: begin
-          if (seq_pea_done_ready) state_q <= ST_IDLE;
-        end
-        default:  state_q <= ST_IDLE;
-      endcase
+      state_q        <= state_next;
+      start_q        <= cmd_take;
+      advance_q      <= advance_next;
+      advance_hist_q <= advance_next;
+      advance_far_q  <= advance_next;
+      if (cmd_take) begin
+        op_code_q <= cmd_op;
+        anchors_q <= cmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_ANCHORS_LSB+:HSL_ANCHOR_CNT_W];
+        entered_q <= 13'd0;
+      end else if (fill_lc) begin
+        entered_q <= entered_q + 13'd1;
+      end
+      if (state_q != ST_DRAIN) begin
+        drain_q <= {DRAIN_W{1'b0}};
+      end else begin
+        drain_q <= drain_q + {{(DRAIN_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -261,7 +291,7 @@ module hsl_pea_chain #(
       .glb_rdata   (glb_rdata),
       .anchor_valid(feed_valid),
       .anchor      (feed_anchor),
-      .anchor_take (enter_lc)
+      .anchor_take (fill_lc)
   );
 
   // GRAPH CHAINING ITEMS
@@ -274,28 +304,29 @@ module hsl_pea_chain #(
       .in_ready (pea_flt_gc_ready),
       .in_data  (flt_pea_gc),
       .out_valid(gc_in_valid),
-      .out_ready(enter_gc),
+      .out_ready(fill_gc),
       .out_data (gc_item)
   );
 
-  // ENTRY
-  // The range query leaves with the anchor. first_q is the index of the
-  // first anchor of the vertex in stage 0.
-  reg  [                    11:0] first_q;
+  // ENTRY SLOT
+  // slot_first_q is the index of the first anchor of the vertex of the
+  // anchor in the slot.
+  reg                             slot_valid_q;
+  reg                             slot_lc_q;
+  reg  [                OP_W-1:0] slot_op_q;
+  reg  [                    11:0] slot_first_q;
+  reg  [GC_SLOTS*HSL_GCAND_W-1:0] slot_cand_q;
   wire [                    15:0] in_vertex;
   wire [                    11:0] in_index;
   wire                            in_new_vertex;
   wire [                    11:0] in_first;
   wire [                OP_W-1:0] lc_op;
   wire [                OP_W-1:0] gc_op;
-  reg                             op_valid_q    [0:FINAL];
-  reg  [                OP_W-1:0] op_q          [0:FINAL];
-  reg  [GC_SLOTS*HSL_GCAND_W-1:0] gc_cand_q;
 
   assign in_vertex = feed_anchor[HSL_AN_VERTEX_LSB+:HSL_VERTEX_W];
   assign in_index = entered_q[11:0];
-  assign in_new_vertex = (entered_q == 13'd0) || (in_vertex != op_q[0][OP_VERTEX+:16]);
-  assign in_first = in_new_vertex ? in_index : first_q;
+  assign in_new_vertex = (entered_q == 13'd0) || (in_vertex != slot_op_q[OP_VERTEX+:16]);
+  assign in_first = in_new_vertex ? in_index : slot_first_q;
 
   assign lc_op[OP_GC] = 1'b0;
   assign lc_op[OP_LAST] = (entered_q + 13'd1 == anchors_q);
@@ -318,27 +349,52 @@ module hsl_pea_chain #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid_q[0] <= 1'b0;
-    end else if (advance) begin
-      op_valid_q[0] <= enter_lc || enter_gc;
+      slot_valid_q <= 1'b0;
+      slot_lc_q    <= 1'b0;
+    end else begin
+      slot_valid_q <= fill_lc || fill_gc;
+      slot_lc_q    <= fill_lc;
     end
   end
 
   always @(posedge clk) begin
-    if (enter_lc) begin
-      op_q[0] <= lc_op;
-      first_q <= in_first;
-    end else if (enter_gc) begin
-      op_q[0]   <= gc_op;
-      gc_cand_q <= gc_item[HSL_GCI_CAND_LSB+:GC_SLOTS*HSL_GCAND_W];
+    if (fill_lc) begin
+      slot_op_q    <= lc_op;
+      slot_first_q <= in_first;
+    end else if (fill_gc) begin
+      slot_op_q   <= gc_op;
+      slot_cand_q <= gc_item[HSL_GCI_CAND_LSB+:GC_SLOTS*HSL_GCAND_W];
+    end
+  end
+
+  // STAGE 0
+  // The range query leaves as the anchor enters stage 0.
+  reg                            op_valid_q[0:FINAL];
+  reg [                OP_W-1:0] op_q      [0:FINAL];
+  reg [GC_SLOTS*HSL_GCAND_W-1:0] gc_cand_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q[0] <= 1'b0;
+    end else if (advance_q) begin
+      op_valid_q[0] <= slot_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slot_valid_q) begin
+      op_q[0] <= slot_op_q;
+    end
+    if (slot_valid_q && !slot_lc_q) begin
+      gc_cand_q <= slot_cand_q;
     end
   end
 
   assign pea_rmq_clear     = start_q && (op_code_q == HSL_OP_LC);
-  assign pea_rmq_qry_valid = enter_lc;
-  assign pea_rmq_qry_index = in_index;
-  assign pea_rmq_qry_first = in_first;
-  assign pea_prf_lc_anchor = enter_lc;
+  assign pea_rmq_qry_valid = slot_lc_q;
+  assign pea_rmq_qry_index = slot_op_q[OP_INDEX+:12];
+  assign pea_rmq_qry_first = slot_first_q;
+  assign pea_prf_lc_anchor = slot_lc_q;
 
   // OPERATION PIPELINE
   // Stage 1 adds the anchor's own start on the query and on the vertex.
@@ -347,14 +403,14 @@ module hsl_pea_chain #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           op_valid_q[stage] <= 1'b0;
-        end else if (advance) begin
+        end else if (advance_q) begin
           op_valid_q[stage] <= op_valid_q[stage-1];
         end
       end
 
       if (stage == 1) begin : g_own
         always @(posedge clk) begin
-          if (advance) begin
+          if (advance_q) begin
             op_q[1] <= op_q[0];
             op_q[1][OP_Q_START+:32] <= op_q[0][OP_Q_END+:32] - {24'b0, op_q[0][OP_SPAN+:8]};
             op_q[1][OP_R_START+:16] <= op_q[0][OP_R_END+:16] - {8'b0, op_q[0][OP_SPAN+:8]};
@@ -362,7 +418,7 @@ module hsl_pea_chain #(
         end
       end else begin : g_carry
         always @(posedge clk) begin
-          if (advance) begin
+          if (advance_q) begin
             op_q[stage] <= op_q[stage-1];
           end
         end
@@ -370,72 +426,145 @@ module hsl_pea_chain #(
     end
   endgenerate
 
-  // WINDOW
-  // Entry p holds the anchor p + 1 places ahead of the one in stage 0.
-  reg        win_valid_q[0:WINDOW-1];
-  reg [63:0] win_q      [0:WINDOW-1];  // vertex, r_end, q_end
+  // PE ROWS
+  // Window lane p holds the anchor p + 1 places ahead of the one in stage 0,
+  // and the lanes shift from row to row. Every row keeps its own copy of the
+  // enable, gamma, the gap and the fields of the anchor in stage 0, so the
+  // fan-out from the entry slot ends in a register ahead of the PE
+  // arithmetic. The keep attribute stops synthesis from joining the copies.
+  localparam integer GC_STAGE = 3;
+
+  wire               row_pred_valid[    0:ROWS];
+  wire        [63:0] row_pred      [    0:ROWS];  // vertex, r_end, q_end
+  wire               lane_valid    [0:WINDOW-1];
+  wire signed [25:0] lane_score    [0:WINDOW-1];
+
+  assign row_pred_valid[0] = op_valid_q[0] && !op_q[0][OP_GC];
+  assign row_pred[0] = {op_q[0][OP_Q_END+:32], op_q[0][OP_R_END+:16], op_q[0][OP_VERTEX+:16]};
+
+  genvar row;
 
   generate
-    for (lane = 0; lane < WINDOW; lane = lane + 1) begin : g_window
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      (* keep *)
+      reg        row_advance_q;
+      (* keep *)
+      reg        row_enter_q;
+      (* keep *)
+      reg [15:0] row_gamma_q;
+      (* keep *)
+      reg [15:0] row_max_gap_q;
+      (* keep *)
+      reg        row_gc_q;
+      (* keep *)
+      reg [15:0] row_vertex_q;
+      (* keep *)
+      reg [15:0] row_r_end_q;
+      (* keep *)
+      reg [31:0] row_q_end_q;
+      (* keep *)
+      reg [ 7:0] row_span_q    [       0:1];
+      (* keep *)
+      reg [23:0] row_start_q   [0:GC_STAGE];
+      reg        win_valid_q   [ 0:LANES-1];
+      reg [63:0] win_q         [ 0:LANES-1];
+
+      // BROADCAST COPIES
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          win_valid_q[lane] <= 1'b0;
-        end else if (start_lc) begin
-          win_valid_q[lane] <= 1'b0;
-        end else if (advance) begin
-          if (lane == 0) win_valid_q[lane] <= op_valid_q[0] && !op_q[0][OP_GC];
-          else win_valid_q[lane] <= win_valid_q[lane-1];
+          row_advance_q <= 1'b0;
+          row_enter_q   <= 1'b0;
+        end else begin
+          row_advance_q <= advance_next;
+          row_enter_q   <= fill_lc || fill_gc;
         end
       end
 
       always @(posedge clk) begin
-        if (advance) begin
-          if (lane == 0)
-            win_q[lane] <= {op_q[0][OP_Q_END+:32], op_q[0][OP_R_END+:16], op_q[0][OP_VERTEX+:16]};
-          else win_q[lane] <= win_q[lane-1];
+        row_gamma_q   <= gamma_q;
+        row_max_gap_q <= max_gap_q;
+        if (row_enter_q) begin
+          row_gc_q       <= slot_op_q[OP_GC];
+          row_vertex_q   <= slot_op_q[OP_VERTEX+:16];
+          row_r_end_q    <= slot_op_q[OP_R_END+:16];
+          row_q_end_q    <= slot_op_q[OP_Q_END+:32];
+          row_span_q[0]  <= slot_op_q[OP_SPAN+:8];
+          row_start_q[0] <= slot_op_q[OP_START+:24];
+        end
+        if (row_advance_q) begin
+          row_span_q[1] <= row_span_q[0];
         end
       end
-    end
-  endgenerate
 
-  // WINDOW PES
-  wire               lane_valid[0:WINDOW-1];
-  wire signed [25:0] lane_score[0:WINDOW-1];
-
-  generate
-    for (lane = 0; lane < WINDOW; lane = lane + 1) begin : g_pe
-      wire        slot_valid;
-      wire [15:0] slot_distance;
-
-      if (lane < GC_SLOTS) begin : g_gc_slot
-        assign slot_valid = gc_cand_q[lane*HSL_GCAND_W+HSL_GCAND_VALID_BIT];
-        assign slot_distance = gc_cand_q[lane*HSL_GCAND_W+HSL_GCAND_D_LSB+:16];
-      end else begin : g_no_slot
-        assign slot_valid = 1'b0;
-        assign slot_distance = 16'd0;
+      for (stage = 1; stage <= GC_STAGE; stage = stage + 1) begin : g_start
+        always @(posedge clk) begin
+          if (row_advance_q) begin
+            row_start_q[stage] <= row_start_q[stage-1];
+          end
+        end
       end
 
-      hsl_pea_chain_pe u_pe (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .advance    (advance),
-          .gamma      (gamma_q),
-          .max_gap    (max_gap_q),
-          .cur_gc     (op_q[0][OP_GC]),
-          .cur_vertex (op_q[0][OP_VERTEX+:16]),
-          .cur_r_end  (op_q[0][OP_R_END+:16]),
-          .cur_q_end  (op_q[0][OP_Q_END+:32]),
-          .pred_valid (win_valid_q[lane]),
-          .pred_vertex(win_q[lane][15:0]),
-          .pred_r_end (win_q[lane][31:16]),
-          .pred_q_end (win_q[lane][63:32]),
-          .gc_valid   (slot_valid),
-          .gc_distance(slot_distance),
-          .cur_span   (op_q[1][OP_SPAN+:8]),
-          .gc_base    (op_q[4][OP_START+:24]),
-          .score_valid(lane_valid[lane]),
-          .score      (lane_score[lane])
-      );
+      // WINDOW LANES
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_window
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            win_valid_q[lane] <= 1'b0;
+          end else if (start_lc) begin
+            win_valid_q[lane] <= 1'b0;
+          end else if (row_advance_q) begin
+            if (lane == 0) win_valid_q[lane] <= row_pred_valid[row];
+            else win_valid_q[lane] <= win_valid_q[lane-1];
+          end
+        end
+
+        always @(posedge clk) begin
+          if (row_advance_q) begin
+            if (lane == 0) win_q[lane] <= row_pred[row];
+            else win_q[lane] <= win_q[lane-1];
+          end
+        end
+      end
+
+      assign row_pred_valid[row+1] = win_valid_q[LANES-1];
+      assign row_pred[row+1] = win_q[LANES-1];
+
+      // PES
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pe
+        localparam integer SLOT = row * LANES + lane;
+
+        wire        slot_valid;
+        wire [15:0] slot_distance;
+
+        if (SLOT < GC_SLOTS) begin : g_gc_slot
+          assign slot_valid = gc_cand_q[SLOT*HSL_GCAND_W+HSL_GCAND_VALID_BIT];
+          assign slot_distance = gc_cand_q[SLOT*HSL_GCAND_W+HSL_GCAND_D_LSB+:16];
+        end else begin : g_no_slot
+          assign slot_valid = 1'b0;
+          assign slot_distance = 16'd0;
+        end
+
+        hsl_pea_chain_pe u_pe (
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .advance    (row_advance_q),
+            .gamma      (row_gamma_q),
+            .max_gap    (row_max_gap_q),
+            .cur_gc     (row_gc_q),
+            .cur_vertex (row_vertex_q),
+            .cur_r_end  (row_r_end_q),
+            .cur_q_end  (row_q_end_q),
+            .pred_valid (win_valid_q[lane]),
+            .pred_vertex(win_q[lane][15:0]),
+            .pred_r_end (win_q[lane][31:16]),
+            .pred_q_end (win_q[lane][63:32]),
+            .gc_valid   (slot_valid),
+            .gc_distance(slot_distance),
+            .cur_span   (row_span_q[1]),
+            .gc_base    (row_start_q[GC_STAGE]),
+            .score_valid(lane_valid[SLOT]),
+            .score      (lane_score[SLOT])
+        );
+      end
     end
   endgenerate
 
@@ -451,7 +580,7 @@ module hsl_pea_chain #(
   generate
     for (stage = 1; stage < HIST; stage = stage + 1) begin : g_hist
       always @(posedge clk) begin
-        if (advance) begin
+        if (advance_hist_q) begin
           hist_q[stage] <= hist[stage-1];
         end
       end
@@ -486,7 +615,7 @@ module hsl_pea_chain #(
   ) u_far (
       .clk       (clk),
       .rst_n     (rst_n),
-      .advance   (advance),
+      .advance   (advance_far_q),
       .lane_valid(far_lane_valid),
       .lane_score(far_lane_score),
       .hist_score(far_hist_score),
@@ -505,12 +634,12 @@ module hsl_pea_chain #(
   wire [CST_W-1:0] range_state;
   wire             res_take;
 
-  assign res_take = advance && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][OP_GC];
+  assign res_take = advance_q && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][OP_GC];
 
   hsl_pea_chain_range u_range (
       .clk       (clk),
       .rst_n     (rst_n),
-      .advance   (advance),
+      .advance   (advance_q),
       .gamma     (gamma_q),
       .max_gap   (max_gap_q),
       .res_valid (rmq_pea_res_valid),
@@ -540,13 +669,13 @@ module hsl_pea_chain #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_best_valid_q <= 1'b0;
-    end else if (advance) begin
+    end else if (advance_q) begin
       far_best_valid_q <= window_valid || range_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
+    if (advance_q) begin
       far_best_q <= take_window ? {extend(window_state), window_pred, 1'b1, window_score} :
           {extend(range_state), range_pred, 1'b1, range_score};
     end
@@ -588,14 +717,14 @@ module hsl_pea_chain #(
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             near_valid_q[tap] <= 1'b0;
-          end else if (advance) begin
+          end else if (advance_q) begin
             if (tap == 1) near_valid_q[tap] <= lane_valid[LANE];
             else near_valid_q[tap] <= near_valid_q[tap-1];
           end
         end
 
         always @(posedge clk) begin
-          if (advance) begin
+          if (advance_q) begin
             if (tap == 1) near_score_q[tap] <= lane_score[LANE];
             else near_score_q[tap] <= near_score_q[tap-1];
           end
@@ -634,7 +763,7 @@ module hsl_pea_chain #(
 
       if (stage < FINAL) begin : g_fold_stage
         always @(posedge clk) begin
-          if (advance) begin
+          if (advance_q) begin
             fold_q[stage] <= near_take ? near_win : held;
           end
         end
@@ -665,7 +794,7 @@ module hsl_pea_chain #(
         assign take_far = !take_near && far_wins_held;
 
         always @(posedge clk) begin
-          if (advance) begin
+          if (advance_q) begin
             final_q <= take_near ? near_win : (take_far ? far_best_q : held);
           end
         end
@@ -681,7 +810,7 @@ module hsl_pea_chain #(
     if (!rst_n) begin
       final_fresh_q <= 1'b0;
     end else begin
-      final_fresh_q <= advance && op_valid_q[FINAL-1];
+      final_fresh_q <= advance_q && op_valid_q[FINAL-1];
     end
   end
 
@@ -698,8 +827,8 @@ module hsl_pea_chain #(
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (cmd_take),
-      .reserve_lc     (enter_lc),
-      .reserve_gc     (enter_gc),
+      .reserve_lc     (fill_lc),
+      .reserve_gc     (fill_gc),
       .room_lc        (room_lc),
       .room_gc        (room_gc),
       .drained        (drained),

@@ -18,7 +18,7 @@ module hsl_pea_chain_pe (
     input  wire        [15:0] gc_distance,
     // STAGE 1: span of the incoming anchor
     input  wire        [ 7:0] cur_span,
-    // STAGE 4: graph chaining base score
+    // STAGE 3: graph chaining base score
     input  wire        [23:0] gc_base,
     // STAGE 5 RESULT
     output wire               score_valid,
@@ -30,11 +30,34 @@ module hsl_pea_chain_pe (
   localparam [319:0] LOG_MIDPOINT = 320'h8420f7bdef739ce735ad6b58c6318b5ad6a529494a5294210739ce6318c529484210631884208420;
   localparam [31:0] ROUND_HALF = 32'd128;
 
+  // True when a == b + 1, with no carry chain. a + ~b is zero modulo 2^16
+  // exactly when the sum bit of every position equals the carry from the
+  // position below, and that carry is then the OR of the pair below. The
+  // top value of b is excluded because b + 1 wraps there.
+  function one_above;
+    input [15:0] a;
+    input [15:0] b;
+    reg [15:0] sum_bit;
+    reg [15:0] carry_in;
+    begin
+      sum_bit   = a ^ ~b;
+      carry_in  = {a[14:0] | ~b[14:0], 1'b0};
+      one_above = (sum_bit == carry_in) && !(&b);
+    end
+  endfunction
+
   // STAGE 1: DIFFERENCES
+  // Only a query distance in [0, 65535] can pass the gap test, so the upper
+  // halves are compared for equal or one above instead of subtracted, and
+  // dq1_q keeps the low 16 bits.
   reg               valid1_q;
   reg               gc1_q;
   reg signed [16:0] dr1_q;
-  reg signed [32:0] dq1_q;
+  reg               dq_fits1_q;
+  reg        [15:0] dq1_q;
+  wire       [16:0] dq_low;
+
+  assign dq_low = {1'b0, cur_q_end[15:0]} - {1'b0, pred_q_end[15:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,7 +71,10 @@ module hsl_pea_chain_pe (
     if (advance) begin
       gc1_q <= cur_gc;
       dr1_q <= cur_gc ? {1'b0, gc_distance} : ({1'b0, cur_r_end} - {1'b0, pred_r_end});
-      dq1_q <= {1'b0, cur_q_end} - {1'b0, pred_q_end};
+      dq_fits1_q <= dq_low[16] ? one_above(
+          cur_q_end[31:16], pred_q_end[31:16]
+      ) : (cur_q_end[31:16] == pred_q_end[31:16]);
+      dq1_q <= dq_low[15:0];
     end
   end
 
@@ -67,12 +93,12 @@ module hsl_pea_chain_pe (
   reg         [15:0] distance2_q;
   reg         [ 7:0] match2_q;
 
-  assign positive = (dr1_q > 17'sd0) && (dq1_q > 33'sd0);
-  assign in_gap = (dr1_q <= $signed({1'b0, max_gap})) && (dq1_q <= $signed({17'b0, max_gap}));
-  assign dr_minus_dq = {dr1_q[16], dr1_q} - {dq1_q[16], dq1_q[16:0]};
+  assign positive = (dr1_q > 17'sd0) && dq_fits1_q && (dq1_q != 16'd0);
+  assign in_gap = (dr1_q <= $signed({1'b0, max_gap})) && (dq1_q <= max_gap);
+  assign dr_minus_dq = {dr1_q[16], dr1_q} - {2'b0, dq1_q};
   // min(span, dr, dq) from three compares side by side
   assign r_match = (dr1_q[16:0] < {9'b0, cur_span}) ? dr1_q[7:0] : cur_span;
-  assign q_match = (dq1_q[16:0] < {9'b0, cur_span}) ? dq1_q[7:0] : cur_span;
+  assign q_match = (dq1_q < {8'b0, cur_span}) ? dq1_q[7:0] : cur_span;
   assign near_span = dr_minus_dq[17] ? r_match : q_match;
 
   always @(posedge clk or negedge rst_n) begin
@@ -95,6 +121,8 @@ module hsl_pea_chain_pe (
   end
 
   // STAGE 3: GAMMA TIMES D AND LEADING ONE
+  // The product is formed as two 16 by 8 halves that stage 4 adds, because
+  // gamma reaches every PE of the row through its own buffer tree.
   wire [16:0] log_input;
   reg [4:0] exponent;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -115,7 +143,8 @@ module hsl_pea_chain_pe (
 
   reg        valid3_q;
   reg        gc3_q;
-  reg [31:0] product3_q;
+  reg [23:0] product_low3_q;
+  reg [23:0] product_high3_q;
   reg [ 4:0] exponent3_q;
   reg [ 5:0] mantissa3_q;
   reg [ 7:0] match3_q;
@@ -130,27 +159,33 @@ module hsl_pea_chain_pe (
 
   always @(posedge clk) begin
     if (advance) begin
-      gc3_q       <= gc2_q;
-      product3_q  <= gamma * distance2_q;
-      exponent3_q <= exponent;
-      mantissa3_q <= normalized[15:10];
-      match3_q    <= match2_q;
+      gc3_q           <= gc2_q;
+      product_low3_q  <= gamma * distance2_q[7:0];
+      product_high3_q <= gamma * distance2_q[15:8];
+      exponent3_q     <= exponent;
+      mantissa3_q     <= normalized[15:10];
+      match3_q        <= match2_q;
     end
   end
 
   // STAGE 4: LOG TABLE AND PENALTY SUM
+  // The base score is chosen here so that stage 5 is a bare subtract. Its
+  // upper and lower bits are equal in every PE of a row, and synthesis would
+  // join them into one register that feeds twelve carry chains, so base4_q
+  // is kept.
   wire [ 4:0] fraction;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] penalty;  // the rounding drops the low byte
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fraction = (exponent3_q >= 5'd7) ? LOG_MIDPOINT[mantissa3_q*5+:5] : LOG_EXACT[mantissa3_q*5+:5];
-  assign penalty = product3_q + {16'b0, exponent3_q, 11'b0} + {20'b0, fraction, 7'b0} + ROUND_HALF;
+  assign penalty = {product_high3_q, 8'b0} + {8'b0, product_low3_q} + {16'b0, exponent3_q, 11'b0} +
+      {20'b0, fraction, 7'b0} + ROUND_HALF;
 
   reg        valid4_q;
-  reg        gc4_q;
   reg [23:0] penalty4_q;
-  reg [ 7:0] match4_q;
+  (* keep *)
+  reg [23:0] base4_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,17 +197,12 @@ module hsl_pea_chain_pe (
 
   always @(posedge clk) begin
     if (advance) begin
-      gc4_q      <= gc3_q;
       penalty4_q <= penalty[31:8];
-      match4_q   <= match3_q;
+      base4_q    <= gc3_q ? gc_base : {12'b0, match3_q, 4'b0};
     end
   end
 
   // STAGE 5: SUM
-  wire [23:0] base;
-
-  assign base = gc4_q ? gc_base : {12'b0, match4_q, 4'b0};
-
   reg               valid5_q;
   reg signed [25:0] score5_q;
 
@@ -186,7 +216,7 @@ module hsl_pea_chain_pe (
 
   always @(posedge clk) begin
     if (advance) begin
-      score5_q <= {2'b0, base} - {2'b0, penalty4_q};
+      score5_q <= {2'b0, base4_q} - {2'b0, penalty4_q};
     end
   end
 
