@@ -140,6 +140,8 @@ Execute operations
      - tbk
      - ``hsl_tbk`` frees every scratchpad word of an ended tile without output.
 
+A tile that never runs (a header-only record) has no use for the topology base of its tile context. For such a tile the field carries the code and class of the load error that ended it (``HSL_TCTX_LOAD_CODE_LSB`` and ``HSL_TCTX_LOAD_CLASS_LSB``), so that ``hsl_flt`` can write them into the record and the tile result.
+
 Rows and items
 --------------
 

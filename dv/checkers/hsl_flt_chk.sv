@@ -207,6 +207,18 @@ module hsl_flt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_seq_tile_valid |-> flt_seq_tile[25:18] <= 8'd7);
 
+  // A tile result names the error of its status: anchors out of order are a
+  // CHECK error, and a read error comes from the anchor or query load.
+  a_bad_anchors_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_tile_valid && (flt_seq_tile[25:18] == 8'd6) |->
+      (flt_seq_tile[33:26] == 8'h04) && (flt_seq_tile[37:34] == 4'd8));
+
+  a_read_error_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_seq_tile_valid && (flt_seq_tile[25:18] == 8'd3) && (flt_seq_tile[33:27] == 7'h08) |->
+      (flt_seq_tile[37:34] == 4'd3) || (flt_seq_tile[37:34] == 4'd4));
+
   a_record_class :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_dma_wr_req_valid |-> flt_dma_wr_req[67:64] == 4'd6);

@@ -7,6 +7,7 @@ module hsl_seq_chk #(
     input logic            cmd_seq_job_valid,
     input logic            seq_cmd_job_ready,
     input logic [     1:0] cmd_seq_job_slot,
+    input logic [     2:0] cmd_seq_abort,
     input logic            seq_cmd_tile_valid,
     input logic            cmd_seq_tile_ready,
     input logic [    69:0] seq_cmd_tile,
@@ -229,6 +230,44 @@ module hsl_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && seen_q && (issue_mode != last_mode_q) |-> since_q - stalls_q >= 3);
 
+  // ABORTED JOBS
+  // A request that is new in this cycle was decided in the last one, when
+  // the abort of its job was already in.
+  localparam int REQ_SLOT_LSB = 68;
+
+  logic [3:0] abort_q;
+  logic [2:0] req_open_q;
+  logic [2:0] req_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q    <= '0;
+      req_open_q <= '0;
+    end else begin
+      abort_q    <= {1'b0, cmd_seq_abort};
+      req_open_q <= {
+        seq_dma_pf_req_valid && !dma_seq_pf_req_ready,
+        seq_dma_load_req_valid && !dma_seq_load_req_ready,
+        seq_dma_td_req_valid && !dma_seq_td_req_ready
+      };
+    end
+  end
+
+  assign req_new = {seq_dma_pf_req_valid, seq_dma_load_req_valid, seq_dma_td_req_valid} &
+      ~req_open_q;
+
+  a_no_td_req_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_new[0] |-> !abort_q[seq_dma_td_req[REQ_SLOT_LSB+:2]]);
+
+  a_no_load_req_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_new[1] |-> !abort_q[seq_dma_load_req[REQ_SLOT_LSB+:2]]);
+
+  a_no_pf_req_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_new[2] |-> !abort_q[seq_dma_pf_req[REQ_SLOT_LSB+:2]]);
+
   // COVERAGE
   c_swap :
   cover property (@(posedge clk) disable iff (!rst_n) seq_gpf_swap);
@@ -250,6 +289,7 @@ bind hsl_seq hsl_seq_chk #(
     .cmd_seq_job_valid     (cmd_seq_job_valid),
     .seq_cmd_job_ready     (seq_cmd_job_ready),
     .cmd_seq_job_slot      (cmd_seq_job_slot),
+    .cmd_seq_abort         (cmd_seq_abort),
     .seq_cmd_tile_valid    (seq_cmd_tile_valid),
     .cmd_seq_tile_ready    (cmd_seq_tile_ready),
     .seq_cmd_tile          (seq_cmd_tile),

@@ -83,27 +83,33 @@ module hsl_flt #(
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer NP = HSL_FLT_PORTS;
+  localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
   // COMMAND
-  wire [  HSL_OP_W-1:0] cmd_op;
-  wire [HSL_TCTX_W-1:0] cmd_tctx;
-  wire [HSL_SLOT_W-1:0] cmd_slot;
+  wire [             HSL_OP_W-1:0] cmd_op;
+  wire [           HSL_TCTX_W-1:0] cmd_tctx;
+  wire [           HSL_SLOT_W-1:0] cmd_slot;
   // only the tag, K_gc and minimum score are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HSL_JCTX_W-1:0] cmd_job;
+  wire [           HSL_JCTX_W-1:0] cmd_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                  cmd_wb;
-  wire                  cmd_take;
-  wire                  wb_idle;
-  reg                   exec_busy_q;
-  reg                   exec_done_q;
-  reg  [  HSL_OP_W-1:0] exec_op_q;
-  reg                   wb_done_q;
+  // The slot indexes a copy padded to four entries, so the unused slot code
+  // reads zero instead of past the end of the array.
+  wire [SLOT_SPACE*HSL_JCTX_W-1:0] job_ctx_pad;
+  wire                             cmd_wb;
+  wire                             cmd_take;
+  wire                             wb_idle;
+  reg                              exec_busy_q;
+  reg                              exec_done_q;
+  reg  [             HSL_OP_W-1:0] exec_op_q;
+  reg                              wb_done_q;
 
   assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
   assign cmd_tctx = seq_xcmd[HSL_XCMD_TCTX_LSB+:HSL_TCTX_W];
   assign cmd_slot = cmd_tctx[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W];
-  assign cmd_job = cmd_job_ctx[cmd_slot*HSL_JCTX_W+:HSL_JCTX_W];
+  assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
+  assign cmd_job = job_ctx_pad[cmd_slot*HSL_JCTX_W+:HSL_JCTX_W];
   assign cmd_wb = (cmd_op == HSL_OP_WRITEBACK);
 
   // Writeback has its own engine, so the next tile's chaining can start
@@ -204,6 +210,7 @@ module hsl_flt #(
   wire [15:0] pair_count;
   wire        path_truncated;
   wire        lc_overflow;
+  wire        order_error;
   wire        pairs_written;
 
   hsl_flt_lc u_lc (
@@ -221,6 +228,7 @@ module hsl_flt #(
       .pair_count          (pair_count),
       .path_truncated      (path_truncated),
       .overflow            (lc_overflow),
+      .order_error         (order_error),
       .pairs_written       (pairs_written),
       .pea_flt_anchor_valid(pea_flt_anchor_valid),
       .flt_pea_anchor_ready(flt_pea_anchor_ready),
@@ -478,15 +486,25 @@ module hsl_flt #(
   end
 
   // WRITEBACK
-  wire                  wb_done;
-  wire [HSL_TCTX_W-1:0] wb_tctx;
-  wire                  wb_same_tile;
-  wire [        GA-1:0] wb_area;
+  wire                    wb_done;
+  wire [  HSL_TCTX_W-1:0] wb_tctx;
+  wire                    wb_same_tile;
+  wire                    wb_bad_anchors;
+  wire                    wb_bare;
+  wire [HSL_STATUS_W-1:0] wb_status;
+  wire [          GA-1:0] wb_area;
 
   // A header-only record of a tile that never executed takes the base of
-  // its own IR half.
+  // its own IR half. A tile that ran with anchors out of order drops its
+  // results and writes a header-only record from its IR half, as does an
+  // overflowed one.
   assign wb_tctx = cmd_tctx;
   assign wb_same_tile = (seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W] == HSL_REC_OK);
+  assign wb_bad_anchors = wb_same_tile && order_error;
+  assign wb_bare = wb_bad_anchors || (wb_same_tile && (lc_overflow || path_overflow ||
+      runs_overflow));
+  assign wb_status = wb_bad_anchors ? HSL_REC_BAD_ANCHORS :
+      seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W];
   assign wb_area = wb_same_tile ? area_base : cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA];
 
   hsl_flt_wb u_wb (
@@ -494,14 +512,13 @@ module hsl_flt #(
       .rst_n(rst_n),
       .start(take_wb),
       .tctx(wb_tctx),
-      .status_in(seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W]),
+      .status_in(wb_status),
       .job_tag(cmd_job[HSL_JD_TAG_LSB+:HSL_JD_TAG_W]),
       .fields(fields),
       .path_count(unmapped ? 32'd0 : path_count),
       .cigar_count(unmapped ? 32'd0 : run_count),
       .ir_overflow(wb_same_tile && (lc_overflow || path_overflow || runs_overflow)),
-      .area_base            (wb_same_tile && (lc_overflow || path_overflow || runs_overflow) ?
-                             ir_base : wb_area),
+      .area_base(wb_bare ? ir_base : wb_area),
       .idle(wb_idle),
       .done(wb_done),
       .flt_dma_wr_req_valid(flt_dma_wr_req_valid),

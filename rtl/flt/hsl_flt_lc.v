@@ -16,6 +16,7 @@ module hsl_flt_lc (
     output reg  [15:0] pair_count,
     output reg         path_truncated,
     output wire        overflow,
+    output wire        order_error,
     output wire        pairs_written,
 
     // ANCHOR RESULTS AND CHAINS
@@ -41,7 +42,7 @@ module hsl_flt_lc (
     input  wire         anchor_gnt,
     input  wire         anchor_rvalid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [255:0] glb_rdata,      // only the anchor coordinates are used
+    input  wire [255:0] glb_rdata,      // only the anchor keys are used
     /* verilator lint_on UNUSEDSIGNAL */
     output wire         link_req,
     output wire [ 15:0] link_addr,
@@ -68,6 +69,7 @@ module hsl_flt_lc (
   localparam integer AHEAD = 4;
   localparam integer WRITE_W = GA + HSL_DATA_W;
   localparam integer WINDOW = 16;
+  localparam integer KEY_W = HSL_VERTEX_W + HSL_OFFSET_W + HSL_QPOS_W;
 
   reg                  active_q;
 
@@ -136,6 +138,113 @@ module hsl_flt_lc (
 
   assign anchor_req  = read_req_q;
   assign anchor_addr = anchor_base + {3'd0, read_word_q};
+
+  // ANCHOR ORDER CHECK
+  // Keys are vertex, r_end and q_end, compared on the words as they arrive.
+  // The field compares and their lexicographic merge take a stage each.
+  reg  [     12:0] recv_word_q;
+  reg              key_valid_q;
+  reg              key_inner_q;
+  reg              key_cross_q;
+  reg  [KEY_W-1:0] key_low_q;
+  reg  [KEY_W-1:0] key_high_q;
+  reg  [KEY_W-1:0] key_prev_q;
+  reg              cmp_valid_q;
+  reg              cmp_inner_q;
+  reg              cmp_cross_q;
+  reg  [      4:0] inner_flags_q;
+  reg  [      4:0] cross_flags_q;
+  reg              order_error_q;
+
+  wire [KEY_W-1:0] rdata_key_low;
+  wire [KEY_W-1:0] rdata_key_high;
+  wire             second_anchor;
+  wire             inner_descends;
+  wire             cross_descends;
+  wire             order_busy;
+
+  assign rdata_key_low = {
+    glb_rdata[HSL_AN_VERTEX_LSB+:HSL_VERTEX_W],
+    glb_rdata[HSL_AN_R_END_LSB+:HSL_OFFSET_W],
+    glb_rdata[HSL_AN_Q_END_LSB+:HSL_QPOS_W]
+  };
+  assign rdata_key_high = {
+    glb_rdata[HSL_AN_W+HSL_AN_VERTEX_LSB+:HSL_VERTEX_W],
+    glb_rdata[HSL_AN_W+HSL_AN_R_END_LSB+:HSL_OFFSET_W],
+    glb_rdata[HSL_AN_W+HSL_AN_Q_END_LSB+:HSL_QPOS_W]
+  };
+
+  // the upper anchor of the last word is padding when the count is odd
+  assign second_anchor = !anchors[0] || ((recv_word_q + 13'd1) != words_q);
+
+  // flags: vertex less, vertex equal, r_end less, r_end equal, q_end less
+  function automatic [4:0] key_flags;
+    input [KEY_W-1:0] later;
+    input [KEY_W-1:0] earlier;
+    begin
+      key_flags[4] = later[KEY_W-1-:HSL_VERTEX_W] < earlier[KEY_W-1-:HSL_VERTEX_W];
+      key_flags[3] = later[KEY_W-1-:HSL_VERTEX_W] == earlier[KEY_W-1-:HSL_VERTEX_W];
+      key_flags[2] = later[HSL_QPOS_W+:HSL_OFFSET_W] < earlier[HSL_QPOS_W+:HSL_OFFSET_W];
+      key_flags[1] = later[HSL_QPOS_W+:HSL_OFFSET_W] == earlier[HSL_QPOS_W+:HSL_OFFSET_W];
+      key_flags[0] = later[0+:HSL_QPOS_W] < earlier[0+:HSL_QPOS_W];
+    end
+  endfunction
+
+  assign inner_descends = inner_flags_q[4] ||
+      (inner_flags_q[3] && (inner_flags_q[2] || (inner_flags_q[1] && inner_flags_q[0])));
+  assign cross_descends = cross_flags_q[4] ||
+      (cross_flags_q[3] && (cross_flags_q[2] || (cross_flags_q[1] && cross_flags_q[0])));
+  assign order_busy = key_valid_q || cmp_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recv_word_q   <= 13'd0;
+      key_valid_q   <= 1'b0;
+      key_inner_q   <= 1'b0;
+      key_cross_q   <= 1'b0;
+      key_low_q     <= {KEY_W{1'b0}};
+      key_high_q    <= {KEY_W{1'b0}};
+      key_prev_q    <= {KEY_W{1'b0}};
+      cmp_valid_q   <= 1'b0;
+      cmp_inner_q   <= 1'b0;
+      cmp_cross_q   <= 1'b0;
+      inner_flags_q <= 5'd0;
+      cross_flags_q <= 5'd0;
+      order_error_q <= 1'b0;
+    end else if (start) begin
+      recv_word_q   <= 13'd0;
+      key_valid_q   <= 1'b0;
+      cmp_valid_q   <= 1'b0;
+      order_error_q <= 1'b0;
+    end else begin
+      // arrival
+      key_valid_q <= anchor_rvalid;
+      if (anchor_rvalid) begin
+        recv_word_q <= recv_word_q + 13'd1;
+        key_inner_q <= second_anchor;
+        key_cross_q <= (recv_word_q != 13'd0);
+        key_low_q   <= rdata_key_low;
+        key_high_q  <= rdata_key_high;
+        key_prev_q  <= key_high_q;
+      end
+
+      // field compares
+      cmp_valid_q <= key_valid_q;
+      if (key_valid_q) begin
+        cmp_inner_q   <= key_inner_q;
+        cmp_cross_q   <= key_cross_q;
+        inner_flags_q <= key_flags(key_high_q, key_low_q);
+        cross_flags_q <= key_flags(key_low_q, key_prev_q);
+      end
+
+      // lexicographic merge
+      if (cmp_valid_q && ((cmp_inner_q && inner_descends) || (cmp_cross_q && cross_descends))) begin
+        order_error_q <= 1'b1;
+      end
+    end
+  end
+
+  assign order_error = order_error_q;
 
   // ANCHOR LINKS
   wire [            AW-1:0] ares_index;
@@ -438,7 +547,7 @@ module hsl_flt_lc (
       if (start) begin
         active_q <= 1'b1;
       end else if (active_q && closed_q && !out_valid_q && !link_out_valid && !chain_out_valid &&
-                   (taken_q == anchors)) begin
+                   !order_busy && (taken_q == anchors)) begin
         active_q <= 1'b0;
         done_q   <= 1'b1;
       end

@@ -6,7 +6,7 @@ module hsl_flt_wb (
     // COMMAND
     input  wire         start,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [240:0] tctx,         // record address, capacity, slot and index
+    input  wire [240:0] tctx,         // record address, capacity, slot, index and load error
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  7:0] status_in,
     input  wire [ 31:0] job_tag,
@@ -92,7 +92,7 @@ module hsl_flt_wb (
   assign status_start = (status_in != HSL_REC_OK) ? status_in :
       ir_overflow ? HSL_REC_IR_OVERFLOW : truncated ? HSL_REC_TRUNCATED : HSL_REC_OK;
 
-  // codes of the statuses this unit reports
+  // codes of the statuses this unit reports, a load error comes with its own
   reg [  HSL_ERR_W-1:0] code_start;
   reg [HSL_CLASS_W-1:0] class_start;
 
@@ -107,8 +107,8 @@ module hsl_flt_wb (
         class_start = HSL_CLASS_COMPUTE;
       end
       HSL_REC_BUS_ERROR: begin
-        code_start  = HSL_ERR_RD_SLVERR;
-        class_start = HSL_CLASS_ANCHOR;
+        code_start  = tctx[HSL_TCTX_LOAD_CODE_LSB+:HSL_ERR_W];
+        class_start = tctx[HSL_TCTX_LOAD_CLASS_LSB+:HSL_CLASS_W];
       end
       HSL_REC_TRUNCATED: begin
         code_start  = HSL_ERR_TRUNCATED;

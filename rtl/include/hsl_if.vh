@@ -60,6 +60,9 @@ localparam integer HSL_TCTX_TOPO_BASE_LSB = 223;
 localparam integer HSL_TCTX_PARITY_BIT = 239;
 localparam integer HSL_TCTX_TOPO_HALF_BIT = 240;
 localparam integer HSL_TCTX_W = 241;
+// A header-only tile never runs, so its topology base carries the load error instead.
+localparam integer HSL_TCTX_LOAD_CODE_LSB = 223;
+localparam integer HSL_TCTX_LOAD_CLASS_LSB = 231;
 
 // EXECUTE OPERATIONS (hsl_seq to the compute units)
 localparam integer HSL_OP_W = 3;

@@ -86,6 +86,8 @@ module hsl_seq_exec (
   localparam integer UNIT_GPF = 1;
   localparam integer UNIT_FLT = 2;
   localparam integer UNIT_TBK = 3;
+  localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
   reg  [           3:0] state_q;
   reg  [HSL_TCTX_W-1:0] tctx_q;
@@ -104,11 +106,13 @@ module hsl_seq_exec (
   wire                  parity;
   wire                  ready_parity;
   wire                  ready_killed;
+  wire [SLOT_SPACE-1:0] kill_pad;  // zero for the unused slot code
 
+  assign kill_pad = {{SLOT_PAD{1'b0}}, job_kill};
   assign parity = tctx_q[HSL_TCTX_PARITY_BIT];
-  assign killed = job_kill[tctx_q[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]];
+  assign killed = kill_pad[tctx_q[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]];
   assign ready_parity = ready_tctx[HSL_TCTX_PARITY_BIT];
-  assign ready_killed = job_kill[ready_tctx[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]];
+  assign ready_killed = kill_pad[ready_tctx[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]];
   assign bus_free = (cmd_valid_q == 4'd0);
   assign cmd_fire = cmd_valid_q & {
     tbk_seq_cmd_ready, flt_seq_cmd_ready, gpf_seq_cmd_ready, pea_seq_cmd_ready

@@ -58,6 +58,16 @@ module hsl_seq_feed #(
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
 
+  localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
+
+  // PADDED JOB CONTEXTS
+  // The slot of an item indexes a copy padded to four entries, so the unused
+  // slot code reads zero instead of past the end of the array.
+  wire [SLOT_SPACE*HSL_JCTX_W-1:0] job_ctx_pad;
+
+  assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
+
   // QUERY LANE
   reg  [          ROWS-1:0] query_rows_q;
   reg                       query_slot_q;
@@ -77,10 +87,10 @@ module hsl_seq_feed #(
   hsl_glb_map #(
       .GLB_ROW_W(GLB_ROW_W)
   ) u_query_map (
-      .anchor_banks(cmd_job_ctx[query_job*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .ir_banks    (cmd_job_ctx[query_job*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .seq_banks   (cmd_job_ctx[query_job*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .topo_banks  (cmd_job_ctx[query_job*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .anchor_banks(job_ctx_pad[query_job*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .ir_banks    (job_ctx_pad[query_job*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .seq_banks   (job_ctx_pad[query_job*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .topo_banks  (job_ctx_pad[query_job*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
       .half        (query_cmd_item[HSL_ITEM_PARITY_BIT]),
       .anchor_base (),
       .anchor_words(),

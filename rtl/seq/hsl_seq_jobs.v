@@ -73,8 +73,17 @@ module hsl_seq_jobs (
   localparam integer QUEUE_W = HSL_SLOT_W + HSL_TILE_IDX_W + HSL_TD_W + 2;
   localparam integer SPLIT_W = 4 * HSL_JD_BANKS_W;
   localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
+  localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
   genvar s;
+
+  // PADDED JOB CONTEXTS
+  // Reads indexed by a slot go through copies padded to four entries, so the
+  // unused slot code reads zero instead of past the end of the array.
+  wire [SLOT_SPACE*HSL_JCTX_W-1:0] job_ctx_pad;
+
+  assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
 
   // JOB ORDER
   reg  [   HSL_SLOT_W-1:0] order_q            [0:HSL_NUM_SLOTS-1];
@@ -89,7 +98,7 @@ module hsl_seq_jobs (
 
   assign seq_cmd_job_ready = (order_count_q != 2'd3);
   assign job_accept = cmd_seq_job_valid && seq_cmd_job_ready;
-  assign new_split = cmd_job_ctx[cmd_seq_job_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:SPLIT_W];
+  assign new_split = job_ctx_pad[cmd_seq_job_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:SPLIT_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +155,10 @@ module hsl_seq_jobs (
 
   assign job_kill = (cmd_seq_abort & job_held) | failed_q;
 
+  wire [SLOT_SPACE-1:0] kill_pad;
+
+  assign kill_pad = {{SLOT_PAD{1'b0}}, job_kill};
+
   // Only one request is kept on the port so that a held request never needs
   // to shrink when the queue drains.
   reg                       td_req_valid_q;
@@ -174,21 +187,23 @@ module hsl_seq_jobs (
   wire                      fetch_stop;
   wire                      issue_request;
   wire [               3:0] request_add;
+  wire [    SLOT_SPACE-1:0] fetch_done_pad;
 
-  assign pick_valid = ((order_count_q > 2'd0) && !fetch_done_q[order_q[0]]) ||
-      ((order_count_q > 2'd1) && !fetch_done_q[order_q[1]]) ||
-      ((order_count_q > 2'd2) && !fetch_done_q[order_q[2]]);
-  assign pick_slot = ((order_count_q > 2'd0) && !fetch_done_q[order_q[0]]) ? order_q[0] :
-      ((order_count_q > 2'd1) && !fetch_done_q[order_q[1]]) ? order_q[1] : order_q[2];
+  assign fetch_done_pad = {{SLOT_PAD{1'b0}}, fetch_done_q};
+  assign pick_valid = ((order_count_q > 2'd0) && !fetch_done_pad[order_q[0]]) ||
+      ((order_count_q > 2'd1) && !fetch_done_pad[order_q[1]]) ||
+      ((order_count_q > 2'd2) && !fetch_done_pad[order_q[2]]);
+  assign pick_slot = ((order_count_q > 2'd0) && !fetch_done_pad[order_q[0]]) ? order_q[0] :
+      ((order_count_q > 2'd1) && !fetch_done_pad[order_q[1]]) ? order_q[1] : order_q[2];
 
   assign queue_reserved = {1'b0, queue_count} + {1'b0, beats_out_q};
   assign queue_free = (queue_reserved >= {1'b0, QUEUE_FULL}) ? 4'd0 :
       (QUEUE_FULL - queue_reserved[3:0]);
   assign request_tiles = (fetch_left_q < {{(HSL_TILE_IDX_W - 4) {1'b0}}, queue_free}) ?
       fetch_left_q[3:0] : queue_free;
-  assign fetch_stop = fetch_active_q && (job_kill[fetch_slot_q] || (fetch_left_q == 0));
+  assign fetch_stop = fetch_active_q && (kill_pad[fetch_slot_q] || (fetch_left_q == 0));
   assign request_add = issue_request ? request_tiles : 4'd0;
-  assign issue_request = fetch_active_q && !td_req_valid_q && !job_kill[fetch_slot_q] &&
+  assign issue_request = fetch_active_q && !td_req_valid_q && !kill_pad[fetch_slot_q] &&
       (fetch_left_q != 0) && (queue_free != 4'd0) && req_fifo_in_ready;
 
   assign request_fire = seq_dma_td_req_valid && dma_seq_td_req_ready;
@@ -214,9 +229,9 @@ module hsl_seq_jobs (
       if (!fetch_active_q && pick_valid) begin
         fetch_active_q <= 1'b1;
         fetch_slot_q   <= pick_slot;
-        fetch_left_q   <= cmd_job_ctx[pick_slot*HSL_JCTX_W+HSL_JD_TILE_COUNT_LSB+:HSL_TILE_IDX_W];
+        fetch_left_q   <= job_ctx_pad[pick_slot*HSL_JCTX_W+HSL_JD_TILE_COUNT_LSB+:HSL_TILE_IDX_W];
         fetch_index_q  <= {HSL_TILE_IDX_W{1'b0}};
-        fetch_addr_q   <= cmd_job_ctx[pick_slot*HSL_JCTX_W+HSL_JD_TILE_TABLE_LSB+:HSL_ADDR_W];
+        fetch_addr_q   <= job_ctx_pad[pick_slot*HSL_JCTX_W+HSL_JD_TILE_TABLE_LSB+:HSL_ADDR_W];
       end else if (fetch_stop && !td_req_valid_q) begin
         fetch_active_q <= 1'b0;
         fetch_done_q[fetch_slot_q] <= 1'b1;
@@ -382,6 +397,40 @@ module hsl_seq_jobs (
     end
   endgenerate
 
+  // PADDED JOB STATE
+  wire [     SLOT_SPACE*LIVE_W-1:0] live_pad;
+  wire [          SLOT_SPACE*2-1:0] fail_resp_pad;
+  wire [  SLOT_SPACE*HSL_ERR_W-1:0] tile_code_pad;
+  wire [SLOT_SPACE*HSL_CLASS_W-1:0] tile_class_pad;
+  wire [            SLOT_SPACE-1:0] pf_busy_pad;
+  wire [            SLOT_SPACE-1:0] abort_pad;
+  wire [            SLOT_SPACE-1:0] failed_pad;
+  wire [            SLOT_SPACE-1:0] tile_err_pad;
+
+  generate
+    for (s = 0; s < SLOT_SPACE; s = s + 1) begin : g_pad
+      if (s < HSL_NUM_SLOTS) begin : g_slot
+        assign live_pad[s*LIVE_W+:LIVE_W] = live_q[s];
+        assign fail_resp_pad[s*2+:2] = fail_resp_q[s];
+        assign tile_code_pad[s*HSL_ERR_W+:HSL_ERR_W] = tile_code_q[s];
+        assign tile_class_pad[s*HSL_CLASS_W+:HSL_CLASS_W] = tile_class_q[s];
+        assign pf_busy_pad[s] = pf_busy[s];
+        assign abort_pad[s] = cmd_seq_abort[s];
+        assign failed_pad[s] = failed_q[s];
+        assign tile_err_pad[s] = tile_err_q[s];
+      end else begin : g_none
+        assign live_pad[s*LIVE_W+:LIVE_W] = {LIVE_W{1'b0}};
+        assign fail_resp_pad[s*2+:2] = 2'd0;
+        assign tile_code_pad[s*HSL_ERR_W+:HSL_ERR_W] = HSL_ERR_NONE;
+        assign tile_class_pad[s*HSL_CLASS_W+:HSL_CLASS_W] = HSL_CLASS_NONE;
+        assign pf_busy_pad[s] = 1'b0;
+        assign abort_pad[s] = 1'b0;
+        assign failed_pad[s] = 1'b0;
+        assign tile_err_pad[s] = 1'b0;
+      end
+    end
+  endgenerate
+
   // JOB RESULT
   wire [  HSL_SLOT_W-1:0] head_slot;
   wire                    head_done;
@@ -390,23 +439,24 @@ module hsl_seq_jobs (
   reg  [ HSL_CLASS_W-1:0] job_class;
 
   assign head_slot = order_q[0];
-  assign head_done = (order_count_q != 2'd0) && fetch_done_q[head_slot] &&
-      (live_q[head_slot] == {LIVE_W{1'b0}}) && !pf_busy[head_slot];
+  assign head_done = (order_count_q != 2'd0) && fetch_done_pad[head_slot] &&
+      (live_pad[head_slot*LIVE_W+:LIVE_W] == {LIVE_W{1'b0}}) &&
+      !pf_busy_pad[head_slot];
 
   always @(*) begin
-    if (cmd_seq_abort[head_slot]) begin
+    if (abort_pad[head_slot]) begin
       job_status = HSL_JOB_ABORTED;
       job_code   = HSL_ERR_ABORTED;
       job_class  = HSL_CLASS_NONE;
-    end else if (failed_q[head_slot]) begin
+    end else if (failed_pad[head_slot]) begin
       job_status = HSL_JOB_BUS_ERROR;
-      job_code   = (fail_resp_q[head_slot] == HSL_RESP_DECERR) ? HSL_ERR_RD_DECERR :
+      job_code   = (fail_resp_pad[head_slot*2+:2] == HSL_RESP_DECERR) ? HSL_ERR_RD_DECERR :
           HSL_ERR_RD_SLVERR;
       job_class = HSL_CLASS_TOPOLOGY;
-    end else if (tile_err_q[head_slot]) begin
+    end else if (tile_err_pad[head_slot]) begin
       job_status = HSL_JOB_TILE_ERRORS;
-      job_code   = tile_code_q[head_slot];
-      job_class  = tile_class_q[head_slot];
+      job_code   = tile_code_pad[head_slot*HSL_ERR_W+:HSL_ERR_W];
+      job_class  = tile_class_pad[head_slot*HSL_CLASS_W+:HSL_CLASS_W];
     end else begin
       job_status = HSL_JOB_OK;
       job_code   = HSL_ERR_NONE;

@@ -26,7 +26,9 @@ module hsl_seq_load #(
     input  wire        dma_seq_load_req_ready,
     output wire [89:0] seq_dma_load_req,
     input  wire        load_done_valid,
-    input  wire [11:0] load_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [11:0] load_done,               // tag and slot are not needed
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // HALF RELEASE FROM EXECUTE
     input wire anchor_release_valid,
@@ -59,6 +61,8 @@ module hsl_seq_load #(
   localparam integer BANK_SHIFT = GLB_ROW_W + HSL_BEAT_SHIFT;
   localparam integer CMP_W = 40;
   localparam integer RATIO_W = 8;
+  localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
   // STATES
   localparam [3:0] ST_IDLE = 4'd0;
@@ -78,21 +82,35 @@ module hsl_seq_load #(
   localparam [HSL_DREQ_TAG_W-1:0] TAG_ANCHOR = 4'd0;
   localparam [HSL_DREQ_TAG_W-1:0] TAG_QUERY = 4'd1;
 
-  reg  [                  3:0] state_q;
-  reg  [       HSL_SLOT_W-1:0] slot_q;
-  reg  [   HSL_TILE_IDX_W-1:0] index_q;
+  reg  [                      3:0] state_q;
+  reg  [           HSL_SLOT_W-1:0] slot_q;
+  reg  [       HSL_TILE_IDX_W-1:0] index_q;
   // Reserved descriptor bits are kept but never read.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [         HSL_TD_W-1:0] desc_q;
+  reg  [             HSL_TD_W-1:0] desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                          parity_q;
-  reg                          next_parity_q;
-  reg  [                  1:0] anchor_busy_q;
-  reg  [                  1:0] seq_busy_q;
-  reg  [     HSL_STATUS_W-1:0] status_q;
-  reg  [       HSL_TRES_W-1:0] local_q;
-  reg  [                  1:0] dones_q;
-  reg                          load_error_q;
+  reg                              parity_q;
+  reg                              next_parity_q;
+  reg  [                      1:0] anchor_busy_q;
+  reg  [                      1:0] seq_busy_q;
+  reg  [         HSL_STATUS_W-1:0] status_q;
+  reg  [           HSL_TRES_W-1:0] local_q;
+  reg  [                      1:0] dones_q;
+  reg  [                      1:0] dones_due_q;
+  reg                              load_error_q;
+  reg  [            HSL_ERR_W-1:0] load_code_q;
+  reg  [          HSL_CLASS_W-1:0] load_class_q;
+
+  // PADDED SLOT VIEWS
+  // Reads indexed by a slot go through copies padded to four entries, so the
+  // unused slot code reads zero instead of past the end of the array.
+  wire [SLOT_SPACE*HSL_JCTX_W-1:0] job_ctx_pad;
+  wire [           SLOT_SPACE-1:0] kill_pad;
+  wire [           SLOT_SPACE-1:0] split_change_pad;
+
+  assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
+  assign kill_pad = {{SLOT_PAD{1'b0}}, job_kill};
+  assign split_change_pad = {{SLOT_PAD{1'b0}}, job_split_change};
 
   // TILE FIELDS
   wire [ HSL_ANCHOR_CNT_W-1:0] anchors;
@@ -107,13 +125,13 @@ module hsl_seq_load #(
 
   assign anchors = desc_q[HSL_TD_ANCHOR_COUNT_LSB+:HSL_ANCHOR_CNT_W];
   assign query_len = desc_q[HSL_TD_QUERY_LEN_LSB+:HSL_QPOS_W];
-  assign anchor_banks = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W];
-  assign ir_banks = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W];
-  assign seq_banks = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W];
-  assign topo_banks = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W];
-  assign rho_c = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_RHO_C_LSB+:RATIO_W];
-  assign rho_p = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_RHO_P_LSB+:RATIO_W];
-  assign bin_size = cmd_job_ctx[slot_q*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_JD_BIN_SIZE_W];
+  assign anchor_banks = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W];
+  assign ir_banks = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W];
+  assign seq_banks = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W];
+  assign topo_banks = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W];
+  assign rho_c = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_RHO_C_LSB+:RATIO_W];
+  assign rho_p = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_RHO_P_LSB+:RATIO_W];
+  assign bin_size = job_ctx_pad[slot_q*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_JD_BIN_SIZE_W];
 
   // HALF BASES
   wire [HSL_GLB_ADDR_W-1:0] anchor_base;
@@ -173,15 +191,19 @@ module hsl_seq_load #(
   wire [HSL_DREQ_BYTES_W-1:0] anchor_req_bytes;
   wire [HSL_DREQ_BYTES_W-1:0] query_req_bytes;
   wire                        done_error;
+  wire [                 1:0] done_resp;
   wire                        killed;
+  wire                        loads_back;
 
   assign req_fire = req_valid_q && dma_seq_load_req_ready;
   assign anchor_req_bytes = {
     {(HSL_DREQ_BYTES_W - HSL_ANCHOR_CNT_W - 4) {1'b0}}, anchors + 1'b1, 4'd0
   } & ~{{(HSL_DREQ_BYTES_W - 5) {1'b0}}, 5'h1f};
   assign query_req_bytes = {query_words_q[HSL_DREQ_BYTES_W-6:0], 5'd0};
-  assign done_error = load_done[HSL_DDONE_RESP_LSB+1];
-  assign killed = job_kill[slot_q];
+  assign done_resp = load_done[HSL_DDONE_RESP_LSB+:2];
+  assign done_error = done_resp[1];
+  assign loads_back = (dones_q == dones_due_q);
+  assign killed = kill_pad[slot_q];
 
   // QUEUE HEAD DECISION
   wire head_killed;
@@ -189,9 +211,9 @@ module hsl_seq_load #(
   wire head_blocked;
   wire take_head;
 
-  assign head_killed = job_kill[td_slot];
+  assign head_killed = kill_pad[td_slot];
   assign head_bad_desc = td_resp[1];
-  assign head_blocked = job_split_change[td_slot] && !(head_valid && (head_slot == td_slot));
+  assign head_blocked = split_change_pad[td_slot] && !(head_valid && (head_slot == td_slot));
   assign take_head = (state_q == ST_IDLE) && td_valid &&
       (head_killed || head_bad_desc || !head_blocked);
   assign td_ready = take_head;
@@ -207,7 +229,10 @@ module hsl_seq_load #(
       status_q      <= HSL_REC_OK;
       local_q       <= {HSL_TRES_W{1'b0}};
       dones_q       <= 2'd0;
+      dones_due_q   <= 2'd2;
       load_error_q  <= 1'b0;
+      load_code_q   <= HSL_ERR_NONE;
+      load_class_q  <= HSL_CLASS_NONE;
       req_valid_q   <= 1'b0;
       req_q         <= {HSL_DREQ_W{1'b0}};
       ratio_sum_q   <= 16'd0;
@@ -303,13 +328,22 @@ module hsl_seq_load #(
               desc_q[HSL_TD_ANCHOR_ADDR_LSB+:HSL_ADDR_W]
             };
             dones_q <= 2'd0;
+            dones_due_q <= 2'd2;
             load_error_q <= 1'b0;
+            load_code_q <= HSL_ERR_NONE;
+            load_class_q <= HSL_CLASS_NONE;
             state_q <= ST_REQ_ANCHOR;
           end
         end
 
+        // A job aborted while its anchor request waits sends no query
+        // request, and only the anchor completion is waited for.
         ST_REQ_ANCHOR: begin
-          if (req_fire) begin
+          if (req_fire && killed) begin
+            req_valid_q <= 1'b0;
+            dones_due_q <= 2'd1;
+            state_q     <= ST_WAIT;
+          end else if (req_fire) begin
             req_q <= {
               seq_base,
               TAG_QUERY,
@@ -330,7 +364,7 @@ module hsl_seq_load #(
         end
 
         ST_WAIT: begin
-          if (dones_q == 2'd2) begin
+          if (loads_back) begin
             if (killed) begin
               state_q <= ST_IDLE;
             end else if (load_error_q) begin
@@ -353,10 +387,13 @@ module hsl_seq_load #(
         end
       endcase
 
+      // first error response of the tile
       if (load_done_valid) begin
         dones_q <= dones_q + 2'd1;
-        if (done_error) begin
+        if (done_error && !load_error_q) begin
           load_error_q <= 1'b1;
+          load_code_q  <= (done_resp == HSL_RESP_DECERR) ? HSL_ERR_RD_DECERR : HSL_ERR_RD_SLVERR;
+          load_class_q <= load_done[HSL_DDONE_CLASS_LSB+:HSL_CLASS_W];
         end
       end
     end
@@ -370,7 +407,7 @@ module hsl_seq_load #(
 
   assign claim = (state_q == ST_CLAIM) && !killed && !anchor_busy_q[parity_q] &&
       !seq_busy_q[parity_q];
-  assign give_back = (state_q == ST_WAIT) && (dones_q == 2'd2) && (killed || load_error_q);
+  assign give_back = (state_q == ST_WAIT) && loads_back && (killed || load_error_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,7 +445,9 @@ module hsl_seq_load #(
   assign ready_tctx = {
     1'b0,
     parity_q,
-    {HSL_GLB_ADDR_W{1'b0}},
+    {(HSL_GLB_ADDR_W - HSL_CLASS_W - HSL_ERR_W) {1'b0}},
+    load_class_q,
+    load_code_q,
     seq_base,
     ir_words,
     ir_base,
@@ -427,7 +466,7 @@ module hsl_seq_load #(
 
   assign load_drop_valid = ((state_q == ST_IDLE) && take_head && head_killed) ||
       (((state_q == ST_CHECK5) || (state_q == ST_CLAIM)) && killed) ||
-      ((state_q == ST_WAIT) && (dones_q == 2'd2) && killed);
+      ((state_q == ST_WAIT) && loads_back && killed);
   assign load_drop_slot = (state_q == ST_IDLE) ? td_slot : slot_q;
 
   assign busy = (state_q != ST_IDLE) || td_valid;

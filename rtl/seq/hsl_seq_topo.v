@@ -43,31 +43,40 @@ module hsl_seq_topo #(
 
   localparam integer SPLIT_W = 4 * HSL_JD_BANKS_W;
   localparam integer TAG_W = HSL_ADDR_W + HSL_JD_BIN_SIZE_W + HSL_JD_BIN_GEN_W + SPLIT_W;
+  localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
   genvar h;
   genvar s;
 
+  // PADDED JOB CONTEXTS
+  // Reads indexed by a slot go through copies padded to four entries, so the
+  // unused slot code reads zero instead of past the end of the array.
+  wire [SLOT_SPACE*HSL_JCTX_W-1:0] job_ctx_pad;
+
+  assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
+
   // JOB IMAGE TAGS
-  wire [TAG_W-1:0] job_tag[0:HSL_NUM_SLOTS-1];
+  wire [TAG_W-1:0] job_tag[0:SLOT_SPACE-1];
 
   generate
-    for (s = 0; s < HSL_NUM_SLOTS; s = s + 1) begin : g_job_tag
+    for (s = 0; s < SLOT_SPACE; s = s + 1) begin : g_job_tag
       assign job_tag[s] = {
-        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:SPLIT_W],
-        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_BIN_GEN_LSB+:HSL_JD_BIN_GEN_W],
-        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_JD_BIN_SIZE_W],
-        cmd_job_ctx[s*HSL_JCTX_W+HSL_JD_BIN_ADDR_LSB+:HSL_ADDR_W]
+        job_ctx_pad[s*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:SPLIT_W],
+        job_ctx_pad[s*HSL_JCTX_W+HSL_JD_BIN_GEN_LSB+:HSL_JD_BIN_GEN_W],
+        job_ctx_pad[s*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_JD_BIN_SIZE_W],
+        job_ctx_pad[s*HSL_JCTX_W+HSL_JD_BIN_ADDR_LSB+:HSL_ADDR_W]
       };
     end
   endgenerate
 
   // HALF STATE
-  reg  [        TAG_W-1:0] tag_q          [              0:1];
+  reg  [        TAG_W-1:0] tag_q            [              0:1];
   reg  [              1:0] valid_q;
   reg  [              1:0] loading_q;
-  reg  [   HSL_SLOT_W-1:0] loader_q       [              0:1];
+  reg  [   HSL_SLOT_W-1:0] loader_q         [              0:1];
   reg  [              1:0] owner_valid_q;
-  reg  [   HSL_SLOT_W-1:0] owner_q        [              0:1];
+  reg  [   HSL_SLOT_W-1:0] owner_q          [              0:1];
   reg                      active_q;
   reg                      active_valid_q;
 
@@ -75,8 +84,21 @@ module hsl_seq_topo #(
   reg  [HSL_NUM_SLOTS-1:0] assigned_q;
   reg  [HSL_NUM_SLOTS-1:0] job_half_q;
 
-  wire [   HSL_SLOT_W-1:0] order          [0:HSL_NUM_SLOTS-1];
+  wire [   HSL_SLOT_W-1:0] order            [0:HSL_NUM_SLOTS-1];
   wire [HSL_NUM_SLOTS-1:0] order_valid;
+
+  // padded per-slot bits
+  wire [   SLOT_SPACE-1:0] assigned_pad;
+  wire [   SLOT_SPACE-1:0] job_half_pad;
+  wire [   SLOT_SPACE-1:0] kill_pad;
+  wire [   SLOT_SPACE-1:0] split_change_pad;
+  wire [   SLOT_SPACE-1:0] abort_pad;
+
+  assign assigned_pad = {{SLOT_PAD{1'b0}}, assigned_q};
+  assign job_half_pad = {{SLOT_PAD{1'b0}}, job_half_q};
+  assign kill_pad = {{SLOT_PAD{1'b0}}, job_kill};
+  assign split_change_pad = {{SLOT_PAD{1'b0}}, job_split_change};
+  assign abort_pad = {{SLOT_PAD{1'b0}}, cmd_seq_abort};
 
   generate
     for (s = 0; s < HSL_NUM_SLOTS; s = s + 1) begin : g_order
@@ -90,10 +112,10 @@ module hsl_seq_topo #(
   wire [HSL_SLOT_W-1:0] cand_slot;
   wire                  cand_is_head;
 
-  assign cand_valid = (order_valid[0] && !assigned_q[order[0]]) ||
-      (order_valid[1] && !assigned_q[order[1]]) || (order_valid[2] && !assigned_q[order[2]]);
-  assign cand_slot = (order_valid[0] && !assigned_q[order[0]]) ? order[0] :
-      (order_valid[1] && !assigned_q[order[1]]) ? order[1] : order[2];
+  assign cand_valid = (order_valid[0] && !assigned_pad[order[0]]) ||
+      (order_valid[1] && !assigned_pad[order[1]]) || (order_valid[2] && !assigned_pad[order[2]]);
+  assign cand_slot = (order_valid[0] && !assigned_pad[order[0]]) ? order[0] :
+      (order_valid[1] && !assigned_pad[order[1]]) ? order[1] : order[2];
   assign cand_is_head = (cand_slot == order[0]);
 
   wire [1:0] cand_match;
@@ -108,7 +130,7 @@ module hsl_seq_topo #(
     end
   endgenerate
 
-  assign cand_barrier = job_split_change[cand_slot];
+  assign cand_barrier = split_change_pad[cand_slot];
   assign cand_fresh   = cand_barrier && cand_is_head;
 
   // PREFETCH CONTROL
@@ -130,10 +152,10 @@ module hsl_seq_topo #(
   // A job of a new split reuses nothing, and it is only considered once it
   // is the oldest job, so the previous job's writeback has finished.
   assign cand_leaving = job_done_valid && (job_done_slot == cand_slot);
-  assign assign_match = cand_valid && !cand_leaving && !job_kill[cand_slot] && !cand_barrier &&
+  assign assign_match = cand_valid && !cand_leaving && !kill_pad[cand_slot] && !cand_barrier &&
       (cand_match != 2'b00);
   assign load_half = half_free[!active_q] ? !active_q : active_q;
-  assign assign_load = cand_valid && !cand_leaving && !job_kill[cand_slot] && !pf_active_q &&
+  assign assign_load = cand_valid && !cand_leaving && !kill_pad[cand_slot] && !pf_active_q &&
       (cand_fresh || (!cand_barrier && (cand_match == 2'b00))) &&
       (cand_fresh || (half_free != 2'b00));
 
@@ -158,7 +180,7 @@ module hsl_seq_topo #(
   assign load_start = reload_valid || assign_load;
   assign load_slot_is_cand = !reload_valid;
   assign load_slot = reload_valid ? reload_slot : cand_slot;
-  assign load_target = reload_valid ? job_half_q[reload_slot] :
+  assign load_target = reload_valid ? job_half_pad[reload_slot] :
       (cand_fresh ? !active_q : load_half);
 
   wire [1:0] taking_half;
@@ -176,10 +198,10 @@ module hsl_seq_topo #(
   hsl_glb_map #(
       .GLB_ROW_W(GLB_ROW_W)
   ) u_load_map (
-      .anchor_banks(cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .ir_banks    (cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .seq_banks   (cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .topo_banks  (cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .anchor_banks(job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .ir_banks    (job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .seq_banks   (job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .topo_banks  (job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
       .half        (load_target),
       .anchor_base (),
       .anchor_words(),
@@ -195,11 +217,11 @@ module hsl_seq_topo #(
   hsl_glb_map #(
       .GLB_ROW_W(GLB_ROW_W)
   ) u_exec_map (
-      .anchor_banks(cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .ir_banks    (cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .seq_banks   (cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .topo_banks  (cmd_job_ctx[exec_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .half        (job_half_q[exec_slot]),
+      .anchor_banks(job_ctx_pad[exec_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .ir_banks    (job_ctx_pad[exec_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .seq_banks   (job_ctx_pad[exec_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .topo_banks  (job_ctx_pad[exec_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .half        (job_half_pad[exec_slot]),
       .anchor_base (),
       .anchor_words(),
       .ir_base     (),
@@ -241,7 +263,7 @@ module hsl_seq_topo #(
       pf_half_q      <= 1'b0;
     end else begin
       // killed jobs need no half
-      if (cand_valid && job_kill[cand_slot]) begin
+      if (cand_valid && kill_pad[cand_slot]) begin
         assigned_q[cand_slot] <= 1'b1;
       end
 
@@ -275,8 +297,8 @@ module hsl_seq_topo #(
           {3'd0, load_target},
           load_slot,
           HSL_CLASS_TOPOLOGY,
-          cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_DREQ_BYTES_W],
-          cmd_job_ctx[load_slot*HSL_JCTX_W+HSL_JD_BIN_ADDR_LSB+:HSL_ADDR_W]
+          job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_BIN_SIZE_LSB+:HSL_DREQ_BYTES_W],
+          job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_BIN_ADDR_LSB+:HSL_ADDR_W]
         };
       end
 
@@ -289,11 +311,11 @@ module hsl_seq_topo #(
       if (pf_done_valid) begin
         pf_active_q <= 1'b0;
         loading_q[pf_half_q] <= 1'b0;
-        valid_q[pf_half_q] <= done_ok && !cmd_seq_abort[loader_q[pf_half_q]];
+        valid_q[pf_half_q] <= done_ok && !abort_pad[loader_q[pf_half_q]];
       end
 
-      if (exec_start && (!active_valid_q || (active_q != job_half_q[exec_slot]))) begin
-        active_q       <= job_half_q[exec_slot];
+      if (exec_start && (!active_valid_q || (active_q != job_half_pad[exec_slot]))) begin
+        active_q       <= job_half_pad[exec_slot];
         active_valid_q <= 1'b1;
       end
 
@@ -324,11 +346,11 @@ module hsl_seq_topo #(
   assign pf_fail_resp = pf_done[HSL_DDONE_RESP_LSB+:2];
 
   // EXECUTE VIEW
-  assign exec_topo_ready = assigned_q[exec_slot] && valid_q[job_half_q[exec_slot]] &&
-      !loading_q[job_half_q[exec_slot]];
-  assign exec_topo_half = job_half_q[exec_slot];
+  assign exec_topo_ready = assigned_pad[exec_slot] && valid_q[job_half_pad[exec_slot]] &&
+      !loading_q[job_half_pad[exec_slot]];
+  assign exec_topo_half = job_half_pad[exec_slot];
   assign exec_topo_base = exec_base;
-  assign seq_gpf_swap = exec_start && (!active_valid_q || (active_q != job_half_q[exec_slot]));
+  assign seq_gpf_swap = exec_start && (!active_valid_q || (active_q != job_half_pad[exec_slot]));
   assign topo_changed = pf_done_valid;
 
 endmodule

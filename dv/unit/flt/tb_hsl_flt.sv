@@ -17,6 +17,7 @@ module tb_hsl_flt #(
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int OP_CYCLES = 200000;
+  localparam int ORDER_TRIES = 400;  // tiles drawn to find an anchor pair of one order kind
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -394,6 +395,7 @@ module tb_hsl_flt #(
 
   function automatic int expected_status(flt_case c);
     if (c.header_only()) return c.status_in;
+    if (c.bad_order) return HSL_REC_BAD_ANCHORS;
     if (c.ir_overflow) return HSL_REC_IR_OVERFLOW;
     if (c.body_resp >= 2 || c.header_resp >= 2) return HSL_REC_BUS_ERROR;
     if (dma.truncated(c)) return HSL_REC_TRUNCATED;
@@ -441,8 +443,8 @@ module tb_hsl_flt #(
       end
       HSL_REC_BUS_ERROR: begin
         if (c.header_only()) begin
-          code = HSL_ERR_RD_SLVERR;
-          class_code = HSL_CLASS_ANCHOR;
+          code = (c.load_resp == HSL_RESP_DECERR) ? HSL_ERR_RD_DECERR : HSL_ERR_RD_SLVERR;
+          class_code = c.load_class;
         end else begin
           int resp = (c.body_resp >= 2 && words != 0) ? c.body_resp : c.header_resp;
           code = (resp == HSL_RESP_DECERR) ? HSL_ERR_WR_DECERR : HSL_ERR_WR_SLVERR;
@@ -483,7 +485,7 @@ module tb_hsl_flt #(
                    ) ? HSL_REC_TRUNCATED : HSL_REC_OK) : status, {where, ": status"});
     flt_log::equal(int'(header[HSL_RH_JOB_TAG_LSB+:32]), c.params.job_tag, {where, ": job tag"});
     flt_log::equal(header[HSL_RH_TILE_INDEX_LSB+:16], c.tile, {where, ": tile index"});
-    if (c.header_only() || c.ir_overflow) begin
+    if (c.header_only() || c.ir_overflow || c.bad_order) begin
       flt_log::equal(header[HSL_RH_FLAGS_LSB+:8], 0, {where, ": header-only flags"});
       flt_log::equal(header[HSL_RH_PATH_COUNT_LSB+:32], 0, {where, ": header-only path count"});
       flt_log::equal(header[HSL_RH_CIGAR_COUNT_LSB+:32], 0, {where, ": header-only CIGAR count"});
@@ -751,9 +753,34 @@ module tb_hsl_flt #(
     cases.push_back(c);
     cases.push_back(gen.header_only("capacity", HSL_REC_CAPACITY));
     cases.push_back(gen.header_only("ir_overflow", HSL_REC_IR_OVERFLOW));
-    cases.push_back(gen.header_only("load_bus_error", HSL_REC_BUS_ERROR));
+    c = gen.header_only("query_decerr", HSL_REC_BUS_ERROR);
+    c.load_resp = HSL_RESP_DECERR;
+    c.load_class = HSL_CLASS_QUERY;
+    cases.push_back(c);
+    c = gen.header_only("anchor_slverr", HSL_REC_BUS_ERROR);
+    c.load_resp = HSL_RESP_SLVERR;
+    c.load_class = HSL_CLASS_ANCHOR;
+    cases.push_back(c);
     cases.push_back(gen.header_only("bad_anchors", HSL_REC_BAD_ANCHORS));
     cases.push_back(gen.header_only("bad_tile", HSL_REC_BAD_TILE));
+
+    // anchors out of order inside a buffer word and across two, and a
+    // shared vertex that keeps the order
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int across = 0; across < 2; across++) begin
+        int tries;
+        bit found;
+        tries = 0;
+        do begin
+          c = gen.make($sformatf("anchor_order_%0d_%0d", kind, across), $urandom_range(6, 2),
+                       $urandom_range(60, 30));
+          found = c.edit_order(kind, across);
+        end while (!found && ++tries < ORDER_TRIES);
+        if (!found)
+          flt_log::error($sformatf("no anchor pair of order kind %0d in %0d tiles", kind, tries));
+        else cases.push_back(c);
+      end
+    end
 
     // random tiles
     for (int n = 0; n < RANDOM_TILES; n++) begin

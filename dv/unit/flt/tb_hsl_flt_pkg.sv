@@ -245,6 +245,11 @@ package tb_hsl_flt_pkg;
     int ir_words = IR_WORDS;
     bit ir_overflow;  // the lower half is sized to overflow at run time
     longint record_addr;
+    int load_resp = 0;  // failed load of a header-only BUS_ERROR tile
+    int load_class = 0;
+    int order_anchor = -1;  // anchor whose vertex is rewritten in the anchor half
+    int order_vertex;
+    bit bad_order;  // the rewritten vertex puts the anchors out of order
 
     hsl_job_params params;
     hsl_bin_graph graph;
@@ -305,7 +310,40 @@ package tb_hsl_flt_pkg;
       t[HSL_TCTX_SEQ_BASE_LSB+:16] = 'h4000;
       t[HSL_TCTX_TOPO_BASE_LSB+:16] = TOPO_BASE;
       t[HSL_TCTX_PARITY_BIT] = parity;
+      if (status_in == HSL_REC_BUS_ERROR) begin
+        t[HSL_TCTX_TOPO_BASE_LSB+:16] = '0;
+        t[HSL_TCTX_LOAD_CODE_LSB+:8] = (load_resp == HSL_RESP_DECERR) ? HSL_ERR_RD_DECERR :
+            HSL_ERR_RD_SLVERR;
+        t[HSL_TCTX_LOAD_CLASS_LSB+:4] = load_class;
+      end
       return t;
+    endfunction
+
+    // Picks two neighbouring anchors, the pair inside one buffer word or
+    // across two, and rewrites the vertex of the second in the anchor half
+    // only. Kind 0 makes the vertex descend, kind 1 the r_end on a shared
+    // vertex and kind 2 the q_end on a shared vertex and r_end. Kind 3 shares
+    // the vertex with a rising r_end, which keeps the order. No other unit
+    // reads the vertex from the anchor half, so every other result stays.
+    function bit edit_order(int kind, bit across);
+      for (int i = (across ? 1 : 0); i + 1 < tile_data.anchors.size(); i += 2) begin
+        hsl_anchor a = tile_data.anchors[i];
+        hsl_anchor b = tile_data.anchors[i+1];
+        bit found;
+        case (kind)
+          0: found = (a.vertex > 0);
+          1: found = (b.vertex > a.vertex) && (b.r_end < a.r_end);
+          2: found = (b.vertex > a.vertex) && (b.r_end == a.r_end) && (b.q_end < a.q_end);
+          default: found = (b.vertex > a.vertex) && (b.r_end > a.r_end);
+        endcase
+        if (found) begin
+          order_anchor = i + 1;
+          order_vertex = (kind == 0) ? a.vertex - 1 : a.vertex;
+          bad_order = (kind != 3);
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     function bit [HSL_JCTX_W-1:0] job();
@@ -700,7 +738,7 @@ package tb_hsl_flt_pkg;
         int addr = c.anchor_base() + i / 2;
         bit [255:0] value = (i % 2 == 0) ? noise() : word(addr);
         bit [127:0] entry = '0;
-        entry[HSL_AN_VERTEX_LSB+:16] = anchor.vertex;
+        entry[HSL_AN_VERTEX_LSB+:16] = (i == c.order_anchor) ? c.order_vertex : anchor.vertex;
         entry[HSL_AN_R_END_LSB+:16] = anchor.r_end;
         entry[HSL_AN_Q_END_LSB+:32] = anchor.q_end;
         entry[HSL_AN_SPAN_LSB+:8] = anchor.span;
@@ -1295,7 +1333,7 @@ package tb_hsl_flt_pkg;
       int entries = c.rec.path.size() + c.run_ops.size() +
           ((c.rec.query_start != 0) ? 1 : 0) + ((c.rec.query_end != c.tile_data.query.size()) ? 1 : 0);
       int words = (entries + 7) / 8;
-      if (c.header_only() || c.is_unmapped || c.ir_overflow) return 0;
+      if (c.header_only() || c.is_unmapped || c.ir_overflow || c.bad_order) return 0;
       return words;
     endfunction
 

@@ -98,6 +98,9 @@ package seq_tb_pkg;
   localparam int REC_OK = 0, REC_CAPACITY = 1, REC_BUS_ERROR = 3, REC_BAD_TILE = 7;
   localparam int JOB_OK = 0, JOB_TILE_ERRORS = 1, JOB_BUS_ERROR = 3, JOB_ABORTED = 4;
   localparam int CLASS_TILE_DESC = 2, CLASS_ANCHOR = 3, CLASS_QUERY = 4, CLASS_TOPOLOGY = 5;
+  localparam int ERR_RD_SLVERR = 'h10, ERR_RD_DECERR = 'h11;
+  // load error of a header-only tile, over the topology base of its tile context
+  localparam int XCMD_LOAD_CODE_LSB = 3 + 223, XCMD_LOAD_CLASS_LSB = 3 + 231;
   localparam int MAX_BASES = 2048;
 
   // One tile of a job as the host wrote it.
@@ -109,8 +112,12 @@ package seq_tb_pkg;
     longint query_addr;
     bit desc_error;
     bit load_error;
+    int load_error_class;  // the load that fails, ANCHOR or QUERY
+    bit load_decerr;
     int expect_status;
     int record_status;  // seen in the WRITEBACK operation, -1 when none
+    int record_code;
+    int record_class;
     int ops[$];
     bit result_seen;
   endclass
@@ -127,6 +134,7 @@ package seq_tb_pkg;
     bit pf_error;
     bit abort;
     bit abort_on_prefetch;
+    bit abort_on_load;
     int abort_after_ops;
     bit expect_prefetch;
     int expect_status;
@@ -267,6 +275,7 @@ module tb_hsl_seq #(
     logic [255:0] host[longint];
     logic [255:0] glb[int];
     bit error_word[longint];
+    bit decerr_word[longint];
 
     function logic [255:0] host_word(longint addr);
       if (host.exists(addr >> 5)) return host[addr>>5];
@@ -303,6 +312,7 @@ module tb_hsl_seq #(
     int words;
     int glb_addr;
     bit error;
+    bit decerr;
     bit filled;
   endclass
 
@@ -314,6 +324,8 @@ module tb_hsl_seq #(
     int load_latency_max = 80;
     int pf_latency_min = 40;
     int pf_latency_max = 200;
+    int load_ready_hold = 0;  // cycles a load request waits before ready may rise
+    int load_wait = 0;
     // descriptor beats
     longint td_addr_q[$];
     int td_due_q[$];
@@ -349,7 +361,9 @@ module tb_hsl_seq #(
           td_last_q.push_back(k == beats - 1);
         end
       end
+      if (vif.seq_dma_load_req_valid && !vif.dma_seq_load_req_ready) load_wait++;
       if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
+        load_wait = 0;
         load_requests++;
         add_done(0, vif.seq_dma_load_req, $urandom_range(load_latency_max, load_latency_min));
       end
@@ -383,18 +397,22 @@ module tb_hsl_seq #(
       d.words = int'(request[63:40]) / 32;
       d.glb_addr = int'(request[89:74]);
       d.error = 1'b0;
+      d.decerr = 1'b0;
       for (int k = 0; k < d.words; k++) begin
         if (mem.error_word.exists((d.addr >> 5) + k)) d.error = 1'b1;
+        if (mem.decerr_word.exists((d.addr >> 5) + k)) d.decerr = 1'b1;
       end
       foreach (dones[i]) if (dones[i].due > last_due) last_due = dones[i].due;
       d.due = ((now + latency) > last_due) ? now + latency : last_due + 1;
-      d.payload = {request[69:68], request[67:64], d.error ? 2'b10 : 2'b00, request[73:70]};
+      d.payload = {
+        request[69:68], request[67:64], d.decerr ? 2'b11 : d.error ? 2'b10 : 2'b00, request[73:70]
+      };
       dones.push_back(d);
     endfunction
 
     function void drive();
       vif.dma_seq_td_req_ready   = ($urandom_range(99) < 70);
-      vif.dma_seq_load_req_ready = ($urandom_range(99) < 70);
+      vif.dma_seq_load_req_ready = (load_wait >= load_ready_hold) && ($urandom_range(99) < 70);
       vif.dma_seq_pf_req_ready   = ($urandom_range(99) < 70);
       if (td_due_q.size() > 0 && td_due_q[0] <= now) begin
         vif.dma_seq_td_valid = 1'b1;
@@ -528,6 +546,11 @@ module tb_hsl_seq #(
 
   int last_load_parity = 0;
   bit debug = $test$plusargs("debug");
+  // requests after an abort
+  int abort_age[3];
+  bit req_prev_valid[3];
+  bit req_prev_fire[3];
+  int anchor_aborts_seen = 0;
 
   function automatic bit abort_live();
     for (int s = 0; s < 3; s++) if (slot_job[s] != null && slot_job[s].abort) return 1'b1;
@@ -600,6 +623,7 @@ module tb_hsl_seq #(
       tile.query_addr = alloc(int'(tile.query_len / 4) + 64);
       mem.fill_random(tile.anchor_addr, (tile.anchors + 1) / 2);
       mem.fill_random(tile.query_addr, int'((tile.query_len + 127) / 128));
+      tile.load_error_class = CLASS_QUERY;
       tile.expect_status = REC_OK;
       tile.record_status = -1;
       job.tiles.push_back(tile);
@@ -621,7 +645,11 @@ module tb_hsl_seq #(
       td[255:232] = 24'd64;
       mem.host[(job.table_addr>>5)+k] = td;
       if (tile.desc_error) mem.error_word[(job.table_addr>>5)+k] = 1'b1;
-      if (tile.load_error) mem.error_word[tile.query_addr>>5] = 1'b1;
+      if (tile.load_error) begin
+        longint bad = (tile.load_error_class == CLASS_ANCHOR) ? tile.anchor_addr : tile.query_addr;
+        mem.error_word[bad>>5] = 1'b1;
+        if (tile.load_decerr) mem.decerr_word[bad>>5] = 1'b1;
+      end
     end
     if (job.pf_error) mem.error_word[(job.bin_addr>>5)+5] = 1'b1;
   endfunction
@@ -744,6 +772,17 @@ module tb_hsl_seq #(
   // ---------------------------------------------------------------------
   // Monitors
   // ---------------------------------------------------------------------
+
+  // A request that is new after the abort had two edges to reach the design
+  // belongs to an aborted job, which must issue none.
+  function automatic void check_request(int port, bit valid, bit ready, int slot, string what);
+    if (valid && (!req_prev_valid[port] || req_prev_fire[port]) && abort_age[slot] >= 2) begin
+      $display("FAIL: new %s request of aborted slot %0d at cycle %0d", what, slot, cycle);
+      errors++;
+    end
+    req_prev_valid[port] = valid;
+    req_prev_fire[port]  = valid && ready;
+  endfunction
   bit pea_cmd_fire, gpf_cmd_fire, flt_cmd_fire, tbk_cmd_fire;
 
   task automatic note_op(int op);
@@ -763,7 +802,11 @@ module tb_hsl_seq #(
     end
     tile.ops.push_back(op);
     if (debug) $display("%0d: job %0d tile %0d op %0d", cycle, job.id, tile.index, op);
-    if (op == OP_WB) tile.record_status = int'(vif.seq_xcmd[251:244]);
+    if (op == OP_WB) begin
+      tile.record_status = int'(vif.seq_xcmd[251:244]);
+      tile.record_code = int'(vif.seq_xcmd[XCMD_LOAD_CODE_LSB+:8]);
+      tile.record_class = int'(vif.seq_xcmd[XCMD_LOAD_CLASS_LSB+:4]);
+    end
     if (job.abort && job.abort_after_ops > 0) begin
       job.abort_after_ops--;
     end
@@ -860,6 +903,27 @@ module tb_hsl_seq #(
     if (vif.pea_seq_done_valid && vif.pea_seq_done_op == OP_LC) anchor_owned[cur_parity] = 1'b0;
     if (vif.flt_seq_done_valid && vif.flt_seq_done_op == OP_WB) begin
       ir_owned[wb_parity_q.pop_front()] = 1'b0;
+    end
+
+    // no new request of an aborted job
+    for (int s = 0; s < 3; s++) abort_age[s] = vif.cmd_seq_abort[s] ? abort_age[s] + 1 : 0;
+    check_request(0, vif.seq_dma_td_req_valid, vif.dma_seq_td_req_ready,
+                  int'(vif.seq_dma_td_req[69:68]), "descriptor");
+    check_request(1, vif.seq_dma_load_req_valid, vif.dma_seq_load_req_ready,
+                  int'(vif.seq_dma_load_req[69:68]), "load");
+    check_request(2, vif.seq_dma_pf_req_valid, vif.dma_seq_pf_req_ready,
+                  int'(vif.seq_dma_pf_req[69:68]), "prefetch");
+
+    // abort while an anchor request waits for the memory port
+    if (vif.seq_dma_load_req_valid && vif.seq_dma_load_req[67:64] == CLASS_ANCHOR) begin
+      job = slot_job[int'(vif.seq_dma_load_req[69:68])];
+      if (job != null && job.abort_on_load) begin
+        if (!job.abort) begin
+          job.abort = 1'b1;
+          job.abort_after_ops = 0;
+        end
+        if (vif.dma_seq_load_req_ready && abort_age[job.slot] >= 2) anchor_aborts_seen++;
+      end
     end
 
     // loads: a half is written only after its owner released it
@@ -1373,6 +1437,15 @@ module tb_hsl_seq #(
                    tile.expect_status);
           errors++;
         end
+        if (tile.load_error) begin
+          int code = tile.load_decerr ? ERR_RD_DECERR : ERR_RD_SLVERR;
+          if (tile.record_code != code || tile.record_class != tile.load_error_class) begin
+            $display("FAIL: job %0d tile %0d load error code %0h class %0d, expected %0h class %0d",
+                     jobs[j].id, k, tile.record_code, tile.record_class, code,
+                     tile.load_error_class);
+            errors++;
+          end
+        end
       end
       if (jobs[j].abort) begin
         foreach (jobs[j].tiles[k]) begin
@@ -1418,13 +1491,17 @@ module tb_hsl_seq #(
     // NORMAL JOB, THEN THE SAME IMAGE WITH BAD AND OVERSIZED TILES
     a = make_job(0, bin_x, 1, 4, 4, 4, 4, 4);
     a.expect_prefetch = 1'b1;
-    b = make_job(1, bin_x, 1, 3, 4, 4, 4, 4);
+    b = make_job(1, bin_x, 1, 4, 4, 4, 4, 4);
     b.tiles[0].anchors = 0;
     b.tiles[0].expect_status = REC_BAD_TILE;
     b.tiles[1].query_len = 16 * BANK_BYTES + 1000;
     b.tiles[1].expect_status = REC_CAPACITY;
     b.tiles[2].load_error = 1'b1;
+    b.tiles[2].load_decerr = 1'b1;
     b.tiles[2].expect_status = REC_BUS_ERROR;
+    b.tiles[3].load_error = 1'b1;
+    b.tiles[3].load_error_class = CLASS_ANCHOR;
+    b.tiles[3].expect_status = REC_BUS_ERROR;
     b.expect_status = JOB_TILE_ERRORS;
     // prefetch error of the next job, then a job on the first image
     c = make_job(2, bin_y, 7, 2, 4, 4, 4, 4);
@@ -1508,8 +1585,23 @@ module tb_hsl_seq #(
     end
     wait_jobs(16);
 
+    // ABORT WHILE THE ANCHOR REQUEST WAITS, THEN A JOB ON THE SAME IMAGE
+    dma.load_ready_hold = 6;
+    m = make_job(16, bin_x, 1, 3, 4, 4, 4, 4);
+    m.abort_on_load = 1'b1;
+    m.expect_status = JOB_ABORTED;
+    n = make_job(17, bin_x, 1, 2, 4, 4, 4, 4);
+    submit(m);
+    submit(n);
+    wait_jobs(18);
+    dma.load_ready_hold = 0;
+    if (anchor_aborts_seen == 0) begin
+      $display("FAIL: no anchor request was taken after its job's abort");
+      errors++;
+    end
+
     // RESET IN MID-TRAFFIC, THEN A FRESH JOB
-    for (int j = 16; j < 19; j++) begin
+    for (int j = 18; j < 21; j++) begin
       r = make_job(j, bin_x, 1, 6, 4, 4, 4, 4);
       submit(r);
     end
@@ -1518,7 +1610,7 @@ module tb_hsl_seq #(
     reset_in_traffic(50000, reset_cycle);
     dma.load_latency_min = 10;
     dma.load_latency_max = 80;
-    fresh = make_job(19, bin_x, 1, 3, 4, 4, 4, 4);
+    fresh = make_job(21, bin_x, 1, 3, 4, 4, 4, 4);
     fresh.expect_prefetch = 1'b1;
     submit(fresh);
     wait_jobs(jobs.size());
