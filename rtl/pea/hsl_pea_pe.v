@@ -40,13 +40,15 @@ module hsl_pea_pe #(
   function signed [OFF_W-1:0] bound;
     input signed [OFF_W-1:0] h;
     input signed [DIAG_W-1:0] k;
+    input [LEN_W-1:0] path_len;
+    input [LEN_W-1:0] query_len;
     reg signed [OFF_W+1:0] v;
     begin
       v = {{2{h[OFF_W-1]}}, h} - {{(OFF_W + 2 - DIAG_W) {k[DIAG_W-1]}}, k};
       if (h < 0 || h > $signed(
-              {{(OFF_W - LEN_W) {1'b0}}, p_len}
+              {{(OFF_W - LEN_W) {1'b0}}, path_len}
           ) || v < 0 || v > $signed(
-              {{(OFF_W + 2 - LEN_W) {1'b0}}, q_len}
+              {{(OFF_W + 2 - LEN_W) {1'b0}}, query_len}
           )) begin
         bound = NULL_OFFSET;
       end else begin
@@ -74,11 +76,11 @@ module hsl_pea_pe #(
   assign del2_raw = max2(open2_down, del2_src) + ONE;
   assign mis_raw  = mis_src + ONE;
 
-  assign ins1_ok  = bound(ins1_raw, diag);
-  assign del1_ok  = bound(del1_raw, diag);
-  assign ins2_ok  = bound(ins2_raw, diag);
-  assign del2_ok  = bound(del2_raw, diag);
-  assign mis_ok   = bound(mis_raw, diag);
+  assign ins1_ok  = bound(ins1_raw, diag, p_len, q_len);
+  assign del1_ok  = bound(del1_raw, diag, p_len, q_len);
+  assign ins2_ok  = bound(ins2_raw, diag, p_len, q_len);
+  assign del2_ok  = bound(del2_raw, diag, p_len, q_len);
+  assign mis_ok   = bound(mis_raw, diag, p_len, q_len);
 
   // MATCH COMPONENT
   assign m_best   = max2(max2(mis_ok, max2(ins1_ok, del1_ok)), max2(ins2_ok, del2_ok));

@@ -99,6 +99,7 @@ module hsl_pea_row #(
   localparam integer DIR_DEPTH = HSL_SPAD_REGION_WORDS;
   localparam integer DIR_PTR_W = HSL_SPAD_WORD_ADDR_W + 1;
   localparam integer HALF_RING = HSL_SPAD_REGION_WORDS / 2;
+  localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
 
   localparam signed [OFF_W-1:0] NULL_OFFSET = -(1 <<< (OFF_W - 2));
 
@@ -172,11 +173,14 @@ module hsl_pea_row #(
     end
   endfunction
 
+  // The window is padded to 64 lanes so that every 6-bit index stays inside it.
   function signed [OFF_W-1:0] pick;
     input [WINDOW_W-1:0] window;
     input [5:0] index;
+    reg [64*OFF_W-1:0] padded;
     begin
-      pick = window[index*OFF_W+:OFF_W];
+      padded = {{(64 * OFF_W - WINDOW_W) {1'b0}}, window};
+      pick   = padded[index*OFF_W+:OFF_W];
     end
   endfunction
 
@@ -206,6 +210,7 @@ module hsl_pea_row #(
   wire                            item_take;
   // Only the penalty fields of the job context are used here.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [       JOB_CTX_ALL_W-1:0] job_ctx_all;
   wire [          HSL_JCTX_W-1:0] item_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [          HSL_SLOT_W-1:0] item_slot;
@@ -215,7 +220,9 @@ module hsl_pea_row #(
 
   assign item_take = item_valid && (state_q == ST_IDLE);
   assign item_slot = item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W];
-  assign item_ctx = cmd_job_ctx[item_slot*HSL_JCTX_W+:HSL_JCTX_W];
+  // Slot codes past the last job read zeros, so the select stays inside the vector.
+  assign job_ctx_all = {{((1 << HSL_SLOT_W) - HSL_NUM_SLOTS) * HSL_JCTX_W{1'b0}}, cmd_job_ctx};
+  assign item_ctx = job_ctx_all[item_slot*HSL_JCTX_W+:HSL_JCTX_W];
   assign item_q_len = item[HSL_ITEM_Q_LEN_LSB+:LEN_W];
   assign item_p_len = item[HSL_ITEM_P_LEN_LSB+:LEN_W];
   assign item_too_long = (item_q_len > MAX_BASES) || (item_p_len > MAX_BASES);
@@ -267,6 +274,7 @@ module hsl_pea_row #(
   reg signed [               OFF_W-1:0] lane_d2_q        [      0:PES-1];
   reg signed [              DIAG_W-1:0] lane_k_q         [      0:PES-1];
   reg        [                     2:0] ext_count_q      [0:EXT_LANES-1];
+  reg        [                 PES-1:0] ext_sel_q;
 
   // WRITE BUFFER
   // A finished pass waits here for its write slot while the next pass extends.
@@ -278,6 +286,7 @@ module hsl_pea_row #(
   reg signed [              DIAG_W-1:0] wbuf_k_q         [      0:PES-1];
   reg                                   wpend_q;
   reg        [                     7:0] wpass_q;
+  reg        [HSL_SPAD_WORD_ADDR_W-1:0] wr_addr_q;
 
   integer                               i;
 
@@ -311,19 +320,40 @@ module hsl_pea_row #(
   // DIRECTORY LOOKUP
   // Each source keeps a pointer that only moves forward, so finding the
   // entry of score s - delta costs at most one step per score.
-  wire signed [SCORE_W+1:0] look_target;
-  wire                      look_enabled;
-  wire                      look_in_range;
-  wire        [SCORE_W-1:0] look_cached_score;
+  wire signed [  SCORE_W+1:0] look_target;
+  wire                        look_enabled;
+  wire                        look_in_range;
+  wire        [  SCORE_W-1:0] look_cached_score;
+
+  // Source under lookup
+  reg         [          8:0] look_delta;
+  reg         [  SCORE_W-1:0] look_score;
+  reg                         look_cached;
+  reg         [DIR_PTR_W-1:0] look_ptr;
+
+  always @(*) begin
+    look_delta  = 9'd0;
+    look_score  = {SCORE_W{1'b0}};
+    look_cached = 1'b0;
+    look_ptr    = {DIR_PTR_W{1'b0}};
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      if (look_src_q == i[2:0]) begin
+        look_delta  = delta_q[i];
+        look_score  = src_entry_q[i][DIR_SCORE_LSB+:SCORE_W];
+        look_cached = src_cached_q[i];
+        look_ptr    = src_ptr_q[i];
+      end
+    end
+  end
 
   assign look_enabled = (look_src_q == LOOK_OPEN2 || look_src_q == LOOK_GAP2) ? gap2_on_q : 1'b1;
-  assign look_target = $signed({2'b00, score_q}) - $signed({9'd0, delta_q[look_src_q]});
+  assign look_target = $signed({2'b00, score_q}) - $signed({9'd0, look_delta});
   assign look_in_range = look_enabled && (look_target >= 0) && (score_q != 0);
-  assign look_cached_score = src_entry_q[look_src_q][DIR_SCORE_LSB+:SCORE_W];
+  assign look_cached_score = look_score;
 
   assign dir_rd_en = (state_q == ST_DIR_LOOK) && (look_src_q < LOOK_DONE) && look_in_range &&
-      !src_cached_q[look_src_q] && (src_ptr_q[look_src_q] != dir_wr_ptr_q);
-  assign dir_rd_addr = src_ptr_q[look_src_q][DIR_PTR_W-2:0];
+      !look_cached && (look_ptr != dir_wr_ptr_q);
+  assign dir_rd_addr = look_ptr[DIR_PTR_W-2:0];
 
   // SOURCE MATCHES
   reg [SOURCES-1:0] src_match;
@@ -429,24 +459,33 @@ module hsl_pea_row #(
   end
 
   // FETCH ADDRESS
-  // A round reads every source once. Slot 0 reads M at s-x and the four gap
-  // banks together, slots 1 and 2 read the two M opening sources.
-  reg signed [        10:0] acc_index    [0:ACCESSES-1];
-  reg        [ACCESSES-1:0] acc_in_range;
-  reg        [ACCESSES-1:0] slot_mask;
-  reg        [         2:0] acc_src;
-  integer                   a;
+  // Each source keeps the index and address of its next word. Both step by one
+  // per round, because prologue step t reads word t-dq-1 and pass p reads word
+  // p-dq+1, so the scratchpad request comes straight from registers.
+  reg signed [                    10:0] src_index_q    [0:SOURCES-1];
+  reg        [HSL_SPAD_WORD_ADDR_W-1:0] src_addr_q     [0:SOURCES-1];
+  reg        [             SOURCES-1:0] src_in_range_q;
+  reg signed [                    10:0] start_index    [0:SOURCES-1];
+  reg        [                     7:0] start_words    [0:SOURCES-1];
+  reg signed [                    10:0] next_index     [0:SOURCES-1];
+  wire       [             SOURCES-1:0] src_enable;
+  reg        [            ACCESSES-1:0] acc_in_range;
+  reg        [            ACCESSES-1:0] slot_mask;
+  integer                               a;
+
+  assign src_enable = {src_on_q[5], src_on_q[3], src_on_q[2], src_on_q[1], src_on_q[0]};
 
   always @(*) begin
-    for (a = 0; a < ACCESSES; a = a + 1) begin
-      acc_src = access_source(a[2:0]);
-      acc_index[a] = fetch_prologue_q ? (-$signed({src_dq_q[acc_src][9], src_dq_q[acc_src]}) -
-                                         11'sd1 + $signed({9'd0, fetch_step_q})) :
-          ($signed({3'd0, fetch_pass_q}) - $signed({src_dq_q[acc_src][9], src_dq_q[acc_src]}) +
-           11'sd1);
-      acc_in_range[a] = src_on_q[a] && (acc_index[a] >= 0) &&
-          (acc_index[a] < $signed({3'd0, src_words_q[acc_src]}));
+    for (i = 0; i < SOURCES; i = i + 1) begin
+      start_index[i] = src_match[i] ? ~{align_dq[i][9], align_dq[i]} : -11'sd1;
+      start_words[i] = qr_words(src_entry_q[i][DIR_H_LSB+:QR_W]);
+      next_index[i]  = src_index_q[i] + 11'sd1;
     end
+    for (a = 0; a < ACCESSES; a = a + 1) begin
+      acc_in_range[a] = src_in_range_q[access_source(a[2:0])];
+    end
+    // A round reads every source once. Slot 0 reads M at s-x and the four gap
+    // banks together, slots 1 and 2 read the two M opening sources.
     case (fetch_slot_q)
       2'd0: slot_mask = 7'b1111001;
       2'd1: slot_mask = 7'b0000010;
@@ -475,15 +514,15 @@ module hsl_pea_row #(
   assign fetch_last = round_last && (!fetch_prologue_q || fetch_step_q == 2'd2);
 
   // PE ARRAY
-  wire signed [OFF_W-1:0] pe_m[0:PES-1];
-  wire signed [OFF_W-1:0] pe_i1[0:PES-1];
-  wire signed [OFF_W-1:0] pe_d1[0:PES-1];
-  wire signed [OFF_W-1:0] pe_i2[0:PES-1];
-  wire signed [OFF_W-1:0] pe_d2[0:PES-1];
-  wire signed [DIAG_W-1:0] pe_k[0:PES-1];
+  wire signed [ OFF_W-1:0] pe_m        [0:PES-1];
+  wire signed [ OFF_W-1:0] pe_i1       [0:PES-1];
+  wire signed [ OFF_W-1:0] pe_d1       [0:PES-1];
+  wire signed [ OFF_W-1:0] pe_i2       [0:PES-1];
+  wire signed [ OFF_W-1:0] pe_d2       [0:PES-1];
+  wire signed [DIAG_W-1:0] pe_k        [0:PES-1];
   wire signed [DIAG_W-1:0] k_end;
-  wire [QR_W-1:0] cur_h_value;
-  wire [QR_W:0] cur_width;
+  wire        [  QR_W-1:0] cur_h_value;
+  wire        [    QR_W:0] cur_width;
 
   assign cur_h_value = qr_value(cur_h_q);
   assign cur_width = {cur_h_value, 1'b0};
@@ -531,35 +570,42 @@ module hsl_pea_row #(
   endgenerate
 
   // EXTEND LANES
-  wire [EXT_LANES*11-1:0] ext_path_pos;
-  wire [EXT_LANES*11-1:0] ext_query_pos;
-  wire [EXT_LANES*32-1:0] ext_path_bases;
-  wire [EXT_LANES*32-1:0] ext_query_bases;
-  wire [   EXT_LANES-1:0] ext_active;
-  wire [   EXT_LANES-1:0] ext_finish;
-  wire [   EXT_LANES-1:0] ext_skip;
-  wire [ EXT_LANES*5-1:0] ext_run;
-  wire [   EXT_LANES*4-1:0] ext_pe;
+  wire [   EXT_LANES*11-1:0] ext_path_pos;
+  wire [   EXT_LANES*11-1:0] ext_query_pos;
+  wire [   EXT_LANES*32-1:0] ext_path_bases;
+  wire [   EXT_LANES*32-1:0] ext_query_bases;
+  wire [      EXT_LANES-1:0] ext_active;
+  wire [      EXT_LANES-1:0] ext_finish;
+  wire [      EXT_LANES-1:0] ext_skip;
+  wire [    EXT_LANES*5-1:0] ext_run;
+  wire [EXT_LANES*OFF_W-1:0] ext_h_next;
 
   genvar lane;
   generate
     for (lane = 0; lane < EXT_LANES; lane = lane + 1) begin : g_ext
-      wire        [      3:0] pe_index;
-      wire signed [OFF_W-1:0] h;
-      wire signed [OFF_W+1:0] v;
-      wire signed [OFF_W+1:0] path_left;
-      wire signed [OFF_W+1:0] query_left;
-      wire        [     15:0] equal;
-      reg         [      4:0] run;
-      integer                 b;
+      reg signed  [ OFF_W-1:0] h;
+      reg signed  [DIAG_W-1:0] k;
+      wire signed [ OFF_W+1:0] v;
+      wire signed [ OFF_W+1:0] path_left;
+      wire signed [ OFF_W+1:0] query_left;
+      wire        [      15:0] equal;
+      reg         [       4:0] run;
+      integer                  b;
+      integer                  d;
 
       localparam integer LANE_FIRST_INT = lane * DIAGS_PER_LANE;
-      localparam [3:0] LANE_FIRST = LANE_FIRST_INT[3:0];
 
-      assign pe_index = LANE_FIRST + {2'b00, ext_count_q[lane][1:0]};
-      assign ext_pe[lane*4+:4] = pe_index;
-      assign h = lane_m_q[pe_index];
-      assign v = {{2{h[OFF_W-1]}}, h} - {{(OFF_W + 2 - DIAG_W) {lane_k_q[pe_index][DIAG_W-1]}}, lane_k_q[pe_index]};
+      // The one-hot select keeps the offset read to a single AND-OR level.
+      always @(*) begin
+        h = {OFF_W{1'b0}};
+        k = {DIAG_W{1'b0}};
+        for (d = LANE_FIRST_INT; d < LANE_FIRST_INT + DIAGS_PER_LANE; d = d + 1) begin
+          h = h | ({OFF_W{ext_sel_q[d]}} & lane_m_q[d]);
+          k = k | ({DIAG_W{ext_sel_q[d]}} & lane_k_q[d]);
+        end
+      end
+
+      assign v = {{2{h[OFF_W-1]}}, h} - {{(OFF_W + 2 - DIAG_W) {k[DIAG_W-1]}}, k};
       assign path_left = $signed({6'd0, p_len_q}) - {{2{h[OFF_W-1]}}, h};
       assign query_left = $signed({6'd0, q_len_q}) - v;
       assign ext_active[lane] = (ext_count_q[lane] < LANE_DIAGS);
@@ -585,6 +631,7 @@ module hsl_pea_row #(
       end
 
       assign ext_run[lane*5+:5] = run;
+      assign ext_h_next[lane*OFF_W+:OFF_W] = h + $signed({11'd0, run});
     end
   endgenerate
 
@@ -732,14 +779,17 @@ module hsl_pea_row #(
 
   // EXTENDED OFFSETS
   reg signed [OFF_W-1:0] lane_m_next[0:PES-1];
+  integer                e;
 
   always @(*) begin
     for (i = 0; i < PES; i = i + 1) begin
       lane_m_next[i] = lane_m_q[i];
     end
     for (i = 0; i < EXT_LANES; i = i + 1) begin
-      if (state_q == ST_EXTEND && ext_active[i] && !ext_skip[i]) begin
-        lane_m_next[ext_pe[i*4+:4]] = lane_m_q[ext_pe[i*4+:4]] + $signed({11'd0, ext_run[i*5+:5]});
+      for (e = i * DIAGS_PER_LANE; e < (i + 1) * DIAGS_PER_LANE; e = e + 1) begin
+        if (state_q == ST_EXTEND && ext_active[i] && !ext_skip[i] && ext_sel_q[e]) begin
+          lane_m_next[e] = ext_h_next[i*OFF_W+:OFF_W];
+        end
       end
     end
   end
@@ -807,13 +857,18 @@ module hsl_pea_row #(
         src_dr_q[i]    <= 4'd0;
         src_words_q[i] <= 8'd0;
         src_base_q[i]  <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
+        src_index_q[i] <= 11'sd0;
+        src_addr_q[i]  <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
       end
+      src_in_range_q <= {SOURCES{1'b0}};
+      wr_addr_q      <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
       for (i = 0; i < ACCESSES; i = i + 1) begin
         src_on_q[i] <= 1'b0;
       end
       for (i = 0; i < EXT_LANES; i = i + 1) begin
         ext_count_q[i] <= 3'd0;
       end
+      ext_sel_q <= {PES{1'b0}};
     end else begin
 
       // Read data arrives exactly one cycle after its grant.
@@ -831,6 +886,13 @@ module hsl_pea_row #(
         if (round_last) begin
           fetch_slot_q <= 2'd0;
           fetch_step_q <= fetch_step_q + 2'd1;
+          for (i = 0; i < SOURCES; i = i + 1) begin
+            src_index_q[i] <= next_index[i];
+            src_addr_q[i] <= src_addr_q[i] + 1'b1;
+            src_in_range_q[i] <= src_enable[i] && !next_index[i][10] && (next_index[i] < $signed(
+                {3'd0, src_words_q[i]}
+            ));
+          end
         end else begin
           fetch_slot_q <= slot_next;
         end
@@ -888,14 +950,14 @@ module hsl_pea_row #(
             state_q <= ST_EXTENT;
           end else if (!look_in_range) begin
             look_src_q <= look_src_q + 3'd1;
-          end else if (!src_cached_q[look_src_q]) begin
-            if (src_ptr_q[look_src_q] != dir_wr_ptr_q) begin
+          end else if (!look_cached) begin
+            if (look_ptr != dir_wr_ptr_q) begin
               state_q <= ST_DIR_WAIT;
             end else begin
               look_src_q <= look_src_q + 3'd1;
             end
           end else if ({2'b00, look_cached_score} < look_target) begin
-            src_ptr_q[look_src_q]    <= src_ptr_q[look_src_q] + 1'b1;
+            src_ptr_q[look_src_q]    <= look_ptr + 1'b1;
             src_cached_q[look_src_q] <= 1'b0;
           end else begin
             look_src_q <= look_src_q + 3'd1;
@@ -942,10 +1004,16 @@ module hsl_pea_row #(
           // An absent source keeps a zero alignment so its null window is read
           // through a known lane select.
           for (i = 0; i < SOURCES; i = i + 1) begin
-            src_dq_q[i]    <= src_match[i] ? align_dq[i] : 10'sd0;
-            src_dr_q[i]    <= src_match[i] ? align_dr[i] : 4'd0;
-            src_words_q[i] <= qr_words(src_entry_q[i][DIR_H_LSB+:QR_W]);
-            src_base_q[i]  <= src_entry_q[i][DIR_BASE_LSB+:HSL_SPAD_WORD_ADDR_W];
+            src_dq_q[i] <= src_match[i] ? align_dq[i] : 10'sd0;
+            src_dr_q[i] <= src_match[i] ? align_dr[i] : 4'd0;
+            src_words_q[i] <= start_words[i];
+            src_base_q[i] <= src_entry_q[i][DIR_BASE_LSB+:HSL_SPAD_WORD_ADDR_W];
+            src_index_q[i] <= start_index[i];
+            src_addr_q[i]  <= src_entry_q[i][DIR_BASE_LSB+:HSL_SPAD_WORD_ADDR_W] +
+                start_index[i][HSL_SPAD_WORD_ADDR_W-1:0];
+            src_in_range_q[i] <= src_enable[i] && !start_index[i][10] && (start_index[i] < $signed(
+                {3'd0, start_words[i]}
+            ));
           end
           if (alloc_done) begin
             first_alloc_q <= 1'b0;
@@ -993,6 +1061,9 @@ module hsl_pea_row #(
           for (i = 0; i < EXT_LANES; i = i + 1) begin
             if (ext_active[i] && (ext_skip[i] || ext_run[i*5+:5] != 5'd16)) begin
               ext_count_q[i] <= ext_count_q[i] + 3'd1;
+              ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {
+                ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE-1], 1'b0
+              };
             end
           end
 
@@ -1008,8 +1079,9 @@ module hsl_pea_row #(
               wbuf_d2_q[i] <= lane_d2_q[i];
               wbuf_k_q[i]  <= lane_k_q[i];
             end
-            wpend_q <= 1'b1;
-            wpass_q <= pass_q;
+            wpend_q   <= 1'b1;
+            wpass_q   <= pass_q;
+            wr_addr_q <= cur_base_q + pass_q[HSL_SPAD_WORD_ADDR_W-1:0];
             if (pass_overlap) begin
               pass_q <= pass_q + 8'd1;
             end else begin
@@ -1075,6 +1147,7 @@ module hsl_pea_row #(
         end
         for (i = 0; i < EXT_LANES; i = i + 1) begin
           ext_count_q[i] <= 3'd0;
+          ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {{(DIAGS_PER_LANE - 1) {1'b0}}, 1'b1};
         end
         if (fetch_pass_q + 8'd1 != cur_words_q) begin
           fetch_active_q   <= 1'b1;
@@ -1122,12 +1195,12 @@ module hsl_pea_row #(
   // An alignment item that holds words leaves a trailer for traceback.
   assign trail_needed = !item_edit_q && (item_words_q != {HSL_STRAIL_WORDS_W{1'b0}});
 
-  reg [HSL_SPAD_REGIONS-1:0] bank_en;
+  reg [                     HSL_SPAD_REGIONS-1:0] bank_en;
   reg [HSL_SPAD_REGIONS*HSL_SPAD_WORD_ADDR_W-1:0] bank_addr;
 
   always @(*) begin
     bank_en   = {HSL_SPAD_REGIONS{1'b0}};
-    bank_addr = {HSL_SPAD_REGIONS{cur_base_q + wpass_q[HSL_SPAD_WORD_ADDR_W-1:0]}};
+    bank_addr = {HSL_SPAD_REGIONS{wr_addr_q}};
     if (state_q == ST_TRAIL) begin
       bank_en[HSL_SPAD_REGION_I1] = 1'b1;
       bank_addr[HSL_SPAD_REGION_I1*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W] = first_base_q;
@@ -1138,7 +1211,7 @@ module hsl_pea_row #(
         if (fetch_issue_mask[a]) begin
           bank_en[access_region(a[2:0])] = 1'b1;
           bank_addr[access_region(a[2:0])*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W] =
-              src_base_q[access_source(a[2:0])] + acc_index[a][HSL_SPAD_WORD_ADDR_W-1:0];
+              src_addr_q[access_source(a[2:0])];
         end
       end
     end

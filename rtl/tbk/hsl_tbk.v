@@ -78,6 +78,7 @@ module hsl_tbk #(
 
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;  // row select bits of this build
+  localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
   localparam integer PASS_W = HSL_STRAIL_PASS_W;
@@ -175,33 +176,36 @@ module hsl_tbk #(
   endfunction
 
   // COMMANDS
-  reg                   align_open_q;
-  reg                   release_q;
-  reg  [HSL_SLOT_W-1:0] job_slot_q;
-  reg  [          15:0] expected_id_q;
-  reg                   done_align_q;
-  reg                   done_release_q;
+  reg                      align_open_q;
+  reg                      release_q;
+  reg  [   HSL_SLOT_W-1:0] job_slot_q;
+  reg  [             15:0] expected_id_q;
+  reg                      done_align_q;
+  reg                      done_release_q;
 
-  wire [  HSL_OP_W-1:0] cmd_op;
-  wire                  cmd_take;
-  wire                  release_done;
-  wire                  runs_idle;
-  wire                  runs_tile_end;
+  wire [     HSL_OP_W-1:0] cmd_op;
+  wire                     cmd_take;
+  wire                     release_done;
+  wire                     runs_idle;
+  wire                     runs_tile_end;
   // Only the gap penalties of the job context are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HSL_JCTX_W-1:0] job_ctx;
+  wire [JOB_CTX_ALL_W-1:0] job_ctx_all;
+  wire [   HSL_JCTX_W-1:0] job_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ HSL_PEN_W-1:0] pen_o1;
-  wire [ HSL_PEN_W-1:0] pen_e1;
-  wire [ HSL_PEN_W-1:0] pen_o2;
-  wire [ HSL_PEN_W-1:0] pen_e2;
+  wire [    HSL_PEN_W-1:0] pen_o1;
+  wire [    HSL_PEN_W-1:0] pen_e1;
+  wire [    HSL_PEN_W-1:0] pen_o2;
+  wire [    HSL_PEN_W-1:0] pen_e2;
 
   assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
   assign tbk_seq_cmd_ready = !release_q && !done_align_q && !done_release_q;
   assign cmd_take = seq_tbk_cmd_valid && tbk_seq_cmd_ready;
   assign tbk_seq_done_valid = done_align_q || done_release_q;
 
-  assign job_ctx = cmd_job_ctx[job_slot_q*HSL_JCTX_W+:HSL_JCTX_W];
+  // Slot codes past the last job read zeros, so the select stays inside the vector.
+  assign job_ctx_all = {{((1 << HSL_SLOT_W) - HSL_NUM_SLOTS) * HSL_JCTX_W{1'b0}}, cmd_job_ctx};
+  assign job_ctx = job_ctx_all[job_slot_q*HSL_JCTX_W+:HSL_JCTX_W];
   assign pen_o1 = job_ctx[HSL_JD_O1_LSB+:HSL_PEN_W];
   assign pen_e1 = job_ctx[HSL_JD_E1_LSB+:HSL_PEN_W];
   assign pen_o2 = job_ctx[HSL_JD_O2_LSB+:HSL_PEN_W];
