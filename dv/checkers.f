@@ -16,3 +16,4 @@ dv/checkers/hsl_seq_chk.sv
 dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/checkers/hsl_tbk_chk.sv
+dv/checkers/hsl_seq_feed_lane_chk.sv

@@ -965,7 +965,14 @@ module tb_hsl_gpf #(
     @(negedge clk);
     buffer.drive();
     driver.drive();
-    if (cmd_fire) gpf_if.seq_gpf_cmd_valid = 1'b0;
+    // The operation bus is shared, so it carries other units' commands while
+    // this unit's valid is low.
+    if (cmd_fire) begin
+      gpf_if.seq_gpf_cmd_valid = 1'b0;
+      gpf_if.seq_xcmd = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                         $urandom};
+      gpf_if.seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = 3'($urandom_range(HSL_OP_RELEASE, HSL_OP_EDIT));
+    end
     // Extra swaps with the same bin loaded only cost refills.
     gpf_if.seq_gpf_swap = ($urandom_range(999) < swap_noise_permille);
   endtask
@@ -1084,6 +1091,8 @@ module tb_hsl_gpf #(
     driver.load(chains);
     set_job(job, slot);
     if (swap) gpf_if.seq_gpf_swap = 1'b1;
+    // Idle cycles between commands, with other units' commands on the bus.
+    repeat ($urandom_range(3)) step();
     gpf_if.seq_xcmd = command(HSL_OP_LC, slot);
     gpf_if.seq_gpf_cmd_valid = 1'b1;
     while (!done) begin
@@ -1118,6 +1127,7 @@ module tb_hsl_gpf #(
   task automatic run_other_op();
     int start = cycle;
     bit done = 0;
+    repeat ($urandom_range(3)) step();
     gpf_if.seq_xcmd = command(HSL_OP_EDIT, 0);
     gpf_if.seq_gpf_cmd_valid = 1'b1;
     while (!done && cycle - start < 100) begin
