@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Usage: mutants_eqy.sh ID [OUTROOT]
+# Proves one surviving mutant equivalent to the product: the file of the row is
+# read before and after the fault, as the top module of that file, by eqy.
+set -euo pipefail
+
+id=$1
+outroot=${2:-build/mutants_eqy}
+table=${MUTANT_TABLE:-mutants/table.tsv}
+root=$(pwd)
+
+row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+[[ -n $row ]] || { echo "$id ERROR no such row in $table"; exit 1; }
+IFS=$'\t' read -r _ _ file line _ old new _ _ <<<"$row"
+
+work=$outroot/$id
+rm -rf "$work"
+mkdir -p "$work"
+cp "$file" "$work/gold.v"
+cp "$file" "$work/gate.v"
+OLD=$old NEW=$new LINE=$line perl -i -pe '
+  if ($. == $ENV{LINE}) {
+    my $at = index($_, $ENV{OLD});
+    if ($at < 0) { $missing = 1 } else { substr($_, $at, length $ENV{OLD}) = $ENV{NEW} }
+  }
+  END { exit 3 if $missing }' "$work/gate.v"
+
+# Both sides read the common cells and the macro models, so that a module with
+# RAMs or FIFOs inside can be compared too.
+top=$(basename "$file" .v)
+cells=$(ls "$root"/rtl/common/*.v "$root"/rtl/models/*.v | tr '\n' ' ')
+for side in gold gate; do
+  printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v\nprep -top %s\nmemory_map\n\n' \
+    "$side" "$root" "$cells" "$side" "$top"
+done >"$work/$id.eqy"
+# The signal the faulty line assigns is no cut point, so the proof runs through it
+# to the outputs and the next registers.
+target=$(sed -E 's/^\s*(assign\s+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' <<<"$old")
+printf '[match %s]\ngold-nomatch %s*\ngate-nomatch %s*\n\n' "$top" "$target" "$target" >>"$work/$id.eqy"
+printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n' >>"$work/$id.eqy"
+
+cd "$work"
+if eqy -f "$id.eqy" >eqy.log 2>&1; then
+  echo "$id EQUIVALENT"
+else
+  echo "$id NOT PROVED (see $work/eqy.log)"
+  exit 1
+fi
