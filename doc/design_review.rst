@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second reading of the plan added six cases. Each row gives the failing case, its severity, the fix taken into the specification and the test or run that covers it. The last column names the test in ``doc/test_plan.rst``. Where that test is not yet in the suite, the known-issues list says so.
+The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second reading of the plan added six cases. Each row gives the failing case, its severity, the fix taken into the specification and the test or run that covers it. The last column names the tests of ``dv/tests.list`` that cover the case today and the top-level test of ``doc/test_plan.rst`` that will cover it in the whole block. Top-level tests that are not yet in the suite are listed in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -16,32 +16,32 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Job B changes the buffer split. B's next tile loads anchors into banks that job A's executing tile still uses as its IR half, and a same-image reuse points B at banks that never held the image.
      - high
      - A split change is a full barrier for load, prefetch and reuse until the previous job's last writeback ends. Reuse needs the same image, generation and split.
-     - ``top_split_change``
+     - ``seq_small_s1`` (split barrier), ``top_split_change``
    * - DR-2
      - Short job A, large bin for job B. The swap fires before B's prefetch has finished, so B searches a half-loaded adjacency. A later prefetch error cannot fail B, and a partly loaded image is reused.
      - high
      - Each topology half has a tag that becomes valid only when every prefetch beat returned OKAY, and is cleared by an error, reset, or an abort during its prefetch. A job's first Execute waits for its valid half.
-     - ``seq_prefetch_tags``, ``top_prefetch_error``
+     - ``seq_small_s1`` (tags, prefetch error), ``top_prefetch``
    * - DR-3
      - The arc cache, keyed by bin-local vertex IDs, returns bin X's adjacency after the swap to bin Y.
      - high
      - The arc cache is invalidated at every swap and kept only on same-image reuse.
-     - ``gpf_swap_invalidate``
+     - ``gpf_swap_invalidate``, ``top_bins_same_ids``
    * - DR-4
      - Traceback placed after Execute. A long read fills every row's scratchpad ring, rows stall, alignment never ends and traceback never starts.
      - high
      - Traceback runs alongside alignment from the first item and frees words item by item. Execute ends after the last item's traceback.
-     - ``pea_row_ring_pressure``
+     - ``tbk_s1`` (traceback beside alignment), ``top_many_items``
    * - DR-5
      - Abort or IR_OVERFLOW ends a tile during alignment, its items stay allocated, and the next job's rows stall behind them.
      - high
      - hsl_tbk releases an ended tile's remaining items without output before the next tile's edit-distance or alignment work starts.
-     - ``top_abort_align``
+     - ``tbk_s1`` (RELEASE), ``top_abort``
    * - DR-6
      - A record crossing 4 KB has its header (status OK) issued before the body's B responses, and a late body error leaves an OK record with a stale tail. A failed tile descriptor read leaves an untrusted record address.
      - high
      - The header is written last with the final status after every body B response. A failed tile descriptor gets no record, and the completion names it.
-     - ``top_record_errors``
+     - ``flt_s1`` (header last, body error), ``top_record_errors``
    * - DR-7
      - At a job boundary three jobs are live, but only two contexts exist, so a tile in writeback reads the next job's penalties.
      - medium
@@ -51,71 +51,71 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Abort by tag misses a job still in the ring, and a held tag could hit a later job with the same tag.
      - medium
      - Abort names a ring index, is held until that entry is fetched, and has no effect after the completion is issued.
-     - ``cmd_abort``
+     - ``cmd_s1`` (abort outcomes), ``top_abort``
    * - DR-9
      - One extend unit per row serializes 12 diagonals, and the M region needs three reads and one write per pass from single-port macros.
      - high
      - Three 16-base extend lanes per row and a fixed 4-slot bank schedule per pass, with traceback reads taking priority.
-     - ``pea_row_pass_rate``
+     - ``pea_row_s1`` (cycles per pass), ``make synth``
    * - DR-10
      - One feeder port serving 16 rows caps utilization near 52%.
      - high
      - Two feeder ports (query and path), vertex offsets and lengths carried in path records, the query gap multicast to a bubble's rows.
-     - ``top_utilization``
+     - ``perf_rows``
    * - DR-11
      - The path finder delivers far fewer paths per cycle than edit-distance mode consumes, so rows starve in the middle of the mode.
      - high
      - Edit-distance mode starts only when every search of the tile is done, and the wait is counted as a stall beside the utilization figure.
-     - ``top_utilization``
+     - ``perf_rows``
    * - DR-12
      - The packed query is outside equation 5, and counting it in the anchor term would rewrite the target.
      - medium
      - The equation's symbols are pinned to the formats. The test reports the query bytes separately and gives the excess against the equation as written and with the query counted.
-     - ``top_traffic``
+     - ``perf_traffic``
    * - DR-13
      - The 3-cycle mode switch was measured from empty pipelines, leaving out the drain.
      - medium
      - Every operation carries its mode, and the switch is 3 cycles from the last old-mode issue to the first new-mode issue. A data dependency is a separate stall.
-     - ``seq_mode_switch``
+     - ``seq_small_s1`` (mode switch assertion), ``perf_mode``
    * - DR-14
      - The segment tree needs one update and a two-node query per level per cycle from memories, and the distance table was missing from the memory budget.
      - medium
      - Upper tree levels in flops, chain state in a separate table, the distance table and path-node store budgeted in hsl_gpf.
-     - ``rmq_rate``, synthesis of hsl_rmq and hsl_gpf
+     - ``rmq_small``, ``gpf_heap``, ``make synth``
    * - DR-15
      - A record whose path and CIGAR exceed the result capacity had no defined outcome.
      - medium
      - Written up to the capacity with status TRUNCATED, and the header gives the full counts.
-     - ``top_truncated_record``
+     - ``flt_s1`` (truncation), ``top_truncated``
    * - SR-1
      - A chain over 1,000 bases with 30 mismatches is aligned as one item. Its wavefront overflows the row's slice and the item falls back to one insertion plus one deletion.
      - high
      - Every anchor's predecessor is kept in the IR half, and alignment items are the stretches between consecutive anchors of a chain, plus the bridges between chains.
-     - ``top_long_chain``
+     - ``model_record``, ``top_item_stretches``
    * - SR-2
      - The host rewrites a bin image at the same address and submits a job with the same address, size and split. The tag matches and the job maps on the old graph.
      - high
      - The job descriptor carries a bin generation that is part of the tag. The host must change it whenever it rewrites an image.
-     - ``seq_prefetch_tags``, ``top_bin_rewrite``
+     - ``seq_small_s1`` (generation in the tag), ``top_same_address``
    * - SR-3
      - A bubble has 17 short alleles and the read carries the tenth shortest. Only the k shortest (k at most 4) are verified and the bridge is wrong without any flag.
      - high
      - A pair whose chains sit on a listed bubble's entry and exit takes every listed alternative path of the bubble from the bin image, verified in waves of R rows. Other pairs use the k-shortest search.
-     - ``gpf_bubble_paths``, ``top_many_alleles``
+     - ``gpf_bubble_paths``, ``top_bubble_k``, ``top_bubble_wide``
    * - SR-4
      - A repeat puts many invalid predecessors with equal scores in the RMQ range, the tree returns an invalid one and the valid older predecessor is never scored.
      - medium
      - None yet. The narrowing is a stated rule of the specification and the reference model follows it, so the chain scores stay bit-exact with the model. The loss against an unrestricted equation 1 is listed as a known weakness.
-     - ``pea_chain_repeat`` (measures the loss)
+     - ``model_lc`` (hidden predecessor), ``top_rmq_hidden``
    * - SR-5
      - Job A runs on image X, job B names the same image and split, and the host aborts A. The abort clears the half's tag, B's load was skipped, and B waits forever.
      - high
      - An abort clears a half's tag only while that half's prefetch is incomplete, and the tag match is checked again when a job becomes current, loading the image if it fails.
-     - ``seq_abort_same_image``
+     - ``seq_small_s1`` (abort, then the same image)
    * - SR-6
      - One traceback unit walking items in order cannot keep up with 16 rows at 75% utilization.
      - high
      - The specification sets a traceback rate budget: one walker per four rows and an in-order merger taking two CIGAR runs per cycle.
-     - ``top_utilization``
+     - ``perf_rows``
 
 Findings judged not to be faults: the range query narrows far predecessors by raw score, ignoring validity and the transition term. This is a rule that the specification states and the reference model follows.
