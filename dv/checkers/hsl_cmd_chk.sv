@@ -27,17 +27,27 @@ module hsl_cmd_chk (
     input logic             seq_cmd_job_ready,
     input logic [      1:0] cmd_seq_job_slot,
     input logic [      2:0] cmd_seq_abort,
+    input logic [      5:0] cmd_prf_index,
     input logic             fatal,
     input logic [      1:0] irq_status,
     input logic [      1:0] irq_enable
 );
 
   // RESET
+  // A run from a random start can take its first edge before any falling
+  // edge of rst_n, while the flops are still unreset, so the check waits for
+  // the first reset edge that the flops see.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
-      !s_axil_rvalid && !irq && !cmd_dma_rd_req_valid && !cmd_dma_wr_req_valid &&
-      !cmd_seq_job_valid);
+      reset_seen && !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready &&
+      !s_axil_bvalid && !s_axil_rvalid && !irq && !cmd_dma_rd_req_valid &&
+      !cmd_dma_wr_req_valid && !cmd_seq_job_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -52,7 +62,8 @@ module hsl_cmd_chk (
         cmd_dma_wr_req_valid,
         cmd_seq_job_valid,
         cmd_job_live,
-        cmd_seq_abort
+        cmd_seq_abort,
+        cmd_prf_index
       }
   ));
 
@@ -177,6 +188,7 @@ bind hsl_cmd hsl_cmd_chk u_hsl_cmd_chk (
     .seq_cmd_job_ready    (seq_cmd_job_ready),
     .cmd_seq_job_slot     (cmd_seq_job_slot),
     .cmd_seq_abort        (cmd_seq_abort),
+    .cmd_prf_index        (cmd_prf_index),
     .fatal                (u_regs.fatal_q),
     .irq_status           (u_regs.irq_status_q),
     .irq_enable           (u_regs.irq_enable_q)

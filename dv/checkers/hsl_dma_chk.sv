@@ -68,17 +68,26 @@ module hsl_dma_chk (
 
   localparam int REQ_W = 90;
 
-  wire ar_fire = m_axi_arvalid && m_axi_arready;
-  wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire aw_fire = m_axi_awvalid && m_axi_awready;
-  wire w_fire = m_axi_wvalid && m_axi_wready;
-  wire b_fire = m_axi_bvalid && m_axi_bready;
+  wire  ar_fire = m_axi_arvalid && m_axi_arready;
+  wire  r_fire = m_axi_rvalid && m_axi_rready;
+  wire  aw_fire = m_axi_awvalid && m_axi_awready;
+  wire  w_fire = m_axi_wvalid && m_axi_wready;
+  wire  b_fire = m_axi_bvalid && m_axi_bready;
 
   // RESET
+  // A run from a random start can take its first edge before any falling
+  // edge of rst_n, while the flops are still unreset, so the check waits for
+  // the first reset edge that the flops see.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !(m_axi_arvalid || m_axi_awvalid || m_axi_wvalid ||
-      m_axi_rready || m_axi_bready || (|rd_req_ready) || (|rd_valid) || (|rd_done_valid) ||
-      (|wr_req_ready) || (|wr_done_valid) || glb_fill_req || glb_src_req));
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !(m_axi_arvalid || m_axi_awvalid ||
+      m_axi_wvalid || m_axi_rready || m_axi_bready || (|rd_req_ready) || (|rd_valid) ||
+      (|rd_done_valid) || (|wr_req_ready) || (|wr_done_valid) || glb_fill_req || glb_src_req));
 
   // AXI HANDSHAKES
   a_ar_hold :

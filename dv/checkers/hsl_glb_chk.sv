@@ -17,13 +17,18 @@ module hsl_glb_chk #(
   localparam int BANK_LSB = GLB_ROW_W;
   localparam int MAX_WAIT = PORTS - 1;
 
-  function automatic logic [4:0] bank_of(int port);
-    return addr[port*16+BANK_LSB+:5];
+  // Requests and addresses are passed in rather than read from the ports, so
+  // that assertions see the sampled values and not those after the edge.
+  function automatic logic [4:0] bank_of(logic [7*16-1:0] addresses, int port);
+    return addresses[port*16+BANK_LSB+:5];
   endfunction
 
-  function automatic logic [PORTS-1:0] bank_mates(int port);
+  function automatic logic [PORTS-1:0] bank_mates(logic [PORTS-1:0] requests,
+                                                  logic [7*16-1:0] addresses, int port);
     logic [PORTS-1:0] mates;
-    for (int q = 0; q < PORTS; q++) mates[q] = req[q] && bank_of(q) == bank_of(port);
+    for (int q = 0; q < PORTS; q++) begin
+      mates[q] = requests[q] && bank_of(addresses, q) == bank_of(addresses, port);
+    end
     return mates;
   endfunction
 
@@ -61,16 +66,16 @@ module hsl_glb_chk #(
     for (genvar q = p + 1; q < PORTS; q++) begin : g_pair
       a_one_grant_per_bank :
       assert property (@(posedge clk) disable iff (!rst_n) gnt[p] && gnt[q] |-> bank_of(
-          p
+          addr, p
       ) != bank_of(
-          q
+          addr, q
       ));
     end
 
     // A bank serves one of its requesters every cycle.
     a_bank_busy_when_asked :
     assert property (@(posedge clk) disable iff (!rst_n) req[p] && !gnt[p] |-> (gnt & bank_mates(
-        p
+        req, addr, p
     )) != '0);
 
     c_wait_full :
@@ -85,7 +90,7 @@ module hsl_glb_chk #(
       for (int p = 0; p < PORTS; p++) begin
         if (!req[p] || gnt[p]) begin
           waited[p] <= '0;
-        end else if ((gnt & bank_mates(p)) != '0) begin
+        end else if ((gnt & bank_mates(req, addr, p)) != '0) begin
           waited[p] <= waited[p] + 1'b1;
         end
       end

@@ -127,10 +127,19 @@ module hsl_gpf_chk (
   end
 
   // RESET
+  // A run from a random start can take its first edge before any falling
+  // edge of rst_n, while the flops are still unreset, so the check waits for
+  // the first reset edge that the flops see.
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !gpf_seq_cmd_ready && !gpf_seq_done_valid && !gpf_flt_chain_ready &&
-          !gpf_flt_pair_valid && !glb_req);
+      reset_seen && !rst_n |-> !gpf_seq_cmd_ready && !gpf_seq_done_valid &&
+          !gpf_flt_chain_ready && !gpf_flt_pair_valid && !glb_req);
 
   // COMMAND AND DONE
   a_cmd_hold :
@@ -145,6 +154,20 @@ module hsl_gpf_chk (
 
   a_done_idle_command :
   assert property (@(posedge clk) disable iff (!rst_n) gpf_seq_done_valid |-> !gpf_seq_cmd_ready);
+
+  // Every done answers exactly one accepted command.
+  logic [3:0] commands_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) commands_open <= 4'd0;
+    else
+      commands_open <= commands_open + 4'(seq_gpf_cmd_valid && gpf_seq_cmd_ready) -
+          4'(gpf_seq_done_valid && seq_gpf_done_ready);
+  end
+
+  a_done_answers_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_seq_done_valid |-> commands_open != 4'd0);
 
   // CHAINS IN, PAIRS OUT
   a_chain_hold :

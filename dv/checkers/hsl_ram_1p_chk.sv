@@ -10,11 +10,20 @@ module hsl_ram_1p_chk #(
     input logic [ADDR_W-1:0] addr
 );
 
+  // FIRST EDGE
+  // The wrapper has no reset, and from a random start its drivers can still
+  // hold unreset values at the first edge, so the checks begin at the second.
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
   a_addr_range :
-  assert property (@(posedge clk) en |-> addr < DEPTH);
+  assert property (@(posedge clk) started && en |-> addr < DEPTH);
 
   a_known_control :
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+  assert property (@(posedge clk) started && en |-> !$isunknown({we, addr}));
 
 endmodule
 

@@ -11,23 +11,31 @@ module hsl_ram_1r1w_chk #(
     input logic [ADDR_W-1:0] wr_addr
 );
 
+  // FIRST EDGE
+  // The wrapper has no reset, and from a random start its drivers can still
+  // hold unreset values at the first edge, so the checks begin at the second.
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
   a_rd_addr_range :
-  assert property (@(posedge clk) rd_en |-> rd_addr < DEPTH);
+  assert property (@(posedge clk) started && rd_en |-> rd_addr < DEPTH);
 
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en |-> wr_addr < DEPTH);
+  assert property (@(posedge clk) started && wr_en |-> wr_addr < DEPTH);
 
-  a_known_addr :
-  assert property (@(posedge clk) (rd_en |-> !$isunknown(
-      rd_addr
-  )) and(wr_en |-> !$isunknown(
-      wr_addr
-  )));
+  a_known_rd_addr :
+  assert property (@(posedge clk) started && rd_en |-> !$isunknown(rd_addr));
+
+  a_known_wr_addr :
+  assert property (@(posedge clk) started && wr_en |-> !$isunknown(wr_addr));
 
   // The register file macros leave a read of the word being written
   // undefined, so the flop build forbids it as well.
   a_no_read_during_write :
-  assert property (@(posedge clk) rd_en && wr_en |-> rd_addr != wr_addr);
+  assert property (@(posedge clk) started && rd_en && wr_en |-> rd_addr != wr_addr);
 
 endmodule
 

@@ -388,10 +388,17 @@ module hsl_cmd_regs #(
     end
   end
 
-  always @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) begin
+  // The address is reset because it also selects the counter, whose value
+  // must be known before the first read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_addr_q <= {(ADDR_W - 2) {1'b0}};
+    end else if (s_axil_arvalid && s_axil_arready) begin
       ar_addr_q <= s_axil_araddr[ADDR_W-1:2];
     end
+  end
+
+  always @(posedge clk) begin
     if (rd_state_q == RD_INDEX) begin
       rd_value_q  <= reg_value;
       rd_prf_q    <= read_is_prf;
