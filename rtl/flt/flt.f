@@ -2,6 +2,7 @@
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
 rtl/common/hsl_ram_1p.v
+rtl/common/hsl_ram_1r1w.v
 rtl/flt/hsl_flt_port.v
 rtl/flt/hsl_flt_lc.v
 rtl/flt/hsl_flt_edit.v

@@ -43,7 +43,11 @@ module hsl_flt_gc (
   localparam integer SLOTS = HSL_KGC_MAX;
   localparam integer BRIDGE_W = GA + HSL_DIST_W;
   localparam integer PEND_W = 1 + HSL_CHAIN_W + SLOTS * BRIDGE_W;
-  localparam integer PEND_DEPTH = 4;
+  // The array moves an item on only as later items enter, so the first result
+  // comes back after HSL_RMQ_LATENCY + 9 items and the store must hold them all.
+  localparam integer PEND_ITEMS = HSL_RMQ_LATENCY + 9;
+  localparam integer PEND_DEPTH = 1 << $clog2(PEND_ITEMS + 1);
+  localparam integer PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam [15:0] D_MAX = 16'hFFFF;
 
   // SEND STATES
@@ -225,7 +229,7 @@ module hsl_flt_gc (
   wire [SLOTS*BRIDGE_W-1:0] pend_bridge;
   // occupancy is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [               2:0] pend_count;
+  wire [  PEND_COUNT_W-1:0] pend_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hsl_fifo #(

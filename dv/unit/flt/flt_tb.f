@@ -1,7 +1,9 @@
 +incdir+rtl/include
+-f rtl/models.f
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
 rtl/common/hsl_ram_1p.v
+rtl/common/hsl_ram_1r1w.v
 rtl/flt/hsl_flt_port.v
 rtl/flt/hsl_flt_lc.v
 rtl/flt/hsl_flt_edit.v
@@ -14,6 +16,7 @@ rtl/flt/hsl_flt.v
 dv/checkers/hsl_arb_age_chk.sv
 dv/checkers/hsl_fifo_chk.sv
 dv/checkers/hsl_ram_1p_chk.sv
+dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_flt_chk.sv
 dv/model/hsl_model_pkg.sv
 dv/unit/flt/tb_hsl_flt_pkg.sv

@@ -362,7 +362,8 @@ module tb_hsl_flt #(
     wait_exec(HSL_OP_GC, c, "GC");
     if (!c.ir_overflow)
       flt_log::equal(pea.gc_items, c.is_unmapped ? 1 : c.rec.chains.size(), {c.name, ": GC items"});
-    if (!pea.gcr.idle()) flt_log::error({c.name, ": GC done with results not taken"});
+    if (!pea.gcr.idle() || pea.gc_held.size() != 0)
+      flt_log::error({c.name, ": GC done with results not taken"});
 
     idle_cycles(0, 6);
     sink.start_align();

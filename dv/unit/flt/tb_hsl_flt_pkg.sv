@@ -792,6 +792,11 @@ package tb_hsl_flt_pkg;
     int gc_next;
     bit gc_marker;
     int gc_items;
+    // The array advances only as items enter, so an item's result leaves once
+    // its score is final in stage HSL_RMQ_LATENCY + 8, or when the last item
+    // drains the pipeline.
+    int gc_lag = HSL_RMQ_LATENCY + 8;
+    bit [HSL_GCR_W-1:0] gc_held[$];
 
     static function bit [HSL_CHAIN_W-1:0] encode_chain(hsl_chain chain);
       bit [HSL_CHAIN_W-1:0] word = '0;
@@ -828,6 +833,14 @@ package tb_hsl_flt_pkg;
       gc_next   = 0;
       gc_marker = 0;
       gc_items  = 0;
+      gc_held.delete();
+    endfunction
+
+    function void release_gcr(bit [HSL_GCR_W-1:0] result);
+      gc_held.push_back(result);
+      while (gc_held.size() > gc_lag || (gc_held.size() != 0 && result[HSL_GCR_LAST_BIT])) begin
+        gcr.queue.push_back(gc_held.pop_front());
+      end
     endfunction
 
     // The graph chaining recurrence on what the item carries.
@@ -866,7 +879,7 @@ package tb_hsl_flt_pkg;
         result[HSL_GCR_PRED_VALID_BIT] = (pred >= 0);
         result[HSL_GCR_PRED_LSB+:3] = (pred >= 0) ? b - 1 - pred : 0;
         result[HSL_GCR_LAST_BIT] = last;
-        gcr.queue.push_back(result);
+        release_gcr(result);
         return;
       end
       if (c.is_unmapped) begin
@@ -874,7 +887,7 @@ package tb_hsl_flt_pkg;
         flt_log::equal(gc_marker, 0, {where, ": second marker"});
         gc_marker = 1;
         result[HSL_GCR_LAST_BIT] = 1;
-        gcr.queue.push_back(result);
+        release_gcr(result);
         return;
       end
       flt_log::equal(b, gc_next, {where, ": chain index"});
@@ -916,7 +929,7 @@ package tb_hsl_flt_pkg;
       result[HSL_GCR_PRED_VALID_BIT] = (pred >= 0);
       result[HSL_GCR_PRED_LSB+:3] = (pred >= 0) ? b - 1 - pred : 0;
       result[HSL_GCR_LAST_BIT] = last;
-      gcr.queue.push_back(result);
+      release_gcr(result);
     endfunction
   endclass
 
