@@ -88,6 +88,7 @@ module hsl_pea_row #(
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
   localparam integer DIAG_W = 14;
+  localparam integer POS_W = OFF_W + 2;
   localparam integer SCORE_W = 16;
   localparam integer QR_W = 12;  // extent as {q, r} with value 12q + r
   localparam integer WORD_LANES_W = PES * OFF_W;
@@ -273,8 +274,33 @@ module hsl_pea_row #(
   reg signed [               OFF_W-1:0] lane_i2_q        [      0:PES-1];
   reg signed [               OFF_W-1:0] lane_d2_q        [      0:PES-1];
   reg signed [              DIAG_W-1:0] lane_k_q         [      0:PES-1];
+  reg signed [               POS_W-1:0] lane_v_q         [      0:PES-1];
   reg        [                     2:0] ext_count_q      [0:EXT_LANES-1];
   reg        [                 PES-1:0] ext_sel_q;
+  reg                                   ext_first_q;
+
+  // EXTEND POSITION
+  // A diagonal that continues moves by exactly 16 bases, so its next compare
+  // starts from these registers while the run of the last one is added.
+  reg signed [               OFF_W-1:0] ext_h_q          [0:EXT_LANES-1];
+  reg signed [               POS_W-1:0] ext_v_q          [0:EXT_LANES-1];
+  reg signed [               POS_W-1:0] ext_path_left_q  [0:EXT_LANES-1];
+  reg signed [               POS_W-1:0] ext_query_left_q [0:EXT_LANES-1];
+  reg        [           EXT_LANES-1:0] fix_valid_q;
+  reg        [                 PES-1:0] fix_sel_q;
+  reg signed [               OFF_W-1:0] fix_h_q          [0:EXT_LANES-1];
+  reg        [                     4:0] fix_run_q        [0:EXT_LANES-1];
+
+  // PICKED SOURCES
+  reg signed [               OFF_W-1:0] pick_mis_q       [      0:PES-1];
+  reg signed [               OFF_W-1:0] pick_ins1_q      [      0:PES-1];
+  reg signed [               OFF_W-1:0] pick_del1_q      [      0:PES-1];
+  reg signed [               OFF_W-1:0] pick_ins2_q      [      0:PES-1];
+  reg signed [               OFF_W-1:0] pick_del2_q      [      0:PES-1];
+  reg signed [              DIAG_W-1:0] pick_k_q         [      0:PES-1];
+  reg        [                 PES-1:0] pick_lane_on_q;
+  reg        [                 PES-1:0] pick_origin_q;
+  reg                                   pick_ready_q;
 
   // WRITE BUFFER
   // A finished pass waits here for its write slot while the next pass extends.
@@ -520,6 +546,7 @@ module hsl_pea_row #(
   wire signed [ OFF_W-1:0] pe_i2       [0:PES-1];
   wire signed [ OFF_W-1:0] pe_d2       [0:PES-1];
   wire signed [DIAG_W-1:0] pe_k        [0:PES-1];
+  wire signed [ POS_W-1:0] pe_v        [0:PES-1];
   wire signed [DIAG_W-1:0] k_end;
   wire        [  QR_W-1:0] cur_h_value;
   wire        [    QR_W:0] cur_width;
@@ -527,6 +554,12 @@ module hsl_pea_row #(
   assign cur_h_value = qr_value(cur_h_q);
   assign cur_width = {cur_h_value, 1'b0};
   assign k_end = $signed({2'b00, p_len_q}) - $signed({2'b00, q_len_q});
+
+  // Source picks are registered once the windows have settled, which takes
+  // the lane select and the gap maxima out of the compute cycle.
+  wire window_settled;
+
+  assign window_settled = (pend_mask_q == {ACCESSES{1'b0}}) && !fetch_active_q;
 
   genvar pe;
   generate
@@ -541,30 +574,58 @@ module hsl_pea_row #(
       assign lane_pos = {2'b00, fetch_pass_q, 3'b000} + {3'b000, fetch_pass_q, 2'b00} + PE_INDEX;
       assign pe_k[pe] = $signed({1'b0, lane_pos}) - $signed({2'b00, cur_h_value});
 
+      wire signed [OFF_W-1:0] open1_up;
+      wire signed [OFF_W-1:0] open1_down;
+      wire signed [OFF_W-1:0] ins1_src;
+      wire signed [OFF_W-1:0] del1_src;
+      wire signed [OFF_W-1:0] open2_up;
+      wire signed [OFF_W-1:0] open2_down;
+      wire signed [OFF_W-1:0] ins2_src;
+      wire signed [OFF_W-1:0] del2_src;
+
+      assign open1_up   = pick(window_q[1], LANE_UP - {2'b00, src_dr_q[SRC_OPEN1]});
+      assign open1_down = pick(window_q[1], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN1]});
+      assign ins1_src   = pick(window_q[3], LANE_UP - {2'b00, src_dr_q[SRC_GAP1]});
+      assign del1_src   = pick(window_q[4], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP1]});
+      assign open2_up   = pick(window_q[2], LANE_UP - {2'b00, src_dr_q[SRC_OPEN2]});
+      assign open2_down = pick(window_q[2], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN2]});
+      assign ins2_src   = pick(window_q[5], LANE_UP - {2'b00, src_dr_q[SRC_GAP2]});
+      assign del2_src   = pick(window_q[6], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP2]});
+
+      always @(posedge clk) begin
+        if (window_settled) begin
+          pick_mis_q[pe] <= pick(window_q[0], LANE_CENTER - {2'b00, src_dr_q[SRC_MIS]});
+          pick_ins1_q[pe] <= (open1_up > ins1_src) ? open1_up : ins1_src;
+          pick_del1_q[pe] <= (open1_down > del1_src) ? open1_down : del1_src;
+          pick_ins2_q[pe] <= (open2_up > ins2_src) ? open2_up : ins2_src;
+          pick_del2_q[pe] <= (open2_down > del2_src) ? open2_down : del2_src;
+          pick_k_q[pe] <= pe_k[pe];
+          pick_lane_on_q[pe] <= lane_pos <= cur_width;
+          pick_origin_q[pe] <= (score_q == 0) && (pe_k[pe] == 0);
+        end
+      end
+
       hsl_pea_pe #(
           .OFF_W (OFF_W),
           .DIAG_W(DIAG_W),
           .LEN_W (LEN_W)
       ) u_pe (
-          .mis_src   (pick(window_q[0], LANE_CENTER - {2'b00, src_dr_q[SRC_MIS]})),
-          .open1_up  (pick(window_q[1], LANE_UP - {2'b00, src_dr_q[SRC_OPEN1]})),
-          .open1_down(pick(window_q[1], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN1]})),
-          .ins1_src  (pick(window_q[3], LANE_UP - {2'b00, src_dr_q[SRC_GAP1]})),
-          .del1_src  (pick(window_q[4], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP1]})),
-          .open2_up  (pick(window_q[2], LANE_UP - {2'b00, src_dr_q[SRC_OPEN2]})),
-          .open2_down(pick(window_q[2], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN2]})),
-          .ins2_src  (pick(window_q[5], LANE_UP - {2'b00, src_dr_q[SRC_GAP2]})),
-          .del2_src  (pick(window_q[6], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP2]})),
-          .diag      (pe_k[pe]),
-          .q_len     (q_len_q),
-          .p_len     (p_len_q),
-          .lane_on   (lane_pos <= cur_width),
-          .origin    ((score_q == 0) && (pe_k[pe] == 0)),
-          .m_out     (pe_m[pe]),
-          .ins1_out  (pe_i1[pe]),
-          .del1_out  (pe_d1[pe]),
-          .ins2_out  (pe_i2[pe]),
-          .del2_out  (pe_d2[pe])
+          .mis_src (pick_mis_q[pe]),
+          .ins1_src(pick_ins1_q[pe]),
+          .del1_src(pick_del1_q[pe]),
+          .ins2_src(pick_ins2_q[pe]),
+          .del2_src(pick_del2_q[pe]),
+          .diag    (pick_k_q[pe]),
+          .q_len   (q_len_q),
+          .p_len   (p_len_q),
+          .lane_on (pick_lane_on_q[pe]),
+          .origin  (pick_origin_q[pe]),
+          .m_out   (pe_m[pe]),
+          .m_query (pe_v[pe]),
+          .ins1_out(pe_i1[pe]),
+          .del1_out(pe_d1[pe]),
+          .ins2_out(pe_i2[pe]),
+          .del2_out(pe_d2[pe])
       );
     end
   endgenerate
@@ -575,43 +636,46 @@ module hsl_pea_row #(
   wire [   EXT_LANES*32-1:0] ext_path_bases;
   wire [   EXT_LANES*32-1:0] ext_query_bases;
   wire [      EXT_LANES-1:0] ext_active;
-  wire [      EXT_LANES-1:0] ext_finish;
   wire [      EXT_LANES-1:0] ext_skip;
+  wire [      EXT_LANES-1:0] ext_move;
   wire [    EXT_LANES*5-1:0] ext_run;
-  wire [EXT_LANES*OFF_W-1:0] ext_h_next;
+  wire [EXT_LANES*OFF_W-1:0] ext_h;
+  wire [EXT_LANES*OFF_W-1:0] ext_next_h;
+  wire [EXT_LANES*POS_W-1:0] ext_next_v;
+  wire [EXT_LANES*POS_W-1:0] ext_next_path_left;
+  wire [EXT_LANES*POS_W-1:0] ext_next_query_left;
+  wire [EXT_LANES*OFF_W-1:0] ext_step_h;
+  wire [EXT_LANES*POS_W-1:0] ext_step_v;
+  wire [EXT_LANES*POS_W-1:0] ext_step_path_left;
+  wire [EXT_LANES*POS_W-1:0] ext_step_query_left;
 
   genvar lane;
   generate
     for (lane = 0; lane < EXT_LANES; lane = lane + 1) begin : g_ext
-      reg signed  [ OFF_W-1:0] h;
-      reg signed  [DIAG_W-1:0] k;
-      wire signed [ OFF_W+1:0] v;
-      wire signed [ OFF_W+1:0] path_left;
-      wire signed [ OFF_W+1:0] query_left;
-      wire        [      15:0] equal;
-      reg         [       4:0] run;
-      integer                  b;
-      integer                  d;
-
       localparam integer LANE_FIRST_INT = lane * DIAGS_PER_LANE;
 
-      // The one-hot select keeps the offset read to a single AND-OR level.
-      always @(*) begin
-        h = {OFF_W{1'b0}};
-        k = {DIAG_W{1'b0}};
-        for (d = LANE_FIRST_INT; d < LANE_FIRST_INT + DIAGS_PER_LANE; d = d + 1) begin
-          h = h | ({OFF_W{ext_sel_q[d]}} & lane_m_q[d]);
-          k = k | ({DIAG_W{ext_sel_q[d]}} & lane_k_q[d]);
-        end
-      end
+      wire signed [OFF_W-1:0] h;
+      wire signed [POS_W-1:0] v;
+      wire signed [POS_W-1:0] path_left;
+      wire signed [POS_W-1:0] query_left;
+      wire        [     15:0] equal;
+      reg         [      4:0] run;
+      reg signed  [OFF_W-1:0] next_h;
+      reg signed  [POS_W-1:0] next_v;
+      integer                 b;
+      integer                 d;
 
-      assign v = {{2{h[OFF_W-1]}}, h} - {{(OFF_W + 2 - DIAG_W) {k[DIAG_W-1]}}, k};
-      assign path_left = $signed({6'd0, p_len_q}) - {{2{h[OFF_W-1]}}, h};
-      assign query_left = $signed({6'd0, q_len_q}) - v;
+      // The first compare of a pass reads its lane registers directly.
+      assign h = ext_first_q ? lane_m_q[LANE_FIRST_INT] : ext_h_q[lane];
+      assign v = ext_first_q ? lane_v_q[LANE_FIRST_INT] : ext_v_q[lane];
+      assign path_left = ext_first_q ? $signed(
+          {6'd0, p_len_q}
+      ) - {{2{h[OFF_W-1]}}, h} : ext_path_left_q[lane];
+      assign query_left = ext_first_q ? $signed({6'd0, q_len_q}) - v : ext_query_left_q[lane];
+
       assign ext_active[lane] = (ext_count_q[lane] < LANE_DIAGS);
-      assign ext_finish[lane] = !ext_active[lane] ||
-          ((ext_count_q[lane] == LANE_DIAGS - 3'd1) && (ext_skip[lane] || run != 5'd16));
       assign ext_skip[lane] = (h < 0) || (path_left <= 0) || (query_left <= 0);
+      assign ext_move[lane] = ext_active[lane] && (ext_skip[lane] || run != 5'd16);
       assign ext_path_pos[lane*11+:11] = h[10:0];
       assign ext_query_pos[lane*11+:11] = v[10:0];
 
@@ -630,8 +694,28 @@ module hsl_pea_row #(
         end
       end
 
-      assign ext_run[lane*5+:5] = run;
-      assign ext_h_next[lane*OFF_W+:OFF_W] = h + $signed({11'd0, run});
+      // Start of the following diagonal, read from its lane registers.
+      always @(*) begin
+        next_h = {OFF_W{1'b0}};
+        next_v = {POS_W{1'b0}};
+        for (d = LANE_FIRST_INT; d < LANE_FIRST_INT + DIAGS_PER_LANE - 1; d = d + 1) begin
+          next_h = next_h | ({OFF_W{ext_sel_q[d]}} & lane_m_q[d+1]);
+          next_v = next_v | ({POS_W{ext_sel_q[d]}} & lane_v_q[d+1]);
+        end
+      end
+
+      assign ext_run[lane*5+:5] = ext_skip[lane] ? 5'd0 : run;
+      assign ext_h[lane*OFF_W+:OFF_W] = h;
+      assign ext_next_h[lane*OFF_W+:OFF_W] = next_h;
+      assign ext_next_v[lane*POS_W+:POS_W] = next_v;
+      assign ext_next_path_left[lane*POS_W+:POS_W] = $signed(
+          {6'd0, p_len_q}
+      ) - {{2{next_h[OFF_W-1]}}, next_h};
+      assign ext_next_query_left[lane*POS_W+:POS_W] = $signed({6'd0, q_len_q}) - next_v;
+      assign ext_step_h[lane*OFF_W+:OFF_W] = h + 16'sd16;
+      assign ext_step_v[lane*POS_W+:POS_W] = v + 18'sd16;
+      assign ext_step_path_left[lane*POS_W+:POS_W] = path_left - 18'sd16;
+      assign ext_step_query_left[lane*POS_W+:POS_W] = query_left - 18'sd16;
     end
   endgenerate
 
@@ -781,15 +865,35 @@ module hsl_pea_row #(
   reg signed [OFF_W-1:0] lane_m_next[0:PES-1];
   integer                e;
 
+  // The run of a finished diagonal lands one cycle after its last compare.
   always @(*) begin
     for (i = 0; i < PES; i = i + 1) begin
       lane_m_next[i] = lane_m_q[i];
     end
     for (i = 0; i < EXT_LANES; i = i + 1) begin
       for (e = i * DIAGS_PER_LANE; e < (i + 1) * DIAGS_PER_LANE; e = e + 1) begin
-        if (state_q == ST_EXTEND && ext_active[i] && !ext_skip[i] && ext_sel_q[e]) begin
-          lane_m_next[e] = ext_h_next[i*OFF_W+:OFF_W];
+        if (fix_valid_q[i] && fix_sel_q[e]) begin
+          lane_m_next[e] = fix_h_q[i] + $signed({11'd0, fix_run_q[i]});
         end
+      end
+    end
+  end
+
+  // EXTEND REGISTERS
+  always @(posedge clk) begin
+    for (i = 0; i < EXT_LANES; i = i + 1) begin
+      fix_h_q[i]   <= ext_h[i*OFF_W+:OFF_W];
+      fix_run_q[i] <= ext_run[i*5+:5];
+      if (ext_move[i]) begin
+        ext_h_q[i]          <= ext_next_h[i*OFF_W+:OFF_W];
+        ext_v_q[i]          <= ext_next_v[i*POS_W+:POS_W];
+        ext_path_left_q[i]  <= ext_next_path_left[i*POS_W+:POS_W];
+        ext_query_left_q[i] <= ext_next_query_left[i*POS_W+:POS_W];
+      end else begin
+        ext_h_q[i]          <= ext_step_h[i*OFF_W+:OFF_W];
+        ext_v_q[i]          <= ext_step_v[i*POS_W+:POS_W];
+        ext_path_left_q[i]  <= ext_step_path_left[i*POS_W+:POS_W];
+        ext_query_left_q[i] <= ext_step_query_left[i*POS_W+:POS_W];
       end
     end
   end
@@ -802,12 +906,11 @@ module hsl_pea_row #(
   wire pass_overlap;
   wire next_ready;
 
-  assign next_ready = (pend_mask_q == {ACCESSES{1'b0}}) && !fetch_active_q &&
-      (pass_q + 8'd1 != cur_words_q);
-  assign pass_finish = (state_q == ST_EXTEND) && (ext_finish == {EXT_LANES{1'b1}}) &&
+  assign next_ready = window_settled && pick_ready_q && (pass_q + 8'd1 != cur_words_q);
+  assign pass_finish = (state_q == ST_EXTEND) && (ext_active == {EXT_LANES{1'b0}}) &&
       !(fetch_issue && !spad_gnt) && !wpend_q;
   assign pass_overlap = pass_finish && next_ready;
-  assign start_pass = ((state_q == ST_COMPUTE) && (pend_mask_q == {ACCESSES{1'b0}})) ||
+  assign start_pass = ((state_q == ST_COMPUTE) && window_settled && pick_ready_q) ||
       ((state_q == ST_WRITE) && spad_gnt && !end_hit && next_ready) || pass_overlap;
 
   // CONTROL
@@ -868,8 +971,16 @@ module hsl_pea_row #(
       for (i = 0; i < EXT_LANES; i = i + 1) begin
         ext_count_q[i] <= 3'd0;
       end
-      ext_sel_q <= {PES{1'b0}};
+      ext_sel_q    <= {PES{1'b0}};
+      ext_first_q  <= 1'b0;
+      fix_valid_q  <= {EXT_LANES{1'b0}};
+      fix_sel_q    <= {PES{1'b0}};
+      pick_ready_q <= 1'b0;
     end else begin
+      pick_ready_q <= window_settled && !start_pass;
+      ext_first_q  <= 1'b0;
+      fix_valid_q  <= (state_q == ST_EXTEND) ? ext_move : {EXT_LANES{1'b0}};
+      fix_sel_q    <= ext_sel_q;
 
       // Read data arrives exactly one cycle after its grant.
       if (spad_rvalid) begin
@@ -1059,7 +1170,7 @@ module hsl_pea_row #(
             lane_m_q[i] <= lane_m_next[i];
           end
           for (i = 0; i < EXT_LANES; i = i + 1) begin
-            if (ext_active[i] && (ext_skip[i] || ext_run[i*5+:5] != 5'd16)) begin
+            if (ext_move[i]) begin
               ext_count_q[i] <= ext_count_q[i] + 3'd1;
               ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {
                 ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE-1], 1'b0
@@ -1143,8 +1254,10 @@ module hsl_pea_row #(
           lane_d1_q[i] <= pe_d1[i];
           lane_i2_q[i] <= pe_i2[i];
           lane_d2_q[i] <= pe_d2[i];
-          lane_k_q[i]  <= pe_k[i];
+          lane_k_q[i]  <= pick_k_q[i];
+          lane_v_q[i]  <= pe_v[i];
         end
+        ext_first_q <= 1'b1;
         for (i = 0; i < EXT_LANES; i = i + 1) begin
           ext_count_q[i] <= 3'd0;
           ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {{(DIAGS_PER_LANE - 1) {1'b0}}, 1'b1};
