@@ -1,0 +1,301 @@
+// ==========================================================================
+// SCOREBOARD
+// ==========================================================================
+
+// A result record as read back from memory.
+class hsl_tb_record;
+  bit [511:0] header;
+  int path[$];
+  hsl_cigar_run cigar[$];
+
+  function int unsigned read_id();
+    return header[31:0];
+  endfunction
+  function int status();
+    return header[39:32];
+  endfunction
+  function bit [7:0] flags();
+    return header[47:40];
+  endfunction
+  function int mapq();
+    return header[55:48];
+  endfunction
+  function int score();
+    return int'(header[95:64]);
+  endfunction
+  function int second();
+    return int'(header[127:96]);
+  endfunction
+  function longint query_start();
+    return header[159:128];
+  endfunction
+  function longint query_end();
+    return header[191:160];
+  endfunction
+  function int path_count();
+    return header[223:192];
+  endfunction
+  function int cigar_count();
+    return header[255:224];
+  endfunction
+  function longint penalty();
+    return header[287:256];
+  endfunction
+  function int chain_count();
+    return header[303:288];
+  endfunction
+  function int item_count();
+    return header[319:304];
+  endfunction
+  function int ref_start();
+    return header[335:320];
+  endfunction
+  function int ref_end();
+    return header[351:336];
+  endfunction
+  function int unsigned job_tag();
+    return header[383:352];
+  endfunction
+  function int tile_index();
+    return header[399:384];
+  endfunction
+
+  function longint bytes();
+    return hsl_bin_graph::pad32(64 + 4 * longint'(path_count()) + 4 * longint'(cigar_count()));
+  endfunction
+endclass
+
+// Expected outcome of one tile.
+class hsl_tb_expect;
+  int status;
+  int error_code;
+  int error_class;
+  hsl_record rec;  // null for a header-only record
+  longint bytes;
+endclass
+
+class hsl_tb_scoreboard;
+  localparam real TABLE_STEP = 1.0 / 16.0;
+
+  hsl_tb_mem mem;
+  int rows;
+  longint bank_bytes;
+  int records_checked;
+  int transitions_checked;
+
+  function new(hsl_tb_mem mem, int rows);
+    this.mem   = mem;
+    this.rows  = rows;
+    bank_bytes = (rows == 16) ? 32768 : 8192;
+  endfunction
+
+  function hsl_tb_record read_record(longint address, int capacity);
+    hsl_tb_record rec = new();
+    longint limit = 32 * longint'(capacity);
+    rec.header[255:0]   = mem.read_word(address);
+    rec.header[511:256] = mem.read_word(address + 32);
+    for (int n = 0; n < rec.path_count() && 64 + 4 * (n + 1) <= limit; n++)
+    rec.path.push_back(mem.read32(address + 64 + 4 * n));
+    for (int n = 0; n < rec.cigar_count(); n++) begin
+      longint offset = 64 + 4 * longint'(rec.path_count()) + 4 * n;
+      int unsigned word;
+      hsl_cigar_run run;
+      if (offset + 4 > limit) break;
+      word = mem.read32(address + offset);
+      run  = new(word[3:0], word[31:4]);
+      rec.cigar.push_back(run);
+    end
+    return rec;
+  endfunction
+
+  // What the model and the capacity bound say about one tile.
+  function hsl_tb_expect expect_tile(hsl_tb_job job, int t);
+    hsl_tb_expect result = new();
+    hsl_tile tile = job.tiles[t];
+    hsl_model model;
+    job.params.rows = rows;
+    model = new(job.params, job.graph);
+    result.status = 0;
+    result.bytes = 64;
+    if (job.load_error.exists(t)) begin
+      result.status = 3;
+      result.error_code = job.load_error[t];
+      result.error_class = job.load_error_class[t];
+    end else if (tile.anchors.size() == 0 || tile.anchors.size() > 4096 || tile.query.size() == 0) begin
+      result.status = 7;
+      result.error_code = 8'h09;
+      result.error_class = 8;
+    end else if (!model.capacity_ok(
+            tile,
+            job.anchor_banks,
+            job.ir_banks,
+            job.seq_banks,
+            job.topo_banks,
+            bank_bytes,
+            job.bin_size
+        )) begin
+      result.status = 1;
+      result.error_code = 8'h20;
+      result.error_class = 9;
+    end else begin
+      result.rec = model.map_tile(tile);
+    end
+    return result;
+  endfunction
+
+  // Compares the record in memory with the model. Returns the bytes it should have written.
+  function longint check_record(hsl_tb_job job, int t, hsl_tb_expect expected, string name);
+    hsl_tile tile = job.tiles[t];
+    hsl_tb_record got = read_record(job.record_address[t], job.record_capacity[t]);
+    hsl_record rec = expected.rec;
+    hsl_model model;
+    longint written;
+    longint guard_from;
+    longint bad;
+    string where = $sformatf("%s tile %0d", name, t);
+    records_checked++;
+
+    hsl_tb_log::equal(got.read_id(), tile.read_id, {where, ": read ID"});
+    hsl_tb_log::equal(got.job_tag(), job.tag, {where, ": job tag"});
+    hsl_tb_log::equal(got.tile_index(), t, {where, ": tile index"});
+
+    if (rec == null) begin
+      hsl_tb_log::equal(got.status(), expected.status, {where, ": status"});
+      hsl_tb_log::equal(got.path_count(), 0, {where, ": header-only path count"});
+      hsl_tb_log::equal(got.cigar_count(), 0, {where, ": header-only CIGAR count"});
+      written = 64;
+    end else begin
+      // a record that does not fit is cut at the capacity
+      bit truncated = got.bytes() > 32 * longint'(job.record_capacity[t]);
+      expected.status = truncated ? 5 : 0;
+      if (truncated) begin
+        expected.error_code  = 8'h22;
+        expected.error_class = 9;
+      end
+      written = truncated ? 32 * longint'(job.record_capacity[t]) : got.bytes();
+      hsl_tb_log::equal(got.status(), expected.status, {where, ": status"});
+      hsl_tb_log::equal(got.flags(), rec.flags | (truncated ? 8'h01 : 8'h00), {where, ": flags"});
+      hsl_tb_log::equal(got.mapq(), rec.mapq, {where, ": mapq"});
+      hsl_tb_log::equal(got.score(), rec.score, {where, ": score"});
+      hsl_tb_log::equal(got.second(), rec.second, {where, ": second-best score"});
+      hsl_tb_log::check(got.score() == int'({{8{got.header[87]}}, got.header[87:64]}), {
+                        where, ": score not sign-extended from 24 bits"});
+      hsl_tb_log::equal(got.penalty(), rec.penalty, {where, ": penalty"});
+      hsl_tb_log::equal(got.path_count(), rec.path.size(), {where, ": path count"});
+      hsl_tb_log::equal(got.chain_count(), rec.flags[FLAG_UNMAPPED] ? 0 : rec.chain_count, {
+                        where, ": chain count"});
+      hsl_tb_log::equal(got.item_count(), rec.item_count, {where, ": item count"});
+      if (!rec.flags[FLAG_UNMAPPED]) begin
+        hsl_tb_log::equal(got.query_start(), rec.query_start, {where, ": query start"});
+        hsl_tb_log::equal(got.query_end(), rec.query_end, {where, ": query end"});
+        hsl_tb_log::equal(got.ref_start(), rec.ref_start, {where, ": start in first vertex"});
+        hsl_tb_log::equal(got.ref_end(), rec.ref_end, {where, ": end in last vertex"});
+      end
+      foreach (got.path[n])
+      if (n < rec.path.size())
+        hsl_tb_log::equal(got.path[n], rec.path[n], $sformatf("%s: path vertex %0d", where, n));
+
+      // CIGAR against the item list and the Gotoh DP
+      if (!truncated) begin
+        longint penalty;
+        string  error;
+        model = new(job.params, job.graph);
+        error = model.check_cigar(got.cigar, tile.query, rec, penalty);
+        hsl_tb_log::check(error == "", {where, ": CIGAR ", error});
+        if (error == "") hsl_tb_log::equal(penalty, rec.penalty, {where, ": CIGAR penalty"});
+        for (longint n = 64 + 4 * (got.path_count() + got.cigar_count()); n < written; n++)
+        hsl_tb_log::equal(mem.read_byte(job.record_address[t] + n), 0, $sformatf(
+                          "%s: pad byte %0d", where, n));
+      end
+      check_transitions(job, rec, tile, where);
+    end
+
+    // nothing written past the record
+    guard_from = written;
+    if (!mem.guard_intact(job.record_address[t], guard_from, job.record_slot[t], bad))
+      hsl_tb_log::fail(
+          $sformatf("%s: byte %0d past the record was written", where, bad - job.record_address[t]
+          ));
+    expected.bytes = written;
+    return written;
+  endfunction
+
+  // Every transition of the best graph chain against equation 1 in double precision.
+  function void check_transitions(hsl_tb_job job, hsl_record rec, hsl_tile tile, string where);
+    hsl_model model = new(job.params, job.graph);
+    real gamma = real'(job.params.gamma) / 4096.0;
+    foreach (rec.best_list[c]) begin
+      hsl_chain chain = rec.chains[rec.best_list[c]];
+      for (
+          int i = chain.end_anchor; rec.anchor_results[i].pred >= 0; i = rec.anchor_results[i].pred
+      ) begin
+        int  j = rec.anchor_results[i].pred;
+        real exact = model.lc_score_real(tile.anchors[j], tile.anchors[i]);
+        real fixed = real'(rec.anchor_results[i].f - rec.anchor_results[j].f) / 16.0;
+        if (rec.anchor_results[i].f == SCORE_MAX) continue;
+        transitions_checked++;
+        hsl_tb_log::check(
+            fixed - exact <= TABLE_STEP && exact - fixed <= TABLE_STEP, $sformatf(
+            "%s: transition %0d->%0d scores %f, equation 1 gives %f", where, j, i, fixed, exact));
+      end
+      if (c > 0) begin
+        hsl_pair pair = model.find_pair(rec, rec.best_list[c-1], rec.best_list[c]);
+        longint dr = pair.paths[pair.bridge].distance;
+        longint d = (dr > pair.dq) ? dr - pair.dq : pair.dq - dr;
+        real exact;
+        real fixed;
+        if (d > 65535) d = 65535;
+        exact = -(gamma * real'(d) + 0.5 * $ln(real'(d) + 1.0) / $ln(2.0));
+        fixed = real'(rec.g[rec.best_list[c]] - rec.g[rec.best_list[c-1]] - chain.score) / 16.0;
+        if (rec.g[rec.best_list[c]] == SCORE_MAX || rec.g[rec.best_list[c]] == -SCORE_MAX) continue;
+        transitions_checked++;
+        hsl_tb_log::check(fixed - exact <= TABLE_STEP && exact - fixed <= TABLE_STEP, $sformatf(
+                          "%s: chain transition %0d->%0d scores %f, equation 1 gives %f",
+                          where,
+                          rec.best_list[c-1],
+                          rec.best_list[c],
+                          fixed,
+                          exact
+                          ));
+      end
+    end
+  endfunction
+
+  // Every record of the job and its completion entry.
+  function void check_job(hsl_tb_job job, hsl_tb_completion entry, bit expect_phase, string name);
+    int failed = 0;
+    int first_failed = -1;
+    int first_code = 0;
+    int first_class = 0;
+    longint bytes = 0;
+    string where = $sformatf("%s job %0d", name, job.tag);
+    if (entry == null) begin
+      hsl_tb_log::fail({where, ": no completion"});
+      return;
+    end
+    foreach (job.tiles[t]) begin
+      hsl_tb_expect expected = expect_tile(job, t);
+      bytes += check_record(job, t, expected, name);
+      if (expected.status != 0) begin
+        failed++;
+        if (first_failed < 0) begin
+          first_failed = t;
+          first_code   = expected.error_code;
+          first_class  = expected.error_class;
+        end
+      end
+    end
+    hsl_tb_log::equal(entry.job_tag(), job.tag, {where, ": completion tag"});
+    hsl_tb_log::equal(entry.status(), failed > 0 ? 1 : 0, {where, ": completion status"});
+    hsl_tb_log::equal(entry.error_code(), first_code, {where, ": completion error code"});
+    if (first_code != 8'h22)
+      hsl_tb_log::equal(entry.error_class(), first_class, {where, ": completion error class"});
+    hsl_tb_log::equal(entry.phase(), expect_phase, {where, ": completion phase"});
+    hsl_tb_log::equal(entry.first_failed(), first_failed < 0 ? 32'hFFFF_FFFF : first_failed, {
+                      where, ": first failed tile"});
+    hsl_tb_log::equal(entry.tiles_done(), job.tiles.size(), {where, ": tiles finished"});
+    hsl_tb_log::equal(entry.tiles_failed(), failed, {where, ": tiles failed"});
+    hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
+    hsl_tb_log::equal(entry.sq_index(), job.sq_index, {where, ": submission index"});
+  endfunction
+endclass
