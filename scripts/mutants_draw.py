@@ -39,6 +39,8 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=| < | > | <= .*[<>=]|&&|\|\||\?")
 DECLARATION = re.compile(r"^\s*(localparam|parameter|input|output|inout|wire|reg|integer|genvar|`)")
+# Loop headers only count elaboration steps, so a fault there does not build.
+LOOP_HEADER = re.compile(r"^\s*for\s*\(")
 
 
 def kind_of(code):
@@ -53,7 +55,7 @@ def candidates(units, kind):
             continue
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             code = text.split("//")[0]
-            if DECLARATION.match(code):
+            if DECLARATION.match(code) or LOOP_HEADER.match(code):
                 continue
             if kind != "any" and kind_of(code) != kind:
                 continue
