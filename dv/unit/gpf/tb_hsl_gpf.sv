@@ -1238,6 +1238,141 @@ module tb_hsl_gpf #(
     run_tile(g, job, chains, 1, "many_alleles");
   endtask
 
+  // Alleles of 2, 4, 2, 3, 2 and 2 record words in a region of five words:
+  // the second and fourth are dropped while the third still fits, so every
+  // allele after a drop keeps its own rank.
+  task automatic test_region_gap();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_bubble bubble = new();
+    gpf_chain chains[$];
+    int interior[6] = '{1, 9, 0, 6, 1, 2};
+    int entry_vertex = g.add_vertex(30);
+    int exit_vertex;
+    bubble.entry_vertex = entry_vertex;
+    bubble.first_row = 5;
+    foreach (interior[a]) begin
+      int path[$];
+      for (int n = 0; n < interior[a]; n++) path.push_back(g.add_vertex(2 + (a + n) % 5));
+      bubble.paths.push_back(path);
+    end
+    exit_vertex = g.add_vertex(30);
+    foreach (bubble.paths[a]) begin
+      int previous = entry_vertex;
+      foreach (bubble.paths[a][n]) begin
+        g.add_edge(previous, bubble.paths[a][n]);
+        previous = bubble.paths[a][n];
+      end
+      g.add_edge(previous, exit_vertex);
+    end
+    bubble.exit_vertex = exit_vertex;
+    g.bubbles.push_back(bubble);
+    chains.push_back(chain_at(g, entry_vertex, 10, 2, 30));
+    chains.push_back(chain_at(g, exit_vertex, 70, 1, 25));
+    foreach (chains[n]) chains[n].index = n;
+    ir_words = 10;
+    run_tile(g, job, chains, 1, "region_gap");
+    ir_words = IR_WORDS;
+    if (last_model.pairs.size() != 1 || last_model.pairs[0].paths.size() != 2 ||
+        last_model.pairs[0].paths[1].rank != 2 || !last_model.pairs[0].truncated) begin
+      $display("FAIL: region gap case does not keep an allele after a dropped one");
+      errors++;
+    end
+  endtask
+
+  // Seven bubbles in a row, six of them listed, and a listed bubble over the
+  // second and third. Chains on every backbone vertex make pairs that hit
+  // table entries on both sides of the first probe, including two with the
+  // same entry, and pairs that miss.
+  task automatic test_bubble_table();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int backbone[$];
+    int alleles[$][$][$];
+    longint q_at[$];
+    longint q = 0;
+    int wanted = 0;
+    int got = 0;
+    backbone.push_back(g.add_vertex(20));
+    for (int i = 0; i < 7; i++) begin
+      int paths[$][$];
+      int shape[$];
+      int exit_vertex;
+      case (i % 3)
+        0: shape = '{1, 1};
+        1: shape = '{1, 2, 0};
+        default: shape = '{2, 1};
+      endcase
+      foreach (shape[a]) begin
+        int path[$];
+        int previous = backbone[i];
+        for (int n = 0; n < shape[a]; n++) begin
+          int v = g.add_vertex(1 + (3 * i + a + n) % 6);
+          g.add_edge(previous, v);
+          path.push_back(v);
+          previous = v;
+        end
+        paths.push_back(path);
+      end
+      exit_vertex = g.add_vertex(20 + i);
+      foreach (paths[a]) begin
+        if (paths[a].size() == 0) g.add_edge(backbone[i], exit_vertex);
+        else g.add_edge(paths[a][paths[a].size()-1], exit_vertex);
+      end
+      alleles.push_back(paths);
+      backbone.push_back(exit_vertex);
+    end
+    for (int i = 0; i < 7; i++) begin
+      gpf_bubble bubble;
+      if (i == 5) continue;
+      bubble = new();
+      bubble.entry_vertex = backbone[i];
+      bubble.exit_vertex = backbone[i+1];
+      bubble.first_row = i;
+      foreach (alleles[i][a]) bubble.paths.push_back(alleles[i][a]);
+      g.bubbles.push_back(bubble);
+    end
+    begin
+      gpf_bubble span = new();
+      span.entry_vertex = backbone[1];
+      span.exit_vertex = backbone[3];
+      span.first_row = 9;
+      for (int a = 0; a < 2; a++) begin
+        int path[$];
+        foreach (alleles[1][a][n]) path.push_back(alleles[1][a][n]);
+        path.push_back(backbone[2]);
+        foreach (alleles[2][a][n]) path.push_back(alleles[2][a][n]);
+        span.paths.push_back(path);
+      end
+      g.bubbles.push_back(span);
+    end
+    g.shuffle_edges();
+    g.sort_bubbles();
+
+    // The read follows the first allele of every bubble.
+    foreach (backbone[i]) begin
+      q_at.push_back(q);
+      q += g.length[backbone[i]];
+      if (i < 7) foreach (alleles[i][0][n]) q += g.length[alleles[i][0][n]];
+    end
+    foreach (backbone[i])
+      chains.push_back(chain_at(g, backbone[i], q_at[i], 1, g.length[backbone[i]] - 1));
+    foreach (chains[n]) chains[n].index = n;
+    job.k   = 2;
+    job.kgc = 2;
+    run_tile(g, job, chains, 1, "bubble_table");
+    foreach (last_model.pairs[n]) begin
+      gpf_pair pair = last_model.pairs[n];
+      if (g.find_bubble(chains[pair.a].vertex, chains[pair.b].vertex) >= 0) wanted++;
+      if (pair.bubble) got++;
+    end
+    if (wanted != 7 || got != 7) begin
+      $display("FAIL: bubble table case hits %0d listed bubbles, expected 7", got);
+      errors++;
+    end
+  endtask
+
   // A record region too small for every path: paths that do not fit are
   // dropped and flagged.
   task automatic test_region_full();
@@ -1246,6 +1381,7 @@ module tb_hsl_gpf #(
     ir_words = 40;
     test_three_path_bubble();
     ir_words = IR_WORDS;
+    test_region_gap();
   endtask
 
   // A wide fan fills the heap in the middle of the search.
@@ -1445,6 +1581,7 @@ module tb_hsl_gpf #(
     if (SELECT == CASE_ALL || SELECT == CASE_BUBBLE) begin
       test_three_path_bubble();
       test_many_alleles();
+      test_bubble_table();
     end
     if (SELECT == CASE_ALL || SELECT == CASE_SWAP) test_swap_invalidate();
     if (SELECT == CASE_ALL) test_small_tiles();
@@ -1478,8 +1615,8 @@ module tb_hsl_gpf #(
       $display("FAIL: the run did not reach enough bubble and search cases");
       errors++;
     end
-    if (SELECT == CASE_BUBBLE && scoreboard.bubble_pairs != 2) begin
-      $display("FAIL: %0d bubble pairs, expected 2", scoreboard.bubble_pairs);
+    if (SELECT == CASE_BUBBLE && scoreboard.bubble_pairs != 9) begin
+      $display("FAIL: %0d bubble pairs, expected 9", scoreboard.bubble_pairs);
       errors++;
     end
     if (errors == 0) $display("PASS");
