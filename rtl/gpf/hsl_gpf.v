@@ -245,7 +245,6 @@ module hsl_gpf #(
   always @(*) begin
     case (state_q)
       ST_HEADER: main_addr = topo_base_q;
-      ST_PROBE:  main_addr = bubble_base_q + mid_q[16:1];
       ST_ALLELE: main_addr = topo_base_q + allele_area_q[20:5];
       default:   main_addr = topo_base_q + inner_byte_q[20:5];
     endcase
