@@ -153,4 +153,4 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - ``tb_hsl_gpf``
      - every pair result and path record on generated bins, against a shortest-k reference with the same heap and node limits, and against exhaustive enumeration of paths (distance order and the backward tie-break) where the search was not truncated
 
-``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random).
+``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles (later alleles that fit are still written), and a bin with seven listed bubbles sorted by entry and exit, two sharing an entry, so that the table search takes several probes. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random).

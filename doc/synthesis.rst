@@ -128,3 +128,30 @@ Synthesis reports reads that can go past the end of an array. There, simulation 
 - ``rtl/spad/hsl_spad.v``: ``row_tbk_rdata`` in the small build.
 
 ``rtl/pea/hsl_pea_pe.v`` also reads ``p_len`` and ``q_len`` inside a function instead of through its arguments. The full messages are in ``build/synth/<run>/synth.log``.
+
+Retiming of the PE array
+------------------------
+
+The misses above were fixed in the RTL, not by relaxing the clock. Each figure below comes from ``make synth`` with the run named, on the RTL as committed after the change. The whole-unit tables above were not run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+     - change
+   * - ``chain_small`` (``hsl_pea_chain``, ROWS=4)
+     - -391 ps
+     - +15 ps
+     - registered per-row copies of the broadcast anchor fields, gamma and the stall, a split multiply, a 17-bit query distance
+   * - ``chain_large`` (``hsl_pea_chain``, ROWS=16)
+     - not run
+     - +18 ps
+     - as above
+   * - ``pea_small`` (``hsl_pea``, ROWS=4)
+     - -377 ps
+     - +24 ps
+     - registered source picks of the rows and the extension loop split over two stages
+
+The row change costs rate: passes of one score are 5.60 cycles apart instead of 4.61 (``make test``, ``pea_row_s1``). ``pea_large`` and the whole builds were not synthesized again.
