@@ -25,10 +25,11 @@ OLD=$old NEW=$new LINE=$line perl -i -pe '
   }
   END { exit 3 if $missing }' "$work/gate.v"
 
-# Both sides read the common cells and the macro models, so that a module with
-# RAMs or FIFOs inside can be compared too.
+# Both sides read the common cells, the macro models and the other files of the
+# unit, so that a module with submodules inside can be compared too.
 top=$(basename "$file" .v)
-cells=$(ls "$root"/rtl/common/*.v "$root"/rtl/models/*.v | tr '\n' ' ')
+cells=$(ls "$root"/rtl/common/*.v "$root"/rtl/models/*.v "$root/$(dirname "$file")"/*.v |
+  grep -v "/$(basename "$file")\$" | tr '\n' ' ')
 for side in gold gate; do
   printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v\nprep -top %s\nmemory_map\n\n' \
     "$side" "$root" "$cells" "$side" "$top"
