@@ -44,8 +44,10 @@ while read -r name _; do
   fi
 done <<<"$rows"
 
+# The closing line counts the failures that fail the run. A listed failure is
+# reported on its own line just above it.
 if [[ $known -gt 0 ]]; then
-  echo "known failures: $known failed as listed in $known_list"
+  echo "known failures: $known failed as listed in $known_list, not counted below"
 fi
-echo "$passed passed, $((failed + known)) failed"
+echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
