@@ -1468,7 +1468,7 @@ module tb_hsl_seq #(
   initial begin
     // Locals of this static block carry no initializers, because an
     // initializer would run at time zero before the models exist.
-    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh;
+    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh, same_old, same_new;
     longint bin_x, bin_y, bin_z;
     longint bin_list[3];
     int reset_cycle;
@@ -1617,6 +1617,20 @@ module tb_hsl_seq #(
     if (fresh.prefetches != 1 || fresh.first_request_cycle <= reset_cycle) begin
       $display("FAIL: fresh job after reset: %0d prefetches, first request at %0d, reset at %0d",
                fresh.prefetches, fresh.first_request_cycle, reset_cycle);
+      errors++;
+    end
+    // SAME ADDRESS, NEW GENERATION
+    // The host rewrote the image in place, so the loaded half must not be reused.
+    same_old = make_job(22, bin_x, 1, 1, 4, 4, 4, 4);
+    submit(same_old);
+    wait_jobs(jobs.size());
+    same_new = make_job(23, bin_x, 2, 1, 4, 4, 4, 4);
+    same_new.expect_prefetch = 1'b1;
+    submit(same_new);
+    wait_jobs(jobs.size());
+    if (same_new.prefetches != 1) begin
+      $display("FAIL: image rewritten at the same address: %0d prefetches, expected 1",
+               same_new.prefetches);
       errors++;
     end
     repeat (100) step();
