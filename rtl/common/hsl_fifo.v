@@ -15,7 +15,8 @@ module hsl_fifo #(
     output wire [COUNT_W-1:0] count
 );
 
-  localparam integer FLOP_BITS = 4096;
+  `include "hsl_defs.vh"
+
   localparam integer PTR_W = $clog2(DEPTH);
   localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
@@ -52,7 +53,7 @@ module hsl_fifo #(
   end
 
   generate
-    if (WIDTH * DEPTH <= FLOP_BITS) begin : g_flops
+    if (WIDTH * DEPTH <= HSL_RAM_FLOP_BITS) begin : g_flops
 
       // HEAD REGISTER AND BODY
       // The head is out_data_q. The body holds the DEPTH-1 entries behind it.

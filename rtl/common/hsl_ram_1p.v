@@ -13,7 +13,6 @@ module hsl_ram_1p #(
 );
 
   // MACRO TABLE
-  localparam integer FLOP_BITS = 4096;
   localparam integer MACRO_COUNT = 15;
 
   localparam integer M7_256X256 = 0;
@@ -81,30 +80,8 @@ module hsl_ram_1p #(
     end
   endfunction
 
-  // Cost is the macro area in bits after tiling, and a tie goes to the
-  // earlier (larger) macro so fewer instances are placed.
-  function integer pick_macro;
-    input integer depth;
-    input integer width;
-    integer index;
-    integer cost;
-    integer best_cost;
-    begin
-      pick_macro = NO_MACRO;
-      best_cost  = 0;
-      if (depth * width > FLOP_BITS) begin
-        for (index = 0; index < MACRO_COUNT; index = index + 1) begin
-          cost = ((depth + macro_words(index) - 1) / macro_words(index)) *
-              ((width + macro_bits(index) - 1) / macro_bits(index)) * macro_words(index) *
-              macro_bits(index);
-          if (pick_macro == NO_MACRO || cost < best_cost) begin
-            pick_macro = index;
-            best_cost  = cost;
-          end
-        end
-      end
-    end
-  endfunction
+  `include "hsl_defs.vh"
+  `include "hsl_ram.vh"
 
   localparam integer MACRO = pick_macro(DEPTH, WIDTH);
 

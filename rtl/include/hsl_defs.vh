@@ -21,6 +21,9 @@ localparam [1:0] HSL_RESP_EXOKAY = 2'b01;
 localparam [1:0] HSL_RESP_SLVERR = 2'b10;
 localparam [1:0] HSL_RESP_DECERR = 2'b11;
 
+// MEMORIES
+localparam integer HSL_RAM_FLOP_BITS = 4096;  // arrays up to this size stay as flops
+
 // JOB SLOTS
 localparam integer HSL_SLOT_W = 2;
 localparam integer HSL_NUM_SLOTS = 3;
