@@ -208,7 +208,7 @@ The search runs over vertices with ID in ``(v_a, v_b]``. Vertex IDs are topologi
 4. If ``w != v_b``, the out-edges of ``w`` are expanded in adjacency order. For an edge to ``x`` in range, the new distance ``dist + weight(x)`` is formed exactly and the entry ``{dist + weight(x), x, n}`` is inserted only if that distance is at most T.
 5. The search stops when k paths are found, when the heap is empty, or when a node must be allocated and the store already holds 4,096 nodes. The last case sets the pair's truncation flag.
 
-An insert into a full heap (256 entries) is dropped and sets the truncation flag, and the search goes on. The pop of step 2 leaves the heap before the inserts of step 4, and the inserts are made one by one in adjacency order, so the entries that are dropped are exactly defined. A path is read back from its target node through the parent links. A path of more than 256 vertices (``HSL_PATH_MAX_VERTICES``, both ends counted) is not stored: it still counts toward k, but it is left out of the pair's list and the truncation flag is set.
+An insert into a full heap (256 entries) is dropped and sets the truncation flag, and the search goes on. The pop of step 2 leaves the heap before the inserts of step 4, and the inserts are made one by one in adjacency order, so the entries that are dropped are exactly defined. The heap's count here is the count in this one-at-a-time order. Hardware that overlaps a pop with the inserts of the pop before it must return exactly this result. A path is read back from its target node through the parent links. A path of more than 256 vertices (``HSL_PATH_MAX_VERTICES``, both ends counted) is not stored: it still counts toward k, but it is left out of the pair's list and the truncation flag is set.
 
 Order of paths. Without truncation the search returns the first k paths from ``v_a`` to ``v_b`` with distance at most T in the order below, and this is what an exhaustive enumerator checks on small graphs.
 
@@ -216,6 +216,17 @@ Order of paths. Without truncation the search returns the first k paths from ``v
 * for equal distance, the vertex lists are compared backward from the target, and the path with the smaller vertex ID at the first difference comes first.
 
 The argument runs as follows. Every vertex has length at least 1, so an inserted key is larger than the key of the pop that inserted it: its distance grows, or, for an edge into the target with ``r_start(b) = 0``, its distance stays and its vertex grows. Pops therefore come out in nondecreasing key order, and node indices follow key order. The weight into a vertex depends only on that vertex. Two nodes on the same vertex with the same distance therefore have parents with the same distance, and the heap orders them by parent vertex first and by parent index next. By induction back to node 0, two such nodes are ordered by the backward comparison of their vertex lists. The order is suffix-compatible (appending the same suffix to two prefixes keeps their order), so a path that uses a prefix ranked below k at some vertex is beaten by k paths that use the better prefixes. Hence settling each vertex at most k times loses none of the first k paths. A path with distance at most T has every prefix at most T, so the threshold only removes whole paths. Bins must not list an edge twice.
+
+Heap rates
+~~~~~~~~~~
+
+The heap must take an insert 2 cycles and an extract-min 3 cycles after the request it accepted before, at any occupancy. The rates are measured on the heap's request port during a search, over every accepted request whose request was valid in the cycle the previous request was accepted:
+
+* the interval is the number of cycles from the previous accepted request to this one,
+* an insert's interval must be exactly 2 and an extract-min's exactly 3,
+* the figures are the largest interval of each kind, and the number of measured intervals of each kind, taken while the heap holds at least 192 entries.
+
+A request that the search presents late (its interval is longer because the search was not ready) is not measured, and the number of requests that were ready against the number accepted is reported beside the figures. A test that measures fewer than 64 intervals of either kind fails.
 
 Bubble table
 ~~~~~~~~~~~~

@@ -430,7 +430,7 @@ Bin image
 
 The bin image is one contiguous block whose offsets are relative to its start. Vertex IDs are in topological order, every edge goes from a lower to a higher ID, and no vertex is longer than 1,024 bases.
 
-.. list-table:: Header (32 B)
+.. list-table:: Header (64 B)
    :header-rows: 1
 
    * - bits
@@ -453,6 +453,10 @@ The bin image is one contiguous block whose offsets are relative to its start. V
      - path list offset
    * - 255:224
      - packed sequence offset
+   * - 287:256
+     - bubble index offset
+   * - 511:288
+     - reserved, 0
 
 .. list-table:: Vertex entry (8 B)
    :header-rows: 1
@@ -468,7 +472,17 @@ The bin image is one contiguous block whose offsets are relative to its start. V
    * - 63:48
      - index of the first out-edge in the edge array
 
-An edge entry is 4 B with the destination vertex ID in bits 15:0. A vertex's out-edges are consecutive and in the order the search expands them.
+.. list-table:: Edge entry (4 B)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - destination vertex ID
+   * - 31:16
+     - length of the destination vertex in bases, equal to the length in its vertex entry
+
+A vertex's out-edges are consecutive and in the order the search expands them.
 
 .. list-table:: Bubble entry (16 B)
    :header-rows: 1
@@ -486,7 +500,9 @@ An edge entry is 4 B with the destination vertex ID in bits 15:0. A vertex's out
    * - 95:64
      - offset of the bubble's first path in the path list area
 
-Bubble entries are sorted by entry vertex, then exit vertex, and the header's section offsets are multiples of 32. A path in the path list area is a 4 B word with the vertex count in bits 15:0, followed by the interior vertex IDs (2 B each, entry and exit excluded), padded to 4 B. A zero-length allele is a path with no interior vertex. Paths of a bubble follow each other.
+The bubble table is read two entries (one 32 B word) at a time. At most two bubbles share an entry vertex, and the bubbles of one entry vertex lie in one word. A padding entry, with a path count of 0, fills the other half of a word where needed and is counted in the header's bubble count. Apart from this the order of the table is free.
+
+The bubble index has one 2 B entry per vertex, vertex v at byte 2v. It is 0 when no bubble starts at v, and otherwise 1 plus the number of the bubble table word that holds the bubbles starting at v. The header's section offsets are multiples of 32. A path in the path list area is a 4 B word with the vertex count in bits 15:0, followed by the interior vertex IDs (2 B each, entry and exit excluded), padded to 4 B. A zero-length allele is a path with no interior vertex. Paths of a bubble follow each other.
 
 Packed sequences hold 2 bits per base (A 0, C 1, G 2, T 3), base n in bits 2(n mod 128)+1 : 2(n mod 128) of the 32 B word n/128. The packed query of a tile uses the same layout.
 

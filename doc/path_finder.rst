@@ -12,9 +12,13 @@ Blocks
    * - module
      - job
    * - ``hsl_gpf``
-     - command and done, chain history, gap rule and threshold, bubble lookup and alleles, record placement, pair results, buffer port 3
+     - command and done, chain history, gap rule and threshold, record placement, pair results, buffer port 3
+   * - ``hsl_gpf_bubble``
+     - bubble lookup through the bin image's bubble index, listed alleles into the path buffer
    * - ``hsl_gpf_search``
-     - one search: source expansion, pops, settlement checks, path nodes, walk from the target back to node 0
+     - one search: source expansion, pop issue, settlement, adjacency read, relaxation and insert queue
+   * - ``hsl_gpf_walk``
+     - walk from a target node back to node 0 into the path buffer
    * - ``hsl_gpf_heap``
      - pipelined 256-entry min-heap of ``{dist, vertex, parent}``
    * - ``hsl_gpf_dist``
@@ -27,9 +31,9 @@ Blocks
 Normal operation
 ----------------
 
-The unit answers every ``seq_xcmd`` it is given. An LC command starts a tile: the job's k, K_gc, maximum gap, threshold factor and slack are latched from the job slot of the tile context, and the bin header is read through the arc cache. Any other command is answered at once.
+The unit answers every ``seq_xcmd`` it is given. An LC command starts a tile: the job's k, K_gc, maximum gap, threshold factor and slack are latched from the job slot of the tile context, and the two words of the bin header are read through the arc cache. Any other command is answered at once.
 
-Chains are taken one at a time. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
+Chains are taken one at a time. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
 
 Pair result fields:
 
@@ -52,9 +56,26 @@ Pair result fields:
 Search
 ------
 
-A search works through the heap one operation at a time. Node 0 is the source and its out-edges are expanded at once. Each pop is checked against the distance table, which settles the vertex only below k settlements. A settled pop takes the next path node and either expands its out-edges in adjacency order or, at the target, walks the parent links into the path buffer and hands the path to the record writer. Inserts above the threshold are not made, and an insert into a full heap is dropped and sets the pair's truncation flag.
+The search is a pipeline around the heap. Its result is exactly the one the algorithm specification defines for one operation at a time (section "Shortest-k search"): the same pops in the same order, the same nodes, the same inserts in the same order and the same drops. The pipeline only overlaps steps whose order cannot change that result.
 
-The search unit issues one cache access at a time, which gives about six cycles per edge on cache hits. The search rate is not a target of the block, because edit-distance mode starts only after the tile's searches are done.
+Stages of one pop:
+
+1. Pop. An extract-min takes the root key ``{dist, w, p}``.
+2. Check. The distance table reads the settlement count of ``w``. The arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
+3. Settle. Below k settlements the count is written back, and node ``n`` is allocated in the node store. A pop of the target starts a walk. Any other settled pop reads its adjacency, which is one cache access per 32 B word that its out-edge list touches (one access for up to 8 edges that do not cross a word). A pop at k settlements is discarded and ends here.
+4. Relax. Every edge entry carries the length of its destination, so the new distances of all edges of a word are formed in parallel, with no read of the destination's vertex entry. Edges out of range and distances above T are removed. The rest form the pop's batch, in adjacency order.
+5. Admit. The batch is admitted in one step against the search's own occupancy count, which is the heap's count in the one-at-a-time order. With ``room = 256 - count``, the first ``room`` entries of the batch are kept and the rest are dropped, which sets the truncation flag. The kept entries go to the insert queue and the count grows by their number.
+6. Insert. The queue issues one insert every 2 cycles, in adjacency order.
+
+Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), and then only if the heap root is smaller than every entry still in the insert queue. Otherwise the queue drains first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison uses the root of a cycle with no heap request in it, registered, so it is valid whenever the heap's own issue rule lets the extract go.
+
+A pop's settlement is written to the distance table before the next pop is taken, and node numbers are given in pop order. Two pops in flight never meet on one vertex, one table word or one node, so these tables need no bypass. The cache serves one request at a time. The search asks for the vertex entry, then the adjacency words, and the walk and the record writer wait while a search request is pending.
+
+When a pop of the target is found, the walk reads the parent links from the node store into the path buffer, in cycles in which the search does not write a node, and the search goes on. The path buffer holds one path. A second target pop waits in stage 3 until the record writer has taken the first path, so paths reach the records in rank order.
+
+The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied, and the heap is cleared at the next search start. A search that stops on k waits for the walk and the record of its last path.
+
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop needs about 6 cycles from its extract to its batch on cache hits, so a pop with two or more kept inserts keeps the heap busy, and the next extract-min waits for the heap rather than the search. The rates are measured by the rule of the algorithm specification (section "Heap rates").
 
 Heap
 ----
@@ -107,11 +128,17 @@ Arc cache
 
 The cache holds 64 words of the topology half, indexed by the low six bits of the buffer word address and tagged with the rest. Vertex entries, edge words, bubble entries and path lists all pass through it. A filled line is read back from the array before it is returned, which costs two cycles per miss and keeps buffer read data out of the requesters' logic. ``seq_gpf_swap`` clears every valid bit, and a fill that is in flight during the swap is not kept.
 
+Bubble lookup
+-------------
+
+A lookup takes two reads through the arc cache and no loop. The first read is the word of the bubble index that holds ``v_a`` (16 vertices per word). A zero entry means no bubble starts at ``v_a``. Otherwise the second read is the bubble table word that the entry names, and each of its two entries matches when its entry vertex is ``v_a``, its exit vertex is ``v_b`` and its path count is not zero.
+
 Bin image requirements
 ----------------------
 
 - Section offsets in the header are multiples of 32 B.
-- The bubble table is sorted by entry vertex, then exit vertex. The lookup is a binary search of at most 17 probes.
+- At most two bubbles share an entry vertex, and the bubbles of one entry vertex lie in one 32 B word of the bubble table (a padding entry has a path count of 0).
+- Every edge entry carries the length of its destination vertex.
 
 Path records
 ------------
@@ -136,7 +163,9 @@ Records are placed from the middle of the tile's IR half (IR base plus half the 
    * - NEXT
      - word address just past this record
 
-The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex. A record that does not fit the region is not written, and the pair's truncation flag is set. The record region is not reported as IR_OVERFLOW.
+The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex.
+
+A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written, the search or allele list in work is stopped, and every pair still to come, including the one in work, is answered without a path. ``gpf_flt_overflow`` is raised with the first such pair result and held until the tile's done. From then on nothing more of the tile is written to its IR half, no edit-distance item is made for it, and its record is header-only with status IR_OVERFLOW. A chain table, pair list or link record that finds no room in ``hsl_flt`` ends the tile in the same way: ``hsl_flt`` closes the chain stream to the path finder at once and writes no more chains, pairs or links.
 
 Verification
 ------------
@@ -152,5 +181,7 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
      - heap order against a list model under random traffic, drops at full occupancy, clear, and the issue intervals with at least 192 entries held (64 inserts at 2 cycles, 64 extracts at 3 cycles)
    * - ``tb_hsl_gpf``
      - every pair result and path record on generated bins, against a shortest-k reference with the same heap and node limits, and against exhaustive enumeration of paths (distance order and the backward tie-break) where the search was not truncated
+   * - ``tb_hsl_gpf`` (``SELECT=5``)
+     - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, and the pair results against the reference
 
-``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles (later alleles that fit are still written), and a bin with seven listed bubbles sorted by entry and exit, two sharing an entry, so that the table search takes several probes. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random).
+``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random, 5 dense bin rates).

@@ -65,7 +65,7 @@ localparam integer HSL_AN_SPAN_LSB = 64;
 localparam integer HSL_AN_FLAGS_LSB = 72;
 localparam integer HSL_AN_FLAGS_W = 8;
 
-// BIN IMAGE HEADER (32 B)
+// BIN IMAGE HEADER (64 B, two words)
 localparam [31:0] HSL_BIN_MAGIC = 32'h424C_5348;
 localparam integer HSL_BH_MAGIC_LSB = 0;
 localparam integer HSL_BH_VERTEX_COUNT_LSB = 32;
@@ -76,6 +76,8 @@ localparam integer HSL_BH_EDGE_OFF_LSB = 128;
 localparam integer HSL_BH_BUBBLE_OFF_LSB = 160;
 localparam integer HSL_BH_PATHS_OFF_LSB = 192;
 localparam integer HSL_BH_SEQ_OFF_LSB = 224;
+localparam integer HSL_BH_BUBBLE_INDEX_OFF_LSB = 256;
+localparam integer HSL_BH_WORDS = 2;
 localparam integer HSL_BH_FIELD_W = 32;
 
 // VERTEX ENTRY (8 B)
@@ -92,6 +94,9 @@ localparam integer HSL_VX_EDGE_START_W = 16;
 // EDGE ENTRY (4 B)
 localparam integer HSL_EDGE_W = 32;
 localparam integer HSL_EDGE_DST_LSB = 0;
+localparam integer HSL_EDGE_LENGTH_LSB = 16;
+localparam integer HSL_EDGE_LENGTH_W = 16;
+localparam integer HSL_EDGES_PER_WORD = 8;
 
 // BUBBLE ENTRY (16 B)
 localparam integer HSL_BB_W = 128;
@@ -100,6 +105,11 @@ localparam integer HSL_BB_EXIT_LSB = 16;
 localparam integer HSL_BB_PATH_COUNT_LSB = 32;
 localparam integer HSL_BB_FIRST_ROW_LSB = 40;
 localparam integer HSL_BB_PATHS_OFF_LSB = 64;
+localparam integer HSL_BB_PER_WORD = 2;
+
+// BUBBLE INDEX ENTRY (2 B, one per vertex, 0 or 1 + bubble table word)
+localparam integer HSL_BIDX_W = 16;
+localparam integer HSL_BIDX_PER_WORD = 16;
 
 // PACKED SEQUENCE
 localparam integer HSL_BASE_W = 2;
