@@ -165,7 +165,7 @@ Records are placed from the middle of the tile's IR half (IR base plus half the 
 
 The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex.
 
-A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written, the search or allele list in work is stopped, and every pair still to come, including the one in work, is answered without a path. ``gpf_flt_overflow`` is raised with the first such pair result and held until the tile's done. From then on nothing more of the tile is written to its IR half, no edit-distance item is made for it, and its record is header-only with status IR_OVERFLOW. A chain table, pair list or link record that finds no room in ``hsl_flt`` ends the tile in the same way: ``hsl_flt`` closes the chain stream to the path finder at once and writes no more chains, pairs or links.
+A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero. ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. No further chain is kept or passed to the path finder, and the tile's later steps do nothing.
 
 Verification
 ------------
