@@ -40,6 +40,7 @@ rtl/pea/hsl_pea_row_sbuf.v
 rtl/spad/hsl_spad.v
 rtl/spad/hsl_spad_ring.v
 rtl/gpf/hsl_gpf.v
+rtl/gpf/hsl_gpf_bubble.v
 rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_heap.v

@@ -292,6 +292,7 @@ module hsl_gpf_search_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        start,
+    input logic        abort,
     input logic        done,
     input logic        path_valid,
     input logic        path_taken,
@@ -305,7 +306,7 @@ module hsl_gpf_search_chk (
 
   a_path_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      path_valid && !path_taken |=> path_valid && $stable(
+      path_valid && !path_taken && !abort |=> path_valid && $stable(
       path_vertices
   ));
 
@@ -394,6 +395,7 @@ bind hsl_gpf_search hsl_gpf_search_chk u_hsl_gpf_search_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .start        (start),
+    .abort        (abort),
     .done         (done),
     .path_valid   (path_valid),
     .path_taken   (path_taken),

@@ -49,6 +49,7 @@ module hsl_flt #(
     input  wire         gpf_flt_pair_valid,
     output wire         flt_gpf_pair_ready,
     input  wire [ 72:0] gpf_flt_pair,
+    input  wire         gpf_flt_overflow,
 
     // TRACEBACK
     input  wire        tbk_flt_run_valid,
@@ -262,6 +263,28 @@ module hsl_flt #(
       .pair_gnt            (client_gnt[HSL_FLT_PORT_PAIR])
   );
 
+  // IR OVERFLOW
+  // A tile that overflowed its IR half runs its later steps on no chains and
+  // no pairs, so they end at once and the record is header-only.
+  reg         path_full_q;
+  wire        tile_overflow;
+  wire [12:0] step_chains;
+  wire [15:0] step_pairs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_full_q <= 1'b0;
+    end else if (start_lc_q) begin
+      path_full_q <= 1'b0;
+    end else if (gpf_flt_overflow) begin
+      path_full_q <= 1'b1;
+    end
+  end
+
+  assign tile_overflow = lc_overflow || path_full_q;
+  assign step_chains = tile_overflow ? 13'd0 : chain_count;
+  assign step_pairs = tile_overflow ? 16'd0 : pair_count;
+
   assign client_we[HSL_FLT_PORT_ANCHOR] = 1'b0;
   assign client_we[HSL_FLT_PORT_LINK] = 1'b1;
   assign client_we[HSL_FLT_PORT_CHAIN] = 1'b1;
@@ -279,7 +302,7 @@ module hsl_flt #(
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (start_edit_q),
-      .pair_count      (pair_count),
+      .pair_count      (step_pairs),
       .region_top      (region_top),
       .pairs_written   (pairs_written),
       .slot            (tctx_q[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]),
@@ -316,8 +339,8 @@ module hsl_flt #(
       .clk              (clk),
       .rst_n            (rst_n),
       .start            (start_gc_q),
-      .chain_count      (chain_count),
-      .pair_count       (pair_count),
+      .chain_count      (step_chains),
+      .pair_count       (step_pairs),
       .chain_base       (chain_base),
       .region_top       (region_top),
       .kgc              (kgc_q),
@@ -373,7 +396,7 @@ module hsl_flt #(
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (start_align_q),
-      .chain_count  (chain_count),
+      .chain_count  (step_chains),
       .best_score   (best_score),
       .best_index   (best_index),
       .link_base    (ir_base),
@@ -501,7 +524,7 @@ module hsl_flt #(
   assign wb_tctx = cmd_tctx;
   assign wb_same_tile = (seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W] == HSL_REC_OK);
   assign wb_bad_anchors = wb_same_tile && order_error;
-  assign wb_bare = wb_bad_anchors || (wb_same_tile && (lc_overflow || path_overflow ||
+  assign wb_bare = wb_bad_anchors || (wb_same_tile && (tile_overflow || path_overflow ||
       runs_overflow));
   assign wb_status = wb_bad_anchors ? HSL_REC_BAD_ANCHORS :
       seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W];
@@ -517,7 +540,7 @@ module hsl_flt #(
       .fields(fields),
       .path_count(unmapped ? 32'd0 : path_count),
       .cigar_count(unmapped ? 32'd0 : run_count),
-      .ir_overflow(wb_same_tile && (lc_overflow || path_overflow || runs_overflow)),
+      .ir_overflow(wb_same_tile && (tile_overflow || path_overflow || runs_overflow)),
       .area_base(wb_bare ? ir_base : wb_area),
       .idle(wb_idle),
       .done(wb_done),

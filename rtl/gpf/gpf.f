@@ -3,5 +3,6 @@ rtl/gpf/hsl_gpf_heap.v
 rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_rec.v
+rtl/gpf/hsl_gpf_bubble.v
 rtl/gpf/hsl_gpf_search.v
 rtl/gpf/hsl_gpf.v

@@ -26,6 +26,7 @@ module hsl_gpf #(
     output wire          gpf_flt_pair_valid,
     input  wire          flt_gpf_pair_ready,
     output wire [  72:0] gpf_flt_pair,         // HSL_PAIR_W
+    output wire          gpf_flt_overflow,
     output wire [   8:0] gpf_prf_heap_occ,
     output wire          gpf_prf_heap_full
 );
@@ -54,10 +55,8 @@ module hsl_gpf #(
   localparam [5:0] ST_PROBE = 6'd7;
   localparam [5:0] ST_PROBE_WAIT = 6'd8;
   localparam [5:0] ST_BUBBLE = 6'd9;
-  localparam [5:0] ST_ALLELE = 6'd10;
-  localparam [5:0] ST_ALLELE_WAIT = 6'd11;
-  localparam [5:0] ST_INNER = 6'd12;
-  localparam [5:0] ST_INNER_WAIT = 6'd13;
+  localparam [5:0] ST_INDEX_HEADER = 6'd10;
+  localparam [5:0] ST_INDEX_HEADER_WAIT = 6'd11;
   localparam [5:0] ST_SEARCH = 6'd14;
   localparam [5:0] ST_SEARCH_WAIT = 6'd15;
   localparam [5:0] ST_RECORD = 6'd16;
@@ -103,8 +102,8 @@ module hsl_gpf #(
   reg [GA-1:0] vertex_base_q;
   reg [GA-1:0] edge_base_q;
   reg [GA-1:0] bubble_base_q;
+  reg [GA-1:0] index_base_q;
   reg [31:0] paths_offset_q;
-  reg [15:0] bubble_count_q;
 
   // CHAIN HISTORY
   reg [HSL_ANCHOR_IDX_W-1:0] hist_index_q[0:HIST-1];
@@ -149,17 +148,7 @@ module hsl_gpf #(
   reg [GA-1:0] free_q;
   reg result_valid_q;
   reg searched_q;  // the pair ran a search, so its flags count
-
-  // BUBBLE LOOKUP AND ALLELES
-  reg [16:0] low_q;
-  reg [16:0] high_q;
-  reg [16:0] mid_q;
-  reg [5:0] alleles_q;
-  reg [5:0] allele_q;
-  reg [31:0] allele_area_q;  // byte offset of the allele's count word in the image
-  reg [31:0] inner_byte_q;  // byte offset of the next interior vertex
-  reg [15:0] inner_count_q;
-  reg [15:0] inner_q;
+  reg overflow_q;  // a record found the IR half full, the tile ends
 
   // RECORD REQUEST
   reg [8:0] record_vertices_q;
@@ -169,6 +158,7 @@ module hsl_gpf #(
   // SUBMODULE WIRES
   wire search_start;
   wire search_path_taken;
+  wire search_abort;
   wire pair_truncated;
   wire search_done;
   wire search_truncated;
@@ -188,6 +178,21 @@ module hsl_gpf #(
   wire [HSL_DATA_W-1:0] cache_resp_data;
   wire cache_glb_req;
   wire [GA-1:0] cache_glb_addr;
+
+  wire bubble_abort;
+  wire bubble_lookup_done;
+  wire bubble_found;
+  wire [HSL_ROW_ID_W-1:0] bubble_first_row;
+  wire bubble_record_valid;
+  wire [8:0] bubble_record_vertices;
+  wire [4:0] bubble_rank;
+  wire bubble_record_taken;
+  wire bubble_list_done;
+  wire bubble_path_we;
+  wire [7:0] bubble_path_index;
+  wire [HSL_VERTEX_W-1:0] bubble_path_vertex;
+  wire bubble_cache_valid;
+  wire [GA-1:0] bubble_cache_addr;
 
   wire rec_busy;
   wire rec_done;
@@ -216,39 +221,13 @@ module hsl_gpf #(
       (in_chain[HSL_CHAIN_COUNT_LSB+:HSL_ANCHOR_CNT_W] == {HSL_ANCHOR_CNT_W{1'b0}});
   assign chain_accept = flt_gpf_chain_valid && (state_q == ST_CHAIN);
 
-  // ADDRESSES
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [16:0] mid_next;
-  wire [5:0] pairs_next;
-  reg [GA-1:0] main_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign mid_next = (low_q + high_q) >> 1;
-
   // WORD FIELDS
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HSL_DATA_W-1:0] word;
-  wire [HSL_BB_W-1:0] bubble_entry;
-  wire [31:0] allele_word;
-  wire [15:0] inner_vertex;
-  wire [31:0] probe_key;
-  wire [31:0] pair_key;
+  wire [HSL_DATA_W-1:0] word;  // header fields only
+  wire [5:0] pairs_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign word = cache_resp_data;
-  assign bubble_entry = word[mid_q[0]*HSL_BB_W+:HSL_BB_W];
-  assign allele_word = word[allele_area_q[4:2]*32+:32];
-  assign inner_vertex = word[inner_byte_q[4:1]*16+:16];
-  assign probe_key = {bubble_entry[HSL_BB_ENTRY_LSB+:16], bubble_entry[HSL_BB_EXIT_LSB+:16]};
-  assign pair_key = {a_vertex_q, b_vertex_q};
-
-  always @(*) begin
-    case (state_q)
-      ST_HEADER: main_addr = topo_base_q;
-      ST_ALLELE: main_addr = topo_base_q + allele_area_q[20:5];
-      default:   main_addr = topo_base_q + inner_byte_q[20:5];
-    endcase
-  end
 
   // PAIRING
   assign pair_truncated = truncated_q || (searched_q && search_truncated);
@@ -286,8 +265,8 @@ module hsl_gpf #(
       vertex_base_q     <= {GA{1'b0}};
       edge_base_q       <= {GA{1'b0}};
       bubble_base_q     <= {GA{1'b0}};
+      index_base_q      <= {GA{1'b0}};
       paths_offset_q    <= 32'd0;
-      bubble_count_q    <= 16'd0;
       hist_head_q       <= {HIST_W{1'b0}};
       hist_count_q      <= {HSL_KGC_W{1'b0}};
       b_index_q         <= {HSL_ANCHOR_IDX_W{1'b0}};
@@ -318,15 +297,7 @@ module hsl_gpf #(
       free_q            <= {GA{1'b0}};
       result_valid_q    <= 1'b0;
       searched_q        <= 1'b0;
-      low_q             <= 17'd0;
-      high_q            <= 17'd0;
-      mid_q             <= 17'd0;
-      alleles_q         <= 6'd0;
-      allele_q          <= 6'd0;
-      allele_area_q     <= 32'd0;
-      inner_byte_q      <= 32'd0;
-      inner_count_q     <= 16'd0;
-      inner_q           <= 16'd0;
+      overflow_q        <= 1'b0;
       record_vertices_q <= 9'd0;
       record_reverse_q  <= 1'b0;
       record_start_q    <= 1'b0;
@@ -349,6 +320,7 @@ module hsl_gpf #(
             region_end_q <= cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA] + cmd_tctx[HSL_TCTX_IR_WORDS_LSB+:GA];
             hist_head_q <= {HIST_W{1'b0}};
             hist_count_q <= {HSL_KGC_W{1'b0}};
+            overflow_q <= 1'b0;
             state_q <= (cmd_op == HSL_OP_LC) ? ST_HEADER : ST_DONE;
           end
         end
@@ -363,8 +335,18 @@ module hsl_gpf #(
             edge_base_q    <= topo_base_q + word[HSL_BH_EDGE_OFF_LSB+5+:GA];
             bubble_base_q  <= topo_base_q + word[HSL_BH_BUBBLE_OFF_LSB+5+:GA];
             paths_offset_q <= word[HSL_BH_PATHS_OFF_LSB+:32];
-            bubble_count_q <= word[HSL_BH_BUBBLE_COUNT_LSB+:16];
-            state_q        <= ST_CHAIN;
+            state_q        <= ST_INDEX_HEADER;
+          end
+        end
+        ST_INDEX_HEADER: begin
+          if (cache_req_ready) begin
+            state_q <= ST_INDEX_HEADER_WAIT;
+          end
+        end
+        ST_INDEX_HEADER_WAIT: begin
+          if (cache_resp_valid) begin
+            index_base_q <= topo_base_q + word[HSL_BH_BUBBLE_INDEX_OFF_LSB-HSL_DATA_W+5+:GA];
+            state_q      <= ST_CHAIN;
           end
         end
 
@@ -401,10 +383,15 @@ module hsl_gpf #(
             truncated_q    <= 1'b0;
             bubble_q       <= 1'b0;
             first_row_q    <= {HSL_ROW_ID_W{1'b0}};
-            first_record_q <= free_q;
+            first_record_q <= overflow_q ? {GA{1'b0}} : free_q;
             first_dist_q   <= {HSL_DIST_W{1'b0}};
             searched_q     <= 1'b0;
-            state_q        <= ST_GAP;
+            if (overflow_q) begin
+              result_valid_q <= 1'b1;
+              state_q        <= ST_RESULT;
+            end else begin
+              state_q <= ST_GAP;
+            end
           end
         end
         // The 33-bit difference is formed in two halves.
@@ -422,8 +409,6 @@ module hsl_gpf #(
         ST_LIMIT: begin
           part_low_q  <= factor_q * gap_q[7:0];
           part_high_q <= factor_q * gap_q[15:8];
-          low_q       <= 17'd0;
-          high_q      <= {1'b0, bubble_count_q};
           if (gap_q[32] || (gap_q[31:0] > {16'd0, max_gap_q})) begin
             result_valid_q <= 1'b1;
             state_q        <= ST_RESULT;
@@ -436,77 +421,27 @@ module hsl_gpf #(
           state_q  <= ST_PROBE;
         end
 
-        // BUBBLE TABLE LOOKUP
-        // The table is sorted by entry, then exit, so the lookup is a
-        // binary search of at most 17 probes.
+        // BUBBLE LOOKUP AND LISTED ALLELES
         ST_PROBE: begin
           limit_q <= (limit_sum > DIST_LIMIT) ? DIST_LIMIT : limit_sum;
-          if (low_q == high_q) begin
-            state_q <= ST_SEARCH;
-          end else if (cache_req_ready) begin
-            mid_q   <= mid_next;
-            state_q <= ST_PROBE_WAIT;
-          end
+          state_q <= ST_PROBE_WAIT;
         end
         ST_PROBE_WAIT: begin
-          if (cache_resp_valid) begin
-            if (probe_key == pair_key) begin
-              bubble_q      <= 1'b1;
-              first_row_q   <= bubble_entry[HSL_BB_FIRST_ROW_LSB+:HSL_ROW_ID_W];
-              alleles_q     <= bubble_entry[HSL_BB_PATH_COUNT_LSB+:6];
-              allele_q      <= 6'd0;
-              allele_area_q <= paths_offset_q + bubble_entry[HSL_BB_PATHS_OFF_LSB+:32];
-              state_q       <= ST_BUBBLE;
-            end else begin
-              if (probe_key < pair_key) begin
-                low_q <= mid_q + 17'd1;
-              end else begin
-                high_q <= mid_q;
-              end
-              state_q <= ST_PROBE;
-            end
+          if (bubble_lookup_done) begin
+            bubble_q    <= bubble_found;
+            first_row_q <= bubble_found ? bubble_first_row : {HSL_ROW_ID_W{1'b0}};
+            state_q     <= bubble_found ? ST_BUBBLE : ST_SEARCH;
           end
         end
-
-        // LISTED ALLELES
         ST_BUBBLE: begin
-          if (allele_q == alleles_q) begin
+          if (bubble_list_done) begin
             result_valid_q <= 1'b1;
             state_q        <= ST_RESULT;
-          end else begin
-            state_q <= ST_ALLELE;
-          end
-        end
-        ST_ALLELE: begin
-          if (cache_req_ready) begin
-            state_q <= ST_ALLELE_WAIT;
-          end
-        end
-        ST_ALLELE_WAIT: begin
-          if (cache_resp_valid) begin
-            inner_count_q <= allele_word[15:0];
-            inner_q       <= 16'd0;
-            inner_byte_q  <= allele_area_q + 32'd4;
-            state_q       <= ST_INNER;
-          end
-        end
-        ST_INNER: begin
-          if (inner_q == inner_count_q) begin
-            // The next allele starts at the next 4 B boundary.
-            allele_area_q     <= inner_byte_q + {30'd0, inner_byte_q[1], 1'b0};
-            record_vertices_q <= inner_count_q[8:0] + 9'd2;
+          end else if (bubble_record_valid) begin
+            record_vertices_q <= bubble_record_vertices;
             record_reverse_q  <= 1'b0;
             record_return_q   <= ST_BUBBLE;
             state_q           <= ST_RECORD;
-          end else if (cache_req_ready) begin
-            state_q <= ST_INNER_WAIT;
-          end
-        end
-        ST_INNER_WAIT: begin
-          if (cache_resp_valid) begin
-            inner_q      <= inner_q + 16'd1;
-            inner_byte_q <= inner_byte_q + 32'd2;
-            state_q      <= ST_INNER;
           end
         end
 
@@ -533,17 +468,23 @@ module hsl_gpf #(
             record_start_q <= 1'b1;
             state_q        <= ST_RECORD_WAIT;
           end else begin
-            // A path that does not fit the record region is dropped and flagged.
-            truncated_q <= 1'b1;
-            allele_q    <= allele_q + 6'd1;
-            state_q     <= record_return_q;
+            // The IR half is full: the pair and the rest of the tile go without paths.
+            overflow_q     <= 1'b1;
+            stored_q       <= {HSL_PAIR_PATHS_W{1'b0}};
+            truncated_q    <= 1'b0;
+            bubble_q       <= 1'b0;
+            first_row_q    <= {HSL_ROW_ID_W{1'b0}};
+            first_record_q <= {GA{1'b0}};
+            first_dist_q   <= {HSL_DIST_W{1'b0}};
+            searched_q     <= 1'b0;
+            result_valid_q <= 1'b1;
+            state_q        <= ST_RESULT;
           end
         end
         ST_RECORD_WAIT: begin
           if (rec_done) begin
             free_q   <= free_q + record_words;
             stored_q <= stored_q + 6'd1;
-            allele_q <= allele_q + 6'd1;
             if (stored_q == {HSL_PAIR_PATHS_W{1'b0}}) begin
               first_dist_q <= rec_distance;
             end
@@ -586,28 +527,55 @@ module hsl_gpf #(
   end
 
   // PATH BUFFER FILL
-  // Alleles are written in path order, searches from the target backward.
-  wire allele_we;
-
-  assign allele_we = ((state_q == ST_ALLELE_WAIT) && cache_resp_valid) ||
-      ((state_q == ST_INNER_WAIT) && cache_resp_valid) ||
-      ((state_q == ST_INNER) && (inner_q == inner_count_q));
-  assign path_we = allele_we || search_path_we;
-  assign path_index = !allele_we ? search_path_index :
-      (state_q == ST_ALLELE_WAIT) ? 8'd0 :
-      (state_q == ST_INNER_WAIT) ? inner_q[7:0] + 8'd1 : inner_count_q[7:0] + 8'd1;
-  assign path_vertex = !allele_we ? search_path_vertex :
-      (state_q == ST_ALLELE_WAIT) ? a_vertex_q :
-      (state_q == ST_INNER_WAIT) ? inner_vertex : b_vertex_q;
+  assign path_we = bubble_path_we || search_path_we;
+  assign path_index = bubble_path_we ? bubble_path_index : search_path_index;
+  assign path_vertex = bubble_path_we ? bubble_path_vertex : search_path_vertex;
 
   // ARC CACHE
+  wire bubble_phase;
+
+  assign bubble_phase = (state_q == ST_PROBE_WAIT) || (state_q == ST_BUBBLE);
   assign cache_req_valid = rec_busy ? rec_cache_valid :
       (state_q == ST_SEARCH_WAIT) ? search_cache_valid :
-      (state_q == ST_HEADER) || (state_q == ST_PROBE && low_q != high_q) ||
-      (state_q == ST_ALLELE) || (state_q == ST_INNER && inner_q != inner_count_q);
+      bubble_phase ? bubble_cache_valid :
+      (state_q == ST_HEADER) || (state_q == ST_INDEX_HEADER);
   assign cache_req_addr = rec_busy ? rec_cache_addr :
       (state_q == ST_SEARCH_WAIT) ? search_cache_addr :
-      (state_q == ST_PROBE) ? bubble_base_q + mid_next[16:1] : main_addr;
+      bubble_phase ? bubble_cache_addr :
+      (state_q == ST_INDEX_HEADER) ? topo_base_q + 16'd1 : topo_base_q;
+
+  // BUBBLE LOOKUP
+  hsl_gpf_bubble u_bubble (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (state_q == ST_PROBE),
+      .abort           (bubble_abort),
+      .entry_vertex    (a_vertex_q),
+      .exit_vertex     (b_vertex_q),
+      .topo_base       (topo_base_q),
+      .bubble_base     (bubble_base_q),
+      .index_base      (index_base_q),
+      .paths_offset    (paths_offset_q),
+      .lookup_done     (bubble_lookup_done),
+      .found           (bubble_found),
+      .first_row       (bubble_first_row),
+      .record_valid    (bubble_record_valid),
+      .record_vertices (bubble_record_vertices),
+      .rank            (bubble_rank),
+      .record_taken    (bubble_record_taken),
+      .list_done       (bubble_list_done),
+      .path_we         (bubble_path_we),
+      .path_index      (bubble_path_index),
+      .path_vertex     (bubble_path_vertex),
+      .cache_req_valid (bubble_cache_valid),
+      .cache_req_ready (cache_req_ready),
+      .cache_req_addr  (bubble_cache_addr),
+      .cache_resp_valid(cache_resp_valid),
+      .cache_resp_data (cache_resp_data)
+  );
+
+  assign bubble_record_taken = (state_q == ST_RECORD_WAIT) && rec_done && bubble_q;
+  assign bubble_abort = (state_q == ST_RECORD) && !record_fits && bubble_q;
 
   hsl_gpf_cache u_cache (
       .clk       (clk),
@@ -639,7 +607,7 @@ module hsl_gpf #(
       .vertex_base     (vertex_base_q),
       .r_end_a         (a_r_end_q),
       .r_start_b       (b_r_start_q),
-      .rank            (bubble_q ? allele_q[4:0] : search_found - 5'd1),
+      .rank            (bubble_q ? bubble_rank : search_found - 5'd1),
       .chain_a         (a_index_q),
       .chain_b         (b_index_q),
       .truncated       (pair_truncated),
@@ -665,8 +633,8 @@ module hsl_gpf #(
 
   // SEARCH ENGINE
   assign search_start = (state_q == ST_SEARCH);
-  assign search_path_taken = ((state_q == ST_RECORD) && !record_fits && !bubble_q) ||
-      ((state_q == ST_RECORD_WAIT) && rec_done && !bubble_q);
+  assign search_path_taken = (state_q == ST_RECORD_WAIT) && rec_done && !bubble_q;
+  assign search_abort = (state_q == ST_RECORD) && !record_fits && !bubble_q;
 
   hsl_gpf_search #(
       .DIST_VERTICES(DIST_VERTICES)
@@ -674,6 +642,7 @@ module hsl_gpf #(
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (search_start),
+      .abort           (search_abort),
       .source          (a_vertex_q),
       .source_end      (a_r_end_q),
       .target          (b_vertex_q),
@@ -705,6 +674,7 @@ module hsl_gpf #(
   assign gpf_seq_done_valid = (state_q == ST_DONE);
   assign gpf_flt_chain_ready = (state_q == ST_CHAIN);
   assign gpf_flt_pair_valid = result_valid_q;
+  assign gpf_flt_overflow = overflow_q;
   assign gpf_flt_pair = {
     b_last_q && (pair_q == pairs_q - 4'd1),
     first_dist_q,

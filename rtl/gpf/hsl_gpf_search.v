@@ -7,6 +7,7 @@ module hsl_gpf_search #(
 
     // SEARCH REQUEST
     input  wire        start,
+    input  wire        abort,
     input  wire [15:0] source,
     input  wire [15:0] source_end,
     input  wire [15:0] target,
@@ -184,6 +185,8 @@ module hsl_gpf_search #(
       pop_key_q      <= {KEY_W{1'b0}};
       walk_node_q    <= {HSL_PATH_NODE_W{1'b0}};
       walk_count_q   <= 9'd0;
+    end else if (abort) begin
+      state_q <= ST_IDLE;
     end else begin
       case (state_q)
 

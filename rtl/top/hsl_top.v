@@ -213,6 +213,7 @@ module hsl_top #(
   wire                                                  gpf_flt_pair_valid;
   wire                                                  flt_gpf_pair_ready;
   wire [                                HSL_PAIR_W-1:0] gpf_flt_pair;
+  wire                                                  gpf_flt_overflow;
 
   // SCRATCHPAD
   wire [                                      ROWS-1:0] pea_spad_req;
@@ -674,6 +675,7 @@ module hsl_top #(
       .gpf_flt_pair_valid (gpf_flt_pair_valid),
       .flt_gpf_pair_ready (flt_gpf_pair_ready),
       .gpf_flt_pair       (gpf_flt_pair),
+      .gpf_flt_overflow   (gpf_flt_overflow),
       .gpf_prf_heap_occ   (gpf_prf_heap_occ),
       .gpf_prf_heap_full  (gpf_prf_heap_full)
   );
@@ -753,6 +755,7 @@ module hsl_top #(
       .gpf_flt_pair_valid   (gpf_flt_pair_valid),
       .flt_gpf_pair_ready   (flt_gpf_pair_ready),
       .gpf_flt_pair         (gpf_flt_pair),
+      .gpf_flt_overflow     (gpf_flt_overflow),
       .tbk_flt_run_valid    (tbk_flt_run_valid),
       .flt_tbk_run_ready    (flt_tbk_run_ready),
       .tbk_flt_run          (tbk_flt_run),

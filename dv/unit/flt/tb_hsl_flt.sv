@@ -120,6 +120,7 @@ module tb_hsl_flt #(
       .gpf_flt_pair_valid   (gpf_flt_pair_valid),
       .flt_gpf_pair_ready   (flt_gpf_pair_ready),
       .gpf_flt_pair         (gpf_flt_pair),
+      .gpf_flt_overflow     (1'b0),
       .tbk_flt_run_valid    (tbk_flt_run_valid),
       .flt_tbk_run_ready    (flt_tbk_run_ready),
       .tbk_flt_run          (tbk_flt_run),

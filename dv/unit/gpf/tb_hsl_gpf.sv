@@ -202,6 +202,7 @@ package tb_hsl_gpf_pkg;
     int first_row;
     bit truncated;
     bit last;
+    bit overflow;  // the tile's IR half is full, the pair goes without paths
     gpf_path paths[$];
   endclass
 
@@ -217,6 +218,8 @@ package tb_hsl_gpf_pkg;
   class gpf_region;
     int next_free;
     int region_end;
+    bit overflow;
+    int overflows = 0;  // pairs that found the region full
 
     function bit take(int vertices, output int addr);
       int words = 1 + (vertices + 3) / 4;
@@ -340,7 +343,8 @@ package tb_hsl_gpf_pkg;
           if (path.vertices.size() > MAX_PATH_VERTICES) begin
             truncated = 1;
           end else if (!region.take(path.vertices.size(), addr)) begin
-            truncated = 1;
+            region.overflow = 1;
+            break;
           end else begin
             path.addr = addr;
             path.truncated = truncated;
@@ -449,6 +453,10 @@ package tb_hsl_gpf_pkg;
           pair.b = cb.index;
           pair.last = (b == chains.size() - 1) && (p == count - 1);
           pairs.push_back(pair);
+          if (region.overflow) begin
+            pair.overflow = 1;
+            continue;
+          end
           if (estimate < 0 || estimate > job.max_gap) continue;
           begin
             int listed = g.find_bubble(ca.vertex, cb.vertex);
@@ -470,14 +478,15 @@ package tb_hsl_gpf_pkg;
                   path.truncated = pair.truncated;
                   pair.paths.push_back(path);
                 end else begin
-                  pair.truncated = 1;
+                  region.overflow = 1;
+                  break;
                 end
               end
             end else begin
               gpf_path sorted[$];
               search.run(ca, cb, job, limit(estimate), pair, region);
               // The enumerator confirms order and completeness when nothing was cut.
-              if (!pair.truncated) begin
+              if (!pair.truncated && !region.overflow) begin
                 if (enumerator.run(ca, cb, limit(estimate), sorted)) begin
                   int expected = (sorted.size() < job.k) ? sorted.size() : job.k;
                   enum_checked++;
@@ -500,6 +509,14 @@ package tb_hsl_gpf_pkg;
               end
             end
           end
+          if (region.overflow) begin
+            pair.overflow = 1;
+            pair.paths.delete();
+            pair.truncated = 0;
+            pair.bubble = 0;
+            pair.first_row = 0;
+            region.overflows++;
+          end
         end
       end
     endfunction
@@ -516,6 +533,7 @@ package tb_hsl_gpf_pkg;
     int edge_off;
     int bubble_off;
     int paths_off;
+    int index_off;
     int seq_off;
 
     function void put(longint byte_addr, int bytes, longint unsigned value);
@@ -537,6 +555,8 @@ package tb_hsl_gpf_pkg;
       int path_bytes = 0;
       int edge_index = 0;
       int path_at;
+      int slots[$];  // bubble of each table entry, -1 for padding
+      int index_of[int];  // entry vertex to bubble table word
       base = base_word;
       words.delete();
       foreach (g.length[v]) begin
@@ -546,42 +566,59 @@ package tb_hsl_gpf_pkg;
       foreach (g.bubbles[b])
       foreach (g.bubbles[b].paths[p])
       path_bytes += 4 + 4 * ((g.bubbles[b].paths[p].size() + 1) / 2);
-      vertex_off = 32;
+      // Bubbles of one entry vertex share a table word, padded where needed.
+      foreach (g.bubbles[b]) begin
+        int entry_vertex = g.bubbles[b].entry_vertex;
+        int group = 0;
+        if (index_of.exists(entry_vertex)) continue;
+        foreach (g.bubbles[c]) if (g.bubbles[c].entry_vertex == entry_vertex) group++;
+        if (group > 2) $fatal(1, "vertex %0d is the entry of %0d bubbles", entry_vertex, group);
+        if (group == 2 && slots.size() % 2 == 1) slots.push_back(-1);
+        index_of[entry_vertex] = slots.size() / 2;
+        foreach (g.bubbles[c]) if (g.bubbles[c].entry_vertex == entry_vertex) slots.push_back(c);
+      end
+      vertex_off = 64;
       edge_off = vertex_off + pad32(8 * g.length.size());
       bubble_off = edge_off + pad32(4 * edge_count);
-      paths_off = bubble_off + pad32(16 * g.bubbles.size());
-      seq_off = paths_off + pad32(path_bytes);
+      paths_off = bubble_off + pad32(16 * slots.size());
+      index_off = paths_off + pad32(path_bytes);
+      seq_off = index_off + pad32(2 * g.length.size());
       put(0, 4, HSL_BIN_MAGIC);
       put(4, 2, g.length.size());
-      put(6, 2, g.bubbles.size());
+      put(6, 2, slots.size());
       put(8, 4, edge_count);
       put(12, 4, vertex_off);
       put(16, 4, edge_off);
       put(20, 4, bubble_off);
       put(24, 4, paths_off);
       put(28, 4, seq_off);
+      put(32, 4, index_off);
       foreach (g.length[v]) begin
         put(vertex_off + 8 * v, 3, g.seq_base(v));
         put(vertex_off + 8 * v + 3, 1, g.edges[v].size());
         put(vertex_off + 8 * v + 4, 2, g.length[v]);
         put(vertex_off + 8 * v + 6, 2, edge_index);
         for (int e = 0; e < g.edges[v].size(); e++) begin
-          put(edge_off + 4 * edge_index, 4, g.edges[v][e]);
+          put(edge_off + 4 * edge_index, 2, g.edges[v][e]);
+          put(edge_off + 4 * edge_index + 2, 2, g.length[g.edges[v][e]]);
           edge_index++;
         end
+        put(index_off + 2 * v, 2, index_of.exists(v) ? index_of[v] + 1 : 0);
       end
       path_at = 0;
-      foreach (g.bubbles[b]) begin
-        gpf_bubble bubble = g.bubbles[b];
-        put(bubble_off + 16 * b, 2, bubble.entry_vertex);
-        put(bubble_off + 16 * b + 2, 2, bubble.exit_vertex);
-        put(bubble_off + 16 * b + 4, 1, bubble.paths.size());
-        put(bubble_off + 16 * b + 5, 1, bubble.first_row);
-        put(bubble_off + 16 * b + 8, 4, path_at);
+      foreach (slots[n]) begin
+        gpf_bubble bubble;
+        if (slots[n] < 0) continue;
+        bubble = g.bubbles[slots[n]];
+        put(bubble_off + 16 * n, 2, bubble.entry_vertex);
+        put(bubble_off + 16 * n + 2, 2, bubble.exit_vertex);
+        put(bubble_off + 16 * n + 4, 1, bubble.paths.size());
+        put(bubble_off + 16 * n + 5, 1, bubble.first_row);
+        put(bubble_off + 16 * n + 8, 4, path_at);
         foreach (bubble.paths[p]) begin
           put(paths_off + path_at, 4, bubble.paths[p].size());
-          for (int n = 0; n < bubble.paths[p].size(); n++)
-          put(paths_off + path_at + 4 + 2 * n, 2, bubble.paths[p][n]);
+          for (int m = 0; m < bubble.paths[p].size(); m++)
+          put(paths_off + path_at + 4 + 2 * m, 2, bubble.paths[p][m]);
           path_at += 4 + 4 * ((bubble.paths[p].size() + 1) / 2);
         end
       end
@@ -616,6 +653,7 @@ interface hsl_gpf_if (
   logic [  72:0] gpf_flt_pair;
   logic [   8:0] gpf_prf_heap_occ;
   logic          gpf_prf_heap_full;
+  logic          gpf_flt_overflow;
 endinterface
 
 import tb_hsl_gpf_pkg::*;
@@ -799,7 +837,7 @@ class gpf_scoreboard;
     paths_checked++;
   endfunction
 
-  function void check_pair(bit [72:0] result);
+  function void check_pair(bit [72:0] result, bit overflow);
     gpf_pair pair;
     int paths;
     if (expected.size() == 0) begin
@@ -837,6 +875,13 @@ class gpf_scoreboard;
             "pair (%0d,%0d): first row %0d", pair.a, pair.b, result[HSL_PAIR_FIRST_ROW_LSB+:4]));
     if (result[HSL_PAIR_LAST_BIT] != pair.last)
       error($sformatf("pair (%0d,%0d): last %0b", pair.a, pair.b, result[HSL_PAIR_LAST_BIT]));
+    if (overflow != pair.overflow)
+      error($sformatf("pair (%0d,%0d): overflow %0b, expected %0b", pair.a, pair.b, overflow,
+                      pair.overflow));
+    if (pair.overflow && (result[HSL_PAIR_REC_ADDR_LSB+:16] != 0 ||
+                          result[HSL_PAIR_DIST_LSB+:20] != 0 ||
+                          result[HSL_PAIR_FIRST_ROW_LSB+:4] != 0))
+      error($sformatf("pair (%0d,%0d): fields not zero after the overflow", pair.a, pair.b));
     if (pair.bubble) bubble_pairs++;
     if (pair.truncated) truncated_pairs++;
     if (!pair.bubble) search_paths += pair.paths.size();
@@ -918,7 +963,8 @@ module tb_hsl_gpf #(
       .flt_gpf_pair_ready (gpf_if.flt_gpf_pair_ready),
       .gpf_flt_pair       (gpf_if.gpf_flt_pair),
       .gpf_prf_heap_occ   (gpf_if.gpf_prf_heap_occ),
-      .gpf_prf_heap_full  (gpf_if.gpf_prf_heap_full)
+      .gpf_prf_heap_full  (gpf_if.gpf_prf_heap_full),
+      .gpf_flt_overflow   (gpf_if.gpf_flt_overflow)
   );
 
   gpf_buffer buffer;
@@ -956,7 +1002,7 @@ module tb_hsl_gpf #(
     buffer.sample();
     driver.sample();
     if (gpf_if.gpf_flt_pair_valid && gpf_if.flt_gpf_pair_ready)
-      scoreboard.check_pair(gpf_if.gpf_flt_pair);
+      scoreboard.check_pair(gpf_if.gpf_flt_pair, gpf_if.gpf_flt_overflow);
     if (gpf_if.glb_req && gpf_if.glb_gnt && gpf_if.glb_we &&
         (gpf_if.glb_addr < IR_BASE + ir_words / 2 || gpf_if.glb_addr >= IR_BASE + ir_words)) begin
       $display("FAIL: write to %h outside the path record region", gpf_if.glb_addr);
@@ -1239,8 +1285,9 @@ module tb_hsl_gpf #(
   endtask
 
   // Alleles of 2, 4, 2, 3, 2 and 2 record words in a region of five words:
-  // the second and fourth are dropped while the third still fits, so every
-  // allele after a drop keeps its own rank.
+  // the second allele finds the region full, so the tile ends with the
+  // overflow flag and the pair is answered without a path, although the
+  // third allele would still fit.
   task automatic test_region_gap();
     gpf_graph g = new();
     gpf_job job = new();
@@ -1273,9 +1320,9 @@ module tb_hsl_gpf #(
     ir_words = 10;
     run_tile(g, job, chains, 1, "region_gap");
     ir_words = IR_WORDS;
-    if (last_model.pairs.size() != 1 || last_model.pairs[0].paths.size() != 2 ||
-        last_model.pairs[0].paths[1].rank != 2 || !last_model.pairs[0].truncated) begin
-      $display("FAIL: region gap case does not keep an allele after a dropped one");
+    if (last_model.pairs.size() != 1 || last_model.pairs[0].paths.size() != 0 ||
+        !last_model.pairs[0].overflow) begin
+      $display("FAIL: region gap case does not end the tile at the first allele that misses");
       errors++;
     end
   endtask
@@ -1373,8 +1420,44 @@ module tb_hsl_gpf #(
     end
   endtask
 
-  // A record region too small for every path: paths that do not fit are
-  // dropped and flagged.
+  // Four diamonds of four paths each, searched by pairs of chains on their
+  // ends. The region takes three records of two words, so the fourth path
+  // of the first pair misses it and the later pairs go without paths.
+  task automatic test_region_search();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int hub = g.add_vertex(12);
+    longint q = 0;
+    chains.push_back(chain_at(g, hub, q, 2, 10));
+    for (int d = 0; d < 4; d++) begin
+      int sink;
+      int middle[4];
+      foreach (middle[m]) middle[m] = g.add_vertex(3 + m);
+      sink = g.add_vertex(12);
+      foreach (middle[m]) begin
+        g.add_edge(hub, middle[m]);
+        g.add_edge(middle[m], sink);
+      end
+      q += 20;
+      chains.push_back(chain_at(g, sink, q, 1, 9));
+      hub = sink;
+    end
+    foreach (chains[n]) chains[n].index = n;
+    job.k = 4;
+    job.kgc = 1;
+    ir_words = 12;
+    run_tile(g, job, chains, 1, "region_search");
+    ir_words = IR_WORDS;
+    if (last_model.pairs.size() != 4 || last_model.pairs[0].paths.size() != 0 ||
+        !last_model.pairs[0].overflow || !last_model.pairs[3].overflow) begin
+      $display("FAIL: region search case does not end the tile in the first search");
+      errors++;
+    end
+  endtask
+
+  // A record region too small for every path ends the tile with the
+  // overflow flag.
   task automatic test_region_full();
     ir_words = 24;
     test_many_alleles();
@@ -1382,6 +1465,7 @@ module tb_hsl_gpf #(
     test_three_path_bubble();
     ir_words = IR_WORDS;
     test_region_gap();
+    test_region_search();
   endtask
 
   // A wide fan fills the heap in the middle of the search.
