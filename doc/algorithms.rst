@@ -220,13 +220,13 @@ The argument runs as follows. Every vertex has length at least 1, so an inserted
 Heap rates
 ~~~~~~~~~~
 
-The heap must take an insert 2 cycles and an extract-min 3 cycles after the request it accepted before, at any occupancy. The rates are measured on the heap's request port during a search, over every accepted request whose request was valid in the cycle the previous request was accepted:
+The heap must take an insert 2 cycles and an extract-min 3 cycles after the request it accepted before, at any occupancy. The rates are measured on the heap's request port during a search. An accepted request is measured when it was already presented in the first cycle that the issue rule allowed it, which is 2 cycles after the previous accepted request for an insert and 3 for an extract-min:
 
 * the interval is the number of cycles from the previous accepted request to this one,
 * an insert's interval must be exactly 2 and an extract-min's exactly 3,
-* the figures are the largest interval of each kind, and the number of measured intervals of each kind, taken while the heap holds at least 192 entries.
+* the figures are the largest interval of each kind and the number of measured intervals of each kind, taken while the heap holds at least 192 entries.
 
-A request that the search presents late (its interval is longer because the search was not ready) is not measured, and the number of requests that were ready against the number accepted is reported beside the figures. A test that measures fewer than 64 intervals of either kind fails.
+A request that the search presents late is not measured. The share of accepted requests that were measured is reported beside the figures. A test that measures fewer than 64 intervals of either kind fails.
 
 Bubble table
 ~~~~~~~~~~~~
