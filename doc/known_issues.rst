@@ -13,7 +13,9 @@ Failing tests
    * - test
      - reason
    * - ``top_tiles_small``
-     - tile 0 fills the path record region of the small build's IR half, and the path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW. The model follows the specification, so 12 of 429 checks fail.
+     - tile 0 fills the path record region of the small build's IR half, and the path finder ends the tile with IR_OVERFLOW as the specification says. The reference model has no record region and expects the tile to finish, so the tile's checks fail.
+   * - ``gpf_rates``
+     - the search issues one heap request at a time and presents each insert only after its edge and vertex reads, so no insert is waiting when the issue rule allows it and fewer than 64 insert intervals are measured.
 
 Missed targets
 --------------
@@ -53,7 +55,6 @@ Features not yet built
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5).
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The bin image magic is not checked, so error code BIN_FORMAT is never reported.
-- A path record that does not fit the IR half drops the path and sets PATH_TRUNCATED instead of ending the tile with IR_OVERFLOW, and an IR overflow is reported only at writeback instead of ending the tile at once.
 - A result capacity of 0 or 1 still writes the 64 B header past the host's buffer.
 - The coverage, formal, pnr and model make targets are not built.
 - Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error, fatal and many-items cases, and the measurements.
@@ -63,7 +64,7 @@ Known weaknesses
 
 - The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The chain scores stay bit-exact with the model, which follows the same rule, but the chain can be shorter than equation 1 alone would give (second review case, ``model_lc``).
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
-- hsl_gpf finds a pair's bubble with a binary search of the bubble table (up to 17 reads), and hsl_flt finds the second-best score by reading the whole chain table. Both are loops over a RAM.
+- hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
 - The path finder's search issues one cache access at a time, so the pipelined heap is far from its 2- and 3-cycle rates during a real search.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.

@@ -219,7 +219,7 @@ package tb_hsl_gpf_pkg;
     int next_free;
     int region_end;
     bit overflow;
-    int overflows = 0;  // pairs that found the region full
+    int overflows   = 0;  // pairs that found the region full
 
     function bit take(int vertices, output int addr);
       int words = 1 + (vertices + 3) / 4;
@@ -876,8 +876,8 @@ class gpf_scoreboard;
     if (result[HSL_PAIR_LAST_BIT] != pair.last)
       error($sformatf("pair (%0d,%0d): last %0b", pair.a, pair.b, result[HSL_PAIR_LAST_BIT]));
     if (overflow != pair.overflow)
-      error($sformatf("pair (%0d,%0d): overflow %0b, expected %0b", pair.a, pair.b, overflow,
-                      pair.overflow));
+      error($sformatf(
+            "pair (%0d,%0d): overflow %0b, expected %0b", pair.a, pair.b, overflow, pair.overflow));
     if (pair.overflow && (result[HSL_PAIR_REC_ADDR_LSB+:16] != 0 ||
                           result[HSL_PAIR_DIST_LSB+:20] != 0 ||
                           result[HSL_PAIR_FIRST_ROW_LSB+:4] != 0))
@@ -913,7 +913,7 @@ class gpf_scoreboard;
 endclass
 
 module tb_hsl_gpf #(
-    parameter int SELECT = 0,  // 0 every case, 1 bubble paths, 2 swap, 3 limits, 4 random
+    parameter int SELECT = 0,  // 0 every case, 1 bubble paths, 2 swap, 3 limits, 4 random, 5 rates
     parameter int RANDOM_TILES = 12,
     parameter int ROWS = 16
 );
@@ -924,6 +924,9 @@ module tb_hsl_gpf #(
   localparam int CASE_SWAP = 2;
   localparam int CASE_LIMITS = 3;
   localparam int CASE_RANDOM = 4;
+  localparam int CASE_RATES = 5;
+  localparam int RATE_OCCUPANCY = 192;
+  localparam int RATE_MIN_INTERVALS = 64;
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int TILE_CYCLES = 400000;
@@ -985,6 +988,57 @@ module tb_hsl_gpf #(
   bit cmd_fire;
   bit done_fire;
 
+  // HEAP RATES
+  // Every accepted heap request is measured when it was already presented in
+  // the first cycle the issue rule allowed (2 cycles after the previous
+  // accepted request for an insert, 3 for an extract-min).
+  bit rate_enable = 0;
+  int rate_last = -1;
+  bit rate_valid_at[1:3];
+  bit rate_extract_at[1:3];
+  int rate_measured[2];  // index 0 insert, 1 extract-min
+  int rate_accepted[2];
+  int rate_worst[2];
+  int rate_wrong = 0;
+  int rate_busy_cycles = 0;
+  int rate_cycles = 0;
+
+  always @(posedge clk) begin
+    automatic bit valid = dut.u_search.u_heap.req_valid;
+    automatic bit ready = dut.u_search.u_heap.req_ready;
+    automatic bit extract = dut.u_search.u_heap.req_extract;
+    automatic int occupancy = dut.u_search.u_heap.occupancy;
+    automatic int since = (rate_last < 0) ? 0 : cycle - rate_last;
+    if (rate_enable && gpf_if.rst_n && !dut.u_search.u_heap.clear) begin
+      if (occupancy >= RATE_OCCUPANCY) rate_cycles++;
+      if (since >= 1 && since <= 3) begin
+        rate_valid_at[since]   = valid;
+        rate_extract_at[since] = extract;
+      end
+      if (valid && ready) begin
+        automatic int kind = extract ? 1 : 0;
+        automatic int first = extract ? 3 : 2;
+        if (occupancy >= RATE_OCCUPANCY && rate_last >= 0) begin
+          rate_accepted[kind]++;
+          rate_busy_cycles += first;
+          if (rate_valid_at[first] && rate_extract_at[first] == extract) begin
+            rate_measured[kind]++;
+            if (since > rate_worst[kind]) rate_worst[kind] = since;
+            if (since != first) begin
+              $display("FAIL: heap took a waiting %s after %0d cycles",
+                       extract ? "extract-min" : "insert", since);
+              rate_wrong++;
+            end
+          end
+        end
+        rate_last = cycle;
+        rate_valid_at = '{0, 0, 0};
+      end
+    end else begin
+      rate_last = -1;
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1015,8 +1069,9 @@ module tb_hsl_gpf #(
     // this unit's valid is low.
     if (cmd_fire) begin
       gpf_if.seq_gpf_cmd_valid = 1'b0;
-      gpf_if.seq_xcmd = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                         $urandom};
+      gpf_if.seq_xcmd = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
       gpf_if.seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = 3'($urandom_range(HSL_OP_RELEASE, HSL_OP_EDIT));
     end
     // Extra swaps with the same bin loaded only cost refills.
@@ -1529,6 +1584,60 @@ module tb_hsl_gpf #(
     run_tile(first, job, chains, 1, "swap_first_bin_again");
   endtask
 
+  // Eight layers of 64 vertices, each vertex with 2 to 4 edges into the next
+  // two layers, keep the heap above 192 entries through most of the search.
+  task automatic test_rates();
+    gpf_graph g = new();
+    gpf_job job = new();
+    gpf_chain chains[$];
+    int layers = 8;
+    int width = 64;
+    int sink;
+    void'(g.add_vertex(5));
+    for (int l = 0; l < layers; l++)
+      for (int n = 0; n < width; n++) void'(g.add_vertex($urandom_range(6, 1)));
+    sink = g.add_vertex(20);
+    for (int n = 0; n < width; n++) g.add_edge(0, 1 + n);
+    for (int l = 0; l < layers; l++) begin
+      for (int n = 0; n < width; n++) begin
+        int from_vertex = 1 + l * width + n;
+        if (l == layers - 1) begin
+          g.add_edge(from_vertex, sink);
+        end else begin
+          int degree = $urandom_range(4, 2);
+          bit used[int];
+          for (int e = 0; e < degree; e++) begin
+            int next_layer = (l + 2 < layers && e == degree - 1) ? l + 2 : l + 1;
+            int to_vertex = 1 + next_layer * width + $urandom_range(width - 1, 0);
+            if (used.exists(to_vertex)) continue;
+            used[to_vertex] = 1;
+            g.add_edge(from_vertex, to_vertex);
+          end
+        end
+      end
+    end
+    chains.push_back(chain_at(g, 0, 0, 1, 4));
+    chains.push_back(chain_at(g, sink, 200, 5, 20));
+    foreach (chains[n]) chains[n].index = n;
+    job.k = 4;
+    job.factor = 'hFF;
+    job.slack = 'hFFFF;
+    rate_enable = 1;
+    run_tile(g, job, chains, 1, "rates");
+    rate_enable = 0;
+    $display(
+        "gpf rates: %0d of %0d inserts and %0d of %0d extract-mins measured with %0d or more entries",
+        rate_measured[0], rate_accepted[0], rate_measured[1], rate_accepted[1], RATE_OCCUPANCY);
+    $display(
+        "gpf rates: largest measured interval %0d (insert) and %0d (extract-min), heap busy %0d of %0d cycles (required interval per accepted request)",
+        rate_worst[0], rate_worst[1], rate_busy_cycles, rate_cycles);
+    if (rate_measured[0] < RATE_MIN_INTERVALS || rate_measured[1] < RATE_MIN_INTERVALS) begin
+      $display("FAIL: fewer than %0d measured intervals of a kind", RATE_MIN_INTERVALS);
+      errors++;
+    end
+    errors += rate_wrong;
+  endtask
+
   // A vertex popped again after its k settlements must not expand: here a
   // second expansion of the hub would overflow the heap.
   task automatic test_settle_limit();
@@ -1676,6 +1785,7 @@ module tb_hsl_gpf #(
       test_node_store_full();
     end
     if (SELECT == CASE_ALL || SELECT == CASE_RANDOM) test_random(RANDOM_TILES);
+    if (SELECT == CASE_ALL || SELECT == CASE_RATES) test_rates();
     if (SELECT == CASE_ALL) test_reset();
 
     errors += scoreboard.errors;
