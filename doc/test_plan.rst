@@ -127,6 +127,8 @@ Measurements
      - PE-row utilization of 75% in alignment and edit-distance modes on bubble-dense tiles, with the path-finder wait and the traceback wait reported beside it
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
+   * - ``gpf_rates``
+     - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification
    * - ``perf_mode``
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
    * - ``unit_pea_row``
