@@ -45,7 +45,7 @@ Pair result fields:
    * - PATHS
      - number of path records written for the pair
    * - TRUNC
-     - heap overflow, full node store, a path over 256 vertices or a full record region
+     - heap overflow, full node store or a path over 256 vertices
    * - BUBBLE, FIRST_ROW
      - the pair took a listed bubble, and the first PE row of its block
    * - REC_ADDR
@@ -64,16 +64,16 @@ Stages of one pop:
 2. Check. The distance table reads the settlement count of ``w``. The arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
 3. Settle. Below k settlements the count is written back, and node ``n`` is allocated in the node store. A pop of the target starts a walk. Any other settled pop reads its adjacency, which is one cache access per 32 B word that its out-edge list touches (one access for up to 8 edges that do not cross a word). A pop at k settlements is discarded and ends here.
 4. Relax. Every edge entry carries the length of its destination, so the new distances of all edges of a word are formed in parallel, with no read of the destination's vertex entry. Edges out of range and distances above T are removed. The rest form the pop's batch, in adjacency order.
-5. Admit. The batch is admitted in one step against the search's own occupancy count, which is the heap's count in the one-at-a-time order. With ``room = 256 - count``, the first ``room`` entries of the batch are kept and the rest are dropped, which sets the truncation flag. The kept entries go to the insert queue and the count grows by their number.
+5. Admit. The batch of one adjacency word is admitted in one step against the search's own occupancy count, which is the heap's count in the one-at-a-time order. With ``room = 256 - count``, the first ``room`` entries of the batch are kept and the rest are dropped, which sets the truncation flag. The kept entries go to the insert queue and the count grows by their number. The queue holds one batch (8 entries), so the batch of the next word of the same list waits until the queue is empty.
 6. Insert. The queue issues one insert every 2 cycles, in adjacency order.
 
-Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), and then only if the heap root is smaller than every entry still in the insert queue. Otherwise the queue drains first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison uses the root of a cycle with no heap request in it, registered, so it is valid whenever the heap's own issue rule lets the extract go.
+Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), the heap is not empty, and the heap root is smaller than every entry still in the insert queue. An empty heap counts as larger than every key, so the queue drains into it first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison uses the root of a cycle with no heap request in it, registered, so it is valid whenever the heap's own issue rule lets the extract go.
 
 A pop's settlement is written to the distance table before the next pop is taken, and node numbers are given in pop order. Two pops in flight never meet on one vertex, one table word or one node, so these tables need no bypass. The cache serves one request at a time. The search asks for the vertex entry, then the adjacency words, and the walk and the record writer wait while a search request is pending.
 
 When a pop of the target is found, the walk reads the parent links from the node store into the path buffer, in cycles in which the search does not write a node, and the search goes on. The path buffer holds one path. A second target pop waits in stage 3 until the record writer has taken the first path, so paths reach the records in rank order.
 
-The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied, and the heap is cleared at the next search start. A search that stops on k waits for the walk and the record of its last path.
+The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
 Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop needs about 6 cycles from its extract to its batch on cache hits, so a pop with two or more kept inserts keeps the heap busy, and the next extract-min waits for the heap rather than the search. The rates are measured by the rule of the algorithm specification (section "Heap rates").
 
@@ -118,6 +118,9 @@ Memories
    * - path buffer
      - 256 x 16 bits
      - RAM wrapper, flops
+   * - insert queue and batch
+     - 8 x 48 bits each
+     - flops
 
 The distance table is sized for 65,536 vertices in the large build. The small build's topology half holds at most 13 banks of 8 KiB, which cannot hold 16,384 vertex entries, so its table covers 16,384 vertices. A word holds the counts of 64 vertices and the 16-bit epoch that wrote it (208 bits, padded to the macro width), and a word of another epoch reads as zero. The table is swept once after reset and whenever the epoch wraps (1,024 or 256 cycles), and a search waits for the sweep.
 
@@ -165,7 +168,7 @@ Records are placed from the middle of the tile's IR half (IR base plus half the 
 
 The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex.
 
-A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero. ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. No further chain is kept or passed to the path finder, and the tile's later steps do nothing.
+A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero. ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. No further chain is kept or passed to the path finder, but the chain stream is still closed with a LAST entry at the end of linear chaining (the held chain, or an entry with an anchor count of zero), so the path finder answers the pairs it has and finishes. The tile's later steps do nothing.
 
 Verification
 ------------
