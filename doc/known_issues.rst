@@ -14,8 +14,6 @@ Failing tests
      - reason
    * - ``top_tiles_small``
      - tile 0 fills the path record region of the small build's IR half, and the path finder ends the tile with IR_OVERFLOW as the specification says. The reference model has no record region and expects the tile to finish, so the tile's checks fail.
-   * - ``gpf_rates``
-     - the search issues one heap request at a time and presents each insert only after its edge and vertex reads, so no insert is waiting when the issue rule allows it and fewer than 64 insert intervals are measured.
 
 Missed targets
 --------------

@@ -45,7 +45,9 @@ rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_heap.v
 rtl/gpf/hsl_gpf_rec.v
+rtl/gpf/hsl_gpf_relax.v
 rtl/gpf/hsl_gpf_search.v
+rtl/gpf/hsl_gpf_walk.v
 rtl/tbk/hsl_tbk.v
 rtl/tbk/hsl_tbk_runs.v
 rtl/flt/hsl_flt.v

@@ -202,8 +202,13 @@ module hsl_gpf_chk (
       glb_wdata
   )));
 
-  a_glb_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cache_glb_req && rec_glb_req));
+  // Fills and record writes may be pending together, but only the record
+  // writer writes.
+  a_glb_write_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_we |-> rec_glb_req);
+
+  a_glb_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) glb_req && !glb_we |-> cache_glb_req);
 
   a_glb_rvalid_expected :
   assert property (@(posedge clk) disable iff (!rst_n) glb_rvalid |-> read_pending);
@@ -301,8 +306,23 @@ module hsl_gpf_search_chk (
     input logic [ 2:0] k,
     input logic [12:0] nodes,
     input logic        heap_drop,
+    input logic        batch_dropped,
+    input logic        heap_valid,
+    input logic        heap_extract,
+    input logic        heap_empty,
+    input logic        walk_busy,
     input logic        truncated
 );
+
+  // The search count keeps the heap itself below full, so it never drops.
+  a_heap_never_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) !heap_drop);
+
+  a_no_extract_on_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) heap_valid && heap_extract |-> !heap_empty);
+
+  a_done_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !walk_busy && !path_valid);
 
   a_path_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -321,7 +341,7 @@ module hsl_gpf_search_chk (
   assert property (@(posedge clk) disable iff (!rst_n) nodes <= 13'd4096);
 
   a_drop_truncates :
-  assert property (@(posedge clk) disable iff (!rst_n) heap_drop |=> truncated);
+  assert property (@(posedge clk) disable iff (!rst_n) batch_dropped |=> truncated);
 
   a_taken_only_offered :
   assert property (@(posedge clk) disable iff (!rst_n) path_taken |-> path_valid);
@@ -404,5 +424,10 @@ bind hsl_gpf_search hsl_gpf_search_chk u_hsl_gpf_search_chk (
     .k            (k_q),
     .nodes        (nodes_q),
     .heap_drop    (heap_drop),
+    .batch_dropped(dropped),
+    .heap_valid   (heap_valid),
+    .heap_extract (heap_extract),
+    .heap_empty   (heap_empty),
+    .walk_busy    (walk_busy),
     .truncated    (truncated)
 );

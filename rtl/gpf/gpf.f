@@ -4,5 +4,7 @@ rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_rec.v
 rtl/gpf/hsl_gpf_bubble.v
+rtl/gpf/hsl_gpf_relax.v
+rtl/gpf/hsl_gpf_walk.v
 rtl/gpf/hsl_gpf_search.v
 rtl/gpf/hsl_gpf.v

@@ -195,6 +195,9 @@ module hsl_gpf #(
   wire [GA-1:0] bubble_cache_addr;
 
   wire rec_busy;
+  reg glb_held_q;
+  reg glb_held_rec_q;
+  wire glb_pick_rec;
   wire rec_done;
   wire [HSL_DIST_W-1:0] rec_distance;
   wire rec_cache_valid;
@@ -535,12 +538,27 @@ module hsl_gpf #(
   wire bubble_phase;
 
   assign bubble_phase = (state_q == ST_PROBE_WAIT) || (state_q == ST_BUBBLE);
-  assign cache_req_valid = rec_busy ? rec_cache_valid :
-      (state_q == ST_SEARCH_WAIT) ? search_cache_valid :
+  // The search goes first, so the record of its last path never holds up
+  // the pops that follow it. A record request the cache has not taken yet
+  // keeps the port, so no offered request is withdrawn.
+  reg  rec_held_q;
+  wire search_cache_pick;
+  wire rec_cache_pick;
+
+  assign search_cache_pick = search_cache_valid && !rec_held_q;
+  assign rec_cache_pick = !search_cache_pick && rec_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_held_q <= 1'b0;
+    end else begin
+      rec_held_q <= rec_cache_pick && rec_cache_valid && !cache_req_ready;
+    end
+  end
+  assign cache_req_valid = search_cache_pick ? 1'b1 : rec_busy ? rec_cache_valid :
       bubble_phase ? bubble_cache_valid :
       (state_q == ST_HEADER) || (state_q == ST_INDEX_HEADER);
-  assign cache_req_addr = rec_busy ? rec_cache_addr :
-      (state_q == ST_SEARCH_WAIT) ? search_cache_addr :
+  assign cache_req_addr = search_cache_pick ? search_cache_addr : rec_busy ? rec_cache_addr :
       bubble_phase ? bubble_cache_addr :
       (state_q == ST_INDEX_HEADER) ? topo_base_q + 16'd1 : topo_base_q;
 
@@ -568,7 +586,7 @@ module hsl_gpf #(
       .path_index      (bubble_path_index),
       .path_vertex     (bubble_path_vertex),
       .cache_req_valid (bubble_cache_valid),
-      .cache_req_ready (cache_req_ready),
+      .cache_req_ready (cache_req_ready && bubble_phase && !rec_busy),
       .cache_req_addr  (bubble_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data)
@@ -588,7 +606,7 @@ module hsl_gpf #(
       .resp_data (cache_resp_data),
       .glb_req   (cache_glb_req),
       .glb_addr  (cache_glb_addr),
-      .glb_gnt   (glb_gnt),
+      .glb_gnt   (glb_gnt && !glb_pick_rec),
       .glb_rvalid(glb_rvalid),
       .glb_rdata (glb_rdata)
   );
@@ -615,21 +633,36 @@ module hsl_gpf #(
       .done            (rec_done),
       .distance        (rec_distance),
       .cache_req_valid (rec_cache_valid),
-      .cache_req_ready (cache_req_ready),
+      .cache_req_ready (cache_req_ready && rec_cache_pick),
       .cache_req_addr  (rec_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data),
       .glb_req         (rec_glb_req),
       .glb_addr        (rec_glb_addr),
       .glb_wdata       (rec_glb_wdata),
-      .glb_gnt         (glb_gnt)
+      .glb_gnt         (glb_gnt && glb_pick_rec)
   );
 
   // BUFFER PORT
-  assign glb_req = cache_glb_req || rec_glb_req;
-  assign glb_we = rec_glb_req;
-  assign glb_addr = rec_glb_req ? rec_glb_addr : cache_glb_addr;
+  // A record write and a cache fill can meet now that the search runs during
+  // a record. The write goes first, and a request not yet granted keeps the
+  // port.
+
+  assign glb_pick_rec = glb_held_q ? glb_held_rec_q : rec_glb_req;
+  assign glb_req = glb_pick_rec ? rec_glb_req : cache_glb_req;
+  assign glb_we = glb_pick_rec;
+  assign glb_addr = glb_pick_rec ? rec_glb_addr : cache_glb_addr;
   assign glb_wdata = rec_glb_wdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      glb_held_q     <= 1'b0;
+      glb_held_rec_q <= 1'b0;
+    end else begin
+      glb_held_q     <= glb_req && !glb_gnt;
+      glb_held_rec_q <= glb_pick_rec;
+    end
+  end
 
   // SEARCH ENGINE
   assign search_start = (state_q == ST_SEARCH);
@@ -661,7 +694,7 @@ module hsl_gpf #(
       .path_index      (search_path_index),
       .path_vertex     (search_path_vertex),
       .cache_req_valid (search_cache_valid),
-      .cache_req_ready (cache_req_ready),
+      .cache_req_ready (cache_req_ready && search_cache_pick),
       .cache_req_addr  (search_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data),

@@ -35,7 +35,6 @@ module hsl_gpf_dist #(
   localparam [2:0] ST_READ = 3'd2;
   localparam [2:0] ST_EVAL = 3'd3;
   localparam [2:0] ST_UPDATE = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
 
   reg  [           2:0] state_q;
   reg  [   EPOCH_W-1:0] epoch_q;
@@ -147,7 +146,7 @@ module hsl_gpf_dist #(
           state_q     <= ST_UPDATE;
         end
         ST_UPDATE: begin
-          state_q <= ST_DONE;
+          state_q <= ST_IDLE;
         end
         default: begin
           state_q <= ST_IDLE;
@@ -158,7 +157,7 @@ module hsl_gpf_dist #(
 
   assign start_ready   = (state_q == ST_IDLE);
   assign check_ready   = (state_q == ST_IDLE) && !start_valid;
-  assign check_done    = (state_q == ST_DONE);
+  assign check_done    = (state_q == ST_UPDATE);
   assign check_settled = settled_q;
 
 endmodule

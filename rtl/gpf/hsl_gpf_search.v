@@ -1,4 +1,4 @@
-// Shortest-k search of one pair: heap, settlement counts, path nodes and path walk.
+// Shortest-k search of one pair: pops, settlement, adjacency reads and the insert queue.
 module hsl_gpf_search #(
     parameter integer DIST_VERTICES = 65536
 ) (
@@ -31,7 +31,7 @@ module hsl_gpf_search #(
     // ARC CACHE
     output wire         cache_req_valid,
     input  wire         cache_req_ready,
-    output reg  [ 15:0] cache_req_addr,
+    output wire [ 15:0] cache_req_addr,
     input  wire         cache_resp_valid,
     input  wire [255:0] cache_resp_data,
 
@@ -47,49 +47,53 @@ module hsl_gpf_search #(
   localparam integer KEY_W = HSL_DIST_W + HSL_VERTEX_W + HSL_PATH_NODE_W;
   localparam integer NODE_WORD_W = 39;  // two 2048x39 macros instead of many narrow ones
   localparam [12:0] NODE_LIMIT = HSL_PATH_NODES[12:0];
-  localparam [8:0] PATH_LIMIT = HSL_PATH_MAX_VERTICES[8:0];
 
   // STATES
-  localparam [4:0] ST_IDLE = 5'd0;
-  localparam [4:0] ST_START = 5'd1;
-  localparam [4:0] ST_SOURCE = 5'd2;
-  localparam [4:0] ST_SOURCE_WAIT = 5'd3;
-  localparam [4:0] ST_EDGE = 5'd4;
-  localparam [4:0] ST_EDGE_WAIT = 5'd5;
-  localparam [4:0] ST_TARGET = 5'd6;
-  localparam [4:0] ST_TARGET_WAIT = 5'd7;
-  localparam [4:0] ST_INSERT = 5'd8;
-  localparam [4:0] ST_POP = 5'd9;
-  localparam [4:0] ST_SETTLE = 5'd10;
-  localparam [4:0] ST_SETTLE_WAIT = 5'd11;
-  localparam [4:0] ST_NODE = 5'd12;
-  localparam [4:0] ST_EXPAND = 5'd13;
-  localparam [4:0] ST_EXPAND_WAIT = 5'd14;
-  localparam [4:0] ST_WALK = 5'd15;
-  localparam [4:0] ST_WALK_WAIT = 5'd16;
-  localparam [4:0] ST_PATH = 5'd17;
-  localparam [4:0] ST_DONE = 5'd18;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_START = 3'd1;
+  localparam [2:0] ST_RUN = 3'd2;
+  localparam [2:0] ST_STOP = 3'd3;
+  localparam [2:0] ST_DONE = 3'd4;
 
-  reg [4:0] state_q;
-  reg [15:0] source_q;
+  // ADJACENCY FETCH STATES
+  localparam [2:0] FE_IDLE = 3'd0;
+  localparam [2:0] FE_VERTEX = 3'd1;
+  localparam [2:0] FE_VERTEX_WAIT = 3'd2;
+  localparam [2:0] FE_EDGE = 3'd3;
+  localparam [2:0] FE_EDGE_WAIT = 3'd4;
+  localparam [2:0] FE_END = 3'd5;
+  localparam [2:0] FE_CANCEL = 3'd6;  // a discarded pop's read is still out
+
+  reg [2:0] state_q;
+  reg [HSL_VERTEX_W-1:0] source_q;
   reg [15:0] source_end_q;
-  reg [15:0] target_q;
+  reg [HSL_VERTEX_W-1:0] target_q;
   reg [15:0] target_start_q;
   reg [20:0] limit_q;
   reg [2:0] k_q;
+  reg [15:0] vertex_base_q;
+  reg [15:0] edge_base_q;
   reg truncated_q;
   reg [4:0] found_q;
   reg [12:0] nodes_q;
-  reg [HSL_DIST_W-1:0] dist_q;
+
+  // POP IN FLIGHT
+  reg pop_busy_q;
+  reg pop_source_q;  // expansion of node 0
+  reg [HSL_VERTEX_W+HSL_PATH_NODE_W-1:0] pop_key_q;  // vertex and parent
+  reg [HSL_DIST_W-1:0] pop_dist_q;
+  reg [20:0] slack_q;
+  reg slack_none_q;
+  reg check_sent_q;
+  reg check_known_q;
+  reg settled_q;
+  reg node_done_q;
+  reg discarded_q;
   reg [HSL_PATH_NODE_W-1:0] node_q;
-  reg [7:0] degree_q;
-  reg [7:0] edge_q;
-  reg [16:0] edge_start_q;
-  reg [15:0] next_vertex_q;
-  reg [20:0] next_dist_q;
-  reg [KEY_W-1:0] pop_key_q;
-  reg [HSL_PATH_NODE_W-1:0] walk_node_q;
-  reg [8:0] walk_count_q;
+  reg [2:0] fetch_q;
+  reg [15:0] edge_first_q;
+  reg [16:0] edge_end_q;
+  reg [12:0] edge_word_q;
 
   // SUBMODULE WIRES
   wire heap_ready;
@@ -98,9 +102,14 @@ module hsl_gpf_search #(
   wire [KEY_W-1:0] heap_key;
   wire [KEY_W-1:0] heap_top;
   wire heap_empty;
-  wire heap_drop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire heap_drop;  // never set, the search count keeps the heap below full
+  /* verilator lint_on UNUSEDSIGNAL */
   wire heap_clear;
+  wire heap_accept;
+  wire pop_accept;
   wire dist_start_ready;
+  wire dist_check_valid;
   wire dist_check_ready;
   wire dist_check_done;
   wire dist_check_settled;
@@ -111,86 +120,136 @@ module hsl_gpf_search #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NODE_WORD_W-1:0] node_rdata;  // padding bits unused
   /* verilator lint_on UNUSEDSIGNAL */
+  wire relax_flush;
+  wire relax_word_valid;
+  wire batch_full;
+  wire batch_drop;
+  wire dropped;
+  wire [8:0] count;
+  wire queue_valid;
+  wire [KEY_W-1:0] queue_key;
+  wire root_ok;
+  wire walk_start;
+  wire walk_busy;
+  wire walk_too_long;
+  wire walk_read;
+  wire [HSL_PATH_NODE_W-1:0] walk_addr;
 
-  // WORD FIELDS
-  // Only the length, degree, edge start and edge target fields are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [HSL_VX_W-1:0] source_entry;
-  wire [HSL_VX_W-1:0] expand_entry;
-  wire [HSL_VX_W-1:0] next_entry;
-  wire [HSL_EDGE_W-1:0] edge_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [16:0] edge_index;
+  reg walk_start_q;
+  reg [HSL_PATH_NODE_W-1:0] walk_parent_q;
+
+  // POP FIELDS
   wire [HSL_VERTEX_W-1:0] pop_vertex;
   wire [HSL_PATH_NODE_W-1:0] pop_parent;
-  wire [HSL_DIST_W-1:0] pop_dist;
+  wire pop_target;
 
-  assign edge_index = edge_start_q + {9'd0, edge_q};
   assign pop_vertex = pop_key_q[HSL_PATH_NODE_W+:HSL_VERTEX_W];
   assign pop_parent = pop_key_q[0+:HSL_PATH_NODE_W];
-  assign pop_dist = pop_key_q[HSL_PATH_NODE_W+HSL_VERTEX_W+:HSL_DIST_W];
-  assign source_entry = cache_resp_data[source_q[1:0]*HSL_VX_W+:HSL_VX_W];
-  assign expand_entry = cache_resp_data[pop_vertex[1:0]*HSL_VX_W+:HSL_VX_W];
-  assign next_entry = cache_resp_data[next_vertex_q[1:0]*HSL_VX_W+:HSL_VX_W];
-  assign edge_entry = cache_resp_data[edge_index[2:0]*HSL_EDGE_W+:HSL_EDGE_W];
+  assign pop_target = (pop_vertex == target_q) && !pop_source_q;
 
-  // SEARCH ARITHMETIC
-  wire [HSL_VERTEX_W-1:0] edge_target;
-  wire in_range;
-  wire [15:0] source_length;
-  wire [15:0] source_suffix;
+  // VERTEX ENTRY
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HSL_VX_W-1:0] vertex_entry;  // sequence base unused
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        15:0] vertex_length;
+  wire [        15:0] source_suffix;
+  wire [        15:0] edge_first;
+  wire [         7:0] degree;
+
+  assign vertex_entry = cache_resp_data[pop_vertex[1:0]*HSL_VX_W+:HSL_VX_W];
+  assign vertex_length = vertex_entry[HSL_VX_LENGTH_LSB+:HSL_VX_LENGTH_W];
+  assign source_suffix = (vertex_length > source_end_q) ? vertex_length - source_end_q : 16'd0;
+  assign edge_first = vertex_entry[HSL_VX_EDGE_START_LSB+:HSL_VX_EDGE_START_W];
+  assign degree = vertex_entry[HSL_VX_DEGREE_LSB+:HSL_VX_DEGREE_W];
+
+  // SETTLEMENT DECISION
+  // A pop is decided once its check is known: discarded at k settlements,
+  // else given the next node. A full node store ends the search.
+  wire decide;
+  wire discard;
   wire node_full;
-  wire search_over;
+  wire settle;
+  wire handoff;
+  wire pop_end;
+  wire exhausted;
+  wire k_reached;
 
-  assign edge_target = edge_entry[HSL_EDGE_DST_LSB+:HSL_VERTEX_W];
-  assign in_range = (edge_target > source_q) && (edge_target <= target_q);
-  assign source_length = source_entry[HSL_VX_LENGTH_LSB+:HSL_VX_LENGTH_W];
-  assign source_suffix = (source_length > source_end_q) ? source_length - source_end_q : 16'd0;
   assign node_full = (nodes_q == NODE_LIMIT);
-  assign search_over = (found_q >= {2'd0, k_q}) || heap_empty;
+  assign decide = (state_q == ST_RUN) && pop_busy_q && check_known_q && !node_done_q &&
+      !discarded_q;
+  assign discard = decide && !settled_q;
+  assign settle = decide && settled_q && !node_full;
+  assign handoff = (state_q == ST_RUN) && pop_busy_q && node_done_q && pop_target && !walk_busy &&
+      !walk_start_q;
 
-  always @(*) begin
-    case (state_q)
-      ST_SOURCE: cache_req_addr = vertex_base + {2'd0, source_q[15:2]};
-      ST_EDGE:   cache_req_addr = edge_base + {2'd0, edge_index[16:3]};
-      ST_TARGET: cache_req_addr = vertex_base + {2'd0, next_vertex_q[15:2]};
-      default:   cache_req_addr = vertex_base + {2'd0, pop_vertex[15:2]};
-    endcase
+  assign batch_drop = discard;
+  assign pop_end = handoff || (pop_busy_q && discarded_q && (fetch_q == FE_IDLE)) ||
+      (pop_busy_q && node_done_q && !pop_target && (fetch_q == FE_END) && !batch_full);
+  assign exhausted = !pop_busy_q && (count == 9'd0);
+  assign k_reached = (found_q >= {2'd0, k_q});
+
+  // HEAP REQUESTS
+  // An extract-min goes only with no pop in flight and a root below every
+  // queued insert, so the pop is the one the one-at-a-time order takes.
+  assign heap_clear = (state_q == ST_START) || (state_q == ST_STOP) || abort;
+  // A request the heap has not taken is offered again unchanged.
+  reg  held_q;
+  reg  held_extract_q;
+  wire extract_allowed;
+
+  assign extract_allowed = (state_q == ST_RUN) && !pop_busy_q && !heap_empty && root_ok &&
+      !k_reached;
+  assign heap_extract = held_q ? held_extract_q : extract_allowed;
+  assign heap_valid = (state_q == ST_RUN) && (held_q || extract_allowed || queue_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q         <= 1'b0;
+      held_extract_q <= 1'b0;
+    end else begin
+      held_q         <= heap_valid && !heap_ready && !heap_clear;
+      held_extract_q <= heap_extract;
+    end
   end
-
-  assign cache_req_valid = (state_q == ST_SOURCE) || (state_q == ST_EXPAND) ||
-      ((state_q == ST_EDGE) && (edge_q != degree_q)) ||
-      ((state_q == ST_TARGET) && (next_vertex_q != target_q));
+  assign heap_key = queue_key;
+  assign heap_accept = heap_valid && heap_ready;
+  assign pop_accept = heap_accept && heap_extract;
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= ST_IDLE;
-      source_q       <= 16'd0;
+      source_q       <= {HSL_VERTEX_W{1'b0}};
       source_end_q   <= 16'd0;
-      target_q       <= 16'd0;
+      target_q       <= {HSL_VERTEX_W{1'b0}};
       target_start_q <= 16'd0;
       limit_q        <= 21'd0;
       k_q            <= 3'd0;
+      vertex_base_q  <= 16'd0;
+      edge_base_q    <= 16'd0;
       truncated_q    <= 1'b0;
       found_q        <= 5'd0;
       nodes_q        <= 13'd0;
-      dist_q         <= {HSL_DIST_W{1'b0}};
+      pop_busy_q     <= 1'b0;
+      pop_source_q   <= 1'b0;
+      pop_key_q      <= {(HSL_VERTEX_W + HSL_PATH_NODE_W) {1'b0}};
+      pop_dist_q     <= {HSL_DIST_W{1'b0}};
+      check_sent_q   <= 1'b0;
+      check_known_q  <= 1'b0;
+      settled_q      <= 1'b0;
+      node_done_q    <= 1'b0;
+      discarded_q    <= 1'b0;
       node_q         <= {HSL_PATH_NODE_W{1'b0}};
-      degree_q       <= 8'd0;
-      edge_q         <= 8'd0;
-      edge_start_q   <= 17'd0;
-      next_vertex_q  <= 16'd0;
-      next_dist_q    <= 21'd0;
-      pop_key_q      <= {KEY_W{1'b0}};
-      walk_node_q    <= {HSL_PATH_NODE_W{1'b0}};
-      walk_count_q   <= 9'd0;
+      walk_start_q   <= 1'b0;
     end else if (abort) begin
-      state_q <= ST_IDLE;
+      state_q    <= ST_IDLE;
+      pop_busy_q <= 1'b0;
     end else begin
+      walk_start_q <= handoff;
+
       case (state_q)
 
-        // START
+        // START AND NODE 0
         ST_IDLE: begin
           if (start) begin
             source_q       <= source;
@@ -199,6 +258,8 @@ module hsl_gpf_search #(
             target_start_q <= target_start;
             limit_q        <= limit;
             k_q            <= k;
+            vertex_base_q  <= vertex_base;
+            edge_base_q    <= edge_base;
             truncated_q    <= 1'b0;
             found_q        <= 5'd0;
             nodes_q        <= 13'd1;
@@ -206,145 +267,82 @@ module hsl_gpf_search #(
           end
         end
         ST_START: begin
-          if (dist_start_ready) begin
-            state_q <= ST_SOURCE;
-          end
-        end
-        ST_SOURCE: begin
-          if (cache_req_ready) begin
-            state_q <= ST_SOURCE_WAIT;
-          end
-        end
-        ST_SOURCE_WAIT: begin
-          if (cache_resp_valid) begin
-            dist_q       <= {4'd0, source_suffix};
-            node_q       <= {HSL_PATH_NODE_W{1'b0}};
-            degree_q     <= source_entry[HSL_VX_DEGREE_LSB+:HSL_VX_DEGREE_W];
-            edge_start_q <= {1'b0, source_entry[HSL_VX_EDGE_START_LSB+:HSL_VX_EDGE_START_W]};
-            edge_q       <= 8'd0;
-            state_q      <= ST_EDGE;
+          if (dist_start_ready && (fetch_q == FE_IDLE)) begin
+            pop_busy_q    <= 1'b1;
+            pop_source_q  <= 1'b1;
+            pop_key_q     <= {source_q, {HSL_PATH_NODE_W{1'b0}}};
+            check_known_q <= 1'b1;
+            settled_q     <= 1'b1;
+            node_done_q   <= 1'b1;
+            discarded_q   <= 1'b0;
+            node_q        <= {HSL_PATH_NODE_W{1'b0}};
+            state_q       <= ST_RUN;
           end
         end
 
-        // EXPANSION IN ADJACENCY ORDER
-        ST_EDGE: begin
-          if (edge_q == degree_q) begin
-            state_q <= ST_POP;
-          end else if (cache_req_ready) begin
-            state_q <= ST_EDGE_WAIT;
+        // POPS
+        ST_RUN: begin
+          if (pop_accept) begin
+            pop_busy_q    <= 1'b1;
+            pop_source_q  <= 1'b0;
+            pop_key_q     <= heap_top[0+:HSL_VERTEX_W+HSL_PATH_NODE_W];
+            pop_dist_q    <= heap_top[HSL_PATH_NODE_W+HSL_VERTEX_W+:HSL_DIST_W];
+            check_sent_q  <= 1'b0;
+            check_known_q <= 1'b0;
+            node_done_q   <= 1'b0;
+            discarded_q   <= 1'b0;
+          end else if (pop_end) begin
+            pop_busy_q <= 1'b0;
           end
-        end
-        ST_EDGE_WAIT: begin
-          if (cache_resp_valid) begin
-            next_vertex_q <= edge_target;
-            if (!in_range) begin
-              edge_q  <= edge_q + 8'd1;
-              state_q <= ST_EDGE;
-            end else begin
-              state_q <= ST_TARGET;
-            end
-          end
-        end
-        ST_TARGET: begin
-          if (next_vertex_q == target_q) begin
-            next_dist_q <= {1'b0, dist_q} + {5'd0, target_start_q};
-            state_q     <= ST_INSERT;
-          end else if (cache_req_ready) begin
-            state_q <= ST_TARGET_WAIT;
-          end
-        end
-        ST_TARGET_WAIT: begin
-          if (cache_resp_valid) begin
-            next_dist_q <= {1'b0, dist_q} + {5'd0, next_entry[HSL_VX_LENGTH_LSB+:HSL_VX_LENGTH_W]};
-            state_q     <= ST_INSERT;
-          end
-        end
-        ST_INSERT: begin
-          if (next_dist_q > limit_q) begin
-            edge_q  <= edge_q + 8'd1;
-            state_q <= ST_EDGE;
-          end else if (heap_ready) begin
-            if (heap_drop) begin
-              truncated_q <= 1'b1;
-            end
-            edge_q  <= edge_q + 8'd1;
-            state_q <= ST_EDGE;
-          end
-        end
 
-        // POP AND SETTLE
-        ST_POP: begin
-          if (search_over) begin
-            state_q <= ST_DONE;
-          end else if (heap_ready) begin
-            pop_key_q <= heap_top;
-            state_q   <= ST_SETTLE;
+          if (pop_source_q && (fetch_q == FE_VERTEX_WAIT) && cache_resp_valid) begin
+            pop_dist_q <= {4'd0, source_suffix};
           end
-        end
-        ST_SETTLE: begin
-          if (dist_check_ready) begin
-            state_q <= ST_SETTLE_WAIT;
+
+          if (dist_check_valid && dist_check_ready) begin
+            check_sent_q <= 1'b1;
           end
-        end
-        ST_SETTLE_WAIT: begin
           if (dist_check_done) begin
-            if (!dist_check_settled) begin
-              state_q <= ST_POP;
-            end else if (node_full) begin
-              truncated_q <= 1'b1;
-              state_q     <= ST_DONE;
-            end else begin
-              state_q <= ST_NODE;
-            end
+            check_known_q <= 1'b1;
+            settled_q     <= dist_check_settled;
           end
-        end
-        ST_NODE: begin
-          nodes_q <= nodes_q + 13'd1;
-          node_q  <= nodes_q[HSL_PATH_NODE_W-1:0];
-          dist_q  <= pop_dist;
-          if (pop_vertex == target_q) begin
-            found_q      <= found_q + 5'd1;
-            walk_node_q  <= pop_parent;
-            walk_count_q <= 9'd1;
-            state_q      <= ST_WALK;
-          end else begin
-            state_q <= ST_EXPAND;
+
+          if (discard) begin
+            discarded_q <= 1'b1;
           end
-        end
-        ST_EXPAND: begin
-          if (cache_req_ready) begin
-            state_q <= ST_EXPAND_WAIT;
+
+          if (settle) begin
+            nodes_q     <= nodes_q + 13'd1;
+            node_q      <= nodes_q[HSL_PATH_NODE_W-1:0];
+            node_done_q <= 1'b1;
           end
-        end
-        ST_EXPAND_WAIT: begin
-          if (cache_resp_valid) begin
-            degree_q     <= expand_entry[HSL_VX_DEGREE_LSB+:HSL_VX_DEGREE_W];
-            edge_start_q <= {1'b0, expand_entry[HSL_VX_EDGE_START_LSB+:HSL_VX_EDGE_START_W]};
-            edge_q       <= 8'd0;
-            state_q      <= ST_EDGE;
+
+          if (handoff) begin
+            found_q <= found_q + 5'd1;
+          end
+
+          if (decide && settled_q && node_full) begin
+            truncated_q <= 1'b1;
+            state_q     <= ST_STOP;
+          end else if (!pop_accept && !handoff && !walk_start_q && (exhausted || k_reached)) begin
+            state_q <= ST_STOP;
+          end
+
+          if (dropped || walk_too_long) begin
+            truncated_q <= 1'b1;
           end
         end
 
-        // WALK FROM THE TARGET BACK TO NODE 0
-        ST_WALK: begin
-          state_q <= ST_WALK_WAIT;
-        end
-        ST_WALK_WAIT: begin
-          walk_count_q <= walk_count_q + 9'd1;
-          walk_node_q  <= node_rdata[0+:HSL_PATH_NODE_W];
-          if (walk_node_q == {HSL_PATH_NODE_W{1'b0}}) begin
-            state_q <= ST_PATH;
-          end else if (walk_count_q == PATH_LIMIT - 9'd1) begin
-            // Too long to store, the path still counts toward k.
+        // STOP
+        // The heap is cleared on entry, and the search is done once the
+        // walk and the record of its last path are through.
+        ST_STOP: begin
+          pop_busy_q <= 1'b0;
+          if (walk_too_long) begin
             truncated_q <= 1'b1;
-            state_q     <= ST_POP;
-          end else begin
-            state_q <= ST_WALK;
           end
-        end
-        ST_PATH: begin
-          if (path_taken) begin
-            state_q <= ST_POP;
+          if (!walk_busy && (fetch_q == FE_IDLE)) begin
+            state_q <= ST_DONE;
           end
         end
 
@@ -355,24 +353,119 @@ module hsl_gpf_search #(
     end
   end
 
-  // PATH BUFFER FILL
-  // Node 0 is the source. It is never written, and a walk that reaches it
-  // takes the source vertex from the request.
-  assign path_we = ((state_q == ST_NODE) && (pop_vertex == target_q)) || (state_q == ST_WALK_WAIT);
-  assign path_index = (state_q == ST_NODE) ? 8'd0 : walk_count_q[7:0];
-  assign path_vertex = (state_q == ST_NODE) ? target_q :
-      (walk_node_q == {HSL_PATH_NODE_W{1'b0}}) ? source_q :
-      node_rdata[HSL_PATH_NODE_W+:HSL_VERTEX_W];
-  assign path_valid = (state_q == ST_PATH);
-  assign path_vertices = walk_count_q;
+  // THRESHOLD SLACK
+  // The slack of the pop in flight is ready a cycle after its distance, long
+  // before its first adjacency word returns.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slack_q      <= 21'd0;
+      slack_none_q <= 1'b0;
+    end else begin
+      {slack_none_q, slack_q} <= {1'b0, limit_q} - {2'd0, pop_dist_q};
+    end
+  end
+
+  // ADJACENCY FETCH
+  // The vertex entry is read at the pop, before the check is known, and
+  // the adjacency words follow, one batch at a time.
+  wire [12:0] next_word;
+  wire        last_word;
+
+  assign next_word = edge_word_q + 13'd1;
+  assign last_word = ({1'b0, next_word, 3'd0} >= edge_end_q);
+
+  // A discarded pop, a stop or an abort cancels the fetch, but a request
+  // already offered to the cache stays until taken and its data is waited
+  // for, so a handshake is never withdrawn and no other requester sees it.
+  reg  cancel_q;
+  wire cancel;
+
+  assign cancel = cancel_q || discard || (state_q == ST_STOP) || abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q      <= FE_IDLE;
+      cancel_q     <= 1'b0;
+      edge_first_q <= 16'd0;
+      edge_end_q   <= 17'd0;
+      edge_word_q  <= 13'd0;
+    end else if (cancel) begin
+      cancel_q <= 1'b1;
+      case (fetch_q)
+        FE_VERTEX, FE_EDGE: begin
+          if (!cache_req_valid) begin
+            fetch_q  <= FE_IDLE;
+            cancel_q <= 1'b0;
+          end else if (cache_req_ready) begin
+            fetch_q <= FE_CANCEL;
+          end
+        end
+        FE_VERTEX_WAIT, FE_EDGE_WAIT, FE_CANCEL: begin
+          if (cache_resp_valid) begin
+            fetch_q  <= FE_IDLE;
+            cancel_q <= 1'b0;
+          end else begin
+            fetch_q <= FE_CANCEL;
+          end
+        end
+        default: begin
+          fetch_q  <= FE_IDLE;
+          cancel_q <= 1'b0;
+        end
+      endcase
+    end else begin
+      case (fetch_q)
+        FE_IDLE: begin
+          if (pop_accept) begin
+            fetch_q <= (heap_top[HSL_PATH_NODE_W+:HSL_VERTEX_W] == target_q) ? FE_END : FE_VERTEX;
+          end else if ((state_q == ST_START) && dist_start_ready) begin
+            fetch_q <= FE_VERTEX;
+          end
+        end
+        FE_VERTEX: begin
+          if (cache_req_ready) begin
+            fetch_q <= FE_VERTEX_WAIT;
+          end
+        end
+        FE_VERTEX_WAIT: begin
+          if (cache_resp_valid) begin
+            edge_first_q <= edge_first;
+            edge_end_q   <= {1'b0, edge_first} + {9'd0, degree};
+            edge_word_q  <= edge_first[15:3];
+            fetch_q      <= (degree == 8'd0) ? FE_END : FE_EDGE;
+          end
+        end
+        FE_EDGE: begin
+          if (!batch_full && cache_req_ready) begin
+            fetch_q <= FE_EDGE_WAIT;
+          end
+        end
+        FE_EDGE_WAIT: begin
+          if (cache_resp_valid) begin
+            edge_word_q <= next_word;
+            fetch_q     <= last_word ? FE_END : FE_EDGE;
+          end
+        end
+        FE_END: begin
+          if (pop_end) begin
+            fetch_q <= FE_IDLE;
+          end
+        end
+        default: begin
+          if (cache_resp_valid) begin
+            fetch_q <= FE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign cache_req_valid = (fetch_q == FE_VERTEX) || ((fetch_q == FE_EDGE) && !batch_full);
+  assign cache_req_addr = (fetch_q == FE_VERTEX) ? vertex_base_q + {2'd0, pop_vertex[15:2]} :
+      edge_base_q + {3'd0, edge_word_q};
+  assign relax_word_valid = (fetch_q == FE_EDGE_WAIT) && cache_resp_valid;
 
   // HEAP
-  assign heap_clear = (state_q == ST_START);
-  assign heap_valid = ((state_q == ST_INSERT) && (next_dist_q <= limit_q)) ||
-      ((state_q == ST_POP) && !search_over);
-  assign heap_extract = (state_q == ST_POP);
-  assign heap_key = {next_dist_q[HSL_DIST_W-1:0], next_vertex_q, node_q};
-
   hsl_gpf_heap #(
       .KEY_W(KEY_W)
   ) u_heap (
@@ -390,7 +483,45 @@ module hsl_gpf_search #(
       .drop       (heap_drop)
   );
 
+  // RELAXATION AND INSERT QUEUE
+  assign relax_flush = heap_clear;
+
+  hsl_gpf_relax #(
+      .KEY_W(KEY_W)
+  ) u_relax (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (relax_flush),
+      .batch_drop        (batch_drop),
+      .word_valid        (relax_word_valid),
+      .word_data         (cache_resp_data),
+      .word_number       (edge_word_q),
+      .list_first        (edge_first_q),
+      .list_end          (edge_end_q),
+      .source            (source_q),
+      .target            (target_q),
+      .target_start      (target_start_q),
+      .distance          (pop_dist_q),
+      .slack             (slack_q),
+      .slack_none        (slack_none_q),
+      .node              (node_q),
+      .admit_enable      (pop_busy_q && node_done_q && (state_q == ST_RUN)),
+      .batch_full        (batch_full),
+      .dropped           (dropped),
+      .pop_taken         (pop_accept),
+      .count             (count),
+      .heap_top          (heap_top),
+      .heap_empty        (heap_empty),
+      .heap_accept       (heap_accept),
+      .heap_insert_accept(heap_accept && !heap_extract),
+      .queue_valid       (queue_valid),
+      .queue_key         (queue_key),
+      .root_ok           (root_ok)
+  );
+
   // DISTANCE TABLE
+  assign dist_check_valid = (state_q == ST_RUN) && pop_busy_q && !pop_source_q && !check_sent_q;
+
   hsl_gpf_dist #(
       .VERTICES(DIST_VERTICES)
   ) u_dist (
@@ -398,7 +529,7 @@ module hsl_gpf_search #(
       .rst_n        (rst_n),
       .start_valid  (state_q == ST_START),
       .start_ready  (dist_start_ready),
-      .check_valid  (state_q == ST_SETTLE),
+      .check_valid  (dist_check_valid),
       .check_ready  (dist_check_ready),
       .check_vertex (pop_vertex),
       .check_limit  (k_q),
@@ -407,9 +538,10 @@ module hsl_gpf_search #(
   );
 
   // PATH NODES
-  assign node_en = (state_q == ST_NODE) || (state_q == ST_WALK);
-  assign node_we = (state_q == ST_NODE);
-  assign node_addr = (state_q == ST_NODE) ? nodes_q[HSL_PATH_NODE_W-1:0] : walk_node_q;
+  // A settlement writes its node, and the walk reads in the other cycles.
+  assign node_we = settle;
+  assign node_en = node_we || walk_read;
+  assign node_addr = node_we ? nodes_q[HSL_PATH_NODE_W-1:0] : walk_addr;
   assign node_wdata = {
     {(NODE_WORD_W - HSL_VERTEX_W - HSL_PATH_NODE_W) {1'b0}}, pop_vertex, pop_parent
   };
@@ -426,6 +558,37 @@ module hsl_gpf_search #(
       .wdata(node_wdata),
       .rdata(node_rdata)
   );
+
+  // WALK
+  assign walk_start = walk_start_q;
+
+  hsl_gpf_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abort         (abort),
+      .start         (walk_start),
+      .target_vertex (target_q),
+      .source_vertex (source_q),
+      .parent        (walk_parent_q),
+      .busy          (walk_busy),
+      .too_long      (walk_too_long),
+      .path_valid    (path_valid),
+      .path_vertices (path_vertices),
+      .path_taken    (path_taken),
+      .path_we       (path_we),
+      .path_index    (path_index),
+      .path_vertex   (path_vertex),
+      .node_read     (walk_read),
+      .node_addr     (walk_addr),
+      .node_port_free(!node_we),
+      .node_word     (node_rdata[0+:HSL_VERTEX_W+HSL_PATH_NODE_W])
+  );
+
+  always @(posedge clk) begin
+    if (handoff) begin
+      walk_parent_q <= pop_parent;
+    end
+  end
 
   // OUTPUTS
   assign done      = (state_q == ST_DONE);
