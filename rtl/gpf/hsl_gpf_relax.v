@@ -24,6 +24,7 @@ module hsl_gpf_relax #(
     // ADMISSION
     input  wire       admit_enable,
     output wire       batch_full,
+    output wire       admitted,
     output wire       dropped,
     input  wire       pop_taken,
     output wire [8:0] count,
@@ -213,6 +214,7 @@ module hsl_gpf_relax #(
 
   // OUTPUTS
   assign batch_full = batch_full_q;
+  assign admitted = admit;
   assign dropped = admit && (kept != batch_valid_q);
   assign count = count_q;
   assign queue_valid = (queue_valid_q != {LANES{1'b0}});

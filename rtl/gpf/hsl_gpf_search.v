@@ -125,6 +125,7 @@ module hsl_gpf_search #(
   wire batch_full;
   wire batch_drop;
   wire dropped;
+  wire admitted;
   wire [8:0] count;
   wire queue_valid;
   wire [KEY_W-1:0] queue_key;
@@ -175,16 +176,21 @@ module hsl_gpf_search #(
   wire k_reached;
 
   assign node_full = (nodes_q == NODE_LIMIT);
-  assign decide = (state_q == ST_RUN) && pop_busy_q && check_known_q && !node_done_q &&
-      !discarded_q;
-  assign discard = decide && !settled_q;
-  assign settle = decide && settled_q && !node_full;
+  // The check result is used in the cycle it comes back.
+  wire check_known;
+  wire check_settled;
+
+  assign check_known = check_known_q || dist_check_done;
+  assign check_settled = check_known_q ? settled_q : dist_check_settled;
+  assign decide = (state_q == ST_RUN) && pop_busy_q && check_known && !node_done_q && !discarded_q;
+  assign discard = decide && !check_settled;
+  assign settle = decide && check_settled && !node_full;
   assign handoff = (state_q == ST_RUN) && pop_busy_q && node_done_q && pop_target && !walk_busy &&
       !walk_start_q;
 
   assign batch_drop = discard;
   assign pop_end = handoff || (pop_busy_q && discarded_q && (fetch_q == FE_IDLE)) ||
-      (pop_busy_q && node_done_q && !pop_target && (fetch_q == FE_END) && !batch_full);
+      (pop_busy_q && node_done_q && !pop_target && (fetch_q == FE_END) && (!batch_full || admitted));
   assign exhausted = !pop_busy_q && (count == 9'd0);
   assign k_reached = (found_q >= {2'd0, k_q});
 
@@ -321,7 +327,7 @@ module hsl_gpf_search #(
             found_q <= found_q + 5'd1;
           end
 
-          if (decide && settled_q && node_full) begin
+          if (decide && check_settled && node_full) begin
             truncated_q <= 1'b1;
             state_q     <= ST_STOP;
           end else if (!pop_accept && !handoff && !walk_start_q && (exhausted || k_reached)) begin
@@ -507,6 +513,7 @@ module hsl_gpf_search #(
       .node              (node_q),
       .admit_enable      (pop_busy_q && node_done_q && (state_q == ST_RUN)),
       .batch_full        (batch_full),
+      .admitted          (admitted),
       .dropped           (dropped),
       .pop_taken         (pop_accept),
       .count             (count),

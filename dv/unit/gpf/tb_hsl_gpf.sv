@@ -1629,8 +1629,14 @@ module tb_hsl_gpf #(
         "gpf rates: %0d of %0d inserts and %0d of %0d extract-mins measured with %0d or more entries",
         rate_measured[0], rate_accepted[0], rate_measured[1], rate_accepted[1], RATE_OCCUPANCY);
     $display(
-        "gpf rates: largest measured interval %0d (insert) and %0d (extract-min), heap busy %0d of %0d cycles (required interval per accepted request)",
+        "gpf rates: largest measured interval %0d (insert) and %0d (extract-min), heap busy %0d of %0d cycles",
         rate_worst[0], rate_worst[1], rate_busy_cycles, rate_cycles);
+    if (rate_accepted[1] != 0)
+      $display(
+          "gpf rates: %0d cycles per extract-min with %0d or more entries",
+          rate_cycles / rate_accepted[1],
+          RATE_OCCUPANCY
+      );
     if (rate_measured[0] < RATE_MIN_INTERVALS || rate_measured[1] < RATE_MIN_INTERVALS) begin
       $display("FAIL: fewer than %0d measured intervals of a kind", RATE_MIN_INTERVALS);
       errors++;
