@@ -147,6 +147,196 @@ Rows and items
 
 Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
+PE array
+--------
+
+``hsl_pea`` holds one array of R rows of 12 PEs (``hsl_pea_array``, R × 12 instances of ``hsl_pea_pe``), the chaining control (``hsl_pea_chain``), one row controller per row (``hsl_pea_row``) and the edit-distance result merge. The same PEs serve all three modes. The chaining control drives every row of the array in chaining mode, and each row controller drives its own row in alignment and edit-distance mode. Pass sequencing, the score directory, the scratchpad schedule, the extension lanes and the sequence buffer stay in the row controller, outside the PEs. This follows the reconfigurable PE array of the reference paper (Section IV-B), in which the adders, comparators and max-selectors of a PE are repurposed per mode.
+
+Shared arithmetic
+~~~~~~~~~~~~~~~~~
+
+A PE has five subtractors, one incrementer, four magnitude comparators and three max-selectors that both datapaths use. Each has a two-way operand select, set by the mode of the row (see Mode switch below). The chaining stages use them in their pipeline order, one anchor per cycle. The wavefront update uses all of them in its single compute cycle, which reads the source registers and writes the lane registers.
+
+.. list-table:: Shared operators of one PE
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - operator
+     - chaining
+     - alignment and edit distance
+   * - subtractors 0 and 1
+     - stage 1: ``dr`` and the low half of ``dq``
+     - query position ``h − k`` of the M and I1 candidates
+   * - subtractors 2 and 3
+     - stage 2: ``dr − dq`` and ``dq − dr``
+     - query position of the D1 and I2 candidates
+   * - subtractor 4 (26 bits)
+     - stage 5: base score minus penalty
+     - query position of the D2 candidate
+   * - incrementer
+     - stage 3: ``d + 1`` into the leading-one detector
+     - M candidate ``h + 1`` from M at s−x
+   * - comparators 0 to 3
+     - stage 2: ``dr <= G``, ``dq <= G``, ``dr < span``, ``dq < span``
+     - upper bound ``h <= p_len`` of the M, I1, D1 and I2 candidates
+   * - max-selectors 0 to 2
+     - stage 2: ``min(dr, span)``, ``min(dq, span)`` and the choice between them
+     - I1 against D1, I2 against D2, and gap 1 against gap 2
+
+What cannot be shared stays private to its mode. Chaining keeps the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder. The wavefront keeps the two ``+1`` of the deletion candidates, the six remaining bound compares, the sign tests and the last max-selector (best gap against the M candidate). Edit-distance items use the alignment datapath with every penalty set to 1 and the second gap pair off, so they need nothing of their own.
+
+PE registers
+~~~~~~~~~~~~
+
+The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the six control bits are reset. Every data bit is written before it is read in every mode.
+
+.. list-table:: Registers of one PE
+   :header-rows: 1
+   :widths: 14 8 28 22 28
+
+   * - bank
+     - bits
+     - alignment
+     - edit distance
+     - chaining
+   * - source
+     - 96
+     - picked sources of M, I1, D1, I2 and D2 (5 × 16), diagonal (14), lane on, origin
+     - sources of M, I1 and D1, diagonal, lane on, origin
+     - the predecessor: vertex (16), ``r_end`` (16), ``q_end`` (32)
+   * - lane
+     - 112
+     - M, I1, D1, I2, D2 (5 × 16), diagonal (14), query position of M (18)
+     - M, I1, D1, diagonal, query position
+     - stage 1 (35), stage 2 (25) and stage 4 (48)
+   * - write
+     - 94
+     - the finished pass waiting for its scratchpad slot: 5 × 16 and the diagonal
+     - M, I1, D1 and the diagonal
+     - stage 3 (68) and stage 5 (26)
+   * - control
+     - 6
+     - 
+     - 
+     - predecessor valid, stage valids 1 to 5
+
+A PE therefore holds 308 register bits, against 272 for the chaining PE with its window lane and 302 for the wavefront lane of the earlier split array (574 per PE position in all). The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits).
+
+Chaining on the array
+~~~~~~~~~~~~~~~~~~~~~
+
+In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its advance is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the range candidate and the history.
+
+.. list-table:: Ports between the chaining control and the array
+   :header-rows: 1
+   :widths: 28 14 14 44
+
+   * - signal
+     - width
+     - stage
+     - use
+   * - ``chain_row_advance``
+     - R
+     - all
+     - advances every stage and the predecessor shift of the row
+   * - ``chain_row_clear``
+     - R
+     - 0
+     - clears the predecessor valids of the row at the start of LC
+   * - ``chain_row_gamma``, ``chain_row_max_gap``
+     - 16 R each
+     - 3, 2
+     - job parameters, one copy per row
+   * - ``chain_row_anchor``
+     - 65 R
+     - 1
+     - graph chaining flag, vertex, ``r_end`` and ``q_end`` of the anchor in stage 0
+   * - ``chain_row_span``
+     - 8 R
+     - 2
+     - span of that anchor
+   * - ``chain_row_base``
+     - 24 R
+     - 4
+     - graph chaining base score of that item
+   * - ``chain_entry_pred``
+     - 65
+     - 0
+     - valid and fields of the anchor that enters PE (0, 0)
+   * - ``chain_gc_cand``
+     - 17 × ``HSL_KGC_MAX``
+     - 1
+     - valid and distance of the graph chaining candidates, slot n on PE n
+   * - ``chain_load``, ``chain_load_pred``
+     - R, 65 × 12
+     - 0
+     - parallel load of the twelve predecessors of a row
+   * - ``array_chain_valid``, ``array_chain_score``
+     - 12 R, 26 × 12 R
+     - 5
+     - transition scores, slot 12r + p in PE (r, p)
+
+The load port lets the chaining control score predecessors other than the window, such as a group of older predecessors of one anchor. A row with ``chain_load`` asserted takes the twelve values of ``chain_load_pred`` (a slot with valid 0 is empty) instead of its shift, and the load wins over the shift of the same cycle. Predecessors loaded in cycle t are scored against the anchor whose fields the row presents in cycle t + 1 or later. The loaded values move on with the next shift of the row, so a row that is loaded while the window is in use takes part in the window no more. Which rows are loaded, and when, is the chaining control's choice.
+
+Alignment on the array
+~~~~~~~~~~~~~~~~~~~~~~
+
+In alignment mode PE p of a row holds diagonal ``12·pass − H + p`` of the current pass, with its five components. The row controller fetches the source words of a pass into three-word windows per source and loads the source bank of every PE in one cycle. A PE reads the window lane of its own diagonal for M at s−x, the lane one diagonal up for its insertion sources and the lane one diagonal down for its deletion sources. Insertion values are therefore passed to the neighbour one diagonal down and deletion values to the neighbour one diagonal up. PEs 0 and 11 take their outer neighbour from the adjacent word of the window. The compute cycle writes the lane bank. The row's extension lanes then advance the M offsets in the lane bank, and the finished pass moves to the write bank. Edit-distance items keep M, I1 and D1 only.
+
+Sequence buffer
+~~~~~~~~~~~~~~~
+
+Each row keeps its two sequence slots in one single-port RAM of 64 words of 256 bits (``hsl_ram_1p``, one ``fakeram7_64x256`` macro). The word address is the slot, the side and the word of the feeder's write, so the feeder port is unchanged: it has no ready, and a write in the same cycle as a row read goes first and the read is issued in the next cycle. A slot holds the whole item, up to 2,048 bases per side, so no item is streamed.
+
+Four extension lanes read the RAM through windows of their own. A lane window holds two consecutive 64-base chunks per side (128 bases), with the index of the lower chunk. A compare of 16 bases at position x is served from the window when ``64c <= x <= 64c + 112`` for its lower chunk c. Otherwise the lane stops and asks for chunk ``floor(x/64)`` and the next one. When the new lower chunk is the old upper one, the upper chunk moves down and one chunk is read. A word holds two chunks, so a jump needs one read when both chunks lie in one word and two otherwise. The row serves one read per cycle to the eight lane sides in round-robin order, and a read returns its word in the next cycle. Chunks past the end of a side are not read, because the compare already masks bases past the end.
+
+When a row takes an item it reads word 0 of both sides (bases 0 to 127) and writes it into every lane window at once. This takes two reads during the directory lookup of score 0, so an item of up to 128 bases per side never refills.
+
+Pass schedule
+~~~~~~~~~~~~~
+
+The specification's budget is 4 cycles between passes of one score. The M region is the limit: every pass reads three M words (at s−x, s−o1−e1 and s−o2−e2), one new word per source because the windows move by one word per pass, and writes one. A pass of score s therefore runs as a round of four bank slots, during which the previous pass is written and the next pass is fetched.
+
+.. list-table:: Steady round of pass p
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - cycle
+     - PEs
+     - scratchpad
+     - extension
+   * - 0
+     - compute pass p into the lane bank
+     - read M at s−o1−e1 and the four gap words of pass p + 1
+     - 
+   * - 1
+     - 
+     - read M at s−o2−e2 of pass p + 1
+     - pass p, first diagonal of each lane
+   * - 2
+     - 
+     - read M at s−x of pass p + 1
+     - second diagonal
+   * - 3
+     - load the source bank of pass p + 1
+     - write pass p − 1 from the write bank (all five regions)
+     - third diagonal, pass p moves to the write bank
+
+The twelve diagonals of a pass are split over the four lanes, three each, so the extension of a pass takes three cycles when no diagonal runs 16 bases or more. A diagonal that continues takes one more cycle per 16 bases, and the round stretches by the cycles that the slowest lane needs beyond three. The last M read (at s−x) goes straight into the source bank, because its pick is a lane select with no maximum behind it. A traceback read of the row takes the bank slot of its cycle and delays the round by one cycle. The first pass of a score still pays for the directory lookup and a three-round prologue, and is outside the budget. The row test reports passes after the first of their score.
+
+Every scratchpad request of a row comes from registers. The round's slot counter and the source addresses are set one cycle ahead, so ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` leave the array through flops, and the grant is seen in the cycle of the request.
+
+Mode switch
+~~~~~~~~~~~
+
+Each row has a mode register that sets the operand selects of its PEs. The array has one owner, either the chaining control or the rows.
+
+* The chaining control takes the array with its LC or GC command. ``pea_seq_cmd_ready`` is asserted only in a cycle in which no row is busy and no row takes an item, and every row's mode becomes chaining with the command. While the chaining control owns the array, ``pea_seq_item_ready`` is low on every row.
+* The chaining control marks the operation that carries ``OP_LAST`` as it enters stage 0. Two cycles later the owner returns to the rows, and a row may take an item in the third cycle, so a row takes its first item at the earliest 3 cycles after the last chaining issue. A row's mode follows the item it takes (alignment or edit distance).
+* A row's first compute comes at least eight cycles after it takes an item (lookup, extent, allocation and a three-round prologue), and the last chaining operation has left the PEs seven cycles after its issue unless the pipeline is held. When the chaining pipeline is held by backpressure, the row waits until no stage of its PEs holds a chaining operation. ``hsl_pea_chk`` asserts that no PE sees a chaining stage and a wavefront compute in the same cycle.
+
+The switch from rows to chaining cannot overlap, because a busy row holds its PEs. ``hsl_seq`` issues LC and GC only after the edit-distance and alignment operations before them are done, so the rows are idle in normal operation and the command is accepted in its first cycle. After an abort the command waits for the rows to end. Those cycles are data-dependency stalls of the switch. The array's 3-cycle rule is therefore measured from the last chaining issue to the first item taken, and from the cycle the last busy row ends to the acceptance of the chaining command (at most 3 cycles each). The mode-switch test ``pea_mode`` measures both on the array.
+
 Linear chaining and the range query
 -----------------------------------
 
@@ -274,6 +464,4 @@ The walker is a single unit for all rows. The specification's budget is one walk
 Row bank port
 ~~~~~~~~~~~~~
 
-Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. A fetch round reads M at s−x and the four gap banks in its first slot and the two M opening sources in the next two, and skips slots whose source is out of range. A pass writes all five banks in one cycle.
-
-The next pass of a score is fetched while the current one extends. The finished pass goes to a write buffer, and when the next pass's words are already in, that pass starts at once and the buffered write takes its bank slot during it. In the row test, passes after the first of their score are 4.6 cycles apart, against the budget of 4. A pass whose three M sources are all present needs 5 to 6 cycles, because the last M read returns only after the extension of the current pass has ended. The first pass of every score also pays for the directory lookup and a three-round fetch.
+Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
