@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/pea_chain
 -f rtl/models.f
 rtl/common/hsl_ram_1r1w.v
 rtl/common/hsl_fifo.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/pea_row
 rtl/common/hsl_ram_1p.v
 rtl/common/hsl_ram_1r1w.v
 -f rtl/models.f
