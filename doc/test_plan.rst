@@ -55,6 +55,8 @@ Directed tests
      - a listed bubble with 7 alleles and k = 4, so the bubble table supplies more paths than the search would
    * - ``top_empty_allele``
      - SNP, indel and zero-length-allele bubbles, reads along each allele
+   * - ``pea_row_path_end``
+     - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``top_heap_overflow``
      - a vertex with 300 out-edges in the middle of a search, truncation flag in the pair and PATH_TRUNCATED in the record, the search still finishing
    * - ``top_spad_overflow``
@@ -131,6 +133,8 @@ Measurements
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
    * - ``unit_pea_row``
      - cycles per pass of a row (one pass per 4 cycles)
+   * - ``pea_mode``
+     - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``unit_rmq``
      - one update and one query per cycle, results against a brute-force range maximum, and the window margin assertion
 

@@ -137,10 +137,12 @@ class row_scoreboard;
   endfunction
 endclass
 
-module tb_pea_row;
+module tb_pea_row #(
+    parameter int PATH_END = 0
+);
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int ITEMS = 120;
+  localparam int ITEMS = PATH_END ? 40 : 120;
   localparam int WATCHDOG = 4000000;
 
   logic clk = 1'b0;
@@ -284,6 +286,39 @@ module tb_pea_row;
     end
   end
 
+  // PATH END CASES
+  // One side ends inside a compare window while the other runs on with base
+  // A, which is what the zero fill past the written bases reads as. A lane
+  // that gets the remaining length of the short side wrong runs past its end.
+  localparam int END_LENGTHS[8] = '{17, 20, 31, 33, 47, 100, 130, 200};
+  localparam int END_TAILS[4] = '{1, 5, 14, 30};
+
+  function automatic int directed_count();
+    return PATH_END ? 2 * 8 * 4 : 0;
+  endfunction
+
+  function automatic void path_end_item(row_item item, int n);
+    int length;
+    int tail;
+    bit path_short;
+    length = END_LENGTHS[(n / 4) % 8];
+    tail = END_TAILS[n % 4];
+    path_short = (n < 32) || (n % 2 == 0);
+    item.edit = n[0] ^ n[3];
+    item.slot = n % 3;
+    item.path.delete();
+    item.query.delete();
+    for (int i = 0; i < length; i++) begin
+      // No A in the shared part, so the tail is never a shifted match.
+      item.path.push_back($urandom_range(1, 3));
+      item.query.push_back(item.path[i]);
+    end
+    for (int i = 0; i < tail; i++) begin
+      if (path_short) item.query.push_back(0);
+      else item.path.push_back(0);
+    end
+  endfunction
+
   function automatic logic [527:0] context_word(penalties pen);
     logic [527:0] word;
     word = '0;
@@ -327,8 +362,12 @@ module tb_pea_row;
     vif.rst_n = 1'b1;
 
     item = new();
-    for (int n = 0; n < ITEMS; n++) begin
-      if (!item.randomize()) $display("FAIL: randomize");
+    for (int n = 0; n < ITEMS + directed_count(); n++) begin
+      if (n < directed_count()) begin
+        path_end_item(item, n);
+      end else if (!item.randomize()) begin
+        $display("FAIL: randomize");
+      end
       item.id = n;
       e = new();
       e.id    = n;
@@ -355,7 +394,7 @@ module tb_pea_row;
     $display("pea_row: %0d passes after the first of their score, %0.2f cycles apart",
              steady_passes,
              (steady_passes == 0) ? 0.0 : real'(steady_cycles) / real'(steady_passes));
-    if (scoreboard.errors == 0 && scoreboard.checked == ITEMS) $display("PASS");
+    if (scoreboard.errors == 0 && scoreboard.checked == ITEMS + directed_count()) $display("PASS");
     else $display("FAIL: %0d errors", scoreboard.errors);
     $finish;
   end
