@@ -119,3 +119,48 @@ The architecture was reviewed before design work by reviewers who had no part in
      - ``perf_rows``
 
 Findings judged not to be faults: the range query narrows far predecessors by raw score, ignoring validity and the transition term. This is a rule that the specification states and the reference model follows.
+
+PE array
+--------
+
+The change to one PE array for the three modes was reviewed in the same way, from the requirements and the changed microarchitecture specification (PE array and Row bank port), looking for faults between the array and ``hsl_seq``, ``hsl_spad``, ``hsl_tbk``, ``hsl_rmq`` and ``hsl_flt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AR-1
+     - With ``e2 = 1`` the last pass of score 25 waits in the write bank while the prologue of score 26 reads I2 at score 25, and gets the old ring contents. Edit-distance items meet the same case at every score. At the end of an item the last pass could stay unwritten, or be overwritten by chaining.
+     - high
+     - No read is issued while the write bank holds a pass of the score it reads. The last pass of a score is written before the next score's lookup, and the last pass of an item before its trailer and its end.
+     - ``pea_row_s1`` (job slot 0 has ``e2 = 1``, edit-distance items of small distance), ``pea_row_path_end``, assertion in ``hsl_pea_chk``
+   * - AR-2
+     - A parallel load of older predecessors into a row overwrites twelve window entries and drops the one shifted in. The loaded values then travel through the later rows, so anchors lose window predecessors and an older anchor can win in a window lane.
+     - high
+     - Loads go to a group bank outside the shift chain, and a group operation scores it without shifting the window.
+     - ``pea_chain_small``, ``pea_chain_large`` (every anchor against the model). The group bank is not used by the chaining control yet.
+   * - AR-3
+     - The rows take the array back two cycles after the last anchor, while the chaining control may still need the PEs for group operations after the range answer.
+     - medium
+     - The chaining control marks the last operation of its command that enters the PEs (``chain_pe_last``), and the switch counts from it.
+     - ``pea_mode_small``, ``pea_mode_large``
+   * - AR-4
+     - Stage 1 lists ``dr`` and the low half of ``dq`` only, so a query distance of 65,541 on one vertex would pass the gap test with ``dq = 5``.
+     - low
+     - The vertex compare, the upper-half test of the query ends with the borrow and the sign tests are listed as private chaining operators, and the stage 1 fields are given.
+     - ``pea_chain_small``, ``pea_chain_large``
+   * - AR-5
+     - With every penalty set to 1 a gap of length L costs L + 1, so query ACGT against path ACT gives 2 instead of the Levenshtein distance 1.
+     - low
+     - Edit-distance mode uses ``x = 1``, ``o1 = 0``, ``e1 = 1`` and no second gap pair.
+     - ``pea_row_s1``, ``pea_mode_small`` (edit-distance items against the Levenshtein distance)
+   * - AR-6
+     - The chaining interlock held the first compute of a row but not the source-bank load before it. A held chaining operation in stage 0 would then read alignment data as its predecessor.
+     - low
+     - A row holds its first write of any PE bank until no stage of its PEs holds a chaining operation.
+     - ``pea_mode_small``, ``pea_mode_large``, assertion in ``hsl_pea_chk``

@@ -183,12 +183,17 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
      - stage 2: ``min(dr, span)``, ``min(dq, span)`` and the choice between them
      - I1 against D1, I2 against D2, and gap 1 against gap 2
 
-What cannot be shared stays private to its mode. Chaining keeps the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder. The wavefront keeps the two ``+1`` of the deletion candidates, the six remaining bound compares, the sign tests and the last max-selector (best gap against the M candidate). Edit-distance items use the alignment datapath with every penalty set to 1 and the second gap pair off, so they need nothing of their own.
+What cannot be shared stays private to its mode.
+
+* Chaining keeps the validity tests of stage 1 (a 16-bit vertex compare, and a compare of the upper halves of the query ends for equal or one above, which with the borrow of the low half decides that ``dq`` fits 16 bits), the tests ``dr > 0`` and ``dq != 0`` of stage 2, the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder.
+* The wavefront keeps the two ``+1`` of the deletion candidates, the six remaining bound compares, the sign tests of the candidates and the last max-selector (best gap against the M candidate).
+
+Edit-distance items use the alignment datapath with ``x = 1``, ``o1 = 0``, ``e1 = 1`` and the second gap pair off, so a gap of length L costs L and the score is the Levenshtein distance. They need nothing of their own.
 
 PE registers
 ~~~~~~~~~~~~
 
-The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the six control bits are reset. Every data bit is written before it is read in every mode.
+The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the seven control bits are reset. Every data bit is written before it is read in every mode.
 
 .. list-table:: Registers of one PE
    :header-rows: 1
@@ -208,24 +213,29 @@ The registers of a PE are shared between the modes as well. They fall in three b
      - 112
      - M, I1, D1, I2, D2 (5 × 16), diagonal (14), query position of M (18)
      - M, I1, D1, diagonal, query position
-     - stage 1 (35), stage 2 (25) and stage 4 (48)
+     - stage 1 (35: graph chaining flag, ``dr`` 17, ``dq`` fits, low half of ``dq`` 16), stage 2 (25) and stage 4 (48)
    * - write
      - 94
      - the finished pass waiting for its scratchpad slot: 5 × 16 and the diagonal
      - M, I1, D1 and the diagonal
      - stage 3 (68) and stage 5 (26)
+   * - group
+     - 64
+     - 
+     - 
+     - a loaded predecessor outside the window (vertex, ``r_end``, ``q_end``)
    * - control
-     - 6
+     - 7
      - 
      - 
-     - predecessor valid, stage valids 1 to 5
+     - window and group predecessor valids, stage valids 1 to 5
 
-A PE therefore holds 308 register bits, against 272 for the chaining PE with its window lane and 302 for the wavefront lane of the earlier split array (574 per PE position in all). The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits).
+A PE therefore holds 373 register bits, against 272 for the chaining PE with its window lane and 302 for the wavefront lane of the earlier split array (574 per PE position in all). The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
 
-In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its advance is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the range candidate and the history.
+In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its shift is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the range candidate and the history.
 
 .. list-table:: Ports between the chaining control and the array
    :header-rows: 1
@@ -238,7 +248,15 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
    * - ``chain_row_advance``
      - R
      - all
-     - advances every stage and the predecessor shift of the row
+     - advances every stage of the row
+   * - ``chain_row_shift``
+     - R
+     - 0
+     - shifts the window predecessors of the row by one PE
+   * - ``chain_row_group``
+     - R
+     - 1
+     - the operation of the row scores the group bank instead of the window
    * - ``chain_row_clear``
      - R
      - 0
@@ -270,13 +288,24 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
    * - ``chain_load``, ``chain_load_pred``
      - R, 65 × 12
      - 0
-     - parallel load of the twelve predecessors of a row
+     - parallel load of the twelve group predecessors of a row
+   * - ``chain_pe_last``
+     - 1
+     - 1
+     - the last operation of the command that enters the PEs
    * - ``array_chain_valid``, ``array_chain_score``
      - 12 R, 26 × 12 R
      - 5
      - transition scores, slot 12r + p in PE (r, p)
 
-The load port lets the chaining control score predecessors other than the window, such as a group of older predecessors of one anchor. A row with ``chain_load`` asserted takes the twelve values of ``chain_load_pred`` (a slot with valid 0 is empty) instead of its shift, and the load wins over the shift of the same cycle. Predecessors loaded in cycle t are scored against the anchor whose fields the row presents in cycle t + 1 or later. The loaded values move on with the next shift of the row, so a row that is loaded while the window is in use takes part in the window no more. Which rows are loaded, and when, is the chaining control's choice.
+The load port lets the chaining control score predecessors other than the window, such as a group of older predecessors of one anchor. A loaded predecessor must never replace a window entry, because the window lanes are scored for the next W anchors and their order gives the tie rule. The load therefore writes the group bank of each PE, which is outside the shift chain.
+
+* A row with ``chain_load`` asserted takes the twelve values of ``chain_load_pred`` into its group bank (a slot with valid 0 is empty). Loads never touch the window.
+* An operation presented with ``chain_row_group`` set scores the group bank of that row. Its scores leave stage 5 like any other, and the chaining control tells them from window scores by the flag it keeps with the operation.
+* A group operation is an extra operation in the pipeline. The chaining control advances the stages for it but does not shift the window, so the window still holds the W anchors before the next anchor that it issues.
+* Predecessors loaded in cycle t are scored by a group operation whose fields the row presents in cycle t + 1 or later.
+
+Which rows are loaded, and when, is the chaining control's choice. The order of the window lanes is not checked by an assertion, because a PE does not hold the anchor index. The chaining tests compare every anchor result with the model, which catches a lane out of place.
 
 Alignment on the array
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -324,6 +353,8 @@ The specification's budget is 4 cycles between passes of one score. The M region
 
 The twelve diagonals of a pass are split over the four lanes, three each, so the extension of a pass takes three cycles when no diagonal runs 16 bases or more. A diagonal that continues takes one more cycle per 16 bases, and the round stretches by the cycles that the slowest lane needs beyond three. The last M read (at s−x) goes straight into the source bank, because its pick is a lane select with no maximum behind it. A traceback read of the row takes the bank slot of its cycle and delays the round by one cycle. The first pass of a score still pays for the directory lookup and a three-round prologue, and is outside the budget. The row test reports passes after the first of their score.
 
+A read never meets a word that is still in the write bank. Within a score every source is an older score (x, e1 and e2 are at least 1), so the reads of a round never address the pass being written. The last pass of a score is written in the cycle after its extension ends, before the directory lookup of the next score, and the prologue of the next score issues no read while the write bank holds a pass. The last pass of an item is written before the trailer, and the row raises its end only after both writes have been granted. A row is therefore never idle with a pass in its write bank, and the chaining control cannot take PEs whose write bank still holds one. ``hsl_pea_chk`` asserts that no prologue read is issued while the write bank holds a pass.
+
 Every scratchpad request of a row comes from registers. The round's slot counter and the source addresses are set one cycle ahead, so ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` leave the array through flops, and the grant is seen in the cycle of the request.
 
 Mode switch
@@ -332,8 +363,8 @@ Mode switch
 Each row has a mode register that sets the operand selects of its PEs. The array has one owner, either the chaining control or the rows.
 
 * The chaining control takes the array with its LC or GC command. ``pea_seq_cmd_ready`` is asserted only in a cycle in which no row is busy and no row takes an item, and every row's mode becomes chaining with the command. While the chaining control owns the array, ``pea_seq_item_ready`` is low on every row.
-* The chaining control marks the operation that carries ``OP_LAST`` as it enters stage 0. Two cycles later the owner returns to the rows, and a row may take an item in the third cycle, so a row takes its first item at the earliest 3 cycles after the last chaining issue. A row's mode follows the item it takes (alignment or edit distance).
-* A row's first compute comes at least eight cycles after it takes an item (lookup, extent, allocation and a three-round prologue), and the last chaining operation has left the PEs seven cycles after its issue unless the pipeline is held. When the chaining pipeline is held by backpressure, the row waits until no stage of its PEs holds a chaining operation. ``hsl_pea_chk`` asserts that no PE sees a chaining stage and a wavefront compute in the same cycle.
+* The chaining control marks the last operation of its command that enters the PEs (``chain_pe_last``), which is the issue of the last anchor or graph chaining item unless group operations follow it. Two cycles later the owner returns to the rows, and a row may take an item in the third cycle, so a row takes its first item at the earliest 3 cycles after the last chaining issue. A row's mode follows the item it takes (alignment or edit distance).
+* A row's first write of a PE bank (the source-bank load that ends its first prologue) comes at least seven cycles after it takes an item, and the last chaining operation has left the PEs seven cycles after its issue unless the pipeline is held. The source bank is also the window bank of stage 0, so when the chaining pipeline is held, the row waits with its first source-bank load until no stage of its PEs holds a chaining operation. ``hsl_pea_chk`` asserts that no PE bank is written by its row while a stage of that PE holds a chaining operation.
 
 The switch from rows to chaining cannot overlap, because a busy row holds its PEs. ``hsl_seq`` issues LC and GC only after the edit-distance and alignment operations before them are done, so the rows are idle in normal operation and the command is accepted in its first cycle. After an abort the command waits for the rows to end. Those cycles are data-dependency stalls of the switch. The array's 3-cycle rule is therefore measured from the last chaining issue to the first item taken, and from the cycle the last busy row ends to the acceptance of the chaining command (at most 3 cycles each). The mode-switch test ``pea_mode`` measures both on the array.
 
