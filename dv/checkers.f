@@ -13,6 +13,7 @@ dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_rmq_chk.sv
 dv/checkers/hsl_rst_sync_chk.sv
 dv/checkers/hsl_seq_chk.sv
+dv/checkers/hsl_seq_sched_chk.sv
 dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/checkers/hsl_tbk_chk.sv

@@ -46,20 +46,17 @@ module hsl_seq_sched #(
   `include "hsl_if.vh"
 
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer QUEUE_W = HSL_ITEM_W + ROW_W + 1;
+  localparam integer FIXED_W = HSL_ITEM_W + ROW_W;
   localparam integer RANK_W = 5;
   localparam integer BLOCK_W = 5;
-  localparam integer MOD_W = RANK_W + 4;
 
   genvar r;
-  integer                  i;
+  integer i;
 
-  // INTAKE AND TARGET ROW
-  // A bubble's edit-distance item goes to first_row + rank mod rows. The
-  // remainder is formed by five restoring steps on the 5-bit rank.
-  wire                     in_valid;
-  wire                     in_ready;
-  wire    [HSL_ITEM_W-1:0] in_item;
+  // INTAKE
+  wire in_valid;
+  wire in_ready;
+  wire [HSL_ITEM_W-1:0] in_item;
 
   hsl_skid #(
       .WIDTH(HSL_ITEM_W)
@@ -74,63 +71,98 @@ module hsl_seq_sched #(
       .out_data (in_item)
   );
 
+  // ROW WITHIN THE BLOCK
+  // The paths of a bubble arrive in rank order, so each one takes the row
+  // after the previous one's and wraps at the end of the block. Rank 0
+  // starts at the block's first row.
   wire [RANK_W-1:0] in_rank;
   wire [BLOCK_W-1:0] in_block;
-  wire [3:0] in_first;
+  wire [HSL_ROW_ID_W-1:0] in_first;
   wire in_fixed;
-  reg [MOD_W-1:0] remainder;
+  wire in_rank_first;
+  reg [BLOCK_W-1:0] wave_q;
+  wire [BLOCK_W-1:0] wave_next;
+  wire [BLOCK_W-1:0] wave_now;
+  wire fixed_push;
+  wire fixed_ready;
+  wire open_push;
+  wire open_ready;
+
+  assign in_rank = in_item[HSL_ITEM_RANK_LSB+:RANK_W];
+  assign in_block = in_item[HSL_ITEM_ROWS_LSB+:BLOCK_W];
+  assign in_first = in_item[HSL_ITEM_FIRST_ROW_LSB+:HSL_ROW_ID_W];
+  assign in_fixed = in_item[HSL_ITEM_EDIT_BIT] && (in_block != {BLOCK_W{1'b0}});
+  assign in_rank_first = (in_rank == {RANK_W{1'b0}});
+  assign wave_next = (wave_q + 1'b1 == in_block) ? {BLOCK_W{1'b0}} : wave_q + 1'b1;
+  assign wave_now = in_rank_first ? {BLOCK_W{1'b0}} : wave_next;
+
+  // The block never passes the last row, so only the row bits of the sum are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HSL_ROW_ID_W-1:0] in_row_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_W-1:0] in_row;
 
-  assign in_rank  = in_item[HSL_ITEM_RANK_LSB+:RANK_W];
-  assign in_block = in_item[HSL_ITEM_ROWS_LSB+:BLOCK_W];
-  assign in_first = in_item[HSL_ITEM_FIRST_ROW_LSB+:4];
-  assign in_fixed = in_item[HSL_ITEM_EDIT_BIT] && (in_block != {BLOCK_W{1'b0}});
+  assign in_row_full = in_first + wave_now[HSL_ROW_ID_W-1:0];
+  assign in_row = in_row_full[ROW_W-1:0];
 
-  always @(*) begin
-    remainder = {{(MOD_W - RANK_W) {1'b0}}, in_rank};
-    for (i = 4; i >= 0; i = i - 1) begin
-      if (remainder >= ({{(MOD_W - BLOCK_W) {1'b0}}, in_block} << i)) begin
-        remainder = remainder - ({{(MOD_W - BLOCK_W) {1'b0}}, in_block} << i);
-      end
+  assign in_ready = in_fixed ? fixed_ready : open_ready;
+  assign fixed_push = in_valid && in_fixed;
+  assign open_push = in_valid && !in_fixed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_q <= {BLOCK_W{1'b0}};
+    end else if (fixed_push && fixed_ready) begin
+      wave_q <= wave_now;
     end
   end
 
-  // The block wraps around the array, so only the row bits of the sum are kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] in_row_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign in_row_full = in_first + remainder[3:0];
-  assign in_row = in_row_full[ROW_W-1:0];
-
-  // READY QUEUE
-  wire                  head_valid;
-  wire                  head_ready;
-  wire [   QUEUE_W-1:0] head;
-  wire [HSL_ITEM_W-1:0] head_item;
-  wire [     ROW_W-1:0] head_row;
-  wire                  head_fixed;
+  // READY QUEUES
+  // Bubble paths wait for their own row in one queue and every other item
+  // takes any row from the other, so a waiting path never holds back the rest.
+  wire fixed_valid;
+  wire fixed_take;
+  wire [FIXED_W-1:0] fixed_head;
+  wire [HSL_ITEM_W-1:0] fixed_item;
+  wire [ROW_W-1:0] fixed_row;
+  wire open_valid;
+  wire open_take;
+  wire [HSL_ITEM_W-1:0] open_item;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hsl_fifo #(
-      .WIDTH(QUEUE_W),
+      .WIDTH(FIXED_W),
       .DEPTH(ROWS)
-  ) u_ready_queue (
+  ) u_fixed_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
-      .in_data  ({in_fixed, in_row, in_item}),
-      .out_valid(head_valid),
-      .out_ready(head_ready),
-      .out_data (head),
+      .in_valid (fixed_push),
+      .in_ready (fixed_ready),
+      .in_data  ({in_row, in_item}),
+      .out_valid(fixed_valid),
+      .out_ready(fixed_take),
+      .out_data (fixed_head),
+      .count    ()
+  );
+
+  hsl_fifo #(
+      .WIDTH(HSL_ITEM_W),
+      .DEPTH(ROWS)
+  ) u_open_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (open_push),
+      .in_ready (open_ready),
+      .in_data  (in_item),
+      .out_valid(open_valid),
+      .out_ready(open_take),
+      .out_data (open_item),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign head_item  = head[HSL_ITEM_W-1:0];
-  assign head_row   = head[HSL_ITEM_W+:ROW_W];
-  assign head_fixed = head[QUEUE_W-1];
+  assign fixed_item = fixed_head[HSL_ITEM_W-1:0];
+  assign fixed_row  = fixed_head[HSL_ITEM_W+:ROW_W];
 
   // ROW STATE
   // Each row fills its two sequence slots alternately, and the row reads
@@ -152,27 +184,44 @@ module hsl_seq_sched #(
   assign idle_rows = ~pend_q & ~pea_seq_row_busy;
 
   // PLACEMENT
-  reg  [ROW_W-1:0] open_pick;
-  reg  [ROW_W-1:0] idle_pick;
-  wire [ROW_W-1:0] place_row;
-  wire             place;
+  // A bubble path and another item can both be placed in one cycle. The
+  // other item takes an idle row first and otherwise the second slot of a
+  // busy row, never the row that the bubble path takes.
+  wire [ROWS-1:0] fixed_onehot;
+  wire fixed_place;
+  wire [ROWS-1:0] fixed_claim;
+  wire [ROWS-1:0] open_idle;
+  wire [ROWS-1:0] open_busy;
+  reg [ROW_W-1:0] idle_pick;
+  reg [ROW_W-1:0] busy_pick;
+  wire [ROW_W-1:0] open_pick;
+  wire open_any;
+  wire open_place;
+
+  assign fixed_onehot = {{(ROWS - 1) {1'b0}}, 1'b1} << fixed_row;
+  assign fixed_place = fixed_valid && open_rows[fixed_row];
+  assign fixed_claim = fixed_place ? fixed_onehot : {ROWS{1'b0}};
+  assign open_idle = idle_rows & ~fixed_claim;
+  assign open_busy = open_rows & ~fixed_claim;
 
   always @(*) begin
-    open_pick = {ROW_W{1'b0}};
     idle_pick = {ROW_W{1'b0}};
+    busy_pick = {ROW_W{1'b0}};
     for (i = ROWS - 1; i >= 0; i = i - 1) begin
-      if (open_rows[i]) begin
-        open_pick = i[ROW_W-1:0];
-      end
-      if (idle_rows[i]) begin
+      if (open_idle[i]) begin
         idle_pick = i[ROW_W-1:0];
+      end
+      if (open_busy[i]) begin
+        busy_pick = i[ROW_W-1:0];
       end
     end
   end
 
-  assign place_row = head_fixed ? head_row : ((idle_rows != {ROWS{1'b0}}) ? idle_pick : open_pick);
-  assign place = head_valid && open_rows[place_row];
-  assign head_ready = place;
+  assign open_pick  = (open_idle != {ROWS{1'b0}}) ? idle_pick : busy_pick;
+  assign open_any   = (open_busy != {ROWS{1'b0}});
+  assign open_place = open_valid && open_any;
+  assign fixed_take = fixed_place;
+  assign open_take  = open_place;
 
   // FEEDER COMMANDS
   // The query gap of a bubble is written once to every row waiting for the
@@ -294,7 +343,7 @@ module hsl_seq_sched #(
       wire placed_here;
       wire picked_here;
 
-      assign placed_here = place && (place_row == r);
+      assign placed_here = (fixed_place && (fixed_row == r)) || (open_place && (open_pick == r));
       assign picked_here = pick_fire && (offer_pick == r);
 
       always @(posedge clk or negedge rst_n) begin
@@ -335,7 +384,7 @@ module hsl_seq_sched #(
 
       always @(posedge clk) begin
         if (placed_here) begin
-          row_item_q[r] <= head_item;
+          row_item_q[r] <= (fixed_place && (fixed_row == r)) ? fixed_item : open_item;
         end
       end
     end

@@ -543,6 +543,8 @@ module tb_hsl_seq #(
   bit executing;
   int items_checked = 0;
   int multicast_seen = 0;
+  int overtakes = 0;  // sequential items handed over while an older bubble path waited
+  int placed_past_bubble = 0;  // placements made while a bubble path waited for its row
 
   int last_load_parity = 0;
   bit debug = $test$plusargs("debug");
@@ -692,7 +694,7 @@ module tb_hsl_seq #(
     job_spec job = job_of_slot(int'(cur_xcmd[4:3]));
     tile_spec tile = tile_of(job, int'(cur_xcmd[20:5]));
     int parity = int'(cur_xcmd[3+239]);
-    int count = edit ? 7 : $urandom_range(6, 2);
+    int count = edit ? 11 : $urandom_range(6, 2);
     int ir_base = half_base(job.banks, 1, parity, GLB_ROW_W);
     longint seq_area = job.bin_addr + 64;
     int bubble_q_start = $urandom_range(int'(tile.query_len) - 1, 0);
@@ -704,7 +706,7 @@ module tb_hsl_seq #(
       bit use_path;
       e.id   = next_item_id++;
       e.edit = edit;
-      if (edit && k < 5) begin
+      if (edit && k < 8) begin
         e.first_row = (ROWS > 1) ? 1 : 0;
         e.rows = (ROWS > 2) ? 3 : 1;
         e.rank = k;
@@ -1029,6 +1031,8 @@ module tb_hsl_seq #(
       if (vif.seq_pea_item_valid[r] && vif.pea_seq_item_ready[r]) take_item(r);
     end
     if ($countones(vif.seq_pea_sbuf_we) > 1) multicast_seen++;
+    if (dut.u_sched.open_place && dut.u_sched.fixed_valid && !dut.u_sched.fixed_place)
+      placed_past_bubble++;
 
     // mode switch figure
     if ((pea_cmd_fire || (vif.seq_pea_item_valid & vif.pea_seq_item_ready) != 0)) begin
@@ -1058,6 +1062,14 @@ module tb_hsl_seq #(
       return;
     end
     e = expects[id];
+    if (e.edit && e.rows == 0) begin
+      foreach (expects[older]) begin
+        if (older < id && expects[older].edit && expects[older].rows != 0) begin
+          overtakes++;
+          break;
+        end
+      end
+    end
     if (e.edit && e.rows != 0 && r != (e.first_row + (e.rank % e.rows)) % ROWS) begin
       $display("FAIL: bubble item %0d rank %0d on row %0d", id, e.rank, r);
       errors++;
@@ -1643,6 +1655,11 @@ module tb_hsl_seq #(
     end
     if (overlap_seen == 0) begin
       $display("FAIL: no load overlapped Execute");
+      errors++;
+    end
+    if (overtakes == 0 || placed_past_bubble == 0) begin
+      $display("FAIL: no sequential item passed a waiting bubble path (%0d handed, %0d placed)",
+               overtakes, placed_past_bubble);
       errors++;
     end
     if (switch_exact < 10 || items_checked < 50 || multicast_seen == 0) begin
