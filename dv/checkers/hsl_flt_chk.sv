@@ -75,6 +75,7 @@ module hsl_flt_chk (
   localparam logic [2:0] OP_LC = 3'd0;
   localparam logic [2:0] OP_ALIGN = 3'd3;
   localparam logic [2:0] OP_WRITEBACK = 3'd4;
+  localparam logic [2:0] OP_RELEASE = 3'd5;
 
   // HANDSHAKES OUT
   a_item_hold :
@@ -187,10 +188,11 @@ module hsl_flt_chk (
   a_exec_state :
   assert property (@(posedge clk) disable iff (!rst_n) !(exec_busy_q && exec_done_q));
 
+  // RELEASE alone may arrive while ALIGN runs.
   a_exec_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_flt_cmd_valid && flt_seq_cmd_ready && seq_xcmd[2:0] != OP_WRITEBACK |->
-      !exec_busy_q && !exec_done_q);
+      (!exec_busy_q || seq_xcmd[2:0] == OP_RELEASE) && !exec_done_q);
 
   a_done_op :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,7 +200,7 @@ module hsl_flt_chk (
 
   a_done_op_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_seq_done_valid |-> flt_seq_done_op <= OP_WRITEBACK);
+      flt_seq_done_valid |-> flt_seq_done_op <= OP_RELEASE);
 
   a_mapq_range :
   assert property (@(posedge clk) disable iff (!rst_n) align_done |-> mapq <= 8'd60);

@@ -9,6 +9,7 @@ rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_mapq.v
 rtl/flt/hsl_flt_runs.v
+rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_align.v
 rtl/flt/hsl_flt_wb.v
 rtl/flt/hsl_flt.v

@@ -104,6 +104,8 @@ module hsl_flt #(
   reg                              exec_done_q;
   reg  [             HSL_OP_W-1:0] exec_op_q;
   reg                              wb_done_q;
+  reg                              release_q;
+  reg                              release_answer_q;  // ALIGN is answered first, then RELEASE
 
   assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
   assign cmd_tctx = seq_xcmd[HSL_XCMD_TCTX_LSB+:HSL_TCTX_W];
@@ -114,7 +116,11 @@ module hsl_flt #(
 
   // Writeback has its own engine, so the next tile's chaining can start
   // while a record is still being written.
-  assign flt_seq_cmd_ready = cmd_wb ? (wb_idle && !wb_done_q) : (!exec_busy_q && !exec_done_q);
+  // RELEASE is also taken while ALIGN runs, which ends the tile's alignment.
+  assign flt_seq_cmd_ready = cmd_wb ? (wb_idle && !wb_done_q) :
+      (cmd_op == HSL_OP_RELEASE) ? (!exec_done_q && !release_answer_q &&
+                                    (!exec_busy_q || (exec_op_q == HSL_OP_ALIGN))) :
+      (!exec_busy_q && !exec_done_q);
   assign cmd_take = seq_flt_cmd_valid && flt_seq_cmd_ready;
 
   wire take_lc;
@@ -123,13 +129,30 @@ module hsl_flt #(
   wire take_align;
   wire take_other;
   wire take_wb;
+  wire take_release;
 
-  assign take_lc    = cmd_take && (cmd_op == HSL_OP_LC);
-  assign take_edit  = cmd_take && (cmd_op == HSL_OP_EDIT);
-  assign take_gc    = cmd_take && (cmd_op == HSL_OP_GC);
+  assign take_lc = cmd_take && (cmd_op == HSL_OP_LC);
+  assign take_edit = cmd_take && (cmd_op == HSL_OP_EDIT);
+  assign take_gc = cmd_take && (cmd_op == HSL_OP_GC);
   assign take_align = cmd_take && (cmd_op == HSL_OP_ALIGN);
-  assign take_wb    = cmd_take && cmd_wb;
-  assign take_other = cmd_take && !take_lc && !take_edit && !take_gc && !take_align && !take_wb;
+  assign take_wb = cmd_take && cmd_wb;
+  assign take_release = cmd_take && (cmd_op == HSL_OP_RELEASE);
+  assign take_other = cmd_take && !take_lc && !take_edit && !take_gc && !take_align && !take_wb &&
+      !take_release;
+
+  // TILE RELEASE
+  // After RELEASE the alignment of the tile stops at the next item boundary,
+  // and runs and penalties are dropped until the next ALIGN, because
+  // traceback still sends those of items already on the rows.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else if (take_align) begin
+      release_q <= 1'b0;
+    end else if (take_release) begin
+      release_q <= 1'b1;
+    end
+  end
 
   // TILE OF THE EXECUTE PHASE
   reg  [      HSL_TCTX_W-1:0] tctx_q;
@@ -311,6 +334,8 @@ module hsl_flt #(
   wire                   gc_done;
   wire [HSL_SCORE_W-1:0] best_score;
   wire [           11:0] best_index;
+  wire                   second_valid;
+  wire [HSL_SCORE_W-1:0] second_best;
 
   hsl_flt_gc u_gc (
       .clk              (clk),
@@ -324,6 +349,8 @@ module hsl_flt #(
       .done             (gc_done),
       .best_score       (best_score),
       .best_index       (best_index),
+      .second_valid     (second_valid),
+      .second_score     (second_best),
       .flt_pea_gc_valid (flt_pea_gc_valid),
       .pea_flt_gc_ready (pea_flt_gc_ready),
       .flt_pea_gc       (flt_pea_gc),
@@ -376,12 +403,15 @@ module hsl_flt #(
       .chain_count  (chain_count),
       .best_score   (best_score),
       .best_index   (best_index),
+      .second_valid (second_valid),
+      .second_in    (second_best),
       .link_base    (ir_base),
       .chain_base   (chain_base),
       .region_top   (region_top),
       .topo_base    (tctx_q[HSL_TCTX_TOPO_BASE_LSB+:GA]),
       .slot         (tctx_q[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]),
       .parity       (tctx_q[HSL_TCTX_PARITY_BIT]),
+      .release_tile (release_q),
       .done         (align_done),
       .unmapped     (unmapped),
       .no_second    (no_second),
@@ -427,6 +457,7 @@ module hsl_flt #(
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (start_align_q),
+      .discard          (release_q),
       .start            (runs_start),
       .start_addr       (runs_addr),
       .start_word       (runs_word),
@@ -548,15 +579,18 @@ module hsl_flt #(
     if (!rst_n) begin
       exec_busy_q <= 1'b0;
       exec_done_q <= 1'b0;
-      exec_op_q   <= HSL_OP_LC;
-      wb_done_q   <= 1'b0;
+      exec_op_q <= HSL_OP_LC;
+      wb_done_q <= 1'b0;
+      release_answer_q <= 1'b0;
     end else begin
       if (take_lc || take_edit || take_gc || take_align) begin
         exec_busy_q <= 1'b1;
         exec_op_q   <= cmd_op;
-      end else if (take_other) begin
+      end else if (take_other || (take_release && !exec_busy_q)) begin
         exec_done_q <= 1'b1;
         exec_op_q   <= cmd_op;
+      end else if (take_release) begin
+        release_answer_q <= 1'b1;
       end
       if (exec_done) begin
         exec_busy_q <= 1'b0;
@@ -564,6 +598,11 @@ module hsl_flt #(
       end
       if (flt_seq_done_valid && seq_flt_done_ready && exec_done_q) begin
         exec_done_q <= 1'b0;
+        if (release_answer_q) begin
+          release_answer_q <= 1'b0;
+          exec_done_q      <= 1'b1;
+          exec_op_q        <= HSL_OP_RELEASE;
+        end
       end
       if (wb_done) begin
         wb_done_q <= 1'b1;

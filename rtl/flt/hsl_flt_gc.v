@@ -13,6 +13,8 @@ module hsl_flt_gc (
     output wire        done,
     output reg  [23:0] best_score,
     output reg  [11:0] best_index,
+    output wire        second_valid,
+    output wire [23:0] second_score,
 
     // ITEMS AND RESULTS
     output wire         flt_pea_gc_valid,
@@ -280,7 +282,12 @@ module hsl_flt_gc (
   // BEST CHAIN
   // Results come in chain order, so a strictly larger score keeps the
   // lowest index on a tie.
-  reg best_valid_q;
+  reg  best_valid_q;
+  wire gcr_take;
+  wire new_best;
+
+  assign gcr_take = gcr_here && flt_pea_gcr_ready && !pend_marker;
+  assign new_best = !best_valid_q || ($signed(gcr_score) > $signed(best_score));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,7 +305,7 @@ module hsl_flt_gc (
         received_q   <= 13'd0;
       end else if (gcr_here && flt_pea_gcr_ready) begin
         received_q <= received_q + 13'd1;
-        if (!pend_marker && (!best_valid_q || ($signed(gcr_score) > $signed(best_score)))) begin
+        if (gcr_take && new_best) begin
           best_valid_q <= 1'b1;
           best_score   <= gcr_score;
           best_index   <= gcr_index;
@@ -309,6 +316,99 @@ module hsl_flt_gc (
       end
     end
   end
+
+  // SECOND-BEST SCORE
+  // For each chain b, off(b) is the best g among chains up to b that are not
+  // on b's own graph chain. With a = gpred(b), off(b) = max(off(a), g of the
+  // chains between a and b), and a is at most K_gc chains back, so a window
+  // of the last K_gc chains is enough. Without a predecessor, off(b) is the
+  // best g of all earlier chains. The second-best score is then the larger of
+  // off(best) and the best g after the best chain, and no scan of the chain
+  // table is needed.
+  reg  [            SLOTS-1:0] win_off_valid_q;  // slot j holds off() of chain b-1-j
+  reg  [SLOTS*HSL_SCORE_W-1:0] win_off_q;
+  reg  [            SLOTS-1:0] span_valid_q;  // slot j holds the best g of slots 0 to j-1
+  reg  [SLOTS*HSL_SCORE_W-1:0] span_q;
+  reg                          prefix_valid_q;
+  reg  [      HSL_SCORE_W-1:0] prefix_q;
+  reg                          best_off_valid_q;
+  reg  [      HSL_SCORE_W-1:0] best_off_q;
+  reg                          after_valid_q;
+  reg  [      HSL_SCORE_W-1:0] after_q;
+
+  wire                         from_valid;
+  wire [      HSL_SCORE_W-1:0] from_off;
+  wire                         gap_valid;
+  wire [      HSL_SCORE_W-1:0] gap_best;
+  wire                         off_valid;
+  wire [      HSL_SCORE_W-1:0] off_now;
+
+  assign from_valid = gcr_pred_valid ? win_off_valid_q[gcr_pred] : prefix_valid_q;
+  assign from_off   = gcr_pred_valid ? win_off_q[gcr_pred*HSL_SCORE_W+:HSL_SCORE_W] : prefix_q;
+  assign gap_valid  = gcr_pred_valid && span_valid_q[gcr_pred];
+  assign gap_best   = span_q[gcr_pred*HSL_SCORE_W+:HSL_SCORE_W];
+  assign off_valid  = from_valid || gap_valid;
+
+  integer j;
+
+  function [HSL_SCORE_W-1:0] larger;
+    input [HSL_SCORE_W-1:0] left;
+    input [HSL_SCORE_W-1:0] right;
+    begin
+      larger = ($signed(left) > $signed(right)) ? left : right;
+    end
+  endfunction
+
+  assign off_now = !gap_valid ? from_off : !from_valid ? gap_best : larger(gap_best, from_off);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_off_valid_q  <= {SLOTS{1'b0}};
+      win_off_q        <= {(SLOTS * HSL_SCORE_W) {1'b0}};
+      span_valid_q     <= {SLOTS{1'b0}};
+      span_q           <= {(SLOTS * HSL_SCORE_W) {1'b0}};
+      prefix_valid_q   <= 1'b0;
+      prefix_q         <= {HSL_SCORE_W{1'b0}};
+      best_off_valid_q <= 1'b0;
+      best_off_q       <= {HSL_SCORE_W{1'b0}};
+      after_valid_q    <= 1'b0;
+      after_q          <= {HSL_SCORE_W{1'b0}};
+    end else if (start) begin
+      win_off_valid_q  <= {SLOTS{1'b0}};
+      span_valid_q     <= {SLOTS{1'b0}};
+      prefix_valid_q   <= 1'b0;
+      best_off_valid_q <= 1'b0;
+      after_valid_q    <= 1'b0;
+    end else if (gcr_take) begin
+      // shift the window by one chain
+      win_off_valid_q <= {win_off_valid_q[SLOTS-2:0], off_valid};
+      win_off_q <= {win_off_q[(SLOTS-1)*HSL_SCORE_W-1:0], off_now};
+      span_valid_q[0] <= 1'b0;
+      for (j = 1; j < SLOTS; j = j + 1) begin
+        span_valid_q[j] <= 1'b1;
+        span_q[j*HSL_SCORE_W+:HSL_SCORE_W] <= !span_valid_q[j-1] ? gcr_score : larger(
+            span_q[(j-1)*HSL_SCORE_W+:HSL_SCORE_W], gcr_score
+        );
+      end
+      prefix_valid_q <= 1'b1;
+      prefix_q <= prefix_valid_q ? larger(prefix_q, gcr_score) : gcr_score;
+
+      // best chain so far and the chains after it
+      if (new_best) begin
+        best_off_valid_q <= off_valid;
+        best_off_q       <= off_now;
+        after_valid_q    <= 1'b0;
+      end else begin
+        after_valid_q <= 1'b1;
+        after_q <= after_valid_q ? larger(after_q, gcr_score) : gcr_score;
+      end
+    end
+  end
+
+  assign second_valid = best_off_valid_q || after_valid_q;
+  assign second_score = !after_valid_q ? best_off_q : !best_off_valid_q ? after_q : larger(
+      after_q, best_off_q
+  );
 
   assign done = done_q;
 

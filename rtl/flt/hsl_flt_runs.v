@@ -5,6 +5,7 @@ module hsl_flt_runs (
 
     // TILE
     input  wire         clear,
+    input  wire         discard,
     input  wire         start,
     input  wire [ 15:0] start_addr,
     input  wire [255:0] start_word,
@@ -73,7 +74,7 @@ module hsl_flt_runs (
         push_next  = SK_RUN;
       end
       SK_RUN: begin
-        push = tbk_flt_run_valid;
+        push = tbk_flt_run_valid && !discard;
         push_entry = {
           tbk_flt_run[HSL_CRUN_LEN_LSB+:HSL_CIGAR_LEN_W],
           tbk_flt_run[HSL_CRUN_OP_LSB+:HSL_CIGAR_OP_W]
@@ -118,7 +119,7 @@ module hsl_flt_runs (
       end
       case (state_q)
         SK_IDLE: begin
-          if (start) begin
+          if (start && !discard) begin
             addr_q        <= start_addr;
             word_q        <= start_word;
             fill_q        <= {1'b0, start_fill};
@@ -130,7 +131,9 @@ module hsl_flt_runs (
           end
         end
         SK_LEAD, SK_RUN, SK_TRAIL: begin
-          if (push) begin
+          if (discard) begin
+            state_q <= SK_IDLE;
+          end else if (push) begin
             word_q    <= word_next;
             fill_q    <= fill_q + 4'd1;
             run_count <= run_count + 32'd1;
@@ -145,7 +148,9 @@ module hsl_flt_runs (
           end
         end
         SK_FLUSH: begin
-          if (fill_q != 4'd0) begin
+          if (discard) begin
+            state_q <= SK_IDLE;
+          end else if (fill_q != 4'd0) begin
             return_q <= SK_DONE;
             state_q  <= SK_WRITE;
           end else begin
@@ -168,7 +173,10 @@ module hsl_flt_runs (
     end
   end
 
-  assign flt_tbk_run_ready = (state_q == SK_RUN);
+  // A released tile's runs are taken and dropped. A word write already
+  // requested completes first, because the buffer port keeps a request until
+  // its grant.
+  assign flt_tbk_run_ready = (state_q == SK_RUN) || discard;
   assign glb_req = (state_q == SK_WRITE) && (addr_q < limit_q);
   assign glb_addr = addr_q;
   assign glb_wdata = word_q;

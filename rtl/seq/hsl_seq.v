@@ -282,6 +282,7 @@ module hsl_seq #(
   wire                      item_grant;
   wire                      item_pending;
   wire                      item_issue;
+  wire                      items_idle;
   wire                      stall_gpf_wait;
   wire                      stall_mode;
 
@@ -332,6 +333,7 @@ module hsl_seq #(
       .item_grant           (item_grant),
       .item_pending         (item_pending),
       .item_issue           (item_issue),
+      .items_idle           (items_idle),
       .stall_gpf_wait       (stall_gpf_wait),
       .stall_mode           (stall_mode)
   );
@@ -385,7 +387,8 @@ module hsl_seq #(
       .query_done_rows   (query_done_rows),
       .path_done_valid   (path_done_valid),
       .path_done_rows    (path_done_rows),
-      .stall_spad        (stall_spad)
+      .stall_spad        (stall_spad),
+      .idle              (items_idle)
   );
 
   // FEEDER

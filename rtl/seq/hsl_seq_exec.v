@@ -57,6 +57,7 @@ module hsl_seq_exec (
     output wire       item_grant,
     input  wire       item_pending,
     input  wire       item_issue,
+    input  wire       items_idle,
 
     output wire stall_gpf_wait,
     output wire stall_mode
@@ -80,6 +81,8 @@ module hsl_seq_exec (
   localparam [3:0] ST_RELEASE_WAIT = 4'd10;
   localparam [3:0] ST_WRITEBACK = 4'd11;
   localparam [3:0] ST_END = 4'd12;
+  localparam [3:0] ST_RELEASE_FLT = 4'd13;
+  localparam [3:0] ST_RELEASE_TBK = 4'd14;
 
   // UNIT MASKS
   localparam integer UNIT_PEA = 0;
@@ -99,6 +102,7 @@ module hsl_seq_exec (
   reg  [           1:0] ir_busy_q;
   reg  [           1:0] wb_parity_q;
   reg  [           1:0] wb_count_q;
+  reg                   flt_released_q;
 
   wire                  bus_free;
   wire [           3:0] cmd_fire;
@@ -123,11 +127,13 @@ module hsl_seq_exec (
   wire pea_done_gc;
   wire flt_done_wb;
   wire flt_done_exec;
+  wire flt_done_release;
 
   assign pea_done_lc = pea_seq_done_valid && (pea_seq_done_op == HSL_OP_LC);
   assign pea_done_gc = pea_seq_done_valid && (pea_seq_done_op == HSL_OP_GC);
   assign flt_done_wb = flt_seq_done_valid && (flt_seq_done_op == HSL_OP_WRITEBACK);
   assign flt_done_exec = flt_seq_done_valid && (flt_seq_done_op != HSL_OP_WRITEBACK);
+  assign flt_done_release = flt_seq_done_valid && (flt_seq_done_op == HSL_OP_RELEASE);
 
   assign seq_pea_done_ready = 1'b1;
   assign seq_gpf_done_ready = 1'b1;
@@ -285,9 +291,28 @@ module hsl_seq_exec (
       ST_ALIGN_WAIT: begin
         if (got_now[UNIT_FLT] && got_now[UNIT_TBK]) begin
           state_next = killed ? ST_RELEASE : ST_WRITEBACK;
+        end else if (killed && got_now[UNIT_TBK]) begin
+          state_next = ST_RELEASE;
         end
       end
+
+      // The filter is released first, so that it stops making items. The
+      // rows then take the items still queued, and traceback frees those
+      // after its own RELEASE.
       ST_RELEASE: begin
+        if (bus_free) begin
+          issue       = 1'b1;
+          issue_units = 4'b0100;
+          issue_op    = HSL_OP_RELEASE;
+          state_next  = ST_RELEASE_FLT;
+        end
+      end
+      ST_RELEASE_FLT: begin
+        if (flt_released_q && items_idle) begin
+          state_next = ST_RELEASE_TBK;
+        end
+      end
+      ST_RELEASE_TBK: begin
         if (bus_free) begin
           issue       = 1'b1;
           issue_units = 4'b1000;
@@ -345,18 +370,25 @@ module hsl_seq_exec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      tctx_q        <= {HSL_TCTX_W{1'b0}};
-      anchor_held_q <= 1'b0;
-      seq_held_q    <= 1'b0;
-      cmd_valid_q   <= 4'd0;
-      xcmd_q        <= {HSL_XCMD_W{1'b0}};
-      got_q         <= 4'd0;
-      ir_busy_q     <= 2'b00;
-      wb_parity_q   <= 2'b00;
-      wb_count_q    <= 2'd0;
+      state_q        <= ST_IDLE;
+      tctx_q         <= {HSL_TCTX_W{1'b0}};
+      anchor_held_q  <= 1'b0;
+      seq_held_q     <= 1'b0;
+      cmd_valid_q    <= 4'd0;
+      xcmd_q         <= {HSL_XCMD_W{1'b0}};
+      got_q          <= 4'd0;
+      ir_busy_q      <= 2'b00;
+      wb_parity_q    <= 2'b00;
+      wb_count_q     <= 2'd0;
+      flt_released_q <= 1'b0;
     end else begin
       state_q <= state_next;
+
+      if (issue) begin
+        flt_released_q <= 1'b0;
+      end else if (flt_done_release) begin
+        flt_released_q <= 1'b1;
+      end
 
       if (take && !ready_killed && !ready_header_only) begin
         tctx_q        <= start_tctx;

@@ -39,7 +39,8 @@ module hsl_seq_sched #(
     input  wire            path_done_valid,
     input  wire [ROWS-1:0] path_done_rows,
 
-    output wire stall_spad
+    output wire stall_spad,
+    output wire idle
 );
 
   `include "hsl_defs.vh"
@@ -391,5 +392,9 @@ module hsl_seq_sched #(
   endgenerate
 
   assign stall_spad = |(loaded & ~pea_seq_row_busy & ~pea_seq_item_ready);
+
+  // Every item taken from the filter has been handed to a row.
+  assign idle = !in_valid && !fixed_valid && !open_valid && (pend_q == {ROWS{1'b0}}) &&
+      (offer_q == {ROWS{1'b0}});
 
 endmodule

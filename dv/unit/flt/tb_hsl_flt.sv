@@ -378,6 +378,65 @@ module tb_hsl_flt #(
     run_writeback(c);
   endtask
 
+  // RELEASE in the middle of ALIGN: the filter answers ALIGN and then
+  // RELEASE, makes at most the item on offer, drops the runs and penalties
+  // still coming, and writes no record for the tile.
+  task automatic run_released_tile(flt_case c, int items_before);
+    int waited;
+    int items_at_release;
+    int before_pos;
+    wait_until_free(c.parity);
+    cmd_job_ctx[c.slot*HSL_JCTX_W+:HSL_JCTX_W] = c.job();
+    buffer.load(c);
+    env.exec = c;
+    gpf.start(c);
+    pea.start_lc(c);
+    issue(HSL_OP_LC, c);
+    while (!pea.lc_idle()) step();
+    wait_exec(HSL_OP_LC, c, "LC");
+    while (!gpf.done()) step();
+    sink.start_edit(c);
+    issue(HSL_OP_EDIT, c);
+    wait_exec(HSL_OP_EDIT, c, "EDIT");
+    pea.start_gc();
+    issue(HSL_OP_GC, c);
+    wait_exec(HSL_OP_GC, c, "GC");
+    sink.start_align();
+    issue(HSL_OP_ALIGN, c);
+    waited = 0;
+    while (sink.align_pos < items_before) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: only %0d items before RELEASE", c.name, sink.align_pos);
+        $finish;
+      end
+      step();
+    end
+    before_pos = sink.align_pos;
+    issue(HSL_OP_RELEASE, c);
+    items_at_release = sink.align_pos;
+    wait_exec(HSL_OP_ALIGN, c, "ALIGN after RELEASE");
+    wait_exec(HSL_OP_RELEASE, c, "RELEASE");
+    if (sink.align_pos > items_at_release + 1)
+      flt_log::error($sformatf("%s: %0d items after RELEASE", c.name,
+                               sink.align_pos - items_at_release));
+    // traceback drops the run it holds back when it is released itself
+    tbk.holding = 0;
+    waited = 0;
+    while (!tbk.idle()) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: runs of a released tile never taken", c.name);
+        $finish;
+      end
+      step();
+    end
+    repeat (50) step();
+    if (sink.align_pos > items_at_release + 1)
+      flt_log::error($sformatf("%s: items made after RELEASE was answered", c.name));
+    env.exec = null;
+    env.released_tiles++;
+    $display("%s: released after %0d of %0d items", c.name, before_pos, c.rec.items.size());
+  endtask
+
   task automatic drain();
     int waited = 0;
     while (env.writebacks.size() != 0) begin
@@ -790,6 +849,15 @@ module tb_hsl_flt #(
       if ($urandom_range(7) == 0) c.capacity = $urandom_range(8, 3);
       cases.push_back(c);
     end
+
+    // a tile released during ALIGN, and the next tile after it
+    for (int n = 0; n < 3; n++) begin
+      c = gen.make($sformatf("released_%0d", n), $urandom_range(6, 3), $urandom_range(50, 30));
+      c.compute();
+      if (c.is_unmapped || c.ir_overflow || c.rec.items.size() < 4) continue;
+      run_released_tile(c, $urandom_range(c.rec.items.size() - 2, 1));
+    end
+    if (env.released_tiles == 0) flt_log::error("no tile was released during ALIGN");
 
     foreach (cases[n]) begin
       cases[n].compute();

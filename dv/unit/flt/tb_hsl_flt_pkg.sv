@@ -669,6 +669,7 @@ package tb_hsl_flt_pkg;
     int bridge_items;
     int multi_chain_records;
     int second_scores;
+    int released_tiles;
     int dropped_chains;
     int overlapped_writebacks;
   endclass
