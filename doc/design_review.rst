@@ -104,9 +104,9 @@ The architecture was reviewed before design work by reviewers who had no part in
      - ``gpf_bubble_paths``, ``top_bubble_k``, ``top_bubble_wide``
    * - SR-4
      - A repeat puts many invalid predecessors with equal scores in the RMQ range, the tree returns an invalid one and the valid older predecessor is never scored.
-     - medium
-     - None yet. The narrowing is a stated rule of the specification and the reference model follows it, so the chain scores stay bit-exact with the model. The loss against an unrestricted equation 1 is listed as a known weakness.
-     - ``model_lc`` (hidden predecessor), ``top_rmq_hidden``
+     - high
+     - The range maximum is only a bound. Every anchor's score is the maximum of equation 1 over the whole lookback, and when the bound could beat the window's result the far range is rescanned row by row in a lane of 16 scoring slots. The model scores the lookback exhaustively.
+     - ``rmq_small``, ``rmq_large``, ``pea_chain_small``, ``pea_chain_large`` (repeat tiles), ``model_lc`` (hidden predecessor), ``top_rmq_hidden``
    * - SR-5
      - Job A runs on image X, job B names the same image and split, and the host aborts A. The abort clears the half's tag, B's load was skipped, and B waits forever.
      - high
@@ -117,5 +117,3 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The specification sets a traceback rate budget: one walker per four rows and an in-order merger taking two CIGAR runs per cycle.
      - ``perf_rows``
-
-Findings judged not to be faults: the range query narrows far predecessors by raw score, ignoring validity and the transition term. This is a rule that the specification states and the reference model follows.

@@ -150,7 +150,23 @@ Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq
 Linear chaining and the range query
 -----------------------------------
 
-``hsl_pea`` sends every anchor's final score and state to ``hsl_rmq`` (update) and, for each anchor, a query with its index and the index of the first anchor on its vertex. ``hsl_rmq`` answers each query after a fixed latency (``HSL_RMQ_LATENCY`` in the unit) with the best anchor in the range of the specification. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor in the range is final when the query issues. A bound checker asserts this margin.
+``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
+
+Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the final scores of the last 1,024 anchors and answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, its largest score ``F_i``. It holds scores only, and no anchor state. The bound lane adds ``span_i << 4`` to form ``B_i``. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. A bound checker asserts this margin.
+
+Rescan decision. One stage before the last, the bound is compared with ``w'_i`` of the algorithm specification (the start score, the far window and the folded predecessors other than ``i-1`` and ``i-2``), both compares taken from registers of the stage before. When ``B_i`` is larger and the far range is not empty, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it.
+
+Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. A 64-entry row maximum in flops is restarted by each write to lane 0 and raised by the others. On a rescan the lane:
+
+1. compares every row maximum plus ``span_i << 4`` with ``w_i`` and keeps the rows that pass and hold a far index (a 64-bit row mask),
+2. reads one passing row per cycle from all 16 lane memories, lowest row first,
+3. scores the 16 predecessors in 16 slots of the five-stage arithmetic, masking indices outside the far range and invalid predecessors,
+4. adds ``f``, reduces the 16 sums in a tree keyed by score then index, and keeps the running best,
+5. after the last row, takes the far best if its score exceeds ``w_i``, reads its chain state from the state table and replaces the anchor's result.
+
+The row index of lane memory entries and the tie order come from the index alone, so the order in which rows are read does not matter. The cycle cost is given in the algorithm specification. The lane has its own 16 scoring slots beside the array rather than loading the array's slots, because the far store delivers 16 predecessors per cycle. Passing them through the R × 12 slots of the array would take as many cycles and a load path into every slot.
+
+Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 
 Path finder
 -----------
@@ -188,7 +204,7 @@ A tile's IR half is split in two. ``hsl_gpf`` writes path records into the upper
 
 The chain table and the pair list grow toward each other during LC, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
 
-A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter reads from the anchor half during LC, because the half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
+A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
 
 The chain word also carries, from GC onward, the graph chaining score, the predecessor slot, the bridge record address and distance of the winning pair, a successor slot and an on-best bit, both written while the best chain's back pointers are walked.
 

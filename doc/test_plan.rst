@@ -26,7 +26,7 @@ The model is tested on its own before it checks the design. These tests use hand
    * - test
      - what it checks
    * - ``model_lc``
-     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, the range candidate and a valid predecessor hidden by the range maximum, and 20,000 random transitions within the 0.0525 bound of double precision
+     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, a far predecessor that wins and a valid far predecessor behind an invalid one with a higher score, the exhaustive lookback against a sum over every predecessor, and 20,000 random transitions within the 0.0525 bound of double precision
    * - ``model_gpf``
      - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, and 400 random small DAGs against the exhaustive enumerator
    * - ``model_align``
@@ -132,12 +132,12 @@ Measurements
    * - ``unit_pea_row``
      - cycles per pass of a row (one pass per 4 cycles)
    * - ``unit_rmq``
-     - one update and one query per cycle, results against a brute-force range maximum, and the window margin assertion
+     - one update and one query per cycle, range maxima and empty ranges against a brute-force maximum, and the window margin assertion
 
 Cover points
 ------------
 
-* anchor candidates: start wins, window predecessor wins, range candidate wins, range candidate invalid, tie between start and predecessor, tie between two predecessors, saturated sum
+* anchor candidates: start wins, window predecessor wins, far predecessor wins after a rescan, rescan with no passing row, far predecessor invalid, tie between start and predecessor, tie between two predecessors, tie between the window and a far predecessor, saturated sum
 * log2 table: every ``e`` from 0 to 16 and both table halves
 * pairs: 0, 1, 2 to 4 paths, listed bubble, bubble of more than R paths, zero-length allele as bridge, truncation by heap, by node store and by path length, threshold reached before k paths
 * bridges: chosen by edit distance, by distance, by rank, every path overflowed
@@ -194,7 +194,7 @@ Review cases
    * - bubble alleles beyond k
      - ``top_bubble_k``, ``top_bubble_wide`` and ``model_record`` (listed paths)
    * - RMQ hiding a valid predecessor
-     - ``top_rmq_hidden`` and ``model_lc``
+     - ``top_rmq_hidden``, ``model_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles)
    * - abort hanging the next same-image job
      - ``top_abort`` (abort during the last tile, then a job naming the same image)
    * - traceback rate
