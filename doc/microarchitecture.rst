@@ -154,7 +154,7 @@ Linear chaining and the range query
 
 Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the final scores of the last 1,024 anchors and answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, its largest score ``F_i``. It holds scores only, and no anchor state. The bound lane adds ``span_i << 4`` to form ``B_i``. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. A bound checker asserts this margin.
 
-Rescan decision. One stage before the last, the bound is compared with ``w'_i`` of the algorithm specification (the start score, the far window and the folded predecessors other than ``i-1`` and ``i-2``), both compares taken from registers of the stage before. When ``B_i`` is larger and the far range is not empty, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it.
+Rescan decision. One stage before the last, the bound is compared with ``w'_i`` of the algorithm specification (the start score, the far window and the folded predecessors other than ``i-1`` and ``i-2``), both compares taken from registers of the stage before. When ``B_i`` is larger and the far range is not empty, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile waits in the same way. Graph chaining items never start a rescan.
 
 Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. A 64-entry row maximum in flops is restarted by each write to lane 0 and raised by the others. On a rescan the lane:
 
