@@ -54,6 +54,7 @@ module hsl_pea_chain #(
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_chain.vh"
 
   // PIPELINE PLAN
   // An anchor is taken into the entry slot one cycle before stage 0, so that
@@ -73,44 +74,17 @@ module hsl_pea_chain #(
   localparam integer RMQ_LATENCY = HSL_RMQ_LATENCY;
   localparam integer RMQ_STAGE = RMQ_LATENCY + 1;
   localparam integer FINAL = RMQ_STAGE + 7;
-  localparam integer MERGE = FINAL - 1;
   localparam integer FOLD_FIRST = 7;
   localparam integer NEAR = FINAL - FOLD_FIRST + 1;
   localparam integer FAR = WINDOW - NEAR;
   localparam integer TREE_LEVELS = $clog2(FAR);
   localparam integer PICK = FOLD_FIRST + TREE_LEVELS;
-  localparam integer HIST = FAR + TREE_LEVELS + 1;
   localparam integer GC_SLOTS = HSL_KGC_MAX;
   localparam integer LANES = HSL_PE_PER_ROW;
   localparam integer DRAIN_W = 5;
   localparam integer DRAIN_COUNT = FINAL + 1;
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN_COUNT[DRAIN_W-1:0];
-  localparam integer PICK_OFFSET = TREE_LEVELS + 1;
   localparam [23:0] SCORE_MAX = 24'h7F_FFFF;
-
-  // OPERATION FIELDS
-  localparam integer OP_GC = 0;
-  localparam integer OP_LAST = 1;
-  localparam integer OP_START_MAX = 2;
-  localparam integer OP_INDEX = 3;
-  localparam integer OP_VERTEX = 15;
-  localparam integer OP_R_END = 31;
-  localparam integer OP_Q_END = 47;
-  localparam integer OP_SPAN = 79;
-  localparam integer OP_START = 87;
-  localparam integer OP_Q_START = 111;
-  localparam integer OP_R_START = 143;
-  localparam integer OP_W = 159;
-
-  // CHAIN STATE, WINNER AND HISTORY FIELDS
-  localparam integer CST_W = 73;  // chain start, count, q_start, r_start as in HSL_AST
-  localparam integer CST_COUNT = 12;
-  localparam integer WIN_SCORE = 0;
-  localparam integer WIN_PRED_VALID = 24;
-  localparam integer WIN_PRED = 25;
-  localparam integer WIN_STATE = 37;
-  localparam integer WIN_W = WIN_STATE + CST_W;
-  localparam integer HIST_W = 24 + CST_W;
 
   // CONTROL STATES
   localparam [2:0] ST_IDLE = 3'd0;
@@ -123,15 +97,6 @@ module hsl_pea_chain #(
 
   genvar lane;
   genvar stage;
-
-  // Chain state of an anchor that takes the given predecessor.
-  function [CST_W-1:0] extend;
-    input [CST_W-1:0] pred_state;
-    begin
-      extend = pred_state;
-      extend[CST_COUNT+:13] = pred_state[CST_COUNT+:13] + 13'd1;
-    end
-  endfunction
 
   // Graph chaining and linear chaining share the datapath, and the mode of
   // the array is set by the command's operation.
@@ -313,39 +278,39 @@ module hsl_pea_chain #(
   // anchor in the slot.
   reg                             slot_valid_q;
   reg                             slot_lc_q;
-  reg  [                OP_W-1:0] slot_op_q;
+  reg  [        HSL_CHN_OP_W-1:0] slot_op_q;
   reg  [                    11:0] slot_first_q;
   reg  [GC_SLOTS*HSL_GCAND_W-1:0] slot_cand_q;
   wire [                    15:0] in_vertex;
   wire [                    11:0] in_index;
   wire                            in_new_vertex;
   wire [                    11:0] in_first;
-  wire [                OP_W-1:0] lc_op;
-  wire [                OP_W-1:0] gc_op;
+  wire [        HSL_CHN_OP_W-1:0] lc_op;
+  wire [        HSL_CHN_OP_W-1:0] gc_op;
 
   assign in_vertex = feed_anchor[HSL_AN_VERTEX_LSB+:HSL_VERTEX_W];
   assign in_index = entered_q[11:0];
-  assign in_new_vertex = (entered_q == 13'd0) || (in_vertex != slot_op_q[OP_VERTEX+:16]);
+  assign in_new_vertex = (entered_q == 13'd0) || (in_vertex != slot_op_q[HSL_CHN_OP_VERTEX+:16]);
   assign in_first = in_new_vertex ? in_index : slot_first_q;
 
-  assign lc_op[OP_GC] = 1'b0;
-  assign lc_op[OP_LAST] = (entered_q + 13'd1 == anchors_q);
-  assign lc_op[OP_START_MAX] = 1'b0;
-  assign lc_op[OP_INDEX+:12] = in_index;
-  assign lc_op[OP_VERTEX+:16] = in_vertex;
-  assign lc_op[OP_R_END+:16] = feed_anchor[HSL_AN_R_END_LSB+:HSL_AN_R_END_W];
-  assign lc_op[OP_Q_END+:32] = feed_anchor[HSL_AN_Q_END_LSB+:HSL_QPOS_W];
-  assign lc_op[OP_SPAN+:8] = feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W];
-  assign lc_op[OP_START+:24] = {12'b0, feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W], 4'b0};
-  assign lc_op[OP_Q_START+:48] = 48'd0;
+  assign lc_op[HSL_CHN_OP_GC] = 1'b0;
+  assign lc_op[HSL_CHN_OP_LAST] = (entered_q + 13'd1 == anchors_q);
+  assign lc_op[HSL_CHN_OP_START_MAX] = 1'b0;
+  assign lc_op[HSL_CHN_OP_INDEX+:12] = in_index;
+  assign lc_op[HSL_CHN_OP_VERTEX+:16] = in_vertex;
+  assign lc_op[HSL_CHN_OP_R_END+:16] = feed_anchor[HSL_AN_R_END_LSB+:HSL_AN_R_END_W];
+  assign lc_op[HSL_CHN_OP_Q_END+:32] = feed_anchor[HSL_AN_Q_END_LSB+:HSL_QPOS_W];
+  assign lc_op[HSL_CHN_OP_SPAN+:8] = feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W];
+  assign lc_op[HSL_CHN_OP_START+:24] = {12'b0, feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W], 4'b0};
+  assign lc_op[HSL_CHN_OP_Q_START+:48] = 48'd0;
 
-  assign gc_op[OP_GC] = 1'b1;
-  assign gc_op[OP_LAST] = gc_item[HSL_GCI_LAST_BIT];
-  assign gc_op[OP_START_MAX] = (gc_item[HSL_GCI_SCORE_LSB+:24] == SCORE_MAX);
-  assign gc_op[OP_INDEX+:12] = gc_item[HSL_GCI_INDEX_LSB+:12];
-  assign gc_op[OP_VERTEX+:72] = 72'd0;
-  assign gc_op[OP_START+:24] = gc_item[HSL_GCI_SCORE_LSB+:24];
-  assign gc_op[OP_Q_START+:48] = 48'd0;
+  assign gc_op[HSL_CHN_OP_GC] = 1'b1;
+  assign gc_op[HSL_CHN_OP_LAST] = gc_item[HSL_GCI_LAST_BIT];
+  assign gc_op[HSL_CHN_OP_START_MAX] = (gc_item[HSL_GCI_SCORE_LSB+:24] == SCORE_MAX);
+  assign gc_op[HSL_CHN_OP_INDEX+:12] = gc_item[HSL_GCI_INDEX_LSB+:12];
+  assign gc_op[HSL_CHN_OP_VERTEX+:72] = 72'd0;
+  assign gc_op[HSL_CHN_OP_START+:24] = gc_item[HSL_GCI_SCORE_LSB+:24];
+  assign gc_op[HSL_CHN_OP_Q_START+:48] = 48'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +335,7 @@ module hsl_pea_chain #(
   // STAGE 0
   // The range query leaves as the anchor enters stage 0.
   reg                            op_valid_q[0:FINAL];
-  reg [                OP_W-1:0] op_q      [0:FINAL];
+  reg [        HSL_CHN_OP_W-1:0] op_q      [0:FINAL];
   reg [GC_SLOTS*HSL_GCAND_W-1:0] gc_cand_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -392,7 +357,7 @@ module hsl_pea_chain #(
 
   assign pea_rmq_clear     = start_q && (op_code_q == HSL_OP_LC);
   assign pea_rmq_qry_valid = slot_lc_q;
-  assign pea_rmq_qry_index = slot_op_q[OP_INDEX+:12];
+  assign pea_rmq_qry_index = slot_op_q[HSL_CHN_OP_INDEX+:12];
   assign pea_rmq_qry_first = slot_first_q;
   assign pea_prf_lc_anchor = slot_lc_q;
 
@@ -412,8 +377,8 @@ module hsl_pea_chain #(
         always @(posedge clk) begin
           if (advance_q) begin
             op_q[1] <= op_q[0];
-            op_q[1][OP_Q_START+:32] <= op_q[0][OP_Q_END+:32] - {24'b0, op_q[0][OP_SPAN+:8]};
-            op_q[1][OP_R_START+:16] <= op_q[0][OP_R_END+:16] - {8'b0, op_q[0][OP_SPAN+:8]};
+            op_q[1][HSL_CHN_OP_Q_START+:32] <= op_q[0][HSL_CHN_OP_Q_END+:32] - {24'b0, op_q[0][HSL_CHN_OP_SPAN+:8]};
+            op_q[1][HSL_CHN_OP_R_START+:16] <= op_q[0][HSL_CHN_OP_R_END+:16] - {8'b0, op_q[0][HSL_CHN_OP_SPAN+:8]};
           end
         end
       end else begin : g_carry
@@ -439,8 +404,10 @@ module hsl_pea_chain #(
   wire               lane_valid    [0:WINDOW-1];
   wire signed [25:0] lane_score    [0:WINDOW-1];
 
-  assign row_pred_valid[0] = op_valid_q[0] && !op_q[0][OP_GC];
-  assign row_pred[0] = {op_q[0][OP_Q_END+:32], op_q[0][OP_R_END+:16], op_q[0][OP_VERTEX+:16]};
+  assign row_pred_valid[0] = op_valid_q[0] && !op_q[0][HSL_CHN_OP_GC];
+  assign row_pred[0] = {
+    op_q[0][HSL_CHN_OP_Q_END+:32], op_q[0][HSL_CHN_OP_R_END+:16], op_q[0][HSL_CHN_OP_VERTEX+:16]
+  };
 
   genvar row;
 
@@ -484,12 +451,12 @@ module hsl_pea_chain #(
         row_gamma_q   <= gamma_q;
         row_max_gap_q <= max_gap_q;
         if (row_enter_q) begin
-          row_gc_q       <= slot_op_q[OP_GC];
-          row_vertex_q   <= slot_op_q[OP_VERTEX+:16];
-          row_r_end_q    <= slot_op_q[OP_R_END+:16];
-          row_q_end_q    <= slot_op_q[OP_Q_END+:32];
-          row_span_q[0]  <= slot_op_q[OP_SPAN+:8];
-          row_start_q[0] <= slot_op_q[OP_START+:24];
+          row_gc_q       <= slot_op_q[HSL_CHN_OP_GC];
+          row_vertex_q   <= slot_op_q[HSL_CHN_OP_VERTEX+:16];
+          row_r_end_q    <= slot_op_q[HSL_CHN_OP_R_END+:16];
+          row_q_end_q    <= slot_op_q[HSL_CHN_OP_Q_END+:32];
+          row_span_q[0]  <= slot_op_q[HSL_CHN_OP_SPAN+:8];
+          row_start_q[0] <= slot_op_q[HSL_CHN_OP_START+:24];
         end
         if (row_advance_q) begin
           row_span_q[1] <= row_span_q[0];
@@ -568,73 +535,14 @@ module hsl_pea_chain #(
     end
   endgenerate
 
-  // HISTORY
-  // hist_q[m] holds the score and chain state of the anchor that left stage
-  // FINAL m advances ago, and hist[0] is the final stage itself.
-  reg [WIN_W-1:0] final_q;
-  reg [HIST_W-1:0] hist_q[1:HIST-1];
-  wire [HIST_W-1:0] hist[0:HIST-1];
-
-  assign hist[0] = {final_q[WIN_STATE+:CST_W], final_q[WIN_SCORE+:24]};
-
-  generate
-    for (stage = 1; stage < HIST; stage = stage + 1) begin : g_hist
-      always @(posedge clk) begin
-        if (advance_hist_q) begin
-          hist_q[stage] <= hist[stage-1];
-        end
-      end
-      assign hist[stage] = hist_q[stage];
-    end
-  endgenerate
-
-  // FAR CANDIDATES
-  wire [      FAR-1:0] far_lane_valid;
-  wire [   FAR*26-1:0] far_lane_score;
-  wire [   FAR*24-1:0] far_hist_score;
-  wire [FAR*CST_W-1:0] far_pick_state;
-  wire                 window_valid;
-  wire [         23:0] window_score;
-  wire [         11:0] window_pred;
-  wire [    CST_W-1:0] window_state;
-
-  generate
-    for (lane = 0; lane < FAR; lane = lane + 1) begin : g_far_bus
-      assign far_lane_valid[lane] = lane_valid[NEAR+lane];
-      assign far_lane_score[lane*26+:26] = lane_score[NEAR+lane];
-      assign far_hist_score[lane*24+:24] = hist[lane][23:0];
-      assign far_pick_state[lane*CST_W+:CST_W] = hist[PICK_OFFSET+lane][HIST_W-1:24];
-    end
-  endgenerate
-
-  hsl_pea_chain_far #(
-      .FAR   (FAR),
-      .LEVELS(TREE_LEVELS),
-      .NEAR  (NEAR),
-      .DELAY (MERGE - PICK)
-  ) u_far (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .advance   (advance_far_q),
-      .lane_valid(far_lane_valid),
-      .lane_score(far_lane_score),
-      .hist_score(far_hist_score),
-      .pick_state(far_pick_state),
-      .pick_index(op_q[PICK-1][OP_INDEX+:12]),
-      .best_valid(window_valid),
-      .best_score(window_score),
-      .best_pred (window_pred),
-      .best_state(window_state)
-  );
-
   // RANGE CANDIDATE
-  wire             range_valid;
-  wire [     23:0] range_score;
-  wire [     11:0] range_pred;
-  wire [CST_W-1:0] range_state;
-  wire             res_take;
+  wire                     range_valid;
+  wire [             23:0] range_score;
+  wire [             11:0] range_pred;
+  wire [HSL_CHN_CST_W-1:0] range_state;
+  wire                     res_take;
 
-  assign res_take = advance_q && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][OP_GC];
+  assign res_take = advance_q && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][HSL_CHN_OP_GC];
 
   hsl_pea_chain_range u_range (
       .clk       (clk),
@@ -648,159 +556,60 @@ module hsl_pea_chain #(
       .res_score (rmq_pea_res_score),
       .res_state (rmq_pea_res_state),
       .take      (res_take),
-      .cur_vertex(op_q[RMQ_STAGE-1][OP_VERTEX+:16]),
-      .cur_r_end (op_q[RMQ_STAGE-1][OP_R_END+:16]),
-      .cur_q_end (op_q[RMQ_STAGE-1][OP_Q_END+:32]),
-      .cur_span  (op_q[RMQ_STAGE][OP_SPAN+:8]),
+      .cur_vertex(op_q[RMQ_STAGE-1][HSL_CHN_OP_VERTEX+:16]),
+      .cur_r_end (op_q[RMQ_STAGE-1][HSL_CHN_OP_R_END+:16]),
+      .cur_q_end (op_q[RMQ_STAGE-1][HSL_CHN_OP_Q_END+:32]),
+      .cur_span  (op_q[RMQ_STAGE][HSL_CHN_OP_SPAN+:8]),
       .cand_valid(range_valid),
       .cand_score(range_score),
       .cand_pred (range_pred),
       .cand_state(range_state)
   );
 
-  // FAR MERGE
-  // The window winner is nearer than the range candidate and wins a tie.
-  reg              far_best_valid_q;
-  reg  [WIN_W-1:0] far_best_q;
-  wire             take_window;
-
-  assign take_window = window_valid && (!range_valid || (window_score >= range_score));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      far_best_valid_q <= 1'b0;
-    end else if (advance_q) begin
-      far_best_valid_q <= window_valid || range_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance_q) begin
-      far_best_q <= take_window ? {extend(window_state), window_pred, 1'b1, window_score} :
-          {extend(range_state), range_pred, 1'b1, range_score};
-    end
-  end
-
-  // LATE FOLD
-  // Stage k adds the predecessor FINAL - k + 1 places ahead, which has just
-  // left stage FINAL, to its precomputed transition score. The first fold
-  // stage starts from the anchor's own start score.
-  wire [WIN_W-1:0] start_win;
-  wire [WIN_W-1:24] hist_win;
-  reg [WIN_W-1:0] fold_q[FOLD_FIRST:MERGE];
-
-  assign start_win[WIN_SCORE+:24] = op_q[FOLD_FIRST-1][OP_START+:24];
-  assign start_win[WIN_PRED_VALID] = 1'b0;
-  assign start_win[WIN_PRED+:12] = 12'd0;
-  assign start_win[WIN_STATE+:CST_W] = {
-    op_q[FOLD_FIRST-1][OP_R_START+:16],
-    op_q[FOLD_FIRST-1][OP_Q_START+:32],
-    13'd1,
-    op_q[FOLD_FIRST-1][OP_INDEX+:12]
-  };
-
-  assign hist_win[WIN_PRED_VALID] = 1'b1;
-  assign hist_win[WIN_PRED+:12] = op_q[FINAL][OP_INDEX+:12];
-  assign hist_win[WIN_STATE+:CST_W] = extend(final_q[WIN_STATE+:CST_W]);
+  // FOLD
+  wire [        WINDOW-1:0] fold_lane_valid;
+  wire [     WINDOW*26-1:0] fold_lane_score;
+  wire [FINAL-FOLD_FIRST:0] fold_start_max;
+  wire [ HSL_CHN_WIN_W-1:0] final_q;
 
   generate
-    for (stage = FOLD_FIRST; stage <= FINAL; stage = stage + 1) begin : g_fold
-      localparam integer LANE = FINAL - stage;  // distance LANE + 1
-      localparam integer DELAY = stage - 6;
-
-      // Transition score of the lane, delayed until its predecessor is final.
-      reg               near_valid_q[1:DELAY];
-      reg signed [25:0] near_score_q[1:DELAY];
-      genvar tap;
-
-      for (tap = 1; tap <= DELAY; tap = tap + 1) begin : g_tap
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            near_valid_q[tap] <= 1'b0;
-          end else if (advance_q) begin
-            if (tap == 1) near_valid_q[tap] <= lane_valid[LANE];
-            else near_valid_q[tap] <= near_valid_q[tap-1];
-          end
-        end
-
-        always @(posedge clk) begin
-          if (advance_q) begin
-            if (tap == 1) near_score_q[tap] <= lane_score[LANE];
-            else near_score_q[tap] <= near_score_q[tap-1];
-          end
-        end
-      end
-
-      wire [WIN_W-1:0] held;
-      wire             held_start_max;
-      wire             near_wins;
-      wire [     23:0] near_sum;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire             near_nonnegative;  // a winner is never below the start score
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire             near_take;
-      wire [WIN_W-1:0] near_win;
-
-      // A predecessor must beat the start score outright and wins a tie with
-      // any farther one. A graph chain's start score can sit at the
-      // saturation limit, where a saturated sum only ties it, so nothing may
-      // replace it there.
-      assign held = (stage == FOLD_FIRST) ? start_win : fold_q[stage-1];
-      assign held_start_max = op_q[stage-1][OP_START_MAX] && !held[WIN_PRED_VALID];
-
-      hsl_pea_chain_acs u_fold (
-          .held       (held[WIN_SCORE+:24]),
-          .strict     (!held[WIN_PRED_VALID]),
-          .pred_score (final_q[WIN_SCORE+:24]),
-          .link_score (near_score_q[DELAY]),
-          .wins       (near_wins),
-          .nonnegative(near_nonnegative),
-          .sum        (near_sum)
-      );
-
-      assign near_take = near_valid_q[DELAY] && near_wins && !held_start_max;
-      assign near_win  = {hist_win[WIN_W-1:24], near_sum};
-
-      if (stage < FINAL) begin : g_fold_stage
-        always @(posedge clk) begin
-          if (advance_q) begin
-            fold_q[stage] <= near_take ? near_win : held;
-          end
-        end
-      end else begin : g_final_stage
-        // The loop closes here: the nearest predecessor, the folded
-        // candidates and the far winner meet in one add-compare-select.
-        wire        near_beats_far;
-        wire        far_wins_held;
-        wire        take_near;
-        wire        take_far;
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire        unused_far_sign;  // only the compare is used
-        wire [23:0] unused_far_sum;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        hsl_pea_chain_acs u_near_far (
-            .held       (far_best_q[WIN_SCORE+:24]),
-            .strict     (1'b0),
-            .pred_score (final_q[WIN_SCORE+:24]),
-            .link_score (near_score_q[DELAY]),
-            .wins       (near_beats_far),
-            .nonnegative(unused_far_sign),
-            .sum        (unused_far_sum)
-        );
-
-        assign far_wins_held = far_best_valid_q && (far_best_q[WIN_SCORE+:24] > held[WIN_SCORE+:24]);
-        assign take_near = near_take && (!far_best_valid_q || near_beats_far);
-        assign take_far = !take_near && far_wins_held;
-
-        always @(posedge clk) begin
-          if (advance_q) begin
-            final_q <= take_near ? near_win : (take_far ? far_best_q : held);
-          end
-        end
-      end
+    for (lane = 0; lane < WINDOW; lane = lane + 1) begin : g_fold_bus
+      assign fold_lane_valid[lane] = lane_valid[lane];
+      assign fold_lane_score[lane*26+:26] = lane_score[lane];
+    end
+    for (stage = FOLD_FIRST; stage <= FINAL; stage = stage + 1) begin : g_start_max
+      assign fold_start_max[stage-FOLD_FIRST] = op_q[stage-1][HSL_CHN_OP_START_MAX];
     end
   endgenerate
+
+  hsl_pea_chain_fold #(
+      .WINDOW    (WINDOW),
+      .FINAL     (FINAL),
+      .FOLD_FIRST(FOLD_FIRST)
+  ) u_fold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance_q),
+      .advance_hist(advance_hist_q),
+      .advance_far(advance_far_q),
+      .lane_valid(fold_lane_valid),
+      .lane_score(fold_lane_score),
+      .start_score(op_q[FOLD_FIRST-1][HSL_CHN_OP_START+:24]),
+      .start_state({
+        op_q[FOLD_FIRST-1][HSL_CHN_OP_R_START+:16],
+        op_q[FOLD_FIRST-1][HSL_CHN_OP_Q_START+:32],
+        13'd1,
+        op_q[FOLD_FIRST-1][HSL_CHN_OP_INDEX+:12]
+      }),
+      .start_max(fold_start_max),
+      .pick_index(op_q[PICK-1][HSL_CHN_OP_INDEX+:12]),
+      .final_index(op_q[FINAL][HSL_CHN_OP_INDEX+:12]),
+      .range_valid(range_valid),
+      .range_score(range_score),
+      .range_pred(range_pred),
+      .range_state(range_state),
+      .final_win(final_q)
+  );
 
   // RESULTS
   reg  final_fresh_q;
@@ -814,13 +623,15 @@ module hsl_pea_chain #(
     end
   end
 
-  assign final_lc = final_fresh_q && !op_q[FINAL][OP_GC];
+  assign final_lc = final_fresh_q && !op_q[FINAL][HSL_CHN_OP_GC];
 
   assign pea_rmq_upd_valid = final_lc;
-  assign pea_rmq_upd_index = op_q[FINAL][OP_INDEX+:12];
-  assign pea_rmq_upd_score = final_q[WIN_SCORE+:24];
+  assign pea_rmq_upd_index = op_q[FINAL][HSL_CHN_OP_INDEX+:12];
+  assign pea_rmq_upd_score = final_q[HSL_CHN_WIN_SCORE+:24];
   assign pea_rmq_upd_state = {
-    final_q[WIN_STATE+:CST_W], op_q[FINAL][OP_Q_END+:32], op_q[FINAL][OP_R_END+:16]
+    final_q[HSL_CHN_WIN_STATE+:HSL_CHN_CST_W],
+    op_q[FINAL][HSL_CHN_OP_Q_END+:32],
+    op_q[FINAL][HSL_CHN_OP_R_END+:16]
   };
 
   hsl_pea_chain_out u_out (
@@ -833,18 +644,18 @@ module hsl_pea_chain #(
       .room_gc        (room_gc),
       .drained        (drained),
       .done_valid     (final_fresh_q),
-      .done_gc        (op_q[FINAL][OP_GC]),
-      .done_last      (op_q[FINAL][OP_LAST]),
-      .done_index     (op_q[FINAL][OP_INDEX+:12]),
-      .done_vertex    (op_q[FINAL][OP_VERTEX+:16]),
-      .done_r_end     (op_q[FINAL][OP_R_END+:16]),
-      .done_q_end     (op_q[FINAL][OP_Q_END+:32]),
-      .done_score     (final_q[WIN_SCORE+:24]),
-      .done_pred_valid(final_q[WIN_PRED_VALID]),
-      .done_pred      (final_q[WIN_PRED+:12]),
-      .done_count     (final_q[WIN_STATE+CST_COUNT+:13]),
-      .done_q_start   (final_q[WIN_STATE+CST_COUNT+13+:32]),
-      .done_r_start   (final_q[WIN_STATE+CST_COUNT+45+:16]),
+      .done_gc        (op_q[FINAL][HSL_CHN_OP_GC]),
+      .done_last      (op_q[FINAL][HSL_CHN_OP_LAST]),
+      .done_index     (op_q[FINAL][HSL_CHN_OP_INDEX+:12]),
+      .done_vertex    (op_q[FINAL][HSL_CHN_OP_VERTEX+:16]),
+      .done_r_end     (op_q[FINAL][HSL_CHN_OP_R_END+:16]),
+      .done_q_end     (op_q[FINAL][HSL_CHN_OP_Q_END+:32]),
+      .done_score     (final_q[HSL_CHN_WIN_SCORE+:24]),
+      .done_pred_valid(final_q[HSL_CHN_WIN_PRED_VALID]),
+      .done_pred      (final_q[HSL_CHN_WIN_PRED+:12]),
+      .done_count     (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_COUNT+:13]),
+      .done_q_start   (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_Q_START+:32]),
+      .done_r_start   (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_R_START+:16]),
       .flush          (state_q == ST_FLUSH && op_code_q == HSL_OP_LC),
       .anchor_valid   (pea_flt_anchor_valid),
       .anchor_ready   (flt_pea_anchor_ready),

@@ -6,4 +6,5 @@ rtl/pea/hsl_pea_chain_far.v
 rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_feed.v
 rtl/pea/hsl_pea_chain_out.v
+rtl/pea/hsl_pea_chain_fold.v
 rtl/pea/hsl_pea_chain.v

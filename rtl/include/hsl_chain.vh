@@ -1,0 +1,29 @@
+// Internal fields of the chaining datapath of hsl_pea.
+
+// OPERATION IN THE PIPELINE
+localparam integer HSL_CHN_OP_GC = 0;
+localparam integer HSL_CHN_OP_LAST = 1;
+localparam integer HSL_CHN_OP_START_MAX = 2;
+localparam integer HSL_CHN_OP_INDEX = 3;
+localparam integer HSL_CHN_OP_VERTEX = 15;
+localparam integer HSL_CHN_OP_R_END = 31;
+localparam integer HSL_CHN_OP_Q_END = 47;
+localparam integer HSL_CHN_OP_SPAN = 79;
+localparam integer HSL_CHN_OP_START = 87;
+localparam integer HSL_CHN_OP_Q_START = 111;
+localparam integer HSL_CHN_OP_R_START = 143;
+localparam integer HSL_CHN_OP_W = 159;
+
+// CHAIN STATE (chain start, count, q_start, r_start as in HSL_AST)
+localparam integer HSL_CHN_CST_W = 73;
+localparam integer HSL_CHN_CST_COUNT = 12;
+localparam integer HSL_CHN_CST_Q_START = 25;
+localparam integer HSL_CHN_CST_R_START = 57;
+
+// WINNER AND HISTORY
+localparam integer HSL_CHN_WIN_SCORE = 0;
+localparam integer HSL_CHN_WIN_PRED_VALID = 24;
+localparam integer HSL_CHN_WIN_PRED = 25;
+localparam integer HSL_CHN_WIN_STATE = 37;
+localparam integer HSL_CHN_WIN_W = HSL_CHN_WIN_STATE + HSL_CHN_CST_W;
+localparam integer HSL_CHN_HIST_W = 24 + HSL_CHN_CST_W;
