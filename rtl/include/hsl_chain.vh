@@ -27,3 +27,12 @@ localparam integer HSL_CHN_WIN_PRED = 25;
 localparam integer HSL_CHN_WIN_STATE = 37;
 localparam integer HSL_CHN_WIN_W = HSL_CHN_WIN_STATE + HSL_CHN_CST_W;
 localparam integer HSL_CHN_HIST_W = 24 + HSL_CHN_CST_W;
+
+// CONTROL STATES
+localparam [2:0] HSL_CHN_ST_IDLE = 3'd0;
+localparam [2:0] HSL_CHN_ST_LC = 3'd1;
+localparam [2:0] HSL_CHN_ST_GC = 3'd2;
+localparam [2:0] HSL_CHN_ST_DRAIN = 3'd3;
+localparam [2:0] HSL_CHN_ST_FLUSH = 3'd4;
+localparam [2:0] HSL_CHN_ST_FINISH = 3'd5;
+localparam [2:0] HSL_CHN_ST_DONE = 3'd6;

@@ -81,19 +81,7 @@ module hsl_pea_chain #(
   localparam integer PICK = FOLD_FIRST + TREE_LEVELS;
   localparam integer GC_SLOTS = HSL_KGC_MAX;
   localparam integer LANES = HSL_PE_PER_ROW;
-  localparam integer DRAIN_W = 5;
-  localparam integer DRAIN_COUNT = FINAL + 1;
-  localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN_COUNT[DRAIN_W-1:0];
   localparam [23:0] SCORE_MAX = 24'h7F_FFFF;
-
-  // CONTROL STATES
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_LC = 3'd1;
-  localparam [2:0] ST_GC = 3'd2;
-  localparam [2:0] ST_DRAIN = 3'd3;
-  localparam [2:0] ST_FLUSH = 3'd4;
-  localparam [2:0] ST_FINISH = 3'd5;
-  localparam [2:0] ST_DONE = 3'd6;
 
   genvar lane;
   genvar stage;
@@ -104,24 +92,19 @@ module hsl_pea_chain #(
   wire [           1:0] unused_mode = seq_pea_mode;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // COMMAND
-  // Only the operation, the slot, the anchor count and base of the command
-  // and gamma and the gap of the job are read.
+  // COMMAND AND CONTROL
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HSL_XCMD_W-1:0] cmd;
-  reg  [HSL_JCTX_W-1:0] job;
   wire [  HSL_AN_W-1:0] feed_anchor;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [           2:0] state_q;
-  reg  [           2:0] op_code_q;
-  reg  [          15:0] gamma_q;
-  reg  [          15:0] max_gap_q;
-  reg  [          12:0] anchors_q;
-  reg  [          12:0] entered_q;
-  reg  [   DRAIN_W-1:0] drain_q;
-  reg                   start_q;
+  wire [           2:0] state_q;
+  wire [           2:0] op_code_q;
+  wire [          15:0] gamma_q;
+  wire [          15:0] max_gap_q;
+  wire [          12:0] entered_q;
+  wire                  start_q;
   wire                  cmd_take;
-  wire [           2:0] cmd_op;
+  wire                  start_lc;
   wire                  room_lc;
   wire                  room_gc;
   wire                  drained;
@@ -130,117 +113,50 @@ module hsl_pea_chain #(
   wire [ HSL_GCI_W-1:0] gc_item;
   wire                  fill_lc;
   wire                  fill_gc;
-  reg  [           2:0] state_next;
+  wire                  last_entry;
   wire                  advance_next;
-  reg                   advance_q;
-  (* keep *)
-  reg                   advance_hist_q;
-  (* keep *)
-  reg                   advance_far_q;
+  wire                  advance_q;
+  wire                  advance_hist_q;
+  wire                  advance_far_q;
 
   assign cmd = seq_xcmd;
-  assign cmd_op = cmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
-  assign cmd_take = seq_pea_cmd_valid && (state_q == ST_IDLE);
 
-  // Slot 3 does not exist and reads slot 0.
-  always @(*) begin
-    case (cmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_SLOT_LSB+:HSL_SLOT_W])
-      2'd1: job = cmd_job_ctx[HSL_JCTX_W+:HSL_JCTX_W];
-      2'd2: job = cmd_job_ctx[2*HSL_JCTX_W+:HSL_JCTX_W];
-      default: job = cmd_job_ctx[0+:HSL_JCTX_W];
-    endcase
-  end
-
-  // The entry slot is free in every cycle, because an anchor in the slot
-  // always advances into stage 0 in the next one.
-  assign fill_lc = (state_q == ST_LC) && feed_valid && room_lc && (entered_q != anchors_q);
-  assign fill_gc = (state_q == ST_GC) && gc_in_valid && room_gc;
-
-  always @(*) begin
-    state_next = state_q;
-    case (state_q)
-      ST_IDLE: begin
-        if (cmd_take) begin
-          if (cmd_op == HSL_OP_LC) state_next = ST_LC;
-          else if (cmd_op == HSL_OP_GC) state_next = ST_GC;
-          else state_next = ST_DONE;
-        end
-      end
-      ST_LC: begin
-        if (entered_q == anchors_q || (fill_lc && entered_q + 13'd1 == anchors_q)) begin
-          state_next = ST_DRAIN;
-        end
-      end
-      ST_GC: begin
-        if (fill_gc && gc_item[HSL_GCI_LAST_BIT]) state_next = ST_DRAIN;
-      end
-      ST_DRAIN: begin
-        if (drain_q == DRAIN_CYCLES) state_next = ST_FLUSH;
-      end
-      ST_FLUSH: state_next = ST_FINISH;
-      ST_FINISH: begin
-        if (drained) state_next = ST_DONE;
-      end
-      ST_DONE: begin
-        if (seq_pea_done_ready) state_next = ST_IDLE;
-      end
-      default:  state_next = ST_IDLE;
-    endcase
-  end
-
-  // PIPELINE ENABLE
-  // The enable of the whole datapath is a register. The history, the far
-  // tree and every PE row hold their own copies of it.
-  assign advance_next = fill_lc || fill_gc || (state_next == ST_DRAIN);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q        <= ST_IDLE;
-      op_code_q      <= HSL_OP_LC;
-      anchors_q      <= 13'd0;
-      entered_q      <= 13'd0;
-      drain_q        <= {DRAIN_W{1'b0}};
-      start_q        <= 1'b0;
-      advance_q      <= 1'b0;
-      advance_hist_q <= 1'b0;
-      advance_far_q  <= 1'b0;
-    end else begin
-      state_q        <= state_next;
-      start_q        <= cmd_take;
-      advance_q      <= advance_next;
-      advance_hist_q <= advance_next;
-      advance_far_q  <= advance_next;
-      if (cmd_take) begin
-        op_code_q <= cmd_op;
-        anchors_q <= cmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_ANCHORS_LSB+:HSL_ANCHOR_CNT_W];
-        entered_q <= 13'd0;
-      end else if (fill_lc) begin
-        entered_q <= entered_q + 13'd1;
-      end
-      if (state_q != ST_DRAIN) begin
-        drain_q <= {DRAIN_W{1'b0}};
-      end else begin
-        drain_q <= drain_q + {{(DRAIN_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_take) begin
-      gamma_q   <= job[HSL_JD_GAMMA_LSB+:HSL_GAMMA_W];
-      max_gap_q <= job[HSL_JD_MAX_GAP_LSB+:HSL_GAP_W];
-    end
-  end
-
-  assign pea_seq_cmd_ready  = (state_q == ST_IDLE);
-  assign pea_seq_done_valid = (state_q == ST_DONE);
-  assign pea_seq_done_op    = op_code_q;
+  hsl_pea_chain_ctrl #(
+      .FINAL(FINAL)
+  ) u_ctrl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_job_ctx       (cmd_job_ctx),
+      .seq_xcmd          (seq_xcmd),
+      .seq_pea_cmd_valid (seq_pea_cmd_valid),
+      .pea_seq_cmd_ready (pea_seq_cmd_ready),
+      .pea_seq_done_valid(pea_seq_done_valid),
+      .seq_pea_done_ready(seq_pea_done_ready),
+      .pea_seq_done_op   (pea_seq_done_op),
+      .feed_valid        (feed_valid),
+      .gc_valid          (gc_in_valid),
+      .gc_last           (gc_item[HSL_GCI_LAST_BIT]),
+      .room_lc           (room_lc),
+      .room_gc           (room_gc),
+      .drained           (drained),
+      .cmd_take          (cmd_take),
+      .start_lc          (start_lc),
+      .start_q           (start_q),
+      .state_q           (state_q),
+      .op_code_q         (op_code_q),
+      .fill_lc           (fill_lc),
+      .fill_gc           (fill_gc),
+      .last_entry        (last_entry),
+      .entered_q         (entered_q),
+      .advance_next      (advance_next),
+      .advance_q         (advance_q),
+      .advance_hist_q    (advance_hist_q),
+      .advance_far_q     (advance_far_q),
+      .gamma_q           (gamma_q),
+      .max_gap_q         (max_gap_q)
+  );
 
   // ANCHOR FEED
-  wire start_lc;
-
-  assign start_lc = cmd_take && (cmd_op == HSL_OP_LC);
-
   hsl_pea_chain_feed u_feed (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -294,7 +210,7 @@ module hsl_pea_chain #(
   assign in_first = in_new_vertex ? in_index : slot_first_q;
 
   assign lc_op[HSL_CHN_OP_GC] = 1'b0;
-  assign lc_op[HSL_CHN_OP_LAST] = (entered_q + 13'd1 == anchors_q);
+  assign lc_op[HSL_CHN_OP_LAST] = last_entry;
   assign lc_op[HSL_CHN_OP_START_MAX] = 1'b0;
   assign lc_op[HSL_CHN_OP_INDEX+:12] = in_index;
   assign lc_op[HSL_CHN_OP_VERTEX+:16] = in_vertex;
@@ -656,7 +572,7 @@ module hsl_pea_chain #(
       .done_count     (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_COUNT+:13]),
       .done_q_start   (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_Q_START+:32]),
       .done_r_start   (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_R_START+:16]),
-      .flush          (state_q == ST_FLUSH && op_code_q == HSL_OP_LC),
+      .flush          (state_q == HSL_CHN_ST_FLUSH && op_code_q == HSL_OP_LC),
       .anchor_valid   (pea_flt_anchor_valid),
       .anchor_ready   (flt_pea_anchor_ready),
       .anchor_result  (pea_flt_anchor),
