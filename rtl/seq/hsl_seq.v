@@ -40,6 +40,11 @@ module hsl_seq #(
     output wire [  1:0] seq_dma_done_ready,
     input  wire [ 11:0] dma_rd_done,
 
+    // BUFFER FILL WRITES
+    input wire        glb_fill_valid,
+    input wire [15:0] glb_fill_addr,
+    input wire [31:0] glb_fill_magic,
+
     // FEEDER BUFFER PORTS
     output wire         glb_query_req,
     output wire         glb_query_we,
@@ -122,6 +127,7 @@ module hsl_seq #(
   wire                                pf_fail_valid;
   wire [              HSL_SLOT_W-1:0] pf_fail_slot;
   wire [                         1:0] pf_fail_resp;
+  wire                                pf_fail_format;
   wire [           HSL_NUM_SLOTS-1:0] pf_busy;
   wire                                load_drop_valid;
   wire [              HSL_SLOT_W-1:0] load_drop_slot;
@@ -164,6 +170,7 @@ module hsl_seq #(
       .pf_fail_valid         (pf_fail_valid),
       .pf_fail_slot          (pf_fail_slot),
       .pf_fail_resp          (pf_fail_resp),
+      .pf_fail_format        (pf_fail_format),
       .pf_busy               (pf_busy),
       .load_drop_valid       (load_drop_valid),
       .load_drop_slot        (load_drop_slot),
@@ -261,11 +268,15 @@ module hsl_seq #(
       .pf_fail_valid       (pf_fail_valid),
       .pf_fail_slot        (pf_fail_slot),
       .pf_fail_resp        (pf_fail_resp),
+      .pf_fail_format      (pf_fail_format),
       .seq_dma_pf_req_valid(seq_dma_pf_req_valid),
       .dma_seq_pf_req_ready(dma_seq_pf_req_ready),
       .seq_dma_pf_req      (seq_dma_pf_req),
       .pf_done_valid       (dma_seq_done_valid[1]),
       .pf_done             (dma_rd_done),
+      .fill_valid          (glb_fill_valid),
+      .fill_addr           (glb_fill_addr),
+      .fill_magic          (glb_fill_magic),
       .exec_slot           (exec_slot),
       .exec_topo_ready     (exec_topo_ready),
       .exec_topo_half      (exec_topo_half),

@@ -36,6 +36,7 @@ module hsl_seq_jobs (
     input  wire       pf_fail_valid,
     input  wire [1:0] pf_fail_slot,
     input  wire [1:0] pf_fail_resp,
+    input  wire       pf_fail_format,
     input  wire [2:0] pf_busy,
 
     // TILES LEAVING WITHOUT A RESULT
@@ -151,7 +152,8 @@ module hsl_seq_jobs (
 
   // FAILURE AND ABORT
   reg [HSL_NUM_SLOTS-1:0] failed_q;
-  reg [              1:0] fail_resp_q[0:HSL_NUM_SLOTS-1];
+  reg [              1:0] fail_resp_q   [0:HSL_NUM_SLOTS-1];
+  reg [HSL_NUM_SLOTS-1:0] fail_format_q;
 
   assign job_kill = (cmd_seq_abort & job_held) | failed_q;
 
@@ -368,12 +370,13 @@ module hsl_seq_jobs (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          live_q[s]       <= {LIVE_W{1'b0}};
-          tile_err_q[s]   <= 1'b0;
-          tile_code_q[s]  <= HSL_ERR_NONE;
-          tile_class_q[s] <= HSL_CLASS_NONE;
-          failed_q[s]     <= 1'b0;
-          fail_resp_q[s]  <= 2'd0;
+          live_q[s]        <= {LIVE_W{1'b0}};
+          tile_err_q[s]    <= 1'b0;
+          tile_code_q[s]   <= HSL_ERR_NONE;
+          tile_class_q[s]  <= HSL_CLASS_NONE;
+          failed_q[s]      <= 1'b0;
+          fail_resp_q[s]   <= 2'd0;
+          fail_format_q[s] <= 1'b0;
         end else begin
           live_q[s] <= live_q[s] + (add_here ? {1'b0, request_add} : {LIVE_W{1'b0}}) -
               {3'd0, leave_count};
@@ -388,8 +391,9 @@ module hsl_seq_jobs (
               tile_class_q[s] <= tile_pick[HSL_TRES_ERR_CLASS_LSB+:HSL_CLASS_W];
             end
             if (pf_fail_valid && (pf_fail_slot == s)) begin
-              failed_q[s]    <= 1'b1;
-              fail_resp_q[s] <= pf_fail_resp;
+              failed_q[s]      <= 1'b1;
+              fail_resp_q[s]   <= pf_fail_resp;
+              fail_format_q[s] <= pf_fail_format;
             end
           end
         end
@@ -405,6 +409,7 @@ module hsl_seq_jobs (
   wire [            SLOT_SPACE-1:0] pf_busy_pad;
   wire [            SLOT_SPACE-1:0] abort_pad;
   wire [            SLOT_SPACE-1:0] failed_pad;
+  wire [            SLOT_SPACE-1:0] fail_format_pad;
   wire [            SLOT_SPACE-1:0] tile_err_pad;
 
   generate
@@ -417,6 +422,7 @@ module hsl_seq_jobs (
         assign pf_busy_pad[s] = pf_busy[s];
         assign abort_pad[s] = cmd_seq_abort[s];
         assign failed_pad[s] = failed_q[s];
+        assign fail_format_pad[s] = fail_format_q[s];
         assign tile_err_pad[s] = tile_err_q[s];
       end else begin : g_none
         assign live_pad[s*LIVE_W+:LIVE_W] = {LIVE_W{1'b0}};
@@ -426,6 +432,7 @@ module hsl_seq_jobs (
         assign pf_busy_pad[s] = 1'b0;
         assign abort_pad[s] = 1'b0;
         assign failed_pad[s] = 1'b0;
+        assign fail_format_pad[s] = 1'b0;
         assign tile_err_pad[s] = 1'b0;
       end
     end
@@ -448,6 +455,10 @@ module hsl_seq_jobs (
       job_status = HSL_JOB_ABORTED;
       job_code   = HSL_ERR_ABORTED;
       job_class  = HSL_CLASS_NONE;
+    end else if (failed_pad[head_slot] && fail_format_pad[head_slot]) begin
+      job_status = HSL_JOB_BAD_DESC;
+      job_code   = HSL_ERR_BIN_FORMAT;
+      job_class  = HSL_CLASS_TOPOLOGY;
     end else if (failed_pad[head_slot]) begin
       job_status = HSL_JOB_BUS_ERROR;
       job_code   = (fail_resp_pad[head_slot*2+:2] == HSL_RESP_DECERR) ? HSL_ERR_RD_DECERR :

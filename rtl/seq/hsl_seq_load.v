@@ -61,6 +61,7 @@ module hsl_seq_load #(
   localparam integer BANK_SHIFT = GLB_ROW_W + HSL_BEAT_SHIFT;
   localparam integer CMP_W = 40;
   localparam integer RATIO_W = 8;
+  localparam integer HEADER_WORDS = HSL_RH_W / HSL_DATA_W;
   localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
   localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
@@ -169,6 +170,7 @@ module hsl_seq_load #(
   reg  [CMP_W-1:0] ir_need_q;
   reg              fits_q;
   reg              bad_tile_q;
+  reg              no_room_q;
 
   wire [CMP_W-1:0] anchor_bytes;
   wire [CMP_W-1:0] anchor_room;
@@ -241,6 +243,7 @@ module hsl_seq_load #(
       ir_need_q     <= {CMP_W{1'b0}};
       fits_q        <= 1'b0;
       bad_tile_q    <= 1'b0;
+      no_room_q     <= 1'b0;
     end else begin
       case (state_q)
         ST_IDLE: begin
@@ -277,6 +280,8 @@ module hsl_seq_load #(
         ST_CHECK1: begin
           bad_tile_q <= (anchors == {HSL_ANCHOR_CNT_W{1'b0}}) ||
               (anchors > HSL_MAX_ANCHORS[HSL_ANCHOR_CNT_W-1:0]) || (query_len == {HSL_QPOS_W{1'b0}});
+          no_room_q <= (desc_q[HSL_TD_RESULT_CAP_LSB+:HSL_TD_RESULT_CAP_W] <
+              HEADER_WORDS[HSL_TD_RESULT_CAP_W-1:0]);
           ratio_sum_q <= {3'd0, rho_c, 5'd0} + {2'd0, rho_p, 6'd0};
           query_words_q <= ({{(CMP_W - HSL_QPOS_W) {1'b0}}, query_len} + 40'd127) >> 7;
           state_q <= ST_CHECK2;
@@ -299,9 +304,21 @@ module hsl_seq_load #(
           state_q   <= ST_CHECK5;
         end
 
+        // A result capacity below the record header leaves no room for any
+        // record, so the tile ends here without a write.
         ST_CHECK5: begin
           if (killed) begin
             state_q <= ST_IDLE;
+          end else if (no_room_q) begin
+            local_q <= {
+              {(HSL_TRES_W - HSL_TRES_BYTES_LSB) {1'b0}},
+              HSL_CLASS_RECORD,
+              HSL_ERR_TRUNCATED,
+              HSL_REC_TRUNCATED,
+              index_q,
+              slot_q
+            };
+            state_q <= ST_LOCAL;
           end else if (bad_tile_q) begin
             status_q <= HSL_REC_BAD_TILE;
             state_q  <= ST_OUT;

@@ -19,6 +19,7 @@ module hsl_seq_topo #(
     output wire       pf_fail_valid,
     output wire [1:0] pf_fail_slot,
     output wire [1:0] pf_fail_resp,
+    output wire       pf_fail_format,
 
     // PREFETCH REQUESTS
     output wire        seq_dma_pf_req_valid,
@@ -26,6 +27,11 @@ module hsl_seq_topo #(
     output wire [89:0] seq_dma_pf_req,
     input  wire        pf_done_valid,
     input  wire [11:0] pf_done,
+
+    // BUFFER FILL WRITES
+    input wire        fill_valid,
+    input wire [15:0] fill_addr,
+    input wire [31:0] fill_magic,
 
     // EXECUTE START
     input  wire [ 1:0] exec_slot,
@@ -236,11 +242,30 @@ module hsl_seq_topo #(
 
   assign req_fire = req_valid_q && dma_seq_pf_req_ready;
 
+  // IMAGE HEADER CHECK
+  // The header word is seen on its way into the buffer. The fill is sampled
+  // first and matched a cycle later, because the grant comes late in the
+  // cycle. The completion of a one-word image can arrive in that cycle, so
+  // the match is also taken straight from the sampled fill.
+  reg                       fill_valid_q;
+  reg  [HSL_GLB_ADDR_W-1:0] fill_addr_q;
+  reg                       fill_magic_ok_q;
+  reg                       header_seen_q;
+  reg                       header_ok_q;
+  wire                      header_hit;
+  wire                      header_ok;
+
+  assign header_hit = fill_valid_q && pf_active_q && !header_seen_q &&
+      (fill_addr_q == req_q[HSL_DREQ_GLB_LSB+:HSL_GLB_ADDR_W]);
+  assign header_ok = header_hit ? fill_magic_ok_q : (header_seen_q && header_ok_q);
+
   wire done_ok;
   wire done_error;
+  wire done_format;
 
-  assign done_ok = pf_done_valid && !pf_done[HSL_DDONE_RESP_LSB+1];
+  assign done_ok = pf_done_valid && !pf_done[HSL_DDONE_RESP_LSB+1] && header_ok;
   assign done_error = pf_done_valid && pf_done[HSL_DDONE_RESP_LSB+1];
+  assign done_format = pf_done_valid && !pf_done[HSL_DDONE_RESP_LSB+1] && !header_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +357,30 @@ module hsl_seq_topo #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q    <= 1'b0;
+      fill_addr_q     <= {HSL_GLB_ADDR_W{1'b0}};
+      fill_magic_ok_q <= 1'b0;
+      header_seen_q   <= 1'b0;
+      header_ok_q     <= 1'b0;
+    end else begin
+      fill_valid_q <= fill_valid;
+      if (fill_valid) begin
+        fill_addr_q     <= fill_addr;
+        fill_magic_ok_q <= (fill_magic == HSL_BIN_MAGIC);
+      end
+
+      if (load_start || pf_done_valid) begin
+        header_seen_q <= 1'b0;
+        header_ok_q   <= 1'b0;
+      end else if (header_hit) begin
+        header_seen_q <= 1'b1;
+        header_ok_q   <= fill_magic_ok_q;
+      end
+    end
+  end
+
   assign seq_dma_pf_req_valid = req_valid_q;
   assign seq_dma_pf_req = req_q;
 
@@ -341,9 +390,10 @@ module hsl_seq_topo #(
     end
   endgenerate
 
-  assign pf_fail_valid = done_error;
+  assign pf_fail_valid = done_error || done_format;
   assign pf_fail_slot = loader_q[pf_half_q];
   assign pf_fail_resp = pf_done[HSL_DDONE_RESP_LSB+:2];
+  assign pf_fail_format = done_format;
 
   // EXECUTE VIEW
   assign exec_topo_ready = assigned_pad[exec_slot] && valid_q[job_half_pad[exec_slot]] &&

@@ -85,51 +85,57 @@ module hsl_top #(
   );
 
   // JOB CONTEXTS
-  wire [                  HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
-  wire [                             HSL_NUM_SLOTS-1:0] cmd_job_live;
-  wire                                                  cmd_seq_job_valid;
-  wire                                                  seq_cmd_job_ready;
-  wire [                                HSL_SLOT_W-1:0] cmd_seq_job_slot;
-  wire [                             HSL_NUM_SLOTS-1:0] cmd_seq_abort;
-  wire                                                  seq_cmd_tile_valid;
-  wire                                                  cmd_seq_tile_ready;
-  wire [                                HSL_TRES_W-1:0] seq_cmd_tile;
-  wire                                                  seq_cmd_job_valid;
-  wire                                                  cmd_seq_job_done_ready;
-  wire [                                HSL_JRES_W-1:0] seq_cmd_job;
+  wire [     HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  wire [                HSL_NUM_SLOTS-1:0] cmd_job_live;
+  wire                                     cmd_seq_job_valid;
+  wire                                     seq_cmd_job_ready;
+  wire [                   HSL_SLOT_W-1:0] cmd_seq_job_slot;
+  wire [                HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  wire                                     seq_cmd_tile_valid;
+  wire                                     cmd_seq_tile_ready;
+  wire [                   HSL_TRES_W-1:0] seq_cmd_tile;
+  wire                                     seq_cmd_job_valid;
+  wire                                     cmd_seq_job_done_ready;
+  wire [                   HSL_JRES_W-1:0] seq_cmd_job;
 
   // DMA CLIENTS
-  wire [                        HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_valid;
-  wire [                        HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_ready;
-  wire [             HSL_DMA_RD_CLIENTS*HSL_DREQ_W-1:0] dma_rd_req;
-  wire [                                           1:0] dma_rd_valid;
-  wire [                                           1:0] dma_rd_ready;
-  wire [                                        GD-1:0] dma_rd_data;
-  wire [                                           1:0] dma_rd_resp;
-  wire                                                  dma_rd_last;
-  wire [                            HSL_DREQ_TAG_W-1:0] dma_rd_tag;
-  wire [                                           1:0] dma_rd_done_valid;
-  wire [                                           1:0] dma_rd_done_ready;
-  wire [                               HSL_DDONE_W-1:0] dma_rd_done;
-  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_valid;
-  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_ready;
-  wire [             HSL_DMA_WR_CLIENTS*HSL_DREQ_W-1:0] dma_wr_req;
-  wire [                                        GD-1:0] dma_wr_inline_data;
-  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_valid;
-  wire [                        HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_ready;
-  wire [                               HSL_DDONE_W-1:0] dma_wr_done;
+  wire [           HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_valid;
+  wire [           HSL_DMA_RD_CLIENTS-1:0] dma_rd_req_ready;
+  wire [HSL_DMA_RD_CLIENTS*HSL_DREQ_W-1:0] dma_rd_req;
+  wire [                              1:0] dma_rd_valid;
+  wire [                              1:0] dma_rd_ready;
+  wire [                           GD-1:0] dma_rd_data;
+  wire [                              1:0] dma_rd_resp;
+  wire                                     dma_rd_last;
+  wire [               HSL_DREQ_TAG_W-1:0] dma_rd_tag;
+  wire [                              1:0] dma_rd_done_valid;
+  wire [                              1:0] dma_rd_done_ready;
+  wire [                  HSL_DDONE_W-1:0] dma_rd_done;
+  wire [           HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_valid;
+  wire [           HSL_DMA_WR_CLIENTS-1:0] dma_wr_req_ready;
+  wire [HSL_DMA_WR_CLIENTS*HSL_DREQ_W-1:0] dma_wr_req;
+  wire [                           GD-1:0] dma_wr_inline_data;
+  wire [           HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_valid;
+  wire [           HSL_DMA_WR_CLIENTS-1:0] dma_wr_done_ready;
+  wire [                  HSL_DDONE_W-1:0] dma_wr_done;
 
   // GLOBAL BUFFER PORTS
-  wire [                                        NP-1:0] glb_req;
-  wire [                                        NP-1:0] glb_we;
-  wire [                                     NP*GA-1:0] glb_addr;
-  wire [                                     NP*GD-1:0] glb_wdata;
-  wire [                                        NP-1:0] glb_gnt;
-  wire [                                        NP-1:0] glb_rvalid;
+  wire [                           NP-1:0] glb_req;
+  wire [                           NP-1:0] glb_we;
+  wire [                        NP*GA-1:0] glb_addr;
+  wire [                        NP*GD-1:0] glb_wdata;
+  wire [                           NP-1:0] glb_gnt;
+  wire [                           NP-1:0] glb_rvalid;
   // The fill port only writes, so its read data is left open.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                                     NP*GD-1:0] glb_rdata;
+  wire [                        NP*GD-1:0] glb_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fill writes are watched by the sequencer for the bin image header.
+  wire                                     glb_fill_valid;
+
+  assign glb_fill_valid = glb_req[HSL_GLB_PORT_DMA_FILL] && glb_we[HSL_GLB_PORT_DMA_FILL] &&
+      glb_gnt[HSL_GLB_PORT_DMA_FILL];
 
   // EXECUTE CONTROL
   wire                                                  seq_pea_cmd_valid;
@@ -461,6 +467,9 @@ module hsl_top #(
       .dma_seq_done_valid    (dma_rd_done_valid),
       .seq_dma_done_ready    (dma_rd_done_ready),
       .dma_rd_done           (dma_rd_done),
+      .glb_fill_valid        (glb_fill_valid),
+      .glb_fill_addr         (glb_addr[HSL_GLB_PORT_DMA_FILL*GA+:GA]),
+      .glb_fill_magic        (glb_wdata[HSL_GLB_PORT_DMA_FILL*GD+HSL_BH_MAGIC_LSB+:HSL_BH_FIELD_W]),
       .glb_query_req         (glb_req[HSL_GLB_PORT_FEED_QUERY]),
       .glb_query_we          (glb_we[HSL_GLB_PORT_FEED_QUERY]),
       .glb_query_addr        (glb_addr[HSL_GLB_PORT_FEED_QUERY*GA+:GA]),

@@ -37,6 +37,9 @@ interface hsl_seq_if #(
   logic [     1:0] dma_seq_done_valid;
   logic [     1:0] seq_dma_done_ready;
   logic [    11:0] dma_rd_done;
+  logic            glb_fill_valid;
+  logic [    15:0] glb_fill_addr;
+  logic [    31:0] glb_fill_magic;
   logic            glb_query_req;
   logic            glb_query_we;
   logic [    15:0] glb_query_addr;
@@ -95,10 +98,15 @@ endinterface
 package seq_tb_pkg;
   localparam int JCTX_W = 528;
   localparam int OP_LC = 0, OP_GC = 1, OP_EDIT = 2, OP_ALIGN = 3, OP_WB = 4, OP_RELEASE = 5;
-  localparam int REC_OK = 0, REC_CAPACITY = 1, REC_BUS_ERROR = 3, REC_BAD_TILE = 7;
+  localparam int REC_OK = 0, REC_CAPACITY = 1, REC_BUS_ERROR = 3, REC_TRUNCATED = 5;
+  localparam int REC_BAD_TILE = 7;
   localparam int JOB_OK = 0, JOB_TILE_ERRORS = 1, JOB_BUS_ERROR = 3, JOB_ABORTED = 4;
+  localparam int JOB_BAD_DESC = 8;
   localparam int CLASS_TILE_DESC = 2, CLASS_ANCHOR = 3, CLASS_QUERY = 4, CLASS_TOPOLOGY = 5;
-  localparam int ERR_RD_SLVERR = 'h10, ERR_RD_DECERR = 'h11;
+  localparam int CLASS_RECORD = 6;
+  localparam int ERR_RD_SLVERR = 'h10, ERR_RD_DECERR = 'h11, ERR_BIN_FORMAT = 'h07;
+  localparam int ERR_TRUNCATED = 'h22;
+  localparam int BIN_MAGIC = 'h424C_5348;
   // load error of a header-only tile, over the topology base of its tile context
   localparam int XCMD_LOAD_CODE_LSB = 3 + 223, XCMD_LOAD_CLASS_LSB = 3 + 231;
   localparam int MAX_BASES = 2048;
@@ -118,8 +126,13 @@ package seq_tb_pkg;
     int record_status;  // seen in the WRITEBACK operation, -1 when none
     int record_code;
     int record_class;
+    int capacity;  // 32 B units
     int ops[$];
     bit result_seen;
+    int result_status;
+    int result_code;
+    int result_class;
+    longint result_bytes;
   endclass
 
   class job_spec;
@@ -132,12 +145,15 @@ package seq_tb_pkg;
     longint table_addr;
     int banks[4];
     bit pf_error;
+    bit bad_magic;
     bit abort;
     bit abort_on_prefetch;
     bit abort_on_load;
     int abort_after_ops;
     bit expect_prefetch;
     int expect_status;
+    int expect_code;  // -1 when not checked
+    int expect_class;
     tile_spec tiles[$];
     int prefetches;
     int loads_seen;
@@ -212,6 +228,9 @@ module tb_hsl_seq #(
       .dma_seq_done_valid    (vif.dma_seq_done_valid),
       .seq_dma_done_ready    (vif.seq_dma_done_ready),
       .dma_rd_done           (vif.dma_rd_done),
+      .glb_fill_valid        (vif.glb_fill_valid),
+      .glb_fill_addr         (vif.glb_fill_addr),
+      .glb_fill_magic        (vif.glb_fill_magic),
       .glb_query_req         (vif.glb_query_req),
       .glb_query_we          (vif.glb_query_we),
       .glb_query_addr        (vif.glb_query_addr),
@@ -426,17 +445,26 @@ module tb_hsl_seq #(
         vif.dma_rd_last = 1'b0;
       end
       vif.dma_rd_tag = '0;
+      // The first fill word is shown on the fill port, and the completion
+      // follows in the next cycle.
+      vif.glb_fill_valid = 1'b0;
+      vif.glb_fill_addr  = '0;
+      vif.glb_fill_magic = '0;
+      vif.dma_seq_done_valid = 2'b00;
+      vif.dma_rd_done = '0;
       if (dones.size() > 0 && dones[0].due <= now) begin
         dma_done_item d = dones[0];
         if (!d.filled) begin
+          logic [255:0] first = mem.host_word(d.addr);
           for (int k = 0; k < d.words; k++) mem.glb[d.glb_addr+k] = mem.host_word(d.addr + 32 * k);
           d.filled = 1'b1;
+          vif.glb_fill_valid = 1'b1;
+          vif.glb_fill_addr = 16'(d.glb_addr);
+          vif.glb_fill_magic = first[31:0];
+        end else begin
+          vif.dma_seq_done_valid = (d.client == 0) ? 2'b01 : 2'b10;
+          vif.dma_rd_done = d.payload;
         end
-        vif.dma_seq_done_valid = (d.client == 0) ? 2'b01 : 2'b10;
-        vif.dma_rd_done = d.payload;
-      end else begin
-        vif.dma_seq_done_valid = 2'b00;
-        vif.dma_rd_done = '0;
       end
     endfunction
   endclass
@@ -611,6 +639,8 @@ module tb_hsl_seq #(
     job.banks[2] = s;
     job.banks[3] = t;
     job.expect_status = JOB_OK;
+    job.expect_code = -1;
+    job.expect_class = -1;
     job.table_addr = alloc(32 * tiles);
     job.first_request_cycle = -1;
     for (int k = 0; k < tiles; k++) begin
@@ -626,6 +656,7 @@ module tb_hsl_seq #(
       tile.load_error_class = CLASS_QUERY;
       tile.expect_status = REC_OK;
       tile.record_status = -1;
+      tile.capacity = 64;
       job.tiles.push_back(tile);
     end
     return job;
@@ -642,7 +673,7 @@ module tb_hsl_seq #(
       td[116:104] = tile.anchors[12:0];
       td[167:128] = tile.query_addr[39:0];
       td[231:192] = 40'h80_0000 + 40'(job.id * 4096 + k * 256);
-      td[255:232] = 24'd64;
+      td[255:232] = 24'(tile.capacity);
       mem.host[(job.table_addr>>5)+k] = td;
       if (tile.desc_error) mem.error_word[(job.table_addr>>5)+k] = 1'b1;
       if (tile.load_error) begin
@@ -997,6 +1028,10 @@ module tb_hsl_seq #(
         errors++;
       end else begin
         tile.result_seen = 1'b1;
+        tile.result_status = int'(vif.seq_cmd_tile[25:18]);
+        tile.result_code = int'(vif.seq_cmd_tile[33:26]);
+        tile.result_class = int'(vif.seq_cmd_tile[37:34]);
+        tile.result_bytes = longint'(vif.seq_cmd_tile[69:38]);
         if (tile.desc_error && (vif.seq_cmd_tile[25:18] != REC_BUS_ERROR ||
                                 vif.seq_cmd_tile[37:34] != CLASS_TILE_DESC)) begin
           $display("FAIL: descriptor error of job %0d tile %0d reported as %h", job.id, tile.index,
@@ -1015,6 +1050,13 @@ module tb_hsl_seq #(
       if (int'(vif.seq_cmd_job[9:2]) != job.expect_status) begin
         $display("FAIL: job %0d status %0d, expected %0d", job.id, vif.seq_cmd_job[9:2],
                  job.expect_status);
+        errors++;
+      end
+      if (job.expect_code >= 0 && (int'(vif.seq_cmd_job[17:10]) != job.expect_code ||
+                                   int'(vif.seq_cmd_job[21:18]) != job.expect_class)) begin
+        $display("FAIL: job %0d code %0h class %0d, expected %0h class %0d", job.id,
+                 vif.seq_cmd_job[17:10], vif.seq_cmd_job[21:18], job.expect_code,
+                 job.expect_class);
         errors++;
       end
       slot_job[job.slot] = null;
@@ -1222,6 +1264,9 @@ module tb_hsl_seq #(
     vif.dma_seq_pf_req_ready = 1'b0;
     vif.dma_seq_done_valid = '0;
     vif.dma_rd_done = '0;
+    vif.glb_fill_valid = 1'b0;
+    vif.glb_fill_addr = '0;
+    vif.glb_fill_magic = '0;
     vif.glb_query_gnt = 1'b0;
     vif.glb_query_rvalid = 1'b0;
     vif.glb_query_rdata = '0;
@@ -1420,7 +1465,19 @@ module tb_hsl_seq #(
         int expected_ops[$];
         if (!fits(jobs[j], tile) && tile.expect_status == REC_OK) tile.expect_status = REC_CAPACITY;
         if (tile.anchors == 0) tile.expect_status = REC_BAD_TILE;
-        if (jobs[j].abort || jobs[j].pf_error) continue;
+        if (jobs[j].abort || jobs[j].pf_error || jobs[j].bad_magic) continue;
+        if (tile.capacity < 2) begin
+          if (tile.ops.size() != 0 || !tile.result_seen || tile.result_status != REC_TRUNCATED ||
+              tile.result_code != ERR_TRUNCATED || tile.result_class != CLASS_RECORD ||
+              tile.result_bytes != 0) begin
+            $display(
+                "FAIL: job %0d tile %0d of capacity %0d: ops %p, result %0d status %0d code %0h class %0d bytes %0d",
+                jobs[j].id, k, tile.capacity, tile.ops, tile.result_seen, tile.result_status,
+                tile.result_code, tile.result_class, tile.result_bytes);
+            errors++;
+          end
+          continue;
+        end
         if (tile.desc_error) begin
           if (tile.ops.size() != 0 || !tile.result_seen) begin
             $display("FAIL: job %0d tile %0d with a descriptor error", jobs[j].id, k);
@@ -1468,8 +1525,9 @@ module tb_hsl_seq #(
   initial begin
     // Locals of this static block carry no initializers, because an
     // initializer would run at time zero before the models exist.
-    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh, same_old, same_new;
-    longint bin_x, bin_y, bin_z;
+    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh, same_old, same_new, w, x, y;
+    longint bin_x, bin_y, bin_z, bin_bad;
+    logic [255:0] bad_header;
     longint bin_list[3];
     int reset_cycle;
     mem = new();
@@ -1631,6 +1689,43 @@ module tb_hsl_seq #(
     if (same_new.prefetches != 1) begin
       $display("FAIL: image rewritten at the same address: %0d prefetches, expected 1",
                same_new.prefetches);
+      errors++;
+    end
+
+    // BAD IMAGE HEADER ON THE NEXT JOB, THEN RESULT CAPACITIES BELOW THE HEADER
+    // The running job must finish its tiles while the next image fails.
+    bin_bad = make_bin(64);
+    bad_header = mem.host[bin_bad>>5];
+    bad_header[31:0] = BIN_MAGIC ^ 32'h0000_0100;
+    mem.host[bin_bad>>5] = bad_header;
+    w = make_job(24, bin_y, 7, 4, 4, 4, 4, 4);
+    w.expect_prefetch = 1'b1;
+    x = make_job(25, bin_bad, 1, 3, 4, 4, 4, 4);
+    x.bad_magic = 1'b1;
+    x.expect_prefetch = 1'b1;
+    x.expect_status = JOB_BAD_DESC;
+    x.expect_code = ERR_BIN_FORMAT;
+    x.expect_class = CLASS_TOPOLOGY;
+    y = make_job(26, bin_x, 1, 4, 4, 4, 4, 4);
+    y.expect_prefetch = 1'b1;
+    y.tiles[1].capacity = 1;
+    y.tiles[2].capacity = 0;
+    y.tiles[3].capacity = 2;
+    y.expect_status = JOB_TILE_ERRORS;
+    y.expect_code = ERR_TRUNCATED;
+    y.expect_class = CLASS_RECORD;
+    submit(w);
+    submit(x);
+    submit(y);
+    wait_jobs(jobs.size());
+    foreach (x.tiles[k]) begin
+      if (x.tiles[k].ops.size() != 0 || x.tiles[k].result_seen) begin
+        $display("FAIL: tile %0d of the job with a bad image header ran or reported", k);
+        errors++;
+      end
+    end
+    if (x.prefetches != 1) begin
+      $display("FAIL: bad image header loaded %0d times", x.prefetches);
       errors++;
     end
     repeat (100) step();
