@@ -129,6 +129,7 @@ module hsl_seq #(
   wire [                         1:0] pf_fail_resp;
   wire                                pf_fail_format;
   wire [           HSL_NUM_SLOTS-1:0] pf_busy;
+  wire [           HSL_NUM_SLOTS-1:0] topo_ready;
   wire                                load_drop_valid;
   wire [              HSL_SLOT_W-1:0] load_drop_slot;
   wire                                exec_drop_valid;
@@ -220,6 +221,7 @@ module hsl_seq #(
       .job_split_change      (job_split_change),
       .head_valid            (order_count != 2'd0),
       .head_slot             (order_slots[HSL_SLOT_W-1:0]),
+      .topo_ready            (topo_ready),
       .seq_dma_load_req_valid(seq_dma_load_req_valid),
       .dma_seq_load_req_ready(dma_seq_load_req_ready),
       .seq_dma_load_req      (seq_dma_load_req),
@@ -265,6 +267,7 @@ module hsl_seq #(
       .job_done_valid      (job_done_valid),
       .job_done_slot       (seq_cmd_job[HSL_JRES_SLOT_LSB+:HSL_SLOT_W]),
       .pf_busy             (pf_busy),
+      .topo_ready          (topo_ready),
       .pf_fail_valid       (pf_fail_valid),
       .pf_fail_slot        (pf_fail_slot),
       .pf_fail_resp        (pf_fail_resp),

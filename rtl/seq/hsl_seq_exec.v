@@ -215,7 +215,7 @@ module hsl_seq_exec (
       ST_IDLE: begin
         if (ready_valid && ready_killed) begin
           take = 1'b1;
-        end else if (ready_valid && ir_free && ready_header_only && bus_free) begin
+        end else if (ready_valid && ir_free && ready_header_only && bus_free && exec_topo_ready) begin
           take         = 1'b1;
           issue        = 1'b1;
           issue_units  = 4'b0100;

@@ -20,6 +20,7 @@ module hsl_seq_load #(
     input wire [2:0] job_split_change,
     input wire       head_valid,
     input wire [1:0] head_slot,
+    input wire [2:0] topo_ready,
 
     // LOAD REQUESTS
     output wire        seq_dma_load_req_valid,
@@ -112,6 +113,10 @@ module hsl_seq_load #(
   assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
   assign kill_pad = {{SLOT_PAD{1'b0}}, job_kill};
   assign split_change_pad = {{SLOT_PAD{1'b0}}, job_split_change};
+
+  wire [SLOT_SPACE-1:0] topo_ready_pad;
+
+  assign topo_ready_pad = {{SLOT_PAD{1'b0}}, topo_ready};
 
   // TILE FIELDS
   wire [ HSL_ANCHOR_CNT_W-1:0] anchors;
@@ -271,8 +276,10 @@ module hsl_seq_load #(
           end
         end
 
+        // A result without a record waits for the job's image like any
+        // other tile, and is dropped if the job fails meanwhile.
         ST_LOCAL: begin
-          if (local_tile_ready) begin
+          if (killed || (topo_ready_pad[slot_q] && local_tile_ready)) begin
             state_q <= ST_IDLE;
           end
         end
@@ -478,12 +485,12 @@ module hsl_seq_load #(
     slot_q
   };
 
-  assign local_tile_valid = (state_q == ST_LOCAL);
+  assign local_tile_valid = (state_q == ST_LOCAL) && !killed && topo_ready_pad[slot_q];
   assign local_tile = local_q;
 
   assign load_drop_valid = ((state_q == ST_IDLE) && take_head && head_killed) ||
       (((state_q == ST_CHECK5) || (state_q == ST_CLAIM)) && killed) ||
-      ((state_q == ST_WAIT) && loads_back && killed);
+      ((state_q == ST_WAIT) && loads_back && killed) || ((state_q == ST_LOCAL) && killed);
   assign load_drop_slot = (state_q == ST_IDLE) ? td_slot : slot_q;
 
   assign busy = (state_q != ST_IDLE) || td_valid;

@@ -16,6 +16,7 @@ module hsl_seq_topo #(
     input  wire       job_done_valid,
     input  wire [1:0] job_done_slot,
     output wire [2:0] pf_busy,
+    output wire [2:0] topo_ready,
     output wire       pf_fail_valid,
     output wire [1:0] pf_fail_slot,
     output wire [1:0] pf_fail_resp,
@@ -390,10 +391,18 @@ module hsl_seq_topo #(
     end
   endgenerate
 
-  assign pf_fail_valid = done_error || done_format;
-  assign pf_fail_slot = loader_q[pf_half_q];
-  assign pf_fail_resp = pf_done[HSL_DDONE_RESP_LSB+:2];
+  assign pf_fail_valid  = done_error || done_format;
+  assign pf_fail_slot   = loader_q[pf_half_q];
+  assign pf_fail_resp   = pf_done[HSL_DDONE_RESP_LSB+:2];
   assign pf_fail_format = done_format;
+
+  // A job's tiles report only once its image is in, so that a job whose
+  // image fails reports none.
+  generate
+    for (s = 0; s < HSL_NUM_SLOTS; s = s + 1) begin : g_ready
+      assign topo_ready[s] = assigned_q[s] && valid_q[job_half_q[s]] && !loading_q[job_half_q[s]];
+    end
+  endgenerate
 
   // EXECUTE VIEW
   assign exec_topo_ready = assigned_pad[exec_slot] && valid_q[job_half_pad[exec_slot]] &&

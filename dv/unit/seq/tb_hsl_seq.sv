@@ -1525,7 +1525,7 @@ module tb_hsl_seq #(
   initial begin
     // Locals of this static block carry no initializers, because an
     // initializer would run at time zero before the models exist.
-    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh, same_old, same_new, w, x, y;
+    job_spec a, b, c, d, e, f, g, h, m, n, r, fresh, same_old, same_new, w, x, x2, y;
     longint bin_x, bin_y, bin_z, bin_bad;
     logic [255:0] bad_header;
     longint bin_list[3];
@@ -1562,7 +1562,9 @@ module tb_hsl_seq #(
     b.tiles[3].expect_status = REC_BUS_ERROR;
     b.expect_status = JOB_TILE_ERRORS;
     // prefetch error of the next job, then a job on the first image
-    c = make_job(2, bin_y, 7, 2, 4, 4, 4, 4);
+    c = make_job(2, bin_y, 7, 3, 4, 4, 4, 4);
+    c.tiles[0].anchors = 0;
+    c.tiles[1].desc_error = 1'b1;
     c.pf_error = 1'b1;
     c.expect_prefetch = 1'b1;
     c.expect_status = JOB_BUS_ERROR;
@@ -1581,8 +1583,8 @@ module tb_hsl_seq #(
       errors++;
     end
     foreach (c.tiles[k]) begin
-      if (c.tiles[k].ops.size() != 0) begin
-        $display("FAIL: tile %0d of the failed prefetch job ran", k);
+      if (c.tiles[k].ops.size() != 0 || c.tiles[k].result_seen) begin
+        $display("FAIL: tile %0d of the failed prefetch job ran or reported", k);
         errors++;
       end
     end
@@ -1698,15 +1700,23 @@ module tb_hsl_seq #(
     bad_header = mem.host[bin_bad>>5];
     bad_header[31:0] = BIN_MAGIC ^ 32'h0000_0100;
     mem.host[bin_bad>>5] = bad_header;
-    w = make_job(24, bin_y, 7, 4, 4, 4, 4, 4);
-    w.expect_prefetch = 1'b1;
+    w = make_job(24, bin_x, 2, 2, 4, 4, 4, 4);
     x = make_job(25, bin_bad, 1, 3, 4, 4, 4, 4);
     x.bad_magic = 1'b1;
+    x.tiles[0].anchors = 0;
+    x.tiles[1].capacity = 1;
+    x2 = make_job(26, bin_bad, 1, 2, 4, 4, 4, 4);
+    x2.bad_magic = 1'b1;
+    x2.expect_prefetch = 1'b1;
+    x2.expect_status = JOB_BAD_DESC;
+    x2.expect_code = ERR_BIN_FORMAT;
+    x2.expect_class = CLASS_TOPOLOGY;
+    x2.tiles[0].capacity = 0;
     x.expect_prefetch = 1'b1;
     x.expect_status = JOB_BAD_DESC;
     x.expect_code = ERR_BIN_FORMAT;
     x.expect_class = CLASS_TOPOLOGY;
-    y = make_job(26, bin_x, 1, 4, 4, 4, 4, 4);
+    y = make_job(27, bin_x, 1, 4, 4, 4, 4, 4);
     y.expect_prefetch = 1'b1;
     y.tiles[1].capacity = 1;
     y.tiles[2].capacity = 0;
@@ -1714,18 +1724,33 @@ module tb_hsl_seq #(
     y.expect_status = JOB_TILE_ERRORS;
     y.expect_code = ERR_TRUNCATED;
     y.expect_class = CLASS_RECORD;
+    // The running job's loads are back before the next job arrives, and its
+    // slow image lets the tiles that need no load come out of Load first.
+    dma.pf_latency_min = 3000;
+    dma.pf_latency_max = 3100;
     submit(w);
+    repeat (600) step();
     submit(x);
+    submit(x2);
     submit(y);
     wait_jobs(jobs.size());
+    dma.pf_latency_min = 40;
+    dma.pf_latency_max = 200;
     foreach (x.tiles[k]) begin
       if (x.tiles[k].ops.size() != 0 || x.tiles[k].result_seen) begin
         $display("FAIL: tile %0d of the job with a bad image header ran or reported", k);
         errors++;
       end
     end
-    if (x.prefetches != 1) begin
-      $display("FAIL: bad image header loaded %0d times", x.prefetches);
+    foreach (x2.tiles[k]) begin
+      if (x2.tiles[k].ops.size() != 0 || x2.tiles[k].result_seen) begin
+        $display("FAIL: tile %0d of the second job with a bad image header ran or reported", k);
+        errors++;
+      end
+    end
+    if (x.prefetches != 1 || x2.prefetches != 1) begin
+      $display("FAIL: bad image header loaded %0d and %0d times, expected once per job",
+               x.prefetches, x2.prefetches);
       errors++;
     end
     repeat (100) step();
