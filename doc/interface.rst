@@ -531,7 +531,7 @@ A record is a 64 B header, the path (4 B per vertex, vertex ID in bits 15:0) and
 
 A CIGAR run holds the length in bits 31:4 and the operation in bits 3:0: = is 7, X is 8, I is 1, D is 2 and S is 4. The leading and trailing query bases outside the aligned range are S runs.
 
-A record that does not fit the tile's result capacity is written up to the capacity with status TRUNCATED and flag TRUNCATED, and the header still gives the full counts. A header-only record (status CAPACITY, BUS_ERROR on a load, BAD_TILE, BAD_ANCHORS, IR_OVERFLOW) has zero path and CIGAR counts. A tile whose descriptor read failed gets no record, because its record address is not trusted.
+A record that does not fit the tile's result capacity is written up to the capacity with status TRUNCATED and flag TRUNCATED, and the header still gives the full counts. The header itself always fits, because a capacity below two units is refused before the tile loads. Such a tile does not run and gets no record, so nothing is written at its record address. Its tile result has status TRUNCATED, error code TRUNCATED and class RECORD, and it adds no record bytes to the completion. This check comes before every other tile check, so a tile with a capacity of 0 or 1 is reported this way even when it would also fail BAD_TILE or CAPACITY. A header-only record (status CAPACITY, BUS_ERROR on a load, BAD_TILE, BAD_ANCHORS, IR_OVERFLOW) has zero path and CIGAR counts. A tile whose descriptor read failed gets no record, because its record address is not trusted.
 
 Completion entry (32 B)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -612,7 +612,7 @@ Status and error codes
    * - 4
      - ABORTED
    * - 8
-     - BAD_DESC: the descriptor failed its checks, no tile ran
+     - BAD_DESC: the descriptor failed its checks, or the bin image header is bad, no tile ran
 
 .. list-table:: Error codes
    :header-rows: 1
@@ -632,7 +632,7 @@ Status and error codes
    * - 0x06
      - KGC_RANGE
    * - 0x07
-     - BIN_FORMAT (bad magic)
+     - BIN_FORMAT (bad magic in the bin image header)
    * - 0x08
      - ALIGN (an address not 32 B aligned, or a bin size that is not a multiple of 32)
    * - 0x09
@@ -656,7 +656,8 @@ Errors
 ------
 
 - An error response on a tile's anchors or query fails that tile with status BUS_ERROR, and the job goes on.
-- An error on the next bin's prefetch fails the next job, which completes with BUS_ERROR without running a tile. The current tile is not disturbed.
+- An error on the next bin's prefetch fails the next job, which completes with BUS_ERROR, the read error code and class TOPOLOGY without running a tile. The current tile is not disturbed. No tile of a job reports a result before the job's image is in, not even a tile that ends without running (a header-only record or a tile without a record). Tiles of the failed job are therefore dropped without a result, and the completion gives 0 tiles finished, 0 tiles failed, no first failed tile (0xFFFFFFFF) and 0 record bytes.
+- A bin image whose first word does not hold the magic 0x424C5348 in bits 31:0 fails the job that loaded it in the same way, with job status BAD_DESC, error code BIN_FORMAT and class TOPOLOGY. The magic is checked only when an image is loaded. The format has no separate version field, so a new image format gets a new magic. The topology half is left invalid, so a later job naming the same image loads it again and is checked again.
 - An error on a tile descriptor read fails that tile without a record. The completion counts it and names it.
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
 - An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching, sets STATUS.FATAL, FATAL (code 1 for a submission read, 2 for a completion write) and IRQ_STATUS.FATAL, and keeps ``irq`` high until reset if IRQ_ENABLE.FATAL is set.
