@@ -197,7 +197,7 @@ All registers are 32 bits. One read and one write are served at a time. A read r
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It is driven from a flop, so it follows a change one cycle later. IRQ_STATUS.COMPLETION is set when the B response of a completion entry write arrives. If that happens in the same cycle as a write of 1 to the bit, the bit stays set.
 
-Counter events are registered for one cycle before they count. An event in the same cycle as a clear is dropped, and the cycle counter runs from the first edge after reset. Row busy cycles count only in alignment and edit-distance modes, and the chaining cycle counter includes the graph chaining pass.
+Counter events are registered before they count, so a counter lags its event by one cycle (a memory beat by three). An event in the same cycle as a clear is dropped, and the cycle counter runs from the first edge after reset. Exact values are read when the block is idle, for example after the last completion's interrupt. Counter indices that the table does not list read as 0, and so do the per-row counters of rows that the build does not have.
 
 .. list-table:: Performance counters (64 bits, index n)
    :header-rows: 1
@@ -205,23 +205,37 @@ Counter events are registered for one cycle before they count. An event in the s
    * - n
      - counts
    * - 0 to 9
-     - bytes moved on the memory port per request class (class = n), reads and writes
+     - bytes moved on the memory port for requests of class n: 32 for every R beat and every W beat accepted, whatever its response, including beats of aborted jobs whose data is dropped. Counters 0, 8 and 9 stay 0, because no request has those classes.
    * - 16 to 31
-     - busy cycles of PE row n-16 in alignment and edit-distance modes
+     - cycles in which PE row n-16 holds an item while the array is in alignment or edit-distance mode
    * - 32, 33
-     - heap occupancy summed over cycles, and its maximum
+     - heap occupancy summed over cycles, and its largest value
    * - 34
      - cycles with the heap full
    * - 35
      - cycles since the last clear
-   * - 36, 37
-     - anchors chained, and cycles in linear chaining
+   * - 36
+     - anchors scored by linear chaining
+   * - 37
+     - cycles in chaining mode, the graph chaining pass included
    * - 38, 39
      - cycles in alignment mode and in edit-distance mode
-   * - 40 to 45
-     - stall cycles: waiting for the path finder, scratchpad full, global buffer conflict, memory port, mode switch dependency, completion ring full
-   * - 46, 47
-     - tiles finished, jobs finished
+   * - 40
+     - cycles in which the array has finished a tile's linear chaining and the path finder has not
+   * - 41
+     - cycles in which at least one row has its next item loaded but can neither start it nor is busy, because its scratchpad ring is full
+   * - 42
+     - cycles in which at least one global buffer port requests without a grant
+   * - 43
+     - cycles in which the Load phase waits for a load request to be taken or for its data
+   * - 44
+     - cycles in which a mode switch waits on a dependency between modes
+   * - 45
+     - cycles in which a completion entry is ready and the completion ring is full
+   * - 46
+     - tile results: every tile that the completions count as finished, with or without a record. Tiles dropped by an abort or by a failed image are not counted.
+   * - 47
+     - completion entries written with an OKAY response, whatever the job status
 
 Request classes
 ---------------
@@ -664,6 +678,33 @@ Errors
 - After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset.
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
+- An alignment item that outgrows its row's scratchpad slice is not an error either. It is emitted as the algorithm specification gives it (Wavefront extent and overflow), the record keeps status OK with flag OVERFLOW, and the next items on that row run normally.
+
+Abort of a running job
+~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted abort of a running job acts on each of its tiles by the phase the tile is in. The job then completes as ABORTED with error code ABORTED and class NONE once every tile has left, and the completion counts only the tiles that reported a result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase of the tile when the abort is accepted
+     - outcome
+   * - in the descriptor queue, or its descriptor read in flight
+     - dropped. No record, not counted.
+   * - Load (checks, anchor and query loads), or a tile without a record that has not reported yet
+     - dropped once its loads in flight are back. An anchor load already presented to the memory port is still taken, but the query load after it is not issued. No record, not counted.
+   * - Execute (linear chaining to alignment)
+     - ends at the next operation boundary. An alignment in progress is answered at once and its scratchpad words are released before the next tile's alignment or edit-distance work. No record, not counted.
+   * - Writeback issued
+     - the record is written in full with the tile's own status, and the tile is counted as usual.
+
+A prefetch in flight for the aborted job completes and its half is left invalid, so a later job naming the same image loads it again. An abort also takes precedence over a prefetch failure of the same job.
+
+Reset in each phase
+~~~~~~~~~~~~~~~~~~~
+
+A reset has the same effect whatever the jobs are doing. No completion entry, record header or interrupt is produced for any job that was held, and the block starts as described in `Reset`_. Data that reached memory before the reset stays there: records whose header write had its B response are complete, a record without it may hold any mix of old and new words, and a completion entry is valid only if CQ_TAIL had advanced past it. The host must reset the memory system with the block, program the ring registers again and resubmit from index 0.
 
 Topology reuse
 --------------
