@@ -5,6 +5,8 @@ module hsl_spad_ring_chk (
     input logic [7:0] head_q,
     input logic [7:0] tail_q,
     input logic [7:0] item_words_q,
+    input logic [8:0] free_q,
+    input logic [8:0] item_room_q,
     input logic       alloc_valid,
     input logic       alloc_first,
     input logic       alloc_ready,
@@ -27,6 +29,13 @@ module hsl_spad_ring_chk (
   a_free_live_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> 9'(free_words) <= 9'(8'(head_q - tail_q)));
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_q == 9'd128 - 9'(8'(head_q - tail_q)));
+
+  a_item_room :
+  assert property (@(posedge clk) disable iff (!rst_n) item_room_q == 9'd128 - 9'(item_words_q));
 
   a_item_bound :
   assert property (@(posedge clk) disable iff (!rst_n) item_words_q <= 8'd128);
@@ -54,6 +63,8 @@ bind hsl_spad_ring hsl_spad_ring_chk u_hsl_spad_ring_chk (
     .head_q        (head_q),
     .tail_q        (tail_q),
     .item_words_q  (item_words_q),
+    .free_q        (free_q),
+    .item_room_q   (item_room_q),
     .alloc_valid   (alloc_valid),
     .alloc_first   (alloc_first),
     .alloc_ready   (alloc_ready),

@@ -34,17 +34,24 @@ module hsl_spad_ring (
   reg  [PTR_W-1:0] head_q;
   reg  [PTR_W-1:0] tail_q;
   reg  [      7:0] item_words_q;
-  wire [PTR_W-1:0] used;
-  wire [      8:0] item_after;
+
+  // The free words of the ring and of the item are kept ready, so that an
+  // allocation request reaches its ready through one compare each.
+  reg  [      8:0] free_q;
+  reg  [      8:0] item_room_q;
+  wire [      8:0] item_limit;
   wire             item_over;
   wire             ring_room;
   wire             alloc_take;
+  wire [      8:0] take_words;
+  wire [      8:0] back_words;
 
-  assign used = head_q - tail_q;
-  assign item_after = (alloc_first ? 9'd0 : {1'b0, item_words_q}) + {1'b0, alloc_words};
-  assign item_over = item_after > RING_WORDS;
-  assign ring_room = ({1'b0, used} + {1'b0, alloc_words}) <= RING_WORDS;
+  assign item_limit = alloc_first ? RING_WORDS : item_room_q;
+  assign item_over = {1'b0, alloc_words} > item_limit;
+  assign ring_room = {1'b0, alloc_words} <= free_q;
   assign alloc_take = alloc_valid && !item_over && ring_room;
+  assign take_words = alloc_take ? {1'b0, alloc_words} : 9'd0;
+  assign back_words = free_valid ? {1'b0, free_words} : 9'd0;
 
   assign alloc_ready = alloc_valid && (item_over || ring_room);
   assign alloc_overflow = item_over;
@@ -55,14 +62,18 @@ module hsl_spad_ring (
       head_q       <= {PTR_W{1'b0}};
       tail_q       <= {PTR_W{1'b0}};
       item_words_q <= 8'd0;
+      free_q       <= RING_WORDS;
+      item_room_q  <= RING_WORDS;
     end else begin
       if (alloc_take) begin
         head_q       <= head_q + alloc_words[PTR_W-1:0];
-        item_words_q <= item_after[7:0];
+        item_words_q <= (alloc_first ? 8'd0 : item_words_q) + alloc_words;
+        item_room_q  <= item_limit - {1'b0, alloc_words};
       end
       if (free_valid) begin
         tail_q <= tail_q + free_words[PTR_W-1:0];
       end
+      free_q <= free_q - take_words + back_words;
     end
   end
 
