@@ -3,7 +3,7 @@ package hsl_model_pkg;
 
   // LIMITS
   localparam int SCORE_MAX = (1 << 23) - 1;
-  localparam int RMQ_SPAN = 1024;
+  localparam int LOOKBACK = 1024;
   localparam int HEAP_DEPTH = 256;
   localparam int PATH_NODES = 4096;
   localparam int PATH_MAX_VERTICES = 256;
@@ -385,8 +385,8 @@ package hsl_model_pkg;
 
     // ------------------------------------------------------- LINEAR CHAINING
 
+    // Every predecessor of the lookback is scored, so no valid one can be hidden.
     function void linear_chain(hsl_tile tile, ref hsl_anchor_result results[$]);
-      int window = params.window();
       int first_of_vertex = 0;
       results.delete();
       foreach (tile.anchors[i]) begin
@@ -395,33 +395,20 @@ package hsl_model_pkg;
         int best = anchor.span << 4;
         int pred = -1;
         int lo;
-        int hi;
-        int range_best = -1;
         bit valid;
         longint s;
 
         if (i == 0 || tile.anchors[i-1].vertex != anchor.vertex) first_of_vertex = i;
+        lo = (first_of_vertex > i - LOOKBACK) ? first_of_vertex : i - LOOKBACK;
 
-        // range candidate, scored first so that window entries win ties
-        lo = (first_of_vertex > i - RMQ_SPAN) ? first_of_vertex : i - RMQ_SPAN;
-        hi = i - window - 1;
-        for (int j = lo; j <= hi; j++)
-          if (range_best < 0 || results[j].f >= results[range_best].f) range_best = j;
-        if (range_best >= 0) begin
-          s = lc_score(tile.anchors[range_best], anchor, valid);
-          if (valid && sat(results[range_best].f + s) > best) begin
-            best = sat(results[range_best].f + s);
-            pred = range_best;
-          end
-        end
-
-        // window, farthest first so that the nearer wins a tie
-        for (int j = i - window; j < i; j++) begin
-          if (j < 0) continue;
+        // oldest first, so that the larger index wins a tie between predecessors
+        for (int j = lo; j < i; j++) begin
+          int candidate;
           s = lc_score(tile.anchors[j], anchor, valid);
           if (!valid) continue;
-          if (sat(results[j].f + s) > best || (pred >= 0 && sat(results[j].f + s) == best)) begin
-            best = sat(results[j].f + s);
+          candidate = sat(results[j].f + s);
+          if (candidate > best || (pred >= 0 && candidate == best)) begin
+            best = candidate;
             pred = j;
           end
         end

@@ -147,8 +147,8 @@ module tb_model_lc;
     #1;
   endtask
 
-  // Window and range candidate in the small build (W 48).
-  task automatic test_range();
+  // Far predecessors in the small build (W 48) are scored like near ones.
+  task automatic test_lookback();
     hsl_model model = new_model(4);
     hsl_tile tile = new();
     hsl_anchor_result results[$];
@@ -158,18 +158,42 @@ module tb_model_lc;
     for (int n = 1; n <= 60; n++) tile.add_anchor(0, 200 + n, 10 + n, 1);
     tile.add_anchor(0, 400, 1100, 20);
     model.linear_chain(tile, results);
-    // range [0, 61 - 49] = [0, 12], where anchor 0 has the largest f
-    tally.equal(results[61].pred, 0, "range candidate found");
+    tally.equal(results[61].pred, 0, "far predecessor found");
 
-    // anchors 1 to 12 now score higher and are invalid for anchor 61 (dq < 0)
+    // Anchors 1 to 60 now score higher and are invalid for anchor 61 (dq < 0), which a
+    // range maximum would return in place of anchor 0.
+    //   61 from 0: dr 200 dq 100 d 100, L(101) = 96 + 11, P4 = (102400 + 13696 + 128) >> 8 = 454
     tile = new();
     tile.add_anchor(0, 200, 1000, 200);
     tile.add_anchor(0, 201, 2000, 201);
     for (int n = 2; n <= 60; n++) tile.add_anchor(0, 200 + n, 2000 + n, 1);
     tile.add_anchor(0, 400, 1100, 20);
     model.linear_chain(tile, results);
-    tally.equal(results[61].pred, -1, "valid predecessor hidden by the range maximum");
-    tally.equal(results[61].f, 20 << 4, "start score");
+    tally.equal(results[61].pred, 0, "valid predecessor behind a stronger invalid one");
+    tally.equal(results[61].f, 3200 + 320 - 454, "score through the far predecessor");
+
+    // Two far predecessors give the same sum and the larger index wins.
+    //   0 -> 62: dr 200 dq 190 d 10, 1 -> 62: dr 190 dq 200 d 10
+    //   L(11) = 48 + 7, P4 = (10240 + 7040 + 128) >> 8 = 68, f = 800 + 800 - 68
+    tile = new();
+    tile.add_anchor(0, 100, 110, 50);
+    tile.add_anchor(0, 110, 100, 50);
+    for (int n = 0; n < 60; n++) tile.add_anchor(0, 111 + n, 5, 1);
+    tile.add_anchor(0, 300, 300, 50);
+    model.linear_chain(tile, results);
+    tally.equal(results[62].pred, 1, "larger index wins a tie between far predecessors");
+    tally.equal(results[62].f, 1532, "score of the tie");
+
+    // Anchor 0 would give 816 but is 1,025 back, so anchor 1 wins with 816 - P4(1) = 804.
+    tile = new();
+    tile.add_anchor(0, 1, 1, 1);
+    for (int n = 0; n < 1024; n++) tile.add_anchor(0, 2 + n, 1, 1);
+    tile.add_anchor(0, 2000, 2000, 50);
+    tile.add_anchor(0, 2100, 2100, 50);
+    model.linear_chain(tile, results);
+    tally.equal(results[1025].pred, 1, "lookback ends 1,024 anchors back");
+    tally.equal(results[1025].f, 804, "score from the oldest anchor of the lookback");
+    tally.equal(results[1026].pred, 1025, "nearest predecessor");
     #1;
   endtask
 
@@ -206,7 +230,7 @@ module tb_model_lc;
     test_three_anchors();
     test_validity();
     test_ties();
-    test_range();
+    test_lookback();
     test_bound();
     tally.finish();
   end
