@@ -16,6 +16,8 @@ class hsl_tb_cases;
     this.random = random;
   endfunction
 
+  int no_vertices[$];
+
   function void add_vertices(hsl_bin_graph graph, int lengths[$]);
     foreach (lengths[n]) begin
       byte unsigned bases[$];
@@ -107,7 +109,7 @@ class hsl_tb_cases;
       bubble.add_path('{4});
       bubble = result.graph.add_bubble(7, 9, 0);
       bubble.add_path('{8});
-      bubble.add_path('{});
+      bubble.add_path(no_vertices);
       walk = '{0, 1, 2, 4, 5, 6, 7, 9};
       substituted[2] = 1;
     end
@@ -188,5 +190,102 @@ class hsl_tb_cases;
     result.tile = read_along(result.graph, walk, substituted, 10, 25, anchored);
     result.expected_path = walk;
     return result;
+  endfunction
+
+  // Entry, one listed allele per length (0 for a zero-length allele) and exit. The read
+  // takes the allele at index carried. substituted_ends changes the last base of the
+  // entry and the first of the exit, so that the bridge item has bases on both sides.
+  function hsl_tb_case listed_bubble(int lengths[$], int carried, int first_row,
+                                     bit substituted_ends = 0);
+    hsl_tb_case result = new();
+    bit substituted[int];
+    bit anchored[int];
+    hsl_bubble bubble;
+    int exit_vertex = lengths.size() + 1;
+    int walk[$];
+    int allele = -1;
+    result.graph = new();
+    add_vertices(result.graph, '{60});
+    foreach (lengths[n]) add_vertices(result.graph, '{(lengths[n] > 0) ? lengths[n] : 1});
+    add_vertices(result.graph, '{60});
+    bubble = result.graph.add_bubble(0, exit_vertex, first_row);
+    foreach (lengths[n]) begin
+      if (lengths[n] > 0) begin
+        result.graph.add_edge(0, n + 1);
+        result.graph.add_edge(n + 1, exit_vertex);
+        bubble.add_path('{n + 1});
+      end else begin
+        result.graph.add_edge(0, exit_vertex);
+        bubble.add_path(no_vertices);
+      end
+    end
+    walk.push_back(0);
+    if (lengths[carried] > 0) walk.push_back(carried + 1);
+    walk.push_back(exit_vertex);
+    if (substituted_ends) begin
+      int position = 59;
+      if (lengths[carried] > 0) position += lengths[carried];
+      substituted[59] = 1;
+      substituted[position+1] = 1;
+    end
+    anchored[0] = 1;
+    anchored[exit_vertex] = 1;
+    result.tile = read_along(result.graph, walk, substituted, 10, 30, anchored);
+    result.expected_path = walk;
+    return result;
+  endfunction
+
+  // Two hubs joined through x1 (1 base) and x2 (2 bases), each with an edge to every
+  // one of fan poly-A vertices, which lead to the second hub. The search inserts x1's
+  // fan, pops x2 before any fan vertex and fills the heap with x2's fan, so that later
+  // inserts are dropped while entries stay to be popped. A third hub follows on a
+  // plain edge. The read crosses the fan on the poly-A vertex of gap_length bases.
+  function hsl_tb_case heap_fan(int fan, int gap_length);
+    hsl_tb_case result = new();
+    int hub_b = fan + 3;
+    int hub_c = fan + 4;
+    int walk[$];
+    byte unsigned bases[$];
+    result.graph = new();
+    add_vertices(result.graph, '{50});
+    bases = '{0};
+    void'(result.graph.add_vertex(bases));
+    bases = '{0, 0};
+    void'(result.graph.add_vertex(bases));
+    for (int n = 0; n < fan; n++) begin
+      bases.delete();
+      repeat (10 + n % 12) bases.push_back(0);
+      void'(result.graph.add_vertex(bases));
+    end
+    add_vertices(result.graph, '{50, 50});
+    result.graph.add_edge(0, 1);
+    result.graph.add_edge(0, 2);
+    for (int n = 0; n < fan; n++) result.graph.add_edge(1, 3 + n);
+    for (int n = 0; n < fan; n++) result.graph.add_edge(2, 3 + n);
+    for (int n = 0; n < fan; n++) result.graph.add_edge(3 + n, hub_b);
+    result.graph.add_edge(hub_b, hub_c);
+    for (int n = 0; n < fan; n++)
+      if (result.graph.length(3 + n) == gap_length) begin
+        walk = '{0, 1, 3 + n, hub_b, hub_c};
+        break;
+      end
+    result.tile = hub_read(result.graph, walk, '{0, hub_b, hub_c});
+    result.expected_path = walk;
+    return result;
+  endfunction
+
+  // Read along the walk without errors and one anchor per hub over bases [1, len-1).
+  function hsl_tile hub_read(hsl_bin_graph graph, int walk[$], int hubs[$]);
+    hsl_tile tile = new();
+    bit is_hub[int];
+    foreach (hubs[n]) is_hub[hubs[n]] = 1;
+    foreach (walk[w]) begin
+      int vertex = walk[w];
+      foreach (graph.vertices[vertex].bases[n]) tile.query.push_back(graph.vertices[vertex].bases[n]);
+      if (is_hub.exists(vertex))
+        tile.add_anchor(vertex, graph.length(vertex) - 1, tile.query.size() - 1,
+                        graph.length(vertex) - 2);
+    end
+    return tile;
   endfunction
 endclass

@@ -324,7 +324,7 @@ class hsl_tb_read_gen;
       query_offset.push_back(origin_offset[start]);
     end
 
-    // exact k-mer matches along the true path, one per k bases of a clean run
+    // exact k-mer match_ends along the true path, one per k bases of a clean run
     for (int q = 0; q < read.tile.query.size();) begin
       int run = 0;
       while (q + run < read.tile.query.size() && query_vertex[q+run] >= 0
@@ -365,5 +365,188 @@ class hsl_tb_read_gen;
 
     sort_anchors(anchors, read.tile.anchors);
     return read;
+  endfunction
+endclass
+
+// ==========================================================================
+// SMALL SEARCH TILES
+// ==========================================================================
+
+// Hubs of random bases joined by small DAGs of poly-A vertices. The read carries a
+// poly-A gap between hubs, so the edit distance of a path is the difference between its
+// length and the gap, and paths of one length tie until distance and rank decide.
+class hsl_tb_hub_gen;
+  hsl_tb_random random;
+  int hubs[$];
+  int gaps[$];  // poly-A bases of the read between hub n and hub n+1
+
+  function new(hsl_tb_random random);
+    this.random = random;
+  endfunction
+
+  function int poly_a(hsl_bin_graph graph, int length);
+    byte unsigned bases[$];
+    repeat (length) bases.push_back(0);
+    return graph.add_vertex(bases);
+  endfunction
+
+  function int hub(hsl_bin_graph graph);
+    byte unsigned bases[$];
+    repeat (random.range(40, 60)) bases.push_back(random.base());
+    return graph.add_vertex(bases);
+  endfunction
+
+  function void edge_once(hsl_bin_graph graph, int from_vertex, int to_vertex);
+    foreach (graph.vertices[from_vertex].edges[n])
+      if (graph.vertices[from_vertex].edges[n] == to_vertex) return;
+    graph.add_edge(from_vertex, to_vertex);
+  endfunction
+
+  // Every interior vertex has an edge in from the hub or an earlier interior vertex and
+  // an edge out to a later one or the next hub. Edge order is shuffled per vertex.
+  function hsl_bin_graph build(int hub_count, int max_interior, int max_length);
+    hsl_bin_graph graph = new();
+    hubs.delete();
+    hubs.push_back(hub(graph));
+    for (int h = 1; h < hub_count; h++) begin
+      int first = graph.vertices.size();
+      int count = random.range(1, max_interior);
+      int next_hub;
+      for (int n = 0; n < count; n++) void'(poly_a(graph, random.range(1, max_length)));
+      next_hub = hub(graph);
+      hubs.push_back(next_hub);
+      for (int n = 0; n < count; n++) begin
+        int vertex = first + n;
+        if (n == 0 || random.chance(50)) edge_once(graph, hubs[h-1], vertex);
+        else edge_once(graph, first + random.below(n), vertex);
+        for (int m = n + 1; m < count; m++) if (random.chance(40)) edge_once(graph, vertex, first + m);
+        if (n + 1 == count || random.chance(50)) edge_once(graph, vertex, next_hub);
+        else edge_once(graph, vertex, vertex + 1 + random.below(count - n - 1));
+      end
+      if (random.chance(30)) edge_once(graph, hubs[h-1], next_hub);
+    end
+    foreach (graph.vertices[v]) begin
+      int edges[$] = graph.vertices[v].edges;
+      for (int n = edges.size() - 1; n > 0; n--) begin
+        int m = random.below(n + 1);
+        int keep = edges[n];
+        edges[n] = edges[m];
+        edges[m] = keep;
+      end
+      graph.vertices[v].edges = edges;
+    end
+    return graph;
+  endfunction
+
+  // Hubs in order with a poly-A gap of 0 to max_gap bases between them. Each hub has
+  // one anchor over bases [1, len-1), so a gap also holds a hub's last and first base.
+  function hsl_tile read(hsl_bin_graph graph, int max_gap);
+    hsl_tile tile = new();
+    gaps.delete();
+    foreach (hubs[h]) begin
+      int vertex = hubs[h];
+      if (h > 0) begin
+        gaps.push_back(random.range(0, max_gap));
+        repeat (gaps[h-1]) tile.query.push_back(0);
+      end
+      foreach (graph.vertices[vertex].bases[n]) tile.query.push_back(graph.vertices[vertex].bases[n]);
+      tile.add_anchor(vertex, graph.length(vertex) - 1, tile.query.size() - 1,
+                      graph.length(vertex) - 2);
+    end
+    return tile;
+  endfunction
+endclass
+
+// ==========================================================================
+// REPEATS
+// ==========================================================================
+
+// Tandem repeats and the anchors a seeder finds in them: every exact k-mer match of a
+// query k-mer on the vertex the read came from, not just the true one.
+class hsl_tb_repeat_gen;
+  hsl_tb_random random;
+
+  function new(hsl_tb_random random);
+    this.random = random;
+  endfunction
+
+  function void unit_bases(int length, ref byte unsigned bases[$]);
+    bases.delete();
+    repeat (length) bases.push_back(random.base());
+  endfunction
+
+  function int repeat_vertex(hsl_bin_graph graph, byte unsigned unit[$], int copies);
+    byte unsigned bases[$];
+    repeat (copies) foreach (unit[n]) bases.push_back(unit[n]);
+    return graph.add_vertex(bases);
+  endfunction
+
+  // A line of vertices where every other one is a tandem repeat, with SNP bubbles.
+  function hsl_bin_graph build(int segments);
+    hsl_bin_graph graph = new();
+    int last = -1;
+    for (int n = 0; n < segments; n++) begin
+      byte unsigned unit[$];
+      int vertex;
+      if (n % 2 == 1) begin
+        int unit_length = random.range(2, 40);
+        unit_bases(unit_length, unit);
+        vertex = repeat_vertex(graph, unit, random.range(4, 1000 / unit_length));
+      end else begin
+        unit_bases(random.range(30, 90), unit);
+        vertex = graph.add_vertex(unit);
+      end
+      if (last >= 0) graph.add_edge(last, vertex);
+      if (n % 4 == 2) begin
+        int first = graph.add_vertex('{0});
+        int second = graph.add_vertex('{2});
+        int after;
+        unit_bases(random.range(30, 60), unit);
+        after = graph.add_vertex(unit);
+        graph.add_edge(vertex, first);
+        graph.add_edge(vertex, second);
+        graph.add_edge(first, after);
+        graph.add_edge(second, after);
+        vertex = after;
+      end
+      last = vertex;
+    end
+    return graph;
+  endfunction
+
+  // Adds, for every anchor, the other exact match_ends of its k-mer on its vertex, up to
+  // the tile limit, and sorts the anchors again.
+  function void add_repeat_hits(hsl_bin_graph graph, hsl_tile tile, int kmer, int limit);
+    hsl_anchor found[$];
+    int positions[longint][$];  // vertex and k-mer to the r_end of every match
+    bit indexed[int];
+    foreach (tile.anchors[n]) begin
+      hsl_anchor anchor = tile.anchors[n];
+      longint key = longint'(anchor.vertex) << 40;
+      if (!indexed.exists(anchor.vertex)) begin
+        byte unsigned bases[$] = graph.vertices[anchor.vertex].bases;
+        indexed[anchor.vertex] = 1;
+        for (int p = 0; p + kmer <= bases.size(); p++) begin
+          longint value = longint'(anchor.vertex) << 40;
+          for (int m = 0; m < kmer; m++) value = value | (longint'(bases[p+m]) << (2 * m));
+          positions[value].push_back(p + kmer);
+        end
+      end
+      found.push_back(anchor);
+      if (anchor.span != kmer) continue;
+      for (int m = 0; m < kmer; m++) key = key | (longint'(tile.query[anchor.q_end-kmer+m]) << (2 * m));
+      if (!positions.exists(key)) continue;
+      begin
+        int match_ends[$] = positions[key];
+        foreach (match_ends[p]) begin
+          hsl_anchor hit;
+          if (match_ends[p] == anchor.r_end) continue;
+          hit = new(anchor.vertex, match_ends[p], anchor.q_end, kmer);
+          found.push_back(hit);
+        end
+      end
+    end
+    while (found.size() > limit) found.delete(random.below(found.size()));
+    hsl_tb_read_gen::sort_anchors(found, tile.anchors);
   endfunction
 endclass
