@@ -10,3 +10,5 @@ dv/tb/hsl_axi_chk.sv
 dv/tb/tb_top.sv
 dv/tests/top/hsl_top_tests_pkg.sv
 dv/tests/top/top_tests.sv
+dv/tests/top/hsl_top_path_tests_pkg.sv
+dv/tests/top/top_path_tests.sv

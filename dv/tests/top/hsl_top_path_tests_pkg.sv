@@ -1,0 +1,426 @@
+// End-to-end tests of chaining, path finding, bubbles and alignment, and their rates.
+package hsl_top_path_tests_pkg;
+  import hsl_model_pkg::*;
+  import hsl_tb_pkg::*;
+  import hsl_top_tests_pkg::*;
+
+  // ==========================================================================
+  // SHARED STEPS
+  // ==========================================================================
+
+  task automatic run_jobs(hsl_tb_env env, hsl_tb_job jobs[$], string name, longint timeout);
+    env.setup(2'b00);
+    env.submit(jobs);
+    env.collect(jobs, name, timeout);
+  endtask
+
+  // The model's record of one tile. The first call per tile also sets the tile's result
+  // capacity, so that placing the job does not run the model again.
+  function automatic hsl_record model_record(hsl_tb_job job, int t);
+    hsl_model model;
+    hsl_record rec;
+    job.params.max_gap = job.max_gap;
+    model = new(job.params, job.graph);
+    rec = model.map_tile(job.tiles[t]);
+    if (job.record_capacity.size() == t) job.record_capacity.push_back(int'(rec.bytes() / 32) + 8);
+    return rec;
+  endfunction
+
+  // Jobs of one tile each, on a bin built by the caller.
+  function automatic hsl_tb_job single_job(hsl_tb_env env, hsl_bin_graph graph, hsl_tile tile,
+                                           int k = 4, int kgc = 4);
+    hsl_job_params params = env.default_params();
+    hsl_tb_job job;
+    params.k = k;
+    params.kgc = kgc;
+    job = env.new_job(params, graph);
+    tile.read_id = 32'h5EED_0000 + job.tag;
+    job.add_tile(tile);
+    return job;
+  endfunction
+
+  // Bubble-dense bins: many bubbles of every kind, most of them listed.
+  function automatic hsl_bin_graph dense_bin(hsl_tb_env env, int bubbles, int listed_percent);
+    hsl_tb_bin_knobs knobs = new();
+    hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+    knobs.bubbles = bubbles;
+    knobs.snp_weight = 2;
+    knobs.indel_weight = 2;
+    knobs.empty_weight = 2;
+    knobs.nested_weight = 1;
+    knobs.allele_weight = 2;
+    knobs.listed_percent = listed_percent;
+    return graph_gen.build(knobs);
+  endfunction
+
+  // Anchors whose best predecessor lies before the window and is not the range maximum
+  // (largest f, larger index on a tie), so that a range query would hide it.
+  function automatic int hidden_predecessors(hsl_tile tile, hsl_record rec, int rows);
+    int window = 12 * rows;
+    int hidden = 0;
+    int first_of_vertex = 0;
+    foreach (rec.anchor_results[i]) begin
+      int pred = rec.anchor_results[i].pred;
+      int lo;
+      int range_best = -1;
+      if (i == 0 || tile.anchors[i-1].vertex != tile.anchors[i].vertex) first_of_vertex = i;
+      if (pred < 0 || pred >= i - window) continue;
+      lo = (first_of_vertex > i - LOOKBACK) ? first_of_vertex : i - LOOKBACK;
+      for (int j = lo; j <= i - window - 1; j++)
+        if (range_best < 0 || rec.anchor_results[j].f >= rec.anchor_results[range_best].f)
+          range_best = j;
+      if (range_best != pred) hidden++;
+    end
+    return hidden;
+  endfunction
+
+  // ==========================================================================
+  // PATH SEARCH
+  // ==========================================================================
+
+  // Random hub tiles. The k paths of every searched pair of the model are compared with
+  // the exhaustive enumerator, and the design's record, whose path shows the bridge that
+  // the k paths and their ranks decide, with the model.
+  class top_kpaths extends hsl_tb_test;
+    int jobs_count = 5;
+    int tiles_per_job = 3;
+
+    function new();
+      super.new("top_kpaths");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      int pairs = 0;
+      int compared = 0;
+      int several = 0;
+      int by_rank = 0;
+      int by_threshold = 0;
+      env.slave.min_latency = 1;
+      env.slave.max_latency = 60;
+      for (int n = 0; n < jobs_count; n++) begin
+        hsl_tb_hub_gen hub_gen = new(env.random);
+        hsl_job_params params = env.default_params();
+        hsl_bin_graph graph = hub_gen.build(env.random.range(3, 6), 5, 3);
+        hsl_tb_job job;
+        params.k = env.random.range(1, 4);
+        params.kgc = env.random.range(1, 4);
+        params.factor = env.random.range('h10, 'h30);
+        params.slack = env.random.range(0, 12);
+        job = env.new_job(params, graph);
+        for (int t = 0; t < tiles_per_job; t++) begin
+          hsl_tile tile = hub_gen.read(graph, 10);
+          tile.read_id = 32'h4B00_0000 + 16 * n + t;
+          job.add_tile(tile);
+        end
+        jobs.push_back(job);
+      end
+
+      // the model's searches against the enumerator
+      foreach (jobs[n]) begin
+        hsl_model model = new(jobs[n].params, jobs[n].graph);
+        hsl_path_enumerator enumerator = new(jobs[n].graph);
+        jobs[n].params.max_gap = jobs[n].max_gap;
+        foreach (jobs[n].tiles[t]) begin
+          hsl_record rec = model.map_tile(jobs[n].tiles[t]);
+          foreach (rec.pairs[p]) begin
+            hsl_pair pair = rec.pairs[p];
+            hsl_chain a = rec.chains[pair.a];
+            hsl_chain b = rec.chains[pair.b];
+            hsl_path expected[$];
+            hsl_path unlimited[$];
+            pairs++;
+            if (pair.bubble || pair.truncated) continue;
+            enumerator.enumerate(a.vertex, a.r_end, b.vertex, b.r_start, model.threshold(pair.dq),
+                                 jobs[n].params.k, expected);
+            hsl_tb_log::equal(pair.paths.size(), expected.size(), $sformatf(
+                              "%s job %0d tile %0d pair %0d-%0d: path count", name, n, t, pair.a,
+                              pair.b));
+            foreach (expected[r]) begin
+              if (r >= pair.paths.size()) break;
+              hsl_tb_log::check(pair.paths[r].vertices == expected[r].vertices
+                                && pair.paths[r].distance == expected[r].distance, $sformatf(
+                                "%s job %0d tile %0d pair %0d-%0d: rank %0d differs from the enumerator",
+                                name, n, t, pair.a, pair.b, r));
+              compared++;
+            end
+            enumerator.enumerate(a.vertex, a.r_end, b.vertex, b.r_start, DIST_MAX,
+                                 jobs[n].params.k, unlimited);
+            if (unlimited.size() > expected.size()) by_threshold++;
+            if (pair.paths.size() > 1) several++;
+            if (pair.paths.size() > 1)
+              foreach (pair.paths[r])
+                if (r != pair.bridge && pair.edit[r] == pair.edit[pair.bridge]
+                    && pair.paths[r].distance == pair.paths[pair.bridge].distance) begin
+                  by_rank++;
+                  break;
+                end
+          end
+        end
+      end
+      $display("%s: %0d pairs, %0d paths compared with the enumerator, %0d pairs of several paths, %0d bridges chosen by rank, %0d pairs cut by the threshold",
+               name, pairs, compared, several, by_rank, by_threshold);
+      hsl_tb_log::check(several > 0 && by_rank > 0,
+                        {name, ": no pair where the order of the k paths decides the bridge"});
+
+      run_jobs(env, jobs, name, 1_200_000);
+    endtask
+  endclass
+
+  // Two fans of 200 vertices fill the heap in the middle of a search.
+  class top_heap_overflow extends hsl_tb_test;
+    function new();
+      super.new("top_heap_overflow");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_case fan = cases.heap_fan(200, 10);
+      hsl_tb_job job = single_job(env, fan.graph, fan.tile, 4, 2);
+      hsl_record rec;
+      hsl_model model;
+      hsl_search_result search;
+      rec = model_record(job, 0);
+      model = new(job.params, job.graph);
+      search = model.shortest_k(0, rec.chains[0].r_end, fan.graph.vertices.size() - 2,
+                                rec.chains[1].r_start, model.threshold(rec.pairs[0].dq));
+      $display("%s: heap held at most %0d entries, %0d pops, %0d paths", name, search.heap_max,
+               search.pops, search.paths.size());
+      hsl_tb_log::check(search.truncated && search.heap_max == HEAP_DEPTH,
+                        {name, ": the first search does not fill the heap"});
+      hsl_tb_log::check(search.paths.size() == job.params.k,
+                        {name, ": the first search does not go on to k paths"});
+      hsl_tb_log::check(rec.flags[FLAG_PATH_TRUNCATED], {name, ": model record not PATH_TRUNCATED"});
+      run_jobs(env, '{job}, name, 1_200_000);
+      check_haplotype(env, job, fan.expected_path, name);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // BUBBLES
+  // ==========================================================================
+
+  // A listed bubble of 24 alleles, more than the rows of either build, read along allele 20.
+  class top_bubble_wide extends hsl_tb_test;
+    function new();
+      super.new("top_bubble_wide");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_job jobs[$];
+      hsl_tb_case wide[2];
+      foreach (wide[n]) begin
+        int lengths[$];
+        repeat (24) lengths.push_back(env.random.range(15, 40));
+        wide[n] = cases.listed_bubble(lengths, 20, (n == 0) ? 0 : env.rows / 2);
+        jobs.push_back(single_job(env, wide[n].graph, wide[n].tile));
+      end
+      run_jobs(env, jobs, name, 500_000);
+      foreach (jobs[n]) check_haplotype(env, jobs[n], wide[n].expected_path, name);
+    endtask
+  endclass
+
+  // Seventeen listed alleles with k = 4, read along the tenth shortest.
+  class top_bubble_k extends hsl_tb_test;
+    function new();
+      super.new("top_bubble_k");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_case bubble;
+      hsl_tb_job job;
+      int lengths[$];
+      int carried = -1;
+      for (int n = 0; n < 17; n++) lengths.push_back(4 + 2 * n);
+      for (int n = lengths.size() - 1; n > 0; n--) begin
+        int m = env.random.below(n + 1);
+        int keep = lengths[n];
+        lengths[n] = lengths[m];
+        lengths[m] = keep;
+      end
+      foreach (lengths[n]) if (lengths[n] == 4 + 2 * 9) carried = n;
+      bubble = cases.listed_bubble(lengths, carried, 0);
+      job = single_job(env, bubble.graph, bubble.tile, 4);
+      run_jobs(env, '{job}, name, 500_000);
+      check_haplotype(env, job, bubble.expected_path, name);
+    endtask
+  endclass
+
+  // A zero-length allele taken by the read, listed and searched, with the bridge item
+  // empty and with a base on each side, and the other allele for contrast.
+  class top_zero_allele extends hsl_tb_test;
+    function new();
+      super.new("top_zero_allele");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_case bubbles[$];
+      hsl_tb_job jobs[$];
+      bubbles.push_back(cases.listed_bubble('{12, 0}, 1, 0));
+      bubbles.push_back(cases.listed_bubble('{12, 0}, 1, 0, 1));
+      bubbles.push_back(cases.listed_bubble('{12, 0}, 0, 0, 1));
+      bubbles.push_back(cases.listed_bubble('{0, 12}, 0, 0, 1));
+      bubbles[3].graph.bubbles.delete();
+      foreach (bubbles[n]) jobs.push_back(single_job(env, bubbles[n].graph, bubbles[n].tile));
+      run_jobs(env, jobs, name, 500_000);
+      foreach (jobs[n]) check_haplotype(env, jobs[n], bubbles[n].expected_path, name);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // ALIGNMENT ITEMS
+  // ==========================================================================
+
+  // A 1,000-base read on one vertex with 30 substitutions, chained anchor to anchor, so
+  // that the alignment is a list of short stretches and nothing overflows.
+  class top_item_stretches extends hsl_tb_test;
+    function new();
+      super.new("top_item_stretches");
+      watchdog_cycles = 1_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_bin_graph graph = new();
+      hsl_tb_job job;
+      hsl_tile tile;
+      hsl_record rec;
+      bit substituted[int];
+      bit anchored[int];
+      cases.add_vertices(graph, '{1000});
+      for (int n = 0; n < 30; n++) substituted[20+32*n+env.random.range(0, 10)] = 1;
+      anchored[0] = 1;
+      tile = cases.read_along(graph, '{0}, substituted, 8, 200, anchored);
+      job = single_job(env, graph, tile);
+      rec = model_record(job, 0);
+      $display("%s: %0d anchors, %0d items, penalty %0d", name, tile.anchors.size(),
+               rec.item_count, rec.penalty);
+      hsl_tb_log::check(rec.chain_count == 1 && rec.item_count == tile.anchors.size(),
+                        {name, ": the model does not chain every anchor"});
+      hsl_tb_log::check(!rec.flags[FLAG_OVERFLOW], {name, ": the model overflows an item"});
+      hsl_tb_log::equal(rec.penalty, 30 * job.params.x, {name, ": model penalty"});
+      run_jobs(env, '{job}, name, 800_000);
+    endtask
+  endclass
+
+  // A 10 kb read whose items fill every row's ring several times over while traceback
+  // frees words behind them. Backbone vertices of 900 bases with listed SNP bubbles keep
+  // the chain and pair tables well inside the IR half.
+  class top_many_items extends hsl_tb_test;
+    function new();
+      super.new("top_many_items");
+      watchdog_cycles = 6_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_read_gen read_gen = new(env.random);
+      hsl_tb_cases cases = new(env.random);
+      hsl_bin_graph graph = new();
+      hsl_tb_read read;
+      hsl_tb_job job;
+      hsl_record rec;
+      longint words = 0;
+      real wraps;
+      cases.add_vertices(graph, '{900});
+      for (int n = 1; n < 12; n++) begin
+        int entry = graph.vertices.size() - 1;
+        hsl_bubble bubble;
+        cases.add_vertices(graph, '{1, 1, 900});
+        graph.vertices[entry+2].bases[0] = byte'((graph.vertices[entry+1].bases[0] + 1) % 4);
+        cases.add_edges(graph, '{entry, entry + 1, entry, entry + 2, entry + 1, entry + 3, entry + 2,
+                                 entry + 3});
+        bubble = graph.add_bubble(entry, entry + 3, env.random.below(env.rows));
+        bubble.add_path('{entry + 1});
+        bubble.add_path('{entry + 2});
+      end
+      read_gen.substitution_per_mille = 30;
+      read_gen.insertion_per_mille = 8;
+      read_gen.deletion_per_mille = 8;
+      read = read_gen.sample(graph, 10_000, 32'h4D49_0000);
+      job = single_job(env, graph, read.tile, 4, 2);
+      rec = model_record(job, 0);
+      foreach (rec.items[n]) begin
+        longint region[5];
+        hsl_model model = new(job.params, job.graph);
+        if (rec.items[n].overflow) continue;
+        model.wavefront_words(rec.items[n].penalty, region);
+        words += region[0];
+      end
+      wraps = real'(words) / real'(REGION_WORDS * env.rows);
+      $display("%s: %0d query bases, %0d anchors, %0d chains, %0d items, %0d M words, %0.1f ring turns per row",
+               name, read.tile.query.size(), read.tile.anchors.size(), rec.chains.size(),
+               rec.item_count, words, wraps);
+      hsl_tb_log::check(wraps >= 3.0, {name, ": the items do not turn every ring three times"});
+      run_jobs(env, '{job}, name, 5_000_000);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // CHAINING
+  // ==========================================================================
+
+  // A read of many copies of a 30-base unit against a vertex of fewer copies. Every
+  // anchor's best predecessor is one row of copies back, beyond the window, and the
+  // range maximum is an invalid anchor further along the query. Then random tiles on
+  // bins of tandem repeats with every k-mer hit.
+  class top_rmq_hidden extends hsl_tb_test;
+    function new();
+      super.new("top_rmq_hidden");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_repeat_gen repeat_gen = new(env.random);
+      hsl_tb_read_gen read_gen = new(env.random);
+      hsl_tb_job jobs[$];
+      hsl_bin_graph graph = new();
+      hsl_tile tile = new();
+      byte unsigned unit[$];
+      int read_copies = (env.rows == 16) ? 210 : 60;
+      int vertex_copies = (env.rows == 16) ? 19 : 30;
+      hsl_tb_job job;
+      hsl_record rec;
+      int hidden;
+
+      // directed repeat
+      repeat_gen.unit_bases(30, unit);
+      void'(repeat_gen.repeat_vertex(graph, unit, vertex_copies));
+      repeat (read_copies) foreach (unit[n]) tile.query.push_back(unit[n]);
+      for (int a = 0; a < vertex_copies; a++)
+        for (int b = 0; b < read_copies; b++) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
+      job = single_job(env, graph, tile);
+      job.params.rho_c = 8;
+      job.params.rho_p = 8;
+      rec = model_record(job, 0);
+      hidden = hidden_predecessors(tile, rec, env.rows);
+      $display("%s: repeat of %0d anchors, score %0d, %0d predecessors a range maximum would hide",
+               name, tile.anchors.size(), rec.score, hidden);
+      hsl_tb_log::check(hidden > 0, {name, ": no predecessor would be hidden"});
+      jobs.push_back(job);
+
+      // random repeat-rich tiles
+      graph = repeat_gen.build(12);
+      job = env.new_job(env.default_params(), graph);
+      read_gen.kmer = 15;
+      for (int t = 0; t < 3; t++) begin
+        hsl_tb_read read = read_gen.sample(graph, env.random.range(600, 1500), 32'h5250_0000 + t);
+        repeat_gen.add_repeat_hits(graph, read.tile, read_gen.kmer, 1500);
+        job.add_tile(read.tile);
+      end
+      hidden = 0;
+      foreach (job.tiles[t]) hidden += hidden_predecessors(job.tiles[t], model_record(job, t), env.rows);
+      $display("%s: random repeat tiles, %0d predecessors a range maximum would hide", name, hidden);
+      jobs.push_back(job);
+
+      run_jobs(env, jobs, name, 3_500_000);
+    endtask
+  endclass
+endpackage
