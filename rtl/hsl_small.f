@@ -30,6 +30,8 @@ rtl/pea/hsl_pea_chain_acs.v
 rtl/pea/hsl_pea_chain_far.v
 rtl/pea/hsl_pea_chain_feed.v
 rtl/pea/hsl_pea_chain_out.v
+rtl/pea/hsl_pea_chain_fold.v
+rtl/pea/hsl_pea_chain_ctrl.v
 rtl/pea/hsl_pea_chain_pe.v
 rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_tree.v
@@ -52,6 +54,7 @@ rtl/tbk/hsl_tbk.v
 rtl/tbk/hsl_tbk_runs.v
 rtl/flt/hsl_flt.v
 rtl/flt/hsl_flt_align.v
+rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_lc.v
