@@ -16,7 +16,9 @@ Blocks
    * - ``hsl_gpf_bubble``
      - bubble lookup through the bin image's bubble index, listed alleles into the path buffer
    * - ``hsl_gpf_search``
-     - one search: source expansion, pop issue, settlement, adjacency read, relaxation and insert queue
+     - one search: source expansion, pop issue, settlement check, node allocation, adjacency reads, stop
+   * - ``hsl_gpf_relax``
+     - relaxation of one adjacency word, admission against the search count, insert queue and the root compare
    * - ``hsl_gpf_walk``
      - walk from a target node back to node 0 into the path buffer
    * - ``hsl_gpf_heap``
