@@ -189,4 +189,4 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - ``tb_hsl_gpf`` (``SELECT=5``)
      - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, and the pair results against the reference
 
-``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random, 5 dense bin rates).
+``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.

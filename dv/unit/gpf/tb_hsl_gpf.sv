@@ -1791,7 +1791,7 @@ module tb_hsl_gpf #(
       test_node_store_full();
     end
     if (SELECT == CASE_ALL || SELECT == CASE_RANDOM) test_random(RANDOM_TILES);
-    if (SELECT == CASE_ALL || SELECT == CASE_RATES) test_rates();
+    if (SELECT == CASE_RATES) test_rates();
     if (SELECT == CASE_ALL) test_reset();
 
     errors += scoreboard.errors;
