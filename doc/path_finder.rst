@@ -12,7 +12,11 @@ Blocks
    * - module
      - job
    * - ``hsl_gpf``
-     - command and done, chain history, gap rule and threshold, record placement, pair results, buffer port 3
+     - command and done, chain history, record placement, pair results
+   * - ``hsl_gpf_limit``
+     - gap rule and distance threshold of a pair, pipelined
+   * - ``hsl_gpf_port``
+     - arc cache requests of the four requesters, buffer port 3 shared by fills and record writes
    * - ``hsl_gpf_bubble``
      - bubble lookup through the bin image's bubble index, listed alleles into the path buffer
    * - ``hsl_gpf_search``

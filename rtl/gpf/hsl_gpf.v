@@ -42,7 +42,6 @@ module hsl_gpf #(
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer HIST = HSL_KGC_MAX;
   localparam integer HIST_W = 3;
-  localparam [20:0] DIST_LIMIT = (1 << HSL_DIST_W) - 1;
 
   // STATES
   localparam [5:0] ST_IDLE = 6'd0;
@@ -51,7 +50,6 @@ module hsl_gpf #(
   localparam [5:0] ST_CHAIN = 6'd3;
   localparam [5:0] ST_PAIR = 6'd4;
   localparam [5:0] ST_GAP = 6'd5;
-  localparam [5:0] ST_LIMIT = 6'd6;
   localparam [5:0] ST_PROBE = 6'd7;
   localparam [5:0] ST_PROBE_WAIT = 6'd8;
   localparam [5:0] ST_BUBBLE = 6'd9;
@@ -64,8 +62,6 @@ module hsl_gpf #(
   localparam [5:0] ST_RESULT = 6'd18;
   localparam [5:0] ST_DONE = 6'd19;
   localparam [5:0] ST_BOOT = 6'd20;  // first cycle out of reset, takes no command
-  localparam [5:0] ST_SCALE = 6'd21;
-  localparam [5:0] ST_GAP_HIGH = 6'd22;
 
   reg  [           5:0] state_q;
   reg  [           5:0] record_return_q;  // where a record write goes back to
@@ -129,14 +125,6 @@ module hsl_gpf #(
   reg [HSL_VERTEX_W-1:0] a_vertex_q;
   reg [HSL_QPOS_W-1:0] a_q_end_q;
   reg [HSL_OFFSET_W-1:0] a_r_end_q;
-  reg [32:0] gap_q;
-  reg [16:0] gap_low_q;  // low half and its carry
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [23:0] scaled_q;  // fraction bits dropped
-  reg [15:0] part_low_q;
-  reg [15:0] part_high_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [20:0] limit_q;
 
   // PAIR RESULT
   reg [HSL_PAIR_PATHS_W-1:0] stored_q;
@@ -155,6 +143,12 @@ module hsl_gpf #(
   reg record_reverse_q;
   reg record_start_q;
 
+  // PAIR THRESHOLD
+  reg limit_start_q;
+  wire limit_done;
+  wire gap_fail;
+  wire [20:0] limit;
+
   // SUBMODULE WIRES
   wire search_start;
   wire search_path_taken;
@@ -171,13 +165,18 @@ module hsl_gpf #(
   wire search_cache_valid;
   wire [GA-1:0] search_cache_addr;
 
-  wire cache_req_valid;
-  wire cache_req_ready;
-  wire [GA-1:0] cache_req_addr;
+  wire main_cache_valid;
+  wire [GA-1:0] main_cache_addr;
+  wire main_cache_ready;
+  wire bubble_cache_ready;
+  wire search_cache_ready;
+  wire rec_cache_ready;
   wire cache_resp_valid;
   wire [HSL_DATA_W-1:0] cache_resp_data;
-  wire cache_glb_req;
-  wire [GA-1:0] cache_glb_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cache_glb_req;  // seen by the bound checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rec_glb_gnt;
 
   wire bubble_abort;
   wire bubble_lookup_done;
@@ -195,9 +194,6 @@ module hsl_gpf #(
   wire [GA-1:0] bubble_cache_addr;
 
   wire rec_busy;
-  reg glb_held_q;
-  reg glb_held_rec_q;
-  wire glb_pick_rec;
   wire rec_done;
   wire [HSL_DIST_W-1:0] rec_distance;
   wire rec_cache_valid;
@@ -248,11 +244,6 @@ module hsl_gpf #(
 
   assign a_slot = hist_head_q - 3'd1 - pair_q[HIST_W-1:0];
 
-  // THRESHOLD
-  wire [20:0] limit_sum;
-
-  assign limit_sum = {1'b0, scaled_q[23:4]} + {5'd0, slack_q};
-
   // MAIN CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,12 +276,6 @@ module hsl_gpf #(
       a_vertex_q        <= {HSL_VERTEX_W{1'b0}};
       a_q_end_q         <= {HSL_QPOS_W{1'b0}};
       a_r_end_q         <= {HSL_OFFSET_W{1'b0}};
-      gap_q             <= 33'd0;
-      gap_low_q         <= 17'd0;
-      scaled_q          <= 24'd0;
-      part_low_q        <= 16'd0;
-      part_high_q       <= 16'd0;
-      limit_q           <= 21'd0;
       stored_q          <= {HSL_PAIR_PATHS_W{1'b0}};
       truncated_q       <= 1'b0;
       bubble_q          <= 1'b0;
@@ -304,8 +289,10 @@ module hsl_gpf #(
       record_vertices_q <= 9'd0;
       record_reverse_q  <= 1'b0;
       record_start_q    <= 1'b0;
+      limit_start_q     <= 1'b0;
     end else begin
       record_start_q <= 1'b0;
+      limit_start_q  <= 1'b0;
 
       case (state_q)
 
@@ -328,7 +315,7 @@ module hsl_gpf #(
           end
         end
         ST_HEADER: begin
-          if (cache_req_ready) begin
+          if (main_cache_ready) begin
             state_q <= ST_HEADER_WAIT;
           end
         end
@@ -342,7 +329,7 @@ module hsl_gpf #(
           end
         end
         ST_INDEX_HEADER: begin
-          if (cache_req_ready) begin
+          if (main_cache_ready) begin
             state_q <= ST_INDEX_HEADER_WAIT;
           end
         end
@@ -393,40 +380,24 @@ module hsl_gpf #(
               result_valid_q <= 1'b1;
               state_q        <= ST_RESULT;
             end else begin
-              state_q <= ST_GAP;
+              limit_start_q <= 1'b1;
+              state_q       <= ST_GAP;
             end
           end
         end
-        // The 33-bit difference is formed in two halves.
         ST_GAP: begin
-          gap_low_q <= {1'b0, b_q_start_q[15:0]} + {1'b0, ~a_q_end_q[15:0]} + 17'd1;
-          state_q   <= ST_GAP_HIGH;
-        end
-        ST_GAP_HIGH: begin
-          gap_q <= {
-            {1'b0, b_q_start_q[31:16]} + {1'b1, ~a_q_end_q[31:16]} + {16'd0, gap_low_q[16]},
-            gap_low_q[15:0]
-          };
-          state_q <= ST_LIMIT;
-        end
-        ST_LIMIT: begin
-          part_low_q  <= factor_q * gap_q[7:0];
-          part_high_q <= factor_q * gap_q[15:8];
-          if (gap_q[32] || (gap_q[31:0] > {16'd0, max_gap_q})) begin
-            result_valid_q <= 1'b1;
-            state_q        <= ST_RESULT;
-          end else begin
-            state_q <= ST_SCALE;
+          if (limit_done) begin
+            if (gap_fail) begin
+              result_valid_q <= 1'b1;
+              state_q        <= ST_RESULT;
+            end else begin
+              state_q <= ST_PROBE;
+            end
           end
-        end
-        ST_SCALE: begin
-          scaled_q <= {8'd0, part_low_q} + {part_high_q, 8'd0};
-          state_q  <= ST_PROBE;
         end
 
         // BUBBLE LOOKUP AND LISTED ALLELES
         ST_PROBE: begin
-          limit_q <= (limit_sum > DIST_LIMIT) ? DIST_LIMIT : limit_sum;
           state_q <= ST_PROBE_WAIT;
         end
         ST_PROBE_WAIT: begin
@@ -534,33 +505,61 @@ module hsl_gpf #(
   assign path_index = bubble_path_we ? bubble_path_index : search_path_index;
   assign path_vertex = bubble_path_we ? bubble_path_vertex : search_path_vertex;
 
-  // ARC CACHE
+  // GAP RULE AND THRESHOLD
+  hsl_gpf_limit u_limit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (limit_start_q),
+      .q_start_b(b_q_start_q),
+      .q_end_a  (a_q_end_q),
+      .max_gap  (max_gap_q),
+      .factor   (factor_q),
+      .slack    (slack_q),
+      .done     (limit_done),
+      .gap_fail (gap_fail),
+      .limit    (limit)
+  );
+
+  // ARC CACHE AND BUFFER PORT
   wire bubble_phase;
 
   assign bubble_phase = (state_q == ST_PROBE_WAIT) || (state_q == ST_BUBBLE);
-  // The search goes first, so the record of its last path never holds up
-  // the pops that follow it. A record request the cache has not taken yet
-  // keeps the port, so no offered request is withdrawn.
-  reg  rec_held_q;
-  wire search_cache_pick;
-  wire rec_cache_pick;
+  assign main_cache_valid = (state_q == ST_HEADER) || (state_q == ST_INDEX_HEADER);
+  assign main_cache_addr = (state_q == ST_INDEX_HEADER) ? topo_base_q + 16'd1 : topo_base_q;
 
-  assign search_cache_pick = search_cache_valid && !rec_held_q;
-  assign rec_cache_pick = !search_cache_pick && rec_busy;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_held_q <= 1'b0;
-    end else begin
-      rec_held_q <= rec_cache_pick && rec_cache_valid && !cache_req_ready;
-    end
-  end
-  assign cache_req_valid = search_cache_pick ? 1'b1 : rec_busy ? rec_cache_valid :
-      bubble_phase ? bubble_cache_valid :
-      (state_q == ST_HEADER) || (state_q == ST_INDEX_HEADER);
-  assign cache_req_addr = search_cache_pick ? search_cache_addr : rec_busy ? rec_cache_addr :
-      bubble_phase ? bubble_cache_addr :
-      (state_q == ST_INDEX_HEADER) ? topo_base_q + 16'd1 : topo_base_q;
+  hsl_gpf_port u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .invalidate   (seq_gpf_swap),
+      .main_valid   (main_cache_valid),
+      .main_addr    (main_cache_addr),
+      .main_ready   (main_cache_ready),
+      .bubble_phase (bubble_phase),
+      .bubble_valid (bubble_cache_valid),
+      .bubble_addr  (bubble_cache_addr),
+      .bubble_ready (bubble_cache_ready),
+      .search_valid (search_cache_valid),
+      .search_addr  (search_cache_addr),
+      .search_ready (search_cache_ready),
+      .rec_busy     (rec_busy),
+      .rec_valid    (rec_cache_valid),
+      .rec_addr     (rec_cache_addr),
+      .rec_ready    (rec_cache_ready),
+      .resp_valid   (cache_resp_valid),
+      .resp_data    (cache_resp_data),
+      .rec_glb_req  (rec_glb_req),
+      .rec_glb_addr (rec_glb_addr),
+      .rec_glb_wdata(rec_glb_wdata),
+      .rec_glb_gnt  (rec_glb_gnt),
+      .cache_glb_req(cache_glb_req),
+      .glb_req      (glb_req),
+      .glb_we       (glb_we),
+      .glb_addr     (glb_addr),
+      .glb_wdata    (glb_wdata),
+      .glb_gnt      (glb_gnt),
+      .glb_rvalid   (glb_rvalid),
+      .glb_rdata    (glb_rdata)
+  );
 
   // BUBBLE LOOKUP
   hsl_gpf_bubble u_bubble (
@@ -586,7 +585,7 @@ module hsl_gpf #(
       .path_index      (bubble_path_index),
       .path_vertex     (bubble_path_vertex),
       .cache_req_valid (bubble_cache_valid),
-      .cache_req_ready (cache_req_ready && bubble_phase && !rec_busy),
+      .cache_req_ready (bubble_cache_ready),
       .cache_req_addr  (bubble_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data)
@@ -595,21 +594,6 @@ module hsl_gpf #(
   assign bubble_record_taken = (state_q == ST_RECORD_WAIT) && rec_done && bubble_q;
   assign bubble_abort = (state_q == ST_RECORD) && !record_fits && bubble_q;
 
-  hsl_gpf_cache u_cache (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .invalidate(seq_gpf_swap),
-      .req_valid (cache_req_valid),
-      .req_ready (cache_req_ready),
-      .req_addr  (cache_req_addr),
-      .resp_valid(cache_resp_valid),
-      .resp_data (cache_resp_data),
-      .glb_req   (cache_glb_req),
-      .glb_addr  (cache_glb_addr),
-      .glb_gnt   (glb_gnt && !glb_pick_rec),
-      .glb_rvalid(glb_rvalid),
-      .glb_rdata (glb_rdata)
-  );
 
   // PATH RECORDS
   hsl_gpf_rec u_rec (
@@ -633,36 +617,15 @@ module hsl_gpf #(
       .done            (rec_done),
       .distance        (rec_distance),
       .cache_req_valid (rec_cache_valid),
-      .cache_req_ready (cache_req_ready && rec_cache_pick),
+      .cache_req_ready (rec_cache_ready),
       .cache_req_addr  (rec_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data),
       .glb_req         (rec_glb_req),
       .glb_addr        (rec_glb_addr),
       .glb_wdata       (rec_glb_wdata),
-      .glb_gnt         (glb_gnt && glb_pick_rec)
+      .glb_gnt         (rec_glb_gnt)
   );
-
-  // BUFFER PORT
-  // A record write and a cache fill can meet now that the search runs during
-  // a record. The write goes first, and a request not yet granted keeps the
-  // port.
-
-  assign glb_pick_rec = glb_held_q ? glb_held_rec_q : rec_glb_req;
-  assign glb_req = glb_pick_rec ? rec_glb_req : cache_glb_req;
-  assign glb_we = glb_pick_rec;
-  assign glb_addr = glb_pick_rec ? rec_glb_addr : cache_glb_addr;
-  assign glb_wdata = rec_glb_wdata;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      glb_held_q     <= 1'b0;
-      glb_held_rec_q <= 1'b0;
-    end else begin
-      glb_held_q     <= glb_req && !glb_gnt;
-      glb_held_rec_q <= glb_pick_rec;
-    end
-  end
 
   // SEARCH ENGINE
   assign search_start = (state_q == ST_SEARCH);
@@ -680,7 +643,7 @@ module hsl_gpf #(
       .source_end      (a_r_end_q),
       .target          (b_vertex_q),
       .target_start    (b_r_start_q),
-      .limit           (limit_q),
+      .limit           (limit),
       .k               (k_q),
       .vertex_base     (vertex_base_q),
       .edge_base       (edge_base_q),
@@ -694,7 +657,7 @@ module hsl_gpf #(
       .path_index      (search_path_index),
       .path_vertex     (search_path_vertex),
       .cache_req_valid (search_cache_valid),
-      .cache_req_ready (cache_req_ready && search_cache_pick),
+      .cache_req_ready (search_cache_ready),
       .cache_req_addr  (search_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data),

@@ -1,0 +1,123 @@
+// Arc cache shared by the path finder's requesters, and buffer port 3 shared by fills and record writes.
+module hsl_gpf_port (
+    input wire clk,
+    input wire rst_n,
+    input wire invalidate,
+
+    // CACHE REQUESTERS
+    input  wire        main_valid,
+    input  wire [15:0] main_addr,
+    output wire        main_ready,
+    input  wire        bubble_phase,
+    input  wire        bubble_valid,
+    input  wire [15:0] bubble_addr,
+    output wire        bubble_ready,
+    input  wire        search_valid,
+    input  wire [15:0] search_addr,
+    output wire        search_ready,
+    input  wire        rec_busy,
+    input  wire        rec_valid,
+    input  wire [15:0] rec_addr,
+    output wire        rec_ready,
+
+    // CACHE DATA (to whichever requester waits)
+    output wire         resp_valid,
+    output wire [255:0] resp_data,
+
+    // RECORD WRITES
+    input  wire         rec_glb_req,
+    input  wire [ 15:0] rec_glb_addr,
+    input  wire [255:0] rec_glb_wdata,
+    output wire         rec_glb_gnt,
+    output wire         cache_glb_req,
+
+    // BUFFER PORT
+    output wire         glb_req,
+    output wire         glb_we,
+    output wire [ 15:0] glb_addr,
+    output wire [255:0] glb_wdata,
+    input  wire         glb_gnt,
+    input  wire         glb_rvalid,
+    input  wire [255:0] glb_rdata
+);
+
+  // CACHE REQUEST SELECT
+  // The search goes first, so the record of its last path never holds up
+  // the pops that follow it. A record request the cache has not taken yet
+  // keeps the port, so no offered request is withdrawn.
+  reg         rec_held_q;
+  wire        search_pick;
+  wire        rec_pick;
+  wire        bubble_pick;
+  wire        cache_req_valid;
+  wire [15:0] cache_req_addr;
+  wire        cache_req_ready;
+
+  assign search_pick = search_valid && !rec_held_q;
+  assign rec_pick = !search_pick && rec_busy;
+  assign bubble_pick = !search_pick && !rec_busy && bubble_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_held_q <= 1'b0;
+    end else begin
+      rec_held_q <= rec_pick && rec_valid && !cache_req_ready;
+    end
+  end
+
+  assign cache_req_valid = search_pick ? 1'b1 : rec_pick ? rec_valid :
+      bubble_pick ? bubble_valid : main_valid;
+  assign cache_req_addr = search_pick ? search_addr : rec_pick ? rec_addr :
+      bubble_pick ? bubble_addr : main_addr;
+  assign search_ready = cache_req_ready && search_pick;
+  assign rec_ready = cache_req_ready && rec_pick;
+  assign bubble_ready = cache_req_ready && bubble_pick;
+  assign main_ready = cache_req_ready && !search_pick && !rec_busy && !bubble_phase;
+
+  // ARC CACHE
+  wire        fill_req;
+  wire [15:0] fill_addr;
+  wire        glb_pick_rec;
+
+  hsl_gpf_cache u_cache (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .invalidate(invalidate),
+      .req_valid (cache_req_valid),
+      .req_ready (cache_req_ready),
+      .req_addr  (cache_req_addr),
+      .resp_valid(resp_valid),
+      .resp_data (resp_data),
+      .glb_req   (fill_req),
+      .glb_addr  (fill_addr),
+      .glb_gnt   (glb_gnt && !glb_pick_rec),
+      .glb_rvalid(glb_rvalid),
+      .glb_rdata (glb_rdata)
+  );
+
+  // BUFFER PORT
+  // A record write and a cache fill can meet because the search runs during
+  // a record. The write goes first, and a request not yet granted keeps the
+  // port.
+  reg glb_held_q;
+  reg glb_held_rec_q;
+
+  assign glb_pick_rec = glb_held_q ? glb_held_rec_q : rec_glb_req;
+  assign glb_req = glb_pick_rec ? rec_glb_req : fill_req;
+  assign glb_we = glb_pick_rec;
+  assign glb_addr = glb_pick_rec ? rec_glb_addr : fill_addr;
+  assign glb_wdata = rec_glb_wdata;
+  assign rec_glb_gnt = glb_gnt && glb_pick_rec;
+  assign cache_glb_req = fill_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      glb_held_q     <= 1'b0;
+      glb_held_rec_q <= 1'b0;
+    end else begin
+      glb_held_q     <= glb_req && !glb_gnt;
+      glb_held_rec_q <= glb_pick_rec;
+    end
+  end
+
+endmodule
