@@ -291,6 +291,19 @@ module tb_hsl_gpf_heap;
     scoreboard.model.keys.delete();
     run(2000);
 
+    // Clear while operations still descend the levels. The clear also takes
+    // back the request on offer, which the handshake rule allows.
+    for (int n = 0; n < 8; n++) begin
+      run(50 + 37 * n);
+      heap_if.clear = 1'b1;
+      heap_if.req_valid = 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      heap_if.clear = 1'b0;
+      scoreboard.model.keys.delete();
+    end
+    run(2000);
+
     // Drain
     level_to(0);
     run(10);
