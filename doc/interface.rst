@@ -209,7 +209,7 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 16 to 31
      - cycles in which PE row n-16 holds an item while the array is in alignment or edit-distance mode
    * - 32, 33
-     - heap occupancy summed over cycles, and its largest value
+     - heap occupancy summed over cycles, and its largest value. The path finder's heap is counted alone, without the up to 8 entries waiting in its insert queue, and it is empty between searches
    * - 34
      - cycles with the heap full
    * - 35
