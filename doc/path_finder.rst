@@ -75,7 +75,7 @@ Stages of one pop:
 
 Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), the heap is not empty, and the heap root is smaller than every entry still in the insert queue. An empty heap counts as larger than every key, so the queue drains into it first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison uses the root of a cycle with no heap request in it, registered, so it is valid whenever the heap's own issue rule lets the extract go.
 
-A pop's settlement is written to the distance table before the next pop is taken, and node numbers are given in pop order. Two pops in flight never meet on one vertex, one table word or one node, so these tables need no bypass. The cache serves one request at a time. The search asks for the vertex entry, then the adjacency words, and the walk and the record writer wait while a search request is pending.
+A pop's settlement is written to the distance table before the next pop is taken, and node numbers are given in pop order. Two pops in flight never meet on one vertex, one table word or one node, so these tables need no bypass. The cache serves one request at a time. The search asks for the vertex entry, then the adjacency words, and the record writer waits while a search request is pending, except that a record request already offered keeps the cache until it is taken. Record writes and cache fills share buffer port 3 in the same way, the write first. A request of a discarded pop or a stopped search that was already offered is still completed, and its data is dropped.
 
 When a pop of the target is found, the walk reads the parent links from the node store into the path buffer, in cycles in which the search does not write a node, and the search goes on. The path buffer holds one path. A second target pop waits in stage 3 until the record writer has taken the first path, so paths reach the records in rank order.
 
