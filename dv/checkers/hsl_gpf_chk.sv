@@ -431,3 +431,130 @@ bind hsl_gpf_search hsl_gpf_search_chk u_hsl_gpf_search_chk (
     .walk_busy    (walk_busy),
     .truncated    (truncated)
 );
+
+module hsl_gpf_relax_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       word_valid,
+    input logic       admit,
+    input logic       batch_full,
+    input logic [7:0] queue_valid,
+    input logic [8:0] count,
+    input logic       heap_insert_accept,
+    input logic       root_ok,
+    input logic       heap_empty
+);
+
+  // SEARCH COUNT AND QUEUE
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 9'd256);
+
+  a_admit_empty_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> batch_full && queue_valid == 8'd0);
+
+  a_word_into_empty_batch :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) word_valid |-> !batch_full);
+
+  a_insert_from_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) heap_insert_accept |-> queue_valid != 8'd0);
+
+  // Every queued entry is counted by the search.
+  a_queue_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(queue_valid) <= count);
+
+  a_root_ok_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) root_ok |-> !heap_empty);
+
+endmodule
+
+module hsl_gpf_walk_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       abort,
+    input logic       start,
+    input logic       busy,
+    input logic       path_valid,
+    input logic       path_taken,
+    input logic [8:0] path_vertices,
+    input logic       node_read,
+    input logic       node_port_free
+);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_path_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_valid && !path_taken && !abort |=> path_valid && $stable(
+      path_vertices
+  ));
+
+  a_read_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) node_read |-> node_port_free);
+
+endmodule
+
+module hsl_gpf_port_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic main_ready,
+    input logic bubble_ready,
+    input logic search_ready,
+    input logic rec_ready,
+    input logic rec_glb_req,
+    input logic rec_glb_gnt,
+    input logic glb_req,
+    input logic glb_gnt
+);
+
+  // One requester at a time sees the cache take its request.
+  a_one_cache_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {main_ready, bubble_ready, search_ready, rec_ready}
+  ));
+
+  a_write_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_glb_gnt |-> rec_glb_req && glb_req && glb_gnt);
+
+endmodule
+
+bind hsl_gpf_relax hsl_gpf_relax_chk u_hsl_gpf_relax_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .flush             (flush),
+    .word_valid        (word_valid),
+    .admit             (admit),
+    .batch_full        (batch_full_q),
+    .queue_valid       (queue_valid_q),
+    .count             (count_q),
+    .heap_insert_accept(heap_insert_accept),
+    .root_ok           (root_ok),
+    .heap_empty        (heap_empty)
+);
+
+bind hsl_gpf_walk hsl_gpf_walk_chk u_hsl_gpf_walk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .abort         (abort),
+    .start         (start),
+    .busy          (busy),
+    .path_valid    (path_valid),
+    .path_taken    (path_taken),
+    .path_vertices (path_vertices),
+    .node_read     (node_read),
+    .node_port_free(node_port_free)
+);
+
+bind hsl_gpf_port hsl_gpf_port_chk u_hsl_gpf_port_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .main_ready  (main_ready),
+    .bubble_ready(bubble_ready),
+    .search_ready(search_ready),
+    .rec_ready   (rec_ready),
+    .rec_glb_req (rec_glb_req),
+    .rec_glb_gnt (rec_glb_gnt),
+    .glb_req     (glb_req),
+    .glb_gnt     (glb_gnt)
+);
