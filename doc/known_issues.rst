@@ -73,4 +73,5 @@ Known weaknesses
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
 - hsl_dma's read path from ``m_axi_rid`` to the burst allocation misses by 118 ps with ideal clocks (``make synth``, run ``dma_large``), although the estimate after layout meets.
+- After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table, so this closing entry is covered only by the tile without chains.
 - The mutant rows of hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
