@@ -45,12 +45,13 @@ module hsl_gpf_relax #(
   localparam integer LANES = HSL_EDGES_PER_WORD;
   localparam [8:0] CAPACITY = HSL_HEAP_DEPTH[8:0];
 
-  // RELAX (one adder per lane)
+  // RELAX
   reg  [       LANES-1:0] batch_valid_q;
-  reg  [       KEY_W-1:0] batch_key_q   [0:LANES-1];
+  reg  [            15:0] batch_weight_q[0:LANES-1];
+  reg  [HSL_VERTEX_W-1:0] batch_vertex_q[0:LANES-1];
   reg                     batch_full_q;
   wire [       LANES-1:0] lane_keep;
-  wire [  HSL_DIST_W-1:0] lane_dist     [0:LANES-1];
+  wire [            15:0] lane_weight   [0:LANES-1];
   wire [HSL_VERTEX_W-1:0] lane_vertex   [0:LANES-1];
 
   genvar lane;
@@ -70,7 +71,7 @@ module hsl_gpf_relax #(
       assign in_range = (lane_vertex[lane] > source) && (lane_vertex[lane] <= target);
       assign weight = (lane_vertex[lane] == target) ? target_start :
           entry[HSL_EDGE_LENGTH_LSB+:HSL_EDGE_LENGTH_W];
-      assign lane_dist[lane] = distance + {{(HSL_DIST_W - 16) {1'b0}}, weight};
+      assign lane_weight[lane] = weight;
       assign lane_keep[lane] = in_list && in_range && !slack_none && ({5'd0, weight} <= slack);
     end
   endgenerate
@@ -96,7 +97,8 @@ module hsl_gpf_relax #(
   always @(posedge clk) begin
     if (word_valid) begin
       for (n = 0; n < LANES; n = n + 1) begin
-        batch_key_q[n] <= {lane_dist[n], lane_vertex[n], node};
+        batch_weight_q[n] <= lane_weight[n];
+        batch_vertex_q[n] <= lane_vertex[n];
       end
     end
   end
@@ -143,6 +145,8 @@ module hsl_gpf_relax #(
   end
 
   // INSERT QUEUE (one batch, issued in adjacency order)
+  // The distances are added as the batch enters the queue, which keeps the
+  // adders off the path from the cache read data.
   reg  [LANES-1:0] head;
   wire [LANES-1:0] taken;
 
@@ -173,7 +177,9 @@ module hsl_gpf_relax #(
   always @(posedge clk) begin
     if (admit) begin
       for (n = 0; n < LANES; n = n + 1) begin
-        queue_key_q[n] <= {batch_key_q[n][KEY_W-1:HSL_PATH_NODE_W], node};
+        queue_key_q[n] <= {
+          distance + {{(HSL_DIST_W - 16) {1'b0}}, batch_weight_q[n]}, batch_vertex_q[n], node
+        };
       end
     end
   end
