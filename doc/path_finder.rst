@@ -69,11 +69,11 @@ Stages of one pop:
 1. Pop. An extract-min takes the root key ``{dist, w, p}``.
 2. Check. The distance table reads the settlement count of ``w``. The arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
 3. Settle. Below k settlements the count is written back, and node ``n`` is allocated in the node store. A pop of the target starts a walk. Any other settled pop reads its adjacency, which is one cache access per 32 B word that its out-edge list touches (one access for up to 8 edges that do not cross a word). A pop at k settlements is discarded and ends here.
-4. Relax. Every edge entry carries the length of its destination, so the new distances of all edges of a word are formed in parallel, with no read of the destination's vertex entry. Edges out of range and distances above T are removed. The rest form the pop's batch, in adjacency order.
+4. Relax. Every edge entry carries the length of its destination, so all edges of a word are relaxed in parallel, with no read of the destination's vertex entry. Edges out of range and edges whose weight is above T minus the pop's distance are removed. The rest form the pop's batch, in adjacency order, and their distances are added as the batch enters the queue.
 5. Admit. The batch of one adjacency word is admitted in one step against the search's own occupancy count, which is the heap's count in the one-at-a-time order. With ``room = 256 - count``, the first ``room`` entries of the batch are kept and the rest are dropped, which sets the truncation flag. The kept entries go to the insert queue and the count grows by their number. The queue holds one batch (8 entries), so the batch of the next word of the same list waits until the queue is empty.
 6. Insert. The queue issues one insert every 2 cycles, in adjacency order.
 
-Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), the heap is not empty, and the heap root is smaller than every entry still in the insert queue. An empty heap counts as larger than every key, so the queue drains into it first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison uses the root of a cycle with no heap request in it, registered, so it is valid whenever the heap's own issue rule lets the extract go.
+Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), the heap is not empty, and the heap root is smaller than every entry still in the insert queue. An empty heap counts as larger than every key, so the queue drains into it first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison is registered, and it is used only when neither the heap nor the queue changed in the cycle it was made in, which the heap's own 3-cycle rule leaves room for.
 
 A pop's settlement is written to the distance table before the next pop is taken, and node numbers are given in pop order. Two pops in flight never meet on one vertex, one table word or one node, so these tables need no bypass. The cache serves one request at a time. The search asks for the vertex entry, then the adjacency words, and the record writer waits while a search request is pending, except that a record request already offered keeps the cache until it is taken. Record writes and cache fills share buffer port 3 in the same way, the write first. A request of a discarded pop or a stopped search that was already offered is still completed, and its data is dropped.
 
