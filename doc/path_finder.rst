@@ -81,7 +81,7 @@ When a pop of the target is found, the walk reads the parent links from the node
 
 The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
-Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 6 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 4-cycle distance check), so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to each of the two reads. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (232 inserts) or 3 (653 extract-mins), and the search took one extract-min per 13 cycles with 192 or more entries held, the heap being busy for 5,040 of 13,102 such cycles. The arc cache misses on most pops of that bin, which sets the pace there.
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 6 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 4-cycle distance check), so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to each of the two reads. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (232 inserts) or 3 (653 extract-mins), and the search took one extract-min per 13 cycles with 192 or more entries held, the heap being busy for 5,040 of 13,086 such cycles. The arc cache misses on most pops of that bin, which sets the pace there.
 
 Heap
 ----
