@@ -17,4 +17,5 @@ dv/checkers/hsl_seq_sched_chk.sv
 dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/checkers/hsl_tbk_chk.sv
+dv/checkers/hsl_tbk_walk_chk.sv
 dv/checkers/hsl_seq_feed_lane_chk.sv

@@ -47,6 +47,8 @@ rtl/gpf/hsl_gpf_rec.v
 rtl/gpf/hsl_gpf_search.v
 rtl/tbk/hsl_tbk.v
 rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk_walk.v
+rtl/tbk/hsl_tbk_merge.v
 rtl/flt/hsl_flt.v
 rtl/flt/hsl_flt_align.v
 rtl/flt/hsl_flt_align_items.v

@@ -65,38 +65,52 @@ bind hsl_spad_ring hsl_spad_ring_chk u_hsl_spad_ring_chk (
 );
 
 module hsl_spad_chk #(
-    parameter int ROWS = 16
+    parameter int ROWS    = 16,
+    parameter int WALKERS = 4
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [ROWS-1:0] pea_spad_req,
-    input logic [ROWS-1:0] spad_pea_gnt,
-    input logic [ROWS-1:0] spad_pea_rvalid,
-    input logic [ROWS-1:0] pea_spad_we,
-    input logic            tbk_spad_req,
-    input logic [     3:0] tbk_spad_row,
-    input logic            spad_tbk_rvalid
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [       ROWS-1:0] pea_spad_req,
+    input logic [       ROWS-1:0] spad_pea_gnt,
+    input logic [       ROWS-1:0] spad_pea_rvalid,
+    input logic [       ROWS-1:0] pea_spad_we,
+    input logic [    WALKERS-1:0] tbk_spad_req,
+    input logic [  4*WALKERS-1:0] tbk_spad_row,
+    input logic [    WALKERS-1:0] spad_tbk_rvalid,
+    input logic [    WALKERS-1:0] tbk_spad_free_valid,
+    input logic [  4*WALKERS-1:0] tbk_spad_free_row
 );
 
-  // TRACEBACK PORT
-  a_tbk_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req |=> spad_tbk_rvalid);
+  // TRACEBACK PORTS
+  // Walker w reaches only rows 4w to 4w+3.
+  for (genvar w = 0; w < WALKERS; w++) begin : g_walker
+    a_tbk_latency :
+    assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req[w] |=> spad_tbk_rvalid[w]);
 
-  a_tbk_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) spad_tbk_rvalid |-> $past(tbk_spad_req));
+    a_tbk_no_extra :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spad_tbk_rvalid[w] |-> $past(tbk_spad_req[w]));
 
-  a_tbk_row :
-  assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req |-> tbk_spad_row < ROWS);
+    a_tbk_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbk_spad_req[w] |-> tbk_spad_row[w*4+:4] < ROWS && tbk_spad_row[w*4+:4] / 4 == w);
+
+    a_free_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbk_spad_free_valid[w] |-> tbk_spad_free_row[w*4+:4] < ROWS &&
+        tbk_spad_free_row[w*4+:4] / 4 == w);
+  end
 
   // ROW SCHEDULE
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     a_traceback_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tbk_spad_req && tbk_spad_row == row |-> !spad_pea_gnt[row]);
+        tbk_spad_req[row/4] && tbk_spad_row[(row/4)*4+:4] == row |-> !spad_pea_gnt[row]);
 
     a_row_served :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pea_spad_req[row] && !(tbk_spad_req && tbk_spad_row == row) |-> spad_pea_gnt[row]);
+        pea_spad_req[row] && !(tbk_spad_req[row/4] && tbk_spad_row[(row/4)*4+:4] == row) |->
+        spad_pea_gnt[row]);
 
     a_gnt_needs_req :
     assert property (@(posedge clk) disable iff (!rst_n) spad_pea_gnt[row] |-> pea_spad_req[row]);
@@ -112,15 +126,18 @@ module hsl_spad_chk #(
 endmodule
 
 bind hsl_spad hsl_spad_chk #(
-    .ROWS(ROWS)
+    .ROWS   (ROWS),
+    .WALKERS(WALKERS)
 ) u_hsl_spad_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pea_spad_req   (pea_spad_req),
-    .spad_pea_gnt   (spad_pea_gnt),
-    .spad_pea_rvalid(spad_pea_rvalid),
-    .pea_spad_we    (pea_spad_we),
-    .tbk_spad_req   (tbk_spad_req),
-    .tbk_spad_row   (tbk_spad_row),
-    .spad_tbk_rvalid(spad_tbk_rvalid)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pea_spad_req       (pea_spad_req),
+    .spad_pea_gnt       (spad_pea_gnt),
+    .spad_pea_rvalid    (spad_pea_rvalid),
+    .pea_spad_we        (pea_spad_we),
+    .tbk_spad_req       (tbk_spad_req),
+    .tbk_spad_row       (tbk_spad_row),
+    .spad_tbk_rvalid    (spad_tbk_rvalid),
+    .tbk_spad_free_valid(tbk_spad_free_valid),
+    .tbk_spad_free_row  (tbk_spad_free_row)
 );

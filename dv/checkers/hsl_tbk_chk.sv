@@ -12,9 +12,6 @@ module hsl_tbk_chk #(
     input logic [  ROWS-1:0] pea_tbk_end_valid,
     input logic [  ROWS-1:0] tbk_pea_end_ready,
     input logic [62*ROWS-1:0] pea_tbk_end,
-    input logic              tbk_spad_req,
-    input logic              spad_tbk_rvalid,
-    input logic              tbk_spad_free_valid,
     input logic              tbk_flt_run_valid,
     input logic              flt_tbk_run_ready,
     input logic [      49:0] tbk_flt_run,
@@ -26,19 +23,9 @@ module hsl_tbk_chk #(
     input logic              release_q,
     input logic              align_open_q,
     input logic              release_done,
-    input logic [       4:0] wk_state_q,
-    input logic              rd_pend_q,
-    input logic [       4:0] cand_pick,
-    input logic              gap_ext,
-    input logic              gap_open,
-    input logic              stack_push_new,
-    input logic [       8:0] stack_depth
+    input logic              walkers_idle
 );
 
-  localparam logic [4:0] WK_IDLE = 5'd0;
-  localparam logic [4:0] WK_PICK = 5'd9;
-  localparam logic [4:0] WK_GAP_PICK = 5'd11;
-  localparam logic [4:0] WK_FREE = 5'd18;
   localparam logic [2:0] OP_ALIGN = 3'd3;
 
   // ROW ENDS
@@ -91,63 +78,38 @@ module hsl_tbk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       item_take && !release_q |-> pick_end[15:0] == next_id_q);
 
-  a_take_only_open :
-  assert property (@(posedge clk) disable iff (!rst_n) item_take |-> align_open_q || release_q);
-
-  // FREES
-  // One walk per taken item, and a walk frees its words once, on leaving WK_FREE.
-  logic [1:0] walks_q;
+  // Penalties leave in item order from 0 after each ALIGN.
+  logic [15:0] next_pen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walks_q <= 2'd0;
-    end else begin
-      walks_q <= walks_q + 2'(item_take) - 2'(wk_state_q == WK_FREE);
+      next_pen_q <= 16'd0;
+    end else if (seq_tbk_cmd_valid && tbk_seq_cmd_ready && seq_xcmd[2:0] == OP_ALIGN) begin
+      next_pen_q <= 16'd0;
+    end else if (tbk_flt_pen_valid && flt_tbk_pen_ready) begin
+      next_pen_q <= next_pen_q + 16'd1;
     end
   end
 
-  a_one_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) walks_q <= 2'd1);
-
-  a_free_in_walk :
+  a_pen_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tbk_spad_free_valid |-> wk_state_q == WK_FREE && walks_q == 2'd1);
+      tbk_flt_pen_valid |-> tbk_flt_pen[15:0] == next_pen_q);
 
-  a_free_once :
-  assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_free_valid |=> !tbk_spad_free_valid);
-
-  // WALK
-  a_read_served :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_pend_q |-> spad_tbk_rvalid);
-
-  a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req |=> spad_tbk_rvalid);
-
-  a_m_source_found :
-  assert property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_PICK |-> cand_pick != 5'd0);
-
-  a_gap_source_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wk_state_q == WK_GAP_PICK |-> gap_ext || gap_open);
-
-  a_stack_room :
-  assert property (@(posedge clk) disable iff (!rst_n) stack_push_new |-> stack_depth < 9'd256);
+  a_take_only_open :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take |-> align_open_q || release_q);
 
   // RELEASE
   a_release_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_done |-> pea_tbk_end_valid == '0 && wk_state_q == WK_IDLE);
+      release_done |-> pea_tbk_end_valid == '0 && walkers_idle);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({tbk_seq_cmd_ready, tbk_seq_done_valid, tbk_pea_end_ready, tbk_spad_req,
-                   tbk_spad_free_valid, tbk_flt_run_valid, tbk_flt_pen_valid}));
+      !$isunknown({tbk_seq_cmd_ready, tbk_seq_done_valid, tbk_pea_end_ready, tbk_flt_run_valid,
+                   tbk_flt_pen_valid}));
 
   c_release_mid_tile :
   cover property (@(posedge clk) disable iff (!rst_n) release_done);
-
-  c_gap_extend :
-  cover property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_GAP_PICK && gap_ext);
 
 endmodule
 
@@ -164,9 +126,6 @@ bind hsl_tbk hsl_tbk_chk #(
     .pea_tbk_end_valid  (pea_tbk_end_valid),
     .tbk_pea_end_ready  (tbk_pea_end_ready),
     .pea_tbk_end        (pea_tbk_end),
-    .tbk_spad_req       (tbk_spad_req),
-    .spad_tbk_rvalid    (spad_tbk_rvalid),
-    .tbk_spad_free_valid(tbk_spad_free_valid),
     .tbk_flt_run_valid  (tbk_flt_run_valid),
     .flt_tbk_run_ready  (flt_tbk_run_ready),
     .tbk_flt_run        (tbk_flt_run),
@@ -178,11 +137,5 @@ bind hsl_tbk hsl_tbk_chk #(
     .release_q          (release_q),
     .align_open_q       (align_open_q),
     .release_done       (release_done),
-    .wk_state_q         (wk_state_q),
-    .rd_pend_q          (rd_pend_q),
-    .cand_pick          (cand_pick),
-    .gap_ext            (gap_ext),
-    .gap_open           (gap_open),
-    .stack_push_new     (u_runs.stack_write),
-    .stack_depth        (u_runs.depth_q)
+    .walkers_idle       (walkers_idle)
 );

@@ -1,6 +1,7 @@
 // Wavefront scratchpad: five region banks and a word ring per PE row.
 module hsl_spad #(
-    parameter integer ROWS = 16
+    parameter integer ROWS    = 16,
+    parameter integer WALKERS = (ROWS + 3) / 4
 ) (
     clk,
     rst_n,
@@ -54,34 +55,41 @@ module hsl_spad #(
   output wire [HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
 
   // TRACEBACK ACCESS
-  input wire tbk_spad_req;
-  input wire [HSL_ROW_ID_W-1:0] tbk_spad_row;
-  input wire [2:0] tbk_spad_region;
-  input wire [HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
-  output wire spad_tbk_rvalid;
-  output wire [HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
-  input wire tbk_spad_free_valid;
-  input wire [HSL_ROW_ID_W-1:0] tbk_spad_free_row;
+  // Traceback walker w reads and frees only the rows of its own group, so
+  // the walkers never meet on a row.
+  input wire [WALKERS-1:0] tbk_spad_req;
+  input wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
+  input wire [WALKERS*3-1:0] tbk_spad_region;
+  input wire [WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
+  output wire [WALKERS-1:0] spad_tbk_rvalid;
+  output wire [WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
+  input wire [WALKERS-1:0] tbk_spad_free_valid;
+  input wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_free_row;
   // A free never exceeds the 128 words of a ring, so bit 8 is spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [8:0] tbk_spad_free_words;
+  input wire [WALKERS*HSL_SPAD_FREE_W-1:0] tbk_spad_free_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
-  localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;  // row select bits of this build
   localparam integer DW = HSL_SPAD_WORD_W;
   localparam integer REGIONS = HSL_SPAD_REGIONS;
   localparam integer RING = HSL_SPAD_REGION_WORDS;
 
-  reg                  tbk_rvalid_q;
-  reg  [ROW_SEL_W-1:0] tbk_row_q;
-  wire [       DW-1:0] row_tbk_rdata[0:ROWS-1];
+  localparam integer GROUP = HSL_TBK_GROUP_ROWS;
+  localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
+
+  wire [DW-1:0] row_tbk_rdata[0:WALKERS*GROUP-1];
 
   genvar row;
   genvar region;
+  genvar walker;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [HSL_ROW_ID_W-1:0] ROW_ID = row;
+      localparam integer WALKER = row / GROUP;
+      localparam integer ROW_AT = WALKER * HSL_ROW_ID_W;
+      localparam integer REGION_AT = WALKER * 3;
+      localparam integer ADDR_AT = WALKER * AW;
 
       // BANK SCHEDULE
       // A traceback read of this row takes the cycle and the row waits.
@@ -91,7 +99,7 @@ module hsl_spad #(
       reg  [   2:0] tbk_region_q;
       wire [DW-1:0] bank_rdata   [0:REGIONS-1];
 
-      assign tbk_hit = tbk_spad_req && (tbk_spad_row == ROW_ID);
+      assign tbk_hit = tbk_spad_req[WALKER] && (tbk_spad_row[ROW_AT+:HSL_ROW_ID_W] == ROW_ID);
       assign row_gnt = pea_spad_req[row] && !tbk_hit;
       assign spad_pea_gnt[row] = row_gnt;
 
@@ -101,9 +109,10 @@ module hsl_spad #(
         wire          bank_we;
         wire [AW-1:0] bank_addr;
 
-        assign bank_en   = tbk_hit ? (tbk_spad_region == region) : (row_gnt && pea_spad_en[PORT]);
-        assign bank_we   = !tbk_hit && pea_spad_we[row];
-        assign bank_addr = tbk_hit ? tbk_spad_addr : pea_spad_addr[PORT*AW+:AW];
+        assign bank_en   = tbk_hit ? (tbk_spad_region[REGION_AT+:3] == region) :
+            (row_gnt && pea_spad_en[PORT]);
+        assign bank_we = !tbk_hit && pea_spad_we[row];
+        assign bank_addr = tbk_hit ? tbk_spad_addr[ADDR_AT+:AW] : pea_spad_addr[PORT*AW+:AW];
 
         hsl_ram_1p #(
             .WIDTH(DW),
@@ -127,7 +136,7 @@ module hsl_spad #(
         end else begin
           row_rvalid_q <= row_gnt && !pea_spad_we[row];
           if (tbk_hit) begin
-            tbk_region_q <= tbk_spad_region;
+            tbk_region_q <= tbk_spad_region[REGION_AT+:3];
           end
         end
       end
@@ -150,34 +159,51 @@ module hsl_spad #(
 
       // RING
       hsl_spad_ring u_ring (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .alloc_valid   (pea_spad_alloc_valid[row]),
-          .alloc_first   (pea_spad_alloc_first[row]),
-          .alloc_words   (pea_spad_alloc_words[row*8+:8]),
-          .alloc_ready   (spad_pea_alloc_ready[row]),
+          .clk(clk),
+          .rst_n(rst_n),
+          .alloc_valid(pea_spad_alloc_valid[row]),
+          .alloc_first(pea_spad_alloc_first[row]),
+          .alloc_words(pea_spad_alloc_words[row*8+:8]),
+          .alloc_ready(spad_pea_alloc_ready[row]),
           .alloc_overflow(spad_pea_overflow[row]),
-          .alloc_base    (spad_pea_alloc_base[row*AW+:AW]),
-          .free_valid    (tbk_spad_free_valid && (tbk_spad_free_row == ROW_ID)),
-          .free_words    (tbk_spad_free_words[7:0])
+          .alloc_base(spad_pea_alloc_base[row*AW+:AW]),
+          .free_valid    (tbk_spad_free_valid[WALKER] &&
+                          (tbk_spad_free_row[ROW_AT+:HSL_ROW_ID_W] == ROW_ID)),
+          .free_words(tbk_spad_free_words[WALKER*HSL_SPAD_FREE_W+:8])
       );
     end
-  endgenerate
 
-  // TRACEBACK READ DATA
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbk_rvalid_q <= 1'b0;
-      tbk_row_q    <= {ROW_SEL_W{1'b0}};
-    end else begin
-      tbk_rvalid_q <= tbk_spad_req;
-      if (tbk_spad_req) begin
-        tbk_row_q <= tbk_spad_row[ROW_SEL_W-1:0];
-      end
+    // Rows past the array in the last group read zeros.
+    for (row = ROWS; row < WALKERS * GROUP; row = row + 1) begin : g_pad
+      assign row_tbk_rdata[row] = {DW{1'b0}};
     end
-  end
 
-  assign spad_tbk_rvalid = tbk_rvalid_q;
-  assign spad_tbk_rdata  = row_tbk_rdata[tbk_row_q];
+    // TRACEBACK READ DATA
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walker
+      reg                   rvalid_q;
+      reg [GROUP_SEL_W-1:0] row_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rvalid_q <= 1'b0;
+          row_q    <= {GROUP_SEL_W{1'b0}};
+        end else begin
+          rvalid_q <= tbk_spad_req[walker];
+          if (tbk_spad_req[walker]) begin
+            row_q <= tbk_spad_row[walker*HSL_ROW_ID_W+:GROUP_SEL_W];
+          end
+        end
+      end
+
+      wire [DW-1:0] group_rdata[0:GROUP-1];
+
+      for (row = 0; row < GROUP; row = row + 1) begin : g_group_row
+        assign group_rdata[row] = row_tbk_rdata[walker*GROUP+row];
+      end
+
+      assign spad_tbk_rvalid[walker] = rvalid_q;
+      assign spad_tbk_rdata[walker*DW+:DW] = group_rdata[row_q];
+    end
+  endgenerate
 
 endmodule

@@ -1,6 +1,7 @@
-// Traceback: walks each alignment item back through the scratchpad in item order.
+// Traceback: one walker per group of rows, fed and merged in item order.
 module hsl_tbk #(
-    parameter integer ROWS = 16
+    parameter integer ROWS    = 16,
+    parameter integer WALKERS = (ROWS + 3) / 4
 ) (
     clk,
     rst_n,
@@ -57,16 +58,16 @@ module hsl_tbk #(
   input wire [HSL_AEND_W*ROWS-1:0] pea_tbk_end;
   input wire [ROWS-1:0] pea_tbk_row_busy;
 
-  // SCRATCHPAD
-  output wire tbk_spad_req;
-  output wire [HSL_ROW_ID_W-1:0] tbk_spad_row;
-  output wire [2:0] tbk_spad_region;
-  output wire [HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
-  input wire spad_tbk_rvalid;
-  input wire [HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
-  output wire tbk_spad_free_valid;
-  output wire [HSL_ROW_ID_W-1:0] tbk_spad_free_row;
-  output wire [8:0] tbk_spad_free_words;
+  // SCRATCHPAD, ONE PORT PER WALKER
+  output wire [WALKERS-1:0] tbk_spad_req;
+  output wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
+  output wire [WALKERS*3-1:0] tbk_spad_region;
+  output wire [WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
+  input wire [WALKERS-1:0] spad_tbk_rvalid;
+  input wire [WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
+  output wire [WALKERS-1:0] tbk_spad_free_valid;
+  output wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_free_row;
+  output wire [WALKERS*HSL_SPAD_FREE_W-1:0] tbk_spad_free_words;
 
   // CIGAR RUNS AND ITEM PENALTIES
   output wire tbk_flt_run_valid;
@@ -76,127 +77,37 @@ module hsl_tbk #(
   input wire flt_tbk_pen_ready;
   output wire [HSL_IPEN_W-1:0] tbk_flt_pen;
 
-  localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;  // row select bits of this build
   localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
-  localparam integer OFF_W = HSL_OFFSET_W;
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer PASS_W = HSL_STRAIL_PASS_W;
-  localparam integer LANE_W = HSL_STRAIL_LANE_W;
-  localparam integer WORDS_W = HSL_STRAIL_WORDS_W;
-  localparam integer SIDE_W = HSL_SPAD_WORD_W - HSL_SWORD_OFFSETS_W;
-  localparam integer READS = 5;
-  localparam integer PEN_W = 16;
-  localparam integer COST_W = 21;
-  localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
+  localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
+  localparam integer RUN_ENTRY_W = HSL_CIGAR_OP_W + HSL_ITEM_LEN_W + 1;
   localparam integer END_DEPTH = 4;
   localparam integer END_COUNT_W = $clog2(END_DEPTH + 1);
 
-  // COMPONENTS
-  localparam [2:0] COMP_M = 3'd0;
-  localparam [2:0] COMP_I1 = 3'd1;
-  localparam [2:0] COMP_D1 = 3'd2;
-  localparam [2:0] COMP_I2 = 3'd3;
-  localparam [2:0] COMP_D2 = 3'd4;
-
-  // WALKER STATES
-  localparam [4:0] WK_IDLE = 5'd0;
-  localparam [4:0] WK_TRAIL = 5'd1;
-  localparam [4:0] WK_TRAIL_DATA = 5'd2;
-  localparam [4:0] WK_END_READ = 5'd3;
-  localparam [4:0] WK_END_DATA = 5'd4;
-  localparam [4:0] WK_STEP = 5'd5;
-  localparam [4:0] WK_ISSUE = 5'd6;
-  localparam [4:0] WK_WAIT = 5'd7;
-  localparam [4:0] WK_MAX = 5'd8;
-  localparam [4:0] WK_PICK = 5'd9;
-  localparam [4:0] WK_PUSH_X = 5'd10;
-  localparam [4:0] WK_GAP_PICK = 5'd11;
-  localparam [4:0] WK_OVF_D = 5'd12;
-  localparam [4:0] WK_OVF_I = 5'd13;
-  localparam [4:0] WK_OVF_MUL = 5'd14;
-  localparam [4:0] WK_OVF_ADD = 5'd15;
-  localparam [4:0] WK_OVF_MIN = 5'd16;
-  localparam [4:0] WK_OVF_SUM = 5'd17;
-  localparam [4:0] WK_FREE = 5'd18;
-  localparam [4:0] WK_HAND = 5'd19;
-
-  integer i;
-
-  // SOURCE LOCATION
-  // Moves a lane position onto the grid of a linked source score and
-  // shifts it by one diagonal for gap sources.
-  function [AW+PASS_W+LANE_W:0] locate;
-    input [HSL_SLINK_W-1:0] source;
-    input [PASS_W-1:0] pass;
-    input [LANE_W-1:0] lane;
-    input signed [1:0] delta;
-    reg signed [5:0] lane_sum;
-    reg signed [9:0] pass_sum;
-    reg [LANE_W-1:0] lane_next;
-    reg signed [9:0] dq;
-    begin
-      dq = {
-        {2{source[HSL_SLINK_DQ_LSB+HSL_SLINK_DQ_W-1]}}, source[HSL_SLINK_DQ_LSB+:HSL_SLINK_DQ_W]
-      };
-      lane_sum = $signed({2'b00, lane}) -
-          $signed({2'b00, source[HSL_SLINK_DR_LSB+:HSL_SLINK_DR_W]}) + {{4{delta[1]}}, delta};
-      if (lane_sum < 0) begin
-        lane_next = lane_sum[LANE_W-1:0] + 4'd12;
-        pass_sum  = $signed({2'b00, pass}) - dq - 10'sd1;
-      end else if (lane_sum >= 6'sd12) begin
-        lane_next = lane_sum[LANE_W-1:0] - 4'd12;
-        pass_sum  = $signed({2'b00, pass}) - dq + 10'sd1;
-      end else begin
-        lane_next = lane_sum[LANE_W-1:0];
-        pass_sum  = $signed({2'b00, pass}) - dq;
-      end
-      locate = {
-        source[HSL_SLINK_VALID_BIT] && (pass_sum >= 0) && (pass_sum < $signed(
-            {2'b00, source[HSL_SLINK_WORDS_LSB+:HSL_SLINK_WORDS_W]}
-        )),
-        source[HSL_SLINK_BASE_LSB+:AW],
-        pass_sum[PASS_W-1:0],
-        lane_next
-      };
-    end
-  endfunction
-
-  function [2:0] comp_region;
-    input [2:0] comp;
-    begin
-      case (comp)
-        COMP_I1: comp_region = HSL_SPAD_REGION_I1[2:0];
-        COMP_D1: comp_region = HSL_SPAD_REGION_D1[2:0];
-        COMP_I2: comp_region = HSL_SPAD_REGION_I2[2:0];
-        COMP_D2: comp_region = HSL_SPAD_REGION_D2[2:0];
-        default: comp_region = HSL_SPAD_REGION_M[2:0];
-      endcase
-    end
-  endfunction
+  integer                     i;
 
   // COMMANDS
-  reg                      align_open_q;
-  reg                      release_q;
-  reg  [   HSL_SLOT_W-1:0] job_slot_q;
-  reg  [             15:0] expected_id_q;
-  reg                      done_align_q;
-  reg                      done_release_q;
+  reg                         align_open_q;
+  reg                         release_q;
+  reg     [   HSL_SLOT_W-1:0] job_slot_q;
+  reg     [             15:0] expected_id_q;
+  reg                         done_align_q;
+  reg                         done_release_q;
 
-  wire [     HSL_OP_W-1:0] cmd_op;
-  wire                     cmd_take;
-  wire                     release_done;
-  wire                     runs_idle;
-  wire                     runs_tile_end;
+  wire    [     HSL_OP_W-1:0] cmd_op;
+  wire                        cmd_take;
+  wire                        release_done;
+  wire                        walkers_idle;
+  wire                        merge_tile_end;
   // Only the gap penalties of the job context are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [JOB_CTX_ALL_W-1:0] job_ctx_all;
-  wire [   HSL_JCTX_W-1:0] job_ctx;
+  wire    [JOB_CTX_ALL_W-1:0] job_ctx_all;
+  wire    [   HSL_JCTX_W-1:0] job_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [    HSL_PEN_W-1:0] pen_o1;
-  wire [    HSL_PEN_W-1:0] pen_e1;
-  wire [    HSL_PEN_W-1:0] pen_o2;
-  wire [    HSL_PEN_W-1:0] pen_e2;
+  wire    [    HSL_PEN_W-1:0] pen_o1;
+  wire    [    HSL_PEN_W-1:0] pen_e1;
+  wire    [    HSL_PEN_W-1:0] pen_o2;
+  wire    [    HSL_PEN_W-1:0] pen_e2;
 
   assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
   assign tbk_seq_cmd_ready = !release_q && !done_align_q && !done_release_q;
@@ -217,9 +128,12 @@ module hsl_tbk #(
   wire [           ROWS-1:0] head_valid;
   wire [HSL_AEND_W*ROWS-1:0] head_data;
   reg  [           ROWS-1:0] slot_hit;
-  reg  [           ROWS-1:0] slot_pick;
-  reg  [     HSL_AEND_W-1:0] pick_end;
+  reg  [      ROW_SEL_W-1:0] pick_row;
   reg                        pick_any;
+  wire [     HSL_AEND_W-1:0] pick_end;
+  wire [        WALKERS-1:0] walk_in_ready;
+  wire [        WALKERS-1:0] walk_pick;
+  wire                       pick_walker_ready;
   wire                       item_take;
 
   genvar row;
@@ -240,576 +154,115 @@ module hsl_tbk #(
           .in_ready (tbk_pea_end_ready[row]),
           .in_data  (pea_tbk_end[row*HSL_AEND_W+:HSL_AEND_W]),
           .out_valid(head_valid[row]),
-          .out_ready(item_take && slot_pick[row]),
+          .out_ready(item_take && (pick_row == row)),
           .out_data (head_data[row*HSL_AEND_W+:HSL_AEND_W]),
           .count    (count)
       );
     end
   endgenerate
 
+  // ITEM DISPATCH
+  // Items go to the walker of their row in item order, one per cycle. In
+  // RELEASE every queued end is taken in any order and freed without a walk.
   always @(*) begin
     for (i = 0; i < ROWS; i = i + 1) begin
       slot_hit[i] = head_valid[i] &&
           (release_q || (head_data[i*HSL_AEND_W+HSL_AEND_ID_LSB+:16] == expected_id_q));
     end
-    slot_pick = {ROWS{1'b0}};
-    pick_end  = {HSL_AEND_W{1'b0}};
-    pick_any  = 1'b0;
+    pick_row = {ROW_SEL_W{1'b0}};
+    pick_any = 1'b0;
     for (i = ROWS - 1; i >= 0; i = i - 1) begin
       if (slot_hit[i]) begin
-        slot_pick = {{(ROWS - 1) {1'b0}}, 1'b1} << i;
-        pick_end  = head_data[i*HSL_AEND_W+:HSL_AEND_W];
-        pick_any  = 1'b1;
+        pick_row = i[ROW_SEL_W-1:0];
+        pick_any = 1'b1;
       end
     end
   end
 
-  // WALKER
-  reg        [             4:0] wk_state_q;
-  reg        [HSL_ROW_ID_W-1:0] wk_row_q;
-  reg        [            15:0] wk_id_q;
-  reg                           wk_last_q;
-  reg                           wk_overflow_q;
-  reg                           wk_release_q;
-  reg        [            15:0] wk_score_q;
-  reg        [       LEN_W-1:0] wk_q_len_q;
-  reg        [       LEN_W-1:0] wk_p_len_q;
-  reg        [     WORDS_W-1:0] wk_words_q;
-  reg        [             2:0] wk_comp_q;
-  reg        [          AW-1:0] wk_base_q;
-  reg        [      PASS_W-1:0] wk_pass_q;
-  reg        [      LANE_W-1:0] wk_lane_q;
-  reg signed [         OFF_W:0] wk_value_q;
-  reg        [      SIDE_W-1:0] wk_side_q;
-  reg        [             2:0] wk_issue_q;
-  reg        [             2:0] wk_issue_last_q;
-  reg        [       PEN_W-1:0] wk_penalty_q;
+  // Walker w serves rows GROUP*w to GROUP*w+GROUP-1.
+  wire [ROW_SEL_W+GROUP_SEL_W-1:0] pick_group;
 
-  reg        [       READS-1:0] rd_ok_q;
-  reg        [          AW-1:0] rd_base_q        [0:READS-1];
-  reg        [      PASS_W-1:0] rd_pass_q        [0:READS-1];
-  reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
-  reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
-  reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
-  reg                           rd_pend_q;
-  reg        [             2:0] rd_pend_index_q;
-  reg        [      LANE_W-1:0] rd_pend_lane_q;
+  assign pick_group = {{GROUP_SEL_W{1'b0}}, pick_row} >> GROUP_SEL_W;
+  assign pick_end = head_data[pick_row*HSL_AEND_W+:HSL_AEND_W];
+  assign pick_walker_ready = |(walk_in_ready & walk_pick);
+  assign item_take = pick_any && pick_walker_ready && (align_open_q || release_q);
 
-  reg signed [         OFF_W:0] best_q;
-  reg        [      COST_W-1:0] cost_q           [      0:3];
-  reg        [      COST_W-1:0] gap_q            [      0:1];
+  // WALKERS
+  wire [            WALKERS-1:0] walk_idle;
+  wire [            WALKERS-1:0] walk_out_valid;
+  wire [            WALKERS-1:0] walk_out_ready;
+  wire [WALKERS*RUN_ENTRY_W-1:0] walk_out_run;
+  wire [         WALKERS*16-1:0] walk_out_item;
+  wire [            WALKERS-1:0] walk_out_last;
+  wire [ WALKERS*HSL_IPEN_W-1:0] walk_out_pen;
 
-  reg        [          AW-1:0] tail_q           [ 0:ROWS-1];
+  genvar walker;
+  generate
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walk
+      wire take_here;
 
-  wire                          too_long;
-  wire                          wk_gap_is_delete;
-  wire                          wk_m_step;
+      assign walk_pick[walker] = (pick_group == walker);
+      assign take_here = item_take && walk_pick[walker];
 
-  assign item_take = (wk_state_q == WK_IDLE) && runs_idle && pick_any &&
-      (align_open_q || release_q) && !tbk_flt_pen_valid;
-  assign too_long = (pick_end[HSL_AEND_Q_LEN_LSB+:LEN_W] > MAX_BASES) ||
-      (pick_end[HSL_AEND_P_LEN_LSB+:LEN_W] > MAX_BASES);
-  assign wk_gap_is_delete = (wk_comp_q == COMP_D1) || (wk_comp_q == COMP_D2);
-  assign wk_m_step = (wk_comp_q == COMP_M);
-
-  // READ ISSUE
-  reg                      issue_ok;
-  reg [            AW-1:0] issue_base;
-  reg [        PASS_W-1:0] issue_pass;
-  reg [        LANE_W-1:0] issue_lane;
-  reg [               2:0] issue_region;
-  reg [AW+PASS_W+LANE_W:0] issue_loc;
-  reg [   HSL_SLINK_W-1:0] issue_link;
-
-  always @(*) begin
-    issue_ok     = 1'b0;
-    issue_base   = wk_base_q;
-    issue_pass   = wk_pass_q;
-    issue_lane   = wk_lane_q;
-    issue_region = HSL_SPAD_REGION_M[2:0];
-    issue_link   = {HSL_SLINK_W{1'b0}};
-    issue_loc    = {(AW + PASS_W + LANE_W + 1) {1'b0}};
-    if (wk_m_step) begin
-      case (wk_issue_q)
-        3'd0: begin
-          issue_link = wk_side_q[HSL_SWORD_MIS_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-          issue_loc = locate(issue_link, wk_pass_q, wk_lane_q, 2'sd0);
-          {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
-        end
-        3'd1: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_I1[2:0];
-        end
-        3'd2: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_D1[2:0];
-        end
-        3'd3: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G2_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_I2[2:0];
-        end
-        default: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G2_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_D2[2:0];
-        end
-      endcase
-    end else begin
-      // Read 0 is the same gap at s-e, read 1 is M at s-o-e.
-      if (wk_issue_q == 3'd0) begin
-        issue_link   = wk_side_q[HSL_SWORD_EXT_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-        issue_region = comp_region(wk_comp_q);
-      end else begin
-        issue_link = wk_side_q[HSL_SWORD_OPEN_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-      end
-      issue_loc = locate(issue_link, wk_pass_q, wk_lane_q, wk_gap_is_delete ? -2'sd1 : 2'sd1);
-      {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
+      hsl_tbk_walk u_walk (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .pen_o1     (pen_o1),
+          .pen_e1     (pen_e1),
+          .pen_o2     (pen_o2),
+          .pen_e2     (pen_e2),
+          .in_valid   (take_here),
+          .in_ready   (walk_in_ready[walker]),
+          .in_end     (pick_end),
+          .in_release (release_q),
+          .discard    (release_q),
+          .idle       (walk_idle[walker]),
+          .spad_req   (tbk_spad_req[walker]),
+          .spad_row   (tbk_spad_row[walker*HSL_ROW_ID_W+:HSL_ROW_ID_W]),
+          .spad_region(tbk_spad_region[walker*3+:3]),
+          .spad_addr  (tbk_spad_addr[walker*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W]),
+          .spad_rvalid(spad_tbk_rvalid[walker]),
+          .spad_rdata (spad_tbk_rdata[walker*HSL_SPAD_WORD_W+:HSL_SPAD_WORD_W]),
+          .free_valid (tbk_spad_free_valid[walker]),
+          .free_row   (tbk_spad_free_row[walker*HSL_ROW_ID_W+:HSL_ROW_ID_W]),
+          .free_words (tbk_spad_free_words[walker*HSL_SPAD_FREE_W+:HSL_SPAD_FREE_W]),
+          .out_valid  (walk_out_valid[walker]),
+          .out_ready  (walk_out_ready[walker]),
+          .out_run    (walk_out_run[walker*RUN_ENTRY_W+:RUN_ENTRY_W]),
+          .out_item   (walk_out_item[walker*16+:16]),
+          .out_last   (walk_out_last[walker]),
+          .out_pen    (walk_out_pen[walker*HSL_IPEN_W+:HSL_IPEN_W])
+      );
     end
-  end
+  endgenerate
 
-  // SCRATCHPAD PORT
-  reg          spad_req;
-  reg [   2:0] spad_region;
-  reg [AW-1:0] spad_addr;
+  assign walkers_idle = (walk_idle == {WALKERS{1'b1}});
 
-  always @(*) begin
-    spad_req    = 1'b0;
-    spad_region = HSL_SPAD_REGION_M[2:0];
-    spad_addr   = wk_base_q + wk_pass_q[AW-1:0];
-    case (wk_state_q)
-      WK_TRAIL: begin
-        spad_req    = 1'b1;
-        spad_region = HSL_SPAD_REGION_I1[2:0];
-        spad_addr   = tail_q[wk_row_q[ROW_SEL_W-1:0]];
-      end
-      WK_END_READ: begin
-        spad_req = 1'b1;
-      end
-      WK_ISSUE: begin
-        spad_req    = issue_ok;
-        spad_region = issue_region;
-        spad_addr   = issue_base + issue_pass[AW-1:0];
-      end
-      default: begin
-        spad_req = 1'b0;
-      end
-    endcase
-  end
-
-  assign tbk_spad_req    = spad_req;
-  assign tbk_spad_row    = wk_row_q;
-  assign tbk_spad_region = spad_region;
-  assign tbk_spad_addr   = spad_addr;
-
-  // READ DATA
-  wire signed [ OFF_W-1:0] return_value;
-  wire        [SIDE_W-1:0] return_side;
-
-  assign return_value = spad_tbk_rdata[rd_pend_lane_q*OFF_W+:OFF_W];
-  assign return_side  = spad_tbk_rdata[HSL_SWORD_OFFSETS_W+:SIDE_W];
-
-  always @(posedge clk) begin
-    if (rd_pend_q && spad_tbk_rvalid) begin
-      rd_value_q[rd_pend_index_q] <= return_value;
-      rd_side_q[rd_pend_index_q]  <= return_side;
-    end
-    if (wk_state_q == WK_ISSUE) begin
-      rd_base_q[wk_issue_q] <= issue_base;
-      rd_pass_q[wk_issue_q] <= issue_pass;
-      rd_lane_q[wk_issue_q] <= issue_lane;
-    end
-  end
-
-  // M CANDIDATES
-  // A candidate past the matrix edge is larger than the cell itself, so
-  // keeping only candidates at or below the cell value drops it.
-  reg signed [  OFF_W:0] cand      [0:READS-1];
-  reg        [READS-1:0] cand_on;
-  reg signed [  OFF_W:0] max_low;
-  reg signed [  OFF_W:0] max_high;
-  reg signed [  OFF_W:0] max_all;
-  reg        [READS-1:0] cand_pick;
-
-  always @(*) begin
-    for (i = 0; i < READS; i = i + 1) begin
-      cand[i] = {rd_value_q[i][OFF_W-1], rd_value_q[i]} + ((i == 0) ? 17'sd1 : 17'sd0);
-      cand_on[i] = rd_ok_q[i] && !rd_value_q[i][OFF_W-1] && (cand[i] <= wk_value_q);
-    end
-    max_low = cand_on[0] ? cand[0] : -17'sd1;
-    if (cand_on[1] && cand[1] > max_low) max_low = cand[1];
-    max_high = cand_on[2] ? cand[2] : -17'sd1;
-    if (cand_on[3] && cand[3] > max_high) max_high = cand[3];
-    max_all = (max_high > max_low) ? max_high : max_low;
-    if (cand_on[4] && cand[4] > max_all) max_all = cand[4];
-    cand_pick = {READS{1'b0}};
-    for (i = READS - 1; i >= 0; i = i - 1) begin
-      if (cand_on[i] && cand[i] == best_q) begin
-        cand_pick = {{(READS - 1) {1'b0}}, 1'b1} << i;
-      end
-    end
-  end
-
-  // GAP CANDIDATES
-  wire signed [OFF_W:0] gap_target;
-  wire                  gap_ext;
-  wire                  gap_open;
-
-  assign gap_target = wk_gap_is_delete ? (wk_value_q - 17'sd1) : wk_value_q;
-  assign gap_ext = rd_ok_q[0] && ({rd_value_q[0][OFF_W-1], rd_value_q[0]} == gap_target);
-  assign gap_open = rd_ok_q[1] && ({rd_value_q[1][OFF_W-1], rd_value_q[1]} == gap_target);
-
-  // PUSHES
-  reg                       push_valid;
-  reg  [HSL_CIGAR_OP_W-1:0] push_op;
-  reg  [         LEN_W-1:0] push_len;
-  wire [         LEN_W-1:0] match_len;
-
-  assign match_len = wk_value_q[LEN_W-1:0] - best_q[LEN_W-1:0];
-
-  always @(*) begin
-    push_valid = 1'b0;
-    push_op    = HSL_CIGAR_EQ;
-    push_len   = {LEN_W{1'b0}};
-    case (wk_state_q)
-      WK_STEP: begin
-        push_valid = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
-        push_len   = wk_value_q[LEN_W-1:0];
-      end
-      WK_PICK: begin
-        push_valid = 1'b1;
-        push_len   = match_len;
-      end
-      WK_PUSH_X: begin
-        push_valid = 1'b1;
-        push_op    = HSL_CIGAR_X;
-        push_len   = {{(LEN_W - 1) {1'b0}}, 1'b1};
-      end
-      WK_GAP_PICK: begin
-        push_valid = 1'b1;
-        push_op    = wk_gap_is_delete ? HSL_CIGAR_D : HSL_CIGAR_I;
-        push_len   = {{(LEN_W - 1) {1'b0}}, 1'b1};
-      end
-      WK_OVF_D: begin
-        push_valid = 1'b1;
-        push_op    = HSL_CIGAR_D;
-        push_len   = wk_p_len_q;
-      end
-      WK_OVF_I: begin
-        push_valid = 1'b1;
-        push_op    = HSL_CIGAR_I;
-        push_len   = wk_q_len_q;
-      end
-      default: begin
-        push_valid = 1'b0;
-      end
-    endcase
-  end
-
-  // WALKER CONTROL
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wk_state_q      <= WK_IDLE;
-      wk_row_q        <= {HSL_ROW_ID_W{1'b0}};
-      wk_id_q         <= 16'd0;
-      wk_last_q       <= 1'b0;
-      wk_overflow_q   <= 1'b0;
-      wk_release_q    <= 1'b0;
-      wk_score_q      <= 16'd0;
-      wk_q_len_q      <= {LEN_W{1'b0}};
-      wk_p_len_q      <= {LEN_W{1'b0}};
-      wk_words_q      <= {WORDS_W{1'b0}};
-      wk_comp_q       <= COMP_M;
-      wk_base_q       <= {AW{1'b0}};
-      wk_pass_q       <= {PASS_W{1'b0}};
-      wk_lane_q       <= {LANE_W{1'b0}};
-      wk_value_q      <= {(OFF_W + 1) {1'b0}};
-      wk_side_q       <= {SIDE_W{1'b0}};
-      wk_issue_q      <= 3'd0;
-      wk_issue_last_q <= 3'd0;
-      wk_penalty_q    <= {PEN_W{1'b0}};
-      rd_ok_q         <= {READS{1'b0}};
-      rd_pend_q       <= 1'b0;
-      rd_pend_index_q <= 3'd0;
-      rd_pend_lane_q  <= {LANE_W{1'b0}};
-      best_q          <= {(OFF_W + 1) {1'b0}};
-      for (i = 0; i < 4; i = i + 1) begin
-        cost_q[i] <= {COST_W{1'b0}};
-      end
-      gap_q[0] <= {COST_W{1'b0}};
-      gap_q[1] <= {COST_W{1'b0}};
-    end else begin
-      rd_pend_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
-      rd_pend_index_q <= wk_issue_q;
-      rd_pend_lane_q  <= issue_lane;
-
-      case (wk_state_q)
-
-        // ITEM START
-        WK_IDLE: begin
-          if (item_take) begin
-            wk_row_q      <= pick_end[HSL_AEND_ROW_LSB+:HSL_ROW_ID_W];
-            wk_id_q       <= pick_end[HSL_AEND_ID_LSB+:16];
-            wk_last_q     <= pick_end[HSL_AEND_LAST_BIT];
-            wk_overflow_q <= pick_end[HSL_AEND_OVERFLOW_BIT];
-            wk_release_q  <= release_q;
-            wk_score_q    <= pick_end[HSL_AEND_SCORE_LSB+:16];
-            wk_q_len_q    <= pick_end[HSL_AEND_Q_LEN_LSB+:LEN_W];
-            wk_p_len_q    <= pick_end[HSL_AEND_P_LEN_LSB+:LEN_W];
-            wk_words_q    <= {WORDS_W{1'b0}};
-            // An item too long to start holds no words and has no trailer.
-            if (pick_end[HSL_AEND_OVERFLOW_BIT] && too_long) begin
-              wk_state_q <= release_q ? WK_FREE : WK_OVF_D;
-            end else begin
-              wk_state_q <= WK_TRAIL;
-            end
-          end
-        end
-
-        // TRAILER
-        WK_TRAIL: begin
-          wk_state_q <= WK_TRAIL_DATA;
-        end
-
-        WK_TRAIL_DATA: begin
-          wk_words_q <= spad_tbk_rdata[HSL_STRAIL_WORDS_LSB+:WORDS_W];
-          wk_base_q  <= spad_tbk_rdata[HSL_STRAIL_END_BASE_LSB+:AW];
-          wk_pass_q  <= spad_tbk_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
-          wk_lane_q  <= spad_tbk_rdata[HSL_STRAIL_END_LANE_LSB+:LANE_W];
-          wk_comp_q  <= COMP_M;
-          wk_value_q <= {5'd0, wk_p_len_q};
-          if (wk_release_q) begin
-            wk_state_q <= WK_FREE;
-          end else if (wk_overflow_q) begin
-            wk_state_q <= WK_OVF_D;
-          end else begin
-            wk_state_q <= WK_END_READ;
-          end
-        end
-
-        // END CELL
-        WK_END_READ: begin
-          wk_state_q <= WK_END_DATA;
-        end
-
-        WK_END_DATA: begin
-          wk_side_q  <= return_side;
-          wk_state_q <= WK_STEP;
-        end
-
-        // ONE STEP BACK
-        WK_STEP: begin
-          wk_issue_q <= 3'd0;
-          rd_ok_q    <= {READS{1'b0}};
-          if (wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W]) begin
-            wk_state_q <= WK_FREE;
-          end else begin
-            wk_issue_last_q <= wk_m_step ? 3'd4 : 3'd1;
-            wk_state_q      <= WK_ISSUE;
-          end
-        end
-
-        WK_ISSUE: begin
-          rd_ok_q[wk_issue_q] <= issue_ok;
-          wk_issue_q          <= wk_issue_q + 3'd1;
-          if (wk_issue_q == wk_issue_last_q) begin
-            wk_state_q <= WK_WAIT;
-          end
-        end
-
-        WK_WAIT: begin
-          wk_state_q <= wk_m_step ? WK_MAX : WK_GAP_PICK;
-        end
-
-        // M CELL
-        WK_MAX: begin
-          best_q     <= max_all;
-          wk_state_q <= WK_PICK;
-        end
-
-        WK_PICK: begin
-          wk_value_q <= best_q;
-          wk_state_q <= WK_STEP;
-          if (cand_pick[0]) begin
-            wk_base_q  <= rd_base_q[0];
-            wk_pass_q  <= rd_pass_q[0];
-            wk_lane_q  <= rd_lane_q[0];
-            wk_value_q <= best_q - 17'sd1;
-            wk_side_q  <= rd_side_q[0];
-            wk_state_q <= WK_PUSH_X;
-          end else if (cand_pick[1]) begin
-            wk_comp_q <= COMP_I1;
-            wk_side_q <= rd_side_q[1];
-          end else if (cand_pick[2]) begin
-            wk_comp_q <= COMP_D1;
-            wk_side_q <= rd_side_q[2];
-          end else if (cand_pick[3]) begin
-            wk_comp_q <= COMP_I2;
-            wk_side_q <= rd_side_q[3];
-          end else if (cand_pick[4]) begin
-            wk_comp_q <= COMP_D2;
-            wk_side_q <= rd_side_q[4];
-          end else begin
-            wk_state_q <= WK_FREE;
-          end
-        end
-
-        WK_PUSH_X: begin
-          wk_state_q <= WK_STEP;
-        end
-
-        // GAP CELL
-        WK_GAP_PICK: begin
-          wk_value_q <= gap_target;
-          wk_state_q <= WK_STEP;
-          if (gap_ext) begin
-            wk_base_q <= rd_base_q[0];
-            wk_pass_q <= rd_pass_q[0];
-            wk_lane_q <= rd_lane_q[0];
-            wk_side_q <= rd_side_q[0];
-          end else if (gap_open) begin
-            wk_comp_q <= COMP_M;
-            wk_base_q <= rd_base_q[1];
-            wk_pass_q <= rd_pass_q[1];
-            wk_lane_q <= rd_lane_q[1];
-            wk_side_q <= rd_side_q[1];
-          end else begin
-            wk_state_q <= WK_FREE;
-          end
-        end
-
-        // OVERFLOWED ITEM
-        // The runs go on the stack in reverse, so the I run comes out first.
-        WK_OVF_D: begin
-          wk_state_q <= WK_OVF_I;
-        end
-
-        WK_OVF_I: begin
-          wk_state_q <= WK_OVF_MUL;
-        end
-
-        WK_OVF_MUL: begin
-          cost_q[0] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_q_len_q} * {{LEN_W{1'b0}}, pen_e1}
-          };
-          cost_q[1] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_q_len_q} * {{LEN_W{1'b0}}, pen_e2}
-          };
-          cost_q[2] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_p_len_q} * {{LEN_W{1'b0}}, pen_e1}
-          };
-          cost_q[3] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_p_len_q} * {{LEN_W{1'b0}}, pen_e2}
-          };
-          wk_state_q <= WK_OVF_ADD;
-        end
-
-        WK_OVF_ADD: begin
-          cost_q[0]  <= cost_q[0] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
-          cost_q[1]  <= cost_q[1] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
-          cost_q[2]  <= cost_q[2] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
-          cost_q[3]  <= cost_q[3] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
-          wk_state_q <= WK_OVF_MIN;
-        end
-
-        WK_OVF_MIN: begin
-          gap_q[0] <= (wk_q_len_q == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
-              (cost_q[0] < cost_q[1]) ? cost_q[0] : cost_q[1];
-          gap_q[1] <= (wk_p_len_q == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
-              (cost_q[2] < cost_q[3]) ? cost_q[2] : cost_q[3];
-          wk_state_q <= WK_OVF_SUM;
-        end
-
-        // The item penalty field is 16 bits wide, so a larger cost saturates.
-        WK_OVF_SUM: begin
-          wk_penalty_q <= ((gap_q[0] + gap_q[1]) > {{(COST_W - PEN_W) {1'b0}}, {PEN_W{1'b1}}}) ?
-              {PEN_W{1'b1}} : (gap_q[0][PEN_W-1:0] + gap_q[1][PEN_W-1:0]);
-          wk_state_q <= WK_FREE;
-        end
-
-        // WORDS BACK TO THE RING
-        WK_FREE: begin
-          if (!wk_overflow_q) begin
-            wk_penalty_q <= wk_score_q;
-          end
-          wk_state_q <= wk_release_q ? WK_IDLE : WK_HAND;
-        end
-
-        WK_HAND: begin
-          wk_state_q <= WK_IDLE;
-        end
-
-        default: begin
-          wk_state_q <= WK_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // RING TAILS
-  // The walker frees each row's items in ring order, so it keeps its own
-  // copy of every ring tail to find an item's trailer.
-  assign tbk_spad_free_valid = (wk_state_q == WK_FREE) && (wk_words_q != {WORDS_W{1'b0}});
-  assign tbk_spad_free_row   = wk_row_q;
-  assign tbk_spad_free_words = {{(9 - WORDS_W) {1'b0}}, wk_words_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < ROWS; i = i + 1) begin
-        tail_q[i] <= {AW{1'b0}};
-      end
-    end else if (tbk_spad_free_valid) begin
-      tail_q[wk_row_q[ROW_SEL_W-1:0]] <= tail_q[wk_row_q[ROW_SEL_W-1:0]] + wk_words_q[AW-1:0];
-    end
-  end
-
-  // ITEM PENALTY
-  reg                  pen_valid_q;
-  reg [HSL_IPEN_W-1:0] pen_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pen_valid_q <= 1'b0;
-      pen_q       <= {HSL_IPEN_W{1'b0}};
-    end else begin
-      if ((pen_valid_q && flt_tbk_pen_ready) || release_q) begin
-        pen_valid_q <= 1'b0;
-      end
-      if (wk_state_q == WK_HAND && !release_q) begin
-        pen_valid_q                        <= 1'b1;
-        pen_q[HSL_IPEN_ID_LSB+:16]         <= wk_id_q;
-        pen_q[HSL_IPEN_PENALTY_LSB+:PEN_W] <= wk_penalty_q;
-        pen_q[HSL_IPEN_OVERFLOW_BIT]       <= wk_overflow_q;
-      end
-    end
-  end
-
-  assign tbk_flt_pen_valid = pen_valid_q;
-  assign tbk_flt_pen = pen_q;
-
-  // RUN STACK AND MERGER
-  hsl_tbk_runs u_runs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_op   (push_op),
-      .push_len  (push_len),
-      .item_valid(wk_state_q == WK_HAND),
-      .item_id   (wk_id_q),
-      .item_last (wk_last_q),
-      .idle      (runs_idle),
-      .tile_end  (runs_tile_end),
-      .discard   (release_q),
-      .clear     (release_done),
-      .run_valid (tbk_flt_run_valid),
-      .run_ready (flt_tbk_run_ready),
-      .run       (tbk_flt_run)
+  // MERGER
+  hsl_tbk_merge #(
+      .WALKERS(WALKERS)
+  ) u_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .discard  (release_q),
+      .clear    (release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN))),
+      .in_valid (walk_out_valid),
+      .in_ready (walk_out_ready),
+      .in_run   (walk_out_run),
+      .in_item  (walk_out_item),
+      .in_last  (walk_out_last),
+      .in_pen   (walk_out_pen),
+      .tile_end (merge_tile_end),
+      .run_valid(tbk_flt_run_valid),
+      .run_ready(flt_tbk_run_ready),
+      .run      (tbk_flt_run),
+      .pen_valid(tbk_flt_pen_valid),
+      .pen_ready(flt_tbk_pen_ready),
+      .pen      (tbk_flt_pen)
   );
 
   // COMMAND STATE
-  assign release_done = release_q && (wk_state_q == WK_IDLE) && runs_idle && !pick_any &&
+  assign release_done = release_q && walkers_idle && !pick_any &&
       (head_valid == {ROWS{1'b0}}) && (pea_tbk_end_valid == {ROWS{1'b0}}) &&
       (pea_tbk_row_busy == {ROWS{1'b0}});
 
@@ -831,7 +284,7 @@ module hsl_tbk #(
       end
 
       if (cmd_take) begin
-        // ALIGN only arms the walker for the tile and is answered at once. The
+        // ALIGN only arms the walkers for the tile and is answered at once. The
         // end of a tile's alignment is reported by hsl_flt, which also covers
         // a tile without items.
         if (cmd_op == HSL_OP_ALIGN) begin
@@ -852,7 +305,7 @@ module hsl_tbk #(
         expected_id_q <= expected_id_q + 16'd1;
       end
 
-      if (runs_tile_end && align_open_q && !release_q) begin
+      if (merge_tile_end && align_open_q && !release_q) begin
         align_open_q <= 1'b0;
       end
 

@@ -1,4 +1,4 @@
-// Traceback run stack: reverses the runs of one item and merges them across items.
+// Traceback run stack: reverses the runs of one item and hands them out in forward order.
 module hsl_tbk_runs (
     clk,
     rst_n,
@@ -8,50 +8,51 @@ module hsl_tbk_runs (
     item_valid,
     item_id,
     item_last,
+    item_pen,
     idle,
-    tile_end,
     discard,
-    clear,
-    run_valid,
-    run_ready,
-    run
+    out_valid,
+    out_ready,
+    out_run,
+    out_item,
+    out_last,
+    out_pen
 );
 
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
+
+  localparam integer OP_W = HSL_CIGAR_OP_W;
+  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer ENTRY_W = OP_W + LEN_W;
+  localparam integer DEPTH = 256;
+  localparam integer PTR_W = 9;
+  localparam integer QUEUE_W = ENTRY_W + 1;
+  localparam integer QUEUE_DEPTH = 2;
 
   input wire clk;
   input wire rst_n;
 
   // PUSH FROM THE WALKER
   input wire push_valid;
-  input wire [HSL_CIGAR_OP_W-1:0] push_op;
-  input wire [HSL_ITEM_LEN_W-1:0] push_len;
+  input wire [OP_W-1:0] push_op;
+  input wire [LEN_W-1:0] push_len;
 
-  // ITEM HANDOVER
+  // ITEM HAND-OVER
   input wire item_valid;
   input wire [15:0] item_id;
   input wire item_last;
+  input wire [HSL_IPEN_W-1:0] item_pen;
   output wire idle;
-  output wire tile_end;
-
-  // TILE CONTROL
   input wire discard;
-  input wire clear;
 
-  // CIGAR RUNS
-  output wire run_valid;
-  input wire run_ready;
-  output wire [HSL_CRUN_W-1:0] run;
-
-  localparam integer OP_W = HSL_CIGAR_OP_W;
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer RUN_LEN_W = HSL_CIGAR_LEN_W;
-  localparam integer ENTRY_W = OP_W + LEN_W;
-  localparam integer DEPTH = 256;
-  localparam integer PTR_W = 9;
-  localparam integer QUEUE_W = ENTRY_W + 1;
-  localparam integer QUEUE_DEPTH = 2;
+  // RUNS OF THE ITEM, END MARK ON THE LAST
+  output wire out_valid;
+  input wire out_ready;
+  output wire [QUEUE_W-1:0] out_run;
+  output wire [15:0] out_item;
+  output wire out_last;
+  output wire [HSL_IPEN_W-1:0] out_pen;
 
   // STATES
   localparam [1:0] ST_FILL = 2'd0;
@@ -59,26 +60,26 @@ module hsl_tbk_runs (
   localparam [1:0] ST_POP = 2'd2;
   localparam [1:0] ST_DRAIN = 2'd3;
 
-  reg  [        1:0] state_q;
-  reg  [  PTR_W-1:0] depth_q;
-  reg                top_valid_q;
-  reg  [   OP_W-1:0] top_op_q;
-  reg  [  LEN_W-1:0] top_len_q;
-  reg  [       15:0] item_id_q;
-  reg                item_last_q;
-  reg                read_pending_q;
-  reg                read_end_q;
-  wire               merge_item_done;
+  reg  [           1:0] state_q;
+  reg  [     PTR_W-1:0] depth_q;
+  reg                   top_valid_q;
+  reg  [      OP_W-1:0] top_op_q;
+  reg  [     LEN_W-1:0] top_len_q;
+  reg  [          15:0] item_id_q;
+  reg                   item_last_q;
+  reg  [HSL_IPEN_W-1:0] item_pen_q;
+  reg                   read_pending_q;
+  reg                   read_end_q;
 
   // STACK PUSH
   // The newest run stays in the top register, so a gap built one base per
   // step costs one entry.
-  wire               push_take;
-  wire               push_merge;
-  wire               stack_write;
-  wire               stack_read;
-  wire [  PTR_W-1:0] read_ptr;
-  wire [ENTRY_W-1:0] stack_rdata;
+  wire                  push_take;
+  wire                  push_merge;
+  wire                  stack_write;
+  wire                  stack_read;
+  wire [     PTR_W-1:0] read_ptr;
+  wire [   ENTRY_W-1:0] stack_rdata;
 
   assign push_take   = push_valid && (push_len != {LEN_W{1'b0}}) && (state_q == ST_FILL);
   assign push_merge  = top_valid_q && (top_op_q == push_op);
@@ -96,6 +97,7 @@ module hsl_tbk_runs (
   wire [QUEUE_W-1:0] queue_out_data;
   wire [        1:0] queue_count;
   wire               queue_room;
+  wire               queue_end_taken;
 
   // A read is started only when its word has a place in the queue.
   assign queue_room = ({1'b0, queue_count} + {2'b00, read_pending_q}) < QUEUE_DEPTH[2:0];
@@ -134,6 +136,9 @@ module hsl_tbk_runs (
       .count    (queue_count)
   );
 
+  assign queue_out_ready = out_ready || discard;
+  assign queue_end_taken = queue_out_valid && queue_out_ready && queue_out_data[QUEUE_W-1];
+
   // STACK CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,6 +149,7 @@ module hsl_tbk_runs (
       top_len_q      <= {LEN_W{1'b0}};
       item_id_q      <= 16'd0;
       item_last_q    <= 1'b0;
+      item_pen_q     <= {HSL_IPEN_W{1'b0}};
       read_pending_q <= 1'b0;
       read_end_q     <= 1'b0;
     end else begin
@@ -168,6 +174,7 @@ module hsl_tbk_runs (
           if (item_valid) begin
             item_id_q   <= item_id;
             item_last_q <= item_last;
+            item_pen_q  <= item_pen;
             state_q     <= ST_TOP;
           end
         end
@@ -189,7 +196,7 @@ module hsl_tbk_runs (
         end
 
         default: begin
-          if (merge_item_done) begin
+          if (queue_end_taken) begin
             state_q <= ST_FILL;
           end
         end
@@ -197,95 +204,11 @@ module hsl_tbk_runs (
     end
   end
 
-  // MERGER
-  // Runs of one operation are joined across item boundaries, and the last
-  // run of the tile waits until the last item has ended.
-  reg                   pend_valid_q;
-  reg  [      OP_W-1:0] pend_op_q;
-  reg  [ RUN_LEN_W-1:0] pend_len_q;
-  reg  [          15:0] pend_item_q;
-  reg                   pend_end_q;
-  reg                   flush_q;
-  reg                   out_valid_q;
-  reg  [HSL_CRUN_W-1:0] out_q;
-
-  wire                  out_free;
-  wire                  queue_end;
-  wire [      OP_W-1:0] queue_op;
-  wire [     LEN_W-1:0] queue_len;
-  wire                  queue_has_run;
-  wire                  queue_same;
-  wire                  emit_pend;
-  wire                  flush_fire;
-
-  assign out_free = !out_valid_q || run_ready || discard;
-  assign {queue_end, queue_op, queue_len} = queue_out_data;
-  assign queue_has_run = (queue_len != {LEN_W{1'b0}});
-  assign queue_same = pend_valid_q && (pend_op_q == queue_op);
-  assign queue_out_ready = out_free && !flush_q;
-  assign emit_pend = queue_out_valid && queue_out_ready && queue_has_run && pend_valid_q &&
-      !queue_same;
-  assign flush_fire = flush_q && out_free;
-  assign merge_item_done = (queue_out_valid && queue_out_ready && queue_end && !item_last_q) ||
-      flush_fire;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_valid_q <= 1'b0;
-      pend_op_q    <= {OP_W{1'b0}};
-      pend_len_q   <= {RUN_LEN_W{1'b0}};
-      pend_item_q  <= 16'd0;
-      pend_end_q   <= 1'b0;
-      flush_q      <= 1'b0;
-      out_valid_q  <= 1'b0;
-      out_q        <= {HSL_CRUN_W{1'b0}};
-    end else if (clear) begin
-      pend_valid_q <= 1'b0;
-      pend_end_q   <= 1'b0;
-      flush_q      <= 1'b0;
-      out_valid_q  <= 1'b0;
-    end else begin
-      if (out_valid_q && (run_ready || discard)) begin
-        out_valid_q <= 1'b0;
-      end
-
-      if (queue_out_valid && queue_out_ready) begin
-        if (queue_has_run) begin
-          if (queue_same) begin
-            pend_len_q <= pend_len_q + {{(RUN_LEN_W - LEN_W) {1'b0}}, queue_len};
-          end else begin
-            pend_op_q  <= queue_op;
-            pend_len_q <= {{(RUN_LEN_W - LEN_W) {1'b0}}, queue_len};
-          end
-          pend_valid_q <= 1'b1;
-          pend_item_q  <= item_id_q;
-          pend_end_q   <= queue_end;
-        end else if (queue_end) begin
-          pend_end_q <= pend_valid_q;
-        end
-        if (queue_end && item_last_q) begin
-          flush_q <= 1'b1;
-        end
-      end
-
-      if (emit_pend) begin
-        out_valid_q <= 1'b1;
-        out_q       <= {1'b0, pend_end_q, pend_item_q, pend_len_q, pend_op_q};
-      end
-
-      if (flush_fire) begin
-        flush_q      <= 1'b0;
-        pend_valid_q <= 1'b0;
-        pend_end_q   <= 1'b0;
-        out_valid_q  <= pend_valid_q;
-        out_q        <= {1'b1, 1'b1, pend_item_q, pend_len_q, pend_op_q};
-      end
-    end
-  end
-
-  assign run_valid = out_valid_q && !discard;
-  assign run = out_q;
-  assign tile_end = flush_fire;
+  assign out_valid = queue_out_valid && !discard;
+  assign out_run = queue_out_data;
+  assign out_item = item_id_q;
+  assign out_last = item_last_q;
+  assign out_pen = item_pen_q;
   assign idle = (state_q == ST_FILL) && !top_valid_q && (depth_q == {PTR_W{1'b0}});
 
 endmodule

@@ -1,2 +1,4 @@
 rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk_walk.v
+rtl/tbk/hsl_tbk_merge.v
 rtl/tbk/hsl_tbk.v

@@ -71,6 +71,7 @@ module hsl_top #(
   `include "hsl_regs.vh"
 
   localparam integer WINDOW = HSL_PE_PER_ROW * ROWS;
+  localparam integer WALKERS = (ROWS + HSL_TBK_GROUP_ROWS - 1) / HSL_TBK_GROUP_ROWS;  // traceback walkers
   localparam integer NP = HSL_GLB_PORTS;
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer GD = HSL_DATA_W;
@@ -229,15 +230,15 @@ module hsl_top #(
   wire [                                      ROWS-1:0] spad_pea_alloc_ready;
   wire [                                      ROWS-1:0] spad_pea_overflow;
   wire [                 HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
-  wire                                                  tbk_spad_req;
-  wire [                              HSL_ROW_ID_W-1:0] tbk_spad_row;
-  wire [                                           2:0] tbk_spad_region;
-  wire [                      HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
-  wire                                                  spad_tbk_rvalid;
-  wire [                           HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
-  wire                                                  tbk_spad_free_valid;
-  wire [                              HSL_ROW_ID_W-1:0] tbk_spad_free_row;
-  wire [                                           8:0] tbk_spad_free_words;
+  wire [                                   WALKERS-1:0] tbk_spad_req;
+  wire [                      WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
+  wire [                                 WALKERS*3-1:0] tbk_spad_region;
+  wire [              WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
+  wire [                                   WALKERS-1:0] spad_tbk_rvalid;
+  wire [                   WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
+  wire [                                   WALKERS-1:0] tbk_spad_free_valid;
+  wire [                      WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_free_row;
+  wire [                   WALKERS*HSL_SPAD_FREE_W-1:0] tbk_spad_free_words;
 
   // TRACEBACK STREAMS
   wire [                                      ROWS-1:0] pea_tbk_end_valid;
@@ -619,7 +620,8 @@ module hsl_top #(
 
   // WAVEFRONT SCRATCHPAD
   hsl_spad #(
-      .ROWS(ROWS)
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
   ) u_spad (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -680,7 +682,8 @@ module hsl_top #(
 
   // TRACEBACK
   hsl_tbk #(
-      .ROWS(ROWS)
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
   ) u_tbk (
       .clk                (clk),
       .rst_n              (rst_sync_n),

@@ -1,8 +1,9 @@
 // Alignment rows, scratchpad and traceback together: CIGAR runs and item penalties of whole tiles.
 `timescale 1ns / 1ps
 
+// Sized for the largest array, so one class type serves every build.
 interface tbk_if #(
-    parameter int ROWS = 4
+    parameter int ROWS = 16
 ) (
     input logic clk
 );
@@ -271,17 +272,19 @@ class tbk_scoreboard;
   endfunction
 endclass
 
-module tb_tbk;
+module tb_tbk #(
+    parameter int ROWS = 4
+);
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int ROWS = 4;
+  localparam int WALKERS = (ROWS + 3) / 4;
   localparam int TILES = 14;
   localparam int WATCHDOG = 3000000;
 
   logic clk = 1'b0;
   always #0.87 clk = !clk;
 
-  tbk_if #(.ROWS(ROWS)) vif (.clk(clk));
+  tbk_if vif (.clk(clk));
 
   // ROWS AND SCRATCHPAD
   logic [                   ROWS-1:0] spad_req;
@@ -302,15 +305,16 @@ module tb_tbk;
   logic [                   ROWS-1:0] end_ready;
   logic [                62*ROWS-1:0] end_data;
   logic [                   ROWS-1:0] row_busy;
-  logic                               tbk_req;
-  logic [                        3:0] tbk_row;
-  logic [                        2:0] tbk_region;
-  logic [                        6:0] tbk_addr;
-  logic                               tbk_rvalid;
-  logic [                      255:0] tbk_rdata;
-  logic                               free_valid;
-  logic [                        3:0] free_row;
-  logic [                        8:0] free_words;
+  logic [                WALKERS-1:0] tbk_req;
+  logic [              4*WALKERS-1:0] tbk_row;
+  logic [              3*WALKERS-1:0] tbk_region;
+  logic [              7*WALKERS-1:0] tbk_addr;
+  logic [                WALKERS-1:0] tbk_rvalid;
+  logic [            256*WALKERS-1:0] tbk_rdata;
+  logic [                WALKERS-1:0] free_valid;
+  logic [              4*WALKERS-1:0] free_row;
+  logic [              9*WALKERS-1:0] free_words;
+  logic [                   ROWS-1:0] ring_live;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     hsl_pea_row #(
@@ -350,10 +354,12 @@ module tb_tbk;
         .end_data      (end_data[r*62+:62])
     );
     assign vif.row_busy[r] = row_busy[r];
+    assign ring_live[r] = u_spad.g_row[r].u_ring.head_q != u_spad.g_row[r].u_ring.tail_q;
   end
 
   hsl_spad #(
-      .ROWS(ROWS)
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
   ) u_spad (
       .clk                 (clk),
       .rst_n               (vif.rst_n),
@@ -384,7 +390,8 @@ module tb_tbk;
 
   // TRACEBACK
   hsl_tbk #(
-      .ROWS(ROWS)
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
   ) u_tbk (
       .clk                (clk),
       .rst_n              (vif.rst_n),
@@ -423,6 +430,8 @@ module tb_tbk;
   int          end_wait_cycles = 0;
   int          busy_cycles = 0;
   int          walk_cycles = 0;
+  int          walker_cycles = 0;
+  int          parallel_cycles = 0;
   bit          finished = 0;
 
   always @(posedge clk) begin
@@ -435,7 +444,9 @@ module tb_tbk;
         if (end_valid[r] && !end_ready[r]) end_wait_cycles++;
         if (row_busy[r]) busy_cycles++;
       end
-      if (u_tbk.wk_state_q != 0) walk_cycles++;
+      if (!u_tbk.walkers_idle) walk_cycles++;
+      for (int w = 0; w < WALKERS; w++) if (!u_tbk.walk_idle[w]) walker_cycles++;
+      if ($countones(~u_tbk.walk_idle) > 1) parallel_cycles++;
       vif.run_ready <= ($urandom_range(0, 4) != 0);
       vif.pen_ready <= ($urandom_range(0, 4) != 0);
     end
@@ -562,10 +573,7 @@ module tb_tbk;
         errors++;
       end
     end
-    if (u_spad.g_row[0].u_ring.head_q != u_spad.g_row[0].u_ring.tail_q ||
-        u_spad.g_row[1].u_ring.head_q != u_spad.g_row[1].u_ring.tail_q ||
-        u_spad.g_row[2].u_ring.head_q != u_spad.g_row[2].u_ring.tail_q ||
-        u_spad.g_row[3].u_ring.head_q != u_spad.g_row[3].u_ring.tail_q) begin
+    if (ring_live != '0) begin
       $display("FAIL: ring words left after release of tile %0d", tile);
       errors++;
     end
@@ -634,8 +642,14 @@ module tb_tbk;
     for (int s = 0; s < 3; s++) errors += boards[s].errors;
     $display("tbk: %0d items in %0d tiles, %0d overflowed, %0d releases, %0d cycles",
              items_total, TILES, overflows, releases, cycles);
-    $display("tbk: walker busy %0.1f%% of cycles, rows waited %0d row-cycles on traceback",
-             100.0 * walk_cycles / cycles, end_wait_cycles);
+    $display("tbk: %0d walkers, some walker busy %0.1f%% of cycles, each walker %0.1f%% on average",
+             WALKERS, 100.0 * walk_cycles / cycles, 100.0 * walker_cycles / (WALKERS * cycles));
+    $display("tbk: several walkers busy in %0d cycles, rows waited %0d row-cycles on traceback",
+             parallel_cycles, end_wait_cycles);
+    if (WALKERS > 1 && parallel_cycles == 0) begin
+      $display("FAIL: the walkers never worked at the same time");
+      errors++;
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;

@@ -10,4 +10,5 @@ dv/model/hsl_model_pkg.sv
 dv/checkers/hsl_pea_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/checkers/hsl_tbk_chk.sv
+dv/checkers/hsl_tbk_walk_chk.sv
 dv/unit/tbk/tb_tbk.sv

@@ -1,0 +1,80 @@
+// Bound assertions for a traceback walker.
+module hsl_tbk_walk_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       item_take,
+    input logic [4:0] wk_state_q,
+    input logic       spad_req,
+    input logic       spad_rvalid,
+    input logic       free_valid,
+    input logic       rd_pend_q,
+    input logic [4:0] cand_pick,
+    input logic       gap_ext,
+    input logic       gap_open,
+    input logic       stack_push_new,
+    input logic [8:0] stack_depth
+);
+
+  localparam logic [4:0] WK_PICK = 5'd9;
+  localparam logic [4:0] WK_GAP_PICK = 5'd11;
+  localparam logic [4:0] WK_FREE = 5'd18;
+
+  // FREES
+  // One walk per taken item, and a walk frees its words once, on leaving WK_FREE.
+  logic [1:0] walks_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walks_q <= 2'd0;
+    end else begin
+      walks_q <= walks_q + 2'(item_take) - 2'(wk_state_q == WK_FREE);
+    end
+  end
+
+  a_one_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) walks_q <= 2'd1);
+
+  a_free_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> wk_state_q == WK_FREE && walks_q == 2'd1);
+
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |=> !free_valid);
+
+  // WALK
+  a_read_served :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pend_q |-> spad_rvalid);
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_req |=> spad_rvalid);
+
+  a_m_source_found :
+  assert property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_PICK |-> cand_pick != 5'd0);
+
+  a_gap_source_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wk_state_q == WK_GAP_PICK |-> gap_ext || gap_open);
+
+  a_stack_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stack_push_new |-> stack_depth < 9'd256);
+
+  c_gap_extend :
+  cover property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_GAP_PICK && gap_ext);
+
+endmodule
+
+bind hsl_tbk_walk hsl_tbk_walk_chk u_hsl_tbk_walk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .item_take     (item_take),
+    .wk_state_q    (wk_state_q),
+    .spad_req      (spad_req),
+    .spad_rvalid   (spad_rvalid),
+    .free_valid    (free_valid),
+    .rd_pend_q     (rd_pend_q),
+    .cand_pick     (cand_pick),
+    .gap_ext       (gap_ext),
+    .gap_open      (gap_open),
+    .stack_push_new(u_runs.stack_write),
+    .stack_depth   (u_runs.depth_q)
+);

@@ -1,0 +1,200 @@
+// Traceback merger: takes the walked items in item order and joins runs across items.
+module hsl_tbk_merge #(
+    parameter integer WALKERS = 4
+) (
+    clk,
+    rst_n,
+    discard,
+    clear,
+    in_valid,
+    in_ready,
+    in_run,
+    in_item,
+    in_last,
+    in_pen,
+    tile_end,
+    run_valid,
+    run_ready,
+    run,
+    pen_valid,
+    pen_ready,
+    pen
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+
+  localparam integer OP_W = HSL_CIGAR_OP_W;
+  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer RUN_LEN_W = HSL_CIGAR_LEN_W;
+  localparam integer ENTRY_W = OP_W + LEN_W + 1;
+  localparam integer PICK_W = (WALKERS > 1) ? $clog2(WALKERS) : 1;
+  localparam integer PICK_PAD = (1 << PICK_W) - WALKERS;  // unused pick codes
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE CONTROL
+  input wire discard;
+  input wire clear;
+
+  // WALKED ITEMS
+  input wire [WALKERS-1:0] in_valid;
+  output wire [WALKERS-1:0] in_ready;
+  input wire [WALKERS*ENTRY_W-1:0] in_run;
+  input wire [WALKERS*16-1:0] in_item;
+  input wire [WALKERS-1:0] in_last;
+  input wire [WALKERS*HSL_IPEN_W-1:0] in_pen;
+  output wire tile_end;
+
+  // CIGAR RUNS AND ITEM PENALTIES
+  output wire run_valid;
+  input wire run_ready;
+  output wire [HSL_CRUN_W-1:0] run;
+  output wire pen_valid;
+  input wire pen_ready;
+  output wire [HSL_IPEN_W-1:0] pen;
+
+  // ITEM SELECT
+  // The next item is held by exactly one walker, because walkers get their
+  // items in item order and hand them over one at a time.
+  reg     [       15:0] next_id_q;
+  reg     [WALKERS-1:0] hit;
+  reg     [ PICK_W-1:0] pick;
+  reg                   pick_any;
+  integer               i;
+
+  always @(*) begin
+    pick     = {PICK_W{1'b0}};
+    pick_any = 1'b0;
+    for (i = WALKERS - 1; i >= 0; i = i - 1) begin
+      hit[i] = in_valid[i] && (in_item[i*16+:16] == next_id_q);
+      if (hit[i]) begin
+        pick     = i[PICK_W-1:0];
+        pick_any = 1'b1;
+      end
+    end
+  end
+
+  // The walker select indexes copies padded to every pick code.
+  wire [(WALKERS+PICK_PAD)*ENTRY_W-1:0] run_pad;
+  wire [WALKERS+PICK_PAD-1:0] last_pad;
+  wire [(WALKERS+PICK_PAD)*HSL_IPEN_W-1:0] pen_pad;
+
+  assign run_pad  = {{(PICK_PAD * ENTRY_W) {1'b0}}, in_run};
+  assign last_pad = {{PICK_PAD{1'b0}}, in_last};
+  assign pen_pad  = {{(PICK_PAD * HSL_IPEN_W) {1'b0}}, in_pen};
+
+  wire             entry_end;
+  wire [ OP_W-1:0] entry_op;
+  wire [LEN_W-1:0] entry_len;
+  wire             entry_last;
+  wire             entry_has_run;
+
+  assign {entry_end, entry_op, entry_len} = run_pad[pick*ENTRY_W+:ENTRY_W];
+  assign entry_last = last_pad[pick];
+  assign entry_has_run = (entry_len != {LEN_W{1'b0}});
+
+  // MERGE
+  // Runs of one operation are joined across item boundaries, and the last
+  // run of the tile waits until the last item has ended.
+  reg                   pend_valid_q;
+  reg  [      OP_W-1:0] pend_op_q;
+  reg  [ RUN_LEN_W-1:0] pend_len_q;
+  reg  [          15:0] pend_item_q;
+  reg                   pend_end_q;
+  reg                   flush_q;
+  reg                   out_valid_q;
+  reg  [HSL_CRUN_W-1:0] out_q;
+  reg                   pen_valid_q;
+  reg  [HSL_IPEN_W-1:0] pen_q;
+
+  wire                  out_free;
+  wire                  pen_free;
+  wire                  entry_same;
+  wire                  take;
+  wire                  emit_pend;
+  wire                  flush_fire;
+
+  assign out_free = !out_valid_q || run_ready || discard;
+  assign pen_free = !pen_valid_q || pen_ready || discard;
+  assign entry_same = pend_valid_q && (pend_op_q == entry_op);
+  assign take = pick_any && out_free && pen_free && !flush_q && !discard;
+  assign emit_pend = take && entry_has_run && pend_valid_q && !entry_same;
+  assign flush_fire = flush_q && out_free;
+  assign in_ready = take ? ({{(WALKERS - 1) {1'b0}}, 1'b1} << pick) : {WALKERS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_id_q    <= 16'd0;
+      pend_valid_q <= 1'b0;
+      pend_op_q    <= {OP_W{1'b0}};
+      pend_len_q   <= {RUN_LEN_W{1'b0}};
+      pend_item_q  <= 16'd0;
+      pend_end_q   <= 1'b0;
+      flush_q      <= 1'b0;
+      out_valid_q  <= 1'b0;
+      out_q        <= {HSL_CRUN_W{1'b0}};
+      pen_valid_q  <= 1'b0;
+      pen_q        <= {HSL_IPEN_W{1'b0}};
+    end else if (clear) begin
+      next_id_q    <= 16'd0;
+      pend_valid_q <= 1'b0;
+      pend_end_q   <= 1'b0;
+      flush_q      <= 1'b0;
+      out_valid_q  <= 1'b0;
+      pen_valid_q  <= 1'b0;
+    end else begin
+      if (out_valid_q && (run_ready || discard)) begin
+        out_valid_q <= 1'b0;
+      end
+      if (pen_valid_q && (pen_ready || discard)) begin
+        pen_valid_q <= 1'b0;
+      end
+
+      if (take) begin
+        if (entry_has_run) begin
+          if (entry_same) begin
+            pend_len_q <= pend_len_q + {{(RUN_LEN_W - LEN_W) {1'b0}}, entry_len};
+          end else begin
+            pend_op_q  <= entry_op;
+            pend_len_q <= {{(RUN_LEN_W - LEN_W) {1'b0}}, entry_len};
+          end
+          pend_valid_q <= 1'b1;
+          pend_item_q  <= next_id_q;
+          pend_end_q   <= entry_end;
+        end else if (entry_end) begin
+          pend_end_q <= pend_valid_q;
+        end
+        if (entry_end) begin
+          next_id_q   <= next_id_q + 16'd1;
+          pen_valid_q <= 1'b1;
+          pen_q       <= pen_pad[pick*HSL_IPEN_W+:HSL_IPEN_W];
+          if (entry_last) begin
+            flush_q <= 1'b1;
+          end
+        end
+      end
+
+      if (emit_pend) begin
+        out_valid_q <= 1'b1;
+        out_q       <= {1'b0, pend_end_q, pend_item_q, pend_len_q, pend_op_q};
+      end
+
+      if (flush_fire) begin
+        flush_q      <= 1'b0;
+        pend_valid_q <= 1'b0;
+        pend_end_q   <= 1'b0;
+        out_valid_q  <= pend_valid_q;
+        out_q        <= {1'b1, 1'b1, pend_item_q, pend_len_q, pend_op_q};
+      end
+    end
+  end
+
+  assign run_valid = out_valid_q && !discard;
+  assign run = out_q;
+  assign pen_valid = pen_valid_q && !discard;
+  assign pen = pen_q;
+  assign tile_end = flush_fire;
+
+endmodule

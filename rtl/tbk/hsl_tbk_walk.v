@@ -1,0 +1,696 @@
+// Traceback walker: walks the items of its own group of rows back through the scratchpad.
+module hsl_tbk_walk (
+    clk,
+    rst_n,
+    pen_o1,
+    pen_e1,
+    pen_o2,
+    pen_e2,
+    in_valid,
+    in_ready,
+    in_end,
+    in_release,
+    discard,
+    idle,
+    spad_req,
+    spad_row,
+    spad_region,
+    spad_addr,
+    spad_rvalid,
+    spad_rdata,
+    free_valid,
+    free_row,
+    free_words,
+    out_valid,
+    out_ready,
+    out_run,
+    out_item,
+    out_last,
+    out_pen
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+  `include "hsl_spad_word.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // GAP PENALTIES OF THE TILE
+  input wire [HSL_PEN_W-1:0] pen_o1;
+  input wire [HSL_PEN_W-1:0] pen_e1;
+  input wire [HSL_PEN_W-1:0] pen_o2;
+  input wire [HSL_PEN_W-1:0] pen_e2;
+
+  // ITEMS IN ITEM ORDER
+  input wire in_valid;
+  output wire in_ready;
+  input wire [HSL_AEND_W-1:0] in_end;
+  input wire in_release;
+  input wire discard;
+  output wire idle;
+
+  // SCRATCHPAD
+  output wire spad_req;
+  output wire [HSL_ROW_ID_W-1:0] spad_row;
+  output wire [2:0] spad_region;
+  output wire [HSL_SPAD_WORD_ADDR_W-1:0] spad_addr;
+  input wire spad_rvalid;
+  input wire [HSL_SPAD_WORD_W-1:0] spad_rdata;
+  output wire free_valid;
+  output wire [HSL_ROW_ID_W-1:0] free_row;
+  output wire [HSL_SPAD_FREE_W-1:0] free_words;
+
+  // WALKED ITEMS, RUNS IN FORWARD ORDER
+  output wire out_valid;
+  input wire out_ready;
+  output wire [HSL_CIGAR_OP_W+HSL_ITEM_LEN_W:0] out_run;  // end mark, operation, length
+  output wire [15:0] out_item;
+  output wire out_last;
+  output wire [HSL_IPEN_W-1:0] out_pen;
+
+  localparam integer GROUP = HSL_TBK_GROUP_ROWS;
+  localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
+  localparam integer AW = HSL_SPAD_WORD_ADDR_W;
+  localparam integer OFF_W = HSL_OFFSET_W;
+  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer PASS_W = HSL_STRAIL_PASS_W;
+  localparam integer LANE_W = HSL_STRAIL_LANE_W;
+  localparam integer WORDS_W = HSL_STRAIL_WORDS_W;
+  localparam integer SIDE_W = HSL_SPAD_WORD_W - HSL_SWORD_OFFSETS_W;
+  localparam integer READS = 5;
+  localparam integer PEN_W = 16;
+  localparam integer COST_W = 21;
+  localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
+
+  // COMPONENTS
+  localparam [2:0] COMP_M = 3'd0;
+  localparam [2:0] COMP_I1 = 3'd1;
+  localparam [2:0] COMP_D1 = 3'd2;
+  localparam [2:0] COMP_I2 = 3'd3;
+  localparam [2:0] COMP_D2 = 3'd4;
+
+  // WALKER STATES
+  localparam [4:0] WK_IDLE = 5'd0;
+  localparam [4:0] WK_TRAIL = 5'd1;
+  localparam [4:0] WK_TRAIL_DATA = 5'd2;
+  localparam [4:0] WK_END_READ = 5'd3;
+  localparam [4:0] WK_END_DATA = 5'd4;
+  localparam [4:0] WK_STEP = 5'd5;
+  localparam [4:0] WK_ISSUE = 5'd6;
+  localparam [4:0] WK_WAIT = 5'd7;
+  localparam [4:0] WK_MAX = 5'd8;
+  localparam [4:0] WK_PICK = 5'd9;
+  localparam [4:0] WK_PUSH_X = 5'd10;
+  localparam [4:0] WK_GAP_PICK = 5'd11;
+  localparam [4:0] WK_OVF_D = 5'd12;
+  localparam [4:0] WK_OVF_I = 5'd13;
+  localparam [4:0] WK_OVF_MUL = 5'd14;
+  localparam [4:0] WK_OVF_ADD = 5'd15;
+  localparam [4:0] WK_OVF_MIN = 5'd16;
+  localparam [4:0] WK_OVF_SUM = 5'd17;
+  localparam [4:0] WK_FREE = 5'd18;
+  localparam [4:0] WK_HAND = 5'd19;
+
+  integer i;
+
+  // SOURCE LOCATION
+  // Moves a lane position onto the grid of a linked source score and
+  // shifts it by one diagonal for gap sources.
+  function [AW+PASS_W+LANE_W:0] locate;
+    input [HSL_SLINK_W-1:0] source;
+    input [PASS_W-1:0] pass;
+    input [LANE_W-1:0] lane;
+    input signed [1:0] delta;
+    reg signed [5:0] lane_sum;
+    reg signed [9:0] pass_sum;
+    reg [LANE_W-1:0] lane_next;
+    reg signed [9:0] dq;
+    begin
+      dq = {
+        {2{source[HSL_SLINK_DQ_LSB+HSL_SLINK_DQ_W-1]}}, source[HSL_SLINK_DQ_LSB+:HSL_SLINK_DQ_W]
+      };
+      lane_sum = $signed({2'b00, lane}) -
+          $signed({2'b00, source[HSL_SLINK_DR_LSB+:HSL_SLINK_DR_W]}) + {{4{delta[1]}}, delta};
+      if (lane_sum < 0) begin
+        lane_next = lane_sum[LANE_W-1:0] + 4'd12;
+        pass_sum  = $signed({2'b00, pass}) - dq - 10'sd1;
+      end else if (lane_sum >= 6'sd12) begin
+        lane_next = lane_sum[LANE_W-1:0] - 4'd12;
+        pass_sum  = $signed({2'b00, pass}) - dq + 10'sd1;
+      end else begin
+        lane_next = lane_sum[LANE_W-1:0];
+        pass_sum  = $signed({2'b00, pass}) - dq;
+      end
+      locate = {
+        source[HSL_SLINK_VALID_BIT] && (pass_sum >= 0) && (pass_sum < $signed(
+            {2'b00, source[HSL_SLINK_WORDS_LSB+:HSL_SLINK_WORDS_W]}
+        )),
+        source[HSL_SLINK_BASE_LSB+:AW],
+        pass_sum[PASS_W-1:0],
+        lane_next
+      };
+    end
+  endfunction
+
+  function [2:0] comp_region;
+    input [2:0] comp;
+    begin
+      case (comp)
+        COMP_I1: comp_region = HSL_SPAD_REGION_I1[2:0];
+        COMP_D1: comp_region = HSL_SPAD_REGION_D1[2:0];
+        COMP_I2: comp_region = HSL_SPAD_REGION_I2[2:0];
+        COMP_D2: comp_region = HSL_SPAD_REGION_D2[2:0];
+        default: comp_region = HSL_SPAD_REGION_M[2:0];
+      endcase
+    end
+  endfunction
+
+  // WALKER
+  reg        [             4:0] wk_state_q;
+  reg        [HSL_ROW_ID_W-1:0] wk_row_q;
+  reg        [            15:0] wk_id_q;
+  reg                           wk_last_q;
+  reg                           wk_overflow_q;
+  reg                           wk_release_q;
+  reg        [            15:0] wk_score_q;
+  reg        [       LEN_W-1:0] wk_q_len_q;
+  reg        [       LEN_W-1:0] wk_p_len_q;
+  reg        [     WORDS_W-1:0] wk_words_q;
+  reg        [             2:0] wk_comp_q;
+  reg        [          AW-1:0] wk_base_q;
+  reg        [      PASS_W-1:0] wk_pass_q;
+  reg        [      LANE_W-1:0] wk_lane_q;
+  reg signed [         OFF_W:0] wk_value_q;
+  reg        [      SIDE_W-1:0] wk_side_q;
+  reg        [             2:0] wk_issue_q;
+  reg        [             2:0] wk_issue_last_q;
+  reg        [       PEN_W-1:0] wk_penalty_q;
+
+  reg        [       READS-1:0] rd_ok_q;
+  reg        [          AW-1:0] rd_base_q        [0:READS-1];
+  reg        [      PASS_W-1:0] rd_pass_q        [0:READS-1];
+  reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
+  reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
+  reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
+  reg                           rd_pend_q;
+  reg        [             2:0] rd_pend_index_q;
+  reg        [      LANE_W-1:0] rd_pend_lane_q;
+
+  reg signed [         OFF_W:0] best_q;
+  reg        [      COST_W-1:0] cost_q           [      0:3];
+  reg        [      COST_W-1:0] gap_q            [      0:1];
+
+  reg        [          AW-1:0] tail_q           [0:GROUP-1];
+
+  wire                          item_take;
+  wire                          runs_idle;
+  wire                          too_long;
+  wire                          wk_gap_is_delete;
+  wire                          wk_m_step;
+
+  assign in_ready = (wk_state_q == WK_IDLE) && runs_idle;
+  assign item_take = in_ready && in_valid;
+  assign too_long = (in_end[HSL_AEND_Q_LEN_LSB+:LEN_W] > MAX_BASES) ||
+      (in_end[HSL_AEND_P_LEN_LSB+:LEN_W] > MAX_BASES);
+  assign wk_gap_is_delete = (wk_comp_q == COMP_D1) || (wk_comp_q == COMP_D2);
+  assign wk_m_step = (wk_comp_q == COMP_M);
+
+  // READ ISSUE
+  reg                      issue_ok;
+  reg [            AW-1:0] issue_base;
+  reg [        PASS_W-1:0] issue_pass;
+  reg [        LANE_W-1:0] issue_lane;
+  reg [               2:0] issue_region;
+  reg [AW+PASS_W+LANE_W:0] issue_loc;
+  reg [   HSL_SLINK_W-1:0] issue_link;
+
+  always @(*) begin
+    issue_ok     = 1'b0;
+    issue_base   = wk_base_q;
+    issue_pass   = wk_pass_q;
+    issue_lane   = wk_lane_q;
+    issue_region = HSL_SPAD_REGION_M[2:0];
+    issue_link   = {HSL_SLINK_W{1'b0}};
+    issue_loc    = {(AW + PASS_W + LANE_W + 1) {1'b0}};
+    if (wk_m_step) begin
+      case (wk_issue_q)
+        3'd0: begin
+          issue_link = wk_side_q[HSL_SWORD_MIS_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
+          issue_loc = locate(issue_link, wk_pass_q, wk_lane_q, 2'sd0);
+          {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
+        end
+        3'd1: begin
+          issue_ok     = wk_side_q[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
+          issue_region = HSL_SPAD_REGION_I1[2:0];
+        end
+        3'd2: begin
+          issue_ok     = wk_side_q[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
+          issue_region = HSL_SPAD_REGION_D1[2:0];
+        end
+        3'd3: begin
+          issue_ok     = wk_side_q[HSL_SWORD_G2_BIT-HSL_SWORD_OFFSETS_W];
+          issue_region = HSL_SPAD_REGION_I2[2:0];
+        end
+        default: begin
+          issue_ok     = wk_side_q[HSL_SWORD_G2_BIT-HSL_SWORD_OFFSETS_W];
+          issue_region = HSL_SPAD_REGION_D2[2:0];
+        end
+      endcase
+    end else begin
+      // Read 0 is the same gap at s-e, read 1 is M at s-o-e.
+      if (wk_issue_q == 3'd0) begin
+        issue_link   = wk_side_q[HSL_SWORD_EXT_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
+        issue_region = comp_region(wk_comp_q);
+      end else begin
+        issue_link = wk_side_q[HSL_SWORD_OPEN_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
+      end
+      issue_loc = locate(issue_link, wk_pass_q, wk_lane_q, wk_gap_is_delete ? -2'sd1 : 2'sd1);
+      {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
+    end
+  end
+
+  // SCRATCHPAD PORT
+  reg          spad_req_now;
+  reg [   2:0] spad_region_now;
+  reg [AW-1:0] spad_addr_now;
+
+  always @(*) begin
+    spad_req_now    = 1'b0;
+    spad_region_now = HSL_SPAD_REGION_M[2:0];
+    spad_addr_now   = wk_base_q + wk_pass_q[AW-1:0];
+    case (wk_state_q)
+      WK_TRAIL: begin
+        spad_req_now    = 1'b1;
+        spad_region_now = HSL_SPAD_REGION_I1[2:0];
+        spad_addr_now   = tail_q[wk_row_q[GROUP_SEL_W-1:0]];
+      end
+      WK_END_READ: begin
+        spad_req_now = 1'b1;
+      end
+      WK_ISSUE: begin
+        spad_req_now    = issue_ok;
+        spad_region_now = issue_region;
+        spad_addr_now   = issue_base + issue_pass[AW-1:0];
+      end
+      default: begin
+        spad_req_now = 1'b0;
+      end
+    endcase
+  end
+
+  assign spad_req    = spad_req_now;
+  assign spad_row    = wk_row_q;
+  assign spad_region = spad_region_now;
+  assign spad_addr   = spad_addr_now;
+
+  // READ DATA
+  wire signed [ OFF_W-1:0] return_value;
+  wire        [SIDE_W-1:0] return_side;
+
+  assign return_value = spad_rdata[rd_pend_lane_q*OFF_W+:OFF_W];
+  assign return_side  = spad_rdata[HSL_SWORD_OFFSETS_W+:SIDE_W];
+
+  always @(posedge clk) begin
+    if (rd_pend_q && spad_rvalid) begin
+      rd_value_q[rd_pend_index_q] <= return_value;
+      rd_side_q[rd_pend_index_q]  <= return_side;
+    end
+    if (wk_state_q == WK_ISSUE) begin
+      rd_base_q[wk_issue_q] <= issue_base;
+      rd_pass_q[wk_issue_q] <= issue_pass;
+      rd_lane_q[wk_issue_q] <= issue_lane;
+    end
+  end
+
+  // M CANDIDATES
+  // A candidate past the matrix edge is larger than the cell itself, so
+  // keeping only candidates at or below the cell value drops it.
+  reg signed [  OFF_W:0] cand      [0:READS-1];
+  reg        [READS-1:0] cand_on;
+  reg signed [  OFF_W:0] max_low;
+  reg signed [  OFF_W:0] max_high;
+  reg signed [  OFF_W:0] max_all;
+  reg        [READS-1:0] cand_pick;
+
+  always @(*) begin
+    for (i = 0; i < READS; i = i + 1) begin
+      cand[i] = {rd_value_q[i][OFF_W-1], rd_value_q[i]} + ((i == 0) ? 17'sd1 : 17'sd0);
+      cand_on[i] = rd_ok_q[i] && !rd_value_q[i][OFF_W-1] && (cand[i] <= wk_value_q);
+    end
+    max_low = cand_on[0] ? cand[0] : -17'sd1;
+    if (cand_on[1] && cand[1] > max_low) max_low = cand[1];
+    max_high = cand_on[2] ? cand[2] : -17'sd1;
+    if (cand_on[3] && cand[3] > max_high) max_high = cand[3];
+    max_all = (max_high > max_low) ? max_high : max_low;
+    if (cand_on[4] && cand[4] > max_all) max_all = cand[4];
+    cand_pick = {READS{1'b0}};
+    for (i = READS - 1; i >= 0; i = i - 1) begin
+      if (cand_on[i] && cand[i] == best_q) begin
+        cand_pick = {{(READS - 1) {1'b0}}, 1'b1} << i;
+      end
+    end
+  end
+
+  // GAP CANDIDATES
+  wire signed [OFF_W:0] gap_target;
+  wire                  gap_ext;
+  wire                  gap_open;
+
+  assign gap_target = wk_gap_is_delete ? (wk_value_q - 17'sd1) : wk_value_q;
+  assign gap_ext = rd_ok_q[0] && ({rd_value_q[0][OFF_W-1], rd_value_q[0]} == gap_target);
+  assign gap_open = rd_ok_q[1] && ({rd_value_q[1][OFF_W-1], rd_value_q[1]} == gap_target);
+
+  // PUSHES
+  reg                       push_valid;
+  reg  [HSL_CIGAR_OP_W-1:0] push_op;
+  reg  [         LEN_W-1:0] push_len;
+  wire [         LEN_W-1:0] match_len;
+
+  assign match_len = wk_value_q[LEN_W-1:0] - best_q[LEN_W-1:0];
+
+  always @(*) begin
+    push_valid = 1'b0;
+    push_op    = HSL_CIGAR_EQ;
+    push_len   = {LEN_W{1'b0}};
+    case (wk_state_q)
+      WK_STEP: begin
+        push_valid = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
+        push_len   = wk_value_q[LEN_W-1:0];
+      end
+      WK_PICK: begin
+        push_valid = 1'b1;
+        push_len   = match_len;
+      end
+      WK_PUSH_X: begin
+        push_valid = 1'b1;
+        push_op    = HSL_CIGAR_X;
+        push_len   = {{(LEN_W - 1) {1'b0}}, 1'b1};
+      end
+      WK_GAP_PICK: begin
+        push_valid = 1'b1;
+        push_op    = wk_gap_is_delete ? HSL_CIGAR_D : HSL_CIGAR_I;
+        push_len   = {{(LEN_W - 1) {1'b0}}, 1'b1};
+      end
+      WK_OVF_D: begin
+        push_valid = 1'b1;
+        push_op    = HSL_CIGAR_D;
+        push_len   = wk_p_len_q;
+      end
+      WK_OVF_I: begin
+        push_valid = 1'b1;
+        push_op    = HSL_CIGAR_I;
+        push_len   = wk_q_len_q;
+      end
+      default: begin
+        push_valid = 1'b0;
+      end
+    endcase
+  end
+
+  // WALKER CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wk_state_q      <= WK_IDLE;
+      wk_row_q        <= {HSL_ROW_ID_W{1'b0}};
+      wk_id_q         <= 16'd0;
+      wk_last_q       <= 1'b0;
+      wk_overflow_q   <= 1'b0;
+      wk_release_q    <= 1'b0;
+      wk_score_q      <= 16'd0;
+      wk_q_len_q      <= {LEN_W{1'b0}};
+      wk_p_len_q      <= {LEN_W{1'b0}};
+      wk_words_q      <= {WORDS_W{1'b0}};
+      wk_comp_q       <= COMP_M;
+      wk_base_q       <= {AW{1'b0}};
+      wk_pass_q       <= {PASS_W{1'b0}};
+      wk_lane_q       <= {LANE_W{1'b0}};
+      wk_value_q      <= {(OFF_W + 1) {1'b0}};
+      wk_side_q       <= {SIDE_W{1'b0}};
+      wk_issue_q      <= 3'd0;
+      wk_issue_last_q <= 3'd0;
+      wk_penalty_q    <= {PEN_W{1'b0}};
+      rd_ok_q         <= {READS{1'b0}};
+      rd_pend_q       <= 1'b0;
+      rd_pend_index_q <= 3'd0;
+      rd_pend_lane_q  <= {LANE_W{1'b0}};
+      best_q          <= {(OFF_W + 1) {1'b0}};
+      for (i = 0; i < 4; i = i + 1) begin
+        cost_q[i] <= {COST_W{1'b0}};
+      end
+      gap_q[0] <= {COST_W{1'b0}};
+      gap_q[1] <= {COST_W{1'b0}};
+    end else begin
+      rd_pend_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
+      rd_pend_index_q <= wk_issue_q;
+      rd_pend_lane_q  <= issue_lane;
+
+      case (wk_state_q)
+
+        // ITEM START
+        WK_IDLE: begin
+          if (item_take) begin
+            wk_row_q      <= in_end[HSL_AEND_ROW_LSB+:HSL_ROW_ID_W];
+            wk_id_q       <= in_end[HSL_AEND_ID_LSB+:16];
+            wk_last_q     <= in_end[HSL_AEND_LAST_BIT];
+            wk_overflow_q <= in_end[HSL_AEND_OVERFLOW_BIT];
+            wk_release_q  <= in_release;
+            wk_score_q    <= in_end[HSL_AEND_SCORE_LSB+:16];
+            wk_q_len_q    <= in_end[HSL_AEND_Q_LEN_LSB+:LEN_W];
+            wk_p_len_q    <= in_end[HSL_AEND_P_LEN_LSB+:LEN_W];
+            wk_words_q    <= {WORDS_W{1'b0}};
+            // An item too long to start holds no words and has no trailer.
+            if (in_end[HSL_AEND_OVERFLOW_BIT] && too_long) begin
+              wk_state_q <= in_release ? WK_FREE : WK_OVF_D;
+            end else begin
+              wk_state_q <= WK_TRAIL;
+            end
+          end
+        end
+
+        // TRAILER
+        WK_TRAIL: begin
+          wk_state_q <= WK_TRAIL_DATA;
+        end
+
+        WK_TRAIL_DATA: begin
+          wk_words_q <= spad_rdata[HSL_STRAIL_WORDS_LSB+:WORDS_W];
+          wk_base_q  <= spad_rdata[HSL_STRAIL_END_BASE_LSB+:AW];
+          wk_pass_q  <= spad_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
+          wk_lane_q  <= spad_rdata[HSL_STRAIL_END_LANE_LSB+:LANE_W];
+          wk_comp_q  <= COMP_M;
+          wk_value_q <= {5'd0, wk_p_len_q};
+          if (wk_release_q) begin
+            wk_state_q <= WK_FREE;
+          end else if (wk_overflow_q) begin
+            wk_state_q <= WK_OVF_D;
+          end else begin
+            wk_state_q <= WK_END_READ;
+          end
+        end
+
+        // END CELL
+        WK_END_READ: begin
+          wk_state_q <= WK_END_DATA;
+        end
+
+        WK_END_DATA: begin
+          wk_side_q  <= return_side;
+          wk_state_q <= WK_STEP;
+        end
+
+        // ONE STEP BACK
+        WK_STEP: begin
+          wk_issue_q <= 3'd0;
+          rd_ok_q    <= {READS{1'b0}};
+          if (wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W]) begin
+            wk_state_q <= WK_FREE;
+          end else begin
+            wk_issue_last_q <= wk_m_step ? 3'd4 : 3'd1;
+            wk_state_q      <= WK_ISSUE;
+          end
+        end
+
+        WK_ISSUE: begin
+          rd_ok_q[wk_issue_q] <= issue_ok;
+          wk_issue_q          <= wk_issue_q + 3'd1;
+          if (wk_issue_q == wk_issue_last_q) begin
+            wk_state_q <= WK_WAIT;
+          end
+        end
+
+        WK_WAIT: begin
+          wk_state_q <= wk_m_step ? WK_MAX : WK_GAP_PICK;
+        end
+
+        // M CELL
+        WK_MAX: begin
+          best_q     <= max_all;
+          wk_state_q <= WK_PICK;
+        end
+
+        WK_PICK: begin
+          wk_value_q <= best_q;
+          wk_state_q <= WK_STEP;
+          if (cand_pick[0]) begin
+            wk_base_q  <= rd_base_q[0];
+            wk_pass_q  <= rd_pass_q[0];
+            wk_lane_q  <= rd_lane_q[0];
+            wk_value_q <= best_q - 17'sd1;
+            wk_side_q  <= rd_side_q[0];
+            wk_state_q <= WK_PUSH_X;
+          end else if (cand_pick[1]) begin
+            wk_comp_q <= COMP_I1;
+            wk_side_q <= rd_side_q[1];
+          end else if (cand_pick[2]) begin
+            wk_comp_q <= COMP_D1;
+            wk_side_q <= rd_side_q[2];
+          end else if (cand_pick[3]) begin
+            wk_comp_q <= COMP_I2;
+            wk_side_q <= rd_side_q[3];
+          end else if (cand_pick[4]) begin
+            wk_comp_q <= COMP_D2;
+            wk_side_q <= rd_side_q[4];
+          end else begin
+            wk_state_q <= WK_FREE;
+          end
+        end
+
+        WK_PUSH_X: begin
+          wk_state_q <= WK_STEP;
+        end
+
+        // GAP CELL
+        WK_GAP_PICK: begin
+          wk_value_q <= gap_target;
+          wk_state_q <= WK_STEP;
+          if (gap_ext) begin
+            wk_base_q <= rd_base_q[0];
+            wk_pass_q <= rd_pass_q[0];
+            wk_lane_q <= rd_lane_q[0];
+            wk_side_q <= rd_side_q[0];
+          end else if (gap_open) begin
+            wk_comp_q <= COMP_M;
+            wk_base_q <= rd_base_q[1];
+            wk_pass_q <= rd_pass_q[1];
+            wk_lane_q <= rd_lane_q[1];
+            wk_side_q <= rd_side_q[1];
+          end else begin
+            wk_state_q <= WK_FREE;
+          end
+        end
+
+        // OVERFLOWED ITEM
+        // The runs go on the stack in reverse, so the I run comes out first.
+        WK_OVF_D: begin
+          wk_state_q <= WK_OVF_I;
+        end
+
+        WK_OVF_I: begin
+          wk_state_q <= WK_OVF_MUL;
+        end
+
+        WK_OVF_MUL: begin
+          cost_q[0] <= {
+            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
+            {{HSL_PEN_W{1'b0}}, wk_q_len_q} * {{LEN_W{1'b0}}, pen_e1}
+          };
+          cost_q[1] <= {
+            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
+            {{HSL_PEN_W{1'b0}}, wk_q_len_q} * {{LEN_W{1'b0}}, pen_e2}
+          };
+          cost_q[2] <= {
+            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
+            {{HSL_PEN_W{1'b0}}, wk_p_len_q} * {{LEN_W{1'b0}}, pen_e1}
+          };
+          cost_q[3] <= {
+            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
+            {{HSL_PEN_W{1'b0}}, wk_p_len_q} * {{LEN_W{1'b0}}, pen_e2}
+          };
+          wk_state_q <= WK_OVF_ADD;
+        end
+
+        WK_OVF_ADD: begin
+          cost_q[0]  <= cost_q[0] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
+          cost_q[1]  <= cost_q[1] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
+          cost_q[2]  <= cost_q[2] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
+          cost_q[3]  <= cost_q[3] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
+          wk_state_q <= WK_OVF_MIN;
+        end
+
+        WK_OVF_MIN: begin
+          gap_q[0] <= (wk_q_len_q == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
+              (cost_q[0] < cost_q[1]) ? cost_q[0] : cost_q[1];
+          gap_q[1] <= (wk_p_len_q == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
+              (cost_q[2] < cost_q[3]) ? cost_q[2] : cost_q[3];
+          wk_state_q <= WK_OVF_SUM;
+        end
+
+        // The item penalty field is 16 bits wide, so a larger cost saturates.
+        WK_OVF_SUM: begin
+          wk_penalty_q <= ((gap_q[0] + gap_q[1]) > {{(COST_W - PEN_W) {1'b0}}, {PEN_W{1'b1}}}) ?
+              {PEN_W{1'b1}} : (gap_q[0][PEN_W-1:0] + gap_q[1][PEN_W-1:0]);
+          wk_state_q <= WK_FREE;
+        end
+
+        // WORDS BACK TO THE RING
+        WK_FREE: begin
+          if (!wk_overflow_q) begin
+            wk_penalty_q <= wk_score_q;
+          end
+          wk_state_q <= wk_release_q ? WK_IDLE : WK_HAND;
+        end
+
+        WK_HAND: begin
+          wk_state_q <= WK_IDLE;
+        end
+
+        default: begin
+          wk_state_q <= WK_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // RING TAILS
+  // The walker frees each row's items in ring order, so it keeps its own
+  // copy of every ring tail of its group to find an item's trailer.
+  assign free_valid = (wk_state_q == WK_FREE) && (wk_words_q != {WORDS_W{1'b0}});
+  assign free_row   = wk_row_q;
+  assign free_words = {{(9 - WORDS_W) {1'b0}}, wk_words_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < GROUP; i = i + 1) begin
+        tail_q[i] <= {AW{1'b0}};
+      end
+    end else if (free_valid) begin
+      tail_q[wk_row_q[GROUP_SEL_W-1:0]] <= tail_q[wk_row_q[GROUP_SEL_W-1:0]] + wk_words_q[AW-1:0];
+    end
+  end
+
+  // RUN STACK
+  hsl_tbk_runs u_runs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_op   (push_op),
+      .push_len  (push_len),
+      .item_valid(wk_state_q == WK_HAND),
+      .item_id   (wk_id_q),
+      .item_last (wk_last_q),
+      .item_pen  ({wk_overflow_q, wk_penalty_q, wk_id_q}),
+      .idle      (runs_idle),
+      .discard   (discard),
+      .out_valid (out_valid),
+      .out_ready (out_ready),
+      .out_run   (out_run),
+      .out_item  (out_item),
+      .out_last  (out_last),
+      .out_pen   (out_pen)
+  );
+
+  assign idle = (wk_state_q == WK_IDLE) && runs_idle;
+
+endmodule
