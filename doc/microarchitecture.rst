@@ -145,7 +145,9 @@ A tile that never runs (a header-only record) has no use for the topology base o
 Rows and items
 --------------
 
-Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
+Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row.
+
+The scheduler keeps two ready queues of R items each. Bubble paths wait in one queue for their own row, and every other item waits in the other, so a path that waits for its row never holds back the items behind it. In one cycle a bubble path can be placed on its row and another item on an idle row, or on the second slot of a busy row when no row is idle, never on the row the path takes. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives ``first_row + (rank mod rows)``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
 Linear chaining and the range query
 -----------------------------------
@@ -190,6 +192,13 @@ The chain table and the pair list grow toward each other during LC, and a chain 
 
 A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter reads from the anchor half during LC, because the half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
 
+The best chain and the second-best score are kept as the graph chaining results arrive in chain order, so the chain table is never scanned. For each chain b the filter forms ``off(b)``, the largest g among chains up to b that are not on b's own graph chain:
+
+* without a predecessor, ``off(b)`` is the largest g of all earlier chains,
+* with ``a = gpred(b)``, ``off(b) = max(off(a), g of the chains between a and b)``.
+
+Because a is at most K_gc chains back, the filter holds ``off`` and a running maximum of g for the last K_gc chains only (eight registers each). When a chain becomes the best, its ``off`` is kept and the largest g after it starts again. At the end of GC the second-best score is the larger of the two, which is the largest g among chains not on the best chain's list. When both are empty the record gets NO_SECOND.
+
 The chain word also carries, from GC onward, the graph chaining score, the predecessor slot, the bridge record address and distance of the winning pair, a successor slot and an on-best bit, both written while the best chain's back pointers are walked.
 
 Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the record's word offset from the pair's first record. The bridge is selected in the pair word as results arrive.
@@ -222,7 +231,9 @@ When an item ends, the row writes the trailer over the I1 word of score 0 before
 Item order
 ~~~~~~~~~~
 
-Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the next expected ID (0 at ALIGN) is always at the head of one queue, and the walker compares only the heads. A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. This cannot deadlock: the oldest untraced item is on a row whose earlier items are all freed, so its queue is empty when it ends.
+Traceback has one walker per group of four rows (rows 4w to 4w+3 go to walker w), so the large build has four walkers and the small build one. Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the next expected ID (0 at ALIGN) is always at the head of one queue. The dispatcher compares only the heads and hands that item to the walker of its row, one item per cycle, as soon as the walker is free. Walkers therefore get their items in item order and walk items of different groups at the same time.
+
+A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. This cannot deadlock: the oldest untraced item is on a row whose earlier items are all freed, so its queue is empty when it ends, and it goes to its walker once that walker's earlier item has left for the merger.
 
 Walk
 ~~~~
@@ -235,14 +246,22 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 
 An M step takes 9 or 10 cycles and a gap step 5. Traceback reads take priority in the bank schedule and return the next cycle.
 
-Runs are pushed onto a 256-entry stack whose newest run stays in a register, so a gap built one base at a time uses one entry. An item has at most 255 runs, because it has at most 128 scores and each score adds at most two. After the walk, the stack is popped into the merger, which joins runs of one operation across item boundaries and holds the last run until the next item shows whether it continues. The run that ends the last item carries ``TILE_END``. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order.
+Each walker pushes runs onto its own 256-entry stack whose newest run stays in a register, so a gap built one base at a time uses one entry. An item has at most 255 runs, because it has at most 128 scores and each score adds at most two. The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item, and the walker takes its next item once the stack is empty.
+
+The merger takes the items in item order. It looks at the item at the head of every walker's stack and takes runs from the one that holds the next ID, joins runs of one operation across item boundaries and holds the last run until the next item shows whether it continues. The run that ends the last item carries ``TILE_END``. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last run.
 
 Overflow and release
 ~~~~~~~~~~~~~~~~~~~~
 
 An overflowed item gives one I run of its query length and one D run of its path length (zero-length runs are left out) and the penalty ``gap(q_len) + gap(p_len)``. The penalty field has 16 bits, so a larger value is sent as 65,535. Its words, if any, are freed like those of any other item.
 
-RELEASE can arrive while ALIGN is still open. Traceback then answers ALIGN at once, drops every run and penalty still in flight, and frees each parked item without walking it. It answers RELEASE once no row is busy, every end queue is empty and the walker is idle. The next ALIGN starts again at item 0.
+RELEASE can arrive while ALIGN is still open. Traceback then drops every run and penalty still in flight and empties every stack, and the dispatcher hands every queued end to its walker in any order, which frees it without a walk. It answers RELEASE once no row is busy, every end queue is empty and every walker is idle. The next ALIGN starts again at item 0.
+
+A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
+
+1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter stops after the item on offer, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
+2. ``hsl_seq`` waits until its scheduler holds no item, so that every item of the tile is on a row.
+3. RELEASE goes to ``hsl_tbk``, which frees the items as the rows end them.
 
 Ports
 ~~~~~
@@ -263,17 +282,17 @@ Ports
      - R
      - row busy flags (``pea_seq_row_busy``), used only to finish RELEASE
    * - ``tbk_spad_*``
-     - 
-     - one read per cycle to any row and region, one free per item
+     - W per field
+     - one read per cycle per walker to a row of its group and any region, one free per item
    * - ``tbk_flt_run``, ``tbk_flt_pen``
      - ``HSL_CRUN_W``, ``HSL_IPEN_W``
      - CIGAR runs and item penalties to ``hsl_flt``
 
-The walker is a single unit for all rows. The specification's budget is one walker per four rows and a merger that takes two runs per cycle, so the large build is short of that rate. The unit test reports the walker's busy share and the row-cycles spent waiting on a full end queue.
+W is the number of walkers. The merger takes one run per cycle from the walkers, so it is short of the two runs per cycle of the traceback budget. The unit test reports the walkers' busy share, the cycles in which several walkers work at once and the row-cycles spent waiting on a full end queue (``tbk_large_s1`` for four walkers).
 
 Row bank port
 ~~~~~~~~~~~~~
 
-Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. A fetch round reads M at s−x and the four gap banks in its first slot and the two M opening sources in the next two, and skips slots whose source is out of range. A pass writes all five banks in one cycle.
+Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. Each walker has its own read port and reaches only the rows of its group, so walkers never meet on a row. A fetch round reads M at s−x and the four gap banks in its first slot and the two M opening sources in the next two, and skips slots whose source is out of range. A pass writes all five banks in one cycle.
 
 The next pass of a score is fetched while the current one extends. The finished pass goes to a write buffer, and when the next pass's words are already in, that pass starts at once and the buffered write takes its bank slot during it. In the row test, passes after the first of their score are 4.6 cycles apart, against the budget of 4. A pass whose three M sources are all present needs 5 to 6 cycles, because the last M read returns only after the extension of the current pass has ended. The first pass of every score also pays for the directory lookup and a three-round fetch.
