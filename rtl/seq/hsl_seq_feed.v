@@ -59,6 +59,7 @@ module hsl_seq_feed #(
   `include "hsl_if.vh"
 
   localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
+  localparam integer TAG_W = ROWS + 1;  // rows and sequence slot of an item
   localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
 
   // PADDED JOB CONTEXTS
@@ -69,19 +70,19 @@ module hsl_seq_feed #(
   assign job_ctx_pad = {{(SLOT_PAD * HSL_JCTX_W) {1'b0}}, cmd_job_ctx};
 
   // QUERY LANE
-  reg  [          ROWS-1:0] query_rows_q;
-  reg                       query_slot_q;
+  // A lane works on the next item while the words of the last one are still
+  // queued, so every word carries the rows and slot of its item.
   wire [    HSL_SLOT_W-1:0] query_job;
   wire [HSL_GLB_ADDR_W-1:0] query_area;
-  wire                      query_fire;
   wire                      query_out_valid;
   wire                      query_out_ready;
   wire [               3:0] query_out_addr;
   wire [    HSL_DATA_W-1:0] query_out_data;
-  wire                      query_lane_done;
+  wire                      query_out_write;
+  wire                      query_out_last;
+  wire [         TAG_W-1:0] query_out_tag;
 
-  assign query_job  = query_cmd_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W];
-  assign query_fire = query_cmd_valid && query_cmd_ready;
+  assign query_job = query_cmd_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W];
 
   /* verilator lint_off PINCONNECTEMPTY */
   hsl_glb_map #(
@@ -104,7 +105,9 @@ module hsl_seq_feed #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  hsl_seq_feed_lane u_query_lane (
+  hsl_seq_feed_lane #(
+      .TAG_W(TAG_W)
+  ) u_query_lane (
       .clk          (clk),
       .rst_n        (rst_n),
       .cmd_valid    (query_cmd_valid),
@@ -115,6 +118,7 @@ module hsl_seq_feed #(
       .cmd_area_base(query_area),
       .cmd_start    (query_cmd_item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W]),
       .cmd_length   (query_cmd_item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W]),
+      .cmd_tag      ({query_cmd_rows, query_cmd_slot}),
       .topo_base    (topo_base),
       .topo_clear   (topo_clear),
       .glb_req      (glb_query_req),
@@ -128,22 +132,23 @@ module hsl_seq_feed #(
       .out_ready    (query_out_ready),
       .out_addr     (query_out_addr),
       .out_data     (query_out_data),
-      .done         (query_lane_done)
+      .out_write    (query_out_write),
+      .out_last     (query_out_last),
+      .out_tag      (query_out_tag)
   );
 
   // PATH LANE
-  reg  [      ROWS-1:0] path_rows_q;
-  reg                   path_slot_q;
-  wire                  path_fire;
   wire                  path_out_valid;
   wire                  path_out_ready;
   wire [           3:0] path_out_addr;
   wire [HSL_DATA_W-1:0] path_out_data;
-  wire                  path_lane_done;
+  wire                  path_out_write;
+  wire                  path_out_last;
+  wire [     TAG_W-1:0] path_out_tag;
 
-  assign path_fire = path_cmd_valid && path_cmd_ready;
-
-  hsl_seq_feed_lane u_path_lane (
+  hsl_seq_feed_lane #(
+      .TAG_W(TAG_W)
+  ) u_path_lane (
       .clk          (clk),
       .rst_n        (rst_n),
       .cmd_valid    (path_cmd_valid),
@@ -154,6 +159,7 @@ module hsl_seq_feed #(
       .cmd_area_base({HSL_GLB_ADDR_W{1'b0}}),
       .cmd_start    ({8'd0, path_cmd_item[HSL_ITEM_REF_BASE_LSB+:24]}),
       .cmd_length   (path_cmd_item[HSL_ITEM_P_LEN_LSB+:HSL_ITEM_LEN_W]),
+      .cmd_tag      ({path_cmd_rows, path_cmd_slot}),
       .topo_base    (topo_base),
       .topo_clear   (topo_clear),
       .glb_req      (glb_path_req),
@@ -167,67 +173,59 @@ module hsl_seq_feed #(
       .out_ready    (path_out_ready),
       .out_addr     (path_out_addr),
       .out_data     (path_out_data),
-      .done         (path_lane_done)
+      .out_write    (path_out_write),
+      .out_last     (path_out_last),
+      .out_tag      (path_out_tag)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      query_rows_q <= {ROWS{1'b0}};
-      query_slot_q <= 1'b0;
-      path_rows_q  <= {ROWS{1'b0}};
-      path_slot_q  <= 1'b0;
-    end else begin
-      if (query_fire) begin
-        query_rows_q <= query_cmd_rows;
-        query_slot_q <= query_cmd_slot;
-      end
-      if (path_fire) begin
-        path_rows_q <= path_cmd_rows;
-        path_slot_q <= path_cmd_slot;
-      end
-    end
-  end
-
-  assign query_done_valid = query_lane_done;
-  assign query_done_rows  = query_rows_q;
-  assign path_done_valid  = path_lane_done;
-  assign path_done_rows   = path_rows_q;
-
   // SEQUENCE BUFFER WRITE PORT
-  // The lanes take turns when both have a word.
+  // The lanes take turns when both have a word. An item is done when its
+  // last word is written, in the same cycle as that write.
   reg                   turn_q;
   reg  [      ROWS-1:0] we_q;
   reg                   sbuf_path_q;
   reg                   sbuf_slot_q;
   reg  [           3:0] sbuf_addr_q;
   reg  [HSL_DATA_W-1:0] sbuf_data_q;
+  reg                   query_done_q;
+  reg                   path_done_q;
+  reg  [      ROWS-1:0] done_rows_q;
   wire                  take_path;
+  wire                  take_query;
 
   assign take_path = path_out_valid && (!query_out_valid || turn_q);
+  assign take_query = query_out_valid && !take_path;
   assign path_out_ready = take_path;
-  assign query_out_ready = query_out_valid && !take_path;
+  assign query_out_ready = take_query;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_q      <= 1'b0;
-      we_q        <= {ROWS{1'b0}};
-      sbuf_path_q <= 1'b0;
-      sbuf_slot_q <= 1'b0;
-      sbuf_addr_q <= 4'd0;
+      turn_q       <= 1'b0;
+      we_q         <= {ROWS{1'b0}};
+      sbuf_path_q  <= 1'b0;
+      sbuf_slot_q  <= 1'b0;
+      sbuf_addr_q  <= 4'd0;
+      query_done_q <= 1'b0;
+      path_done_q  <= 1'b0;
+      done_rows_q  <= {ROWS{1'b0}};
     end else begin
       if (query_out_valid && path_out_valid) begin
         turn_q <= !turn_q;
       end
+      query_done_q <= take_query && query_out_last;
+      path_done_q  <= take_path && path_out_last;
       if (take_path) begin
-        we_q        <= path_rows_q;
+        we_q        <= path_out_write ? path_out_tag[1+:ROWS] : {ROWS{1'b0}};
         sbuf_path_q <= 1'b1;
-        sbuf_slot_q <= path_slot_q;
+        sbuf_slot_q <= path_out_tag[0];
         sbuf_addr_q <= path_out_addr;
-      end else if (query_out_valid) begin
-        we_q        <= query_rows_q;
+        done_rows_q <= path_out_tag[1+:ROWS];
+      end else if (take_query) begin
+        we_q        <= query_out_write ? query_out_tag[1+:ROWS] : {ROWS{1'b0}};
         sbuf_path_q <= 1'b0;
-        sbuf_slot_q <= query_slot_q;
+        sbuf_slot_q <= query_out_tag[0];
         sbuf_addr_q <= query_out_addr;
+        done_rows_q <= query_out_tag[1+:ROWS];
       end else begin
         we_q <= {ROWS{1'b0}};
       end
@@ -237,10 +235,15 @@ module hsl_seq_feed #(
   always @(posedge clk) begin
     if (take_path) begin
       sbuf_data_q <= path_out_data;
-    end else if (query_out_valid) begin
+    end else if (take_query) begin
       sbuf_data_q <= query_out_data;
     end
   end
+
+  assign query_done_valid = query_done_q;
+  assign query_done_rows = done_rows_q;
+  assign path_done_valid = path_done_q;
+  assign path_done_rows = done_rows_q;
 
   assign seq_pea_sbuf_we = we_q;
   assign seq_pea_sbuf_path = sbuf_path_q;

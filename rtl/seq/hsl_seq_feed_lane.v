@@ -1,19 +1,22 @@
 // One feeder lane: gathers packed bases from the global buffer into sequence-buffer words.
-module hsl_seq_feed_lane (
+module hsl_seq_feed_lane #(
+    parameter integer TAG_W = 17
+) (
     input wire clk,
     input wire rst_n,
 
     // COMMAND
-    input  wire        cmd_valid,
-    output wire        cmd_ready,
-    input  wire        cmd_topo,       // area is the topology sequence area
-    input  wire        cmd_use_path,
-    input  wire [15:0] cmd_path_addr,
-    input  wire [15:0] cmd_area_base,
-    input  wire [31:0] cmd_start,
-    input  wire [11:0] cmd_length,
-    input  wire [15:0] topo_base,
-    input  wire        topo_clear,
+    input  wire             cmd_valid,
+    output wire             cmd_ready,
+    input  wire             cmd_topo,       // area is the topology sequence area
+    input  wire             cmd_use_path,
+    input  wire [     15:0] cmd_path_addr,
+    input  wire [     15:0] cmd_area_base,
+    input  wire [     31:0] cmd_start,
+    input  wire [     11:0] cmd_length,
+    input  wire [TAG_W-1:0] cmd_tag,        // rows and slot of the item
+    input  wire [     15:0] topo_base,
+    input  wire             topo_clear,
 
     // GLOBAL BUFFER PORT
     output wire         glb_req,
@@ -25,11 +28,13 @@ module hsl_seq_feed_lane (
     input  wire [255:0] glb_rdata,
 
     // SEQUENCE BUFFER WORDS
-    output wire         out_valid,
-    input  wire         out_ready,
-    output wire [  3:0] out_addr,
-    output wire [255:0] out_data,
-    output wire         done
+    output wire             out_valid,
+    input  wire             out_ready,
+    output wire [      3:0] out_addr,
+    output wire [    255:0] out_data,
+    output wire             out_write,  // clear on the bare end mark of an item
+    output wire             out_last,
+    output wire [TAG_W-1:0] out_tag
 );
 
   `include "hsl_defs.vh"
@@ -41,7 +46,7 @@ module hsl_seq_feed_lane (
   localparam integer TOTAL_W = 12;
   localparam integer FIFO_DEPTH = 8;
   localparam integer FIFO_COUNT_W = 4;
-  localparam integer OUT_W = HSL_DATA_W + 4;
+  localparam integer OUT_W = TAG_W + 2 + 4 + HSL_DATA_W;
   localparam integer ENTRY_IDX_W = 9;
   localparam [TOTAL_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[TOTAL_W-1:0];
   localparam [COUNT_W-1:0] WORD_BASES = 8'd128;
@@ -54,7 +59,6 @@ module hsl_seq_feed_lane (
   localparam [2:0] ST_ENTRY = 3'd3;
   localparam [2:0] ST_DATA = 3'd4;
   localparam [2:0] ST_FLUSH = 3'd5;
-  localparam [2:0] ST_DRAIN = 3'd6;
 
   // READ KINDS
   localparam [1:0] RD_HEADER = 2'd0;
@@ -77,6 +81,7 @@ module hsl_seq_feed_lane (
   reg  [   ENTRY_IDX_W-1:0] entry_q;
   reg  [    HSL_DATA_W-1:0] entry_word_q;
   reg                       cache_valid_q;
+  reg  [         TAG_W-1:0] tag_q;
   reg  [HSL_GLB_ADDR_W-1:0] cache_words_q;
 
   // read port
@@ -109,6 +114,7 @@ module hsl_seq_feed_lane (
   wire [  FIFO_COUNT_W-1:0] fifo_count;
   wire [               2:0] tokens;
   wire                      credit;
+  wire                      credit_more;
   wire                      push;
   wire [    HSL_DATA_W-1:0] push_data;
   wire                      fifo_in_ready;
@@ -121,6 +127,7 @@ module hsl_seq_feed_lane (
   assign tokens = {2'd0, req_q && (kind_q == RD_DATA)} +
       {2'd0, wait_q && (rd_kind_q == RD_DATA)} + {2'd0, align_valid_q};
   assign credit = ({1'b0, fifo_count} + {2'd0, tokens}) < CREDIT_LIMIT;
+  assign credit_more = ({1'b0, fifo_count} + {2'd0, tokens} + 5'd1) < CREDIT_LIMIT;
   assign pipe_empty = !req_q && !wait_q && !align_valid_q;
 
   // FIELDS OF THE ARRIVING WORD
@@ -169,6 +176,7 @@ module hsl_seq_feed_lane (
       entry_word_q  <= {HSL_DATA_W{1'b0}};
       cache_valid_q <= 1'b0;
       cache_words_q <= {HSL_GLB_ADDR_W{1'b0}};
+      tag_q         <= {TAG_W{1'b0}};
       req_q         <= 1'b0;
       addr_q        <= {HSL_GLB_ADDR_W{1'b0}};
       kind_q        <= RD_DATA;
@@ -199,6 +207,7 @@ module hsl_seq_feed_lane (
             area_q <= cmd_area_base;
             start_q <= cmd_start;
             total_q <= cmd_total;
+            tag_q <= cmd_tag;
             entry_q <= {ENTRY_IDX_W{1'b0}};
             if (cmd_total == {TOTAL_W{1'b0}}) begin
               state_q <= ST_FLUSH;
@@ -288,21 +297,23 @@ module hsl_seq_feed_lane (
               state_q <= ST_FLUSH;
             end
           end
+          // The next word of the stretch is requested in the grant cycle of
+          // this one, so a lane reads one word per cycle.
           if (read_fire && (kind_q == RD_DATA)) begin
             cur_addr_q <= cur_addr_q + 1'b1;
             cur_off_q  <= {BASE_OFF_W{1'b0}};
             cur_left_q <= cur_left_q - {{(TOTAL_W - COUNT_W) {1'b0}}, step_count};
+            if ((cur_left_q != {{(TOTAL_W - COUNT_W) {1'b0}}, step_count}) && credit_more) begin
+              req_q  <= 1'b1;
+              addr_q <= cur_addr_q + 1'b1;
+            end
           end
         end
 
+        // The item ends with its last, partly filled word or a bare end
+        // mark, and the next item may start while its words are still queued.
         ST_FLUSH: begin
           if (pipe_empty && fifo_in_ready) begin
-            state_q <= ST_DRAIN;
-          end
-        end
-
-        ST_DRAIN: begin
-          if (fifo_count == {FIFO_COUNT_W{1'b0}} && !out_valid) begin
             state_q <= ST_IDLE;
           end
         end
@@ -318,7 +329,6 @@ module hsl_seq_feed_lane (
     end
   end
 
-  assign done = (state_q == ST_DRAIN) && (fifo_count == {FIFO_COUNT_W{1'b0}}) && !out_valid;
 
   // ALIGN STAGE
   wire [HSL_DATA_W-1:0] shifted;
@@ -338,8 +348,7 @@ module hsl_seq_feed_lane (
       ({{HSL_DATA_W{1'b0}}, align_q} << {fill_q[6:0], 1'b0});
   assign fill_next = fill_q + align_count_q;
   assign emit = align_valid_q && fill_next[7];
-  assign flush_emit = (state_q == ST_FLUSH) && pipe_empty && fifo_in_ready &&
-      (fill_q != {COUNT_W{1'b0}});
+  assign flush_emit = (state_q == ST_FLUSH) && pipe_empty && fifo_in_ready;
   assign push = emit || flush_emit;
   assign push_data = emit ? combined[HSL_DATA_W-1:0] : acc_q;
 
@@ -389,19 +398,22 @@ module hsl_seq_feed_lane (
       .WIDTH(OUT_W),
       .DEPTH(FIFO_DEPTH)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (fifo_in_ready),
-      .in_data  ({word_q, push_data}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(fifo_in_ready),
+      .in_data({tag_q, flush_emit, !flush_emit || (fill_q != {COUNT_W{1'b0}}), word_q, push_data}),
       .out_valid(out_valid),
       .out_ready(out_ready),
-      .out_data (fifo_out),
-      .count    (fifo_count)
+      .out_data(fifo_out),
+      .count(fifo_count)
   );
 
   assign out_data  = fifo_out[HSL_DATA_W-1:0];
   assign out_addr  = fifo_out[HSL_DATA_W+:4];
+  assign out_write = fifo_out[HSL_DATA_W+4];
+  assign out_last  = fifo_out[HSL_DATA_W+5];
+  assign out_tag   = fifo_out[HSL_DATA_W+6+:TAG_W];
 
   assign glb_req   = req_q;
   assign glb_we    = 1'b0;

@@ -545,6 +545,11 @@ module tb_hsl_seq #(
   int multicast_seen = 0;
   int overtakes = 0;  // sequential items handed over while an older bubble path waited
   int placed_past_bubble = 0;  // placements made while a bubble path waited for its row
+  int query_back_to_back = 0;  // query reads granted in two cycles in a row
+  int path_back_to_back = 0;
+  int lane_overlap = 0;  // cycles a lane works on an item while an earlier one's words wait
+  bit query_granted_last = 0;
+  bit path_granted_last = 0;
 
   int last_load_parity = 0;
   bit debug = $test$plusargs("debug");
@@ -1033,6 +1038,15 @@ module tb_hsl_seq #(
     if ($countones(vif.seq_pea_sbuf_we) > 1) multicast_seen++;
     if (dut.u_sched.open_place && dut.u_sched.fixed_valid && !dut.u_sched.fixed_place)
       placed_past_bubble++;
+    if (vif.glb_query_req && vif.glb_query_gnt && query_granted_last) query_back_to_back++;
+    if (vif.glb_path_req && vif.glb_path_gnt && path_granted_last) path_back_to_back++;
+    query_granted_last = vif.glb_query_req && vif.glb_query_gnt;
+    path_granted_last = vif.glb_path_req && vif.glb_path_gnt;
+    if ((dut.u_feed.u_query_lane.out_valid && dut.u_feed.u_query_lane.state_q != 0 &&
+         dut.u_feed.u_query_lane.out_tag != dut.u_feed.u_query_lane.tag_q) ||
+        (dut.u_feed.u_path_lane.out_valid && dut.u_feed.u_path_lane.state_q != 0 &&
+         dut.u_feed.u_path_lane.out_tag != dut.u_feed.u_path_lane.tag_q))
+      lane_overlap++;
 
     // mode switch figure
     if ((pea_cmd_fire || (vif.seq_pea_item_valid & vif.pea_seq_item_ready) != 0)) begin
@@ -1655,6 +1669,12 @@ module tb_hsl_seq #(
     end
     if (overlap_seen == 0) begin
       $display("FAIL: no load overlapped Execute");
+      errors++;
+    end
+    $display("feeder: %0d and %0d back-to-back reads on the query and path ports, %0d overlap cycles",
+             query_back_to_back, path_back_to_back, lane_overlap);
+    if (query_back_to_back == 0 || path_back_to_back == 0 || lane_overlap == 0) begin
+      $display("FAIL: the feeder never read on consecutive cycles or never overlapped two items");
       errors++;
     end
     if (overtakes == 0 || placed_past_bubble == 0) begin
