@@ -30,6 +30,8 @@ rtl/pea/hsl_pea_chain_acs.v
 rtl/pea/hsl_pea_chain_far.v
 rtl/pea/hsl_pea_chain_feed.v
 rtl/pea/hsl_pea_chain_out.v
+rtl/pea/hsl_pea_chain_fold.v
+rtl/pea/hsl_pea_chain_ctrl.v
 rtl/pea/hsl_pea_chain_pe.v
 rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_tree.v
@@ -40,6 +42,7 @@ rtl/pea/hsl_pea_row_sbuf.v
 rtl/spad/hsl_spad.v
 rtl/spad/hsl_spad_ring.v
 rtl/gpf/hsl_gpf.v
+rtl/gpf/hsl_gpf_bubble.v
 rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_heap.v
