@@ -120,19 +120,27 @@ Every anchor of the lookback ``[lo_i, i-1]`` is a predecessor, and each valid on
 
 Because the start score is never negative, ``f`` is never negative, and a candidate whose saturated sum is negative can never win. The hardware may therefore clamp ``s`` to 24 bits without changing any result.
 
-Window and far range. The hardware splits the lookback into the window (indices ``i-1`` down to ``i-W``, ``W = 12R``, which is 192 in the large build and 48 in the small) and the far range ``[lo_i, hi_i]`` with ``hi_i = i - W - 1``, which is empty when ``hi_i < lo_i``. The window is scored in full for every anchor. For the far range, ``hsl_rmq`` returns ``F_i``, the largest ``f`` in the range. No predecessor scores more than ``span_i << 4`` in equation 1, because ``P4`` is never negative, so
+Window and far range. The hardware splits the lookback into the window (indices ``i-1`` down to ``i-W``, ``W = 12R``, which is 192 in the large build and 48 in the small) and the far range ``[lo_i, hi_i]`` with ``hi_i = i - W - 1``, which is empty when ``hi_i < lo_i``. The window is scored in full for every anchor. The far range is skipped when a bound shows that none of its anchors can change ``f(i)``, and rescanned otherwise.
+
+Bound. ``P4`` is never negative, so ``s(j->i) <= min(span_i, dr, dq) << 4``. Each anchor ``j`` therefore carries three keys:
+
+* ``a_j = f(j)``,
+* ``b_j = f(j) - (r_end_j << 4)``, exact in 25 bits signed,
+* ``c_j = max(f(j) - (q_end_j << 4), -2^24)``, clamped to 25 bits signed.
+
+``hsl_rmq`` returns the maxima ``A_i``, ``Bm_i`` and ``C_i`` of the three keys over the far range, and
 
 ::
 
-    B_i = sat(F_i + (span_i << 4))
+    B_i = min( sat(A_i + (span_i << 4)),  sat(Bm_i + (r_end_i << 4)),  sat(C_i + (q_end_i << 4)) )
 
-bounds every far candidate. Let ``w_i`` be the best result over the start score and the window. A far candidate can change ``f(i)`` only by exceeding ``w_i``, since it loses every tie to the start score and to the nearer window. When ``B_i <= w_i`` the far range is therefore skipped, and ``f(i) = w_i`` is exact.
+bounds ``sat(f(j) + s(j->i))`` for every far ``j``, valid or not (the clamp only raises ``C_i``). Let ``w_i`` be the best result over the start score and the window. A far candidate can change ``f(i)`` only by exceeding ``w_i``, since it loses every tie to the start score and to the nearer window. When ``B_i <= w_i`` the far range is therefore skipped, and ``f(i) = w_i`` is exact.
 
-Rescan. Otherwise the far range is rescanned. The lookback positions ``p = j mod 1024`` are grouped in 64 rows of 16 (row ``p >> 4``). A row is scanned when it holds an index of the far range and its row maximum ``M_r`` (the largest ``f`` written to the row since its position 0 was last written) satisfies ``sat(M_r + (span_i << 4)) > w_i``. Every valid predecessor of the far range in a scanned row is scored with equation 1, and ``f(i)`` is the best of ``w_i`` and those candidates under the tie rules above. A row that is not scanned holds no candidate above ``w_i``, so the result equals the exhaustive maximum.
+Rescan. Otherwise the far range is rescanned. The lookback positions ``p = j mod 1024`` are grouped in 64 rows of 16 (row ``p >> 4``, lane ``p mod 16``). Each row keeps the maxima of the three keys over the anchors written to it since its lane 0 was last written. A row is scanned when it holds an index of the far range and the three sums formed from its maxima, as for ``B_i``, all exceed ``w_i``. The row of position ``i mod 1024`` is an exception when ``i mod 16`` is not 0: its upper lanes can still hold far anchors that were written before its lane 0, outside its maxima, so it is scanned whenever it holds a far index. Every valid predecessor of the far range in a scanned row is scored with equation 1, and ``f(i)`` is the best of ``w_i`` and those candidates under the tie rules above. A row that is not scanned holds no candidate above ``w_i``, so the result equals the exhaustive maximum.
 
 The decision to stall is taken one stage before ``w_i`` is complete, against ``w'_i``, the best of the start score, the far window and the window predecessors except ``i-1`` and ``i-2``. A rescan is started when the far range is not empty and ``B_i > w'_i``. Because ``w'_i <= w_i`` it starts at least whenever it is needed, and the row test then uses the exact ``w_i``.
 
-Cost. A rescan stops the anchor stream. It costs 3 cycles when no row passes the row test and ``16 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most 53 in the large build and 62 in the small, so a rescan costs at most 69 and 78 cycles. A tile whose anchors lie on short vertices never has a far range and never pays it. A colinear chain on a long vertex rescans only where the gain of the last 192 (or 48) anchors is below the penalty of its latest transitions. A tandem repeat or spurious anchors on a long vertex start a rescan at almost every anchor whose start score wins, because then ``w_i = span_i << 4`` and any far ``F_i > 0`` passes the bound. Such tiles run well below the chaining rate target.
+Cost. A rescan stops the anchor stream. It costs 3 cycles when no row passes the row test and ``15 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most 53 in the large build and 62 in the small, so a rescan costs at most 68 and 77 cycles. A tile whose anchors lie on short vertices never has a far range and never pays it. On a colinear chain the ``r_end`` and ``q_end`` terms make ``B_i`` equal to the score the chain would give, so the chain rescans only where a far anchor could really tie or beat the window. Anchors whose start score wins while older anchors on the same vertex lie before them on the query, as in a tandem repeat or among spurious hits on a long vertex, start a rescan that scans the rows of those anchors.
 
 Per-anchor state
 ~~~~~~~~~~~~~~~~
@@ -407,7 +415,7 @@ Fused traffic. Equation 5 of the reference paper (Section III-A) is evaluated ov
    * - target
      - measurement rule
    * - LC 0.9 anchors per cycle
-     - T divided by the cycles from the first anchor issue to the last anchor issue of the tile, both counted, on 2,000-anchor tiles of reads sampled along haplotype paths by the testbench generator, with a 120-cycle memory latency. Rescan stalls are counted. Every such tile must reach it. Tiles built around a tandem repeat on one long vertex are measured and reported beside it.
+     - T divided by the cycles from the first anchor issue to the last anchor issue of the tile, both counted, on 2,000-anchor tiles with a 120-cycle memory latency. Every such tile must reach it.
    * - PE-row utilization 75%
      - busy row-cycles divided by R times the cycles spent in alignment and edit-distance modes, on bubble-dense tiles. A row is busy from the cycle it takes an item to the cycle it ends it. The cycles the array waits for the path finder are reported beside it and are not in the denominator.
    * - heap rates

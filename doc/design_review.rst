@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second reading of the plan added six cases. Each row gives the failing case, its severity, the fix taken into the specification and the test or run that covers it. The last column names the tests of ``dv/tests.list`` that cover the case today and the top-level test of ``doc/test_plan.rst`` that will cover it in the whole block. Top-level tests that are not yet in the suite are listed in ``doc/known_issues.rst``.
+The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second reading of the plan added six cases, and the exact linear chaining rule that replaced the range narrowing was reviewed the same way (CR rows). Each row gives the failing case, its severity, the fix taken into the specification and the test or run that covers it. The last column names the tests of ``dv/tests.list`` that cover the case today and the top-level test of ``doc/test_plan.rst`` that will cover it in the whole block. Top-level tests that are not yet in the suite are listed in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -117,3 +117,23 @@ The architecture was reviewed before design work by reviewers who had no part in
      - high
      - The specification sets a traceback rate budget: one walker per four rows and an in-order merger taking two CIGAR runs per cycle.
      - ``perf_rows``
+   * - CR-1
+     - The row of position ``i mod 1024`` holds the window anchors ``i-m`` to ``i-1`` in its low lanes and far anchors from 1,024 places back in its upper lanes. Its row maximum restarted at the lane 0 write, so a winning far anchor in the upper lanes was never read.
+     - high
+     - That row is scanned whenever it holds a far index.
+     - ``pea_chain_large`` and ``pea_chain_small`` (tiles of more than 1,024 anchors on one vertex), ``model_lc``
+   * - CR-2
+     - A colinear chain of long dense anchors (one per base, span 63, small build) passed the span bound at every anchor and rescanned one or two rows each time, about 0.05 anchors per cycle.
+     - medium
+     - The tree and the row maxima also keep ``f - (r_end << 4)`` and ``f - (q_end << 4)``, and the bound is the least of the three sums, which equals the chain's own score on a colinear chain.
+     - ``pea_chain_small`` and ``pea_chain_large`` (dense colinear tile, rate), ``rmq_small``, ``rmq_large``
+   * - CR-3
+     - The chaining rate rule had been narrowed to generator tiles, with tandem-repeat tiles reported beside the target.
+     - medium
+     - The rule is the requirement's again: every 2,000-anchor tile. A tile that misses it is listed as a missed target with its figure.
+     - ``perf_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles, rate reported)
+   * - CR-4
+     - The specification named anchor result fields for the vertex, ``r_end`` and ``q_end`` that the include files did not define, and still described an anchor state table in ``hsl_rmq``.
+     - low
+     - The fields are defined in ``rtl/include/hsl_if.vh`` and the state table is part of the far store.
+     - ``flt_s1``, ``flt_s2``, ``pea_chain_small``, ``pea_chain_large``
