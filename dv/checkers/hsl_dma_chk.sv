@@ -598,7 +598,9 @@ bind hsl_dma_rd hsl_dma_rd_chk u_hsl_dma_rd_chk (
     .head_pending_q(head_pending_q),
     .head_last_q   (head_last_q),
     .head_arrived  (arrived_q[head_slot_q]),
-    .head_len      (table_len_q[head_slot_q])
+    // a burst allocated in the last cycle is still in the table's stage
+    .head_len      ((stage_valid_q && stage_slot_q == head_slot_q) ? stage_len_q :
+                    table_len_q[head_slot_q])
 );
 
 bind hsl_dma_wr hsl_dma_wr_chk u_hsl_dma_wr_chk (

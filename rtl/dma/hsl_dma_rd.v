@@ -278,17 +278,40 @@ module hsl_dma_rd #(
   end
 
   // BURST TABLE
-  reg [         LEN_W-1:0] table_len_q [0:SLOTS-1];
-  reg                      table_last_q[0:SLOTS-1];
-  reg [HSL_GLB_ADDR_W-1:0] table_glb_q [0:SLOTS-1];
-  reg [        META_W-1:0] table_meta_q[0:SLOTS-1];
+  // An allocated burst is written into the table one cycle later, which keeps
+  // the R beat that frees a slot off the write enables of the whole table.
+  // Its first R beat comes two cycles after the allocation at the earliest,
+  // and the next-head length below bypasses the staged entry.
+  reg [         LEN_W-1:0] table_len_q   [0:SLOTS-1];
+  reg                      table_last_q  [0:SLOTS-1];
+  reg [HSL_GLB_ADDR_W-1:0] table_glb_q   [0:SLOTS-1];
+  reg [        META_W-1:0] table_meta_q  [0:SLOTS-1];
+  reg                      stage_valid_q;
+  reg [        SLOT_W-1:0] stage_slot_q;
+  reg [         LEN_W-1:0] stage_len_q;
+  reg                      stage_last_q;
+  reg [HSL_GLB_ADDR_W-1:0] stage_glb_q;
+  reg [        META_W-1:0] stage_meta_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= alloc;
+    end
+  end
 
   always @(posedge clk) begin
-    if (alloc) begin
-      table_len_q[alloc_slot_q]  <= burst_len;
-      table_last_q[alloc_slot_q] <= burst_last;
-      table_glb_q[alloc_slot_q]  <= burst_glb;
-      table_meta_q[alloc_slot_q] <= burst_meta;
+    stage_slot_q <= alloc_slot_q;
+    stage_len_q  <= burst_len;
+    stage_last_q <= burst_last;
+    stage_glb_q  <= burst_glb;
+    stage_meta_q <= burst_meta;
+    if (stage_valid_q) begin
+      table_len_q[stage_slot_q]  <= stage_len_q;
+      table_last_q[stage_slot_q] <= stage_last_q;
+      table_glb_q[stage_slot_q]  <= stage_glb_q;
+      table_meta_q[stage_slot_q] <= stage_meta_q;
     end
   end
 
@@ -465,6 +488,7 @@ module hsl_dma_rd #(
   assign next_pending = arrived_q[head_next_slot] +
       {{(ARRIVED_W - 1) {1'b0}}, r_fire && (m_axi_rid == head_next_slot)};
   assign next_len = (alloc && (alloc_slot_q == head_next_slot)) ? burst_len :
+      (stage_valid_q && (stage_slot_q == head_next_slot)) ? stage_len_q :
       table_len_q[head_next_slot];
   assign head_len = table_len_q[head_slot_q];
   assign head_beat_next = head_beat_q + 1'b1;
