@@ -64,6 +64,8 @@ Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, an
      - hsl_flt
      - anchor links, chain table, CIGAR runs from hsl_tbk, record assembly
 
+The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data one cycle after the grant as on every port.
+
 DMA clients
 -----------
 

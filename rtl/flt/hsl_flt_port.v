@@ -24,16 +24,20 @@ module hsl_flt_port #(
 
   `include "hsl_defs.vh"
 
-  reg          lock_q;
+  // REQUEST REGISTER
+  // The winner is registered before it goes to the buffer, so the filter's
+  // arbiter and the bank arbiter never fall in one cycle. A client keeps its
+  // request until its grant, which comes at least one cycle after the request.
   reg  [N-1:0] owner_q;
   reg  [N-1:0] read_owner_q;
   wire [N-1:0] arb_req;
   wire [N-1:0] arb_grant;
-  wire [N-1:0] select;
+  wire         load;
+  wire         issue;
 
-  // A request stays with its client until the buffer grants it.
-  assign arb_req = lock_q ? owner_q : client_req;
-  assign select  = lock_q ? owner_q : arb_grant;
+  assign arb_req = client_req & ~(owner_q &{N{glb_req}});
+  assign load = !glb_req || glb_gnt;
+  assign issue = glb_req && glb_gnt;
 
   hsl_arb_age #(
       .N(N)
@@ -41,41 +45,53 @@ module hsl_flt_port #(
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (arb_req),
-      .advance(glb_gnt),
+      .advance(load && (arb_req != {N{1'b0}})),
       .grant  (arb_grant)
   );
 
   // SELECTED REQUEST
-  integer i;
+  reg                          pick_we;
+  reg     [HSL_GLB_ADDR_W-1:0] pick_addr;
+  reg     [    HSL_DATA_W-1:0] pick_wdata;
+  integer                      i;
 
   always @(*) begin
-    glb_req   = 1'b0;
-    glb_we    = 1'b0;
-    glb_addr  = {HSL_GLB_ADDR_W{1'b0}};
-    glb_wdata = {HSL_DATA_W{1'b0}};
+    pick_we    = 1'b0;
+    pick_addr  = {HSL_GLB_ADDR_W{1'b0}};
+    pick_wdata = {HSL_DATA_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (select[i] && client_req[i]) begin
-        glb_req   = 1'b1;
-        glb_we    = client_we[i];
-        glb_addr  = client_addr[i*HSL_GLB_ADDR_W+:HSL_GLB_ADDR_W];
-        glb_wdata = client_wdata[i*HSL_DATA_W+:HSL_DATA_W];
+      if (arb_grant[i]) begin
+        pick_we    = client_we[i];
+        pick_addr  = client_addr[i*HSL_GLB_ADDR_W+:HSL_GLB_ADDR_W];
+        pick_wdata = client_wdata[i*HSL_DATA_W+:HSL_DATA_W];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_q       <= 1'b0;
+      glb_req      <= 1'b0;
+      glb_we       <= 1'b0;
       owner_q      <= {N{1'b0}};
       read_owner_q <= {N{1'b0}};
     end else begin
-      lock_q       <= glb_req && !glb_gnt;
-      owner_q      <= select;
-      read_owner_q <= (glb_gnt && !glb_we) ? select : {N{1'b0}};
+      if (load) begin
+        glb_req <= (arb_req != {N{1'b0}});
+        glb_we  <= pick_we;
+        owner_q <= arb_grant;
+      end
+      read_owner_q <= (issue && !glb_we) ? owner_q : {N{1'b0}};
     end
   end
 
-  assign client_gnt    = select & client_req & {N{glb_gnt}};
+  always @(posedge clk) begin
+    if (load) begin
+      glb_addr  <= pick_addr;
+      glb_wdata <= pick_wdata;
+    end
+  end
+
+  assign client_gnt    = owner_q & {N{issue}};
   assign client_rvalid = read_owner_q & {N{glb_rvalid}};
 
 endmodule
