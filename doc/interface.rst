@@ -304,7 +304,7 @@ Ordering rules where requests meet
    * - ABORT of a running job
      - the job issues no new memory request, drains what is in flight (AXI transactions always complete, their data is dropped) and completes as ABORTED. Tiles whose records were already written keep them. No record is written for the others.
    * - ABORT of a job whose completion write has been issued
-     - no effect.
+     - no effect, and nothing is held while the job keeps its slot (until the completion's B response, when CQ_TAIL passes its entry). From then on the index no longer belongs to a held job, so an ABORT naming it is held as pending by the next row.
    * - ABORT naming an index that does not belong to a held job and is not in the range from SQ_HEAD to SQ_TAIL
      - held as pending, like an unfetched entry. It takes effect if the host later submits that index.
    * - ABORT of a job that failed its descriptor check and is not yet completed
@@ -576,6 +576,8 @@ Completion entry (32 B)
    * - 207:192
      - submission ring index of the job
 
+Record bytes written is the sum, over the job's tiles, of the bytes the block issued for their records (the 64 B header and the body up to the capacity), whatever the write responses. A record whose body or header write failed is counted in full, and a tile without a record adds nothing.
+
 The first failed tile is the lowest tile index with a status other than OK. The first error is that tile's error, unless the job itself failed (bad descriptor, prefetch error, abort), in which case it is the job's error.
 
 Status and error codes
@@ -604,7 +606,7 @@ Status and error codes
      - reserved for records of an aborted job (none is written today)
    * - 5
      - TRUNCATED
-     - the record was cut at the result capacity
+     - the record was cut at the result capacity (error code TRUNCATED, class RECORD)
    * - 6
      - BAD_ANCHORS
      - anchors out of order
@@ -676,6 +678,7 @@ Errors
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
 - An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching, sets STATUS.FATAL, FATAL (code 1 for a submission read, 2 for a completion write) and IRQ_STATUS.FATAL, and keeps ``irq`` high until reset if IRQ_ENABLE.FATAL is set.
 - After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset.
+- SQ_HEAD does not pass a submission entry whose read failed, and CQ_TAIL does not pass a completion entry whose write failed, so both registers keep the index of the failed entry until reset.
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
 - An alignment item that outgrows its row's scratchpad slice is not an error either. It is emitted as the algorithm specification gives it (Wavefront extent and overflow), the record keeps status OK with flag OVERFLOW, and the next items on that row run normally.
