@@ -88,6 +88,11 @@ export SYNTH_SDC
 export SYNTH_THREADS
 export SYNTH_EFFORT
 export SYNTH_PATHS
+if [[ $top == hsl_top_* ]]; then
+  export SYNTH_UNITS="${SYNTH_TOP_UNITS:-}"
+else
+  export SYNTH_UNITS=""
+fi
 
 echo "+ gatesyn tools/synth_one.tcl  [$name: $top ${params[*]}] > $log"
 start=$(date +%s)

@@ -44,3 +44,9 @@ report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count [words_of SYNTH_PATHS] -digits 1 > $out_dir/paths.rpt
 report_checks -path_count 200 -format end -digits 1 > $out_dir/endpoints.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Whole builds also list the worst endpoints of each unit under ideal clocks,
+# because the estimate above names only the latest paths of the whole design.
+foreach unit [words_of SYNTH_UNITS] {
+  report_checks -to $unit.* -path_count 10 -format end -digits 1 > $out_dir/unit_[string map {. _} $unit].rpt
+}

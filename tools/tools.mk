@@ -32,8 +32,9 @@ SYNTH_CELL_LIBS ?= \
 SYNTH_MACRO_LIBS ?= $(notdir $(wildcard rtl/models/fake*.v))
 SYNTH_MACRO_LIBS := $(SYNTH_MACRO_LIBS:.v=.lib)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TOP_UNITS ?= $(addprefix u_top.,u_cmd u_dma u_glb u_seq u_rmq u_pea u_spad u_gpf u_tbk u_flt u_prf)
 
-export SYNTH_CELL_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_SDC SYNTH_THREADS SYNTH_EFFORT SYNTH_PATHS
+export SYNTH_CELL_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_TOP_UNITS SYNTH_SDC SYNTH_THREADS SYNTH_EFFORT SYNTH_PATHS
 
 .PHONY: synth-runs
 synth-runs:
