@@ -58,21 +58,19 @@ Directed tests
    * - ``top_heap_overflow``
      - a vertex with 300 out-edges in the middle of a search, truncation flag in the pair and PATH_TRUNCATED in the record, the search still finishing
    * - ``top_spad_overflow``
-     - a bridge whose wavefront needs more than 128 words in the M region, and one longer than 2,048 bases. The record has the I and D runs and the OVERFLOW flag.
+     - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
      - a repeat in which an invalid anchor with a higher score hides a valid older predecessor, chain scores against the model
    * - ``top_item_stretches``
      - chains of many anchors with mismatches and indels between anchors, so that items are anchor-to-anchor stretches. The item count and the per-item penalties are checked.
    * - ``top_truncated``
-     - a result capacity smaller than the record, status TRUNCATED and full counts in the header
+     - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_capacity``
-     - tiles that break each inequality of the capacity bound by one byte and tiles that meet it exactly
+     - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE)
    * - ``top_split_change``
      - consecutive jobs with different buffer splits, with and without the same image
    * - ``top_prefetch``
-     - a short tile followed by a job with a large bin, an error response on the last prefetch beat, an abort during a prefetch followed by a job naming the same image
-   * - ``top_prefetch_error``
-     - an error response on the next bin's prefetch while the current tile computes
+     - an error response on the last beat of the next bin's prefetch while the current job's tiles compute, the failed image named again once the memory answers, and an abort during a large prefetch followed by a job naming the same image
    * - ``top_same_address``
      - a bin rewritten at the same address with a new generation, which must be loaded afresh and give records of the new image
    * - ``top_bins_same_ids``
@@ -80,13 +78,17 @@ Directed tests
    * - ``top_three_jobs``
      - three jobs with different penalties and bins and short tiles, every record and completion
    * - ``top_abort``
-     - abort of the running, the next, an unfetched and an already completed job, abort during alignment followed by a normal job, and abort during the last tile of a job followed by a job naming the same image
+     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. Compute phases are found by polling the counters through the registers.
    * - ``top_record_errors``
      - write error on each piece of a record split at 4 KB, read error on a tile descriptor, on anchors and on a query
    * - ``top_fatal``
-     - error on a submission ring read and on a completion write
+     - error on a submission ring read with a job already held, and on a completion write after a reset: FATAL code, IRQ_STATUS.FATAL not cleared by writing, ``irq`` held, no load or completion write afterwards
+   * - ``top_bin_format``
+     - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
+   * - ``top_reset_phases``
+     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
    * - ``top_many_items``
      - a 10 kb read on the small build with many items per row and a small ring margin, with a forward-progress assertion
 
@@ -105,6 +107,8 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - mixed jobs, backpressure and random latency, every record against the model
    * - ``top_random_errors``
      - as ``top_random`` with error responses on every request class
+   * - ``top_random_volume``
+     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
    * - ``top_random_small_graphs``
      - bins of at most 12 vertices, every pair result checked against the exhaustive enumerator
    * - ``unit_gpf_random``
@@ -128,7 +132,7 @@ Measurements
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``perf_mode``
-     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
+     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``unit_pea_row``
      - cycles per pass of a row (one pass per 4 cycles)
    * - ``unit_rmq``

@@ -138,15 +138,24 @@ class hsl_tb_env;
       longint hi = lo + job.record_slot[t];
       longint header_aw = -1;
       longint body_b = -1;
+      if (job.has_record.size() > t && !job.has_record[t]) continue;
       foreach (monitor.write_events[n]) begin
         hsl_tb_write_event event_entry = monitor.write_events[n];
         if (event_entry.address < lo || event_entry.address >= hi) continue;
-        if (event_entry.address == lo) header_aw = event_entry.aw_cycle;
-        else if (event_entry.b_cycle > body_b) body_b = event_entry.b_cycle;
+        // the 64 B header may go out as two single-beat bursts
+        if (event_entry.address < lo + 64) begin
+          if (header_aw < 0 || event_entry.aw_cycle < header_aw) header_aw = event_entry.aw_cycle;
+        end else if (event_entry.b_cycle > body_b) body_b = event_entry.b_cycle;
         if (event_entry.b_cycle > last_record_b) last_record_b = event_entry.b_cycle;
       end
       hsl_tb_log::check(header_aw >= 0, $sformatf(
                         "%s job %0d tile %0d: no header write", name, job.tag, t));
+      if (body_b >= 0 && header_aw <= body_b)
+        foreach (monitor.write_events[n])
+        if (monitor.write_events[n].address >= lo && monitor.write_events[n].address < hi)
+          $display("%s job %0d tile %0d: write at +%0d, %0d beats, AW %0d, B %0d", name, job.tag,
+                   t, monitor.write_events[n].address - lo, monitor.write_events[n].beats,
+                   monitor.write_events[n].aw_cycle, monitor.write_events[n].b_cycle);
       if (body_b >= 0)
         hsl_tb_log::check(header_aw > body_b, $sformatf(
                           "%s job %0d tile %0d: header issued at %0d before body B at %0d",
@@ -157,7 +166,7 @@ class hsl_tb_env;
                           body_b
                           ));
     end
-    begin
+    if (job.has_record.size() == job.tiles.size()) begin
       longint entry_address = host.cq_base + 32 * ((host.cq_head + host.cq_entries() - 1)
                                                   % host.cq_entries());
       longint completion_aw = -1;

@@ -18,6 +18,18 @@ class hsl_tb_job;
   bit placed;
   int load_error[int];  // tile index to the error code its loads will get
   int load_error_class[int];
+  int tile_desc_error[int];  // tile index to the error code of its descriptor read
+  int record_error[int];  // tile index to the error code of a record write
+  bit header_error[int];  // the record write error hits the header
+  longint record_split[int];  // tile index to the record bytes placed before a 4 KB boundary
+  longint image_bytes_override = -1;  // descriptor size, the image padded with zeros
+
+  // EXPECTED JOB OUTCOME
+  int job_status = 0;  // 0 from the tiles, else BUS_ERROR, ABORTED or BAD_DESC
+  int job_code;
+  int job_class = -1;  // -1 leaves the class unchecked
+  bit abort_before_start;  // an aborted job that must not have run
+  bit has_record[$];  // filled by the scoreboard
 
   // PLACEMENT
   longint bin_address = -1;
@@ -60,6 +72,7 @@ class hsl_tb_job;
 
     if (!reuse_image) begin
       hsl_tb_image::encode_bin(graph, bytes);
+      while (bytes.size() < image_bytes_override) bytes.push_back(8'h00);
       bin_size = bytes.size();
       bin_address = alloc.take(bin_size, 4096);
       mem.write_bytes(bin_address, bytes);
@@ -85,6 +98,11 @@ class hsl_tb_job;
       if (monitor != null) monitor.add_range(query_address[t], bytes.size(), 4);
 
       if (record_capacity.size() <= t) record_capacity.push_back(capacity);
+      if (record_split.exists(t)) begin
+        longint boundary = (alloc.next_address + 4095) / 4096 * 4096;
+        if (boundary - record_split[t] < alloc.next_address) boundary += 4096;
+        alloc.next_address = boundary - record_split[t];
+      end
       record_address.push_back(alloc.take(slot));
       record_slot.push_back(slot);
       mem.guard(record_address[t], slot);
@@ -99,6 +117,24 @@ class hsl_tb_job;
       descriptor[255:232] = record_capacity[t];
       mem.write_word(tile_table_address + 32 * t, descriptor, '1);
     end
+  endfunction
+
+  // Writes this job's image over an earlier one at the same address.
+  function void rewrite_image(hsl_tb_mem mem, longint address);
+    byte unsigned bytes[$];
+    hsl_tb_image::encode_bin(graph, bytes);
+    while (bytes.size() < image_bytes_override) bytes.push_back(8'h00);
+    bin_address = address;
+    bin_size = bytes.size();
+    mem.write_bytes(bin_address, bytes);
+  endfunction
+
+  // Expected completion of a job that fails as a whole.
+  function void expect_job(int status, int code, int error_class = -1, bit before_start = 1);
+    job_status = status;
+    job_code = code;
+    job_class = error_class;
+    abort_before_start = before_start;
   endfunction
 
   function bit [511:0] descriptor();

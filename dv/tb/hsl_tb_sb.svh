@@ -72,6 +72,9 @@ class hsl_tb_expect;
   int error_class;
   hsl_record rec;  // null for a header-only record
   longint bytes;
+  bit no_record;  // nothing may be written in the record slot
+  bit no_header;  // the header write fails, so the header stays unwritten
+  bit body_error;  // a body write fails and the header carries BUS_ERROR
 endclass
 
 class hsl_tb_scoreboard;
@@ -117,7 +120,20 @@ class hsl_tb_scoreboard;
     model = new(job.params, job.graph);
     result.status = 0;
     result.bytes = 64;
-    if (job.load_error.exists(t)) begin
+    if (job.tile_desc_error.exists(t)) begin
+      result.status = 3;
+      result.error_code = job.tile_desc_error[t];
+      result.error_class = 2;
+      result.no_record = 1;
+      result.bytes = 0;
+    end else if (job.record_capacity[t] < 2) begin
+      // refused before every other tile check, and nothing is written
+      result.status = 5;
+      result.error_code = 8'h22;
+      result.error_class = 6;
+      result.no_record = 1;
+      result.bytes = 0;
+    end else if (job.load_error.exists(t)) begin
       result.status = 3;
       result.error_code = job.load_error[t];
       result.error_class = job.load_error_class[t];
@@ -139,8 +155,21 @@ class hsl_tb_scoreboard;
       result.error_class = 9;
     end else begin
       result.rec = model.map_tile(tile);
+      if (job.record_error.exists(t)) begin
+        result.status = 3;
+        result.error_code = job.record_error[t];
+        result.error_class = 6;
+        if (job.header_error.exists(t)) result.no_header = 1;
+        else result.body_error = 1;
+      end
     end
     return result;
+  endfunction
+
+  // True while the first header word still holds the guard pattern.
+  function bit header_unwritten(hsl_tb_job job, int t);
+    longint bad;
+    return mem.guard_intact(job.record_address[t], 0, 32, bad);
   endfunction
 
   // Compares the record in memory with the model. Returns the bytes it should have written.
@@ -155,6 +184,26 @@ class hsl_tb_scoreboard;
     string where = $sformatf("%s tile %0d", name, t);
     records_checked++;
 
+    if (expected.no_record || expected.no_header) begin
+      if (!mem.guard_intact(job.record_address[t], 0, expected.no_record ? job.record_slot[t] : 64,
+                            bad))
+        hsl_tb_log::fail($sformatf("%s: byte %0d of a record that must not be written was written",
+                                   where, bad - job.record_address[t]));
+      expected.bytes = 0;
+      return 0;
+    end
+    if (expected.body_error) begin
+      hsl_tb_log::equal(got.read_id(), tile.read_id, {where, ": read ID"});
+      hsl_tb_log::equal(got.job_tag(), job.tag, {where, ": job tag"});
+      hsl_tb_log::equal(got.tile_index(), t, {where, ": tile index"});
+      hsl_tb_log::equal(got.status(), 3, {where, ": status after a body write error"});
+      written = got.bytes();
+      if (!mem.guard_intact(job.record_address[t], written, job.record_slot[t], bad))
+        hsl_tb_log::fail($sformatf("%s: byte %0d past the record was written", where,
+                                   bad - job.record_address[t]));
+      expected.bytes = written;
+      return written;
+    end
     hsl_tb_log::equal(got.read_id(), tile.read_id, {where, ": read ID"});
     hsl_tb_log::equal(got.job_tag(), job.tag, {where, ": job tag"});
     hsl_tb_log::equal(got.tile_index(), t, {where, ": tile index"});
@@ -165,8 +214,8 @@ class hsl_tb_scoreboard;
       hsl_tb_log::equal(got.cigar_count(), 0, {where, ": header-only CIGAR count"});
       written = 64;
     end else begin
-      // a record that does not fit is cut at the capacity
-      bit truncated = got.bytes() > 32 * longint'(job.record_capacity[t]);
+      // the model's record size decides truncation, never the design's counts
+      bit truncated = rec.bytes() > 32 * longint'(job.record_capacity[t]);
       expected.status = truncated ? 5 : 0;
       if (truncated) begin
         expected.error_code  = 8'h22;
@@ -267,35 +316,103 @@ class hsl_tb_scoreboard;
     int first_failed = -1;
     int first_code = 0;
     int first_class = 0;
+    bit first_unloaded = 0;
+    bit loose_bytes = 0;
     longint bytes = 0;
     string where = $sformatf("%s job %0d", name, job.tag);
+    job.has_record.delete();
     if (entry == null) begin
       hsl_tb_log::fail({where, ": no completion"});
       return;
     end
+    if (job.job_status > 1) begin
+      check_failed_job(job, entry, expect_phase, where);
+      return;
+    end
     foreach (job.tiles[t]) begin
       hsl_tb_expect expected = expect_tile(job, t);
-      bytes += check_record(job, t, expected, name);
+      bytes += check_record(job, t, expected, where);
+      job.has_record.push_back(!expected.no_record && !expected.no_header);
+      if (expected.body_error || expected.no_header) loose_bytes = 1;
       if (expected.status != 0) begin
         failed++;
         if (first_failed < 0) begin
           first_failed = t;
           first_code   = expected.error_code;
           first_class  = expected.error_class;
+          first_unloaded = expected.no_record;
         end
       end
     end
     hsl_tb_log::equal(entry.job_tag(), job.tag, {where, ": completion tag"});
     hsl_tb_log::equal(entry.status(), failed > 0 ? 1 : 0, {where, ": completion status"});
     hsl_tb_log::equal(entry.error_code(), first_code, {where, ": completion error code"});
-    if (first_code != 8'h22)
+    // the class of a record cut at the capacity is not given
+    if (first_code != 8'h22 || first_unloaded)
       hsl_tb_log::equal(entry.error_class(), first_class, {where, ": completion error class"});
     hsl_tb_log::equal(entry.phase(), expect_phase, {where, ": completion phase"});
     hsl_tb_log::equal(entry.first_failed(), first_failed < 0 ? 32'hFFFF_FFFF : first_failed, {
                       where, ": first failed tile"});
     hsl_tb_log::equal(entry.tiles_done(), job.tiles.size(), {where, ": tiles finished"});
     hsl_tb_log::equal(entry.tiles_failed(), failed, {where, ": tiles failed"});
+    // The bytes of a record whose write failed are not defined exactly enough to compare.
+    if (loose_bytes)
+      $display("%s: completion counts %0d record bytes, %0d in the records that landed", where,
+               entry.record_bytes(), bytes);
+    else hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
+    hsl_tb_log::equal(entry.sq_index(), job.sq_index, {where, ": submission index"});
+  endfunction
+
+  // A job that failed as a whole: bad descriptor, prefetch error or abort.
+  // Records that an aborted job wrote before the abort must be whole and right.
+  function void check_failed_job(hsl_tb_job job, hsl_tb_completion entry, bit expect_phase,
+                                 string where);
+    longint bytes = 0;
+    int written = 0;
+    int failed = 0;
+    int first_failed = -1;
+    foreach (job.tiles[t]) begin
+      longint bad;
+      bit landed = job.job_status == 4 && !job.abort_before_start && !header_unwritten(job, t);
+      job.has_record.push_back(landed);
+      if (landed) begin
+        hsl_tb_expect expected = expect_tile(job, t);
+        bytes += check_record(job, t, expected, where);
+        written++;
+        if (expected.status != 0) begin
+          failed++;
+          if (first_failed < 0) first_failed = t;
+        end
+      end else if (!mem.guard_intact(job.record_address[t], 0, 64, bad))
+        hsl_tb_log::fail($sformatf("%s tile %0d: header byte %0d written, no record expected",
+                                   where, t, bad - job.record_address[t]));
+      else if (job.job_status != 4 || job.abort_before_start) begin
+        if (!mem.guard_intact(job.record_address[t], 0, job.record_slot[t], bad))
+          hsl_tb_log::fail($sformatf("%s tile %0d: byte %0d of the record slot written", where, t,
+                                     bad - job.record_address[t]));
+      end
+    end
+    hsl_tb_log::equal(entry.job_tag(), job.tag, {where, ": completion tag"});
+    hsl_tb_log::equal(entry.status(), job.job_status, {where, ": completion status"});
+    hsl_tb_log::equal(entry.error_code(), job.job_code, {where, ": completion error code"});
+    if (job.job_class >= 0)
+      hsl_tb_log::equal(entry.error_class(), job.job_class, {where, ": completion error class"});
+    hsl_tb_log::equal(entry.phase(), expect_phase, {where, ": completion phase"});
     hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
     hsl_tb_log::equal(entry.sq_index(), job.sq_index, {where, ": submission index"});
+    if (job.job_status != 4 || job.abort_before_start) begin
+      hsl_tb_log::equal(entry.tiles_done(), 0, {where, ": tiles finished without running"});
+      hsl_tb_log::equal(entry.tiles_failed(), 0, {where, ": tiles failed without running"});
+      hsl_tb_log::equal(entry.first_failed(), 32'hFFFF_FFFF, {
+                        where, ": first failed tile without running"});
+    end else begin
+      // only tiles whose writeback was issued report, and each of them lands whole
+      hsl_tb_log::equal(entry.tiles_done(), written, {where, ": tiles finished before the abort"});
+      hsl_tb_log::equal(entry.tiles_failed(), failed, {where, ": tiles failed before the abort"});
+      hsl_tb_log::equal(entry.first_failed(), first_failed < 0 ? 32'hFFFF_FFFF : first_failed, {
+                        where, ": first failed tile before the abort"});
+      $display("%s: aborted after %0d of %0d records, completion counts %0d finished", where,
+               written, job.tiles.size(), entry.tiles_done());
+    end
   endfunction
 endclass

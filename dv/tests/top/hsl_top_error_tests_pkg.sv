@@ -1,0 +1,1240 @@
+// End-to-end tests of errors, abort, reset, capacity and traffic, run by top_error_tests.sv.
+package hsl_top_error_tests_pkg;
+  import hsl_model_pkg::*;
+  import hsl_tb_pkg::*;
+  import hsl_top_tests_pkg::*;
+
+  // REGISTERS AND CODES
+  localparam bit [11:0] REG_STATUS = 12'h00C;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam bit [11:0] REG_FATAL = 12'h018;
+  localparam bit [11:0] REG_SQ_HEAD = 12'h030;
+  localparam bit [11:0] REG_CQ_TAIL = 12'h050;
+  localparam bit [11:0] REG_ABORT = 12'h060;
+  localparam bit [11:0] REG_ABORT_STATUS = 12'h064;
+  localparam bit [11:0] REG_PRF_CTRL = 12'h070;
+
+  localparam int JOB_BUS_ERROR = 3;
+  localparam int JOB_ABORTED = 4;
+  localparam int JOB_BAD_DESC = 8;
+  localparam int ERR_ABORTED = 8'h30;
+  localparam int CLASS_NONE = 0;
+  localparam int CLASS_TILE_DESC = 2;
+  localparam int CLASS_TOPOLOGY = 5;
+  localparam int CLASS_RECORD = 6;
+  localparam int CLASS_CHECK = 8;
+
+  localparam int PRF_ANCHORS = 36;
+  localparam int PRF_LC_CYCLES = 37;
+  localparam int PRF_ALIGN_CYCLES = 38;
+  localparam int PRF_EDIT_CYCLES = 39;
+
+  // PHASES OF A TILE
+  typedef enum int {
+    PHASE_LOAD,
+    PHASE_CHAIN,
+    PHASE_GRAPH_CHAIN,
+    PHASE_EDIT,
+    PHASE_ALIGN,
+    PHASE_WRITEBACK,
+    PHASE_COMPLETION
+  } phase_e;
+
+  function automatic string phase_name(int phase);
+    string names[7] = '{"load", "chaining", "graph chaining", "edit distance", "alignment",
+                        "writeback", "completion"};
+    return names[phase];
+  endfunction
+
+  // ==========================================================================
+  // SHARED STEPS
+  // ==========================================================================
+
+  function automatic hsl_job_params copy_params(hsl_job_params source);
+    hsl_job_params params = new();
+    params.gamma = source.gamma;
+    params.max_gap = source.max_gap;
+    params.x = source.x;
+    params.o1 = source.o1;
+    params.e1 = source.e1;
+    params.o2 = source.o2;
+    params.e2 = source.e2;
+    params.k = source.k;
+    params.kgc = source.kgc;
+    params.factor = source.factor;
+    params.slack = source.slack;
+    params.min_score = source.min_score;
+    params.rho_c = source.rho_c;
+    params.rho_p = source.rho_p;
+    params.rows = source.rows;
+    return params;
+  endfunction
+
+  // A job on a graph with reads sampled along it, not yet placed.
+  function automatic hsl_tb_job reads_job(hsl_tb_env env, hsl_job_params params,
+                                          hsl_bin_graph graph, int tiles, int min_read,
+                                          int max_read);
+    hsl_tb_read_gen read_gen = new(env.random);
+    hsl_tb_job job = env.new_job(copy_params(params), graph);
+    for (int t = 0; t < tiles; t++) begin
+      hsl_tb_read read = read_gen.sample(graph, env.random.range(min_read, max_read),
+                                         32'h1000 * job.tag + t);
+      job.add_tile(read.tile);
+    end
+    return job;
+  endfunction
+
+  // A job naming the placed image of another job, with the same split.
+  function automatic hsl_tb_job same_image_job(hsl_tb_env env, hsl_tb_job source, int tiles,
+                                               int min_read, int max_read);
+    hsl_tb_job job = reads_job(env, source.params, source.graph, tiles, min_read, max_read);
+    job.bin_address = source.bin_address;
+    job.bin_size = source.bin_size;
+    job.generation = source.generation;
+    job.anchor_banks = source.anchor_banks;
+    job.ir_banks = source.ir_banks;
+    job.seq_banks = source.seq_banks;
+    job.topo_banks = source.topo_banks;
+    job.place(env.mem, env.alloc, env.monitor, 1);
+    return job;
+  endfunction
+
+  // On the small build, a split with eight IR banks per half keeps the path
+  // records of random tiles clear of the known IR overflow of the path finder.
+  function automatic void roomy_split(hsl_tb_env env, hsl_tb_job job);
+    if (env.rows < 16) begin
+      job.anchor_banks = 2;
+      job.ir_banks = 8;
+      job.seq_banks = 2;
+      job.topo_banks = 4;
+    end
+  endfunction
+
+  function automatic void set_split(hsl_tb_job job, int anchor_banks, int ir_banks,
+                                    int seq_banks, int topo_banks);
+    job.anchor_banks = anchor_banks;
+    job.ir_banks = ir_banks;
+    job.seq_banks = seq_banks;
+    job.topo_banks = topo_banks;
+  endfunction
+
+  task automatic counter_low(hsl_tb_env env, int index, output longint value);
+    bit [31:0] low;
+    env.regs.read_ok(12'h100 + 8 * index, low);
+    value = low;
+  endtask
+
+  function automatic bit in_job_loads(hsl_tb_job job, longint address);
+    foreach (job.tiles[t]) begin
+      if (address >= job.anchor_address[t] && address < job.anchor_address[t]
+          + 16 * job.tiles[t].anchors.size() + 32)
+        return 1;
+      if (address >= job.query_address[t] && address < job.query_address[t]
+          + (job.tiles[t].query.size() + 3) / 4 + 32)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit in_job_records(hsl_tb_job job, longint address);
+    foreach (job.tiles[t])
+    if (address >= job.record_address[t] && address < job.record_address[t] + job.record_slot[t])
+      return 1;
+    return 0;
+  endfunction
+
+  // Waits until the block is seen in the given phase of one of the job's tiles.
+  // Memory phases are taken from the port, compute phases from the counters,
+  // which the host reads through the registers. Returns 0 on a time-out.
+  task automatic wait_phase(hsl_tb_env env, hsl_tb_job job, phase_e phase, longint timeout_cycles,
+                            output bit seen);
+    longint start = env.ctrl.cycle;
+    longint base;
+    longint value;
+    longint edit_base;
+    bit edit_seen = 0;
+    seen = 0;
+    case (phase)
+      PHASE_LOAD, PHASE_WRITEBACK, PHASE_COMPLETION: begin
+        while (env.ctrl.cycle - start < timeout_cycles) begin
+          @(posedge env.ctrl.clk);
+          if (phase == PHASE_LOAD && env.axi.arvalid === 1'b1 && env.axi.arready === 1'b1
+              && in_job_loads(job, env.axi.araddr))
+            seen = 1;
+          if (phase == PHASE_WRITEBACK && env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1
+              && in_job_records(job, env.axi.awaddr))
+            seen = 1;
+          if (phase == PHASE_COMPLETION && env.axi.awvalid === 1'b1
+              && env.axi.awready === 1'b1 && env.axi.awaddr >= env.host.cq_base
+              && env.axi.awaddr < env.host.cq_base + 32 * env.host.cq_entries())
+            seen = 1;
+          if (seen) return;
+        end
+      end
+      default: begin
+        int index;
+        case (phase)
+          PHASE_CHAIN: index = PRF_ANCHORS;
+          PHASE_EDIT: index = PRF_EDIT_CYCLES;
+          PHASE_ALIGN: index = PRF_ALIGN_CYCLES;
+          default: index = PRF_LC_CYCLES;
+        endcase
+        counter_low(env, index, base);
+        counter_low(env, PRF_EDIT_CYCLES, edit_base);
+        while (env.ctrl.cycle - start < timeout_cycles) begin
+          if (phase == PHASE_GRAPH_CHAIN && !edit_seen) begin
+            counter_low(env, PRF_EDIT_CYCLES, value);
+            if (value != edit_base) begin
+              edit_seen = 1;
+              counter_low(env, PRF_LC_CYCLES, base);
+            end
+            continue;
+          end
+          counter_low(env, index, value);
+          if (value != base) begin
+            seen = 1;
+            return;
+          end
+        end
+      end
+    endcase
+  endtask
+
+  task automatic abort(hsl_tb_env env, int sq_index);
+    env.regs.write_ok(REG_ABORT, 32'h8000_0000 | sq_index);
+  endtask
+
+  // Waits for the next completion and checks it as the job expects.
+  task automatic collect_one(hsl_tb_env env, hsl_tb_job job, string name,
+                             longint timeout_cycles = 1_000_000);
+    env.collect('{job}, name, timeout_cycles);
+  endtask
+
+  // Counters that the interface defines exactly, against the testbench's counts,
+  // and bounds on the others.
+  task automatic check_all_counters(hsl_tb_env env, int tiles, int jobs, longint anchors,
+                                    string name);
+    longint value;
+    longint cycles;
+    longint mode_cycles;
+    longint align_edit;
+    check_counters(env, tiles, jobs, name);
+    for (int n = 0; n < 3; n++) begin
+      int index = (n == 0) ? 0 : 7 + n;
+      read_counter(env, index, value);
+      hsl_tb_log::equal(value, 0, $sformatf("%s: bytes counted for class %0d", name, index));
+    end
+    read_counter(env, 35, cycles);
+    hsl_tb_log::check(cycles > 0 && cycles <= env.ctrl.cycle, $sformatf(
+                      "%s: cycle counter %0d, %0d testbench cycles", name, cycles, env.ctrl.cycle));
+    read_counter(env, PRF_ANCHORS, value);
+    hsl_tb_log::equal(value, anchors, {name, ": anchors chained counter"});
+    read_counter(env, PRF_LC_CYCLES, mode_cycles);
+    read_counter(env, PRF_ALIGN_CYCLES, align_edit);
+    read_counter(env, PRF_EDIT_CYCLES, value);
+    align_edit += value;
+    hsl_tb_log::check(mode_cycles + align_edit <= cycles, $sformatf(
+                      "%s: %0d chaining and %0d alignment and edit cycles in %0d cycles",
+                      name, mode_cycles, align_edit, cycles));
+    hsl_tb_log::check(mode_cycles > 0 && align_edit > 0, $sformatf(
+                      "%s: mode cycles %0d and %0d", name, mode_cycles, align_edit));
+    for (int row = 0; row < 16; row++) begin
+      read_counter(env, 16 + row, value);
+      if (row >= env.rows) hsl_tb_log::equal(value, 0, $sformatf("%s: busy cycles of absent row %0d",
+                                                                  name, row));
+      else
+        hsl_tb_log::check(value <= align_edit, $sformatf(
+                          "%s: row %0d busy %0d cycles of %0d", name, row, value, align_edit));
+    end
+    read_counter(env, 33, value);
+    hsl_tb_log::check(value > 0 && value <= HEAP_DEPTH, $sformatf(
+                      "%s: heap maximum %0d", name, value));
+    begin
+      longint maximum = value;
+      read_counter(env, 32, value);
+      hsl_tb_log::check(value <= maximum * cycles, $sformatf(
+                        "%s: heap occupancy sum %0d above maximum %0d times %0d cycles",
+                        name, value, maximum, cycles));
+      read_counter(env, 34, value);
+      hsl_tb_log::check(value <= cycles && (maximum == HEAP_DEPTH || value == 0), $sformatf(
+                        "%s: %0d heap-full cycles with maximum %0d", name, value, maximum));
+    end
+    for (int n = 40; n <= 45; n++) begin
+      read_counter(env, n, value);
+      hsl_tb_log::check(value <= cycles, $sformatf("%s: stall counter %0d is %0d in %0d cycles",
+                                                   name, n, value, cycles));
+    end
+  endtask
+
+  function automatic longint anchors_of(hsl_tb_job jobs[$]);
+    longint total = 0;
+    foreach (jobs[j]) foreach (jobs[j].tiles[t]) total += jobs[j].tiles[t].anchors.size();
+    return total;
+  endfunction
+
+  // Line graph of equal vertices, used where a test needs exact tile sizes.
+  function automatic hsl_bin_graph line_graph(hsl_tb_random random, int vertices, int length);
+    hsl_bin_graph graph = new();
+    for (int v = 0; v < vertices; v++) begin
+      byte unsigned bases[$];
+      for (int n = 0; n < length; n++) bases.push_back(random.base());
+      void'(graph.add_vertex(bases));
+      if (v > 0) graph.add_edge(v - 1, v);
+    end
+    return graph;
+  endfunction
+
+  // Read along the whole line with one anchor of the given span every step bases,
+  // and extra query bases after the graph's end that stay soft-clipped.
+  function automatic hsl_tile line_tile(hsl_tb_random random, hsl_bin_graph graph, int anchors,
+                                        int span, longint query_bases, int read_id);
+    hsl_tile tile = new();
+    int placed = 0;
+    tile.read_id = read_id;
+    foreach (graph.vertices[v])
+    foreach (graph.vertices[v].bases[n]) tile.query.push_back(graph.vertices[v].bases[n]);
+    foreach (graph.vertices[v]) begin
+      int length = graph.length(v);
+      int per_vertex = (anchors - placed + graph.vertices.size() - v - 1) / (graph.vertices.size()
+          - v);
+      int step = (per_vertex > 1) ? (length - span) / (per_vertex - 1) : 1;
+      for (int a = 0; a < per_vertex && placed < anchors; a++) begin
+        tile.add_anchor(v, span + step * a, v * length + span + step * a, span);
+        placed++;
+      end
+    end
+    while (tile.query.size() < query_bases) tile.query.push_back(random.base());
+    return tile;
+  endfunction
+
+  // ==========================================================================
+  // RECORDS
+  // ==========================================================================
+
+  // Write errors on the pieces of records split at 4 KB, and read errors on a
+  // tile descriptor, anchors and a query.
+  class top_record_errors extends hsl_tb_test;
+    function new();
+      super.new("top_record_errors");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job job = random_job(env, 7, 400, 900);
+      hsl_tb_job after;
+      env.setup(2'b00);
+
+      // records 0 to 3 straddle a 4 KB boundary one body word after the header
+      for (int t = 0; t < 4; t++) job.record_split[t] = 96;
+      job.place(env.mem, env.alloc, env.monitor);
+      // 0: body word before the boundary, 1: body word after it, 2: header, 3: clean
+      env.slave.add_error(job.record_address[0] + 64, job.record_address[0] + 96, 2'b10, 0, 1);
+      job.record_error[0] = 8'h12;
+      env.slave.add_error(job.record_address[1] + 96, job.record_address[1] + 128, 2'b11, 0, 1);
+      job.record_error[1] = 8'h13;
+      env.slave.add_error(job.record_address[2], job.record_address[2] + 32, 2'b10, 0, 1);
+      job.record_error[2] = 8'h12;
+      job.header_error[2] = 1;
+      // 4: tile descriptor, 5: anchors, 6: query
+      env.slave.add_error(job.tile_table_address + 32 * 4, job.tile_table_address + 32 * 5, 2'b10,
+                          1, 0);
+      job.tile_desc_error[4] = 8'h10;
+      env.slave.add_error(job.anchor_address[5], job.anchor_address[5] + 32, 2'b11, 1, 0);
+      job.load_error[5] = 8'h11;
+      job.load_error_class[5] = 3;
+      env.slave.add_error(job.query_address[6], job.query_address[6] + 32, 2'b10, 1, 0);
+      job.load_error[6] = 8'h10;
+      job.load_error_class[6] = 4;
+      foreach (job.tiles[t])
+      $display("%s: tile %0d record at %h, %0d B by the model", name, t, job.record_address[t],
+               env.scoreboard.expect_tile(job, t).rec == null ? 0 :
+                   env.scoreboard.expect_tile(job, t).rec.bytes());
+      env.submit('{job});
+      env.collect('{job}, name, 1_200_000);
+
+      // a clean job on the same image afterwards
+      after = same_image_job(env, job, 2, 300, 600);
+      env.submit('{after});
+      env.collect('{after}, name, 400_000);
+    endtask
+  endclass
+
+  // Records cut at the result capacity, then capacities below the header, each
+  // in a job of its own after the others.
+  class top_truncated extends hsl_tb_test;
+    function new();
+      super.new("top_truncated");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job job = random_job(env, 3, 300, 600);
+      int model_units[$];
+      env.setup(2'b00);
+      roomy_split(env, job);
+      foreach (job.tiles[t]) begin
+        hsl_model  model = new(job.params, job.graph);
+        hsl_record rec = model.map_tile(job.tiles[t]);
+        model_units.push_back(int'(rec.bytes() / 32));
+      end
+      // one unit short, half, exactly the header
+      job.record_capacity.push_back(model_units[0] - 1);
+      job.record_capacity.push_back((model_units[1] + 2) / 2 > 2 ? (model_units[1] + 2) / 2 : 3);
+      job.record_capacity.push_back(2);
+      foreach (job.tiles[t])
+      $display("%s: tile %0d model record %0d units, capacity %0d", name, t, model_units[t],
+               job.record_capacity[t]);
+      env.submit('{job});
+      env.collect('{job}, name, 800_000);
+
+      // one unit, then none
+      for (int capacity = 1; capacity >= 0; capacity--) begin
+        hsl_tb_job below = same_image_job(env, job, 0, 0, 0);
+        below.add_tile(job.tiles[0]);
+        below.tiles[0].tile_index = 0;
+        below.record_capacity.push_back(capacity);
+        below.place(env.mem, env.alloc, env.monitor, 1);
+        env.submit('{below});
+        env.collect('{below}, $sformatf("%s (capacity %0d)", name, capacity), 600_000);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // CAPACITY
+  // ==========================================================================
+
+  // Tiles at the capacity bound and one unit past it, for each inequality.
+  class top_capacity extends hsl_tb_test;
+    function new();
+      super.new("top_capacity");
+      watchdog_cycles = 3_000_000;
+    endfunction
+
+    // IR term of the bound for T anchors and the sum rc + 2 rp.
+    static function longint ir_bytes(longint anchors, int rc, int rp);
+      return 8 * anchors + (((32 * rc + 64 * rp) * anchors + 255) >> 8);
+    endfunction
+
+    // Smallest anchor count and rho codes whose IR term equals the target.
+    static function bit find_ir(longint target, output int anchors, output int rc,
+                                output int rp);
+      for (int t = 1; t <= 4096; t++)
+      for (int p = 0; p < 256; p++)
+      for (int c = 0; c < 256; c += 255)
+      if (ir_bytes(t, c, p) == target) begin
+        anchors = t;
+        rc = c;
+        rp = p;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      longint bank = env.scoreboard.bank_bytes;
+      int anchors;
+      int rc;
+      int rp;
+      hsl_bin_graph graph = line_graph(env.random, 4, 1000);
+      env.setup(2'b00);
+
+      // anchor half: A = 1, so 16 T = B meets and one more anchor breaks
+      begin
+        hsl_tb_job job = env.new_job(env.default_params(), graph);
+        set_split(job, 1, 7, 1, 7);
+        job.add_tile(line_tile(env.random, graph, int'(bank / 16), 4, 4000, 32'hCA00));
+        job.add_tile(line_tile(env.random, graph, int'(bank / 16) + 1, 4, 4000, 32'hCA01));
+        jobs.push_back(job);
+      end
+
+      // sequence half: S = 1, so 4 B bases meet and one more base breaks
+      begin
+        hsl_tb_job job = env.new_job(env.default_params(), graph);
+        set_split(job, 2, 2, 1, 11);
+        job.add_tile(line_tile(env.random, graph, 40, 17, 4 * bank, 32'hCB00));
+        job.add_tile(line_tile(env.random, graph, 40, 17, 4 * bank + 1, 32'hCB01));
+        jobs.push_back(job);
+      end
+
+      // IR half: I = 1, rho codes chosen so that the term meets B and passes it by one byte
+      begin
+        hsl_tb_job job;
+        hsl_tb_job past;
+        int anchors_past;
+        int rc_past;
+        int rp_past;
+        bit found = find_ir(bank, anchors, rc, rp);
+        bit found_past = find_ir(bank + 1, anchors_past, rc_past, rp_past);
+        hsl_tb_log::check(found && found_past, $sformatf(
+                          "%s: no anchor count meets the IR term of %0d B", name, bank));
+        job = env.new_job(env.default_params(), graph);
+        set_split(job, 2, 1, 2, 11);
+        job.params.rho_c = rc;
+        job.params.rho_p = rp;
+        job.add_tile(line_tile(env.random, graph, anchors, 4, 4000, 32'hCC00));
+        $display("%s: IR term %0d B with %0d anchors, rc %0d, rp %0d", name, ir_bytes(
+                 anchors, rc, rp), anchors, rc, rp);
+        jobs.push_back(job);
+        past = env.new_job(env.default_params(), graph);
+        set_split(past, 2, 1, 2, 11);
+        past.params.rho_c = rc_past;
+        past.params.rho_p = rp_past;
+        past.add_tile(line_tile(env.random, graph, anchors_past, 4, 4000, 32'hCC01));
+        $display("%s: IR term %0d B with %0d anchors, rc %0d, rp %0d", name, ir_bytes(
+                 anchors_past, rc_past, rp_past), anchors_past, rc_past, rp_past);
+        jobs.push_back(past);
+      end
+
+      // topology half: Tp = 1 and an image padded to exactly B; one word more fails the descriptor
+      begin
+        hsl_tb_job job = env.new_job(env.default_params(), graph);
+        hsl_tb_job over = env.new_job(env.default_params(), graph);
+        set_split(job, 5, 5, 5, 1);
+        job.image_bytes_override = bank;
+        job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCD00));
+        jobs.push_back(job);
+        set_split(over, 5, 5, 5, 1);
+        over.image_bytes_override = bank + 32;
+        over.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCD01));
+        over.expect_job(JOB_BAD_DESC, 8'h05, CLASS_CHECK);
+        jobs.push_back(over);
+      end
+
+      foreach (jobs[n]) begin
+        foreach (jobs[n].tiles[t])
+        $display("%s: job %0d tile %0d, %0d anchors, %0d bases", name, n, t, jobs[n].tiles[t]
+                 .anchors.size(), jobs[n].tiles[t].query.size());
+        env.submit('{jobs[n]});
+        env.collect('{jobs[n]}, name, 2_000_000);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // TOPOLOGY REUSE
+  // ==========================================================================
+
+  // Jobs with different splits back to back, on the same image and on another.
+  class top_split_change extends hsl_tb_test;
+    function new();
+      super.new("top_split_change");
+      watchdog_cycles = 2_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job first = random_job(env, 3, 300, 900);
+      hsl_tb_job second;
+      hsl_tb_job third;
+      hsl_tb_job fourth;
+      hsl_tb_job other = random_job(env, 2, 300, 900);
+      longint expected_topology;
+      env.setup(2'b00);
+      roomy_split(env, first);
+      first.place(env.mem, env.alloc, env.monitor);
+
+      // the same image under another split must be loaded again
+      second = reads_job(env, first.params, first.graph, 3, 300, 900);
+      set_split(second, 2, 6, 3, 5);
+      if (env.rows < 16) set_split(second, 2, 7, 3, 4);
+      second.bin_address = first.bin_address;
+      second.bin_size = first.bin_size;
+      second.place(env.mem, env.alloc, env.monitor, 1);
+
+      // same image and split as the second: reused
+      third = same_image_job(env, second, 2, 300, 900);
+
+      // another image under a third split
+      set_split(other, 3, 5, 2, 6);
+      fourth = same_image_job(env, first, 2, 300, 900);
+      set_split(fourth, 4, 4, 1, 7);
+      if (env.rows < 16) begin
+        set_split(other, 3, 8, 1, 4);
+        set_split(fourth, 2, 9, 1, 4);
+      end
+
+      env.submit('{first, second, third, other, fourth});
+      env.collect('{first, second, third, other, fourth}, name, 1_800_000);
+      expected_topology = 3 * first.bin_size + other.bin_size;
+      hsl_tb_log::equal(env.monitor.read_bytes[5], expected_topology, {
+                        name, ": topology bytes, one load per split change"});
+    endtask
+  endclass
+
+  // An image rewritten in place with a new generation is loaded again.
+  class top_same_address extends hsl_tb_test;
+    function new();
+      super.new("top_same_address");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job first = random_job(env, 2, 300, 900);
+      hsl_tb_job second;
+      hsl_tb_job third;
+      hsl_bin_graph rewritten = new();
+      env.setup(2'b00);
+      roomy_split(env, first);
+      first.generation = 7;
+      env.submit('{first});
+      env.collect('{first}, name, 600_000);
+
+      // same shape and size, other bases
+      foreach (first.graph.vertices[v]) begin
+        byte unsigned bases[$];
+        foreach (first.graph.vertices[v].bases[n]) bases.push_back(env.random.base());
+        void'(rewritten.add_vertex(bases));
+        rewritten.vertices[v].edges = first.graph.vertices[v].edges;
+      end
+      rewritten.bubbles = first.graph.bubbles;
+      second = reads_job(env, first.params, rewritten, 2, 300, 900);
+      roomy_split(env, second);
+      second.rewrite_image(env.mem, first.bin_address);
+      hsl_tb_log::equal(second.bin_size, first.bin_size, {name, ": rewritten image size"});
+      second.generation = 8;
+      second.place(env.mem, env.alloc, env.monitor, 1);
+
+      // the rewritten image again: reused
+      third = same_image_job(env, second, 2, 300, 900);
+      env.submit('{second, third});
+      env.collect('{second, third}, name, 800_000);
+      hsl_tb_log::equal(env.monitor.read_bytes[5], 2 * first.bin_size, {
+                        name, ": topology bytes, loaded again after the rewrite"});
+    endtask
+  endclass
+
+  // Two bins with the same vertex IDs and different edges, back to back.
+  class top_bins_same_ids extends hsl_tb_test;
+    function new();
+      super.new("top_bins_same_ids");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    // Four vertices: 0 and 3 anchored, the allele 1 or 2 between them.
+    function hsl_tb_job diamond_job(hsl_tb_env env, hsl_bin_graph graph, int allele);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_job job = env.new_job(env.default_params(), graph);
+      bit none[int];
+      bit anchored[int];
+      anchored[0] = 1;
+      anchored[3] = 1;
+      job.add_tile(cases.read_along(graph, '{0, allele, 3}, none, 10, 20, anchored));
+      job.tiles[0].read_id = 32'hD1A0 + allele;
+      return job;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_bin_graph first = new();
+      hsl_bin_graph second = new();
+      hsl_tb_job jobs[$];
+      int lengths[4] = '{80, 30, 30, 80};
+      foreach (lengths[v]) begin
+        byte unsigned bases[$];
+        for (int n = 0; n < lengths[v]; n++) bases.push_back(env.random.base());
+        void'(first.add_vertex(bases));
+        void'(second.add_vertex(bases));
+      end
+      // alleles of equal length, so only the edges tell the bins apart
+      first.add_edge(0, 1);
+      first.add_edge(1, 3);
+      first.add_edge(2, 3);
+      second.add_edge(0, 2);
+      second.add_edge(1, 3);
+      second.add_edge(2, 3);
+      for (int n = 0; n < 3; n++) begin
+        jobs.push_back(diamond_job(env, first, 1));
+        jobs.push_back(diamond_job(env, second, 2));
+      end
+      env.setup(2'b00);
+      env.submit(jobs);
+      env.collect(jobs, name, 500_000);
+      foreach (jobs[n])
+      check_haplotype(env, jobs[n], (n % 2) ? '{0, 2, 3} : '{0, 1, 3}, $sformatf("%s job %0d", name,
+                                                                               n));
+    endtask
+  endclass
+
+  // Three jobs with different penalties and bins in flight at once.
+  class top_three_jobs extends hsl_tb_test;
+    function new();
+      super.new("top_three_jobs");
+      watchdog_cycles = 1_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      for (int round = 0; round < 2; round++) begin
+        jobs.delete();
+        for (int n = 0; n < 3; n++) jobs.push_back(random_job(env, 3, 100, 300));
+        jobs[1].params.o1 = jobs[0].params.o1 + 3;
+        jobs[1].params.x = jobs[0].params.x + 2;
+        jobs[2].params.e1 = jobs[0].params.e1 + 1;
+        jobs[2].params.gamma = jobs[0].params.gamma * 2;
+        if (round == 0) env.setup(2'b00);
+        env.submit(jobs);
+        env.collect(jobs, name, 800_000);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // PREFETCH
+  // ==========================================================================
+
+  // An error on the next bin's prefetch while the current tile computes, and
+  // an abort during a prefetch followed by a job naming the same image.
+  class top_prefetch extends hsl_tb_test;
+    function new();
+      super.new("top_prefetch");
+      watchdog_cycles = 2_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_bin_knobs knobs = new();
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      hsl_tb_job current = random_job(env, 3, 400, 600);
+      hsl_tb_job failing;
+      hsl_tb_job next;
+      hsl_tb_job again;
+      hsl_tb_job long_job;
+      hsl_tb_job aborted;
+      hsl_tb_job same;
+      bit seen;
+      env.setup(2'b00);
+
+      // error on the last beat of the next bin's image
+      if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+      knobs.bubbles = 40;
+      failing = reads_job(env, current.params, graph_gen.build(knobs), 2, 200, 400);
+      current.place(env.mem, env.alloc, env.monitor);
+      failing.place(env.mem, env.alloc, env.monitor);
+      env.slave.add_error(failing.bin_address + failing.bin_size - 32,
+                          failing.bin_address + failing.bin_size, 2'b10, 1, 0);
+      failing.expect_job(JOB_BUS_ERROR, 8'h10, CLASS_TOPOLOGY);
+      next = random_job(env, 2, 200, 400);
+      env.submit('{current, failing, next});
+      env.collect('{current, failing, next}, name, 1_500_000);
+
+      // the failed image again once the memory answers: loaded afresh
+      env.slave.error_ranges.delete();
+      again = same_image_job(env, failing, 2, 200, 400);
+      env.submit('{again});
+      env.collect('{again}, name, 400_000);
+
+      // abort during a large prefetch, then a job naming the same image
+      long_job = random_job(env, 3, 400, 600);
+      if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+      knobs.bubbles = 40;
+      aborted = reads_job(env, current.params, graph_gen.build(knobs), 2, 200, 400);
+      long_job.place(env.mem, env.alloc, env.monitor);
+      aborted.place(env.mem, env.alloc, env.monitor);
+      same = same_image_job(env, aborted, 2, 200, 400);
+      env.slave.min_latency = 20;
+      env.slave.max_latency = 60;
+      env.submit('{long_job, aborted});
+      begin
+        longint start = env.ctrl.cycle;
+        seen = 0;
+        while (!seen && env.ctrl.cycle - start < 400_000) begin
+          @(posedge env.ctrl.clk);
+          seen = env.axi.arvalid === 1'b1 && env.axi.arready === 1'b1
+              && env.axi.araddr >= aborted.bin_address
+              && env.axi.araddr < aborted.bin_address + aborted.bin_size;
+        end
+      end
+      hsl_tb_log::check(seen, {name, ": no prefetch of the second image seen"});
+      abort(env, aborted.sq_index);
+      aborted.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+      env.submit('{same});
+      env.collect('{long_job, aborted, same}, name, 1_500_000);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // ABORT
+  // ==========================================================================
+
+  // Abort in every state of a job, each followed by a job on the same image.
+  class top_abort extends hsl_tb_test;
+    function new();
+      super.new("top_abort");
+      watchdog_cycles = 6_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job image = random_job(env, 1, 300, 500);
+      bit [31:0] data;
+      bit seen;
+      env.setup(2'b00, 6, 6);
+      env.submit('{image});
+      env.collect('{image}, name, 400_000);
+
+      // held in the ring: the index is pending until the entry is fetched
+      begin
+        hsl_tb_job held = same_image_job(env, image, 2, 100, 200);
+        hsl_tb_job after = same_image_job(env, image, 1, 100, 200);
+        abort(env, env.host.sq_tail);
+        env.regs.expect_reg(REG_ABORT_STATUS, 32'h8000_0000 | env.host.sq_tail,
+                            "ABORT_STATUS with an unfetched entry aborted");
+        held.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+        env.submit('{held, after});
+        env.collect('{held, after}, {name, " (in the ring)"}, 600_000);
+        env.regs.expect_reg(REG_ABORT_STATUS, 0, "ABORT_STATUS once the aborted entry is fetched");
+      end
+
+      // fetched but waiting behind a running job
+      begin
+        hsl_tb_job running = same_image_job(env, image, 3, 200, 400);
+        hsl_tb_job waiting = same_image_job(env, image, 2, 100, 200);
+        hsl_tb_job after = same_image_job(env, image, 1, 100, 200);
+        env.submit('{running, waiting, after});
+        wait_phase(env, running, PHASE_LOAD, 200_000, seen);
+        abort(env, waiting.sq_index);
+        waiting.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+        env.collect('{running, waiting, after}, {name, " (fetched)"}, 1_000_000);
+      end
+
+      // a descriptor that fails its checks, aborted before its turn: class NONE
+      begin
+        hsl_tb_job running = same_image_job(env, image, 3, 200, 400);
+        hsl_tb_job bad = same_image_job(env, image, 1, 100, 200);
+        hsl_tb_job after = same_image_job(env, image, 1, 100, 200);
+        bad.params.k = 9;
+        env.submit('{running, bad, after});
+        wait_phase(env, running, PHASE_LOAD, 200_000, seen);
+        abort(env, bad.sq_index);
+        bad.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+        env.collect('{running, bad, after}, {name, " (bad descriptor)"}, 1_000_000);
+      end
+
+      // running, in each phase of its first tile
+      for (int phase = PHASE_LOAD; phase <= PHASE_WRITEBACK; phase++) begin
+        hsl_tb_job running = same_image_job(env, image, 3, 200, 400);
+        hsl_tb_job after = same_image_job(env, image, 2, 100, 200);
+        string where = $sformatf("%s (%s)", name, phase_name(phase));
+        env.submit('{running});
+        wait_phase(env, running, phase_e'(phase), 150_000, seen);
+        $display("%s: phase seen %0d at cycle %0d", where, seen, env.ctrl.cycle);
+        hsl_tb_log::check(seen, {where, ": phase not seen before the time-out"});
+        abort(env, running.sq_index);
+        $display("%s: abort at cycle %0d", where, env.ctrl.cycle);
+        running.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 0);
+        env.submit('{after});
+        env.collect('{running, after}, where, 1_000_000);
+      end
+
+      // after the completion: no effect on that job, and the index is held as pending
+      begin
+        hsl_tb_job done = same_image_job(env, image, 1, 100, 200);
+        env.submit('{done});
+        env.collect('{done}, {name, " (completed)"}, 400_000);
+        abort(env, done.sq_index);
+        env.regs.read_ok(REG_ABORT_STATUS, data);
+        $display("%s: ABORT_STATUS %h after aborting completed entry %0d", name, data,
+                 done.sq_index);
+        env.wait_cycles(200);
+        env.regs.expect_reg(REG_SQ_HEAD, env.host.sq_tail, "SQ_HEAD after a late abort");
+        env.regs.expect_reg(REG_CQ_TAIL, env.host.cq_head, "CQ_TAIL after a late abort");
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // FATAL ERRORS AND BAD INPUTS
+  // ==========================================================================
+
+  // Error responses on a submission ring read and on a completion write.
+  class top_fatal extends hsl_tb_test;
+    function new();
+      super.new("top_fatal");
+      watchdog_cycles = 1_200_000;
+    endfunction
+
+    task wait_fatal(hsl_tb_env env, string where);
+      bit [31:0] data = 0;
+      for (int n = 0; n < 20_000 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL never set"});
+    endtask
+
+    task body(hsl_tb_env env);
+      hsl_tb_job held;
+      hsl_tb_job broken;
+      hsl_tb_job later;
+      hsl_tb_completion entry;
+      bit [31:0] data;
+      env.check_traffic = 0;
+
+      // submission read error after one good job is held: that job still completes
+      env.setup(2'b10);
+      held = random_job(env, 2, 400, 700);
+      broken = random_job(env, 1, 200, 300);
+      later = random_job(env, 1, 200, 300);
+      held.place(env.mem, env.alloc, env.monitor);
+      broken.place(env.mem, env.alloc, env.monitor);
+      env.slave.add_error(env.sq_base + 64, env.sq_base + 128, 2'b10, 1, 0);
+      env.submit('{held, broken, later});
+      wait_fatal(env, {name, " (submission)"});
+      env.regs.expect_reg(REG_FATAL, 1, "FATAL code after a submission read error");
+      env.regs.read_ok(REG_IRQ_STATUS, data);
+      hsl_tb_log::check(data[1], "IRQ_STATUS.FATAL after a submission read error");
+      env.regs.write_ok(REG_IRQ_STATUS, 32'h2);
+      env.regs.read_ok(REG_IRQ_STATUS, data);
+      hsl_tb_log::check(data[1], "IRQ_STATUS.FATAL cleared by a write");
+      env.collect('{held}, {name, " (held job)"}, 600_000);
+      env.wait_cycles(2000);
+      hsl_tb_log::equal(env.axil.irq, 1, "irq held by FATAL");
+      env.regs.read_ok(REG_SQ_HEAD, data);
+      $display("%s: SQ_HEAD %0d after the failed read of entry 1", name, data);
+      hsl_tb_log::equal(env.monitor.read_bytes[3] + env.monitor.read_bytes[4], anchor_query_bytes(
+                        held), "no load of the jobs after the failed entry");
+
+      // completion write error after reset: nothing more is written
+      env.reset(8);
+      env.slave.error_ranges.delete();
+      env.wait_cycles(4);
+      env.cq_base += 40'h1_0000;
+      env.setup(2'b10);
+      env.slave.add_error(env.cq_base, env.cq_base + 32, 2'b11, 0, 1);
+      held = random_job(env, 1, 300, 500);
+      later = random_job(env, 1, 300, 500);
+      env.submit('{held, later});
+      wait_fatal(env, {name, " (completion)"});
+      env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
+      env.wait_cycles(30_000);
+      env.regs.read_ok(REG_CQ_TAIL, data);
+      $display("%s: CQ_TAIL %0d after the failed completion write", name, data);
+      begin
+        int after_error = 0;
+        foreach (env.monitor.write_events[n])
+        if (env.monitor.write_events[n].address >= env.cq_base + 32
+            && env.monitor.write_events[n].address < env.cq_base + 32 * 16)
+          after_error++;
+        hsl_tb_log::equal(after_error, 0, "completion writes after a completion write error");
+      end
+      hsl_tb_log::equal(env.axil.irq, 1, "irq held by FATAL after a completion error");
+    endtask
+
+    static function longint anchor_query_bytes(hsl_tb_job job);
+      longint total = 0;
+      foreach (job.tiles[t])
+      total += hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size()) + hsl_bin_graph::pad32((
+          job.tiles[t].query.size() + 3) / 4);
+      return total;
+    endfunction
+  endclass
+
+  // Bad magic in a bin image header, and descriptor checks in their stated order.
+  class top_bin_format extends hsl_tb_test;
+    function new();
+      super.new("top_bin_format");
+      watchdog_cycles = 800_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job bad_magic = random_job(env, 2, 200, 400);
+      hsl_tb_job after = random_job(env, 1, 200, 400);
+      hsl_tb_job both = random_job(env, 1, 200, 400);
+      hsl_tb_job split = random_job(env, 1, 200, 400);
+      env.setup(2'b00);
+      bad_magic.place(env.mem, env.alloc, env.monitor);
+      env.mem.write32(bad_magic.bin_address, 32'h424C_5349);
+      bad_magic.expect_job(JOB_BAD_DESC, 8'h07, CLASS_TOPOLOGY);
+
+      // K_RANGE comes before SPLIT_SUM
+      both.params.k = 0;
+      set_split(both, 4, 4, 2, 5);
+      both.expect_job(JOB_BAD_DESC, 8'h01, CLASS_CHECK);
+      set_split(split, 4, 4, 2, 5);
+      split.expect_job(JOB_BAD_DESC, 8'h02, CLASS_CHECK);
+      env.submit('{bad_magic, both, split, after});
+      env.collect('{bad_magic, both, split, after}, name, 600_000);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // SCRATCHPAD OVERFLOW
+  // ==========================================================================
+
+  // A bridge whose wavefront outgrows its region, and one past 2,048 bases,
+  // with further tiles on the same rows running normally.
+  class top_spad_overflow extends hsl_tb_test;
+    function new();
+      super.new("top_spad_overflow");
+      watchdog_cycles = 2_000_000;
+    endfunction
+
+    // A line whose first and last vertices the read matches, with random bases
+    // in the read where the middle vertices are.
+    function hsl_tb_job gap_job(hsl_tb_env env, int middle_vertices, int middle_length, int gap);
+      hsl_bin_graph graph = line_graph(env.random, middle_vertices + 2, 200);
+      int last = middle_vertices + 1;
+      hsl_tb_job job;
+      hsl_tile tile = new();
+      for (int v = 1; v < last; v++) begin
+        graph.vertices[v].bases.delete();
+        for (int n = 0; n < middle_length; n++) graph.vertices[v].bases.push_back(env.random.base());
+      end
+      job = env.new_job(env.default_params(), graph);
+      foreach (graph.vertices[0].bases[n]) tile.query.push_back(graph.vertices[0].bases[n]);
+      for (int n = 0; n < gap; n++) tile.query.push_back(env.random.base());
+      foreach (graph.vertices[last].bases[n]) tile.query.push_back(graph.vertices[last].bases[n]);
+      for (int r = 20; r <= 200; r += 20) tile.add_anchor(0, r, r, 20);
+      for (int r = 20; r <= 200; r += 20) tile.add_anchor(last, r, 200 + gap + r, 20);
+      tile.read_id = 32'h5BAD_0000 + gap;
+      job.add_tile(tile);
+      return job;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      // random bases on both sides outgrow 128 words long before 2,048 bases
+      jobs.push_back(gap_job(env, 1, 300, 300));
+      jobs.push_back(gap_job(env, 3, 700, 2100));
+      jobs.push_back(random_job(env, 4, 300, 800));
+      env.setup(2'b00);
+      foreach (jobs[n])
+      foreach (jobs[n].tiles[t]) begin
+        hsl_model  model = new(jobs[n].params, jobs[n].graph);
+        hsl_record rec = model.map_tile(jobs[n].tiles[t]);
+        $display("%s: job %0d tile %0d, model flags %b, %0d items", name, n, t, rec.flags,
+                 rec.item_count);
+        if (n < 2)
+          hsl_tb_log::check(rec.flags[FLAG_OVERFLOW], $sformatf(
+                            "%s: job %0d does not overflow in the model", name, n));
+      end
+      env.submit(jobs);
+      env.collect(jobs, name, 1_800_000);
+    endtask
+  endclass
+
+  // ==========================================================================
+  // RESET
+  // ==========================================================================
+
+  // Reset in each phase of a job, then a register access and a memory response
+  // in the first cycle the block takes them, then a clean job.
+  class top_reset_phases extends hsl_tb_test;
+    function new();
+      super.new("top_reset_phases");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    // Reset released between edges; checks the ports through edge 3.
+    task reset_and_probe(hsl_tb_env env, string where);
+      env.ctrl.rst_n <= 1'b0;
+      env.regs.drive_idle();
+      env.wait_cycles(env.random.range(1, 6));
+      #0.2;
+      env.ctrl.rst_n <= 1'b1;
+      @(posedge env.ctrl.clk);  // edge 1
+      @(posedge env.ctrl.clk);  // edge 2
+      hsl_tb_log::check(
+          {env.axi.arvalid, env.axi.awvalid, env.axi.wvalid, env.axil.arready,
+           env.axil.awready, env.axil.irq} === '0, {where, ": output high at edge 2"});
+      env.axil.arvalid <= 1'b1;
+      env.axil.araddr  <= REG_CQ_TAIL;
+      env.axil.rready  <= 1'b1;
+      @(posedge env.ctrl.clk);  // edge 3
+      hsl_tb_log::check(env.axil.arready === 1'b1, {where, ": read not accepted at edge 3"});
+      while (env.axil.arready !== 1'b1) @(posedge env.ctrl.clk);
+      env.axil.arvalid <= 1'b0;
+      while (env.axil.rvalid !== 1'b1) @(posedge env.ctrl.clk);
+      hsl_tb_log::equal(env.axil.rdata, 0, {where, ": CQ_TAIL right after reset"});
+      env.axil.rready <= 1'b0;
+      @(posedge env.ctrl.clk);
+    endtask
+
+    task body(hsl_tb_env env);
+      bit seen;
+      env.check_traffic = 0;
+      env.setup(2'b01);
+      for (int phase = PHASE_LOAD; phase <= PHASE_COMPLETION; phase++) begin
+        hsl_tb_job running = random_job(env, 2, 200, 400);
+        hsl_tb_job after = random_job(env, 1, 100, 300);
+        string where = $sformatf("%s (%s)", name, phase_name(phase));
+        env.slave.min_latency = 1;
+        env.slave.max_latency = 40;
+        env.slave.ready_percent = 70;
+        env.slave.valid_percent = 80;
+        env.submit('{running});
+        wait_phase(env, running, phase_e'(phase), 150_000, seen);
+        $display("%s: phase seen %0d at cycle %0d", where, seen, env.ctrl.cycle);
+        hsl_tb_log::check(seen, {where, ": phase not seen before the time-out"});
+        reset_and_probe(env, where);
+
+        // memory answers as fast as the model allows
+        env.slave.fixed_latency(1);
+        env.slave.ready_percent = 100;
+        env.slave.valid_percent = 100;
+        env.setup(2'b01);
+        env.submit('{after});
+        env.collect('{after}, where, 400_000);
+      end
+    endtask
+  endclass
+
+  // ==========================================================================
+  // MEASUREMENTS AND VOLUME
+  // ==========================================================================
+
+  // Bytes on the memory port against equation 5 for one job of beta reads on one bin.
+  class perf_traffic extends hsl_tb_test;
+    function new();
+      super.new("perf_traffic");
+      watchdog_cycles = 6_000_000;
+    endfunction
+
+    task measure(hsl_tb_env env, int beta);
+      hsl_tb_bin_knobs knobs = new();
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      hsl_tb_job_knobs job_knobs = new();
+      hsl_job_params params = env.default_params();
+      hsl_tb_job job;
+      hsl_tile tiles[$];
+      hsl_record records[$];
+      hsl_traffic traffic;
+      longint measured = 0;
+      longint earlier[10];
+      real excess;
+      real excess_query;
+      string where = $sformatf("%s beta %0d", name, beta);
+      if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+      if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
+      knobs.bubbles = 30;
+      job_knobs.apply(params);
+      job = reads_job(env, params, graph_gen.build(knobs), beta, 1000, 2000);
+      for (int n = 1; n < 10; n++) earlier[n] = env.monitor.total(n);
+      env.submit('{job});
+      env.collect('{job}, where, 5_000_000);
+      for (int n = 1; n < 10; n++) measured += env.monitor.total(n) - earlier[n];
+
+      // the equation from the model, independent of the design
+      foreach (job.tiles[t]) begin
+        hsl_model model = new(job.params, job.graph);
+        tiles.push_back(job.tiles[t]);
+        records.push_back(model.map_tile(job.tiles[t]));
+      end
+      traffic = hsl_model::traffic(tiles, records, job.graph.image_bytes());
+      excess = traffic.excess(measured);
+      excess_query = traffic.excess_with_query(measured);
+      $display("%s: anchors %0d B, topology %0d B, records %0d B, D_eq %0d B", where,
+               traffic.anchor_bytes, traffic.topology_bytes, traffic.record_bytes,
+               traffic.equation());
+      $display("%s: query %0d B, measured %0d B", where, traffic.query_bytes, measured);
+      $display("%s: excess %0.2f%% against the equation, %0.2f%% with the query counted", where,
+               100.0 * excess, 100.0 * excess_query);
+      hsl_tb_log::check(excess <= 0.05 && excess >= -0.05, $sformatf(
+                        "%s: measured bytes %0.2f%% from equation 5, target 5%%", where,
+                        100.0 * excess));
+    endtask
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      env.slave.min_latency = 1;
+      env.slave.max_latency = 20;
+      env.slave.ready_percent = 90;
+      env.slave.valid_percent = 90;
+      env.setup(2'b00);
+      env.regs.write_ok(REG_PRF_CTRL, 1);
+      measure(env, 10);
+      measure(env, 50);
+    endtask
+  endclass
+
+  // Mode switches of the array at the sequencer's issue handshakes, against the
+  // 3-cycle switch less the dependency stalls, on tiles with bubbles.
+  class perf_mode extends hsl_tb_test;
+    function new();
+      super.new("perf_mode");
+      watchdog_cycles = 2_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      int histogram[int];
+      int off_target = 0;
+      env.slave.fixed_latency(20);
+      env.slave.ready_percent = 100;
+      env.slave.valid_percent = 100;
+      for (int n = 0; n < 2; n++) jobs.push_back(random_job(env, 3, 300, 600));
+      env.setup(2'b00);
+      env.submit(jobs);
+      env.collect(jobs, name, 1_500_000);
+      foreach (hsl_tb_mode_pkg::gaps[n]) begin
+        int switch_cycles = hsl_tb_mode_pkg::gaps[n] - hsl_tb_mode_pkg::stalls[n];
+        if (histogram.exists(switch_cycles)) histogram[switch_cycles]++;
+        else histogram[switch_cycles] = 1;
+        if (switch_cycles != 3) begin
+          off_target++;
+          $display("%s: switch %0d from mode %0d to %0d took %0d cycles with %0d stall cycles",
+                   name, n, hsl_tb_mode_pkg::from_mode[n], hsl_tb_mode_pkg::to_mode[n],
+                   hsl_tb_mode_pkg::gaps[n], hsl_tb_mode_pkg::stalls[n]);
+        end
+      end
+      foreach (histogram[cycles])
+      $display("%s: %0d switches of %0d cycles less stalls", name, histogram[cycles], cycles);
+      hsl_tb_log::check(hsl_tb_mode_pkg::gaps.size() >= 4, $sformatf(
+                        "%s: only %0d mode switches seen", name, hsl_tb_mode_pkg::gaps.size()));
+      hsl_tb_log::equal(off_target, 0, {name, ": switches other than 3 cycles less stalls"});
+    endtask
+  endclass
+
+  // Random jobs of up to 20 tiles and long reads, with latency, backpressure and
+  // error responses, and the counters at the end.
+  class top_random_volume extends hsl_tb_test;
+    function new();
+      super.new("top_random_volume");
+      watchdog_cycles = 8_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      int tiles = 0;
+      hsl_tb_bin_knobs knobs = new();
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      env.slave.min_latency = 1;
+      env.slave.max_latency = 200;
+      env.slave.ready_percent = 60;
+      env.slave.valid_percent = 70;
+      env.setup(2'b00);
+      for (int n = 0; n < 4; n++) begin
+        hsl_tb_job_knobs job_knobs = new();
+        hsl_job_params params = env.default_params();
+        hsl_tb_job job;
+        if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+        if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
+        if (n == 0) knobs.bubbles = 80;
+        job_knobs.apply(params);
+        job = reads_job(env, params, graph_gen.build(knobs), n == 0 ? 2 : env.random.range(1, 20),
+                        n == 0 ? 4000 : 100, n == 0 ? 5000 : 600);
+        job.place(env.mem, env.alloc, env.monitor);
+        // an error response on one load of some jobs
+        if (n % 2 == 1 && job.tiles.size() > 1) begin
+          int t = env.random.below(job.tiles.size());
+          env.slave.add_error(job.query_address[t], job.query_address[t] + 32, 2'b10, 1, 0);
+          job.load_error[t] = 8'h10;
+          job.load_error_class[t] = 4;
+        end
+        jobs.push_back(job);
+        tiles += job.tiles.size();
+        foreach (job.tiles[t])
+        $display("%s: job %0d tile %0d, %0d bases, %0d anchors", name, n, t, job.tiles[t]
+                 .query.size(), job.tiles[t].anchors.size());
+      end
+      env.regs.write_ok(REG_PRF_CTRL, 1);
+      env.monitor.clear_counts();
+      env.jobs_collected = 0;
+      env.submit(jobs);
+      env.collect(jobs, name, 7_000_000);
+      check_all_counters(env, tiles, jobs.size(), anchors_of(jobs) - failed_anchors(jobs), name);
+    endtask
+
+    static function longint failed_anchors(hsl_tb_job jobs[$]);
+      longint total = 0;
+      foreach (jobs[j])
+      foreach (jobs[j].load_error[t]) total += jobs[j].tiles[t].anchors.size();
+      return total;
+    endfunction
+  endclass
+endpackage
