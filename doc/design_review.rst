@@ -21,7 +21,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Short job A, large bin for job B. The swap fires before B's prefetch has finished, so B searches a half-loaded adjacency. A later prefetch error cannot fail B, and a partly loaded image is reused.
      - high
      - Each topology half has a tag that becomes valid only when every prefetch beat returned OKAY, and is cleared by an error, reset, or an abort during its prefetch. A job's first Execute waits for its valid half.
-     - ``seq_small_s1`` (tags, prefetch error), ``top_prefetch``
+     - ``seq_small_s1`` (tags, prefetch error), ``top_prefetch`` (error on the last prefetch beat while the current job computes, abort during a prefetch)
    * - DR-3
      - The arc cache, keyed by bin-local vertex IDs, returns bin X's adjacency after the swap to bin Y.
      - high
@@ -111,7 +111,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Job A runs on image X, job B names the same image and split, and the host aborts A. The abort clears the half's tag, B's load was skipped, and B waits forever.
      - high
      - An abort clears a half's tag only while that half's prefetch is incomplete, and the tag match is checked again when a job becomes current, loading the image if it fails.
-     - ``seq_small_s1`` (abort, then the same image)
+     - ``seq_small_s1`` (abort, then the same image), ``top_abort`` (an abort in each phase, each followed by a job naming the same image)
    * - SR-6
      - One traceback unit walking items in order cannot keep up with 16 rows at 75% utilization.
      - high

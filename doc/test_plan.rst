@@ -126,7 +126,7 @@ Measurements
    * - ``perf_lc``
      - at least 0.9 anchors per cycle on 2,000-anchor tiles with a 120-cycle memory latency
    * - ``perf_traffic``
-     - AXI bytes within 5% of equation 5 at β = 10 and β = 50, with the query term and both excess figures reported
+     - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
      - PE-row utilization of 75% in alignment and edit-distance modes on bubble-dense tiles, with the path-finder wait and the traceback wait reported beside it
    * - ``unit_gpf_heap``
@@ -200,6 +200,6 @@ Review cases
    * - RMQ hiding a valid predecessor
      - ``top_rmq_hidden`` and ``model_lc``
    * - abort hanging the next same-image job
-     - ``top_abort`` (abort during the last tile, then a job naming the same image)
+     - ``top_abort`` (abort in each phase, then a job naming the same image)
    * - traceback rate
      - ``perf_rows`` (traceback wait) and ``top_many_items``
