@@ -110,18 +110,29 @@ Recurrence
 
 ::
 
-    f(i) = max( span_i << 4,  max over candidates j of sat(f(j) + s(j->i)) )
+    f(i) = max( span_i << 4,  max over valid j in [lo_i, i-1] of sat(f(j) + s(j->i)) )
+    lo_i = max(first(v_i), i - 1024)
 
-The candidates of anchor ``i`` are the window (indices ``i-1`` down to ``i-W``, ``W = 12R``, which is 192 in the large build and 48 in the small) and one range candidate from ``hsl_rmq``. Ties are broken in this order:
+Every anchor of the lookback ``[lo_i, i-1]`` is a predecessor, and each valid one is scored with equation 1. Nothing narrows the set, so the highest ``f`` among valid predecessors is not always the winner: the transition term depends on the gap, and an older predecessor with a lower ``f`` can win. Ties are broken in this order:
 
 * the start score ``span_i << 4`` wins against every predecessor,
-* among predecessors the larger index wins, so ``i-1`` before ``i-2`` and every window entry before the range candidate.
+* among predecessors the larger index wins, so ``i-1`` before ``i-2``.
 
 Because the start score is never negative, ``f`` is never negative, and a candidate whose saturated sum is negative can never win. The hardware may therefore clamp ``s`` to 24 bits without changing any result.
 
-Range candidate. For anchor ``i`` the range is ``[lo, hi]`` with ``lo = max(first(v_i), i - 1024)`` and ``hi = i - W - 1``. It is empty when ``hi < lo``. ``hsl_rmq`` returns the index in the range with the largest ``f``, the larger index on a tie. Only that index is scored with equation 1, and the validity rule applies to it as to any predecessor.
+Window and far range. The hardware splits the lookback into the window (indices ``i-1`` down to ``i-W``, ``W = 12R``, which is 192 in the large build and 48 in the small) and the far range ``[lo_i, hi_i]`` with ``hi_i = i - W - 1``, which is empty when ``hi_i < lo_i``. The window is scored in full for every anchor. For the far range, ``hsl_rmq`` returns ``F_i``, the largest ``f`` in the range. No predecessor scores more than ``span_i << 4`` in equation 1, because ``P4`` is never negative, so
 
-Note that this narrowing is part of the specification. The range maximum ignores validity and the transition term, so a repeat can hide a valid older predecessor behind an invalid one with a higher ``f`` (a predecessor with ``dq <= 0`` or a gap above G). The model follows the rule and does not search further.
+::
+
+    B_i = sat(F_i + (span_i << 4))
+
+bounds every far candidate. Let ``w_i`` be the best result over the start score and the window. A far candidate can change ``f(i)`` only by exceeding ``w_i``, since it loses every tie to the start score and to the nearer window. When ``B_i <= w_i`` the far range is therefore skipped, and ``f(i) = w_i`` is exact.
+
+Rescan. Otherwise the far range is rescanned. The lookback positions ``p = j mod 1024`` are grouped in 64 rows of 16 (row ``p >> 4``). A row is scanned when it holds an index of the far range and its row maximum ``M_r`` (the largest ``f`` written to the row since its position 0 was last written) satisfies ``sat(M_r + (span_i << 4)) > w_i``. Every valid predecessor of the far range in a scanned row is scored with equation 1, and ``f(i)`` is the best of ``w_i`` and those candidates under the tie rules above. A row that is not scanned holds no candidate above ``w_i``, so the result equals the exhaustive maximum.
+
+The decision to stall is taken one stage before ``w_i`` is complete, against ``w'_i``, the best of the start score, the far window and the window predecessors except ``i-1`` and ``i-2``. A rescan is started when the far range is not empty and ``B_i > w'_i``. Because ``w'_i <= w_i`` it starts at least whenever it is needed, and the row test then uses the exact ``w_i``.
+
+Cost. A rescan stops the anchor stream. It costs 3 cycles when no row passes the row test and ``16 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most 53 in the large build and 62 in the small, so a rescan costs at most 69 and 78 cycles. A tile whose anchors lie on short vertices never has a far range and never pays it. A colinear chain on a long vertex rescans only where the gain of the last 192 (or 48) anchors is below the penalty of its latest transitions. A tandem repeat or spurious anchors on a long vertex start a rescan at almost every anchor whose start score wins, because then ``w_i = span_i << 4`` and any far ``F_i > 0`` passes the bound. Such tiles run well below the chaining rate target.
 
 Per-anchor state
 ~~~~~~~~~~~~~~~~
@@ -208,7 +219,7 @@ The search runs over vertices with ID in ``(v_a, v_b]``. Vertex IDs are topologi
 4. If ``w != v_b``, the out-edges of ``w`` are expanded in adjacency order. For an edge to ``x`` in range, the new distance ``dist + weight(x)`` is formed exactly and the entry ``{dist + weight(x), x, n}`` is inserted only if that distance is at most T.
 5. The search stops when k paths are found, when the heap is empty, or when a node must be allocated and the store already holds 4,096 nodes. The last case sets the pair's truncation flag.
 
-An insert into a full heap (256 entries) is dropped and sets the truncation flag, and the search goes on. The pop of step 2 leaves the heap before the inserts of step 4, and the inserts are made one by one in adjacency order, so the entries that are dropped are exactly defined. A path is read back from its target node through the parent links. A path of more than 256 vertices (``HSL_PATH_MAX_VERTICES``, both ends counted) is not stored: it still counts toward k, but it is left out of the pair's list and the truncation flag is set.
+An insert into a full heap (256 entries) is dropped and sets the truncation flag, and the search goes on. The pop of step 2 leaves the heap before the inserts of step 4, and the inserts are made one by one in adjacency order, so the entries that are dropped are exactly defined. The heap's count here is the count in this one-at-a-time order. Hardware that overlaps a pop with the inserts of the pop before it must return exactly this result. A path is read back from its target node through the parent links. A path of more than 256 vertices (``HSL_PATH_MAX_VERTICES``, both ends counted) is not stored: it still counts toward k, but it is left out of the pair's list and the truncation flag is set.
 
 Order of paths. Without truncation the search returns the first k paths from ``v_a`` to ``v_b`` with distance at most T in the order below, and this is what an exhaustive enumerator checks on small graphs.
 
@@ -216,6 +227,17 @@ Order of paths. Without truncation the search returns the first k paths from ``v
 * for equal distance, the vertex lists are compared backward from the target, and the path with the smaller vertex ID at the first difference comes first.
 
 The argument runs as follows. Every vertex has length at least 1, so an inserted key is larger than the key of the pop that inserted it: its distance grows, or, for an edge into the target with ``r_start(b) = 0``, its distance stays and its vertex grows. Pops therefore come out in nondecreasing key order, and node indices follow key order. The weight into a vertex depends only on that vertex. Two nodes on the same vertex with the same distance therefore have parents with the same distance, and the heap orders them by parent vertex first and by parent index next. By induction back to node 0, two such nodes are ordered by the backward comparison of their vertex lists. The order is suffix-compatible (appending the same suffix to two prefixes keeps their order), so a path that uses a prefix ranked below k at some vertex is beaten by k paths that use the better prefixes. Hence settling each vertex at most k times loses none of the first k paths. A path with distance at most T has every prefix at most T, so the threshold only removes whole paths. Bins must not list an edge twice.
+
+Heap rates
+~~~~~~~~~~
+
+The heap must take an insert 2 cycles and an extract-min 3 cycles after the request it accepted before, at any occupancy. The rates are measured on the heap's request port during a search. An accepted request is measured when it was already presented in the first cycle that the issue rule allowed it, which is 2 cycles after the previous accepted request for an insert and 3 for an extract-min:
+
+* the interval is the number of cycles from the previous accepted request to this one,
+* an insert's interval must be exactly 2 and an extract-min's exactly 3,
+* the figures are the largest interval of each kind and the number of measured intervals of each kind, taken while the heap holds at least 192 entries.
+
+A request that the search presents late is not measured. The share of accepted requests that were measured is reported beside the figures. A test that measures fewer than 64 intervals of either kind fails.
 
 Bubble table
 ~~~~~~~~~~~~
@@ -396,7 +418,7 @@ Fused traffic. Equation 5 of the reference paper (Section III-A) is evaluated ov
    * - target
      - measurement rule
    * - LC 0.9 anchors per cycle
-     - T divided by the cycles from the first anchor issue to the last anchor issue of the tile, both counted, on 2,000-anchor tiles with a 120-cycle memory latency. Every such tile must reach it.
+     - T divided by the cycles from the first anchor issue to the last anchor issue of the tile, both counted, on 2,000-anchor tiles of reads sampled along haplotype paths by the testbench generator, with a 120-cycle memory latency. Rescan stalls are counted. Every such tile must reach it. Tiles built around a tandem repeat on one long vertex are measured and reported beside it.
    * - PE-row utilization 75%
      - busy row-cycles divided by R times the cycles spent in alignment and edit-distance modes, on bubble-dense tiles. A row is busy from the cycle it takes an item to the cycle it ends it. The cycles the array waits for the path finder are reported beside it and are not in the denominator.
    * - heap rates

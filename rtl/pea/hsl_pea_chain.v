@@ -54,6 +54,7 @@ module hsl_pea_chain #(
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_chain.vh"
 
   // PIPELINE PLAN
   // An anchor is taken into the entry slot one cycle before stage 0, so that
@@ -73,65 +74,17 @@ module hsl_pea_chain #(
   localparam integer RMQ_LATENCY = HSL_RMQ_LATENCY;
   localparam integer RMQ_STAGE = RMQ_LATENCY + 1;
   localparam integer FINAL = RMQ_STAGE + 7;
-  localparam integer MERGE = FINAL - 1;
   localparam integer FOLD_FIRST = 7;
   localparam integer NEAR = FINAL - FOLD_FIRST + 1;
   localparam integer FAR = WINDOW - NEAR;
   localparam integer TREE_LEVELS = $clog2(FAR);
   localparam integer PICK = FOLD_FIRST + TREE_LEVELS;
-  localparam integer HIST = FAR + TREE_LEVELS + 1;
   localparam integer GC_SLOTS = HSL_KGC_MAX;
   localparam integer LANES = HSL_PE_PER_ROW;
-  localparam integer DRAIN_W = 5;
-  localparam integer DRAIN_COUNT = FINAL + 1;
-  localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN_COUNT[DRAIN_W-1:0];
-  localparam integer PICK_OFFSET = TREE_LEVELS + 1;
   localparam [23:0] SCORE_MAX = 24'h7F_FFFF;
-
-  // OPERATION FIELDS
-  localparam integer OP_GC = 0;
-  localparam integer OP_LAST = 1;
-  localparam integer OP_START_MAX = 2;
-  localparam integer OP_INDEX = 3;
-  localparam integer OP_VERTEX = 15;
-  localparam integer OP_R_END = 31;
-  localparam integer OP_Q_END = 47;
-  localparam integer OP_SPAN = 79;
-  localparam integer OP_START = 87;
-  localparam integer OP_Q_START = 111;
-  localparam integer OP_R_START = 143;
-  localparam integer OP_W = 159;
-
-  // CHAIN STATE, WINNER AND HISTORY FIELDS
-  localparam integer CST_W = 73;  // chain start, count, q_start, r_start as in HSL_AST
-  localparam integer CST_COUNT = 12;
-  localparam integer WIN_SCORE = 0;
-  localparam integer WIN_PRED_VALID = 24;
-  localparam integer WIN_PRED = 25;
-  localparam integer WIN_STATE = 37;
-  localparam integer WIN_W = WIN_STATE + CST_W;
-  localparam integer HIST_W = 24 + CST_W;
-
-  // CONTROL STATES
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_LC = 3'd1;
-  localparam [2:0] ST_GC = 3'd2;
-  localparam [2:0] ST_DRAIN = 3'd3;
-  localparam [2:0] ST_FLUSH = 3'd4;
-  localparam [2:0] ST_FINISH = 3'd5;
-  localparam [2:0] ST_DONE = 3'd6;
 
   genvar lane;
   genvar stage;
-
-  // Chain state of an anchor that takes the given predecessor.
-  function [CST_W-1:0] extend;
-    input [CST_W-1:0] pred_state;
-    begin
-      extend = pred_state;
-      extend[CST_COUNT+:13] = pred_state[CST_COUNT+:13] + 13'd1;
-    end
-  endfunction
 
   // Graph chaining and linear chaining share the datapath, and the mode of
   // the array is set by the command's operation.
@@ -139,24 +92,19 @@ module hsl_pea_chain #(
   wire [           1:0] unused_mode = seq_pea_mode;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // COMMAND
-  // Only the operation, the slot, the anchor count and base of the command
-  // and gamma and the gap of the job are read.
+  // COMMAND AND CONTROL
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HSL_XCMD_W-1:0] cmd;
-  reg  [HSL_JCTX_W-1:0] job;
   wire [  HSL_AN_W-1:0] feed_anchor;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [           2:0] state_q;
-  reg  [           2:0] op_code_q;
-  reg  [          15:0] gamma_q;
-  reg  [          15:0] max_gap_q;
-  reg  [          12:0] anchors_q;
-  reg  [          12:0] entered_q;
-  reg  [   DRAIN_W-1:0] drain_q;
-  reg                   start_q;
+  wire [           2:0] state_q;
+  wire [           2:0] op_code_q;
+  wire [          15:0] gamma_q;
+  wire [          15:0] max_gap_q;
+  wire [          12:0] entered_q;
+  wire                  start_q;
   wire                  cmd_take;
-  wire [           2:0] cmd_op;
+  wire                  start_lc;
   wire                  room_lc;
   wire                  room_gc;
   wire                  drained;
@@ -165,117 +113,50 @@ module hsl_pea_chain #(
   wire [ HSL_GCI_W-1:0] gc_item;
   wire                  fill_lc;
   wire                  fill_gc;
-  reg  [           2:0] state_next;
+  wire                  last_entry;
   wire                  advance_next;
-  reg                   advance_q;
-  (* keep *)
-  reg                   advance_hist_q;
-  (* keep *)
-  reg                   advance_far_q;
+  wire                  advance_q;
+  wire                  advance_hist_q;
+  wire                  advance_far_q;
 
   assign cmd = seq_xcmd;
-  assign cmd_op = cmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
-  assign cmd_take = seq_pea_cmd_valid && (state_q == ST_IDLE);
 
-  // Slot 3 does not exist and reads slot 0.
-  always @(*) begin
-    case (cmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_SLOT_LSB+:HSL_SLOT_W])
-      2'd1: job = cmd_job_ctx[HSL_JCTX_W+:HSL_JCTX_W];
-      2'd2: job = cmd_job_ctx[2*HSL_JCTX_W+:HSL_JCTX_W];
-      default: job = cmd_job_ctx[0+:HSL_JCTX_W];
-    endcase
-  end
-
-  // The entry slot is free in every cycle, because an anchor in the slot
-  // always advances into stage 0 in the next one.
-  assign fill_lc = (state_q == ST_LC) && feed_valid && room_lc && (entered_q != anchors_q);
-  assign fill_gc = (state_q == ST_GC) && gc_in_valid && room_gc;
-
-  always @(*) begin
-    state_next = state_q;
-    case (state_q)
-      ST_IDLE: begin
-        if (cmd_take) begin
-          if (cmd_op == HSL_OP_LC) state_next = ST_LC;
-          else if (cmd_op == HSL_OP_GC) state_next = ST_GC;
-          else state_next = ST_DONE;
-        end
-      end
-      ST_LC: begin
-        if (entered_q == anchors_q || (fill_lc && entered_q + 13'd1 == anchors_q)) begin
-          state_next = ST_DRAIN;
-        end
-      end
-      ST_GC: begin
-        if (fill_gc && gc_item[HSL_GCI_LAST_BIT]) state_next = ST_DRAIN;
-      end
-      ST_DRAIN: begin
-        if (drain_q == DRAIN_CYCLES) state_next = ST_FLUSH;
-      end
-      ST_FLUSH: state_next = ST_FINISH;
-      ST_FINISH: begin
-        if (drained) state_next = ST_DONE;
-      end
-      ST_DONE: begin
-        if (seq_pea_done_ready) state_next = ST_IDLE;
-      end
-      default:  state_next = ST_IDLE;
-    endcase
-  end
-
-  // PIPELINE ENABLE
-  // The enable of the whole datapath is a register. The history, the far
-  // tree and every PE row hold their own copies of it.
-  assign advance_next = fill_lc || fill_gc || (state_next == ST_DRAIN);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q        <= ST_IDLE;
-      op_code_q      <= HSL_OP_LC;
-      anchors_q      <= 13'd0;
-      entered_q      <= 13'd0;
-      drain_q        <= {DRAIN_W{1'b0}};
-      start_q        <= 1'b0;
-      advance_q      <= 1'b0;
-      advance_hist_q <= 1'b0;
-      advance_far_q  <= 1'b0;
-    end else begin
-      state_q        <= state_next;
-      start_q        <= cmd_take;
-      advance_q      <= advance_next;
-      advance_hist_q <= advance_next;
-      advance_far_q  <= advance_next;
-      if (cmd_take) begin
-        op_code_q <= cmd_op;
-        anchors_q <= cmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_ANCHORS_LSB+:HSL_ANCHOR_CNT_W];
-        entered_q <= 13'd0;
-      end else if (fill_lc) begin
-        entered_q <= entered_q + 13'd1;
-      end
-      if (state_q != ST_DRAIN) begin
-        drain_q <= {DRAIN_W{1'b0}};
-      end else begin
-        drain_q <= drain_q + {{(DRAIN_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cmd_take) begin
-      gamma_q   <= job[HSL_JD_GAMMA_LSB+:HSL_GAMMA_W];
-      max_gap_q <= job[HSL_JD_MAX_GAP_LSB+:HSL_GAP_W];
-    end
-  end
-
-  assign pea_seq_cmd_ready  = (state_q == ST_IDLE);
-  assign pea_seq_done_valid = (state_q == ST_DONE);
-  assign pea_seq_done_op    = op_code_q;
+  hsl_pea_chain_ctrl #(
+      .FINAL(FINAL)
+  ) u_ctrl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_job_ctx       (cmd_job_ctx),
+      .seq_xcmd          (seq_xcmd),
+      .seq_pea_cmd_valid (seq_pea_cmd_valid),
+      .pea_seq_cmd_ready (pea_seq_cmd_ready),
+      .pea_seq_done_valid(pea_seq_done_valid),
+      .seq_pea_done_ready(seq_pea_done_ready),
+      .pea_seq_done_op   (pea_seq_done_op),
+      .feed_valid        (feed_valid),
+      .gc_valid          (gc_in_valid),
+      .gc_last           (gc_item[HSL_GCI_LAST_BIT]),
+      .room_lc           (room_lc),
+      .room_gc           (room_gc),
+      .drained           (drained),
+      .cmd_take          (cmd_take),
+      .start_lc          (start_lc),
+      .start_q           (start_q),
+      .state_q           (state_q),
+      .op_code_q         (op_code_q),
+      .fill_lc           (fill_lc),
+      .fill_gc           (fill_gc),
+      .last_entry        (last_entry),
+      .entered_q         (entered_q),
+      .advance_next      (advance_next),
+      .advance_q         (advance_q),
+      .advance_hist_q    (advance_hist_q),
+      .advance_far_q     (advance_far_q),
+      .gamma_q           (gamma_q),
+      .max_gap_q         (max_gap_q)
+  );
 
   // ANCHOR FEED
-  wire start_lc;
-
-  assign start_lc = cmd_take && (cmd_op == HSL_OP_LC);
-
   hsl_pea_chain_feed u_feed (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -313,39 +194,39 @@ module hsl_pea_chain #(
   // anchor in the slot.
   reg                             slot_valid_q;
   reg                             slot_lc_q;
-  reg  [                OP_W-1:0] slot_op_q;
+  reg  [        HSL_CHN_OP_W-1:0] slot_op_q;
   reg  [                    11:0] slot_first_q;
   reg  [GC_SLOTS*HSL_GCAND_W-1:0] slot_cand_q;
   wire [                    15:0] in_vertex;
   wire [                    11:0] in_index;
   wire                            in_new_vertex;
   wire [                    11:0] in_first;
-  wire [                OP_W-1:0] lc_op;
-  wire [                OP_W-1:0] gc_op;
+  wire [        HSL_CHN_OP_W-1:0] lc_op;
+  wire [        HSL_CHN_OP_W-1:0] gc_op;
 
   assign in_vertex = feed_anchor[HSL_AN_VERTEX_LSB+:HSL_VERTEX_W];
   assign in_index = entered_q[11:0];
-  assign in_new_vertex = (entered_q == 13'd0) || (in_vertex != slot_op_q[OP_VERTEX+:16]);
+  assign in_new_vertex = (entered_q == 13'd0) || (in_vertex != slot_op_q[HSL_CHN_OP_VERTEX+:16]);
   assign in_first = in_new_vertex ? in_index : slot_first_q;
 
-  assign lc_op[OP_GC] = 1'b0;
-  assign lc_op[OP_LAST] = (entered_q + 13'd1 == anchors_q);
-  assign lc_op[OP_START_MAX] = 1'b0;
-  assign lc_op[OP_INDEX+:12] = in_index;
-  assign lc_op[OP_VERTEX+:16] = in_vertex;
-  assign lc_op[OP_R_END+:16] = feed_anchor[HSL_AN_R_END_LSB+:HSL_AN_R_END_W];
-  assign lc_op[OP_Q_END+:32] = feed_anchor[HSL_AN_Q_END_LSB+:HSL_QPOS_W];
-  assign lc_op[OP_SPAN+:8] = feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W];
-  assign lc_op[OP_START+:24] = {12'b0, feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W], 4'b0};
-  assign lc_op[OP_Q_START+:48] = 48'd0;
+  assign lc_op[HSL_CHN_OP_GC] = 1'b0;
+  assign lc_op[HSL_CHN_OP_LAST] = last_entry;
+  assign lc_op[HSL_CHN_OP_START_MAX] = 1'b0;
+  assign lc_op[HSL_CHN_OP_INDEX+:12] = in_index;
+  assign lc_op[HSL_CHN_OP_VERTEX+:16] = in_vertex;
+  assign lc_op[HSL_CHN_OP_R_END+:16] = feed_anchor[HSL_AN_R_END_LSB+:HSL_AN_R_END_W];
+  assign lc_op[HSL_CHN_OP_Q_END+:32] = feed_anchor[HSL_AN_Q_END_LSB+:HSL_QPOS_W];
+  assign lc_op[HSL_CHN_OP_SPAN+:8] = feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W];
+  assign lc_op[HSL_CHN_OP_START+:24] = {12'b0, feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W], 4'b0};
+  assign lc_op[HSL_CHN_OP_Q_START+:48] = 48'd0;
 
-  assign gc_op[OP_GC] = 1'b1;
-  assign gc_op[OP_LAST] = gc_item[HSL_GCI_LAST_BIT];
-  assign gc_op[OP_START_MAX] = (gc_item[HSL_GCI_SCORE_LSB+:24] == SCORE_MAX);
-  assign gc_op[OP_INDEX+:12] = gc_item[HSL_GCI_INDEX_LSB+:12];
-  assign gc_op[OP_VERTEX+:72] = 72'd0;
-  assign gc_op[OP_START+:24] = gc_item[HSL_GCI_SCORE_LSB+:24];
-  assign gc_op[OP_Q_START+:48] = 48'd0;
+  assign gc_op[HSL_CHN_OP_GC] = 1'b1;
+  assign gc_op[HSL_CHN_OP_LAST] = gc_item[HSL_GCI_LAST_BIT];
+  assign gc_op[HSL_CHN_OP_START_MAX] = (gc_item[HSL_GCI_SCORE_LSB+:24] == SCORE_MAX);
+  assign gc_op[HSL_CHN_OP_INDEX+:12] = gc_item[HSL_GCI_INDEX_LSB+:12];
+  assign gc_op[HSL_CHN_OP_VERTEX+:72] = 72'd0;
+  assign gc_op[HSL_CHN_OP_START+:24] = gc_item[HSL_GCI_SCORE_LSB+:24];
+  assign gc_op[HSL_CHN_OP_Q_START+:48] = 48'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +251,7 @@ module hsl_pea_chain #(
   // STAGE 0
   // The range query leaves as the anchor enters stage 0.
   reg                            op_valid_q[0:FINAL];
-  reg [                OP_W-1:0] op_q      [0:FINAL];
+  reg [        HSL_CHN_OP_W-1:0] op_q      [0:FINAL];
   reg [GC_SLOTS*HSL_GCAND_W-1:0] gc_cand_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -392,7 +273,7 @@ module hsl_pea_chain #(
 
   assign pea_rmq_clear     = start_q && (op_code_q == HSL_OP_LC);
   assign pea_rmq_qry_valid = slot_lc_q;
-  assign pea_rmq_qry_index = slot_op_q[OP_INDEX+:12];
+  assign pea_rmq_qry_index = slot_op_q[HSL_CHN_OP_INDEX+:12];
   assign pea_rmq_qry_first = slot_first_q;
   assign pea_prf_lc_anchor = slot_lc_q;
 
@@ -412,8 +293,8 @@ module hsl_pea_chain #(
         always @(posedge clk) begin
           if (advance_q) begin
             op_q[1] <= op_q[0];
-            op_q[1][OP_Q_START+:32] <= op_q[0][OP_Q_END+:32] - {24'b0, op_q[0][OP_SPAN+:8]};
-            op_q[1][OP_R_START+:16] <= op_q[0][OP_R_END+:16] - {8'b0, op_q[0][OP_SPAN+:8]};
+            op_q[1][HSL_CHN_OP_Q_START+:32] <= op_q[0][HSL_CHN_OP_Q_END+:32] - {24'b0, op_q[0][HSL_CHN_OP_SPAN+:8]};
+            op_q[1][HSL_CHN_OP_R_START+:16] <= op_q[0][HSL_CHN_OP_R_END+:16] - {8'b0, op_q[0][HSL_CHN_OP_SPAN+:8]};
           end
         end
       end else begin : g_carry
@@ -439,8 +320,10 @@ module hsl_pea_chain #(
   wire               lane_valid    [0:WINDOW-1];
   wire signed [25:0] lane_score    [0:WINDOW-1];
 
-  assign row_pred_valid[0] = op_valid_q[0] && !op_q[0][OP_GC];
-  assign row_pred[0] = {op_q[0][OP_Q_END+:32], op_q[0][OP_R_END+:16], op_q[0][OP_VERTEX+:16]};
+  assign row_pred_valid[0] = op_valid_q[0] && !op_q[0][HSL_CHN_OP_GC];
+  assign row_pred[0] = {
+    op_q[0][HSL_CHN_OP_Q_END+:32], op_q[0][HSL_CHN_OP_R_END+:16], op_q[0][HSL_CHN_OP_VERTEX+:16]
+  };
 
   genvar row;
 
@@ -484,12 +367,12 @@ module hsl_pea_chain #(
         row_gamma_q   <= gamma_q;
         row_max_gap_q <= max_gap_q;
         if (row_enter_q) begin
-          row_gc_q       <= slot_op_q[OP_GC];
-          row_vertex_q   <= slot_op_q[OP_VERTEX+:16];
-          row_r_end_q    <= slot_op_q[OP_R_END+:16];
-          row_q_end_q    <= slot_op_q[OP_Q_END+:32];
-          row_span_q[0]  <= slot_op_q[OP_SPAN+:8];
-          row_start_q[0] <= slot_op_q[OP_START+:24];
+          row_gc_q       <= slot_op_q[HSL_CHN_OP_GC];
+          row_vertex_q   <= slot_op_q[HSL_CHN_OP_VERTEX+:16];
+          row_r_end_q    <= slot_op_q[HSL_CHN_OP_R_END+:16];
+          row_q_end_q    <= slot_op_q[HSL_CHN_OP_Q_END+:32];
+          row_span_q[0]  <= slot_op_q[HSL_CHN_OP_SPAN+:8];
+          row_start_q[0] <= slot_op_q[HSL_CHN_OP_START+:24];
         end
         if (row_advance_q) begin
           row_span_q[1] <= row_span_q[0];
@@ -568,73 +451,14 @@ module hsl_pea_chain #(
     end
   endgenerate
 
-  // HISTORY
-  // hist_q[m] holds the score and chain state of the anchor that left stage
-  // FINAL m advances ago, and hist[0] is the final stage itself.
-  reg [WIN_W-1:0] final_q;
-  reg [HIST_W-1:0] hist_q[1:HIST-1];
-  wire [HIST_W-1:0] hist[0:HIST-1];
-
-  assign hist[0] = {final_q[WIN_STATE+:CST_W], final_q[WIN_SCORE+:24]};
-
-  generate
-    for (stage = 1; stage < HIST; stage = stage + 1) begin : g_hist
-      always @(posedge clk) begin
-        if (advance_hist_q) begin
-          hist_q[stage] <= hist[stage-1];
-        end
-      end
-      assign hist[stage] = hist_q[stage];
-    end
-  endgenerate
-
-  // FAR CANDIDATES
-  wire [      FAR-1:0] far_lane_valid;
-  wire [   FAR*26-1:0] far_lane_score;
-  wire [   FAR*24-1:0] far_hist_score;
-  wire [FAR*CST_W-1:0] far_pick_state;
-  wire                 window_valid;
-  wire [         23:0] window_score;
-  wire [         11:0] window_pred;
-  wire [    CST_W-1:0] window_state;
-
-  generate
-    for (lane = 0; lane < FAR; lane = lane + 1) begin : g_far_bus
-      assign far_lane_valid[lane] = lane_valid[NEAR+lane];
-      assign far_lane_score[lane*26+:26] = lane_score[NEAR+lane];
-      assign far_hist_score[lane*24+:24] = hist[lane][23:0];
-      assign far_pick_state[lane*CST_W+:CST_W] = hist[PICK_OFFSET+lane][HIST_W-1:24];
-    end
-  endgenerate
-
-  hsl_pea_chain_far #(
-      .FAR   (FAR),
-      .LEVELS(TREE_LEVELS),
-      .NEAR  (NEAR),
-      .DELAY (MERGE - PICK)
-  ) u_far (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .advance   (advance_far_q),
-      .lane_valid(far_lane_valid),
-      .lane_score(far_lane_score),
-      .hist_score(far_hist_score),
-      .pick_state(far_pick_state),
-      .pick_index(op_q[PICK-1][OP_INDEX+:12]),
-      .best_valid(window_valid),
-      .best_score(window_score),
-      .best_pred (window_pred),
-      .best_state(window_state)
-  );
-
   // RANGE CANDIDATE
-  wire             range_valid;
-  wire [     23:0] range_score;
-  wire [     11:0] range_pred;
-  wire [CST_W-1:0] range_state;
-  wire             res_take;
+  wire                     range_valid;
+  wire [             23:0] range_score;
+  wire [             11:0] range_pred;
+  wire [HSL_CHN_CST_W-1:0] range_state;
+  wire                     res_take;
 
-  assign res_take = advance_q && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][OP_GC];
+  assign res_take = advance_q && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][HSL_CHN_OP_GC];
 
   hsl_pea_chain_range u_range (
       .clk       (clk),
@@ -648,159 +472,60 @@ module hsl_pea_chain #(
       .res_score (rmq_pea_res_score),
       .res_state (rmq_pea_res_state),
       .take      (res_take),
-      .cur_vertex(op_q[RMQ_STAGE-1][OP_VERTEX+:16]),
-      .cur_r_end (op_q[RMQ_STAGE-1][OP_R_END+:16]),
-      .cur_q_end (op_q[RMQ_STAGE-1][OP_Q_END+:32]),
-      .cur_span  (op_q[RMQ_STAGE][OP_SPAN+:8]),
+      .cur_vertex(op_q[RMQ_STAGE-1][HSL_CHN_OP_VERTEX+:16]),
+      .cur_r_end (op_q[RMQ_STAGE-1][HSL_CHN_OP_R_END+:16]),
+      .cur_q_end (op_q[RMQ_STAGE-1][HSL_CHN_OP_Q_END+:32]),
+      .cur_span  (op_q[RMQ_STAGE][HSL_CHN_OP_SPAN+:8]),
       .cand_valid(range_valid),
       .cand_score(range_score),
       .cand_pred (range_pred),
       .cand_state(range_state)
   );
 
-  // FAR MERGE
-  // The window winner is nearer than the range candidate and wins a tie.
-  reg              far_best_valid_q;
-  reg  [WIN_W-1:0] far_best_q;
-  wire             take_window;
-
-  assign take_window = window_valid && (!range_valid || (window_score >= range_score));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      far_best_valid_q <= 1'b0;
-    end else if (advance_q) begin
-      far_best_valid_q <= window_valid || range_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance_q) begin
-      far_best_q <= take_window ? {extend(window_state), window_pred, 1'b1, window_score} :
-          {extend(range_state), range_pred, 1'b1, range_score};
-    end
-  end
-
-  // LATE FOLD
-  // Stage k adds the predecessor FINAL - k + 1 places ahead, which has just
-  // left stage FINAL, to its precomputed transition score. The first fold
-  // stage starts from the anchor's own start score.
-  wire [WIN_W-1:0] start_win;
-  wire [WIN_W-1:24] hist_win;
-  reg [WIN_W-1:0] fold_q[FOLD_FIRST:MERGE];
-
-  assign start_win[WIN_SCORE+:24] = op_q[FOLD_FIRST-1][OP_START+:24];
-  assign start_win[WIN_PRED_VALID] = 1'b0;
-  assign start_win[WIN_PRED+:12] = 12'd0;
-  assign start_win[WIN_STATE+:CST_W] = {
-    op_q[FOLD_FIRST-1][OP_R_START+:16],
-    op_q[FOLD_FIRST-1][OP_Q_START+:32],
-    13'd1,
-    op_q[FOLD_FIRST-1][OP_INDEX+:12]
-  };
-
-  assign hist_win[WIN_PRED_VALID] = 1'b1;
-  assign hist_win[WIN_PRED+:12] = op_q[FINAL][OP_INDEX+:12];
-  assign hist_win[WIN_STATE+:CST_W] = extend(final_q[WIN_STATE+:CST_W]);
+  // FOLD
+  wire [        WINDOW-1:0] fold_lane_valid;
+  wire [     WINDOW*26-1:0] fold_lane_score;
+  wire [FINAL-FOLD_FIRST:0] fold_start_max;
+  wire [ HSL_CHN_WIN_W-1:0] final_q;
 
   generate
-    for (stage = FOLD_FIRST; stage <= FINAL; stage = stage + 1) begin : g_fold
-      localparam integer LANE = FINAL - stage;  // distance LANE + 1
-      localparam integer DELAY = stage - 6;
-
-      // Transition score of the lane, delayed until its predecessor is final.
-      reg               near_valid_q[1:DELAY];
-      reg signed [25:0] near_score_q[1:DELAY];
-      genvar tap;
-
-      for (tap = 1; tap <= DELAY; tap = tap + 1) begin : g_tap
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            near_valid_q[tap] <= 1'b0;
-          end else if (advance_q) begin
-            if (tap == 1) near_valid_q[tap] <= lane_valid[LANE];
-            else near_valid_q[tap] <= near_valid_q[tap-1];
-          end
-        end
-
-        always @(posedge clk) begin
-          if (advance_q) begin
-            if (tap == 1) near_score_q[tap] <= lane_score[LANE];
-            else near_score_q[tap] <= near_score_q[tap-1];
-          end
-        end
-      end
-
-      wire [WIN_W-1:0] held;
-      wire             held_start_max;
-      wire             near_wins;
-      wire [     23:0] near_sum;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire             near_nonnegative;  // a winner is never below the start score
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire             near_take;
-      wire [WIN_W-1:0] near_win;
-
-      // A predecessor must beat the start score outright and wins a tie with
-      // any farther one. A graph chain's start score can sit at the
-      // saturation limit, where a saturated sum only ties it, so nothing may
-      // replace it there.
-      assign held = (stage == FOLD_FIRST) ? start_win : fold_q[stage-1];
-      assign held_start_max = op_q[stage-1][OP_START_MAX] && !held[WIN_PRED_VALID];
-
-      hsl_pea_chain_acs u_fold (
-          .held       (held[WIN_SCORE+:24]),
-          .strict     (!held[WIN_PRED_VALID]),
-          .pred_score (final_q[WIN_SCORE+:24]),
-          .link_score (near_score_q[DELAY]),
-          .wins       (near_wins),
-          .nonnegative(near_nonnegative),
-          .sum        (near_sum)
-      );
-
-      assign near_take = near_valid_q[DELAY] && near_wins && !held_start_max;
-      assign near_win  = {hist_win[WIN_W-1:24], near_sum};
-
-      if (stage < FINAL) begin : g_fold_stage
-        always @(posedge clk) begin
-          if (advance_q) begin
-            fold_q[stage] <= near_take ? near_win : held;
-          end
-        end
-      end else begin : g_final_stage
-        // The loop closes here: the nearest predecessor, the folded
-        // candidates and the far winner meet in one add-compare-select.
-        wire        near_beats_far;
-        wire        far_wins_held;
-        wire        take_near;
-        wire        take_far;
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire        unused_far_sign;  // only the compare is used
-        wire [23:0] unused_far_sum;
-        /* verilator lint_on UNUSEDSIGNAL */
-
-        hsl_pea_chain_acs u_near_far (
-            .held       (far_best_q[WIN_SCORE+:24]),
-            .strict     (1'b0),
-            .pred_score (final_q[WIN_SCORE+:24]),
-            .link_score (near_score_q[DELAY]),
-            .wins       (near_beats_far),
-            .nonnegative(unused_far_sign),
-            .sum        (unused_far_sum)
-        );
-
-        assign far_wins_held = far_best_valid_q && (far_best_q[WIN_SCORE+:24] > held[WIN_SCORE+:24]);
-        assign take_near = near_take && (!far_best_valid_q || near_beats_far);
-        assign take_far = !take_near && far_wins_held;
-
-        always @(posedge clk) begin
-          if (advance_q) begin
-            final_q <= take_near ? near_win : (take_far ? far_best_q : held);
-          end
-        end
-      end
+    for (lane = 0; lane < WINDOW; lane = lane + 1) begin : g_fold_bus
+      assign fold_lane_valid[lane] = lane_valid[lane];
+      assign fold_lane_score[lane*26+:26] = lane_score[lane];
+    end
+    for (stage = FOLD_FIRST; stage <= FINAL; stage = stage + 1) begin : g_start_max
+      assign fold_start_max[stage-FOLD_FIRST] = op_q[stage-1][HSL_CHN_OP_START_MAX];
     end
   endgenerate
+
+  hsl_pea_chain_fold #(
+      .WINDOW    (WINDOW),
+      .FINAL     (FINAL),
+      .FOLD_FIRST(FOLD_FIRST)
+  ) u_fold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .advance(advance_q),
+      .advance_hist(advance_hist_q),
+      .advance_far(advance_far_q),
+      .lane_valid(fold_lane_valid),
+      .lane_score(fold_lane_score),
+      .start_score(op_q[FOLD_FIRST-1][HSL_CHN_OP_START+:24]),
+      .start_state({
+        op_q[FOLD_FIRST-1][HSL_CHN_OP_R_START+:16],
+        op_q[FOLD_FIRST-1][HSL_CHN_OP_Q_START+:32],
+        13'd1,
+        op_q[FOLD_FIRST-1][HSL_CHN_OP_INDEX+:12]
+      }),
+      .start_max(fold_start_max),
+      .pick_index(op_q[PICK-1][HSL_CHN_OP_INDEX+:12]),
+      .final_index(op_q[FINAL][HSL_CHN_OP_INDEX+:12]),
+      .range_valid(range_valid),
+      .range_score(range_score),
+      .range_pred(range_pred),
+      .range_state(range_state),
+      .final_win(final_q)
+  );
 
   // RESULTS
   reg  final_fresh_q;
@@ -814,13 +539,15 @@ module hsl_pea_chain #(
     end
   end
 
-  assign final_lc = final_fresh_q && !op_q[FINAL][OP_GC];
+  assign final_lc = final_fresh_q && !op_q[FINAL][HSL_CHN_OP_GC];
 
   assign pea_rmq_upd_valid = final_lc;
-  assign pea_rmq_upd_index = op_q[FINAL][OP_INDEX+:12];
-  assign pea_rmq_upd_score = final_q[WIN_SCORE+:24];
+  assign pea_rmq_upd_index = op_q[FINAL][HSL_CHN_OP_INDEX+:12];
+  assign pea_rmq_upd_score = final_q[HSL_CHN_WIN_SCORE+:24];
   assign pea_rmq_upd_state = {
-    final_q[WIN_STATE+:CST_W], op_q[FINAL][OP_Q_END+:32], op_q[FINAL][OP_R_END+:16]
+    final_q[HSL_CHN_WIN_STATE+:HSL_CHN_CST_W],
+    op_q[FINAL][HSL_CHN_OP_Q_END+:32],
+    op_q[FINAL][HSL_CHN_OP_R_END+:16]
   };
 
   hsl_pea_chain_out u_out (
@@ -833,19 +560,19 @@ module hsl_pea_chain #(
       .room_gc        (room_gc),
       .drained        (drained),
       .done_valid     (final_fresh_q),
-      .done_gc        (op_q[FINAL][OP_GC]),
-      .done_last      (op_q[FINAL][OP_LAST]),
-      .done_index     (op_q[FINAL][OP_INDEX+:12]),
-      .done_vertex    (op_q[FINAL][OP_VERTEX+:16]),
-      .done_r_end     (op_q[FINAL][OP_R_END+:16]),
-      .done_q_end     (op_q[FINAL][OP_Q_END+:32]),
-      .done_score     (final_q[WIN_SCORE+:24]),
-      .done_pred_valid(final_q[WIN_PRED_VALID]),
-      .done_pred      (final_q[WIN_PRED+:12]),
-      .done_count     (final_q[WIN_STATE+CST_COUNT+:13]),
-      .done_q_start   (final_q[WIN_STATE+CST_COUNT+13+:32]),
-      .done_r_start   (final_q[WIN_STATE+CST_COUNT+45+:16]),
-      .flush          (state_q == ST_FLUSH && op_code_q == HSL_OP_LC),
+      .done_gc        (op_q[FINAL][HSL_CHN_OP_GC]),
+      .done_last      (op_q[FINAL][HSL_CHN_OP_LAST]),
+      .done_index     (op_q[FINAL][HSL_CHN_OP_INDEX+:12]),
+      .done_vertex    (op_q[FINAL][HSL_CHN_OP_VERTEX+:16]),
+      .done_r_end     (op_q[FINAL][HSL_CHN_OP_R_END+:16]),
+      .done_q_end     (op_q[FINAL][HSL_CHN_OP_Q_END+:32]),
+      .done_score     (final_q[HSL_CHN_WIN_SCORE+:24]),
+      .done_pred_valid(final_q[HSL_CHN_WIN_PRED_VALID]),
+      .done_pred      (final_q[HSL_CHN_WIN_PRED+:12]),
+      .done_count     (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_COUNT+:13]),
+      .done_q_start   (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_Q_START+:32]),
+      .done_r_start   (final_q[HSL_CHN_WIN_STATE+HSL_CHN_CST_R_START+:16]),
+      .flush          (state_q == HSL_CHN_ST_FLUSH && op_code_q == HSL_OP_LC),
       .anchor_valid   (pea_flt_anchor_valid),
       .anchor_ready   (flt_pea_anchor_ready),
       .anchor_result  (pea_flt_anchor),
