@@ -210,7 +210,24 @@ class hsl_tb_graph_gen;
       maybe_list(entry, exit_vertex, paths, knobs.listed_percent);
       entry = exit_vertex;
     end
+    sort_bubbles(graph);
     return graph;
+  endfunction
+
+  // The image lists bubbles by entry vertex, then exit vertex. A nested bubble is listed
+  // before the bubble around it, so the table is put in order here.
+  static function void sort_bubbles(hsl_bin_graph graph);
+    for (int n = 1; n < graph.bubbles.size(); n++) begin
+      hsl_bubble moving = graph.bubbles[n];
+      int m = n - 1;
+      while (m >= 0 && (graph.bubbles[m].entry_vertex > moving.entry_vertex
+                        || (graph.bubbles[m].entry_vertex == moving.entry_vertex
+                            && graph.bubbles[m].exit_vertex > moving.exit_vertex))) begin
+        graph.bubbles[m+1] = graph.bubbles[m];
+        m--;
+      end
+      graph.bubbles[m+1] = moving;
+    end
   endfunction
 endclass
 
@@ -232,6 +249,7 @@ class hsl_tb_read_gen;
   int insertion_per_mille = 3;
   int deletion_per_mille = 3;
   int kmer = 17;
+  int stride = 0;  // bases between anchors of a clean run, kmer when 0
   int spurious = 2;
 
   function new(hsl_tb_random random);
@@ -335,7 +353,7 @@ class hsl_tb_read_gen;
         q++;
         continue;
       end
-      for (int a = 0; a + kmer <= run; a += kmer) begin
+      for (int a = 0; a + kmer <= run; a += (stride > 0) ? stride : kmer) begin
         hsl_anchor anchor = new(query_vertex[q], query_offset[q] + a + kmer, q + a + kmer, kmer);
         anchors.push_back(anchor);
       end
