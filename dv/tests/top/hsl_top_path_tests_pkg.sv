@@ -423,4 +423,172 @@ package hsl_top_path_tests_pkg;
       run_jobs(env, jobs, name, 3_500_000);
     endtask
   endclass
+
+  // ==========================================================================
+  // RATES
+  // ==========================================================================
+
+  // Runs one job alone between a counter clear and the counter reads.
+  task automatic run_measured(hsl_tb_env env, hsl_tb_job job, string name, longint timeout);
+    env.regs.write_ok(12'h070, 32'h1);
+    env.submit('{job});
+    env.collect('{job}, name, timeout);
+    env.wait_cycles(20);
+  endtask
+
+  // Chaining rate on 2,000-anchor generator tiles with a 120-cycle memory, per tile from
+  // the anchors chained and the chaining cycles. The chaining cycles also hold the graph
+  // chaining pass, so the figure is a lower bound of the rate from first to last issue.
+  class perf_lc extends hsl_tb_test;
+    localparam int ANCHORS = 2000;
+    localparam real TARGET = 0.9;
+    int tiles_count = 3;
+
+    function new();
+      super.new("perf_lc");
+      watchdog_cycles = 8_000_000;
+    endfunction
+
+    // Keeps exactly ANCHORS anchors, the first ones in query order.
+    function void trim(hsl_tile tile);
+      hsl_anchor kept[$];
+      longint cut;
+      longint ends[$];
+      foreach (tile.anchors[n]) ends.push_back(tile.anchors[n].q_end);
+      ends.sort();
+      cut = ends[ANCHORS-1];
+      foreach (tile.anchors[n]) if (tile.anchors[n].q_end <= cut && kept.size() < ANCHORS) kept.push_back(tile.anchors[n]);
+      tile.anchors = kept;
+    endfunction
+
+    function hsl_tb_job lc_job(hsl_tb_env env, hsl_bin_graph graph, hsl_tile tile);
+      hsl_tb_job job = single_job(env, graph, tile, 1, 1);
+      job.params.rho_c = 0;
+      job.params.rho_p = 0;
+      if (env.rows == 4) begin
+        job.anchor_banks = 4;
+        job.ir_banks = 8;
+        job.seq_banks = 1;
+        job.topo_banks = 3;
+      end
+      return job;
+    endfunction
+
+    task measure(hsl_tb_env env, hsl_tb_job job, string label, output real rate);
+      longint anchors;
+      longint cycles;
+      run_measured(env, job, name, 7_000_000);
+      read_counter(env, 36, anchors);
+      read_counter(env, 37, cycles);
+      hsl_tb_log::equal(anchors, job.tiles[0].anchors.size(), {name, " ", label, ": anchors chained"});
+      rate = (cycles > 0) ? real'(anchors) / real'(cycles) : 0.0;
+      $display("%s: %s, %0d anchors in %0d chaining cycles, %0.3f anchors per cycle", name, label,
+               anchors, cycles, rate);
+    endtask
+
+    task body(hsl_tb_env env);
+      hsl_tb_read_gen read_gen = new(env.random);
+      hsl_tb_repeat_gen repeat_gen = new(env.random);
+      real worst = 1.0;
+      real rate;
+      env.slave.fixed_latency(120);
+      env.slave.ready_percent = 100;
+      env.slave.valid_percent = 100;
+      env.setup(2'b00);
+      read_gen.kmer = 12;
+      read_gen.stride = 2;
+      for (int t = 0; t < tiles_count; t++) begin
+        hsl_bin_graph graph = dense_bin(env, 130, 30);
+        hsl_tb_read read = read_gen.sample(graph, 7_000, 32'h4C43_0000 + t);
+        hsl_tb_job job;
+        if (read.tile.anchors.size() < ANCHORS) begin
+          hsl_tb_log::fail($sformatf("%s: tile %0d has only %0d anchors", name, t,
+                                     read.tile.anchors.size()));
+          continue;
+        end
+        trim(read.tile);
+        job = lc_job(env, graph, read.tile);
+        void'(model_record(job, 0));
+        measure(env, job, $sformatf("generator tile %0d", t), rate);
+        if (rate < worst) worst = rate;
+      end
+      hsl_tb_log::check(worst >= TARGET, $sformatf(
+                        "%s: %0.3f anchors per cycle on the slowest generator tile, target %0.1f",
+                        name, worst, TARGET));
+
+      // tandem repeat on one long vertex, reported beside the target
+      begin
+        hsl_bin_graph graph = new();
+        hsl_tile tile = new();
+        byte unsigned unit[$];
+        hsl_tb_job job;
+        repeat_gen.unit_bases(30, unit);
+        void'(repeat_gen.repeat_vertex(graph, unit, 33));
+        repeat (61) foreach (unit[n]) tile.query.push_back(unit[n]);
+        for (int a = 0; a < 33; a++)
+          for (int b = 0; b < 61; b++)
+            if (tile.anchors.size() < ANCHORS) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
+        job = lc_job(env, graph, tile);
+        void'(model_record(job, 0));
+        measure(env, job, "tandem repeat tile", rate);
+      end
+      $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
+    endtask
+  endclass
+
+  // PE-row utilization on bubble-dense tiles, with the path-finder wait and the
+  // scratchpad wait reported beside it.
+  class perf_rows extends hsl_tb_test;
+    localparam real TARGET = 0.75;
+    int tiles_count = 3;
+
+    function new();
+      super.new("perf_rows");
+      watchdog_cycles = 8_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_read_gen read_gen = new(env.random);
+      longint busy = 0;
+      longint align_cycles;
+      longint edit_cycles;
+      longint gpf_wait;
+      longint spad_wait;
+      real utilization;
+      hsl_tb_job job;
+      hsl_bin_graph graph = dense_bin(env, 40, 100);
+      job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5257_0000).tile, 4, 4);
+
+      // The small build's IR half holds the path records of fewer pairs.
+      if (env.rows == 4) begin
+        job.params.k = 2;
+        job.params.kgc = 2;
+        job.anchor_banks = 2;
+        job.ir_banks = 10;
+        job.seq_banks = 1;
+        job.topo_banks = 3;
+      end
+      for (int t = 1; t < tiles_count; t++) job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
+      foreach (job.tiles[t]) void'(model_record(job, t));
+      env.setup(2'b00);
+      run_measured(env, job, name, 7_000_000);
+      for (int r = 0; r < env.rows; r++) begin
+        longint value;
+        read_counter(env, 16 + r, value);
+        busy += value;
+      end
+      read_counter(env, 38, align_cycles);
+      read_counter(env, 39, edit_cycles);
+      read_counter(env, 40, gpf_wait);
+      read_counter(env, 41, spad_wait);
+      utilization = (align_cycles + edit_cycles > 0) ?
+          real'(busy) / real'(env.rows * (align_cycles + edit_cycles)) : 0.0;
+      $display("%s: %0d busy row-cycles, %0d alignment and %0d edit-distance cycles, utilization %0.3f",
+               name, busy, align_cycles, edit_cycles, utilization);
+      $display("%s: %0d cycles waiting for the path finder, %0d cycles waiting for scratchpad words",
+               name, gpf_wait, spad_wait);
+      hsl_tb_log::check(utilization >= TARGET, $sformatf("%s: utilization %0.3f, target %0.2f", name,
+                                                         utilization, TARGET));
+    endtask
+  endclass
 endpackage

@@ -79,3 +79,23 @@ module top_rmq_hidden #(
     tb.run_test(test);
   end
 endmodule
+
+module perf_lc #(
+    parameter int LARGE = 1
+);
+  tb_top #(.LARGE(LARGE)) tb ();
+  initial begin
+    automatic hsl_top_path_tests_pkg::perf_lc test = new();
+    tb.run_test(test);
+  end
+endmodule
+
+module perf_rows #(
+    parameter int LARGE = 1
+);
+  tb_top #(.LARGE(LARGE)) tb ();
+  initial begin
+    automatic hsl_top_path_tests_pkg::perf_rows test = new();
+    tb.run_test(test);
+  end
+endmodule
