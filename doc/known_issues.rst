@@ -14,6 +14,12 @@ Failing tests
      - reason
    * - ``top_tiles_small``
      - tile 0 fills the path record region of the small build's IR half, and the path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW. The model follows the specification, so 12 of 429 checks fail.
+   * - ``top_rmq_hidden_large``, ``top_rmq_hidden_small``
+     - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
+   * - ``perf_lc_large``, ``perf_lc_small``
+     - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
+   * - ``perf_rows_large``, ``perf_rows_small``
+     - missed PE-row utilization (below).
 
 Missed targets
 --------------
@@ -42,10 +48,18 @@ Missed targets
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
      - only one walker is built, so the large build cannot keep 16 rows busy
-   * - chaining rate with memory latency, AXI traffic against equation 5, PE-row utilization
-     - 0.9 anchors per cycle, 5%, 75%
+   * - chaining rate with a 120-cycle memory
+     - 0.9 anchors per cycle
+     - 0.192 (large), 0.193 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+   * - PE-row utilization on bubble-dense tiles
+     - 75%
+     - 36.8% (large), 51.4% (small)
+     - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
+   * - AXI traffic against equation 5
+     - 5%
      - not measured
-     - the top-level measurement tests ``perf_lc``, ``perf_traffic`` and ``perf_rows`` of the test plan are not written yet
+     - the measurement test ``perf_traffic`` of the test plan is not written yet
 
 Features not yet built
 ----------------------
@@ -56,12 +70,14 @@ Features not yet built
 - A path record that does not fit the IR half drops the path and sets PATH_TRUNCATED instead of ending the tile with IR_OVERFLOW, and an IR overflow is reported only at writeback instead of ending the tile at once.
 - A result capacity of 0 or 1 still writes the 64 B header past the host's buffer.
 - The coverage, formal, pnr and model make targets are not built.
-- Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error, fatal and many-items cases, and the measurements.
+- Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error and fatal cases, and the ``perf_traffic`` and ``perf_mode`` measurements.
 
 Known weaknesses
 ----------------
 
-- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The chain scores stay bit-exact with the model, which follows the same rule, but the chain can be shorter than equation 1 alone would give (second review case, ``model_lc``).
+- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
+- The model does not predict a run-time IR_OVERFLOW from the chain table, the pair list or the path records, so a tile whose tables do not fit its IR half is expected to map normally. The path tests pick splits, k and K_gc under which the tables fit.
+- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_gpf finds a pair's bubble with a binary search of the bubble table (up to 17 reads), and hsl_flt finds the second-best score by reading the whole chain table. Both are loops over a RAM.
 - The path finder's search issues one cache access at a time, so the pipelined heap is far from its 2- and 3-cycle rates during a real search.

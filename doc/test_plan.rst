@@ -26,7 +26,7 @@ The model is tested on its own before it checks the design. These tests use hand
    * - test
      - what it checks
    * - ``model_lc``
-     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, the range candidate and a valid predecessor hidden by the range maximum, and 20,000 random transitions within the 0.0525 bound of double precision
+     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, predecessors beyond the window scored like near ones, a valid predecessor behind a stronger invalid one, a tie between two far predecessors, the end of the 1,024-anchor lookback, and 20,000 random transitions within the 0.0525 bound of double precision
    * - ``model_gpf``
      - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, and 400 random small DAGs against the exhaustive enumerator
    * - ``model_align``
@@ -48,21 +48,21 @@ Directed tests
    * - ``top_partition``
      - the two 35 bp bins of the eight-unit partition as two jobs, one read each, records against the model
    * - ``top_three_path``
-     - the three-path bubble with its sequential region on the large build. A monitor on the row item handshake checks that S1, S2 and S3 run on rows 0 to 2 and that the diamond items are placed on rows 0 and 1 while row 2 is busy.
+     - the three-path bubble with its sequential region. The record and its path are checked against the model and the haplotype. Row placement is not visible at the ports and is not checked here.
    * - ``top_bubble_wide``
-     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), paths verified in waves, bridge and record against the model
+     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), read along allele 20, which lies in the second wave of either build. Two jobs put the bubble's first row at 0 and at R/2. The record is checked, and the waves are not visible at the ports.
    * - ``top_bubble_k``
-     - a listed bubble with 7 alleles and k = 4, so the bubble table supplies more paths than the search would
-   * - ``top_empty_allele``
-     - SNP, indel and zero-length-allele bubbles, reads along each allele
+     - 17 listed alleles of 4 to 36 bases in shuffled order with k = 4, read along the tenth shortest (review case SR-3)
+   * - ``top_zero_allele``
+     - a listed bubble of a 12-base allele and a zero-length allele. The read takes the zero-length allele with an empty bridge item, then with one substituted base on each side of it, then the 12-base allele, and last the zero-length allele of the same bubble left out of the table, so that the search finds it.
    * - ``top_heap_overflow``
-     - a vertex with 300 out-edges in the middle of a search, truncation flag in the pair and PATH_TRUNCATED in the record, the search still finishing
+     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops 145 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_spad_overflow``
      - a bridge whose wavefront needs more than 128 words in the M region, and one longer than 2,048 bases. The record has the I and D runs and the OVERFLOW flag.
    * - ``top_rmq_hidden``
-     - a repeat in which an invalid anchor with a higher score hides a valid older predecessor, chain scores against the model
+     - a read of 60 copies (small build) or 210 copies (large build) of a 30-base unit against a vertex of 30 or 19 copies, with an anchor for every pair of copies, so that each anchor's best predecessor lies beyond the window and the range maximum is an invalid anchor (review case SR-4). Three random tiles follow on bins of tandem repeats, seeded with every exact hit of each k-mer on its vertex. Records against the model's exhaustive lookback. The test reports how many predecessors a range maximum would hide.
    * - ``top_item_stretches``
-     - chains of many anchors with mismatches and indels between anchors, so that items are anchor-to-anchor stretches. The item count and the per-item penalties are checked.
+     - a 1,000-base read on one vertex with 30 substitutions, one anchor per exact stretch, so that the chain is aligned as 31 anchor-to-anchor items (review case SR-1). The model must give no overflow and a penalty of 30x, and the record must equal it.
    * - ``top_truncated``
      - a result capacity smaller than the record, status TRUNCATED and full counts in the header
    * - ``top_capacity``
@@ -88,7 +88,7 @@ Directed tests
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
    * - ``top_many_items``
-     - a 10 kb read on the small build with many items per row and a small ring margin, with a forward-progress assertion
+     - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
 
 Random tests
 ------------
@@ -105,8 +105,8 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - mixed jobs, backpressure and random latency, every record against the model
    * - ``top_random_errors``
      - as ``top_random`` with error responses on every request class
-   * - ``top_random_small_graphs``
-     - bins of at most 12 vertices, every pair result checked against the exhaustive enumerator
+   * - ``top_kpaths``
+     - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``unit_gpf_random``
      - the path finder alone on random bins, heap and pair results against the model
 
@@ -120,11 +120,11 @@ Measurements
    * - test
      - target and rule (algorithm specification, traffic and measurement rules)
    * - ``perf_lc``
-     - at least 0.9 anchors per cycle on 2,000-anchor tiles with a 120-cycle memory latency
+     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is reported beside it.
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50, with the query term and both excess figures reported
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on bubble-dense tiles, with the path-finder wait and the traceback wait reported beside it
+     - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the scratchpad wait (counter 41) reported beside it. The counters do not split busy cycles by mode, so one figure covers both modes.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``perf_mode``
