@@ -13,7 +13,7 @@ Failing tests
    * - test
      - reason
    * - ``top_tiles_small``
-     - tile 0 fills the path record region of the small build's IR half, and the path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW. The model follows the specification, so 12 of 429 checks fail.
+     - tiles 0 and 4 need 650 and 558 words of path records, more than the 512 of the upper half of the small build's IR half. The path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW, and the model follows the specification, so 14 of 276 checks fail.
    * - ``top_rmq_hidden_large``, ``top_rmq_hidden_small``
      - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
@@ -76,7 +76,7 @@ Known weaknesses
 ----------------
 
 - The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
-- The model does not predict a run-time IR_OVERFLOW from the chain table, the pair list or the path records, so a tile whose tables do not fit its IR half is expected to map normally. The path tests pick splits, k and K_gc under which the tables fit.
+- The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_gpf finds a pair's bubble with a binary search of the bubble table (up to 17 reads), and hsl_flt finds the second-best score by reading the whole chain table. Both are loops over a RAM.

@@ -14,6 +14,8 @@ package hsl_model_pkg;
   localparam int DIST_MAX = (1 << 20) - 1;
   localparam int D_MAX = 65535;
   localparam int ROW_SPAD_BYTES = 20480;
+  localparam int LINKS_PER_WORD = 4;
+  localparam int ENTRIES_PER_PATH_WORD = 4;
   localparam longint INF = 64'sh0FFF_FFFF_FFFF;
 
   // CIGAR OPERATIONS
@@ -175,6 +177,7 @@ package hsl_model_pkg;
     int rho_p = 64;
     int rows = 16;
     int job_tag = 0;
+    int ir_banks = 0;  // banks per IR half, 0 leaves the IR half unchecked
 
     function int window();
       return 12 * rows;
@@ -262,6 +265,7 @@ package hsl_model_pkg;
     int tile_index;
     int job_tag;
     bit [7:0] flags;
+    bit ir_overflow;  // the tile ends with a header-only IR_OVERFLOW record
     int mapq;
     int score;
     int second;
@@ -1010,6 +1014,10 @@ package hsl_model_pkg;
         return rec;
       end
       graph_pairs(tile, rec.chains, rec.pairs);
+      if (ir_overflows(tile, rec)) begin
+        rec.ir_overflow = 1;
+        return rec;
+      end
       foreach (rec.pairs[n]) if (rec.pairs[n].truncated) rec.flags[FLAG_PATH_TRUNCATED] = 1;
       graph_chain(rec.chains, rec.pairs, rec.g, rec.gpred);
 
@@ -1032,6 +1040,31 @@ package hsl_model_pkg;
 
       build_items(tile, rec);
       return rec;
+    endfunction
+
+    // The lower half of the IR half holds the anchor links, then the chain table upward and
+    // the pair list downward from its top, one word per kept chain and per pair result
+    // (pairs that fail the gap rule included). The upper half holds the path records, a
+    // header word and four entries per word, one entry per path vertex.
+    function bit ir_overflows(hsl_tile tile, hsl_record rec);
+      longint ir_words;
+      longint lower;
+      longint upper;
+      longint pair_results = 0;
+      longint record_words = 0;
+      if (params.ir_banks == 0) return 0;
+      ir_words = longint'(params.ir_banks) * ((params.rows == 16) ? 1024 : 256);
+      lower = ir_words / 2;
+      upper = ir_words - lower;
+      foreach (rec.chains[b]) pair_results += (b < params.kgc) ? b : params.kgc;
+      if ((tile.anchors.size() + LINKS_PER_WORD - 1) / LINKS_PER_WORD + rec.chains.size()
+          + pair_results > lower)
+        return 1;
+      foreach (rec.pairs[n])
+        foreach (rec.pairs[n].paths[p])
+          record_words += 1 + (rec.pairs[n].paths[p].vertices.size() + ENTRIES_PER_PATH_WORD - 1)
+              / ENTRIES_PER_PATH_WORD;
+      return record_words > upper;
     endfunction
 
     // Alignment items, record path, path sequence and the model's CIGAR.

@@ -57,6 +57,7 @@ class hsl_tb_job;
     placed = 1;
     params.max_gap = max_gap;
     params.job_tag = tag;
+    params.ir_banks = ir_banks;
 
     if (!reuse_image) begin
       hsl_tb_image::encode_bin(graph, bytes);

@@ -139,6 +139,12 @@ class hsl_tb_scoreboard;
       result.error_class = 9;
     end else begin
       result.rec = model.map_tile(tile);
+      if (result.rec.ir_overflow) begin
+        result.status = 2;
+        result.error_code = 8'h21;
+        result.error_class = 9;
+        result.rec = null;
+      end
     end
     return result;
   endfunction

@@ -20,6 +20,7 @@ package hsl_top_path_tests_pkg;
     hsl_model model;
     hsl_record rec;
     job.params.max_gap = job.max_gap;
+    job.params.ir_banks = job.ir_banks;
     model = new(job.params, job.graph);
     rec = model.map_tile(job.tiles[t]);
     if (job.record_capacity.size() == t) job.record_capacity.push_back(int'(rec.bytes() / 32) + 8);

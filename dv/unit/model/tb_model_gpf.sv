@@ -196,6 +196,72 @@ module tb_model_gpf;
     #1;
   endtask
 
+  // IR half of one small-build bank: 128 words below the middle and 128 above.
+  task automatic test_ir_overflow();
+    hsl_random random = new(seed);
+    for (int alleles = 25; alleles <= 26; alleles++) begin
+      hsl_bin_graph graph = new();
+      hsl_model model;
+      hsl_tile tile = new();
+      hsl_record rec;
+      hsl_bubble bubble;
+      byte unsigned bases[$];
+      int exit_vertex = 1 + 14 * alleles;
+
+      // each allele has 14 interior vertices, so its record is 1 + 16/4 = 5 words
+      random.bases(60, bases);
+      void'(graph.add_vertex(bases));
+      add_plain(graph, 14 * alleles, 1);
+      random.bases(60, bases);
+      void'(graph.add_vertex(bases));
+      bubble = graph.add_bubble(0, exit_vertex, 0);
+      for (int a = 0; a < alleles; a++) begin
+        int interior[$];
+        for (int n = 0; n < 14; n++) interior.push_back(1 + 14 * a + n);
+        graph.add_edge(0, interior[0]);
+        for (int n = 0; n + 1 < 14; n++) graph.add_edge(interior[n], interior[n+1]);
+        graph.add_edge(interior[13], exit_vertex);
+        bubble.add_path(interior);
+      end
+      tile.query = graph.vertices[0].bases;
+      repeat (14) tile.query.push_back(0);
+      foreach (graph.vertices[exit_vertex].bases[n]) tile.query.push_back(graph.vertices[exit_vertex].bases[n]);
+      tile.add_anchor(0, 60, 60, 60);
+      tile.add_anchor(exit_vertex, 60, 134, 60);
+      model = new_model(graph, 4);
+      model.params.rows = 4;
+      model.params.ir_banks = 1;
+      rec = model.map_tile(tile);
+      tally.equal(rec.ir_overflow, alleles > 25, $sformatf("path records of %0d alleles", alleles));
+    end
+
+    // 20 chains on a line, gap G = 0 so that only neighbours pass the gap rule:
+    // 5 link words, 20 chain words and 99 (K_gc 6) or 112 (K_gc 7) pair results
+    for (int kgc = 6; kgc <= 7; kgc++) begin
+      hsl_bin_graph graph = new();
+      hsl_model model;
+      hsl_tile tile = new();
+      hsl_record rec;
+      for (int v = 0; v < 20; v++) begin
+        byte unsigned bases[$];
+        random.bases(30, bases);
+        void'(graph.add_vertex(bases));
+        if (v > 0) graph.add_edge(v - 1, v);
+        foreach (bases[n]) tile.query.push_back(bases[n]);
+        tile.add_anchor(v, 30, 30 * v + 30, 30);
+      end
+      model = new_model(graph, 4);
+      model.params.rows = 4;
+      model.params.ir_banks = 1;
+      model.params.kgc = kgc;
+      model.params.max_gap = 0;
+      rec = model.map_tile(tile);
+      tally.equal(rec.chains.size(), 20, "chains on the line");
+      tally.equal(rec.ir_overflow, kgc > 6, $sformatf("chain table and pair list at K_gc %0d", kgc));
+    end
+    #1;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     test_diamond();
@@ -203,6 +269,7 @@ module tb_model_gpf;
     test_heap_overflow();
     test_node_store();
     test_random();
+    test_ir_overflow();
     tally.finish();
   end
 endmodule
