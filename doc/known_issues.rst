@@ -20,6 +20,10 @@ Failing tests
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
+   * - ``pea_mode_small``, ``pea_mode_large``
+     - every chaining, alignment and edit-distance result matches its reference, but the array takes row items while the chaining control holds it and accepts a chaining command while rows are busy. The chaining and wavefront datapaths are still separate, so the array does not yet follow the mode switch of the microarchitecture specification (PE array, Mode switch).
+   * - ``gpf_rates``
+     - the search issues one heap request at a time and presents each insert only after its edge and vertex reads, so no insert is waiting when the issue rule allows it and fewer than 64 insert intervals are measured.
 
 Missed targets
 --------------
@@ -67,7 +71,6 @@ Features not yet built
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5).
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The bin image magic is not checked, so error code BIN_FORMAT is never reported.
-- A path record that does not fit the IR half drops the path and sets PATH_TRUNCATED instead of ending the tile with IR_OVERFLOW, and an IR overflow is reported only at writeback instead of ending the tile at once.
 - A result capacity of 0 or 1 still writes the 64 B header past the host's buffer.
 - The coverage, formal, pnr and model make targets are not built.
 - Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error and fatal cases, and the ``perf_traffic`` and ``perf_mode`` measurements.
@@ -79,7 +82,7 @@ Known weaknesses
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
-- hsl_gpf finds a pair's bubble with a binary search of the bubble table (up to 17 reads), and hsl_flt finds the second-best score by reading the whole chain table. Both are loops over a RAM.
+- hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
 - The path finder's search issues one cache access at a time, so the pipelined heap is far from its 2- and 3-cycle rates during a real search.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.

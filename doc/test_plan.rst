@@ -55,6 +55,8 @@ Directed tests
      - 17 listed alleles of 4 to 36 bases in shuffled order with k = 4, read along the tenth shortest (review case SR-3)
    * - ``top_zero_allele``
      - a listed bubble of a 12-base allele and a zero-length allele. The read takes the zero-length allele with an empty bridge item, then with one substituted base on each side of it, then the 12-base allele, and last the zero-length allele of the same bubble left out of the table, so that the search finds it.
+   * - ``pea_row_path_end``
+     - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``top_heap_overflow``
      - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops 145 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_spad_overflow``
@@ -127,17 +129,21 @@ Measurements
      - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the scratchpad wait (counter 41) reported beside it. The counters do not split busy cycles by mode, so one figure covers both modes.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
+   * - ``gpf_rates``
+     - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification
    * - ``perf_mode``
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
    * - ``unit_pea_row``
      - cycles per pass of a row (one pass per 4 cycles)
+   * - ``pea_mode``
+     - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``unit_rmq``
-     - one update and one query per cycle, results against a brute-force range maximum, and the window margin assertion
+     - one update and one query per cycle, range maxima and empty ranges against a brute-force maximum, and the window margin assertion
 
 Cover points
 ------------
 
-* anchor candidates: start wins, window predecessor wins, range candidate wins, range candidate invalid, tie between start and predecessor, tie between two predecessors, saturated sum
+* anchor candidates: start wins, window predecessor wins, far predecessor wins after a rescan, rescan with no passing row, far predecessor invalid, tie between start and predecessor, tie between two predecessors, tie between the window and a far predecessor, saturated sum
 * log2 table: every ``e`` from 0 to 16 and both table halves
 * pairs: 0, 1, 2 to 4 paths, listed bubble, bubble of more than R paths, zero-length allele as bridge, truncation by heap, by node store and by path length, threshold reached before k paths
 * bridges: chosen by edit distance, by distance, by rank, every path overflowed
@@ -194,7 +200,7 @@ Review cases
    * - bubble alleles beyond k
      - ``top_bubble_k``, ``top_bubble_wide`` and ``model_record`` (listed paths)
    * - RMQ hiding a valid predecessor
-     - ``top_rmq_hidden`` and ``model_lc``
+     - ``top_rmq_hidden``, ``model_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles)
    * - abort hanging the next same-image job
      - ``top_abort`` (abort during the last tile, then a job naming the same image)
    * - traceback rate
