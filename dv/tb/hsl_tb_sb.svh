@@ -155,7 +155,12 @@ class hsl_tb_scoreboard;
       result.error_class = 9;
     end else begin
       result.rec = model.map_tile(tile);
-      if (job.record_error.exists(t)) begin
+      if (result.rec.ir_overflow) begin
+        result.status = 2;
+        result.error_code = 8'h21;
+        result.error_class = 9;
+        result.rec = null;
+      end else if (job.record_error.exists(t)) begin
         result.status = 3;
         result.error_code = job.record_error[t];
         result.error_class = 6;
