@@ -14,8 +14,6 @@ Failing tests
      - reason
    * - ``top_tiles_small``
      - tile 0 fills the path record region of the small build's IR half, and the path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW. The model follows the specification, so 12 of 429 checks fail.
-   * - ``pea_mode_small``, ``pea_mode_large``
-     - every chaining, alignment and edit-distance result matches its reference, but the array takes row items while the chaining control holds it and accepts a chaining command while rows are busy. The chaining and wavefront datapaths are still separate, so the array does not yet follow the mode switch of the microarchitecture specification (PE array, Mode switch).
 
 Missed targets
 --------------

@@ -249,6 +249,10 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
      - R
      - all
      - advances every stage of the row
+   * - ``chain_row_valid``
+     - R
+     - 1
+     - an operation is presented to the row, so its stage 1 valid may be set
    * - ``chain_row_shift``
      - R
      - 0

@@ -25,12 +25,12 @@ rtl/seq/hsl_seq_sched.v
 rtl/seq/hsl_seq_topo.v
 rtl/rmq/hsl_rmq.v
 rtl/pea/hsl_pea.v
+rtl/pea/hsl_pea_array.v
 rtl/pea/hsl_pea_chain.v
 rtl/pea/hsl_pea_chain_acs.v
 rtl/pea/hsl_pea_chain_far.v
 rtl/pea/hsl_pea_chain_feed.v
 rtl/pea/hsl_pea_chain_out.v
-rtl/pea/hsl_pea_chain_pe.v
 rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_tree.v
 rtl/pea/hsl_pea_merge.v

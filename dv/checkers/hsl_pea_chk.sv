@@ -4,6 +4,7 @@ module hsl_pea_row_chk (
     input logic         rst_n,
     input logic         item_valid,
     input logic         item_ready,
+    input logic         allow_item,
     input logic         busy,
     input logic         spad_req,
     input logic         spad_we,
@@ -73,7 +74,7 @@ module hsl_pea_row_chk (
 
   // ITEM
   a_ready_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) item_ready == !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) item_ready == (!busy && allow_item));
 
   a_results_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (ed_valid || end_valid) |-> busy);
@@ -109,6 +110,7 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
     .rst_n       (rst_n),
     .item_valid  (item_valid),
     .item_ready  (item_ready),
+    .allow_item  (allow_item),
     .busy        (busy),
     .spad_req    (spad_req),
     .spad_we     (spad_we),

@@ -1,4 +1,4 @@
-// PE array: the chaining datapath and the alignment rows.
+// PE array unit: the chaining control, the row controllers and the shared PE array.
 module hsl_pea #(
     parameter integer ROWS = 16
 ) (
@@ -82,6 +82,7 @@ module hsl_pea #(
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_pea_bank.vh"
 
   input wire clk;
   input wire rst_n;
@@ -181,8 +182,69 @@ module hsl_pea #(
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer DW = HSL_SPAD_WORD_W;
   localparam integer RG = HSL_SPAD_REGIONS;
+  localparam integer PES = HSL_PE_PER_ROW;
+  localparam integer SLOTS = PES * ROWS;
+  localparam integer OFF_W = HSL_OFFSET_W;
+  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer POS_W = HSL_PE_POS_W;
+  localparam integer SRC_W = HSL_PE_SRC_W;
+  localparam integer WBUF_W = HSL_PE_WBUF_W;
+  localparam integer SCORE_W = HSL_PE_SCORE_W;
+  localparam integer ANCHOR_W = HSL_PE_ANCHOR_W;
 
-  // CHAINING DATAPATH
+  // ARRAY OWNER
+  // The chaining control holds the array from its command until two cycles
+  // after its last operation has entered the PEs. It takes the array only
+  // when every row is idle, and rows take no item while it holds it.
+  wire [ROWS-1:0] row_busy;
+  wire [ROWS-1:0] row_item_ready;
+  wire            chain_cmd_ready;
+  wire            chain_done_valid;
+  wire            chain_pe_last;
+  wire            cmd_gate;
+  wire            cmd_fire;
+  reg             owner_chain_q;
+  reg  [     1:0] release_q;
+
+  assign cmd_gate = (row_busy == {ROWS{1'b0}}) && ((seq_pea_item_valid & row_item_ready) == {ROWS{1'b0}});
+  assign cmd_fire = seq_pea_cmd_valid && pea_seq_cmd_ready;
+  assign pea_seq_cmd_ready = chain_cmd_ready && cmd_gate;
+  assign pea_seq_done_valid = chain_done_valid;
+  assign pea_seq_item_ready = row_item_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_chain_q <= 1'b0;
+      release_q     <= 2'b00;
+    end else begin
+      release_q <= {release_q[0], chain_pe_last};
+      if (cmd_fire) begin
+        owner_chain_q <= 1'b1;
+      end else if (release_q[1] || (chain_done_valid && seq_pea_done_ready)) begin
+        owner_chain_q <= 1'b0;
+      end
+    end
+  end
+
+  // CHAINING CONTROL
+  wire [                   ROWS-1:0] chain_row_advance;
+  wire [                   ROWS-1:0] chain_row_valid;
+  wire [                   ROWS-1:0] chain_row_shift;
+  wire [                   ROWS-1:0] chain_row_clear;
+  wire [                   ROWS-1:0] chain_row_group;
+  wire [       HSL_GAMMA_W*ROWS-1:0] chain_row_gamma;
+  wire [         HSL_GAP_W*ROWS-1:0] chain_row_max_gap;
+  wire [          ANCHOR_W*ROWS-1:0] chain_row_anchor;
+  wire [        HSL_SPAN_W*ROWS-1:0] chain_row_span;
+  wire [       HSL_SCORE_W*ROWS-1:0] chain_row_base;
+  wire [               ANCHOR_W-1:0] chain_entry_pred;
+  wire [HSL_GCAND_W*HSL_KGC_MAX-1:0] chain_gc_cand;
+  wire [                   ROWS-1:0] chain_load;
+  wire [           ANCHOR_W*PES-1:0] chain_load_pred;
+  wire [                  SLOTS-1:0] array_chain_valid;
+  wire [          SCORE_W*SLOTS-1:0] array_chain_score;
+  wire [                   ROWS-1:0] array_chain_busy;
+
   hsl_pea_chain #(
       .ROWS(ROWS)
   ) u_chain (
@@ -190,9 +252,9 @@ module hsl_pea #(
       .rst_n               (rst_n),
       .cmd_job_ctx         (cmd_job_ctx),
       .seq_xcmd            (seq_xcmd),
-      .seq_pea_cmd_valid   (seq_pea_cmd_valid),
-      .pea_seq_cmd_ready   (pea_seq_cmd_ready),
-      .pea_seq_done_valid  (pea_seq_done_valid),
+      .seq_pea_cmd_valid   (seq_pea_cmd_valid && cmd_gate),
+      .pea_seq_cmd_ready   (chain_cmd_ready),
+      .pea_seq_done_valid  (chain_done_valid),
       .seq_pea_done_ready  (seq_pea_done_ready),
       .pea_seq_done_op     (pea_seq_done_op),
       .seq_pea_mode        (seq_pea_mode),
@@ -229,7 +291,76 @@ module hsl_pea #(
       .pea_flt_gcr_valid   (pea_flt_gcr_valid),
       .flt_pea_gcr_ready   (flt_pea_gcr_ready),
       .pea_flt_gcr         (pea_flt_gcr),
-      .pea_prf_lc_anchor   (pea_prf_lc_anchor)
+      .pea_prf_lc_anchor   (pea_prf_lc_anchor),
+      .chain_row_advance   (chain_row_advance),
+      .chain_row_valid     (chain_row_valid),
+      .chain_row_shift     (chain_row_shift),
+      .chain_row_clear     (chain_row_clear),
+      .chain_row_group     (chain_row_group),
+      .chain_row_gamma     (chain_row_gamma),
+      .chain_row_max_gap   (chain_row_max_gap),
+      .chain_row_anchor    (chain_row_anchor),
+      .chain_row_span      (chain_row_span),
+      .chain_row_base      (chain_row_base),
+      .chain_entry_pred    (chain_entry_pred),
+      .chain_gc_cand       (chain_gc_cand),
+      .chain_load          (chain_load),
+      .chain_load_pred     (chain_load_pred),
+      .chain_pe_last       (chain_pe_last),
+      .array_chain_valid   (array_chain_valid),
+      .array_chain_score   (array_chain_score)
+  );
+
+  // PE ARRAY
+  wire [        ROWS-1:0] row_own;
+  wire [        ROWS-1:0] row_src_load;
+  wire [ SRC_W*SLOTS-1:0] row_src;
+  wire [  LEN_W*ROWS-1:0] row_q_len;
+  wire [  LEN_W*ROWS-1:0] row_p_len;
+  wire [        ROWS-1:0] row_compute;
+  wire [        ROWS-1:0] row_extend;
+  wire [       SLOTS-1:0] row_fix;
+  wire [ OFF_W*SLOTS-1:0] row_fix_offset;
+  wire [        ROWS-1:0] row_finish;
+  wire [ OFF_W*SLOTS-1:0] array_lane_m;
+  wire [ POS_W*SLOTS-1:0] array_lane_query;
+  wire [WBUF_W*SLOTS-1:0] array_wbuf;
+
+  hsl_pea_array #(
+      .ROWS(ROWS)
+  ) u_array (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chain_row_advance(chain_row_advance),
+      .chain_row_valid  (chain_row_valid),
+      .chain_row_shift  (chain_row_shift),
+      .chain_row_clear  (chain_row_clear),
+      .chain_row_group  (chain_row_group),
+      .chain_row_gamma  (chain_row_gamma),
+      .chain_row_max_gap(chain_row_max_gap),
+      .chain_row_anchor (chain_row_anchor),
+      .chain_row_span   (chain_row_span),
+      .chain_row_base   (chain_row_base),
+      .chain_entry_pred (chain_entry_pred),
+      .chain_gc_cand    (chain_gc_cand),
+      .chain_load       (chain_load),
+      .chain_load_pred  (chain_load_pred),
+      .array_chain_valid(array_chain_valid),
+      .array_chain_score(array_chain_score),
+      .array_chain_busy (array_chain_busy),
+      .row_own          (row_own),
+      .row_src_load     (row_src_load),
+      .row_src          (row_src),
+      .row_q_len        (row_q_len),
+      .row_p_len        (row_p_len),
+      .row_compute      (row_compute),
+      .row_extend       (row_extend),
+      .row_fix          (row_fix),
+      .row_fix_offset   (row_fix_offset),
+      .row_finish       (row_finish),
+      .array_lane_m     (array_lane_m),
+      .array_lane_query (array_lane_query),
+      .array_wbuf       (array_wbuf)
   );
 
   // ALIGNMENT ROWS
@@ -239,7 +370,6 @@ module hsl_pea #(
   wire [           ROWS-1:0] row_end_valid;
   wire [           ROWS-1:0] row_end_ready;
   wire [HSL_AEND_W*ROWS-1:0] row_end;
-  wire [           ROWS-1:0] row_busy;
 
   genvar row;
   generate
@@ -251,7 +381,7 @@ module hsl_pea #(
           .rst_n         (rst_n),
           .cmd_job_ctx   (cmd_job_ctx),
           .item_valid    (seq_pea_item_valid[row]),
-          .item_ready    (pea_seq_item_ready[row]),
+          .item_ready    (row_item_ready[row]),
           .item          (seq_pea_item),
           .sbuf_we       (seq_pea_sbuf_we[row]),
           .sbuf_path     (seq_pea_sbuf_path),
@@ -278,7 +408,22 @@ module hsl_pea #(
           .ed            (row_ed[row*HSL_EDR_W+:HSL_EDR_W]),
           .end_valid     (row_end_valid[row]),
           .end_ready     (row_end_ready[row]),
-          .end_data      (row_end[row*HSL_AEND_W+:HSL_AEND_W])
+          .end_data      (row_end[row*HSL_AEND_W+:HSL_AEND_W]),
+          .allow_item    (!owner_chain_q),
+          .pe_own        (row_own[row]),
+          .pe_src_load   (row_src_load[row]),
+          .pe_src        (row_src[row*PES*SRC_W+:PES*SRC_W]),
+          .pe_q_len      (row_q_len[row*LEN_W+:LEN_W]),
+          .pe_p_len      (row_p_len[row*LEN_W+:LEN_W]),
+          .pe_compute    (row_compute[row]),
+          .pe_extend     (row_extend[row]),
+          .pe_fix        (row_fix[row*PES+:PES]),
+          .pe_fix_offset (row_fix_offset[row*PES*OFF_W+:PES*OFF_W]),
+          .pe_finish     (row_finish[row]),
+          .pe_chain_busy (array_chain_busy[row]),
+          .pe_lane_m     (array_lane_m[row*PES*OFF_W+:PES*OFF_W]),
+          .pe_lane_query (array_lane_query[row*PES*POS_W+:PES*POS_W]),
+          .pe_wbuf       (array_wbuf[row*PES*WBUF_W+:PES*WBUF_W])
       );
     end
   endgenerate

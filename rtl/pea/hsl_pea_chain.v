@@ -2,53 +2,71 @@
 module hsl_pea_chain #(
     parameter integer ROWS = 16
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [1583:0] cmd_job_ctx,
-    input  wire [ 251:0] seq_xcmd,
-    input  wire          seq_pea_cmd_valid,
-    output wire          pea_seq_cmd_ready,
-    output wire          pea_seq_done_valid,
-    input  wire          seq_pea_done_ready,
-    output wire [   2:0] pea_seq_done_op,
-    input  wire [   1:0] seq_pea_mode,
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire [        1583:0] cmd_job_ctx,
+    input  wire [         251:0] seq_xcmd,
+    input  wire                  seq_pea_cmd_valid,
+    output wire                  pea_seq_cmd_ready,
+    output wire                  pea_seq_done_valid,
+    input  wire                  seq_pea_done_ready,
+    output wire [           2:0] pea_seq_done_op,
+    input  wire [           1:0] seq_pea_mode,
     // GLOBAL BUFFER PORT 2
-    output wire          glb_req,
-    output wire          glb_we,
-    output wire [  15:0] glb_addr,
-    output wire [ 255:0] glb_wdata,
-    input  wire          glb_gnt,
-    input  wire          glb_rvalid,
-    input  wire [ 255:0] glb_rdata,
+    output wire                  glb_req,
+    output wire                  glb_we,
+    output wire [          15:0] glb_addr,
+    output wire [         255:0] glb_wdata,
+    input  wire                  glb_gnt,
+    input  wire                  glb_rvalid,
+    input  wire [         255:0] glb_rdata,
     // RANGE QUERY
-    output wire          pea_rmq_clear,
-    output wire          pea_rmq_upd_valid,
-    output wire [  11:0] pea_rmq_upd_index,
-    output wire [  23:0] pea_rmq_upd_score,
-    output wire [ 120:0] pea_rmq_upd_state,
-    output wire          pea_rmq_qry_valid,
-    output wire [  11:0] pea_rmq_qry_index,
-    output wire [  11:0] pea_rmq_qry_first,
-    input  wire          rmq_pea_res_valid,
-    input  wire          rmq_pea_res_found,
-    input  wire [  11:0] rmq_pea_res_index,
-    input  wire [  23:0] rmq_pea_res_score,
-    input  wire [ 120:0] rmq_pea_res_state,
+    output wire                  pea_rmq_clear,
+    output wire                  pea_rmq_upd_valid,
+    output wire [          11:0] pea_rmq_upd_index,
+    output wire [          23:0] pea_rmq_upd_score,
+    output wire [         120:0] pea_rmq_upd_state,
+    output wire                  pea_rmq_qry_valid,
+    output wire [          11:0] pea_rmq_qry_index,
+    output wire [          11:0] pea_rmq_qry_first,
+    input  wire                  rmq_pea_res_valid,
+    input  wire                  rmq_pea_res_found,
+    input  wire [          11:0] rmq_pea_res_index,
+    input  wire [          23:0] rmq_pea_res_score,
+    input  wire [         120:0] rmq_pea_res_state,
     // HSL_FLT
-    output wire          pea_flt_anchor_valid,
-    input  wire          flt_pea_anchor_ready,
-    output wire [  48:0] pea_flt_anchor,
-    output wire          pea_flt_chain_valid,
-    input  wire          flt_pea_chain_ready,
-    output wire [ 160:0] pea_flt_chain,
-    output wire          pea_flt_lc_last,
-    input  wire          flt_pea_gc_valid,
-    output wire          pea_flt_gc_ready,
-    input  wire [ 172:0] flt_pea_gc,
-    output wire          pea_flt_gcr_valid,
-    input  wire          flt_pea_gcr_ready,
-    output wire [  40:0] pea_flt_gcr,
-    output wire          pea_prf_lc_anchor
+    output wire                  pea_flt_anchor_valid,
+    input  wire                  flt_pea_anchor_ready,
+    output wire [          48:0] pea_flt_anchor,
+    output wire                  pea_flt_chain_valid,
+    input  wire                  flt_pea_chain_ready,
+    output wire [         160:0] pea_flt_chain,
+    output wire                  pea_flt_lc_last,
+    input  wire                  flt_pea_gc_valid,
+    output wire                  pea_flt_gc_ready,
+    input  wire [         172:0] flt_pea_gc,
+    output wire                  pea_flt_gcr_valid,
+    input  wire                  flt_pea_gcr_ready,
+    output wire [          40:0] pea_flt_gcr,
+    output wire                  pea_prf_lc_anchor,
+    // PE ARRAY
+    output wire [      ROWS-1:0] chain_row_advance,
+    output wire [      ROWS-1:0] chain_row_valid,
+    output wire [      ROWS-1:0] chain_row_shift,
+    output wire [      ROWS-1:0] chain_row_clear,
+    output wire [      ROWS-1:0] chain_row_group,
+    output wire [   16*ROWS-1:0] chain_row_gamma,
+    output wire [   16*ROWS-1:0] chain_row_max_gap,
+    output wire [   65*ROWS-1:0] chain_row_anchor,
+    output wire [    8*ROWS-1:0] chain_row_span,
+    output wire [   24*ROWS-1:0] chain_row_base,
+    output wire [          64:0] chain_entry_pred,
+    output wire [         135:0] chain_gc_cand,
+    output wire [      ROWS-1:0] chain_load,
+    output wire [         779:0] chain_load_pred,
+    output wire                  chain_pe_last,
+    input  wire [   12*ROWS-1:0] array_chain_valid,
+    input  wire [12*26*ROWS-1:0] array_chain_score
 );
 
   `include "hsl_defs.vh"
@@ -427,20 +445,26 @@ module hsl_pea_chain #(
   endgenerate
 
   // PE ROWS
-  // Window lane p holds the anchor p + 1 places ahead of the one in stage 0,
-  // and the lanes shift from row to row. Every row keeps its own copy of the
+  // The window lives in the PE array: slot p holds the anchor p + 1 places
+  // ahead of the one in stage 0. Every row keeps its own copy of the
   // enable, gamma, the gap and the fields of the anchor in stage 0, so the
   // fan-out from the entry slot ends in a register ahead of the PE
   // arithmetic. The keep attribute stops synthesis from joining the copies.
   localparam integer GC_STAGE = 3;
 
-  wire               row_pred_valid[    0:ROWS];
-  wire        [63:0] row_pred      [    0:ROWS];  // vertex, r_end, q_end
-  wire               lane_valid    [0:WINDOW-1];
-  wire signed [25:0] lane_score    [0:WINDOW-1];
+  wire               lane_valid[0:WINDOW-1];
+  wire signed [25:0] lane_score[0:WINDOW-1];
 
-  assign row_pred_valid[0] = op_valid_q[0] && !op_q[0][OP_GC];
-  assign row_pred[0] = {op_q[0][OP_Q_END+:32], op_q[0][OP_R_END+:16], op_q[0][OP_VERTEX+:16]};
+  assign chain_entry_pred = {
+    op_q[0][OP_Q_END+:32],
+    op_q[0][OP_R_END+:16],
+    op_q[0][OP_VERTEX+:16],
+    op_valid_q[0] && !op_q[0][OP_GC]
+  };
+  assign chain_gc_cand = gc_cand_q;
+  assign chain_load = {ROWS{1'b0}};
+  assign chain_load_pred = 780'd0;
+  assign chain_pe_last = slot_valid_q && slot_op_q[OP_LAST];
 
   genvar row;
 
@@ -450,6 +474,8 @@ module hsl_pea_chain #(
       reg        row_advance_q;
       (* keep *)
       reg        row_enter_q;
+      (* keep *)
+      reg        row_valid_q;
       (* keep *)
       reg [15:0] row_gamma_q;
       (* keep *)
@@ -466,17 +492,19 @@ module hsl_pea_chain #(
       reg [ 7:0] row_span_q    [       0:1];
       (* keep *)
       reg [23:0] row_start_q   [0:GC_STAGE];
-      reg        win_valid_q   [ 0:LANES-1];
-      reg [63:0] win_q         [ 0:LANES-1];
 
       // BROADCAST COPIES
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           row_advance_q <= 1'b0;
           row_enter_q   <= 1'b0;
+          row_valid_q   <= 1'b0;
         end else begin
           row_advance_q <= advance_next;
           row_enter_q   <= fill_lc || fill_gc;
+          if (row_advance_q) begin
+            row_valid_q <= row_enter_q;
+          end
         end
       end
 
@@ -504,66 +532,21 @@ module hsl_pea_chain #(
         end
       end
 
-      // WINDOW LANES
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_window
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            win_valid_q[lane] <= 1'b0;
-          end else if (start_lc) begin
-            win_valid_q[lane] <= 1'b0;
-          end else if (row_advance_q) begin
-            if (lane == 0) win_valid_q[lane] <= row_pred_valid[row];
-            else win_valid_q[lane] <= win_valid_q[lane-1];
-          end
-        end
+      // ARRAY PORTS
+      assign chain_row_advance[row] = row_advance_q;
+      assign chain_row_valid[row] = row_valid_q;
+      assign chain_row_shift[row] = row_advance_q;
+      assign chain_row_clear[row] = start_lc;
+      assign chain_row_group[row] = 1'b0;
+      assign chain_row_gamma[row*16+:16] = row_gamma_q;
+      assign chain_row_max_gap[row*16+:16] = row_max_gap_q;
+      assign chain_row_anchor[row*65+:65] = {row_q_end_q, row_r_end_q, row_vertex_q, row_gc_q};
+      assign chain_row_span[row*8+:8] = row_span_q[1];
+      assign chain_row_base[row*24+:24] = row_start_q[GC_STAGE];
 
-        always @(posedge clk) begin
-          if (row_advance_q) begin
-            if (lane == 0) win_q[lane] <= row_pred[row];
-            else win_q[lane] <= win_q[lane-1];
-          end
-        end
-      end
-
-      assign row_pred_valid[row+1] = win_valid_q[LANES-1];
-      assign row_pred[row+1] = win_q[LANES-1];
-
-      // PES
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pe
-        localparam integer SLOT = row * LANES + lane;
-
-        wire        slot_valid;
-        wire [15:0] slot_distance;
-
-        if (SLOT < GC_SLOTS) begin : g_gc_slot
-          assign slot_valid = gc_cand_q[SLOT*HSL_GCAND_W+HSL_GCAND_VALID_BIT];
-          assign slot_distance = gc_cand_q[SLOT*HSL_GCAND_W+HSL_GCAND_D_LSB+:16];
-        end else begin : g_no_slot
-          assign slot_valid = 1'b0;
-          assign slot_distance = 16'd0;
-        end
-
-        hsl_pea_chain_pe u_pe (
-            .clk        (clk),
-            .rst_n      (rst_n),
-            .advance    (row_advance_q),
-            .gamma      (row_gamma_q),
-            .max_gap    (row_max_gap_q),
-            .cur_gc     (row_gc_q),
-            .cur_vertex (row_vertex_q),
-            .cur_r_end  (row_r_end_q),
-            .cur_q_end  (row_q_end_q),
-            .pred_valid (win_valid_q[lane]),
-            .pred_vertex(win_q[lane][15:0]),
-            .pred_r_end (win_q[lane][31:16]),
-            .pred_q_end (win_q[lane][63:32]),
-            .gc_valid   (slot_valid),
-            .gc_distance(slot_distance),
-            .cur_span   (row_span_q[1]),
-            .gc_base    (row_start_q[GC_STAGE]),
-            .score_valid(lane_valid[SLOT]),
-            .score      (lane_score[SLOT])
-        );
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign lane_valid[row*LANES+lane] = array_chain_valid[row*LANES+lane];
+        assign lane_score[row*LANES+lane] = array_chain_score[(row*LANES+lane)*26+:26];
       end
     end
   endgenerate

@@ -68,27 +68,68 @@ module hsl_pea_chain_range (
   wire               lane_valid;
   wire signed [25:0] lane_score;
 
-  hsl_pea_chain_pe u_pe (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .gamma      (gamma),
-      .max_gap    (max_gap),
-      .cur_gc     (1'b0),
-      .cur_vertex (cur_vertex),
-      .cur_r_end  (cur_r_end),
-      .cur_q_end  (cur_q_end),
-      .pred_valid (take && found),
-      .pred_vertex(cur_vertex),
-      .pred_r_end (fifo_state[HSL_AST_R_END_LSB+:16]),
-      .pred_q_end (fifo_state[HSL_AST_Q_END_LSB+:32]),
-      .gc_valid   (1'b0),
+  // The range candidate is scored by a PE of its own, which takes its
+  // predecessor straight from the load port. Its wavefront side is unused.
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsl_pea_pe #(
+      .DIRECT_GROUP(1)
+  ) u_pe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_own(1'b0),
+      .advance(advance),
+      .op_valid(1'b1),
+      .shift(1'b0),
+      .clear(1'b0),
+      .group(1'b1),
+      .gamma(gamma),
+      .max_gap(max_gap),
+      .cur_gc(1'b0),
+      .cur_vertex(cur_vertex),
+      .cur_r_end(cur_r_end),
+      .cur_q_end(cur_q_end),
+      .cur_span(cur_span),
+      .gc_base(24'd0),
+      .gc_valid(1'b0),
       .gc_distance(16'd0),
-      .cur_span   (cur_span),
-      .gc_base    (24'd0),
+      .shift_in_valid(1'b0),
+      .shift_in_pred(64'd0),
+      .shift_out_valid(),
+      .shift_out_pred(),
+      .load(take),
+      .load_valid(found),
+      .load_pred({
+        fifo_state[HSL_AST_Q_END_LSB+:32], fifo_state[HSL_AST_R_END_LSB+:16], cur_vertex
+      }),
       .score_valid(lane_valid),
-      .score      (lane_score)
+      .score(lane_score),
+      .chain_busy(),
+      .src_load(1'b0),
+      .mis_src(16'sd0),
+      .ins1_src(16'sd0),
+      .del1_src(16'sd0),
+      .ins2_src(16'sd0),
+      .del2_src(16'sd0),
+      .src_diag(14'sd0),
+      .src_lane_on(1'b0),
+      .src_origin(1'b0),
+      .q_len(12'd0),
+      .p_len(12'd0),
+      .compute(1'b0),
+      .extend(1'b0),
+      .fix(1'b0),
+      .fix_offset(16'sd0),
+      .finish(1'b0),
+      .lane_m(),
+      .lane_query(),
+      .wbuf_m(),
+      .wbuf_ins1(),
+      .wbuf_del1(),
+      .wbuf_ins2(),
+      .wbuf_del2(),
+      .wbuf_diag()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // The range always lies on the anchor's vertex, so the vertex check passes
   // by construction and only the position rules can reject the candidate.

@@ -33,13 +33,29 @@ module hsl_pea_row #(
     ed,
     end_valid,
     end_ready,
-    end_data
+    end_data,
+    allow_item,
+    pe_own,
+    pe_src_load,
+    pe_src,
+    pe_q_len,
+    pe_p_len,
+    pe_compute,
+    pe_extend,
+    pe_fix,
+    pe_fix_offset,
+    pe_finish,
+    pe_chain_busy,
+    pe_lane_m,
+    pe_lane_query,
+    pe_wbuf
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_spad_word.vh"
+  `include "hsl_pea_bank.vh"
 
   input wire clk;
   input wire rst_n;
@@ -83,12 +99,29 @@ module hsl_pea_row #(
   output wire end_valid;
   input wire end_ready;
   output wire [HSL_AEND_W-1:0] end_data;
+  input wire allow_item;  // the array is not held by the chaining control
+
+  // PE BANKS
+  output wire pe_own;
+  output wire pe_src_load;
+  output wire [HSL_PE_SRC_W*HSL_PE_PER_ROW-1:0] pe_src;
+  output wire [HSL_ITEM_LEN_W-1:0] pe_q_len;
+  output wire [HSL_ITEM_LEN_W-1:0] pe_p_len;
+  output wire pe_compute;
+  output wire pe_extend;
+  output wire [HSL_PE_PER_ROW-1:0] pe_fix;
+  output wire [HSL_OFFSET_W*HSL_PE_PER_ROW-1:0] pe_fix_offset;
+  output wire pe_finish;
+  input wire pe_chain_busy;
+  input wire [HSL_OFFSET_W*HSL_PE_PER_ROW-1:0] pe_lane_m;
+  input wire [HSL_PE_POS_W*HSL_PE_PER_ROW-1:0] pe_lane_query;
+  input wire [HSL_PE_WBUF_W*HSL_PE_PER_ROW-1:0] pe_wbuf;
 
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer DIAG_W = 14;
-  localparam integer POS_W = OFF_W + 2;
+  localparam integer DIAG_W = HSL_PE_DIAG_W;
+  localparam integer POS_W = HSL_PE_POS_W;
   localparam integer SCORE_W = 16;
   localparam integer QR_W = 12;  // extent as {q, r} with value 12q + r
   localparam integer WORD_LANES_W = PES * OFF_W;
@@ -219,7 +252,7 @@ module hsl_pea_row #(
   wire [               LEN_W-1:0] item_p_len;
   wire                            item_too_long;
 
-  assign item_take = item_valid && (state_q == ST_IDLE);
+  assign item_take = item_valid && item_ready;
   assign item_slot = item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W];
   // Slot codes past the last job read zeros, so the select stays inside the vector.
   assign job_ctx_all = {{((1 << HSL_SLOT_W) - HSL_NUM_SLOTS) * HSL_JCTX_W{1'b0}}, cmd_job_ctx};
@@ -268,13 +301,6 @@ module hsl_pea_row #(
   reg        [            ACCESSES-1:0] pend_mask_q;
 
   // LANES
-  reg signed [               OFF_W-1:0] lane_m_q         [      0:PES-1];
-  reg signed [               OFF_W-1:0] lane_i1_q        [      0:PES-1];
-  reg signed [               OFF_W-1:0] lane_d1_q        [      0:PES-1];
-  reg signed [               OFF_W-1:0] lane_i2_q        [      0:PES-1];
-  reg signed [               OFF_W-1:0] lane_d2_q        [      0:PES-1];
-  reg signed [              DIAG_W-1:0] lane_k_q         [      0:PES-1];
-  reg signed [               POS_W-1:0] lane_v_q         [      0:PES-1];
   reg        [                     2:0] ext_count_q      [0:EXT_LANES-1];
   reg        [                 PES-1:0] ext_sel_q;
   reg                                   ext_first_q;
@@ -292,24 +318,11 @@ module hsl_pea_row #(
   reg        [                     4:0] fix_run_q        [0:EXT_LANES-1];
 
   // PICKED SOURCES
-  reg signed [               OFF_W-1:0] pick_mis_q       [      0:PES-1];
-  reg signed [               OFF_W-1:0] pick_ins1_q      [      0:PES-1];
-  reg signed [               OFF_W-1:0] pick_del1_q      [      0:PES-1];
-  reg signed [               OFF_W-1:0] pick_ins2_q      [      0:PES-1];
-  reg signed [               OFF_W-1:0] pick_del2_q      [      0:PES-1];
-  reg signed [              DIAG_W-1:0] pick_k_q         [      0:PES-1];
-  reg        [                 PES-1:0] pick_lane_on_q;
-  reg        [                 PES-1:0] pick_origin_q;
   reg                                   pick_ready_q;
 
   // WRITE BUFFER
-  // A finished pass waits here for its write slot while the next pass extends.
-  reg signed [               OFF_W-1:0] wbuf_m_q         [      0:PES-1];
-  reg signed [               OFF_W-1:0] wbuf_i1_q        [      0:PES-1];
-  reg signed [               OFF_W-1:0] wbuf_d1_q        [      0:PES-1];
-  reg signed [               OFF_W-1:0] wbuf_i2_q        [      0:PES-1];
-  reg signed [               OFF_W-1:0] wbuf_d2_q        [      0:PES-1];
-  reg signed [              DIAG_W-1:0] wbuf_k_q         [      0:PES-1];
+  // A finished pass waits in the write banks of the PEs for its slot while
+  // the next pass extends.
   reg                                   wpend_q;
   reg        [                     7:0] wpass_q;
   reg        [HSL_SPAD_WORD_ADDR_W-1:0] wr_addr_q;
@@ -539,14 +552,12 @@ module hsl_pea_row #(
   assign round_last = (slot_next == 2'd3);
   assign fetch_last = round_last && (!fetch_prologue_q || fetch_step_q == 2'd2);
 
-  // PE ARRAY
-  wire signed [ OFF_W-1:0] pe_m        [0:PES-1];
-  wire signed [ OFF_W-1:0] pe_i1       [0:PES-1];
-  wire signed [ OFF_W-1:0] pe_d1       [0:PES-1];
-  wire signed [ OFF_W-1:0] pe_i2       [0:PES-1];
-  wire signed [ OFF_W-1:0] pe_d2       [0:PES-1];
+  // PE SOURCES
   wire signed [DIAG_W-1:0] pe_k        [0:PES-1];
-  wire signed [ POS_W-1:0] pe_v        [0:PES-1];
+  wire signed [ OFF_W-1:0] lane_m      [0:PES-1];
+  wire signed [ POS_W-1:0] lane_v      [0:PES-1];
+  wire signed [ OFF_W-1:0] wbuf_m      [0:PES-1];
+  wire signed [DIAG_W-1:0] wbuf_k      [0:PES-1];
   wire signed [DIAG_W-1:0] k_end;
   wire        [  QR_W-1:0] cur_h_value;
   wire        [    QR_W:0] cur_width;
@@ -555,11 +566,16 @@ module hsl_pea_row #(
   assign cur_width = {cur_h_value, 1'b0};
   assign k_end = $signed({2'b00, p_len_q}) - $signed({2'b00, q_len_q});
 
-  // Source picks are registered once the windows have settled, which takes
-  // the lane select and the gap maxima out of the compute cycle.
+  // Source picks go into the PE source banks once the windows have settled,
+  // which takes the lane select and the gap maxima out of the compute cycle.
+  // The first load of an item waits until no chaining operation is left in
+  // the PEs of the row, because the source bank is the window entry there.
+  reg  pe_own_q;
+  wire pe_free;
   wire window_settled;
 
-  assign window_settled = (pend_mask_q == {ACCESSES{1'b0}}) && !fetch_active_q;
+  assign pe_free = pe_own_q || !pe_chain_busy;
+  assign window_settled = (pend_mask_q == {ACCESSES{1'b0}}) && !fetch_active_q && pe_free;
 
   genvar pe;
   generate
@@ -582,53 +598,40 @@ module hsl_pea_row #(
       wire signed [OFF_W-1:0] open2_down;
       wire signed [OFF_W-1:0] ins2_src;
       wire signed [OFF_W-1:0] del2_src;
+      wire signed [OFF_W-1:0] mis_src;
 
-      assign open1_up   = pick(window_q[1], LANE_UP - {2'b00, src_dr_q[SRC_OPEN1]});
+      assign mis_src = pick(window_q[0], LANE_CENTER - {2'b00, src_dr_q[SRC_MIS]});
+      assign open1_up = pick(window_q[1], LANE_UP - {2'b00, src_dr_q[SRC_OPEN1]});
       assign open1_down = pick(window_q[1], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN1]});
-      assign ins1_src   = pick(window_q[3], LANE_UP - {2'b00, src_dr_q[SRC_GAP1]});
-      assign del1_src   = pick(window_q[4], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP1]});
-      assign open2_up   = pick(window_q[2], LANE_UP - {2'b00, src_dr_q[SRC_OPEN2]});
+      assign ins1_src = pick(window_q[3], LANE_UP - {2'b00, src_dr_q[SRC_GAP1]});
+      assign del1_src = pick(window_q[4], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP1]});
+      assign open2_up = pick(window_q[2], LANE_UP - {2'b00, src_dr_q[SRC_OPEN2]});
       assign open2_down = pick(window_q[2], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN2]});
-      assign ins2_src   = pick(window_q[5], LANE_UP - {2'b00, src_dr_q[SRC_GAP2]});
-      assign del2_src   = pick(window_q[6], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP2]});
+      assign ins2_src = pick(window_q[5], LANE_UP - {2'b00, src_dr_q[SRC_GAP2]});
+      assign del2_src = pick(window_q[6], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP2]});
 
-      always @(posedge clk) begin
-        if (window_settled) begin
-          pick_mis_q[pe] <= pick(window_q[0], LANE_CENTER - {2'b00, src_dr_q[SRC_MIS]});
-          pick_ins1_q[pe] <= (open1_up > ins1_src) ? open1_up : ins1_src;
-          pick_del1_q[pe] <= (open1_down > del1_src) ? open1_down : del1_src;
-          pick_ins2_q[pe] <= (open2_up > ins2_src) ? open2_up : ins2_src;
-          pick_del2_q[pe] <= (open2_down > del2_src) ? open2_down : del2_src;
-          pick_k_q[pe] <= pe_k[pe];
-          pick_lane_on_q[pe] <= lane_pos <= cur_width;
-          pick_origin_q[pe] <= (score_q == 0) && (pe_k[pe] == 0);
-        end
-      end
+      assign pe_src[pe*HSL_PE_SRC_W+:HSL_PE_SRC_W] = {
+        (score_q == 0) && (pe_k[pe] == 0),
+        lane_pos <= cur_width,
+        pe_k[pe],
+        (open2_down > del2_src) ? open2_down : del2_src,
+        (open2_up > ins2_src) ? open2_up : ins2_src,
+        (open1_down > del1_src) ? open1_down : del1_src,
+        (open1_up > ins1_src) ? open1_up : ins1_src,
+        mis_src
+      };
 
-      hsl_pea_pe #(
-          .OFF_W (OFF_W),
-          .DIAG_W(DIAG_W),
-          .LEN_W (LEN_W)
-      ) u_pe (
-          .mis_src (pick_mis_q[pe]),
-          .ins1_src(pick_ins1_q[pe]),
-          .del1_src(pick_del1_q[pe]),
-          .ins2_src(pick_ins2_q[pe]),
-          .del2_src(pick_del2_q[pe]),
-          .diag    (pick_k_q[pe]),
-          .q_len   (q_len_q),
-          .p_len   (p_len_q),
-          .lane_on (pick_lane_on_q[pe]),
-          .origin  (pick_origin_q[pe]),
-          .m_out   (pe_m[pe]),
-          .m_query (pe_v[pe]),
-          .ins1_out(pe_i1[pe]),
-          .del1_out(pe_d1[pe]),
-          .ins2_out(pe_i2[pe]),
-          .del2_out(pe_d2[pe])
-      );
+      assign lane_m[pe] = pe_lane_m[pe*OFF_W+:OFF_W];
+      assign lane_v[pe] = pe_lane_query[pe*POS_W+:POS_W];
+      assign wbuf_m[pe] = pe_wbuf[pe*HSL_PE_WBUF_W+HSL_PE_LANE_M_LSB+:OFF_W];
+      assign wbuf_k[pe] = pe_wbuf[pe*HSL_PE_WBUF_W+HSL_PE_WBUF_DIAG_LSB+:DIAG_W];
     end
   endgenerate
+
+  assign pe_own = pe_own_q;
+  assign pe_src_load = window_settled;
+  assign pe_q_len = q_len_q;
+  assign pe_p_len = p_len_q;
 
   // EXTEND LANES
   wire [   EXT_LANES*11-1:0] ext_path_pos;
@@ -666,8 +669,8 @@ module hsl_pea_row #(
       integer                 d;
 
       // The first compare of a pass reads its lane registers directly.
-      assign h = ext_first_q ? lane_m_q[LANE_FIRST_INT] : ext_h_q[lane];
-      assign v = ext_first_q ? lane_v_q[LANE_FIRST_INT] : ext_v_q[lane];
+      assign h = ext_first_q ? lane_m[LANE_FIRST_INT] : ext_h_q[lane];
+      assign v = ext_first_q ? lane_v[LANE_FIRST_INT] : ext_v_q[lane];
       assign path_left = ext_first_q ? $signed(
           {6'd0, p_len_q}
       ) - {{2{h[OFF_W-1]}}, h} : ext_path_left_q[lane];
@@ -699,8 +702,8 @@ module hsl_pea_row #(
         next_h = {OFF_W{1'b0}};
         next_v = {POS_W{1'b0}};
         for (d = LANE_FIRST_INT; d < LANE_FIRST_INT + DIAGS_PER_LANE - 1; d = d + 1) begin
-          next_h = next_h | ({OFF_W{ext_sel_q[d]}} & lane_m_q[d+1]);
-          next_v = next_v | ({POS_W{ext_sel_q[d]}} & lane_v_q[d+1]);
+          next_h = next_h | ({OFF_W{ext_sel_q[d]}} & lane_m[d+1]);
+          next_v = next_v | ({POS_W{ext_sel_q[d]}} & lane_v[d+1]);
         end
       end
 
@@ -743,7 +746,7 @@ module hsl_pea_row #(
     end_hit  = 1'b0;
     end_lane = {HSL_STRAIL_LANE_W{1'b0}};
     for (i = 0; i < PES; i = i + 1) begin
-      if (wbuf_k_q[i] == k_end && wbuf_m_q[i] == $signed({4'd0, p_len_q})) begin
+      if (wbuf_k[i] == k_end && wbuf_m[i] == $signed({4'd0, p_len_q})) begin
         end_hit  = 1'b1;
         end_lane = i[HSL_STRAIL_LANE_W-1:0];
       end
@@ -838,11 +841,16 @@ module hsl_pea_row #(
       end
       for (i = 0; i < PES; i = i + 1) begin
         case (g)
-          HSL_SPAD_REGION_M: region_word[i*OFF_W+:OFF_W] = wbuf_m_q[i];
-          HSL_SPAD_REGION_I1: region_word[i*OFF_W+:OFF_W] = wbuf_i1_q[i];
-          HSL_SPAD_REGION_D1: region_word[i*OFF_W+:OFF_W] = wbuf_d1_q[i];
-          HSL_SPAD_REGION_I2: region_word[i*OFF_W+:OFF_W] = wbuf_i2_q[i];
-          default: region_word[i*OFF_W+:OFF_W] = wbuf_d2_q[i];
+          HSL_SPAD_REGION_M:
+          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_M_LSB+:OFF_W];
+          HSL_SPAD_REGION_I1:
+          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_INS1_LSB+:OFF_W];
+          HSL_SPAD_REGION_D1:
+          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_DEL1_LSB+:OFF_W];
+          HSL_SPAD_REGION_I2:
+          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_INS2_LSB+:OFF_W];
+          default:
+          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_DEL2_LSB+:OFF_W];
         endcase
       end
       if (state_q == ST_TRAIL) begin
@@ -862,22 +870,15 @@ module hsl_pea_row #(
   endgenerate
 
   // EXTENDED OFFSETS
-  reg signed [OFF_W-1:0] lane_m_next[0:PES-1];
-  integer                e;
-
   // The run of a finished diagonal lands one cycle after its last compare.
-  always @(*) begin
-    for (i = 0; i < PES; i = i + 1) begin
-      lane_m_next[i] = lane_m_q[i];
+  generate
+    for (pe = 0; pe < PES; pe = pe + 1) begin : g_fix
+      localparam integer LANE = pe / DIAGS_PER_LANE;
+
+      assign pe_fix[pe] = fix_valid_q[LANE] && fix_sel_q[pe];
+      assign pe_fix_offset[pe*OFF_W+:OFF_W] = fix_h_q[LANE] + $signed({11'd0, fix_run_q[LANE]});
     end
-    for (i = 0; i < EXT_LANES; i = i + 1) begin
-      for (e = i * DIAGS_PER_LANE; e < (i + 1) * DIAGS_PER_LANE; e = e + 1) begin
-        if (fix_valid_q[i] && fix_sel_q[e]) begin
-          lane_m_next[e] = fix_h_q[i] + $signed({11'd0, fix_run_q[i]});
-        end
-      end
-    end
-  end
+  endgenerate
 
   // EXTEND REGISTERS
   always @(posedge clk) begin
@@ -913,10 +914,15 @@ module hsl_pea_row #(
   assign start_pass = ((state_q == ST_COMPUTE) && window_settled && pick_ready_q) ||
       ((state_q == ST_WRITE) && spad_gnt && !end_hit && next_ready) || pass_overlap;
 
+  assign pe_compute = start_pass;
+  assign pe_extend = (state_q == ST_EXTEND);
+  assign pe_finish = pass_finish;
+
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q          <= ST_IDLE;
+      pe_own_q         <= 1'b0;
       item_id_q        <= 16'd0;
       item_edit_q      <= 1'b0;
       q_len_q          <= {LEN_W{1'b0}};
@@ -978,9 +984,14 @@ module hsl_pea_row #(
       pick_ready_q <= 1'b0;
     end else begin
       pick_ready_q <= window_settled && !start_pass;
-      ext_first_q  <= 1'b0;
-      fix_valid_q  <= (state_q == ST_EXTEND) ? ext_move : {EXT_LANES{1'b0}};
-      fix_sel_q    <= ext_sel_q;
+      if (state_q == ST_IDLE) begin
+        pe_own_q <= 1'b0;
+      end else if (window_settled) begin
+        pe_own_q <= 1'b1;
+      end
+      ext_first_q <= 1'b0;
+      fix_valid_q <= (state_q == ST_EXTEND) ? ext_move : {EXT_LANES{1'b0}};
+      fix_sel_q   <= ext_sel_q;
 
       // Read data arrives exactly one cycle after its grant.
       if (spad_rvalid) begin
@@ -1166,9 +1177,6 @@ module hsl_pea_row #(
 
         // EXTEND
         ST_EXTEND: begin
-          for (i = 0; i < PES; i = i + 1) begin
-            lane_m_q[i] <= lane_m_next[i];
-          end
           for (i = 0; i < EXT_LANES; i = i + 1) begin
             if (ext_move[i]) begin
               ext_count_q[i] <= ext_count_q[i] + 3'd1;
@@ -1182,14 +1190,6 @@ module hsl_pea_row #(
           // score starts at once when its words are in, and the write takes
           // its slot during that pass.
           if (pass_finish) begin
-            for (i = 0; i < PES; i = i + 1) begin
-              wbuf_m_q[i]  <= lane_m_next[i];
-              wbuf_i1_q[i] <= lane_i1_q[i];
-              wbuf_d1_q[i] <= lane_d1_q[i];
-              wbuf_i2_q[i] <= lane_i2_q[i];
-              wbuf_d2_q[i] <= lane_d2_q[i];
-              wbuf_k_q[i]  <= lane_k_q[i];
-            end
             wpend_q   <= 1'b1;
             wpass_q   <= pass_q;
             wr_addr_q <= cur_base_q + pass_q[HSL_SPAD_WORD_ADDR_W-1:0];
@@ -1248,15 +1248,6 @@ module hsl_pea_row #(
 
       // PASS START
       if (start_pass) begin
-        for (i = 0; i < PES; i = i + 1) begin
-          lane_m_q[i]  <= pe_m[i];
-          lane_i1_q[i] <= pe_i1[i];
-          lane_d1_q[i] <= pe_d1[i];
-          lane_i2_q[i] <= pe_i2[i];
-          lane_d2_q[i] <= pe_d2[i];
-          lane_k_q[i]  <= pick_k_q[i];
-          lane_v_q[i]  <= pe_v[i];
-        end
         ext_first_q <= 1'b1;
         for (i = 0; i < EXT_LANES; i = i + 1) begin
           ext_count_q[i] <= 3'd0;
@@ -1341,7 +1332,7 @@ module hsl_pea_row #(
   assign alloc_words = cur_words_q;
 
   // OUTPUTS
-  assign item_ready = (state_q == ST_IDLE);
+  assign item_ready = (state_q == ST_IDLE) && allow_item;
   assign busy = (state_q != ST_IDLE);
 
   assign ed_valid = (state_q == ST_END) && item_edit_q;

@@ -1,5 +1,4 @@
 +incdir+rtl/include
-rtl/pea/hsl_pea_chain_pe.v
 rtl/pea/hsl_pea_chain_acs.v
 rtl/pea/hsl_pea_chain_tree.v
 rtl/pea/hsl_pea_chain_far.v

@@ -1,4 +1,3 @@
-rtl/pea/hsl_pea_pe.v
 rtl/pea/hsl_pea_row_sbuf.v
 rtl/pea/hsl_pea_row.v
 rtl/pea/hsl_pea_merge.v

@@ -8,6 +8,7 @@ dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_fifo_chk.sv
 dv/checkers/hsl_skid_chk.sv
 -f rtl/rmq/rmq.f
+-f rtl/pea/pea_array.f
 -f rtl/pea/pea_chain.f
 dv/checkers/hsl_rmq_chk.sv
 dv/checkers/hsl_pea_chain_chk.sv

@@ -65,6 +65,25 @@ module tb_pea_chain #(
   logic [120:0] rmq_res_state;
   logic [255:0] glb_wdata;
 
+  // PE ARRAY
+  logic [       ROWS-1:0] row_advance;
+  logic [       ROWS-1:0] row_valid;
+  logic [       ROWS-1:0] row_shift;
+  logic [       ROWS-1:0] row_clear;
+  logic [       ROWS-1:0] row_group;
+  logic [    16*ROWS-1:0] row_gamma;
+  logic [    16*ROWS-1:0] row_max_gap;
+  logic [    65*ROWS-1:0] row_anchor;
+  logic [     8*ROWS-1:0] row_span;
+  logic [    24*ROWS-1:0] row_base;
+  logic [           64:0] entry_pred;
+  logic [          135:0] gc_cand;
+  logic [       ROWS-1:0] load;
+  logic [          779:0] load_pred;
+  logic                   pe_last;
+  logic [    12*ROWS-1:0] score_valid;
+  logic [12*26*ROWS-1:0] score;
+
   hsl_pea_chain #(
       .ROWS(ROWS)
   ) dut (
@@ -111,7 +130,62 @@ module tb_pea_chain #(
       .pea_flt_gcr_valid   (bus.gcr_valid),
       .flt_pea_gcr_ready   (bus.gcr_ready),
       .pea_flt_gcr         (bus.gcr),
-      .pea_prf_lc_anchor   (bus.lc_anchor)
+      .pea_prf_lc_anchor   (bus.lc_anchor),
+      .chain_row_advance   (row_advance),
+      .chain_row_valid     (row_valid),
+      .chain_row_shift     (row_shift),
+      .chain_row_clear     (row_clear),
+      .chain_row_group     (row_group),
+      .chain_row_gamma     (row_gamma),
+      .chain_row_max_gap   (row_max_gap),
+      .chain_row_anchor    (row_anchor),
+      .chain_row_span      (row_span),
+      .chain_row_base      (row_base),
+      .chain_entry_pred    (entry_pred),
+      .chain_gc_cand       (gc_cand),
+      .chain_load          (load),
+      .chain_load_pred     (load_pred),
+      .chain_pe_last       (pe_last),
+      .array_chain_valid   (score_valid),
+      .array_chain_score   (score)
+  );
+
+  // The rows stay idle, so every PE follows the chaining control.
+  hsl_pea_array #(
+      .ROWS(ROWS)
+  ) u_array (
+      .clk              (clk),
+      .rst_n            (bus.rst_n),
+      .chain_row_advance(row_advance),
+      .chain_row_valid  (row_valid),
+      .chain_row_shift  (row_shift),
+      .chain_row_clear  (row_clear),
+      .chain_row_group  (row_group),
+      .chain_row_gamma  (row_gamma),
+      .chain_row_max_gap(row_max_gap),
+      .chain_row_anchor (row_anchor),
+      .chain_row_span   (row_span),
+      .chain_row_base   (row_base),
+      .chain_entry_pred (entry_pred),
+      .chain_gc_cand    (gc_cand),
+      .chain_load       (load),
+      .chain_load_pred  (load_pred),
+      .array_chain_valid(score_valid),
+      .array_chain_score(score),
+      .array_chain_busy (),
+      .row_own          ('0),
+      .row_src_load     ('0),
+      .row_src          ('0),
+      .row_q_len        ('0),
+      .row_p_len        ('0),
+      .row_compute      ('0),
+      .row_extend       ('0),
+      .row_fix          ('0),
+      .row_fix_offset   ('0),
+      .row_finish       ('0),
+      .array_lane_m     (),
+      .array_lane_query (),
+      .array_wbuf       ()
   );
 
   hsl_rmq #(

@@ -8,6 +8,7 @@ rtl/common/hsl_fifo.v
 rtl/common/hsl_skid.v
 rtl/common/hsl_arb_age.v
 -f rtl/rmq/rmq.f
+-f rtl/pea/pea_array.f
 -f rtl/pea/pea_chain.f
 -f rtl/pea/pea_row.f
 rtl/pea/hsl_pea.v

@@ -265,8 +265,9 @@ module tb_pea_mode #(
   semaphore           feeder;
 
   // SWITCH MONITOR
-  // The chaining side counts its issues, and the row side notes every item
-  // taken and the cycle the last busy row went idle.
+  // The last chaining issue is the operation that the chaining control marks
+  // as its last one into the PEs. The row side notes every item taken and
+  // the cycle the last busy row went idle.
   int                 chain_issues = 0;
   int                 chain_issue_target = -1;
   int                 chain_last_issue = -1;
@@ -407,14 +408,15 @@ module tb_pea_mode #(
     if (rst_n) begin
       if (row_busy != '0) rows_idle_since <= cycle + 1;
 
-      // Chaining issues: anchors on the counter event, graph chaining items
-      // on their handshake.
-      if (prf_lc_anchor || (gc_valid && gc_ready)) begin
-        chain_issues++;
-        if (chain_issues == chain_issue_target) begin
-          chain_last_issue = cycle;
-          await_first_item = 1;
+      if (prf_lc_anchor || (gc_valid && gc_ready)) chain_issues++;
+      if (dut.chain_pe_last) begin
+        if (chain_issues != chain_issue_target) begin
+          $display("FAIL: last chaining issue marked after %0d of %0d operations", chain_issues,
+                   chain_issue_target);
+          errors++;
         end
+        chain_last_issue = cycle;
+        await_first_item = 1;
       end
 
       if (cmd_valid && cmd_ready) begin
@@ -718,6 +720,7 @@ module tb_pea_mode #(
 
     for (int round = 0; round < ROUNDS; round++) begin
       // CHAINING, THEN ALIGNMENT
+      $display("INFO: round %0d from cycle %0d", round, cycle);
       tile.gamma   = 300 + 200 * round;
       tile.max_gap = 3000;
       tile.build(400 + 300 * round, 20);
@@ -725,12 +728,14 @@ module tb_pea_mode #(
       wait_rows_idle();
 
       // EDIT DISTANCE, THEN CHAINING
+      $display("INFO: edit distance, then chaining, from cycle %0d", cycle);
       tile.gamma   = 100;
       tile.max_gap = 2000;
       tile.build(300, 12);
       edit_then_lc(2 * ROWS + 1, tile);
 
       // GRAPH CHAINING, THEN EDIT DISTANCE
+      $display("INFO: graph chaining, then edit distance, from cycle %0d", cycle);
       batch.gamma = 2048;
       batch.score_class = 0;
       batch.build(30 + 10 * round);

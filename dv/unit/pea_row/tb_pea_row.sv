@@ -164,7 +164,7 @@ module tb_pea_row #(
   logic         tbk_rvalid;
   logic [255:0] tbk_rdata;
 
-  hsl_pea_row #(
+  pea_row_unit #(
       .ROW_INDEX(0)
   ) u_row (
       .clk           (clk),
@@ -253,7 +253,7 @@ module tb_pea_row #(
       passes <= passes + 1;
       last_write <= cycles;
       // Pass-to-pass interval inside one score, the row's steady rate.
-      if (u_row.wpass_q != 0) begin
+      if (u_row.u_row.wpass_q != 0) begin
         steady_passes <= steady_passes + 1;
         steady_cycles <= steady_cycles + (cycles - last_write);
       end

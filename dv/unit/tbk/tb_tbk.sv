@@ -313,7 +313,7 @@ module tb_tbk;
   logic [                        8:0] free_words;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    hsl_pea_row #(
+    pea_row_unit #(
         .ROW_INDEX(r)
     ) u_row (
         .clk           (clk),

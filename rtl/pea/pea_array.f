@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/pea/hsl_pea_pe.v
+rtl/pea/hsl_pea_array.v
