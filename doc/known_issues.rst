@@ -20,8 +20,6 @@ Failing tests
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
-   * - ``pea_mode_small``, ``pea_mode_large``
-     - every chaining, alignment and edit-distance result matches its reference, but the array takes row items while the chaining control holds it and accepts a chaining command while rows are busy. The chaining and wavefront datapaths are still separate, so the array does not yet follow the mode switch of the microarchitecture specification (PE array, Mode switch).
 
 Missed targets
 --------------
