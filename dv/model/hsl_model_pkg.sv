@@ -1110,6 +1110,19 @@ package hsl_model_pkg;
 
     // ------------------------------------------------- CAPACITY AND TRAFFIC
 
+    // Run-time use of the tile's IR half. The filter's links, chain table and pair
+    // list share the lower half, and the path records (a header word and four
+    // vertex entries per word) fill the upper half. A table or record that does
+    // not fit ends the tile with IR_OVERFLOW.
+    function bit ir_overflow(hsl_tile tile, hsl_record rec, int ir_banks, longint bank_bytes);
+      longint half_words = longint'(ir_banks) * bank_bytes / 64;
+      longint lower = (tile.anchors.size() + 3) / 4 + rec.chains.size() + rec.pairs.size();
+      longint upper = 0;
+      foreach (rec.pairs[p])
+        foreach (rec.pairs[p].paths[n]) upper += 1 + (rec.pairs[p].paths[n].vertices.size() + 3) / 4;
+      return lower > half_words || upper > half_words;
+    endfunction
+
     // Equation 6 per logical bank. Bank counts are per half.
     function bit capacity_ok(hsl_tile tile, int anchor_banks, int ir_banks, int seq_banks,
                              int topo_banks, longint bank_bytes, longint image_bytes);

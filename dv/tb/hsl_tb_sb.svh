@@ -155,7 +155,12 @@ class hsl_tb_scoreboard;
       result.error_class = 9;
     end else begin
       result.rec = model.map_tile(tile);
-      if (job.record_error.exists(t)) begin
+      if (model.ir_overflow(tile, result.rec, job.ir_banks, bank_bytes)) begin
+        result.rec = null;
+        result.status = 2;
+        result.error_code = 8'h21;
+        result.error_class = 9;
+      end else if (job.record_error.exists(t)) begin
         result.status = 3;
         result.error_code = job.record_error[t];
         result.error_class = 6;
