@@ -1,7 +1,6 @@
 Design review
-=============
 
-The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second reading of the plan added six cases. Each row gives the failing case, its severity, the fix taken into the specification and the test or run that covers it. The last column names the tests of ``dv/tests.list`` that cover the case today and the top-level test of ``doc/test_plan.rst`` that will cover it in the whole block. Top-level tests that are not yet in the suite are listed in ``doc/known_issues.rst``.
+The architecture was reviewed before design work by reviewers who had no part in it and read only the requirements and the plan. A second reading of the plan added six cases, and the exact linear chaining rule that replaced the range narrowing was reviewed the same way (CR rows). Each row gives the failing case, its severity, the fix taken into the specification and the test or run that covers it. The last column names the tests of ``dv/tests.list`` that cover the case today and the top-level test of ``doc/test_plan.rst`` that will cover it in the whole block. Top-level tests that are not yet in the suite are listed in ``doc/known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -162,3 +161,100 @@ The change to one PE array for the three modes was reviewed in the same way, fro
      - low
      - A row holds its first write of any PE bank until no stage of its PEs holds a chaining operation.
      - ``pea_mode_small``, ``pea_mode_large``, assertion in ``hsl_pea_chk``
+
+Path finder search
+------------------
+
+The pipelined search of the path finder, the bubble index of the bin image and the IR overflow of path records were reviewed from the requirements and the changed specification (path finder, algorithms and interface), looking for faults where the heap, the distance table, the arc cache and the record writer meet on one vertex, and at a full heap, k reached and a swap in the middle of a search.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - PF-1
+     - The chain table overflows at chain 300 of 600 during LC. hsl_flt passes no further chain, the path finder never sees LAST, never raises its done, and the tile hangs.
+     - high
+     - hsl_flt keeps no chain after an overflow but still closes the chain stream with a LAST entry at the end of linear chaining, as for a tile without chains. The path finder answers the pairs it has and finishes.
+     - ``gpf_limits`` (``region_search``: chains after a path-record overflow and the closing entry). The closing entry after a chain-table overflow in hsl_flt has no directed test of its own.
+   * - PF-2
+     - A search stops on an empty heap while the walk of its 200-vertex path is still reading parent links. The next pair's search allocates nodes 0, 1, 2 and the record gets that search's vertices.
+     - medium
+     - Every stop (k paths, empty heap, full node store) waits for the walk and the record of a path found before it, and only then is the search done.
+     - ``gpf_paths``, ``gpf_limits`` (records checked against the reference) and the assertion that a search is never done while its walk is busy
+   * - PF-3
+     - A search stops one cycle after an insert was accepted, and the next search clears the heap while that insert still descends. Its key could land below the cleared root.
+     - medium
+     - The heap is cleared at every stop and again at the next start, and a clear cancels every operation in flight (stage valids, level writes and subtree counts), which the specification now states.
+     - ``gpf_heap`` (clear with operations in flight), ``gpf_paths`` (searches stopped on k with inserts in flight, against the reference)
+   * - PF-4
+     - At a search start the heap is empty and the registered root is a key of the previous search. The search offers an extract the heap refuses and holds back the inserts, so it deadlocks.
+     - low
+     - An empty heap counts as larger than every key, so the insert queue drains first and no extract is offered on an empty heap.
+     - ``gpf_paths`` (every search start), assertion that no extract is offered on an empty heap
+   * - PF-5
+     - A vertex with 255 out-edges would need a queue of up to 256 entries and 256 comparators to check the root against every queued key.
+     - low
+     - Batches are admitted one adjacency word (8 entries) at a time, the queue holds one batch, and the next word waits for an empty queue. The queue and the batch are in the memory table.
+     - ``gpf_limits`` (a source with 200 out-edges in the heap overflow case)
+   * - PF-6
+     - The pair result table lists a full record region as a cause of TRUNC, while a record overflow now answers the pair with every field zero.
+     - low
+     - The cause is removed from the TRUNC row.
+     - ``gpf_limits`` (region cases check TRUNC, REC_ADDR, DIST and FIRST_ROW zero after the overflow)
+
+The path finder answers the pairs it has and finishes.
+     - ``gpf_limits`` (``region_search``: chains after a path-record overflow and the closing entry). The closing entry after a chain-table overflow in hsl_flt has no directed test of its own.
+   * - PF-2
+     - A search stops on an empty heap while the walk of its 200-vertex path is still reading parent links. The next pair's search allocates nodes 0, 1, 2 and the record gets that search's vertices.
+     - medium
+     - Every stop (k paths, empty heap, full node store) waits for the walk and the record of a path found before it, and only then is the search done.
+     - ``gpf_paths``, ``gpf_limits`` (records checked against the reference) and the assertion that a search is never done while its walk is busy
+   * - PF-3
+     - A search stops one cycle after an insert was accepted, and the next search clears the heap while that insert still descends. Its key could land below the cleared root.
+     - medium
+     - The heap is cleared at every stop and again at the next start, and a clear cancels every operation in flight (stage valids, level writes and subtree counts), which the specification now states.
+     - ``gpf_heap`` (clear with operations in flight), ``gpf_paths`` (searches stopped on k with inserts in flight, against the reference)
+   * - PF-4
+     - At a search start the heap is empty and the registered root is a key of the previous search. The search offers an extract the heap refuses and holds back the inserts, so it deadlocks.
+     - low
+     - An empty heap counts as larger than every key, so the insert queue drains first and no extract is offered on an empty heap.
+     - ``gpf_paths`` (every search start), assertion that no extract is offered on an empty heap
+   * - PF-5
+     - A vertex with 255 out-edges would need a queue of up to 256 entries and 256 comparators to check the root against every queued key.
+     - low
+     - Batches are admitted one adjacency word (8 entries) at a time, the queue holds one batch, and the next word waits for an empty queue. The queue and the batch are in the memory table.
+     - ``gpf_limits`` (a source with 200 out-edges in the heap overflow case)
+   * - PF-6
+     - The pair result table lists a full record region as a cause of TRUNC, while a record overflow now answers the pair with every field zero.
+     - low
+     - The cause is removed from the TRUNC row.
+     - ``gpf_limits`` (region cases check TRUNC, REC_ADDR, DIST and FIRST_ROW zero after the overflow)
+
+Findings judged not to be faults: the range query narrows far predecessors by raw score, ignoring validity and the transition term. This is a rule that the specification states and the reference model follows.
+
+Cases worked and judged not to be faults: the overlap of a pop with the inserts of the pop before it returns the one-at-a-time result (one pop between extract and admission, unique keys, root below every queued key), a stale registered root after an insert is conservative, the distance table and node store need no bypass because the next pop follows the previous settlement, the record writer gets the cache while a second target pop waits, and a swap comes only at the end of a tile.
+   * - CR-1
+     - The row of position ``i mod 1024`` holds the window anchors ``i-m`` to ``i-1`` in its low lanes and far anchors from 1,024 places back in its upper lanes. Its row maximum restarted at the lane 0 write, so a winning far anchor in the upper lanes was never read.
+     - high
+     - That row is scanned whenever it holds a far index.
+     - ``pea_chain_large`` and ``pea_chain_small`` (tiles of more than 1,024 anchors on one vertex), ``model_lc``
+   * - CR-2
+     - A colinear chain of long dense anchors (one per base, span 63, small build) passed the span bound at every anchor and rescanned one or two rows each time, about 0.05 anchors per cycle.
+     - medium
+     - The tree and the row maxima also keep ``f - (r_end << 4)`` and ``f - (q_end << 4)``, and the bound is the least of the three sums, which equals the chain's own score on a colinear chain.
+     - ``pea_chain_small`` and ``pea_chain_large`` (dense colinear tile, rate), ``rmq_small``, ``rmq_large``
+   * - CR-3
+     - The chaining rate rule had been narrowed to generator tiles, with tandem-repeat tiles reported beside the target.
+     - medium
+     - The rule is the requirement's again: every 2,000-anchor tile. A tile that misses it is listed as a missed target with its figure.
+     - ``perf_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles, rate reported)
+   * - CR-4
+     - The specification named anchor result fields for the vertex, ``r_end`` and ``q_end`` that the include files did not define, and still described an anchor state table in ``hsl_rmq``.
+     - low
+     - The fields are defined in ``rtl/include/hsl_if.vh`` and the state table is part of the far store.
+     - ``flt_s1``, ``flt_s2``, ``pea_chain_small``, ``pea_chain_large``

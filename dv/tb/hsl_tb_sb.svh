@@ -155,11 +155,11 @@ class hsl_tb_scoreboard;
       result.error_class = 9;
     end else begin
       result.rec = model.map_tile(tile);
-      if (model.ir_overflow(tile, result.rec, job.ir_banks, bank_bytes)) begin
-        result.rec = null;
+      if (result.rec.ir_overflow) begin
         result.status = 2;
         result.error_code = 8'h21;
         result.error_class = 9;
+        result.rec = null;
       end else if (job.record_error.exists(t)) begin
         result.status = 3;
         result.error_code = job.record_error[t];
