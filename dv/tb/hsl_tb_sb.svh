@@ -194,8 +194,14 @@ class hsl_tb_scoreboard;
                             bad))
         hsl_tb_log::fail($sformatf("%s: byte %0d of a record that must not be written was written",
                                    where, bad - job.record_address[t]));
+      // a record whose header write failed still counts in full, up to the capacity
       expected.bytes = 0;
-      return 0;
+      if (expected.no_header) begin
+        expected.bytes = rec.bytes();
+        if (expected.bytes > 32 * longint'(job.record_capacity[t]))
+          expected.bytes = 32 * longint'(job.record_capacity[t]);
+      end
+      return expected.bytes;
     end
     if (expected.body_error) begin
       hsl_tb_log::equal(got.read_id(), tile.read_id, {where, ": read ID"});
@@ -322,7 +328,6 @@ class hsl_tb_scoreboard;
     int first_code = 0;
     int first_class = 0;
     bit first_unloaded = 0;
-    bit loose_bytes = 0;
     longint bytes = 0;
     string where = $sformatf("%s job %0d", name, job.tag);
     job.has_record.delete();
@@ -338,7 +343,6 @@ class hsl_tb_scoreboard;
       hsl_tb_expect expected = expect_tile(job, t);
       bytes += check_record(job, t, expected, where);
       job.has_record.push_back(!expected.no_record && !expected.no_header);
-      if (expected.body_error || expected.no_header) loose_bytes = 1;
       if (expected.status != 0) begin
         failed++;
         if (first_failed < 0) begin
@@ -360,11 +364,7 @@ class hsl_tb_scoreboard;
                       where, ": first failed tile"});
     hsl_tb_log::equal(entry.tiles_done(), job.tiles.size(), {where, ": tiles finished"});
     hsl_tb_log::equal(entry.tiles_failed(), failed, {where, ": tiles failed"});
-    // The bytes of a record whose write failed are not defined exactly enough to compare.
-    if (loose_bytes)
-      $display("%s: completion counts %0d record bytes, %0d in the records that landed", where,
-               entry.record_bytes(), bytes);
-    else hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
+    hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
     hsl_tb_log::equal(entry.sq_index(), job.sq_index, {where, ": submission index"});
   endfunction
 

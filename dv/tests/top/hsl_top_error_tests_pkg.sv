@@ -107,6 +107,7 @@ package hsl_top_error_tests_pkg;
       job.ir_banks = 8;
       job.seq_banks = 2;
       job.topo_banks = 4;
+      job.params.ir_banks = 8;
     end
   endfunction
 
@@ -116,6 +117,7 @@ package hsl_top_error_tests_pkg;
     job.ir_banks = ir_banks;
     job.seq_banks = seq_banks;
     job.topo_banks = topo_banks;
+    job.params.ir_banks = ir_banks;
   endfunction
 
   task automatic counter_low(hsl_tb_env env, int index, output longint value);
@@ -829,11 +831,10 @@ package hsl_top_error_tests_pkg;
         hsl_tb_job done = same_image_job(env, image, 1, 100, 200);
         env.submit('{done});
         env.collect('{done}, {name, " (completed)"}, 400_000);
-        abort(env, done.sq_index);
-        env.regs.read_ok(REG_ABORT_STATUS, data);
-        $display("%s: ABORT_STATUS %h after aborting completed entry %0d", name, data,
-                 done.sq_index);
         env.wait_cycles(200);
+        abort(env, done.sq_index);
+        env.regs.expect_reg(REG_ABORT_STATUS, 32'h8000_0000 | done.sq_index,
+                            "ABORT_STATUS after aborting a completed entry");
         env.regs.expect_reg(REG_SQ_HEAD, env.host.sq_tail, "SQ_HEAD after a late abort");
         env.regs.expect_reg(REG_CQ_TAIL, env.host.cq_head, "CQ_TAIL after a late abort");
       end
@@ -884,8 +885,7 @@ package hsl_top_error_tests_pkg;
       env.collect('{held}, {name, " (held job)"}, 600_000);
       env.wait_cycles(2000);
       hsl_tb_log::equal(env.axil.irq, 1, "irq held by FATAL");
-      env.regs.read_ok(REG_SQ_HEAD, data);
-      $display("%s: SQ_HEAD %0d after the failed read of entry 1", name, data);
+      env.regs.expect_reg(REG_SQ_HEAD, 1, "SQ_HEAD stays at the entry whose read failed");
       hsl_tb_log::equal(env.monitor.read_bytes[3] + env.monitor.read_bytes[4], anchor_query_bytes(
                         held), "no load of the jobs after the failed entry");
 
@@ -902,8 +902,7 @@ package hsl_top_error_tests_pkg;
       wait_fatal(env, {name, " (completion)"});
       env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
       env.wait_cycles(30_000);
-      env.regs.read_ok(REG_CQ_TAIL, data);
-      $display("%s: CQ_TAIL %0d after the failed completion write", name, data);
+      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL stays at the entry whose write failed");
       begin
         int after_error = 0;
         foreach (env.monitor.write_events[n])
