@@ -112,19 +112,24 @@ package hsl_model_pkg;
       return vertices[vertex].length();
     endfunction
 
-    // Packed image size in bytes, header and areas each padded to 32 B.
+    // Packed image size in bytes, header and areas each padded to 32 B. The bubble table
+    // takes one word of two entries per entry vertex, and the bubble index 2 B per vertex.
     function longint image_bytes();
       longint edges = 0;
       longint bases = 0;
       longint path_words = 0;
+      bit entry_vertices[int];
       foreach (vertices[n]) begin
         edges += vertices[n].edges.size();
         bases += vertices[n].length();
       end
-      foreach (bubbles[n])
+      foreach (bubbles[n]) begin
+        entry_vertices[bubbles[n].entry_vertex] = 1;
         foreach (bubbles[n].paths[p])
           path_words += 1 + (bubbles[n].paths[p].vertices.size() + 1) / 2;
-      return 32 + pad32(8 * vertices.size()) + pad32(4 * edges) + pad32(16 * bubbles.size())
+      end
+      return 64 + pad32(8 * vertices.size()) + pad32(4 * edges)
+          + pad32(32 * entry_vertices.size()) + pad32(2 * vertices.size())
           + pad32(4 * path_words) + pad32((bases + 3) / 4);
     endfunction
 

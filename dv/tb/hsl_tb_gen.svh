@@ -210,25 +210,9 @@ class hsl_tb_graph_gen;
       maybe_list(entry, exit_vertex, paths, knobs.listed_percent);
       entry = exit_vertex;
     end
-    sort_bubbles(graph);
     return graph;
   endfunction
 
-  // The image lists bubbles by entry vertex, then exit vertex. A nested bubble is listed
-  // before the bubble around it, so the table is put in order here.
-  static function void sort_bubbles(hsl_bin_graph graph);
-    for (int n = 1; n < graph.bubbles.size(); n++) begin
-      hsl_bubble moving = graph.bubbles[n];
-      int m = n - 1;
-      while (m >= 0 && (graph.bubbles[m].entry_vertex > moving.entry_vertex
-                        || (graph.bubbles[m].entry_vertex == moving.entry_vertex
-                            && graph.bubbles[m].exit_vertex > moving.exit_vertex))) begin
-        graph.bubbles[m+1] = graph.bubbles[m];
-        m--;
-      end
-      graph.bubbles[m+1] = moving;
-    end
-  endfunction
 endclass
 
 // ==========================================================================

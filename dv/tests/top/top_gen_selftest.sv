@@ -24,20 +24,28 @@ module top_gen_selftest;
     longint bubble_area;
     longint path_area;
     longint base_area;
+    longint index_area;
+    int entries;
+    int listed = 0;
     hsl_tb_image::encode_bin(graph, bytes);
     hsl_tb_log::equal(bytes.size(), graph.image_bytes(), {name, ": image size"});
     hsl_tb_log::equal(bytes.size() % 32, 0, {name, ": image padded"});
     hsl_tb_log::equal(field(bytes, 0, 4), 32'h424C_5348, {name, ": magic"});
     hsl_tb_log::equal(field(bytes, 4, 2), graph.vertices.size(), {name, ": vertex count"});
-    hsl_tb_log::equal(field(bytes, 6, 2), graph.bubbles.size(), {name, ": bubble count"});
+    entries     = int'(field(bytes, 6, 2));
     vertex_area = field(bytes, 12, 4);
     edge_area   = field(bytes, 16, 4);
     bubble_area = field(bytes, 20, 4);
     path_area   = field(bytes, 24, 4);
     base_area   = field(bytes, 28, 4);
+    index_area  = field(bytes, 32, 4);
+    for (int n = 36; n < 64; n++) hsl_tb_log::equal(bytes[n], 0, {name, ": reserved header byte"});
+    hsl_tb_log::equal(entries % 2, 0, {name, ": bubble entries fill whole words"});
     hsl_tb_log::check(
         vertex_area % 32 == 0 && edge_area % 32 == 0 && bubble_area % 32 == 0
-                      && path_area % 32 == 0 && base_area % 32 == 0,
+                      && path_area % 32 == 0 && base_area % 32 == 0 && index_area % 32 == 0
+                      && vertex_area >= 64 && edge_area >= 64 && bubble_area >= 64
+                      && path_area >= 64 && base_area >= 64 && index_area >= 64,
         {name, ": area alignment"});
     foreach (graph.vertices[v]) begin
       longint entry = vertex_area + 8 * v;
@@ -45,15 +53,18 @@ module top_gen_selftest;
       int degree = int'(field(bytes, entry + 3, 1));
       int length = int'(field(bytes, entry + 4, 2));
       longint first_edge = field(bytes, entry + 6, 2);
+      int index = int'(field(bytes, index_area + 2 * v, 2));
       hsl_tb_log::equal(length, graph.length(v), $sformatf("%s: vertex %0d length", name, v));
       hsl_tb_log::check(length >= 1 && length <= 1024, $sformatf(
                         "%s: vertex %0d length %0d", name, v, length));
       hsl_tb_log::equal(degree, graph.vertices[v].edges.size(), $sformatf(
                         "%s: vertex %0d degree", name, v));
       for (int e = 0; e < degree; e++) begin
-        int target = int'(field(bytes, edge_area + 4 * (first_edge + e), 4));
+        int target = int'(field(bytes, edge_area + 4 * (first_edge + e), 2));
         hsl_tb_log::equal(target, graph.vertices[v].edges[e], $sformatf(
                           "%s: edge %0d.%0d", name, v, e));
+        hsl_tb_log::equal(field(bytes, edge_area + 4 * (first_edge + e) + 2, 2), graph.length(target),
+                          $sformatf("%s: edge %0d.%0d destination length", name, v, e));
         hsl_tb_log::check(target > v, $sformatf("%s: edge %0d->%0d not topological", name, v, target
                           ));
       end
@@ -62,24 +73,44 @@ module top_gen_selftest;
         hsl_tb_log::fail($sformatf("%s: vertex %0d base %0d", name, v, n));
         break;
       end
-    end
-    foreach (graph.bubbles[b]) begin
-      hsl_bubble bubble = graph.bubbles[b];
-      longint entry = bubble_area + 16 * b;
-      longint path = path_area + field(bytes, entry + 8, 4);
-      hsl_tb_log::equal(field(bytes, entry, 2), bubble.entry_vertex, {name, ": bubble entry"});
-      hsl_tb_log::equal(field(bytes, entry + 2, 2), bubble.exit_vertex, {name, ": bubble exit"});
-      hsl_tb_log::equal(field(bytes, entry + 4, 1), bubble.paths.size(), {name, ": bubble paths"});
-      hsl_tb_log::equal(field(bytes, entry + 5, 1), bubble.first_row, {name, ": bubble row"});
-      foreach (bubble.paths[p]) begin
-        int count = int'(field(bytes, path, 2));
-        hsl_tb_log::equal(count, bubble.paths[p].vertices.size(), {name, ": path length"});
-        for (int n = 0; n < count; n++)
-        hsl_tb_log::equal(field(bytes, path + 4 + 2 * n, 2), bubble.paths[p].vertices[n], {
-                          name, ": path vertex"});
-        path += 4 + 4 * ((count + 1) / 2);
+
+      // every bubble of the graph that starts here is in the word the index names
+      foreach (graph.bubbles[b]) begin
+        hsl_bubble bubble = graph.bubbles[b];
+        longint entry_address;
+        longint path;
+        if (bubble.entry_vertex != v) continue;
+        listed++;
+        hsl_tb_log::check(index > 0 && 2 * index <= entries, $sformatf(
+                          "%s: bubble index of vertex %0d is %0d", name, v, index));
+        if (index == 0 || 2 * index > entries) continue;
+        entry_address = bubble_area + 32 * (index - 1);
+        if (field(bytes, entry_address + 2, 2) != bubble.exit_vertex
+            || field(bytes, entry_address + 4, 1) == 0)
+          entry_address += 16;
+        hsl_tb_log::equal(field(bytes, entry_address, 2), bubble.entry_vertex, {name, ": bubble entry"});
+        hsl_tb_log::equal(field(bytes, entry_address + 2, 2), bubble.exit_vertex, {name, ": bubble exit"});
+        hsl_tb_log::equal(field(bytes, entry_address + 4, 1), bubble.paths.size(), {name, ": bubble paths"});
+        hsl_tb_log::equal(field(bytes, entry_address + 5, 1), bubble.first_row, {name, ": bubble row"});
+        path = path_area + field(bytes, entry_address + 8, 4);
+        foreach (bubble.paths[p]) begin
+          int count = int'(field(bytes, path, 2));
+          hsl_tb_log::equal(count, bubble.paths[p].vertices.size(), {name, ": path length"});
+          for (int n = 0; n < count; n++)
+          hsl_tb_log::equal(field(bytes, path + 4 + 2 * n, 2), bubble.paths[p].vertices[n], {
+                            name, ": path vertex"});
+          path += 4 + 4 * ((count + 1) / 2);
+        end
+      end
+      if (index == 0) continue;
+      for (int e = 0; e < 2; e++) begin
+        longint entry_address = bubble_area + 32 * (index - 1) + 16 * e;
+        if (field(bytes, entry_address + 4, 1) != 0)
+          hsl_tb_log::equal(field(bytes, entry_address, 2), v, $sformatf(
+                            "%s: word of vertex %0d holds a bubble of another entry", name, v));
       end
     end
+    hsl_tb_log::equal(listed, graph.bubbles.size(), {name, ": bubbles found through the index"});
   endfunction
 
   // Anchors well formed, sorted, and exact where they came from the true path.
