@@ -12,8 +12,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_tiles_small``
-     - tiles 0 and 4 need 650 and 558 words of path records, more than the 512 of the upper half of the small build's IR half. The path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW, and the model follows the specification, so 14 of 276 checks fail.
    * - ``top_rmq_hidden_large``, ``top_rmq_hidden_small``
      - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
