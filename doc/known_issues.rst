@@ -16,6 +16,8 @@ Failing tests
      - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
+   * - ``pea_mode_small``, ``pea_mode_large``
+     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
 
