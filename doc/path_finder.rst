@@ -187,7 +187,7 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - test
      - checks
    * - ``tb_hsl_gpf_heap``
-     - heap order against a list model under random traffic, drops at full occupancy, clear, and the issue intervals with at least 192 entries held (64 inserts at 2 cycles, 64 extracts at 3 cycles)
+     - heap order against a list model under random traffic, drops at full occupancy, clear (also while operations still descend), and the issue intervals with at least 192 entries held (64 inserts at 2 cycles, 64 extracts at 3 cycles)
    * - ``tb_hsl_gpf``
      - every pair result and path record on generated bins, against a shortest-k reference with the same heap and node limits, and against exhaustive enumeration of paths (distance order and the backward tie-break) where the search was not truncated
    * - ``tb_hsl_gpf`` (``SELECT=5``)
