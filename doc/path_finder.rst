@@ -67,7 +67,7 @@ The search is a pipeline around the heap. Its result is exactly the one the algo
 Stages of one pop:
 
 1. Pop. An extract-min takes the root key ``{dist, w, p}``.
-2. Check. The distance table reads the settlement count of ``w``. The arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
+2. Check. The distance table reads the settlement count of ``w`` in the cycle of the extract, and the arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
 3. Settle. Below k settlements the count is written back, and node ``n`` is allocated in the node store. A pop of the target starts a walk. Any other settled pop reads its adjacency, which is one cache access per 32 B word that its out-edge list touches (one access for up to 8 edges that do not cross a word). A pop at k settlements is discarded and ends here.
 4. Relax. Every edge entry carries the length of its destination, so all edges of a word are relaxed in parallel, with no read of the destination's vertex entry. Edges out of range and edges whose weight is above T minus the pop's distance are removed. The rest form the pop's batch, in adjacency order, and their distances are added as the batch enters the queue.
 5. Admit. The batch of one adjacency word is admitted in one step against the search's own occupancy count, which is the heap's count in the one-at-a-time order. With ``room = 256 - count``, the first ``room`` entries of the batch are kept and the rest are dropped, which sets the truncation flag. The kept entries go to the insert queue and the count grows by their number. The queue holds one batch (8 entries), so the batch of the next word of the same list waits until the queue is empty.
@@ -81,7 +81,7 @@ When a pop of the target is found, the walk reads the parent links from the node
 
 The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
-Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 6 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 4-cycle distance check), so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to each of the two reads. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (232 inserts) or 3 (653 extract-mins), and the search took one extract-min per 13 cycles with 192 or more entries held, the heap being busy for 5,040 of 13,086 such cycles. The arc cache misses on most pops of that bin, which sets the pace there.
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to a read. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (236 inserts) or 3 (654 extract-mins), and the search took one extract-min per 9 cycles with 192 or more entries held, the heap being busy for 5,040 of 9,240 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
 
 Heap
 ----
@@ -119,8 +119,8 @@ Memories
      - 4,096 x 39 bits
      - RAM wrapper, two 2048x39 macros
    * - arc cache data
-     - 64 x 256 bits
-     - RAM wrapper, one 64x256 macro
+     - 256 x 256 bits
+     - RAM wrapper, one 256x256 macro
    * - path buffer
      - 256 x 16 bits
      - RAM wrapper, flops
@@ -135,7 +135,7 @@ The path-node word is padded from 28 to 39 bits so that the store maps to two 20
 Arc cache
 ---------
 
-The cache holds 64 words of the topology half, indexed by the low six bits of the buffer word address and tagged with the rest. Vertex entries, edge words, bubble entries and path lists all pass through it. A filled line is read back from the array before it is returned, which costs two cycles per miss and keeps buffer read data out of the requesters' logic. ``seq_gpf_swap`` clears every valid bit, and a fill that is in flight during the swap is not kept.
+The cache holds 256 words of the topology half, indexed by the low eight bits of the buffer word address and tagged with the rest, so the vertex entries and edge words of a bin of about a thousand vertices stay in it through a search. Vertex entries, edge words, bubble entries and path lists all pass through it. A filled line is read back from the array before it is returned, which costs two cycles per miss and keeps buffer read data out of the requesters' logic. ``seq_gpf_swap`` clears every valid bit, and a fill that is in flight during the swap is not kept.
 
 Bubble lookup
 -------------

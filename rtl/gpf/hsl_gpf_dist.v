@@ -32,7 +32,6 @@ module hsl_gpf_dist #(
   // STATES
   localparam [2:0] ST_SWEEP = 3'd0;
   localparam [2:0] ST_IDLE = 3'd1;
-  localparam [2:0] ST_READ = 3'd2;
   localparam [2:0] ST_EVAL = 3'd3;
   localparam [2:0] ST_UPDATE = 3'd4;
 
@@ -78,9 +77,15 @@ module hsl_gpf_dist #(
   endgenerate
 
   // MEMORY
-  assign ram_en = (state_q == ST_SWEEP) || (state_q == ST_READ) || ((state_q == ST_UPDATE) && settled_q);
+  // A check reads the table in the cycle it is taken.
+  wire start_accept;
+  wire check_accept;
+
+  assign ram_en = (state_q == ST_SWEEP) || check_accept || ((state_q == ST_UPDATE) && settled_q);
   assign ram_we = (state_q == ST_SWEEP) || (state_q == ST_UPDATE);
-  assign ram_addr = (state_q == ST_SWEEP) ? sweep_addr_q : vertex_q[SLOT_SHIFT+ADDR_W-1:SLOT_SHIFT];
+  assign ram_addr = (state_q == ST_SWEEP) ? sweep_addr_q :
+      check_accept ? check_vertex[SLOT_SHIFT+ADDR_W-1:SLOT_SHIFT] :
+      vertex_q[SLOT_SHIFT+ADDR_W-1:SLOT_SHIFT];
   assign ram_wdata = (state_q == ST_SWEEP) ? {{PAD_W{1'b0}}, epoch_q, {COUNTS_W{1'b0}}} :
       {{PAD_W{1'b0}}, epoch_q, new_counts};
 
@@ -100,9 +105,6 @@ module hsl_gpf_dist #(
   // CONTROL
   // The table is swept after reset and whenever the epoch wraps, because
   // words left from 65,536 searches ago would otherwise match again.
-  wire start_accept;
-  wire check_accept;
-
   assign start_accept = start_valid && (state_q == ST_IDLE);
   assign check_accept = check_valid && (state_q == ST_IDLE) && !start_valid;
 
@@ -133,11 +135,8 @@ module hsl_gpf_dist #(
           end else if (check_accept) begin
             vertex_q <= check_vertex;
             limit_q  <= check_limit;
-            state_q  <= ST_READ;
+            state_q  <= ST_EVAL;
           end
-        end
-        ST_READ: begin
-          state_q <= ST_EVAL;
         end
         ST_EVAL: begin
           current_q   <= word_current;

@@ -79,7 +79,9 @@ module hsl_gpf_port (
   wire [15:0] fill_addr;
   wire        glb_pick_rec;
 
-  hsl_gpf_cache u_cache (
+  hsl_gpf_cache #(
+      .LINES(256)
+  ) u_cache (
       .clk       (clk),
       .rst_n     (rst_n),
       .invalidate(invalidate),

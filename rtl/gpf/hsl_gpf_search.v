@@ -140,6 +140,10 @@ module hsl_gpf_search #(
   reg [HSL_PATH_NODE_W-1:0] walk_parent_q;
 
   // POP FIELDS
+  wire [HSL_VERTEX_W-1:0] top_vertex;
+
+  assign top_vertex = heap_top[HSL_PATH_NODE_W+:HSL_VERTEX_W];
+
   wire [HSL_VERTEX_W-1:0] pop_vertex;
   wire [HSL_PATH_NODE_W-1:0] pop_parent;
   wire pop_target;
@@ -423,7 +427,7 @@ module hsl_gpf_search #(
       case (fetch_q)
         FE_IDLE: begin
           if (pop_accept) begin
-            fetch_q <= (heap_top[HSL_PATH_NODE_W+:HSL_VERTEX_W] == target_q) ? FE_END : FE_VERTEX;
+            fetch_q <= (top_vertex == target_q) ? FE_END : cache_req_ready ? FE_VERTEX_WAIT : FE_VERTEX;
           end else if ((state_q == ST_START) && dist_start_ready) begin
             fetch_q <= FE_VERTEX;
           end
@@ -466,8 +470,13 @@ module hsl_gpf_search #(
     end
   end
 
-  assign cache_req_valid = (fetch_q == FE_VERTEX) || ((fetch_q == FE_EDGE) && !batch_full);
-  assign cache_req_addr = (fetch_q == FE_VERTEX) ? vertex_base_q + {2'd0, pop_vertex[15:2]} :
+  wire early_fetch;
+
+  assign early_fetch = (fetch_q == FE_IDLE) && pop_accept && (top_vertex != target_q);
+  assign cache_req_valid = early_fetch || (fetch_q == FE_VERTEX) ||
+      ((fetch_q == FE_EDGE) && !batch_full);
+  assign cache_req_addr = early_fetch ? vertex_base_q + {2'd0, top_vertex[15:2]} :
+      (fetch_q == FE_VERTEX) ? vertex_base_q + {2'd0, pop_vertex[15:2]} :
       edge_base_q + {3'd0, edge_word_q};
   assign relax_word_valid = (fetch_q == FE_EDGE_WAIT) && cache_resp_valid;
 
@@ -527,7 +536,9 @@ module hsl_gpf_search #(
   );
 
   // DISTANCE TABLE
-  assign dist_check_valid = (state_q == ST_RUN) && pop_busy_q && !pop_source_q && !check_sent_q;
+  // The check and the vertex read of a pop start in the cycle of its extract.
+  assign dist_check_valid = (state_q == ST_RUN) &&
+      (pop_accept || (pop_busy_q && !pop_source_q && !check_sent_q));
 
   hsl_gpf_dist #(
       .VERTICES(DIST_VERTICES)
@@ -538,7 +549,7 @@ module hsl_gpf_search #(
       .start_ready  (dist_start_ready),
       .check_valid  (dist_check_valid),
       .check_ready  (dist_check_ready),
-      .check_vertex (pop_vertex),
+      .check_vertex (pop_accept ? top_vertex : pop_vertex),
       .check_limit  (k_q),
       .check_done   (dist_check_done),
       .check_settled(dist_check_settled)
