@@ -41,10 +41,17 @@ module hsl_gpf_cache #(
   wire               fill_done;
   wire [      255:0] ram_rdata;
 
+  // LOOKUP
+  // The tag and valid bit of a line are taken when a request is accepted,
+  // and again after a fill, so the hit compare is not behind the wide line
+  // select.
+  reg                look_valid_q;
+  reg  [  TAG_W-1:0] look_tag_q;
+
   assign req_index = req_addr[INDEX_W-1:0];
   assign index     = addr_q[INDEX_W-1:0];
   assign tag       = addr_q[15:INDEX_W];
-  assign hit       = line_valid_q[index] && (line_tag_q[index] == tag) && !invalidate;
+  assign hit       = look_valid_q && (look_tag_q == tag) && !invalidate;
   assign accept    = req_valid && (state_q == ST_IDLE);
   assign fill_done = (state_q == ST_WAIT) && glb_rvalid;
 
@@ -61,6 +68,24 @@ module hsl_gpf_cache #(
       .wdata(glb_rdata),
       .rdata(ram_rdata)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+    end else if (accept) begin
+      look_valid_q <= line_valid_q[req_index] && !invalidate;
+    end else if (state_q == ST_REREAD) begin
+      look_valid_q <= line_valid_q[index] && !invalidate;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      look_tag_q <= line_tag_q[req_index];
+    end else if (state_q == ST_REREAD) begin
+      look_tag_q <= line_tag_q[index];
+    end
+  end
 
   // TAGS
   // A swap during a fill leaves the filled line invalid, because its data
