@@ -1,4 +1,4 @@
-// Shortest-k search of one pair: pops, settlement, adjacency reads and the insert queue.
+// Shortest-k search of one pair: pops, settlement checks, node allocation, adjacency reads and stops.
 module hsl_gpf_search #(
     parameter integer DIST_VERTICES = 65536
 ) (
