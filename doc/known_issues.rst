@@ -78,7 +78,7 @@ Known weaknesses
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
 - The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 9 cycles with 192 or more entries held, not every 3, and the heap is busy for 5,040 of 9,240 cycles.
-- With ideal clocks the path finder misses by about 300 ps in both builds on the write pointer of its chain queue (``hsl_fifo`` in RAM), and by up to 212 ps on the heap's compare from the level 3 node to the level 4 key, although the layout estimate meets by 37 ps and 29 ps (``make synth``, runs ``gpf_small`` and ``gpf_large``).
+- ``gpf_small`` misses 575 MHz by 4 ps by the layout estimate on the record header into ``glb_wdata`` (``make synth``), and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps (fetch state into the cache's tag lookup) in the large build. These paths moved between runs of the same unit by tens of picoseconds.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.

@@ -39,7 +39,7 @@ Normal operation
 
 The unit answers every ``seq_xcmd`` it is given. An LC command starts a tile: the job's k, K_gc, maximum gap, threshold factor and slack are latched from the job slot of the tile context, and the two words of the bin header are read through the arc cache. Any other command is answered at once.
 
-Chains enter a queue of 256 entries as ``hsl_flt`` passes them, so linear chaining does not wait for the searches of earlier chains, and they are worked one at a time. A tile of more than 256 chains can still hold linear chaining back. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
+Chains are taken one at a time, and the next chain is taken only when the pairs of the one before are answered, because ``hsl_flt`` keeps the query ends of the last 16 chains only for the gaps of the pair results. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
 
 Pair result fields:
 
@@ -127,9 +127,6 @@ Memories
    * - insert queue and batch
      - 8 x 48 bits each
      - flops
-   * - chain queue
-     - 256 x 174 bits
-     - FIFO wrapper
 
 The distance table is sized for 65,536 vertices in the large build. The small build's topology half holds at most 13 banks of 8 KiB, which cannot hold 16,384 vertex entries, so its table covers 16,384 vertices. A word holds the counts of 64 vertices and the 16-bit epoch that wrote it (208 bits, padded to the macro width), and a word of another epoch reads as zero. The table is swept once after reset and whenever the epoch wraps (1,024 or 256 cycles), and a search waits for the sweep.
 

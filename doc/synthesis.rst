@@ -93,7 +93,7 @@ These paths meet the clock but have little room to spare. Their slack is within 
 - ``rtl/seq/hsl_seq_jobs.v``: ``u_td_queue.count_q`` into ``fetch_addr_q`` (34 cells).
 - ``rtl/cmd/hsl_cmd_jobs.v``: ``tile_q`` into ``g_slot[*].bytes_q`` (31 cells, 3 ps).
 - ``rtl/prf/hsl_prf_counter.v``: ``carry_q`` into ``high_q``, the upper part of the 48-bit counters (34 to 36 cells).
-- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 92,886 and 92,942 cells with 37 ps and 29 ps of slack by the layout estimate. With ideal clocks both miss, by 300 ps and 308 ps, on the write pointer of the chain queue (``u_chains``, an ``hsl_fifo`` in RAM, from its own bit 0 through the increment), and earlier runs of the same unit missed by up to 212 ps on the heap's compare from the level 3 node to the level 4 key. The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
+- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 89,925 and 90,906 cells with -4 ps and 46 ps of slack by the layout estimate. The small build misses on ``u_rec``'s record header (``vertices_q`` through the next-record sum) into ``glb_wdata`` (15 cells), a path that met by 1 ps to 37 ps in earlier runs of the same unit. With ideal clocks the small build misses by 64 ps on the heap's level 3 memory write and the large build by 18 ps on the search's fetch state into the cache's tag lookup. The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
 - ``rtl/flt/hsl_flt_mapq.v``: ``times_q`` into the 15 by 16 multiply ``high_q``, which missed by 11 ps in an earlier run.
 - ``rtl/flt/hsl_flt.v`` and ``rtl/flt/hsl_flt_align.v``: ``tctx_q`` into ``glb_wdata`` and ``glb_addr``, and ``link_q_end_q`` or ``link_r_end_q`` into ``flt_seq_item``. These are paths to outputs of 17 to 21 cells, and they missed by up to 33 ps in an earlier run.
 

@@ -206,42 +206,19 @@ module hsl_gpf #(
   wire [HSL_VERTEX_W-1:0] path_vertex;
 
   // CHAIN INTAKE
-  // Chains are queued as hsl_flt passes them, so linear chaining never waits
-  // for the searches of the chains before.
-  localparam integer CHAIN_QUEUE = 256;
-
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HSL_CHAIN_W-1:0] in_chain;
   wire in_last;
   wire in_marker;
   wire chain_accept;
-  wire queue_in_ready;
-  wire queue_valid;
-  wire [HSL_ICHAIN_W-1:0] queue_chain;
-  wire [$clog2(CHAIN_QUEUE+1)-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  hsl_fifo #(
-      .WIDTH(HSL_ICHAIN_W),
-      .DEPTH(CHAIN_QUEUE)
-  ) u_chains (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (flt_gpf_chain_valid && (state_q != ST_BOOT)),
-      .in_ready (queue_in_ready),
-      .in_data  (flt_gpf_chain),
-      .out_valid(queue_valid),
-      .out_ready(chain_accept),
-      .out_data (queue_chain),
-      .count    (queue_count)
-  );
-
-  assign in_chain = queue_chain[HSL_ICHAIN_CHAIN_LSB+:HSL_CHAIN_W];
-  assign in_last = queue_chain[HSL_ICHAIN_LAST_BIT];
+  assign in_chain = flt_gpf_chain[HSL_ICHAIN_CHAIN_LSB+:HSL_CHAIN_W];
+  assign in_last = flt_gpf_chain[HSL_ICHAIN_LAST_BIT];
   // A last entry with no anchors only closes an empty tile.
   assign in_marker = in_last &&
       (in_chain[HSL_CHAIN_COUNT_LSB+:HSL_ANCHOR_CNT_W] == {HSL_ANCHOR_CNT_W{1'b0}});
-  assign chain_accept = queue_valid && (state_q == ST_CHAIN);
+  assign chain_accept = flt_gpf_chain_valid && (state_q == ST_CHAIN);
 
   // WORD FIELDS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -369,7 +346,7 @@ module hsl_gpf #(
             if (in_marker) begin
               state_q <= ST_DONE;
             end else begin
-              b_index_q   <= queue_chain[HSL_ICHAIN_INDEX_LSB+:HSL_ANCHOR_IDX_W];
+              b_index_q   <= flt_gpf_chain[HSL_ICHAIN_INDEX_LSB+:HSL_ANCHOR_IDX_W];
               b_vertex_q  <= in_chain[HSL_CHAIN_VERTEX_LSB+:HSL_VERTEX_W];
               b_q_start_q <= in_chain[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
               b_r_start_q <= in_chain[HSL_CHAIN_R_START_LSB+:HSL_OFFSET_W];
@@ -691,7 +668,7 @@ module hsl_gpf #(
   // OUTPUTS
   assign gpf_seq_cmd_ready = (state_q == ST_IDLE);
   assign gpf_seq_done_valid = (state_q == ST_DONE);
-  assign gpf_flt_chain_ready = queue_in_ready && (state_q != ST_BOOT);
+  assign gpf_flt_chain_ready = (state_q == ST_CHAIN);
   assign gpf_flt_pair_valid = result_valid_q;
   assign gpf_flt_overflow = overflow_q;
   assign gpf_flt_pair = {
