@@ -85,5 +85,6 @@ Known weaknesses
 - The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
+- The path finder takes the next chain only when the pairs of the one before are answered, because hsl_flt keeps the query ends of the last 16 chains only for the pair gaps, so the searches hold linear chaining back. A 256-entry chain queue in the path finder raised the slowest ``perf_lc_small`` tile from 0.198 to 0.259 anchors per cycle but overran that window, so it was taken out.
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table, so this closing entry is covered only by the tile without chains.
 - The mutant rows of hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
