@@ -3,69 +3,128 @@ module hsl_cmd #(
     parameter integer ROWS      = 16,
     parameter integer GLB_ROW_W = 10
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire [     11:0] s_axil_awaddr,
-    // Protection bits are ignored on the register port.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      2:0] s_axil_awprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire             s_axil_awvalid,
-    output wire             s_axil_awready,
-    input  wire [     31:0] s_axil_wdata,
-    input  wire [      3:0] s_axil_wstrb,
-    input  wire             s_axil_wvalid,
-    output wire             s_axil_wready,
-    output wire [      1:0] s_axil_bresp,
-    output wire             s_axil_bvalid,
-    input  wire             s_axil_bready,
-    input  wire [     11:0] s_axil_araddr,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [      2:0] s_axil_arprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire             s_axil_arvalid,
-    output wire             s_axil_arready,
-    output wire [     31:0] s_axil_rdata,
-    output wire [      1:0] s_axil_rresp,
-    output wire             s_axil_rvalid,
-    input  wire             s_axil_rready,
-    output wire             irq,
-    output wire             cmd_dma_rd_req_valid,
-    input  wire             dma_cmd_rd_req_ready,
-    output wire [     89:0] cmd_dma_rd_req,
-    input  wire             dma_cmd_rd_valid,
-    output wire             cmd_dma_rd_ready,
-    input  wire [    255:0] dma_rd_data,
-    input  wire [      1:0] dma_rd_resp,
-    input  wire             dma_rd_last,
-    output wire             cmd_dma_wr_req_valid,
-    input  wire             dma_cmd_wr_req_ready,
-    output wire [     89:0] cmd_dma_wr_req,
-    output wire [    255:0] cmd_dma_wr_data,
-    input  wire             dma_cmd_wr_done_valid,
-    output wire             cmd_dma_wr_done_ready,
-    input  wire [     11:0] dma_wr_done,
-    output wire [3*528-1:0] cmd_job_ctx,
-    output wire [      2:0] cmd_job_live,
-    output wire             cmd_seq_job_valid,
-    input  wire             seq_cmd_job_ready,
-    output wire [      1:0] cmd_seq_job_slot,
-    output wire [      2:0] cmd_seq_abort,
-    input  wire             seq_cmd_tile_valid,
-    output wire             cmd_seq_tile_ready,
-    input  wire [     69:0] seq_cmd_tile,
-    input  wire             seq_cmd_job_valid,
-    output wire             cmd_seq_job_done_ready,
-    input  wire [     21:0] seq_cmd_job,
-    output wire [      5:0] cmd_prf_index,
-    input  wire [     63:0] prf_cmd_value,
-    output wire             cmd_prf_clear,
-    output wire             cmd_prf_freeze,
-    output wire             cmd_prf_job_done,
-    output wire             cmd_prf_cq_full
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    irq,
+    cmd_dma_rd_req_valid,
+    dma_cmd_rd_req_ready,
+    cmd_dma_rd_req,
+    dma_cmd_rd_valid,
+    cmd_dma_rd_ready,
+    dma_rd_data,
+    dma_rd_resp,
+    dma_rd_last,
+    cmd_dma_wr_req_valid,
+    dma_cmd_wr_req_ready,
+    cmd_dma_wr_req,
+    cmd_dma_wr_data,
+    dma_cmd_wr_done_valid,
+    cmd_dma_wr_done_ready,
+    dma_wr_done,
+    cmd_job_ctx,
+    cmd_job_live,
+    cmd_seq_job_valid,
+    seq_cmd_job_ready,
+    cmd_seq_job_slot,
+    cmd_seq_abort,
+    seq_cmd_tile_valid,
+    cmd_seq_tile_ready,
+    seq_cmd_tile,
+    seq_cmd_job_valid,
+    cmd_seq_job_done_ready,
+    seq_cmd_job,
+    cmd_prf_index,
+    prf_cmd_value,
+    cmd_prf_clear,
+    cmd_prf_freeze,
+    cmd_prf_job_done,
+    cmd_prf_cq_full
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+  `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  // Protection bits are ignored on the register port.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_AXI_PROT_W-1:0] s_axil_awprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [HSL_AXIL_DATA_W-1:0] s_axil_wdata;
+  input wire [HSL_AXIL_STRB_W-1:0] s_axil_wstrb;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  output wire [HSL_AXI_RESP_W-1:0] s_axil_bresp;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  input wire [HSL_AXIL_ADDR_W-1:0] s_axil_araddr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_AXI_PROT_W-1:0] s_axil_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  output wire [HSL_AXIL_DATA_W-1:0] s_axil_rdata;
+  output wire [HSL_AXI_RESP_W-1:0] s_axil_rresp;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire irq;
+  output wire cmd_dma_rd_req_valid;
+  input wire dma_cmd_rd_req_ready;
+  output wire [HSL_DREQ_W-1:0] cmd_dma_rd_req;
+  input wire dma_cmd_rd_valid;
+  output wire cmd_dma_rd_ready;
+  input wire [HSL_DATA_W-1:0] dma_rd_data;
+  input wire [HSL_AXI_RESP_W-1:0] dma_rd_resp;
+  input wire dma_rd_last;
+  output wire cmd_dma_wr_req_valid;
+  input wire dma_cmd_wr_req_ready;
+  output wire [HSL_DREQ_W-1:0] cmd_dma_wr_req;
+  output wire [HSL_DATA_W-1:0] cmd_dma_wr_data;
+  input wire dma_cmd_wr_done_valid;
+  output wire cmd_dma_wr_done_ready;
+  input wire [HSL_DDONE_W-1:0] dma_wr_done;
+  output wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  output wire [HSL_NUM_SLOTS-1:0] cmd_job_live;
+  output wire cmd_seq_job_valid;
+  input wire seq_cmd_job_ready;
+  output wire [HSL_SLOT_W-1:0] cmd_seq_job_slot;
+  output wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  input wire seq_cmd_tile_valid;
+  output wire cmd_seq_tile_ready;
+  input wire [HSL_TRES_W-1:0] seq_cmd_tile;
+  input wire seq_cmd_job_valid;
+  output wire cmd_seq_job_done_ready;
+  input wire [HSL_JRES_W-1:0] seq_cmd_job;
+  output wire [HSL_PRF_IDX_W-1:0] cmd_prf_index;
+  input wire [HSL_PRF_VALUE_W-1:0] prf_cmd_value;
+  output wire cmd_prf_clear;
+  output wire cmd_prf_freeze;
+  output wire cmd_prf_job_done;
+  output wire cmd_prf_cq_full;
 
   // INTERNAL WIRES
   wire         ctrl_enable;

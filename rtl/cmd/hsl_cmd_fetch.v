@@ -2,37 +2,63 @@
 module hsl_cmd_fetch #(
     parameter integer GLB_ROW_W = 10
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         enable,
-    input  wire         fatal,
-    input  wire [ 39:6] sq_base,
-    input  wire [ 11:0] sq_mask,
-    input  wire [ 11:0] sq_tail,
-    input  wire         slot_free,
-    input  wire [  1:0] slot_alloc,
-    output wire [ 11:0] sq_head,
-    output wire         fetch_busy,
-    output wire         fatal_event,
-    output wire         rd_req_valid,
-    input  wire         rd_req_ready,
-    output wire [ 89:0] rd_req,
-    input  wire         rd_valid,
-    output wire         rd_ready,
-    input  wire [255:0] rd_data,
-    input  wire [  1:0] rd_resp,
-    input  wire         rd_last,
-    output wire         land_valid,
-    output wire [511:0] land_desc,
-    output wire [ 11:0] land_index,
-    output wire         land_bad,
-    output wire [  7:0] land_err_code
+    clk,
+    rst_n,
+    enable,
+    fatal,
+    sq_base,
+    sq_mask,
+    sq_tail,
+    slot_free,
+    slot_alloc,
+    sq_head,
+    fetch_busy,
+    fatal_event,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req,
+    rd_valid,
+    rd_ready,
+    rd_data,
+    rd_resp,
+    rd_last,
+    land_valid,
+    land_desc,
+    land_index,
+    land_bad,
+    land_err_code
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire enable;
+  input wire fatal;
+  input wire [HSL_ADDR_W-1:HSL_SQ_ENTRY_SHIFT] sq_base;
+  input wire [HSL_RING_IDX_W-1:0] sq_mask;
+  input wire [HSL_RING_IDX_W-1:0] sq_tail;
+  input wire slot_free;
+  input wire [HSL_SLOT_W-1:0] slot_alloc;
+  output wire [HSL_RING_IDX_W-1:0] sq_head;
+  output wire fetch_busy;
+  output wire fatal_event;
+  output wire rd_req_valid;
+  input wire rd_req_ready;
+  output wire [HSL_DREQ_W-1:0] rd_req;
+  input wire rd_valid;
+  output wire rd_ready;
+  input wire [HSL_DATA_W-1:0] rd_data;
+  input wire [HSL_AXI_RESP_W-1:0] rd_resp;
+  input wire rd_last;
+  output wire land_valid;
+  output wire [HSL_JD_W-1:0] land_desc;
+  output wire [HSL_RING_IDX_W-1:0] land_index;
+  output wire land_bad;
+  output wire [HSL_ERR_W-1:0] land_err_code;
 
   localparam integer IDX_W = HSL_RING_IDX_W;
   localparam integer BEAT_W = HSL_DATA_W;

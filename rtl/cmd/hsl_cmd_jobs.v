@@ -1,56 +1,99 @@
 // Job slots, hand-over to the sequencer, abort, result accounting and completion writes.
 module hsl_cmd_jobs (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             land_valid,
-    input  wire [    511:0] land_desc,
-    input  wire [     11:0] land_index,
-    input  wire             land_bad,
-    input  wire [      7:0] land_err_code,
-    output wire             slot_free,
-    output wire [      1:0] slot_alloc,
-    input  wire             abort_valid,
-    input  wire [     11:0] abort_index,
-    output wire             abort_pending,
-    output wire [     11:0] abort_pending_index,
-    input  wire [     39:5] cq_base,
-    input  wire [     11:0] cq_mask,
-    input  wire [     11:0] cq_head,
-    output wire [     11:0] cq_tail,
-    output wire             cq_full,
-    output wire             completion_event,
-    output wire             fatal_event,
-    output wire             jobs_busy,
-    output wire             wr_req_valid,
-    input  wire             wr_req_ready,
-    output wire [     89:0] wr_req,
-    output wire [    255:0] wr_data,
-    input  wire             wr_done_valid,
-    output wire             wr_done_ready,
-    // Only the response is read, because one completion write is in flight at a time.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     11:0] wr_done,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [3*528-1:0] cmd_job_ctx,
-    output wire [      2:0] cmd_job_live,
-    output wire             cmd_seq_job_valid,
-    input  wire             seq_cmd_job_ready,
-    output wire [      1:0] cmd_seq_job_slot,
-    output wire [      2:0] cmd_seq_abort,
-    input  wire             seq_cmd_tile_valid,
-    output wire             cmd_seq_tile_ready,
-    input  wire [     69:0] seq_cmd_tile,
-    input  wire             seq_cmd_job_valid,
-    output wire             cmd_seq_job_done_ready,
-    input  wire [     21:0] seq_cmd_job,
-    output wire             prf_job_done,
-    output wire             prf_cq_full
+    clk,
+    rst_n,
+    land_valid,
+    land_desc,
+    land_index,
+    land_bad,
+    land_err_code,
+    slot_free,
+    slot_alloc,
+    abort_valid,
+    abort_index,
+    abort_pending,
+    abort_pending_index,
+    cq_base,
+    cq_mask,
+    cq_head,
+    cq_tail,
+    cq_full,
+    completion_event,
+    fatal_event,
+    jobs_busy,
+    wr_req_valid,
+    wr_req_ready,
+    wr_req,
+    wr_data,
+    wr_done_valid,
+    wr_done_ready,
+    wr_done,
+    cmd_job_ctx,
+    cmd_job_live,
+    cmd_seq_job_valid,
+    seq_cmd_job_ready,
+    cmd_seq_job_slot,
+    cmd_seq_abort,
+    seq_cmd_tile_valid,
+    cmd_seq_tile_ready,
+    seq_cmd_tile,
+    seq_cmd_job_valid,
+    cmd_seq_job_done_ready,
+    seq_cmd_job,
+    prf_job_done,
+    prf_cq_full
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire land_valid;
+  input wire [HSL_JD_W-1:0] land_desc;
+  input wire [HSL_RING_IDX_W-1:0] land_index;
+  input wire land_bad;
+  input wire [HSL_ERR_W-1:0] land_err_code;
+  output wire slot_free;
+  output wire [HSL_SLOT_W-1:0] slot_alloc;
+  input wire abort_valid;
+  input wire [HSL_RING_IDX_W-1:0] abort_index;
+  output wire abort_pending;
+  output wire [HSL_RING_IDX_W-1:0] abort_pending_index;
+  input wire [HSL_ADDR_W-1:HSL_CQ_ENTRY_SHIFT] cq_base;
+  input wire [HSL_RING_IDX_W-1:0] cq_mask;
+  input wire [HSL_RING_IDX_W-1:0] cq_head;
+  output wire [HSL_RING_IDX_W-1:0] cq_tail;
+  output wire cq_full;
+  output wire completion_event;
+  output wire fatal_event;
+  output wire jobs_busy;
+  output wire wr_req_valid;
+  input wire wr_req_ready;
+  output wire [HSL_DREQ_W-1:0] wr_req;
+  output wire [HSL_DATA_W-1:0] wr_data;
+  input wire wr_done_valid;
+  output wire wr_done_ready;
+  // Only the response is read, because one completion write is in flight at a time.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_DDONE_W-1:0] wr_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  output wire [HSL_NUM_SLOTS-1:0] cmd_job_live;
+  output wire cmd_seq_job_valid;
+  input wire seq_cmd_job_ready;
+  output wire [HSL_SLOT_W-1:0] cmd_seq_job_slot;
+  output wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  input wire seq_cmd_tile_valid;
+  output wire cmd_seq_tile_ready;
+  input wire [HSL_TRES_W-1:0] seq_cmd_tile;
+  input wire seq_cmd_job_valid;
+  output wire cmd_seq_job_done_ready;
+  input wire [HSL_JRES_W-1:0] seq_cmd_job;
+  output wire prf_job_done;
+  output wire prf_cq_full;
 
   localparam integer SLOTS = HSL_NUM_SLOTS;
   localparam integer SLOT_W = HSL_SLOT_W;

@@ -3,58 +3,102 @@ module hsl_cmd_regs #(
     parameter integer ROWS      = 16,
     parameter integer GLB_ROW_W = 10
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    // Registers are word aligned, so the byte offset bits are ignored.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [11:0] s_axil_awaddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    output wire [ 1:0] s_axil_bresp,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [11:0] s_axil_araddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output wire        irq,
-    output wire        ctrl_enable,
-    output wire [39:6] sq_base,
-    output wire [11:0] sq_mask,
-    output wire [11:0] sq_tail,
-    output wire [39:5] cq_base,
-    output wire [11:0] cq_mask,
-    output wire [11:0] cq_head,
-    output wire        abort_valid,
-    output wire [11:0] abort_index,
-    input  wire [11:0] sq_head,
-    input  wire [11:0] cq_tail,
-    input  wire        busy,
-    input  wire        cq_full,
-    input  wire        abort_pending,
-    input  wire [11:0] abort_pending_index,
-    input  wire        completion_event,
-    input  wire        fatal_event,
-    input  wire [ 7:0] fatal_code,
-    output wire        fatal,
-    output wire [ 5:0] cmd_prf_index,
-    input  wire [63:0] prf_cmd_value,
-    output wire        cmd_prf_clear,
-    output wire        cmd_prf_freeze
+    clk,
+    rst_n,
+    s_axil_awaddr,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    irq,
+    ctrl_enable,
+    sq_base,
+    sq_mask,
+    sq_tail,
+    cq_base,
+    cq_mask,
+    cq_head,
+    abort_valid,
+    abort_index,
+    sq_head,
+    cq_tail,
+    busy,
+    cq_full,
+    abort_pending,
+    abort_pending_index,
+    completion_event,
+    fatal_event,
+    fatal_code,
+    fatal,
+    cmd_prf_index,
+    prf_cmd_value,
+    cmd_prf_clear,
+    cmd_prf_freeze
 );
 
   `include "hsl_defs.vh"
   `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  // Registers are word aligned, so the byte offset bits are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [HSL_AXIL_DATA_W-1:0] s_axil_wdata;
+  input wire [HSL_AXIL_STRB_W-1:0] s_axil_wstrb;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  output wire [HSL_AXI_RESP_W-1:0] s_axil_bresp;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_AXIL_ADDR_W-1:0] s_axil_araddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  output wire [HSL_AXIL_DATA_W-1:0] s_axil_rdata;
+  output wire [HSL_AXI_RESP_W-1:0] s_axil_rresp;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire irq;
+  output wire ctrl_enable;
+  output wire [HSL_ADDR_W-1:HSL_SQ_ENTRY_SHIFT] sq_base;
+  output wire [HSL_RING_IDX_W-1:0] sq_mask;
+  output wire [HSL_RING_IDX_W-1:0] sq_tail;
+  output wire [HSL_ADDR_W-1:HSL_CQ_ENTRY_SHIFT] cq_base;
+  output wire [HSL_RING_IDX_W-1:0] cq_mask;
+  output wire [HSL_RING_IDX_W-1:0] cq_head;
+  output wire abort_valid;
+  output wire [HSL_RING_IDX_W-1:0] abort_index;
+  input wire [HSL_RING_IDX_W-1:0] sq_head;
+  input wire [HSL_RING_IDX_W-1:0] cq_tail;
+  input wire busy;
+  input wire cq_full;
+  input wire abort_pending;
+  input wire [HSL_RING_IDX_W-1:0] abort_pending_index;
+  input wire completion_event;
+  input wire fatal_event;
+  input wire [HSL_ERR_W-1:0] fatal_code;
+  output wire fatal;
+  output wire [HSL_PRF_IDX_W-1:0] cmd_prf_index;
+  input wire [HSL_PRF_VALUE_W-1:0] prf_cmd_value;
+  output wire cmd_prf_clear;
+  output wire cmd_prf_freeze;
 
   localparam integer DATA_W = HSL_AXIL_DATA_W;
   localparam integer ADDR_W = HSL_AXIL_ADDR_W;

@@ -86,10 +86,10 @@ module hsl_dma #(
   output wire [HSL_AXI_ID_W-1:0] m_axi_awid;
   output wire [HSL_ADDR_W-1:0] m_axi_awaddr;
   output wire [HSL_AXI_LEN_W-1:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
-  output wire [3:0] m_axi_awcache;
-  output wire [2:0] m_axi_awprot;
+  output wire [HSL_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [HSL_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire [HSL_AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [HSL_AXI_PROT_W-1:0] m_axi_awprot;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [HSL_DATA_W-1:0] m_axi_wdata;
@@ -98,7 +98,7 @@ module hsl_dma #(
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   input wire [HSL_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [HSL_AXI_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
 
@@ -106,15 +106,15 @@ module hsl_dma #(
   output wire [HSL_AXI_ID_W-1:0] m_axi_arid;
   output wire [HSL_ADDR_W-1:0] m_axi_araddr;
   output wire [HSL_AXI_LEN_W-1:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
-  output wire [3:0] m_axi_arcache;
-  output wire [2:0] m_axi_arprot;
+  output wire [HSL_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [HSL_AXI_BURST_W-1:0] m_axi_arburst;
+  output wire [HSL_AXI_CACHE_W-1:0] m_axi_arcache;
+  output wire [HSL_AXI_PROT_W-1:0] m_axi_arprot;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
   input wire [HSL_AXI_ID_W-1:0] m_axi_rid;
   input wire [HSL_DATA_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [HSL_AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
@@ -126,7 +126,7 @@ module hsl_dma #(
   output wire [DATA_CLIENTS-1:0] rd_valid;
   input wire [DATA_CLIENTS-1:0] rd_ready;
   output wire [HSL_DATA_W-1:0] rd_data;
-  output wire [1:0] rd_resp;
+  output wire [HSL_AXI_RESP_W-1:0] rd_resp;
   output wire rd_last;
   output wire [HSL_DREQ_TAG_W-1:0] rd_tag;
   output wire [HSL_DMA_RD_CLIENTS-DATA_CLIENTS-1:0] rd_done_valid;

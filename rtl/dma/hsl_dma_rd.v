@@ -82,15 +82,15 @@ module hsl_dma_rd #(
   output wire [HSL_AXI_ID_W-1:0] m_axi_arid;
   output wire [HSL_ADDR_W-1:0] m_axi_araddr;
   output wire [HSL_AXI_LEN_W-1:0] m_axi_arlen;
-  output wire [2:0] m_axi_arsize;
-  output wire [1:0] m_axi_arburst;
-  output wire [3:0] m_axi_arcache;
-  output wire [2:0] m_axi_arprot;
+  output wire [HSL_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [HSL_AXI_BURST_W-1:0] m_axi_arburst;
+  output wire [HSL_AXI_CACHE_W-1:0] m_axi_arcache;
+  output wire [HSL_AXI_PROT_W-1:0] m_axi_arprot;
   output wire m_axi_arvalid;
   input wire m_axi_arready;
   input wire [HSL_AXI_ID_W-1:0] m_axi_rid;
   input wire [HSL_DATA_W-1:0] m_axi_rdata;
-  input wire [1:0] m_axi_rresp;
+  input wire [HSL_AXI_RESP_W-1:0] m_axi_rresp;
   // Beats are counted per slot, so RLAST is checked only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire m_axi_rlast;
@@ -105,7 +105,7 @@ module hsl_dma_rd #(
   output wire [DATA_CLIENTS-1:0] rd_valid;
   input wire [DATA_CLIENTS-1:0] rd_ready;
   output wire [HSL_DATA_W-1:0] rd_data;
-  output wire [1:0] rd_resp;
+  output wire [HSL_AXI_RESP_W-1:0] rd_resp;
   output wire rd_last;
   output wire [HSL_DREQ_TAG_W-1:0] rd_tag;
   output wire [CLIENTS-DATA_CLIENTS-1:0] rd_done_valid;

@@ -91,10 +91,10 @@ module hsl_dma_wr #(
   output wire [HSL_AXI_ID_W-1:0] m_axi_awid;
   output wire [HSL_ADDR_W-1:0] m_axi_awaddr;
   output wire [HSL_AXI_LEN_W-1:0] m_axi_awlen;
-  output wire [2:0] m_axi_awsize;
-  output wire [1:0] m_axi_awburst;
-  output wire [3:0] m_axi_awcache;
-  output wire [2:0] m_axi_awprot;
+  output wire [HSL_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [HSL_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire [HSL_AXI_CACHE_W-1:0] m_axi_awcache;
+  output wire [HSL_AXI_PROT_W-1:0] m_axi_awprot;
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [HSL_DATA_W-1:0] m_axi_wdata;
@@ -103,7 +103,7 @@ module hsl_dma_wr #(
   output wire m_axi_wvalid;
   input wire m_axi_wready;
   input wire [HSL_AXI_ID_W-1:0] m_axi_bid;
-  input wire [1:0] m_axi_bresp;
+  input wire [HSL_AXI_RESP_W-1:0] m_axi_bresp;
   input wire m_axi_bvalid;
   output wire m_axi_bready;
 

@@ -2,27 +2,42 @@
 module hsl_flt_port #(
     parameter integer N = 11
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // CLIENTS
-    input  wire [    N-1:0] client_req,
-    input  wire [    N-1:0] client_we,
-    input  wire [ N*16-1:0] client_addr,
-    input  wire [N*256-1:0] client_wdata,
-    output wire [    N-1:0] client_gnt,
-    output wire [    N-1:0] client_rvalid,
-
-    // BUFFER PORT
-    output reg          glb_req,
-    output reg          glb_we,
-    output reg  [ 15:0] glb_addr,
-    output reg  [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid
+    clk,
+    rst_n,
+    client_req,
+    client_we,
+    client_addr,
+    client_wdata,
+    client_gnt,
+    client_rvalid,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid
 );
 
   `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // CLIENTS
+  input wire [N-1:0] client_req;
+  input wire [N-1:0] client_we;
+  input wire [N*HSL_GLB_ADDR_W-1:0] client_addr;
+  input wire [N*HSL_DATA_W-1:0] client_wdata;
+  output wire [N-1:0] client_gnt;
+  output wire [N-1:0] client_rvalid;
+
+  // BUFFER PORT
+  output reg glb_req;
+  output reg glb_we;
+  output reg [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output reg [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
 
   // REQUEST REGISTER
   // The winner is registered before it goes to the buffer, so the filter's

@@ -1,49 +1,76 @@
 // Record writeback: body, then the header with the final status, then the tile result.
 module hsl_flt_wb (
-    input wire clk,
-    input wire rst_n,
-
-    // COMMAND
-    input  wire         start,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [240:0] tctx,         // record address, capacity, slot, index and load error
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  7:0] status_in,
-    input  wire [ 31:0] job_tag,
-    input  wire [511:0] fields,       // header with counts, status and flags clear
-    input  wire [ 31:0] path_count,
-    input  wire [ 31:0] cigar_count,
-    input  wire         ir_overflow,
-    input  wire [ 15:0] area_base,
-    output wire         idle,
-    output wire         done,
-
-    // DMA WRITE CLIENT
-    output wire        flt_dma_wr_req_valid,
-    input  wire        dma_flt_wr_req_ready,
-    output wire [89:0] flt_dma_wr_req,
-    input  wire        dma_flt_wr_done_valid,
-    output wire        flt_dma_wr_done_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [11:0] dma_wr_done,            // responses come back in request order
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // TILE RESULT
-    output wire        flt_seq_tile_valid,
-    input  wire        seq_flt_tile_ready,
-    output wire [69:0] flt_seq_tile,
-
-    // BUFFER CLIENT
-    output wire         glb_req,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt
+    clk,
+    rst_n,
+    start,
+    tctx,
+    status_in,
+    job_tag,
+    fields,
+    path_count,
+    cigar_count,
+    ir_overflow,
+    area_base,
+    idle,
+    done,
+    flt_dma_wr_req_valid,
+    dma_flt_wr_req_ready,
+    flt_dma_wr_req,
+    dma_flt_wr_done_valid,
+    flt_dma_wr_done_ready,
+    dma_wr_done,
+    flt_seq_tile_valid,
+    seq_flt_tile_ready,
+    flt_seq_tile,
+    glb_req,
+    glb_addr,
+    glb_wdata,
+    glb_gnt
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // COMMAND
+  input wire start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_TCTX_W-1:0] tctx;  // record address, capacity, slot, index and load error
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [HSL_STATUS_W-1:0] status_in;
+  input wire [HSL_JD_TAG_W-1:0] job_tag;
+  input wire [HSL_RH_W-1:0] fields;  // header with counts, status and flags clear
+  input wire [HSL_RH_COUNT_W-1:0] path_count;
+  input wire [HSL_RH_COUNT_W-1:0] cigar_count;
+  input wire ir_overflow;
+  input wire [HSL_GLB_ADDR_W-1:0] area_base;
+  output wire idle;
+  output wire done;
+
+  // DMA WRITE CLIENT
+  output wire flt_dma_wr_req_valid;
+  input wire dma_flt_wr_req_ready;
+  output wire [HSL_DREQ_W-1:0] flt_dma_wr_req;
+  input wire dma_flt_wr_done_valid;
+  output wire flt_dma_wr_done_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_DDONE_W-1:0] dma_wr_done;  // responses come back in request order
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TILE RESULT
+  output wire flt_seq_tile_valid;
+  input wire seq_flt_tile_ready;
+  output wire [HSL_TRES_W-1:0] flt_seq_tile;
+
+  // BUFFER CLIENT
+  output wire glb_req;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam [3:0] TAG_BODY = 4'd0;

@@ -2,19 +2,30 @@
 module hsl_glb #(
     parameter integer GLB_ROW_W = 10
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire [      6:0] req,
-    input  wire [      6:0] we,
-    input  wire [ 7*16-1:0] addr,
-    input  wire [7*256-1:0] wdata,
-    output wire [      6:0] gnt,
-    output wire [      6:0] rvalid,
-    output wire [7*256-1:0] rdata,
-    output wire             glb_prf_conflict
+    clk,
+    rst_n,
+    req,
+    we,
+    addr,
+    wdata,
+    gnt,
+    rvalid,
+    rdata,
+    glb_prf_conflict
 );
 
   `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_GLB_PORTS-1:0] req;
+  input wire [HSL_GLB_PORTS-1:0] we;
+  input wire [HSL_GLB_PORTS*HSL_GLB_ADDR_W-1:0] addr;
+  input wire [HSL_GLB_PORTS*HSL_DATA_W-1:0] wdata;
+  output wire [HSL_GLB_PORTS-1:0] gnt;
+  output wire [HSL_GLB_PORTS-1:0] rvalid;
+  output wire [HSL_GLB_PORTS*HSL_DATA_W-1:0] rdata;
+  output wire glb_prf_conflict;
 
   localparam integer PORTS = HSL_GLB_PORTS;
   localparam integer BANKS = HSL_GLB_BANKS;

@@ -2,23 +2,39 @@
 module hsl_glb_map #(
     parameter integer GLB_ROW_W = 10
 ) (
-    input  wire [ 7:0] anchor_banks,
-    input  wire [ 7:0] ir_banks,
-    input  wire [ 7:0] seq_banks,
-    input  wire [ 7:0] topo_banks,
-    input  wire        half,
-    output wire [15:0] anchor_base,
-    output wire [15:0] anchor_words,
-    output wire [15:0] ir_base,
-    output wire [15:0] ir_words,
-    output wire [15:0] seq_base,
-    output wire [15:0] seq_words,
-    output wire [15:0] topo_base,
-    output wire [15:0] topo_words,
-    output wire        split_error
+    anchor_banks,
+    ir_banks,
+    seq_banks,
+    topo_banks,
+    half,
+    anchor_base,
+    anchor_words,
+    ir_base,
+    ir_words,
+    seq_base,
+    seq_words,
+    topo_base,
+    topo_words,
+    split_error
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+
+  input wire [HSL_JD_BANKS_W-1:0] anchor_banks;
+  input wire [HSL_JD_BANKS_W-1:0] ir_banks;
+  input wire [HSL_JD_BANKS_W-1:0] seq_banks;
+  input wire [HSL_JD_BANKS_W-1:0] topo_banks;
+  input wire half;
+  output wire [HSL_GLB_ADDR_W-1:0] anchor_base;
+  output wire [HSL_GLB_ADDR_W-1:0] anchor_words;
+  output wire [HSL_GLB_ADDR_W-1:0] ir_base;
+  output wire [HSL_GLB_ADDR_W-1:0] ir_words;
+  output wire [HSL_GLB_ADDR_W-1:0] seq_base;
+  output wire [HSL_GLB_ADDR_W-1:0] seq_words;
+  output wire [HSL_GLB_ADDR_W-1:0] topo_base;
+  output wire [HSL_GLB_ADDR_W-1:0] topo_words;
+  output wire split_error;
 
   localparam integer BANK_W = HSL_GLB_BANK_W;
   localparam integer ADDR_W = HSL_GLB_ADDR_W;

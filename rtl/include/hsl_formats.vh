@@ -117,6 +117,7 @@ localparam integer HSL_RH_QUERY_START_LSB = 128;
 localparam integer HSL_RH_QUERY_END_LSB = 160;
 localparam integer HSL_RH_PATH_COUNT_LSB = 192;
 localparam integer HSL_RH_CIGAR_COUNT_LSB = 224;
+localparam integer HSL_RH_COUNT_W = 32;
 localparam integer HSL_RH_PENALTY_LSB = 256;
 localparam integer HSL_RH_CHAIN_COUNT_LSB = 288;
 localparam integer HSL_RH_ITEM_COUNT_LSB = 304;

@@ -24,6 +24,8 @@ localparam integer HSL_DMA_RD_CMD = 0;
 localparam integer HSL_DMA_RD_TILE_DESC = 1;
 localparam integer HSL_DMA_RD_LOAD = 2;
 localparam integer HSL_DMA_RD_PREFETCH = 3;
+localparam integer HSL_DMA_RD_BEAT_CLIENTS = 2;  // command and tile descriptors, beats out
+localparam integer HSL_DMA_RD_FILL_CLIENTS = 2;  // load and prefetch, filled into the buffer
 localparam integer HSL_DMA_WR_CLIENTS = 2;
 localparam integer HSL_DMA_WR_CMD = 0;
 localparam integer HSL_DMA_WR_RECORD = 1;
@@ -174,6 +176,7 @@ localparam integer HSL_ITEM_PARITY_BIT = 142;
 localparam integer HSL_ITEM_LAST_BIT = 143;
 localparam integer HSL_ITEM_W = 144;
 localparam integer HSL_ITEM_MAX_BASES = 2048;
+localparam integer HSL_SBUF_ADDR_W = 4;  // words of one side of a sequence slot
 
 // EDIT-DISTANCE RESULT (hsl_pea to hsl_flt)
 localparam integer HSL_EDR_ID_LSB = 0;

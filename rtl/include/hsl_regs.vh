@@ -43,6 +43,8 @@ localparam integer HSL_IRQ_FATAL = 1;
 localparam integer HSL_RING_LOG2_MIN = 1;
 localparam integer HSL_RING_LOG2_MAX = 12;
 localparam integer HSL_RING_IDX_W = 12;
+localparam integer HSL_SQ_ENTRY_SHIFT = 6;  // 64 B submission entries
+localparam integer HSL_CQ_ENTRY_SHIFT = 5;  // 32 B completion entries
 
 // ABORT
 localparam integer HSL_ABORT_PENDING = 31;
@@ -52,6 +54,10 @@ localparam integer HSL_PRF_CTRL_CLEAR = 0;
 localparam integer HSL_PRF_CTRL_FREEZE = 1;
 localparam integer HSL_PRF_COUNTERS = 64;
 localparam integer HSL_PRF_IDX_W = 6;
+localparam integer HSL_PRF_VALUE_W = 64;
+localparam integer HSL_PRF_LOW_W = 16;  // counted every cycle, the rest one cycle later
+localparam integer HSL_PRF_HIGH_W = 48;
+localparam integer HSL_PRF_STALLS = 6;
 localparam integer HSL_PRF_BYTES_BASE = 0;  // one per request class, HSL_NUM_CLASSES entries
 localparam integer HSL_PRF_ROW_BUSY_BASE = 16;  // one per PE row
 localparam integer HSL_PRF_HEAP_OCC_SUM = 32;

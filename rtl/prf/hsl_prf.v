@@ -2,30 +2,51 @@
 module hsl_prf #(
     parameter integer ROWS = 16
 ) (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire [     5:0] cmd_prf_index,
-    output wire [    63:0] prf_cmd_value,
-    input  wire            cmd_prf_clear,
-    input  wire            cmd_prf_freeze,
-    input  wire            cmd_prf_job_done,
-    input  wire            cmd_prf_cq_full,
-    input  wire            dma_prf_rd_beat,
-    input  wire [     3:0] dma_prf_rd_class,
-    input  wire            dma_prf_wr_beat,
-    input  wire [     3:0] dma_prf_wr_class,
-    input  wire            glb_prf_conflict,
-    input  wire [ROWS-1:0] pea_prf_row_busy,
-    input  wire            pea_prf_lc_anchor,
-    input  wire [     1:0] pea_prf_mode,
-    input  wire [     8:0] gpf_prf_heap_occ,
-    input  wire            gpf_prf_heap_full,
-    input  wire [     5:0] seq_prf_stall,
-    input  wire            seq_prf_tile_done
+    clk,
+    rst_n,
+    cmd_prf_index,
+    prf_cmd_value,
+    cmd_prf_clear,
+    cmd_prf_freeze,
+    cmd_prf_job_done,
+    cmd_prf_cq_full,
+    dma_prf_rd_beat,
+    dma_prf_rd_class,
+    dma_prf_wr_beat,
+    dma_prf_wr_class,
+    glb_prf_conflict,
+    pea_prf_row_busy,
+    pea_prf_lc_anchor,
+    pea_prf_mode,
+    gpf_prf_heap_occ,
+    gpf_prf_heap_full,
+    seq_prf_stall,
+    seq_prf_tile_done
 );
 
   `include "hsl_defs.vh"
   `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_PRF_IDX_W-1:0] cmd_prf_index;
+  output wire [HSL_PRF_VALUE_W-1:0] prf_cmd_value;
+  input wire cmd_prf_clear;
+  input wire cmd_prf_freeze;
+  input wire cmd_prf_job_done;
+  input wire cmd_prf_cq_full;
+  input wire dma_prf_rd_beat;
+  input wire [HSL_CLASS_W-1:0] dma_prf_rd_class;
+  input wire dma_prf_wr_beat;
+  input wire [HSL_CLASS_W-1:0] dma_prf_wr_class;
+  input wire glb_prf_conflict;
+  input wire [ROWS-1:0] pea_prf_row_busy;
+  input wire pea_prf_lc_anchor;
+  input wire [HSL_MODE_W-1:0] pea_prf_mode;
+  input wire [HSL_HEAP_OCC_W-1:0] gpf_prf_heap_occ;
+  input wire gpf_prf_heap_full;
+  input wire [HSL_PRF_STALLS-1:0] seq_prf_stall;
+  input wire seq_prf_tile_done;
 
   localparam integer COUNTERS = HSL_PRF_COUNTERS;
   localparam integer INC_W = 16;

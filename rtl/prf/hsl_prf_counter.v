@@ -2,18 +2,29 @@
 module hsl_prf_counter #(
     parameter integer INC_W = 16
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             clear,
-    input  wire             count_en,
-    input  wire [INC_W-1:0] inc,
-    output wire [     15:0] low,
-    output wire             carry,
-    output wire [     47:0] high
+    clk,
+    rst_n,
+    clear,
+    count_en,
+    inc,
+    low,
+    carry,
+    high
 );
 
-  localparam integer LOW_W = 16;
-  localparam integer HIGH_W = 48;
+  `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire count_en;
+  input wire [INC_W-1:0] inc;
+  output wire [HSL_PRF_LOW_W-1:0] low;
+  output wire carry;
+  output wire [HSL_PRF_HIGH_W-1:0] high;
+
+  localparam integer LOW_W = HSL_PRF_LOW_W;
+  localparam integer HIGH_W = HSL_PRF_HIGH_W;
 
   reg  [ LOW_W-1:0] low_q;
   reg               carry_q;

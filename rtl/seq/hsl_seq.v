@@ -3,115 +3,203 @@ module hsl_seq #(
     parameter integer ROWS      = 16,
     parameter integer GLB_ROW_W = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // JOBS AND RESULTS
-    input  wire [1583:0] cmd_job_ctx,
-    input  wire [   2:0] cmd_job_live,
-    input  wire          cmd_seq_job_valid,
-    output wire          seq_cmd_job_ready,
-    input  wire [   1:0] cmd_seq_job_slot,
-    input  wire [   2:0] cmd_seq_abort,
-    output wire          seq_cmd_tile_valid,
-    input  wire          cmd_seq_tile_ready,
-    output wire [  69:0] seq_cmd_tile,
-    output wire          seq_cmd_job_valid,
-    input  wire          cmd_seq_job_done_ready,
-    output wire [  21:0] seq_cmd_job,
-
-    // DMA READ CLIENTS
-    output wire         seq_dma_td_req_valid,
-    input  wire         dma_seq_td_req_ready,
-    output wire [ 89:0] seq_dma_td_req,
-    input  wire         dma_seq_td_valid,
-    output wire         seq_dma_td_ready,
-    input  wire [255:0] dma_rd_data,
-    input  wire [  1:0] dma_rd_resp,
-    input  wire         dma_rd_last,
-    input  wire [  3:0] dma_rd_tag,
-    output wire         seq_dma_load_req_valid,
-    input  wire         dma_seq_load_req_ready,
-    output wire [ 89:0] seq_dma_load_req,
-    output wire         seq_dma_pf_req_valid,
-    input  wire         dma_seq_pf_req_ready,
-    output wire [ 89:0] seq_dma_pf_req,
-    input  wire [  1:0] dma_seq_done_valid,
-    output wire [  1:0] seq_dma_done_ready,
-    input  wire [ 11:0] dma_rd_done,
-
-    // BUFFER FILL WRITES
-    input wire        glb_fill_valid,
-    input wire [15:0] glb_fill_addr,
-    input wire [31:0] glb_fill_magic,
-
-    // FEEDER BUFFER PORTS
-    output wire         glb_query_req,
-    output wire         glb_query_we,
-    output wire [ 15:0] glb_query_addr,
-    output wire [255:0] glb_query_wdata,
-    input  wire         glb_query_gnt,
-    input  wire         glb_query_rvalid,
-    input  wire [255:0] glb_query_rdata,
-    output wire         glb_path_req,
-    output wire         glb_path_we,
-    output wire [ 15:0] glb_path_addr,
-    output wire [255:0] glb_path_wdata,
-    input  wire         glb_path_gnt,
-    input  wire         glb_path_rvalid,
-    input  wire [255:0] glb_path_rdata,
-
-    // EXECUTE OPERATIONS
-    output wire [251:0] seq_xcmd,
-    output wire         seq_pea_cmd_valid,
-    input  wire         pea_seq_cmd_ready,
-    input  wire         pea_seq_done_valid,
-    output wire         seq_pea_done_ready,
-    input  wire [  2:0] pea_seq_done_op,
-    output wire [  1:0] seq_pea_mode,
-    output wire         seq_gpf_cmd_valid,
-    input  wire         gpf_seq_cmd_ready,
-    input  wire         gpf_seq_done_valid,
-    output wire         seq_gpf_done_ready,
-    output wire         seq_gpf_swap,
-    output wire         seq_flt_cmd_valid,
-    input  wire         flt_seq_cmd_ready,
-    input  wire         flt_seq_done_valid,
-    output wire         seq_flt_done_ready,
-    input  wire [  2:0] flt_seq_done_op,
-    output wire         seq_tbk_cmd_valid,
-    input  wire         tbk_seq_cmd_ready,
-    input  wire         tbk_seq_done_valid,
-    output wire         seq_tbk_done_ready,
-
-    // ROW ITEMS AND SEQUENCE BUFFERS
-    input  wire            flt_seq_item_valid,
-    output wire            seq_flt_item_ready,
-    input  wire [   143:0] flt_seq_item,
-    output wire [ROWS-1:0] seq_pea_item_valid,
-    input  wire [ROWS-1:0] pea_seq_item_ready,
-    output wire [   143:0] seq_pea_item,
-    output wire [ROWS-1:0] seq_pea_sbuf_we,
-    output wire            seq_pea_sbuf_path,
-    output wire            seq_pea_sbuf_slot,
-    output wire [     3:0] seq_pea_sbuf_addr,
-    output wire [   255:0] seq_pea_sbuf_data,
-    input  wire [ROWS-1:0] pea_seq_row_busy,
-
-    // TILE RESULTS FROM WRITEBACK
-    input  wire        flt_seq_tile_valid,
-    output wire        seq_flt_tile_ready,
-    input  wire [69:0] flt_seq_tile,
-
-    // PERFORMANCE EVENTS
-    output wire [5:0] seq_prf_stall,
-    output wire       seq_prf_tile_done
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    cmd_job_live,
+    cmd_seq_job_valid,
+    seq_cmd_job_ready,
+    cmd_seq_job_slot,
+    cmd_seq_abort,
+    seq_cmd_tile_valid,
+    cmd_seq_tile_ready,
+    seq_cmd_tile,
+    seq_cmd_job_valid,
+    cmd_seq_job_done_ready,
+    seq_cmd_job,
+    seq_dma_td_req_valid,
+    dma_seq_td_req_ready,
+    seq_dma_td_req,
+    dma_seq_td_valid,
+    seq_dma_td_ready,
+    dma_rd_data,
+    dma_rd_resp,
+    dma_rd_last,
+    dma_rd_tag,
+    seq_dma_load_req_valid,
+    dma_seq_load_req_ready,
+    seq_dma_load_req,
+    seq_dma_pf_req_valid,
+    dma_seq_pf_req_ready,
+    seq_dma_pf_req,
+    dma_seq_done_valid,
+    seq_dma_done_ready,
+    dma_rd_done,
+    glb_fill_valid,
+    glb_fill_addr,
+    glb_fill_magic,
+    glb_query_req,
+    glb_query_we,
+    glb_query_addr,
+    glb_query_wdata,
+    glb_query_gnt,
+    glb_query_rvalid,
+    glb_query_rdata,
+    glb_path_req,
+    glb_path_we,
+    glb_path_addr,
+    glb_path_wdata,
+    glb_path_gnt,
+    glb_path_rvalid,
+    glb_path_rdata,
+    seq_xcmd,
+    seq_pea_cmd_valid,
+    pea_seq_cmd_ready,
+    pea_seq_done_valid,
+    seq_pea_done_ready,
+    pea_seq_done_op,
+    seq_pea_mode,
+    seq_gpf_cmd_valid,
+    gpf_seq_cmd_ready,
+    gpf_seq_done_valid,
+    seq_gpf_done_ready,
+    seq_gpf_swap,
+    seq_flt_cmd_valid,
+    flt_seq_cmd_ready,
+    flt_seq_done_valid,
+    seq_flt_done_ready,
+    flt_seq_done_op,
+    seq_tbk_cmd_valid,
+    tbk_seq_cmd_ready,
+    tbk_seq_done_valid,
+    seq_tbk_done_ready,
+    flt_seq_item_valid,
+    seq_flt_item_ready,
+    flt_seq_item,
+    seq_pea_item_valid,
+    pea_seq_item_ready,
+    seq_pea_item,
+    seq_pea_sbuf_we,
+    seq_pea_sbuf_path,
+    seq_pea_sbuf_slot,
+    seq_pea_sbuf_addr,
+    seq_pea_sbuf_data,
+    pea_seq_row_busy,
+    flt_seq_tile_valid,
+    seq_flt_tile_ready,
+    flt_seq_tile,
+    seq_prf_stall,
+    seq_prf_tile_done
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // JOBS AND RESULTS
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  input wire [HSL_NUM_SLOTS-1:0] cmd_job_live;
+  input wire cmd_seq_job_valid;
+  output wire seq_cmd_job_ready;
+  input wire [HSL_SLOT_W-1:0] cmd_seq_job_slot;
+  input wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  output wire seq_cmd_tile_valid;
+  input wire cmd_seq_tile_ready;
+  output wire [HSL_TRES_W-1:0] seq_cmd_tile;
+  output wire seq_cmd_job_valid;
+  input wire cmd_seq_job_done_ready;
+  output wire [HSL_JRES_W-1:0] seq_cmd_job;
+
+  // DMA READ CLIENTS
+  output wire seq_dma_td_req_valid;
+  input wire dma_seq_td_req_ready;
+  output wire [HSL_DREQ_W-1:0] seq_dma_td_req;
+  input wire dma_seq_td_valid;
+  output wire seq_dma_td_ready;
+  input wire [HSL_DATA_W-1:0] dma_rd_data;
+  input wire [HSL_AXI_RESP_W-1:0] dma_rd_resp;
+  input wire dma_rd_last;
+  input wire [HSL_DREQ_TAG_W-1:0] dma_rd_tag;
+  output wire seq_dma_load_req_valid;
+  input wire dma_seq_load_req_ready;
+  output wire [HSL_DREQ_W-1:0] seq_dma_load_req;
+  output wire seq_dma_pf_req_valid;
+  input wire dma_seq_pf_req_ready;
+  output wire [HSL_DREQ_W-1:0] seq_dma_pf_req;
+  input wire [HSL_DMA_RD_FILL_CLIENTS-1:0] dma_seq_done_valid;
+  output wire [HSL_DMA_RD_FILL_CLIENTS-1:0] seq_dma_done_ready;
+  input wire [HSL_DDONE_W-1:0] dma_rd_done;
+
+  // BUFFER FILL WRITES
+  input wire glb_fill_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] glb_fill_addr;
+  input wire [HSL_BH_FIELD_W-1:0] glb_fill_magic;
+
+  // FEEDER BUFFER PORTS
+  output wire glb_query_req;
+  output wire glb_query_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_query_addr;
+  output wire [HSL_DATA_W-1:0] glb_query_wdata;
+  input wire glb_query_gnt;
+  input wire glb_query_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_query_rdata;
+  output wire glb_path_req;
+  output wire glb_path_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_path_addr;
+  output wire [HSL_DATA_W-1:0] glb_path_wdata;
+  input wire glb_path_gnt;
+  input wire glb_path_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_path_rdata;
+
+  // EXECUTE OPERATIONS
+  output wire [HSL_XCMD_W-1:0] seq_xcmd;
+  output wire seq_pea_cmd_valid;
+  input wire pea_seq_cmd_ready;
+  input wire pea_seq_done_valid;
+  output wire seq_pea_done_ready;
+  input wire [HSL_OP_W-1:0] pea_seq_done_op;
+  output wire [HSL_MODE_W-1:0] seq_pea_mode;
+  output wire seq_gpf_cmd_valid;
+  input wire gpf_seq_cmd_ready;
+  input wire gpf_seq_done_valid;
+  output wire seq_gpf_done_ready;
+  output wire seq_gpf_swap;
+  output wire seq_flt_cmd_valid;
+  input wire flt_seq_cmd_ready;
+  input wire flt_seq_done_valid;
+  output wire seq_flt_done_ready;
+  input wire [HSL_OP_W-1:0] flt_seq_done_op;
+  output wire seq_tbk_cmd_valid;
+  input wire tbk_seq_cmd_ready;
+  input wire tbk_seq_done_valid;
+  output wire seq_tbk_done_ready;
+
+  // ROW ITEMS AND SEQUENCE BUFFERS
+  input wire flt_seq_item_valid;
+  output wire seq_flt_item_ready;
+  input wire [HSL_ITEM_W-1:0] flt_seq_item;
+  output wire [ROWS-1:0] seq_pea_item_valid;
+  input wire [ROWS-1:0] pea_seq_item_ready;
+  output wire [HSL_ITEM_W-1:0] seq_pea_item;
+  output wire [ROWS-1:0] seq_pea_sbuf_we;
+  output wire seq_pea_sbuf_path;
+  output wire seq_pea_sbuf_slot;
+  output wire [HSL_SBUF_ADDR_W-1:0] seq_pea_sbuf_addr;
+  output wire [HSL_DATA_W-1:0] seq_pea_sbuf_data;
+  input wire [ROWS-1:0] pea_seq_row_busy;
+
+  // TILE RESULTS FROM WRITEBACK
+  input wire flt_seq_tile_valid;
+  output wire seq_flt_tile_ready;
+  input wire [HSL_TRES_W-1:0] flt_seq_tile;
+
+  // PERFORMANCE EVENTS
+  output wire [HSL_PRF_STALLS-1:0] seq_prf_stall;
+  output wire seq_prf_tile_done;
 
   // JOB STATE
   wire                                td_valid;

@@ -1,70 +1,119 @@
 // Execute sequencing, the operation bus and the PE array mode register.
 module hsl_seq_exec (
-    input wire clk,
-    input wire rst_n,
-
-    // LOADED TILE
-    input  wire         ready_valid,
-    output wire         ready_ready,
-    input  wire [240:0] ready_tctx,
-    input  wire         ready_header_only,
-    input  wire [  7:0] ready_status,
-    input  wire         load_busy,
-
-    input wire [2:0] job_kill,
-
-    // TOPOLOGY
-    output wire [ 1:0] exec_slot,
-    input  wire        exec_topo_ready,
-    input  wire        exec_topo_half,
-    input  wire [15:0] exec_topo_base,
-    output wire        exec_start,
-    output wire [15:0] active_topo_base,
-
-    // OPERATIONS
-    output wire [251:0] seq_xcmd,
-    output wire         seq_pea_cmd_valid,
-    input  wire         pea_seq_cmd_ready,
-    input  wire         pea_seq_done_valid,
-    output wire         seq_pea_done_ready,
-    input  wire [  2:0] pea_seq_done_op,
-    output wire         seq_gpf_cmd_valid,
-    input  wire         gpf_seq_cmd_ready,
-    input  wire         gpf_seq_done_valid,
-    output wire         seq_gpf_done_ready,
-    output wire         seq_flt_cmd_valid,
-    input  wire         flt_seq_cmd_ready,
-    input  wire         flt_seq_done_valid,
-    output wire         seq_flt_done_ready,
-    input  wire [  2:0] flt_seq_done_op,
-    output wire         seq_tbk_cmd_valid,
-    input  wire         tbk_seq_cmd_ready,
-    input  wire         tbk_seq_done_valid,
-    output wire         seq_tbk_done_ready,
-
-    // HALF RELEASE AND DROPS
-    output wire       anchor_release_valid,
-    output wire       anchor_release_parity,
-    output wire       seq_release_valid,
-    output wire       seq_release_parity,
-    output wire       exec_drop_valid,
-    output wire [1:0] exec_drop_slot,
-
-    // MODE
-    output wire [1:0] seq_pea_mode,
-    input  wire       item_req_valid,
-    input  wire [1:0] item_req_mode,
-    output wire       item_grant,
-    input  wire       item_pending,
-    input  wire       item_issue,
-
-    output wire stall_gpf_wait,
-    output wire stall_mode
+    clk,
+    rst_n,
+    ready_valid,
+    ready_ready,
+    ready_tctx,
+    ready_header_only,
+    ready_status,
+    load_busy,
+    job_kill,
+    exec_slot,
+    exec_topo_ready,
+    exec_topo_half,
+    exec_topo_base,
+    exec_start,
+    active_topo_base,
+    seq_xcmd,
+    seq_pea_cmd_valid,
+    pea_seq_cmd_ready,
+    pea_seq_done_valid,
+    seq_pea_done_ready,
+    pea_seq_done_op,
+    seq_gpf_cmd_valid,
+    gpf_seq_cmd_ready,
+    gpf_seq_done_valid,
+    seq_gpf_done_ready,
+    seq_flt_cmd_valid,
+    flt_seq_cmd_ready,
+    flt_seq_done_valid,
+    seq_flt_done_ready,
+    flt_seq_done_op,
+    seq_tbk_cmd_valid,
+    tbk_seq_cmd_ready,
+    tbk_seq_done_valid,
+    seq_tbk_done_ready,
+    anchor_release_valid,
+    anchor_release_parity,
+    seq_release_valid,
+    seq_release_parity,
+    exec_drop_valid,
+    exec_drop_slot,
+    seq_pea_mode,
+    item_req_valid,
+    item_req_mode,
+    item_grant,
+    item_pending,
+    item_issue,
+    stall_gpf_wait,
+    stall_mode
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // LOADED TILE
+  input wire ready_valid;
+  output wire ready_ready;
+  input wire [HSL_TCTX_W-1:0] ready_tctx;
+  input wire ready_header_only;
+  input wire [HSL_STATUS_W-1:0] ready_status;
+  input wire load_busy;
+
+  input wire [HSL_NUM_SLOTS-1:0] job_kill;
+
+  // TOPOLOGY
+  output wire [HSL_SLOT_W-1:0] exec_slot;
+  input wire exec_topo_ready;
+  input wire exec_topo_half;
+  input wire [HSL_GLB_ADDR_W-1:0] exec_topo_base;
+  output wire exec_start;
+  output wire [HSL_GLB_ADDR_W-1:0] active_topo_base;
+
+  // OPERATIONS
+  output wire [HSL_XCMD_W-1:0] seq_xcmd;
+  output wire seq_pea_cmd_valid;
+  input wire pea_seq_cmd_ready;
+  input wire pea_seq_done_valid;
+  output wire seq_pea_done_ready;
+  input wire [HSL_OP_W-1:0] pea_seq_done_op;
+  output wire seq_gpf_cmd_valid;
+  input wire gpf_seq_cmd_ready;
+  input wire gpf_seq_done_valid;
+  output wire seq_gpf_done_ready;
+  output wire seq_flt_cmd_valid;
+  input wire flt_seq_cmd_ready;
+  input wire flt_seq_done_valid;
+  output wire seq_flt_done_ready;
+  input wire [HSL_OP_W-1:0] flt_seq_done_op;
+  output wire seq_tbk_cmd_valid;
+  input wire tbk_seq_cmd_ready;
+  input wire tbk_seq_done_valid;
+  output wire seq_tbk_done_ready;
+
+  // HALF RELEASE AND DROPS
+  output wire anchor_release_valid;
+  output wire anchor_release_parity;
+  output wire seq_release_valid;
+  output wire seq_release_parity;
+  output wire exec_drop_valid;
+  output wire [HSL_SLOT_W-1:0] exec_drop_slot;
+
+  // MODE
+  output wire [HSL_MODE_W-1:0] seq_pea_mode;
+  input wire item_req_valid;
+  input wire [HSL_MODE_W-1:0] item_req_mode;
+  output wire item_grant;
+  input wire item_pending;
+  input wire item_issue;
+
+  output wire stall_gpf_wait;
+  output wire stall_mode;
 
   // STATES
   localparam [3:0] ST_IDLE = 4'd0;

@@ -1,71 +1,119 @@
 // Job order, tile descriptor fetch, descriptor queue and job results of the tile sequencer.
 module hsl_seq_jobs (
-    input wire clk,
-    input wire rst_n,
-
-    // JOBS FROM THE COMMAND UNIT
-    input  wire [1583:0] cmd_job_ctx,
-    input  wire          cmd_seq_job_valid,
-    output wire          seq_cmd_job_ready,
-    input  wire [   1:0] cmd_seq_job_slot,
-    input  wire [   2:0] cmd_seq_abort,
-
-    // TILE DESCRIPTOR READS
-    output wire         seq_dma_td_req_valid,
-    input  wire         dma_seq_td_req_ready,
-    output wire [ 89:0] seq_dma_td_req,
-    input  wire         dma_seq_td_valid,
-    output wire         seq_dma_td_ready,
-    input  wire [255:0] dma_rd_data,
-    input  wire [  1:0] dma_rd_resp,
-    input  wire         dma_rd_last,
-
-    // DESCRIPTOR QUEUE
-    output wire         td_valid,
-    input  wire         td_ready,
-    output wire [  1:0] td_slot,
-    output wire [ 15:0] td_index,
-    output wire [255:0] td_desc,
-    output wire [  1:0] td_resp,
-
-    // JOB STATE
-    output wire [5:0] order_slots,       // oldest first
-    output wire [1:0] order_count,
-    output wire [2:0] job_kill,
-    output wire [2:0] job_split_change,
-    input  wire       pf_fail_valid,
-    input  wire [1:0] pf_fail_slot,
-    input  wire [1:0] pf_fail_resp,
-    input  wire       pf_fail_format,
-    input  wire [2:0] pf_busy,
-
-    // TILES LEAVING WITHOUT A RESULT
-    input wire       load_drop_valid,
-    input wire [1:0] load_drop_slot,
-    input wire       exec_drop_valid,
-    input wire [1:0] exec_drop_slot,
-
-    // TILE RESULTS
-    input  wire        local_tile_valid,
-    output wire        local_tile_ready,
-    input  wire [69:0] local_tile,
-    input  wire        flt_seq_tile_valid,
-    output wire        seq_flt_tile_ready,
-    input  wire [69:0] flt_seq_tile,
-    output wire        seq_cmd_tile_valid,
-    input  wire        cmd_seq_tile_ready,
-    output wire [69:0] seq_cmd_tile,
-    output wire        seq_prf_tile_done,
-
-    // JOB RESULTS
-    output wire        seq_cmd_job_valid,
-    input  wire        cmd_seq_job_done_ready,
-    output wire [21:0] seq_cmd_job
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    cmd_seq_job_valid,
+    seq_cmd_job_ready,
+    cmd_seq_job_slot,
+    cmd_seq_abort,
+    seq_dma_td_req_valid,
+    dma_seq_td_req_ready,
+    seq_dma_td_req,
+    dma_seq_td_valid,
+    seq_dma_td_ready,
+    dma_rd_data,
+    dma_rd_resp,
+    dma_rd_last,
+    td_valid,
+    td_ready,
+    td_slot,
+    td_index,
+    td_desc,
+    td_resp,
+    order_slots,
+    order_count,
+    job_kill,
+    job_split_change,
+    pf_fail_valid,
+    pf_fail_slot,
+    pf_fail_resp,
+    pf_fail_format,
+    pf_busy,
+    load_drop_valid,
+    load_drop_slot,
+    exec_drop_valid,
+    exec_drop_slot,
+    local_tile_valid,
+    local_tile_ready,
+    local_tile,
+    flt_seq_tile_valid,
+    seq_flt_tile_ready,
+    flt_seq_tile,
+    seq_cmd_tile_valid,
+    cmd_seq_tile_ready,
+    seq_cmd_tile,
+    seq_prf_tile_done,
+    seq_cmd_job_valid,
+    cmd_seq_job_done_ready,
+    seq_cmd_job
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // JOBS FROM THE COMMAND UNIT
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  input wire cmd_seq_job_valid;
+  output wire seq_cmd_job_ready;
+  input wire [HSL_SLOT_W-1:0] cmd_seq_job_slot;
+  input wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+
+  // TILE DESCRIPTOR READS
+  output wire seq_dma_td_req_valid;
+  input wire dma_seq_td_req_ready;
+  output wire [HSL_DREQ_W-1:0] seq_dma_td_req;
+  input wire dma_seq_td_valid;
+  output wire seq_dma_td_ready;
+  input wire [HSL_DATA_W-1:0] dma_rd_data;
+  input wire [HSL_AXI_RESP_W-1:0] dma_rd_resp;
+  input wire dma_rd_last;
+
+  // DESCRIPTOR QUEUE
+  output wire td_valid;
+  input wire td_ready;
+  output wire [HSL_SLOT_W-1:0] td_slot;
+  output wire [HSL_TILE_IDX_W-1:0] td_index;
+  output wire [HSL_DATA_W-1:0] td_desc;
+  output wire [HSL_AXI_RESP_W-1:0] td_resp;
+
+  // JOB STATE
+  output wire [HSL_NUM_SLOTS*HSL_SLOT_W-1:0] order_slots;  // oldest first
+  output wire [HSL_SLOT_W-1:0] order_count;
+  output wire [HSL_NUM_SLOTS-1:0] job_kill;
+  output wire [HSL_NUM_SLOTS-1:0] job_split_change;
+  input wire pf_fail_valid;
+  input wire [HSL_SLOT_W-1:0] pf_fail_slot;
+  input wire [HSL_AXI_RESP_W-1:0] pf_fail_resp;
+  input wire pf_fail_format;
+  input wire [HSL_NUM_SLOTS-1:0] pf_busy;
+
+  // TILES LEAVING WITHOUT A RESULT
+  input wire load_drop_valid;
+  input wire [HSL_SLOT_W-1:0] load_drop_slot;
+  input wire exec_drop_valid;
+  input wire [HSL_SLOT_W-1:0] exec_drop_slot;
+
+  // TILE RESULTS
+  input wire local_tile_valid;
+  output wire local_tile_ready;
+  input wire [HSL_TRES_W-1:0] local_tile;
+  input wire flt_seq_tile_valid;
+  output wire seq_flt_tile_ready;
+  input wire [HSL_TRES_W-1:0] flt_seq_tile;
+  output wire seq_cmd_tile_valid;
+  input wire cmd_seq_tile_ready;
+  output wire [HSL_TRES_W-1:0] seq_cmd_tile;
+  output wire seq_prf_tile_done;
+
+  // JOB RESULTS
+  output wire seq_cmd_job_valid;
+  input wire cmd_seq_job_done_ready;
+  output wire [HSL_JRES_W-1:0] seq_cmd_job;
 
   localparam integer QUEUE_DEPTH = 8;
   localparam integer QUEUE_COUNT_W = 4;

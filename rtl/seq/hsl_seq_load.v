@@ -2,62 +2,98 @@
 module hsl_seq_load #(
     parameter integer GLB_ROW_W = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [1583:0] cmd_job_ctx,
-
-    // DESCRIPTOR QUEUE
-    input  wire         td_valid,
-    output wire         td_ready,
-    input  wire [  1:0] td_slot,
-    input  wire [ 15:0] td_index,
-    input  wire [255:0] td_desc,
-    input  wire [  1:0] td_resp,
-
-    // JOB STATE
-    input wire [2:0] job_kill,
-    input wire [2:0] job_split_change,
-    input wire       head_valid,
-    input wire [1:0] head_slot,
-    input wire [2:0] topo_ready,
-
-    // LOAD REQUESTS
-    output wire        seq_dma_load_req_valid,
-    input  wire        dma_seq_load_req_ready,
-    output wire [89:0] seq_dma_load_req,
-    input  wire        load_done_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [11:0] load_done,               // tag and slot are not needed
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // HALF RELEASE FROM EXECUTE
-    input wire anchor_release_valid,
-    input wire anchor_release_parity,
-    input wire seq_release_valid,
-    input wire seq_release_parity,
-
-    // LOADED TILE
-    output wire         ready_valid,
-    input  wire         ready_ready,
-    output wire [240:0] ready_tctx,
-    output wire         ready_header_only,
-    output wire [  7:0] ready_status,
-
-    // TILES LEAVING HERE
-    output wire        local_tile_valid,
-    input  wire        local_tile_ready,
-    output wire [69:0] local_tile,
-    output wire        load_drop_valid,
-    output wire [ 1:0] load_drop_slot,
-
-    output wire busy,
-    output wire stall_dma
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    td_valid,
+    td_ready,
+    td_slot,
+    td_index,
+    td_desc,
+    td_resp,
+    job_kill,
+    job_split_change,
+    head_valid,
+    head_slot,
+    topo_ready,
+    seq_dma_load_req_valid,
+    dma_seq_load_req_ready,
+    seq_dma_load_req,
+    load_done_valid,
+    load_done,
+    anchor_release_valid,
+    anchor_release_parity,
+    seq_release_valid,
+    seq_release_parity,
+    ready_valid,
+    ready_ready,
+    ready_tctx,
+    ready_header_only,
+    ready_status,
+    local_tile_valid,
+    local_tile_ready,
+    local_tile,
+    load_drop_valid,
+    load_drop_slot,
+    busy,
+    stall_dma
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+
+  // DESCRIPTOR QUEUE
+  input wire td_valid;
+  output wire td_ready;
+  input wire [HSL_SLOT_W-1:0] td_slot;
+  input wire [HSL_TILE_IDX_W-1:0] td_index;
+  input wire [HSL_DATA_W-1:0] td_desc;
+  input wire [HSL_AXI_RESP_W-1:0] td_resp;
+
+  // JOB STATE
+  input wire [HSL_NUM_SLOTS-1:0] job_kill;
+  input wire [HSL_NUM_SLOTS-1:0] job_split_change;
+  input wire head_valid;
+  input wire [HSL_SLOT_W-1:0] head_slot;
+  input wire [HSL_NUM_SLOTS-1:0] topo_ready;
+
+  // LOAD REQUESTS
+  output wire seq_dma_load_req_valid;
+  input wire dma_seq_load_req_ready;
+  output wire [HSL_DREQ_W-1:0] seq_dma_load_req;
+  input wire load_done_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_DDONE_W-1:0] load_done;  // tag and slot are not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // HALF RELEASE FROM EXECUTE
+  input wire anchor_release_valid;
+  input wire anchor_release_parity;
+  input wire seq_release_valid;
+  input wire seq_release_parity;
+
+  // LOADED TILE
+  output wire ready_valid;
+  input wire ready_ready;
+  output wire [HSL_TCTX_W-1:0] ready_tctx;
+  output wire ready_header_only;
+  output wire [HSL_STATUS_W-1:0] ready_status;
+
+  // TILES LEAVING HERE
+  output wire local_tile_valid;
+  input wire local_tile_ready;
+  output wire [HSL_TRES_W-1:0] local_tile;
+  output wire load_drop_valid;
+  output wire [HSL_SLOT_W-1:0] load_drop_slot;
+
+  output wire busy;
+  output wire stall_dma;
 
   localparam integer BANK_SHIFT = GLB_ROW_W + HSL_BEAT_SHIFT;
   localparam integer CMP_W = 40;

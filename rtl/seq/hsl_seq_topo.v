@@ -2,51 +2,83 @@
 module hsl_seq_topo #(
     parameter integer GLB_ROW_W = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [1583:0] cmd_job_ctx,
-
-    // JOB STATE
-    input  wire [5:0] order_slots,
-    input  wire [1:0] order_count,
-    input  wire [2:0] job_kill,
-    input  wire [2:0] cmd_seq_abort,
-    input  wire [2:0] job_split_change,
-    input  wire       job_done_valid,
-    input  wire [1:0] job_done_slot,
-    output wire [2:0] pf_busy,
-    output wire [2:0] topo_ready,
-    output wire       pf_fail_valid,
-    output wire [1:0] pf_fail_slot,
-    output wire [1:0] pf_fail_resp,
-    output wire       pf_fail_format,
-
-    // PREFETCH REQUESTS
-    output wire        seq_dma_pf_req_valid,
-    input  wire        dma_seq_pf_req_ready,
-    output wire [89:0] seq_dma_pf_req,
-    input  wire        pf_done_valid,
-    input  wire [11:0] pf_done,
-
-    // BUFFER FILL WRITES
-    input wire        fill_valid,
-    input wire [15:0] fill_addr,
-    input wire [31:0] fill_magic,
-
-    // EXECUTE START
-    input  wire [ 1:0] exec_slot,
-    output wire        exec_topo_ready,
-    output wire        exec_topo_half,
-    output wire [15:0] exec_topo_base,
-    input  wire        exec_start,
-    output wire        seq_gpf_swap,
-    output wire        topo_changed
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    order_slots,
+    order_count,
+    job_kill,
+    cmd_seq_abort,
+    job_split_change,
+    job_done_valid,
+    job_done_slot,
+    pf_busy,
+    topo_ready,
+    pf_fail_valid,
+    pf_fail_slot,
+    pf_fail_resp,
+    pf_fail_format,
+    seq_dma_pf_req_valid,
+    dma_seq_pf_req_ready,
+    seq_dma_pf_req,
+    pf_done_valid,
+    pf_done,
+    fill_valid,
+    fill_addr,
+    fill_magic,
+    exec_slot,
+    exec_topo_ready,
+    exec_topo_half,
+    exec_topo_base,
+    exec_start,
+    seq_gpf_swap,
+    topo_changed
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+
+  // JOB STATE
+  input wire [HSL_NUM_SLOTS*HSL_SLOT_W-1:0] order_slots;
+  input wire [HSL_SLOT_W-1:0] order_count;
+  input wire [HSL_NUM_SLOTS-1:0] job_kill;
+  input wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  input wire [HSL_NUM_SLOTS-1:0] job_split_change;
+  input wire job_done_valid;
+  input wire [HSL_SLOT_W-1:0] job_done_slot;
+  output wire [HSL_NUM_SLOTS-1:0] pf_busy;
+  output wire [HSL_NUM_SLOTS-1:0] topo_ready;
+  output wire pf_fail_valid;
+  output wire [HSL_SLOT_W-1:0] pf_fail_slot;
+  output wire [HSL_AXI_RESP_W-1:0] pf_fail_resp;
+  output wire pf_fail_format;
+
+  // PREFETCH REQUESTS
+  output wire seq_dma_pf_req_valid;
+  input wire dma_seq_pf_req_ready;
+  output wire [HSL_DREQ_W-1:0] seq_dma_pf_req;
+  input wire pf_done_valid;
+  input wire [HSL_DDONE_W-1:0] pf_done;
+
+  // BUFFER FILL WRITES
+  input wire fill_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] fill_addr;
+  input wire [HSL_BH_FIELD_W-1:0] fill_magic;
+
+  // EXECUTE START
+  input wire [HSL_SLOT_W-1:0] exec_slot;
+  output wire exec_topo_ready;
+  output wire exec_topo_half;
+  output wire [HSL_GLB_ADDR_W-1:0] exec_topo_base;
+  input wire exec_start;
+  output wire seq_gpf_swap;
+  output wire topo_changed;
 
   localparam integer SPLIT_W = 4 * HSL_JD_BANKS_W;
   localparam integer TAG_W = HSL_ADDR_W + HSL_JD_BIN_SIZE_W + HSL_JD_BIN_GEN_W + SPLIT_W;

@@ -48,7 +48,7 @@ module hsl_spad #(
   // RING ALLOCATION
   input wire [ROWS-1:0] pea_spad_alloc_valid;
   input wire [ROWS-1:0] pea_spad_alloc_first;
-  input wire [8*ROWS-1:0] pea_spad_alloc_words;
+  input wire [HSL_SPAD_ALLOC_W*ROWS-1:0] pea_spad_alloc_words;
   output wire [ROWS-1:0] spad_pea_alloc_ready;
   output wire [ROWS-1:0] spad_pea_overflow;
   output wire [HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
@@ -56,7 +56,7 @@ module hsl_spad #(
   // TRACEBACK ACCESS
   input wire tbk_spad_req;
   input wire [HSL_ROW_ID_W-1:0] tbk_spad_row;
-  input wire [2:0] tbk_spad_region;
+  input wire [HSL_SPAD_REGION_SEL_W-1:0] tbk_spad_region;
   input wire [HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
   output wire spad_tbk_rvalid;
   output wire [HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
@@ -64,7 +64,7 @@ module hsl_spad #(
   input wire [HSL_ROW_ID_W-1:0] tbk_spad_free_row;
   // A free never exceeds the 128 words of a ring, so bit 8 is spare.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [8:0] tbk_spad_free_words;
+  input wire [HSL_SPAD_FREE_W-1:0] tbk_spad_free_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
@@ -154,12 +154,12 @@ module hsl_spad #(
           .rst_n         (rst_n),
           .alloc_valid   (pea_spad_alloc_valid[row]),
           .alloc_first   (pea_spad_alloc_first[row]),
-          .alloc_words   (pea_spad_alloc_words[row*8+:8]),
+          .alloc_words   (pea_spad_alloc_words[row*HSL_SPAD_ALLOC_W+:HSL_SPAD_ALLOC_W]),
           .alloc_ready   (spad_pea_alloc_ready[row]),
           .alloc_overflow(spad_pea_overflow[row]),
           .alloc_base    (spad_pea_alloc_base[row*AW+:AW]),
           .free_valid    (tbk_spad_free_valid && (tbk_spad_free_row == ROW_ID)),
-          .free_words    (tbk_spad_free_words[7:0])
+          .free_words    (tbk_spad_free_words[HSL_SPAD_ALLOC_W-1:0])
       );
     end
   endgenerate

@@ -18,12 +18,12 @@ module hsl_spad_ring (
   input wire rst_n;
   input wire alloc_valid;
   input wire alloc_first;
-  input wire [7:0] alloc_words;
+  input wire [HSL_SPAD_ALLOC_W-1:0] alloc_words;
   output wire alloc_ready;
   output wire alloc_overflow;
   output wire [HSL_SPAD_WORD_ADDR_W-1:0] alloc_base;
   input wire free_valid;
-  input wire [7:0] free_words;
+  input wire [HSL_SPAD_ALLOC_W-1:0] free_words;
 
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer PTR_W = AW + 1;
