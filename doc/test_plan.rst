@@ -1,5 +1,4 @@
 Test plan
-=========
 
 Every test is a class-based SystemVerilog testbench that runs under the simulator and under Verilator, checks itself, has a cycle watchdog and prints PASS or FAIL. Expected values come from the reference model ``hsl_model_pkg`` or from an independent implementation inside the test, never from the design. Random tests run on fixed seeds in CI. Top-level tests run both builds unless a row says otherwise, with assertions on, from a random initial state, and with the memory model adding random latency and backpressure.
 
@@ -26,7 +25,7 @@ The model is tested on its own before it checks the design. These tests use hand
    * - test
      - what it checks
    * - ``model_lc``
-     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, the range candidate and a valid predecessor hidden by the range maximum, and 20,000 random transitions within the 0.0525 bound of double precision
+     - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, predecessors beyond the window scored like near ones, a valid predecessor behind a stronger invalid one, a tie between two far predecessors, the end of the 1,024-anchor lookback, and 20,000 random transitions within the 0.0525 bound of double precision
    * - ``model_gpf``
      - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, and 400 random small DAGs against the exhaustive enumerator
    * - ``model_align``
@@ -48,31 +47,31 @@ Directed tests
    * - ``top_partition``
      - the two 35 bp bins of the eight-unit partition as two jobs, one read each, records against the model
    * - ``top_three_path``
-     - the three-path bubble with its sequential region on the large build. A monitor on the row item handshake checks that S1, S2 and S3 run on rows 0 to 2 and that the diamond items are placed on rows 0 and 1 while row 2 is busy.
+     - the three-path bubble with its sequential region. The record and its path are checked against the model and the haplotype. Row placement is not visible at the ports and is not checked here.
    * - ``top_bubble_wide``
-     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), paths verified in waves, bridge and record against the model
+     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), read along allele 20, which lies in the second wave of either build. Two jobs put the bubble's first row at 0 and at R/2. The record is checked, and the waves are not visible at the ports.
    * - ``top_bubble_k``
-     - a listed bubble with 7 alleles and k = 4, so the bubble table supplies more paths than the search would
-   * - ``top_empty_allele``
-     - SNP, indel and zero-length-allele bubbles, reads along each allele
+     - 17 listed alleles of 4 to 36 bases in shuffled order with k = 4, read along the tenth shortest (review case SR-3)
+   * - ``top_zero_allele``
+     - a listed bubble of a 12-base allele and a zero-length allele. The read takes the zero-length allele with an empty bridge item, then with one substituted base on each side of it, then the 12-base allele, and last the zero-length allele of the same bubble left out of the table, so that the search finds it.
+   * - ``pea_row_path_end``
+     - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``top_heap_overflow``
-     - a vertex with 300 out-edges in the middle of a search, truncation flag in the pair and PATH_TRUNCATED in the record, the search still finishing
+     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops 145 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_spad_overflow``
-     - a bridge whose wavefront needs more than 128 words in the M region, and one longer than 2,048 bases. The record has the I and D runs and the OVERFLOW flag.
+     - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
-     - a repeat in which an invalid anchor with a higher score hides a valid older predecessor, chain scores against the model
+     - a read of 60 copies (small build) or 210 copies (large build) of a 30-base unit against a vertex of 30 or 19 copies, with an anchor for every pair of copies, so that each anchor's best predecessor lies beyond the window and the range maximum is an invalid anchor (review case SR-4). Three random tiles follow on bins of tandem repeats, seeded with every exact hit of each k-mer on its vertex. Records against the model's exhaustive lookback. The test reports how many predecessors a range maximum would hide.
    * - ``top_item_stretches``
-     - chains of many anchors with mismatches and indels between anchors, so that items are anchor-to-anchor stretches. The item count and the per-item penalties are checked.
+     - a 1,000-base read on one vertex with 30 substitutions, one anchor per exact stretch, so that the chain is aligned as 31 anchor-to-anchor items (review case SR-1). The model must give no overflow and a penalty of 30x, and the record must equal it.
    * - ``top_truncated``
-     - a result capacity smaller than the record, status TRUNCATED and full counts in the header
+     - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_capacity``
-     - tiles that break each inequality of the capacity bound by one byte and tiles that meet it exactly
+     - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE)
    * - ``top_split_change``
      - consecutive jobs with different buffer splits, with and without the same image
    * - ``top_prefetch``
-     - a short tile followed by a job with a large bin, an error response on the last prefetch beat, an abort during a prefetch followed by a job naming the same image
-   * - ``top_prefetch_error``
-     - an error response on the next bin's prefetch while the current tile computes
+     - an error response on the last beat of the next bin's prefetch while the current job's tiles compute, the failed image named again once the memory answers, and an abort during a large prefetch followed by a job naming the same image
    * - ``top_same_address``
      - a bin rewritten at the same address with a new generation, which must be loaded afresh and give records of the new image
    * - ``top_bins_same_ids``
@@ -80,15 +79,19 @@ Directed tests
    * - ``top_three_jobs``
      - three jobs with different penalties and bins and short tiles, every record and completion
    * - ``top_abort``
-     - abort of the running, the next, an unfetched and an already completed job, abort during alignment followed by a normal job, and abort during the last tile of a job followed by a job naming the same image
+     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. Compute phases are found by polling the counters through the registers.
    * - ``top_record_errors``
      - write error on each piece of a record split at 4 KB, read error on a tile descriptor, on anchors and on a query
    * - ``top_fatal``
-     - error on a submission ring read and on a completion write
+     - error on a submission ring read with a job already held, and on a completion write after a reset: FATAL code, IRQ_STATUS.FATAL not cleared by writing, ``irq`` held, no load or completion write afterwards
+   * - ``top_bin_format``
+     - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
+   * - ``top_reset_phases``
+     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
    * - ``top_many_items``
-     - a 10 kb read on the small build with many items per row and a small ring margin, with a forward-progress assertion
+     - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
 
 Random tests
 ------------
@@ -105,8 +108,12 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - mixed jobs, backpressure and random latency, every record against the model
    * - ``top_random_errors``
      - as ``top_random`` with error responses on every request class
+   * - ``top_random_volume``
+     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
    * - ``top_random_small_graphs``
      - bins of at most 12 vertices, every pair result checked against the exhaustive enumerator
+   * - ``top_kpaths``
+     - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``unit_gpf_random``
      - the path finder alone on random bins, heap and pair results against the model
 
@@ -120,24 +127,28 @@ Measurements
    * - test
      - target and rule (algorithm specification, traffic and measurement rules)
    * - ``perf_lc``
-     - at least 0.9 anchors per cycle on 2,000-anchor tiles with a 120-cycle memory latency
+     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is reported beside it.
    * - ``perf_traffic``
-     - AXI bytes within 5% of equation 5 at β = 10 and β = 50, with the query term and both excess figures reported
+     - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on bubble-dense tiles, with the path-finder wait and the traceback wait reported beside it
+     - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the scratchpad wait (counter 41) reported beside it. The counters do not split busy cycles by mode, so one figure covers both modes.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
+   * - ``gpf_rates``
+     - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification
    * - ``perf_mode``
-     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
+     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``unit_pea_row``
      - cycles per pass of a row (one pass per 4 cycles)
+   * - ``pea_mode``
+     - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``unit_rmq``
-     - one update and one query per cycle, results against a brute-force range maximum, and the window margin assertion
+     - one update and one query per cycle, range maxima and empty ranges against a brute-force maximum, and the window margin assertion
 
 Cover points
 ------------
 
-* anchor candidates: start wins, window predecessor wins, range candidate wins, range candidate invalid, tie between start and predecessor, tie between two predecessors, saturated sum
+* anchor candidates: start wins, window predecessor wins, far predecessor wins after a rescan, rescan with no passing row, far predecessor invalid, tie between start and predecessor, tie between two predecessors, tie between the window and a far predecessor, saturated sum
 * log2 table: every ``e`` from 0 to 16 and both table halves
 * pairs: 0, 1, 2 to 4 paths, listed bubble, bubble of more than R paths, zero-length allele as bridge, truncation by heap, by node store and by path length, threshold reached before k paths
 * bridges: chosen by edit distance, by distance, by rank, every path overflowed
@@ -194,8 +205,8 @@ Review cases
    * - bubble alleles beyond k
      - ``top_bubble_k``, ``top_bubble_wide`` and ``model_record`` (listed paths)
    * - RMQ hiding a valid predecessor
-     - ``top_rmq_hidden`` and ``model_lc``
+     - ``top_rmq_hidden``, ``model_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles)
    * - abort hanging the next same-image job
-     - ``top_abort`` (abort during the last tile, then a job naming the same image)
+     - ``top_abort`` (abort in each phase, then a job naming the same image)
    * - traceback rate
      - ``perf_rows`` (traceback wait) and ``top_many_items``

@@ -30,6 +30,8 @@ rtl/pea/hsl_pea_chain_acs.v
 rtl/pea/hsl_pea_chain_far.v
 rtl/pea/hsl_pea_chain_feed.v
 rtl/pea/hsl_pea_chain_out.v
+rtl/pea/hsl_pea_chain_fold.v
+rtl/pea/hsl_pea_chain_ctrl.v
 rtl/pea/hsl_pea_chain_pe.v
 rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_tree.v
@@ -40,15 +42,21 @@ rtl/pea/hsl_pea_row_sbuf.v
 rtl/spad/hsl_spad.v
 rtl/spad/hsl_spad_ring.v
 rtl/gpf/hsl_gpf.v
+rtl/gpf/hsl_gpf_bubble.v
 rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_heap.v
 rtl/gpf/hsl_gpf_rec.v
+rtl/gpf/hsl_gpf_relax.v
 rtl/gpf/hsl_gpf_search.v
+rtl/gpf/hsl_gpf_walk.v
 rtl/tbk/hsl_tbk.v
 rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk_walk.v
+rtl/tbk/hsl_tbk_merge.v
 rtl/flt/hsl_flt.v
 rtl/flt/hsl_flt_align.v
+rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_lc.v

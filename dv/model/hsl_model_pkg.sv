@@ -3,7 +3,7 @@ package hsl_model_pkg;
 
   // LIMITS
   localparam int SCORE_MAX = (1 << 23) - 1;
-  localparam int RMQ_SPAN = 1024;
+  localparam int LOOKBACK = 1024;
   localparam int HEAP_DEPTH = 256;
   localparam int PATH_NODES = 4096;
   localparam int PATH_MAX_VERTICES = 256;
@@ -14,6 +14,8 @@ package hsl_model_pkg;
   localparam int DIST_MAX = (1 << 20) - 1;
   localparam int D_MAX = 65535;
   localparam int ROW_SPAD_BYTES = 20480;
+  localparam int LINKS_PER_WORD = 4;
+  localparam int ENTRIES_PER_PATH_WORD = 4;
   localparam longint INF = 64'sh0FFF_FFFF_FFFF;
 
   // CIGAR OPERATIONS
@@ -175,6 +177,7 @@ package hsl_model_pkg;
     int rho_p = 64;
     int rows = 16;
     int job_tag = 0;
+    int ir_banks = 0;  // banks per IR half, 0 leaves the IR half unchecked
 
     function int window();
       return 12 * rows;
@@ -262,6 +265,7 @@ package hsl_model_pkg;
     int tile_index;
     int job_tag;
     bit [7:0] flags;
+    bit ir_overflow;  // the tile ends with a header-only IR_OVERFLOW record
     int mapq;
     int score;
     int second;
@@ -385,8 +389,8 @@ package hsl_model_pkg;
 
     // ------------------------------------------------------- LINEAR CHAINING
 
+    // Every predecessor of the lookback is scored, so no valid one can be hidden.
     function void linear_chain(hsl_tile tile, ref hsl_anchor_result results[$]);
-      int window = params.window();
       int first_of_vertex = 0;
       results.delete();
       foreach (tile.anchors[i]) begin
@@ -395,33 +399,20 @@ package hsl_model_pkg;
         int best = anchor.span << 4;
         int pred = -1;
         int lo;
-        int hi;
-        int range_best = -1;
         bit valid;
         longint s;
 
         if (i == 0 || tile.anchors[i-1].vertex != anchor.vertex) first_of_vertex = i;
+        lo = (first_of_vertex > i - LOOKBACK) ? first_of_vertex : i - LOOKBACK;
 
-        // range candidate, scored first so that window entries win ties
-        lo = (first_of_vertex > i - RMQ_SPAN) ? first_of_vertex : i - RMQ_SPAN;
-        hi = i - window - 1;
-        for (int j = lo; j <= hi; j++)
-          if (range_best < 0 || results[j].f >= results[range_best].f) range_best = j;
-        if (range_best >= 0) begin
-          s = lc_score(tile.anchors[range_best], anchor, valid);
-          if (valid && sat(results[range_best].f + s) > best) begin
-            best = sat(results[range_best].f + s);
-            pred = range_best;
-          end
-        end
-
-        // window, farthest first so that the nearer wins a tie
-        for (int j = i - window; j < i; j++) begin
-          if (j < 0) continue;
+        // oldest first, so that the larger index wins a tie between predecessors
+        for (int j = lo; j < i; j++) begin
+          int candidate;
           s = lc_score(tile.anchors[j], anchor, valid);
           if (!valid) continue;
-          if (sat(results[j].f + s) > best || (pred >= 0 && sat(results[j].f + s) == best)) begin
-            best = sat(results[j].f + s);
+          candidate = sat(results[j].f + s);
+          if (candidate > best || (pred >= 0 && candidate == best)) begin
+            best = candidate;
             pred = j;
           end
         end
@@ -1023,6 +1014,10 @@ package hsl_model_pkg;
         return rec;
       end
       graph_pairs(tile, rec.chains, rec.pairs);
+      if (ir_overflows(tile, rec)) begin
+        rec.ir_overflow = 1;
+        return rec;
+      end
       foreach (rec.pairs[n]) if (rec.pairs[n].truncated) rec.flags[FLAG_PATH_TRUNCATED] = 1;
       graph_chain(rec.chains, rec.pairs, rec.g, rec.gpred);
 
@@ -1045,6 +1040,31 @@ package hsl_model_pkg;
 
       build_items(tile, rec);
       return rec;
+    endfunction
+
+    // The lower half of the IR half holds the anchor links, then the chain table upward and
+    // the pair list downward from its top, one word per kept chain and per pair result
+    // (pairs that fail the gap rule included). The upper half holds the path records, a
+    // header word and four entries per word, one entry per path vertex.
+    function bit ir_overflows(hsl_tile tile, hsl_record rec);
+      longint ir_words;
+      longint lower;
+      longint upper;
+      longint pair_results = 0;
+      longint record_words = 0;
+      if (params.ir_banks == 0) return 0;
+      ir_words = longint'(params.ir_banks) * ((params.rows == 16) ? 1024 : 256);
+      lower = ir_words / 2;
+      upper = ir_words - lower;
+      foreach (rec.chains[b]) pair_results += (b < params.kgc) ? b : params.kgc;
+      if ((tile.anchors.size() + LINKS_PER_WORD - 1) / LINKS_PER_WORD + rec.chains.size()
+          + pair_results > lower)
+        return 1;
+      foreach (rec.pairs[n])
+        foreach (rec.pairs[n].paths[p])
+          record_words += 1 + (rec.pairs[n].paths[p].vertices.size() + ENTRIES_PER_PATH_WORD - 1)
+              / ENTRIES_PER_PATH_WORD;
+      return record_words > upper;
     endfunction
 
     // Alignment items, record path, path sequence and the model's CIGAR.

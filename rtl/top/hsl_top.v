@@ -127,6 +127,7 @@ module hsl_top #(
   output wire irq;
 
   localparam integer WINDOW = HSL_PE_PER_ROW * ROWS;
+  localparam integer WALKERS = (ROWS + HSL_TBK_GROUP_ROWS - 1) / HSL_TBK_GROUP_ROWS;  // traceback walkers
   localparam integer NP = HSL_GLB_PORTS;
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer GD = HSL_DATA_W;
@@ -275,6 +276,7 @@ module hsl_top #(
   wire                                                  gpf_flt_pair_valid;
   wire                                                  flt_gpf_pair_ready;
   wire [                                HSL_PAIR_W-1:0] gpf_flt_pair;
+  wire                                                  gpf_flt_overflow;
 
   // SCRATCHPAD
   wire [                                      ROWS-1:0] pea_spad_req;
@@ -291,15 +293,15 @@ module hsl_top #(
   wire [                                      ROWS-1:0] spad_pea_alloc_ready;
   wire [                                      ROWS-1:0] spad_pea_overflow;
   wire [                 HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
-  wire                                                  tbk_spad_req;
-  wire [                              HSL_ROW_ID_W-1:0] tbk_spad_row;
-  wire [                                           2:0] tbk_spad_region;
-  wire [                      HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
-  wire                                                  spad_tbk_rvalid;
-  wire [                           HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
-  wire                                                  tbk_spad_free_valid;
-  wire [                              HSL_ROW_ID_W-1:0] tbk_spad_free_row;
-  wire [                                           8:0] tbk_spad_free_words;
+  wire [                                   WALKERS-1:0] tbk_spad_req;
+  wire [                      WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
+  wire [                                 WALKERS*3-1:0] tbk_spad_region;
+  wire [              WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
+  wire [                                   WALKERS-1:0] spad_tbk_rvalid;
+  wire [                   WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
+  wire [                                   WALKERS-1:0] tbk_spad_free_valid;
+  wire [                      WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_free_row;
+  wire [                   WALKERS*HSL_SPAD_FREE_W-1:0] tbk_spad_free_words;
 
   // TRACEBACK STREAMS
   wire [                                      ROWS-1:0] pea_tbk_end_valid;
@@ -684,7 +686,8 @@ module hsl_top #(
 
   // WAVEFRONT SCRATCHPAD
   hsl_spad #(
-      .ROWS(ROWS)
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
   ) u_spad (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -739,13 +742,15 @@ module hsl_top #(
       .gpf_flt_pair_valid (gpf_flt_pair_valid),
       .flt_gpf_pair_ready (flt_gpf_pair_ready),
       .gpf_flt_pair       (gpf_flt_pair),
+      .gpf_flt_overflow   (gpf_flt_overflow),
       .gpf_prf_heap_occ   (gpf_prf_heap_occ),
       .gpf_prf_heap_full  (gpf_prf_heap_full)
   );
 
   // TRACEBACK
   hsl_tbk #(
-      .ROWS(ROWS)
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
   ) u_tbk (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -818,6 +823,7 @@ module hsl_top #(
       .gpf_flt_pair_valid   (gpf_flt_pair_valid),
       .flt_gpf_pair_ready   (flt_gpf_pair_ready),
       .gpf_flt_pair         (gpf_flt_pair),
+      .gpf_flt_overflow     (gpf_flt_overflow),
       .tbk_flt_run_valid    (tbk_flt_run_valid),
       .flt_tbk_run_ready    (flt_tbk_run_ready),
       .tbk_flt_run          (tbk_flt_run),
