@@ -44,8 +44,8 @@ Missed targets
      - the extension loop takes two stages to meet the clock, and the last M read of a pass returns after the pass's extension has ended (``make test``, ``pea_row_s1``)
    * - 575 MHz in the large build and the whole tops
      - 0 ps slack
-     - not measured after retiming
-     - ``pea_small`` meets with +24 ps, but ``pea_large``, ``top_small`` and ``top_large`` have not been synthesized again (``make synth``)
+     - -80 ps (``top_small``)
+     - the graph chaining fold of ``hsl_pea_chain`` (``make synth SYNTH_ONLY=top_small``). ``pea_large`` and ``top_large`` have not been synthesized again.
    * - traceback rate
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
@@ -80,10 +80,10 @@ Known weaknesses
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
 - The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 13 cycles with 192 or more entries held, and the heap is busy for 5,040 of 13,102 cycles, because most reads miss the 64-line cache.
-- The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
+- In ``top_small`` the layout estimate names only paths inside hsl_pea, so the other paths are known only to be no worse than -78 ps. Under ideal clocks these endpoints miss by more than 150 ps and must be checked after layout: hsl_spad's region bank addresses from the traceback walker's issue register (-310 ps), the scheduler's input skid from the filter's item walk (-255 ps), hsl_dma's burst queue from the head slot that a freed slot is taken again through (-173 ps) and the filter's graph chaining queue from the path finder's record state (-167 ps) (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``).
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.
 - The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
-- Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
+- Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v, hsl_gpf.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
 - The mutant rows of hsl_gpf, hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.

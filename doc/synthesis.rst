@@ -97,25 +97,47 @@ These paths meet the clock but have little room to spare. Their slack is within 
 - ``rtl/flt/hsl_flt_mapq.v``: ``times_q`` into the 15 by 16 multiply ``high_q``, which missed by 11 ps in an earlier run.
 - ``rtl/flt/hsl_flt.v`` and ``rtl/flt/hsl_flt_align.v``: ``tctx_q`` into ``glb_wdata`` and ``glb_addr``, and ``link_q_end_q`` or ``link_r_end_q`` into ``flt_seq_item``. These are paths to outputs of 17 to 21 cells, and they missed by up to 33 ps in an earlier run.
 
-Combinational paths from an input to an output are found in ``hsl_spad`` (``pea_spad_alloc_first`` to ``spad_pea_alloc_ready``, 15 cells). At the top level they join logic in ``hsl_pea`` on both sides, so they must be checked again in the whole-build run.
+Combinational paths from an input to an output were found in ``hsl_spad`` (``pea_spad_alloc_first`` to ``spad_pea_alloc_ready``, 15 cells). They are now one compare deep (Whole builds, below).
 
 Whole builds
 ------------
 
-``top_small`` was run once, after ``rtl/top/hsl_top.v`` had been brought in line with the unit ports. It took 113 s.
+``top_small`` was first run after ``rtl/top/hsl_top.v`` had been brought in line with the unit ports, and again after the top-level fixes below (``make synth SYNTH_ONLY=top_small``, 483 s on 4 threads).
 
-=========  =========  =========  ======  ==========  ==========  =====
-Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
-=========  =========  =========  ======  ==========  ==========  =====
-top_small  1,020,892  188,748    224     319,590     -342        56
-=========  =========  =========  ======  ==========  ==========  =====
+=========  ===================  =========  =========  ======  ==========  ==========  =====
+Run        RTL                  Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
+=========  ===================  =========  =========  ======  ==========  ==========  =====
+top_small  first run            1,020,892  188,748    224     319,590     -342        56
+top_small  after the fixes      997,620    200,271    234     320,538     -80         28
+=========  ===================  =========  =========  ======  ==========  ==========  =====
 
-The worst paths are the wavefront extension of ``hsl_pea_row`` again (``u_pea.g_row[3].u_row.src_dr_q`` into ``lane_m_q``, 56 cells, -342 ps). Because that miss is out of reach, synthesis stops aiming at the clock, and other paths may miss by less as a side effect. They must be checked again once ``hsl_pea`` is fixed.
+The four latest register-to-register paths of the estimate are all in the graph chaining fold of ``hsl_pea_chain`` (``u_pea.u_chain.u_fold.final_q`` into ``fold_q``, 28 cells, -78 to -80 ps). The estimate names only the latest paths of each kind, so every other register-to-register path is known to be no worse than -78 ps, but not known to meet. The latest path from an input (``m_axi_rid`` into ``u_dma.u_rd.arrived_q``) has +704 ps, and the latest path to an output (the synchronized reset into ``s_axil_wready``) has +308 ps. ``top_large`` was not run.
 
-- ``m_axi_rvalid`` into ``u_dma.u_rd.u_burst_fifo`` (12 cells, -37 ps).
-- ``u_rst_sync.sync_q`` into ``s_axil_awready`` and ``s_axil_wready`` (4 cells, -27 ps). The synchronized reset reaches these outputs unbuffered, so the layout is expected to repair this path.
+A whole-build run also lists the ten worst endpoints of each unit under ideal clocks in ``build/synth/top_small/unit_*.rpt``. These figures are pessimistic on wide fan-out (the range tree's key register reads -1,073 ps there and meets in the estimate), so they are kept as a list of paths to watch after layout.
 
-``top_large`` was not run. ``pea_large`` alone took 392 to 542 s and about 10 GB of memory, so the large build is expected to come close to the 15-minute limit that ``make synth`` sets on one run.
+==========  ==========  ==================================================================================
+Unit        Ideal (ps)  Worst endpoint and its start
+==========  ==========  ==================================================================================
+hsl_cmd     -87         ``u_jobs.g_slot[0].bytes_q`` from itself (the record byte sum)
+hsl_dma     -173        ``u_rd.u_burst_fifo.out_data_q`` from ``u_rd.head_slot_q`` (a freed slot taken again)
+hsl_flt     -167        ``u_gc.u_pending`` count from ``u_gpf.u_rec.state_q``
+hsl_glb     +324        ``rbank_q`` from ``u_gpf.u_rec.state_q``
+hsl_gpf     -21         ``u_search.u_relax.batch_key_q`` from ``u_search.target_q``
+hsl_pea     -378        ``g_row[2].u_row.ext_v_q`` from ``ext_first_q``
+hsl_prf     -109        ``high_q`` of a counter from itself (the 48-bit upper part)
+hsl_rmq     -1,073      ``upd_key_q[2]`` from ``upd_key_q[1]`` (fan-out)
+hsl_seq     -255        ``u_sched.u_in_skid`` from ``u_flt.u_align.u_items.state_q``
+hsl_spad    -310        macro address of a region bank from ``u_tbk.g_walk[0].u_walk.wk_issue_q``
+hsl_tbk     -57         ``g_walk[0].u_walk.cost_q`` from ``wk_q_len_q``
+==========  ==========  ==================================================================================
+
+Three paths were fixed in the RTL before the second run.
+
+- ``hsl_dma``: an R beat that frees a reorder slot lets the next burst take it in the same cycle. The burst is now written into the burst table one cycle later, so the R channel no longer drives the write enables of the whole table. ``dma_large`` went from -118 to -10 ps under ideal clocks (+63 ps in the estimate), and the read rate stays at 0.992 beats per cycle (``make test``, ``dma_all_s1``).
+- ``hsl_spad``: each ring keeps its free word count and the free words of the current item in registers, so an allocation request reaches ``spad_pea_alloc_ready`` through one compare each instead of two adds and two compares.
+- ``hsl_flt_port``: the winner of the filter's port arbiter is registered before the bank arbiter, so the two arbiters no longer fall in one cycle. A filter client now sees its grant one cycle after its request at the earliest (microarchitecture specification, Global buffer addressing).
+
+The global buffer's read mux after the macro output does not appear among the ten worst endpoints of any unit. The paths into ``hsl_spad``, ``hsl_seq`` and ``hsl_flt`` above start in traceback, the filter's item walk and the path finder, and are cut best at their source. The freed-slot path of ``hsl_dma`` could be cut only by allocating a freed slot one cycle later, which would lower the read rate at full occupancy.
 
 Synthesis warnings
 ------------------
