@@ -134,7 +134,7 @@ hsl_tbk     -57         ``g_walk[0].u_walk.cost_q`` from ``wk_q_len_q``
 Three paths were fixed in the RTL before the second run.
 
 - ``hsl_dma``: an R beat that frees a reorder slot lets the next burst take it in the same cycle. The burst is now written into the burst table one cycle later, so the R channel no longer drives the write enables of the whole table. ``dma_large`` went from -118 to -10 ps under ideal clocks (+63 ps in the estimate), and the read rate stays at 0.992 beats per cycle (``make test``, ``dma_all_s1``).
-- ``hsl_spad``: each ring keeps its free word count and the free words of the current item in registers, so an allocation request reaches ``spad_pea_alloc_ready`` through one compare each instead of two adds and two compares.
+- ``hsl_spad``: each ring keeps its free word count and the free words of the current item in registers, so an allocation request reaches ``spad_pea_alloc_ready`` through one compare each instead of two adds and two compares. In ``spad_small`` that path now takes 370 ps and has +280 ps of the input-to-output budget (``make synth SYNTH_ONLY=spad_small``, slack of the run +57 ps).
 - ``hsl_flt_port``: the winner of the filter's port arbiter is registered before the bank arbiter, so the two arbiters no longer fall in one cycle. A filter client now sees its grant one cycle after its request at the earliest (microarchitecture specification, Global buffer addressing).
 
 The global buffer's read mux after the macro output does not appear among the ten worst endpoints of any unit. The paths into ``hsl_spad``, ``hsl_seq`` and ``hsl_flt`` above start in traceback, the filter's item walk and the path finder, and are cut best at their source. The freed-slot path of ``hsl_dma`` could be cut only by allocating a freed slot one cycle later, which would lower the read rate at full occupancy.
