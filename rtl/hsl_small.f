@@ -35,6 +35,10 @@ rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_tree.v
 rtl/pea/hsl_pea_merge.v
 rtl/pea/hsl_pea_pe.v
+rtl/pea/hsl_pea_row_ext.v
+rtl/pea/hsl_pea_row_fetch.v
+rtl/pea/hsl_pea_row_pick.v
+rtl/pea/hsl_pea_row_word.v
 rtl/pea/hsl_pea_row.v
 rtl/pea/hsl_pea_row_sbuf.v
 rtl/spad/hsl_spad.v

@@ -129,7 +129,7 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
     .end_valid   (end_valid),
     .end_ready   (end_ready),
     .end_data    (end_data),
-    .pend_any    (|pend_mask_q),
+    .pend_any    (|pend_mask),
     .pass_finish (pass_finish),
     .wpend       (wpend_q),
     .fetch_issue (fetch_issue)

@@ -107,21 +107,24 @@ module hsl_pea_pe #(
   // The banks hold the chaining stages in chaining mode and the wavefront
   // lanes otherwise. A bank follows chaining unless its row holds it.
   (* keep *)
-  reg  [ HSL_PE_SRC_W-1:0] src_q;
+  reg [ HSL_PE_SRC_W-1:0] src_q;
   (* keep *)
-  reg  [HSL_PE_LANE_W-1:0] lane_q;
+  reg [HSL_PE_LANE_W-1:0] lane_q;
   (* keep *)
-  reg  [HSL_PE_WBUF_W-1:0] wbuf_q;
-  reg                      win_valid_q;
-  reg                      valid1_q;
-  reg                      valid2_q;
-  reg                      valid3_q;
-  reg                      valid4_q;
-  reg                      valid5_q;
+  reg [HSL_PE_WBUF_W-1:0] wbuf_q;
+  reg                     win_valid_q;
+  reg                     valid1_q;
+  reg                     valid2_q;
+  reg                     valid3_q;
+  reg                     valid4_q;
+  reg                     valid5_q;
 
-  wire                     chain_sel;
+  // Each PE keeps its own copy of the bank owner, because it selects the
+  // operands of every shared operator. The row takes the banks at the start
+  // of an item, many cycles before its first compute, so the lag is harmless.
+  (* keep *)
+  reg                     chain_sel;
 
-  assign chain_sel  = !row_own;
   assign chain_busy = valid1_q || valid2_q || valid3_q || valid4_q || valid5_q;
 
   // PREDECESSOR
@@ -395,6 +398,7 @@ module hsl_pea_pe #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chain_sel   <= 1'b1;
       win_valid_q <= 1'b0;
       valid1_q    <= 1'b0;
       valid2_q    <= 1'b0;
@@ -402,6 +406,7 @@ module hsl_pea_pe #(
       valid4_q    <= 1'b0;
       valid5_q    <= 1'b0;
     end else begin
+      chain_sel <= !row_own;
       if (clear) begin
         win_valid_q <= 1'b0;
       end else if (shift) begin

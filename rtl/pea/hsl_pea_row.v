@@ -117,25 +117,17 @@ module hsl_pea_row #(
   input wire [HSL_PE_POS_W*HSL_PE_PER_ROW-1:0] pe_lane_query;
   input wire [HSL_PE_WBUF_W*HSL_PE_PER_ROW-1:0] pe_wbuf;
 
-  localparam integer PES = HSL_PE_PER_ROW;
-  localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer DIAG_W = HSL_PE_DIAG_W;
-  localparam integer POS_W = HSL_PE_POS_W;
   localparam integer SCORE_W = 16;
   localparam integer QR_W = 12;  // extent as {q, r} with value 12q + r
-  localparam integer WORD_LANES_W = PES * OFF_W;
-  localparam integer WINDOW_W = 3 * WORD_LANES_W;
   localparam integer SOURCES = 5;
   localparam integer ACCESSES = 7;
-  localparam integer EXT_LANES = 3;
-  localparam integer DIAGS_PER_LANE = PES / EXT_LANES;
+  localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer DIR_DEPTH = HSL_SPAD_REGION_WORDS;
   localparam integer DIR_PTR_W = HSL_SPAD_WORD_ADDR_W + 1;
   localparam integer HALF_RING = HSL_SPAD_REGION_WORDS / 2;
   localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
 
-  localparam signed [OFF_W-1:0] NULL_OFFSET = -(1 <<< (OFF_W - 2));
 
   // LOOKBACK SOURCES
   localparam integer SRC_MIS = 0;  // M at s-x
@@ -146,7 +138,6 @@ module hsl_pea_row #(
   localparam [2:0] LOOK_OPEN2 = 3'd2;
   localparam [2:0] LOOK_GAP2 = 3'd4;
   localparam [2:0] LOOK_DONE = 3'd5;
-  localparam [2:0] LANE_DIAGS = 3'd4;
   localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
   localparam [8:0] RING_WORDS = HSL_SPAD_REGION_WORDS[8:0];
 
@@ -207,16 +198,6 @@ module hsl_pea_row #(
     end
   endfunction
 
-  // The window is padded to 64 lanes so that every 6-bit index stays inside it.
-  function signed [OFF_W-1:0] pick;
-    input [WINDOW_W-1:0] window;
-    input [5:0] index;
-    reg [64*OFF_W-1:0] padded;
-    begin
-      padded = {{(64 * OFF_W - WINDOW_W) {1'b0}}, window};
-      pick   = padded[index*OFF_W+:OFF_W];
-    end
-  endfunction
 
   // ITEM
   reg  [                     3:0] state_q;
@@ -263,112 +244,57 @@ module hsl_pea_row #(
 
   // DIRECTORY
   // One entry per score at which M exists: extents, gap existence and word base.
-  reg        [           DIR_PTR_W-1:0] dir_wr_ptr_q;
-  reg        [           DIR_PTR_W-1:0] src_ptr_q        [  0:SOURCES-1];
-  reg        [               DIR_W-1:0] src_entry_q      [  0:SOURCES-1];
-  reg        [             SOURCES-1:0] src_cached_q;
-  reg        [                     2:0] look_src_q;
+  reg         [           DIR_PTR_W-1:0] dir_wr_ptr_q;
+  reg         [           DIR_PTR_W-1:0] src_ptr_q         [ 0:SOURCES-1];
+  reg         [               DIR_W-1:0] src_entry_q       [ 0:SOURCES-1];
+  reg         [             SOURCES-1:0] src_cached_q;
+  reg         [                     2:0] look_src_q;
 
-  wire                                  dir_rd_en;
-  wire       [           DIR_PTR_W-2:0] dir_rd_addr;
-  wire       [               DIR_W-1:0] dir_rd_data;
-  wire                                  dir_wr_en;
-  wire       [               DIR_W-1:0] dir_wr_data;
+  wire                                   dir_rd_en;
+  wire        [           DIR_PTR_W-2:0] dir_rd_addr;
+  wire        [               DIR_W-1:0] dir_rd_data;
+  wire                                   dir_wr_en;
+  wire        [               DIR_W-1:0] dir_wr_data;
 
   // CURRENT SCORE
-  reg        [                QR_W-1:0] cur_h_q;
-  reg        [                QR_W-1:0] cur_hid1_q;
-  reg        [                QR_W-1:0] cur_hid2_q;
-  reg                                   cur_g1_q;
-  reg                                   cur_g2_q;
-  reg        [                     7:0] cur_words_q;
-  reg        [                     7:0] prev_words_q;
-  reg        [HSL_SPAD_WORD_ADDR_W-1:0] cur_base_q;
-  reg        [                     7:0] pass_q;
+  reg         [                QR_W-1:0] cur_h_q;
+  reg         [                QR_W-1:0] cur_hid1_q;
+  reg         [                QR_W-1:0] cur_hid2_q;
+  reg                                    cur_g1_q;
+  reg                                    cur_g2_q;
+  reg         [                     7:0] cur_words_q;
+  reg         [                     7:0] prev_words_q;
+  reg         [HSL_SPAD_WORD_ADDR_W-1:0] cur_base_q;
+  reg         [                     7:0] pass_q;
 
   // FETCH WINDOWS
-  reg        [            WINDOW_W-1:0] window_q         [ 0:ACCESSES-1];
-  reg                                   src_on_q         [ 0:ACCESSES-1];
-  reg signed [                     9:0] src_dq_q         [  0:SOURCES-1];
-  reg        [                     3:0] src_dr_q         [  0:SOURCES-1];
-  reg        [                     7:0] src_words_q      [  0:SOURCES-1];
-  reg        [HSL_SPAD_WORD_ADDR_W-1:0] src_base_q       [  0:SOURCES-1];
-  reg                                   fetch_active_q;
-  reg        [                     7:0] fetch_pass_q;
-  reg        [                     1:0] fetch_slot_q;
-  reg        [                     1:0] fetch_step_q;
-  reg                                   fetch_prologue_q;
-  reg        [            ACCESSES-1:0] pend_mask_q;
-
-  // LANES
-  reg        [                     2:0] ext_count_q      [0:EXT_LANES-1];
-  reg        [                 PES-1:0] ext_sel_q;
-  reg                                   ext_first_q;
-
-  // EXTEND POSITION
-  // A diagonal that continues moves by exactly 16 bases, so its next compare
-  // starts from these registers while the run of the last one is added.
-  reg signed [               OFF_W-1:0] ext_h_q          [0:EXT_LANES-1];
-  reg signed [               POS_W-1:0] ext_v_q          [0:EXT_LANES-1];
-  reg signed [               POS_W-1:0] ext_path_left_q  [0:EXT_LANES-1];
-  reg signed [               POS_W-1:0] ext_query_left_q [0:EXT_LANES-1];
-  reg        [           EXT_LANES-1:0] fix_valid_q;
-  reg        [                 PES-1:0] fix_sel_q;
-  reg signed [               OFF_W-1:0] fix_h_q          [0:EXT_LANES-1];
-  reg        [                     4:0] fix_run_q        [0:EXT_LANES-1];
+  reg                                    src_on_q          [0:ACCESSES-1];
 
   // PICKED SOURCES
-  reg                                   pick_ready_q;
+  reg                                    pick_ready_q;
 
   // WRITE BUFFER
   // A finished pass waits in the write banks of the PEs for its slot while
   // the next pass extends.
-  reg                                   wpend_q;
-  reg        [                     7:0] wpass_q;
-  reg        [HSL_SPAD_WORD_ADDR_W-1:0] wr_addr_q;
+  reg                                    wpend_q;
+  reg         [                     7:0] wpass_q;
+  reg         [HSL_SPAD_WORD_ADDR_W-1:0] wr_addr_q;
 
-  integer                               i;
-
-  // ACCESS MAP
-  function [2:0] access_source;
-    input [2:0] access;
-    begin
-      case (access)
-        3'd0: access_source = 3'd0;
-        3'd1: access_source = 3'd1;
-        3'd2: access_source = 3'd2;
-        3'd3, 3'd4: access_source = 3'd3;
-        default: access_source = 3'd4;
-      endcase
-    end
-  endfunction
-
-  function [2:0] access_region;
-    input [2:0] access;
-    begin
-      case (access)
-        3'd3: access_region = HSL_SPAD_REGION_I1[2:0];
-        3'd4: access_region = HSL_SPAD_REGION_D1[2:0];
-        3'd5: access_region = HSL_SPAD_REGION_I2[2:0];
-        3'd6: access_region = HSL_SPAD_REGION_D2[2:0];
-        default: access_region = HSL_SPAD_REGION_M[2:0];
-      endcase
-    end
-  endfunction
+  integer                                i;
 
   // DIRECTORY LOOKUP
   // Each source keeps a pointer that only moves forward, so finding the
   // entry of score s - delta costs at most one step per score.
-  wire signed [  SCORE_W+1:0] look_target;
-  wire                        look_enabled;
-  wire                        look_in_range;
-  wire        [  SCORE_W-1:0] look_cached_score;
+  wire signed [             SCORE_W+1:0] look_target;
+  wire                                   look_enabled;
+  wire                                   look_in_range;
+  wire        [             SCORE_W-1:0] look_cached_score;
 
   // Source under lookup
-  reg         [          8:0] look_delta;
-  reg         [  SCORE_W-1:0] look_score;
-  reg                         look_cached;
-  reg         [DIR_PTR_W-1:0] look_ptr;
+  reg         [                     8:0] look_delta;
+  reg         [             SCORE_W-1:0] look_score;
+  reg                                    look_cached;
+  reg         [           DIR_PTR_W-1:0] look_ptr;
 
   always @(*) begin
     look_delta  = 9'd0;
@@ -497,74 +423,81 @@ module hsl_pea_row #(
     end
   end
 
-  // FETCH ADDRESS
-  // Each source keeps the index and address of its next word. Both step by one
-  // per round, because prologue step t reads word t-dq-1 and pass p reads word
-  // p-dq+1, so the scratchpad request comes straight from registers.
-  reg signed [                    10:0] src_index_q    [0:SOURCES-1];
-  reg        [HSL_SPAD_WORD_ADDR_W-1:0] src_addr_q     [0:SOURCES-1];
-  reg        [             SOURCES-1:0] src_in_range_q;
-  reg signed [                    10:0] start_index    [0:SOURCES-1];
-  reg        [                     7:0] start_words    [0:SOURCES-1];
-  reg signed [                    10:0] next_index     [0:SOURCES-1];
-  wire       [             SOURCES-1:0] src_enable;
-  reg        [            ACCESSES-1:0] acc_in_range;
-  reg        [            ACCESSES-1:0] slot_mask;
-  integer                               a;
+  // FETCH ROUNDS
+  wire [            SOURCES-1:0] src_enable;
+  wire [         10*SOURCES-1:0] align_dq_bus;
+  wire [          4*SOURCES-1:0] align_dr_bus;
+  wire [          8*SOURCES-1:0] start_words_bus;
+  wire [         AW*SOURCES-1:0] src_base_bus;
+  wire [          8*SOURCES-1:0] link_dq;
+  wire [          4*SOURCES-1:0] link_dr;
+  wire [          8*SOURCES-1:0] link_words;
+  wire [         AW*SOURCES-1:0] link_base;
+  wire                           fetch_active;
+  wire [                    7:0] fetch_pass;
+  wire                           fetch_issue;
+  wire                           fetch_go;
+  wire                           fetch_last;
+  wire [           ACCESSES-1:0] pend_mask;
+  wire [           ACCESSES-1:0] null_mask;
+  wire [   HSL_SPAD_REGIONS-1:0] read_en;
+  wire [HSL_SPAD_REGIONS*AW-1:0] read_addr;
+  wire                           fetch_start;
+  wire                           fetch_stop;
+  wire                           end_hit;
+  wire                           start_pass;
 
   assign src_enable = {src_on_q[5], src_on_q[3], src_on_q[2], src_on_q[1], src_on_q[0]};
+  assign fetch_start = (state_q == ST_ALLOC) && alloc_done && !alloc_bad;
+  assign fetch_stop = (((state_q == ST_EXTEND) && wpend_q) || (state_q == ST_WRITE)) && spad_gnt &&
+      end_hit;
 
-  always @(*) begin
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      start_index[i] = src_match[i] ? ~{align_dq[i][9], align_dq[i]} : -11'sd1;
-      start_words[i] = qr_words(src_entry_q[i][DIR_H_LSB+:QR_W]);
-      next_index[i]  = src_index_q[i] + 11'sd1;
+  genvar source;
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_source
+      assign align_dq_bus[source*10+:10] = align_dq[source];
+      assign align_dr_bus[source*4+:4] = align_dr[source];
+      assign start_words_bus[source*8+:8] = qr_words(src_entry_q[source][DIR_H_LSB+:QR_W]);
+      assign src_base_bus[source*AW+:AW] = src_entry_q[source][DIR_BASE_LSB+:AW];
     end
-    for (a = 0; a < ACCESSES; a = a + 1) begin
-      acc_in_range[a] = src_in_range_q[access_source(a[2:0])];
-    end
-    // A round reads every source once. Slot 0 reads M at s-x and the four gap
-    // banks together, slots 1 and 2 read the two M opening sources.
-    case (fetch_slot_q)
-      2'd0: slot_mask = 7'b1111001;
-      2'd1: slot_mask = 7'b0000010;
-      default: slot_mask = 7'b0000100;
-    endcase
-  end
+  endgenerate
 
-  wire [ACCESSES-1:0] fetch_issue_mask;
-  wire                fetch_issue;
-  wire                fetch_go;
-  wire                round_last;
-  wire [         1:0] slot_next;
-  wire                fetch_last;
-
-  // The next pass of a score is fetched while the current one extends.
-  wire                fetch_state;
-
-  assign fetch_state = fetch_active_q && !wpend_q &&
-      ((state_q == ST_FETCH) || (state_q == ST_EXTEND));
-  assign fetch_issue_mask = fetch_state ? (acc_in_range & slot_mask) : {ACCESSES{1'b0}};
-  assign fetch_issue = |fetch_issue_mask;
-  assign fetch_go = fetch_state && (!fetch_issue || spad_gnt);
-  assign slot_next = (fetch_slot_q == 2'd0 && acc_in_range[1]) ? 2'd1 :
-      (fetch_slot_q != 2'd2 && acc_in_range[2]) ? 2'd2 : 2'd3;
-  assign round_last = (slot_next == 2'd3);
-  assign fetch_last = round_last && (!fetch_prologue_q || fetch_step_q == 2'd2);
+  hsl_pea_row_fetch u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (state_q == ST_ALLOC),
+      .src_match  (src_match),
+      .src_enable (src_enable),
+      .align_dq   (align_dq_bus),
+      .align_dr   (align_dr_bus),
+      .src_words  (start_words_bus),
+      .src_base   (src_base_bus),
+      .start      (fetch_start),
+      .next       (start_pass),
+      .stop       (fetch_stop),
+      .cur_words  (cur_words_q),
+      .allow      (!wpend_q && ((state_q == ST_FETCH) || (state_q == ST_EXTEND))),
+      .spad_gnt   (spad_gnt),
+      .spad_rvalid(spad_rvalid),
+      .active     (fetch_active),
+      .pass       (fetch_pass),
+      .issue      (fetch_issue),
+      .go         (fetch_go),
+      .last       (fetch_last),
+      .pend_mask  (pend_mask),
+      .null_mask  (null_mask),
+      .read_en    (read_en),
+      .read_addr  (read_addr),
+      .link_dq    (link_dq),
+      .link_dr    (link_dr),
+      .link_words (link_words),
+      .link_base  (link_base)
+  );
 
   // PE SOURCES
-  wire signed [DIAG_W-1:0] pe_k        [0:PES-1];
-  wire signed [ OFF_W-1:0] lane_m      [0:PES-1];
-  wire signed [ POS_W-1:0] lane_v      [0:PES-1];
-  wire signed [ OFF_W-1:0] wbuf_m      [0:PES-1];
-  wire signed [DIAG_W-1:0] wbuf_k      [0:PES-1];
-  wire signed [DIAG_W-1:0] k_end;
-  wire        [  QR_W-1:0] cur_h_value;
-  wire        [    QR_W:0] cur_width;
+  wire [QR_W-1:0] cur_h_value;
 
   assign cur_h_value = qr_value(cur_h_q);
-  assign cur_width = {cur_h_value, 1'b0};
-  assign k_end = $signed({2'b00, p_len_q}) - $signed({2'b00, q_len_q});
 
   // Source picks go into the PE source banks once the windows have settled,
   // which takes the lane select and the gap maxima out of the compute cycle.
@@ -575,340 +508,75 @@ module hsl_pea_row #(
   wire window_settled;
 
   assign pe_free = pe_own_q || !pe_chain_busy;
-  assign window_settled = (pend_mask_q == {ACCESSES{1'b0}}) && !fetch_active_q && pe_free;
+  assign window_settled = (pend_mask == {ACCESSES{1'b0}}) && !fetch_active && pe_free;
 
-  genvar pe;
-  generate
-    for (pe = 0; pe < PES; pe = pe + 1) begin : g_pe
-      localparam [QR_W:0] PE_INDEX = pe;
-      localparam [5:0] LANE_CENTER = 12 + pe;
-      localparam [5:0] LANE_UP = 13 + pe;
-      localparam [5:0] LANE_DOWN = 11 + pe;
-      wire [QR_W:0] lane_pos;
-
-      // The array computes the pass whose source words are in the windows.
-      assign lane_pos = {2'b00, fetch_pass_q, 3'b000} + {3'b000, fetch_pass_q, 2'b00} + PE_INDEX;
-      assign pe_k[pe] = $signed({1'b0, lane_pos}) - $signed({2'b00, cur_h_value});
-
-      wire signed [OFF_W-1:0] open1_up;
-      wire signed [OFF_W-1:0] open1_down;
-      wire signed [OFF_W-1:0] ins1_src;
-      wire signed [OFF_W-1:0] del1_src;
-      wire signed [OFF_W-1:0] open2_up;
-      wire signed [OFF_W-1:0] open2_down;
-      wire signed [OFF_W-1:0] ins2_src;
-      wire signed [OFF_W-1:0] del2_src;
-      wire signed [OFF_W-1:0] mis_src;
-
-      assign mis_src = pick(window_q[0], LANE_CENTER - {2'b00, src_dr_q[SRC_MIS]});
-      assign open1_up = pick(window_q[1], LANE_UP - {2'b00, src_dr_q[SRC_OPEN1]});
-      assign open1_down = pick(window_q[1], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN1]});
-      assign ins1_src = pick(window_q[3], LANE_UP - {2'b00, src_dr_q[SRC_GAP1]});
-      assign del1_src = pick(window_q[4], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP1]});
-      assign open2_up = pick(window_q[2], LANE_UP - {2'b00, src_dr_q[SRC_OPEN2]});
-      assign open2_down = pick(window_q[2], LANE_DOWN - {2'b00, src_dr_q[SRC_OPEN2]});
-      assign ins2_src = pick(window_q[5], LANE_UP - {2'b00, src_dr_q[SRC_GAP2]});
-      assign del2_src = pick(window_q[6], LANE_DOWN - {2'b00, src_dr_q[SRC_GAP2]});
-
-      assign pe_src[pe*HSL_PE_SRC_W+:HSL_PE_SRC_W] = {
-        (score_q == 0) && (pe_k[pe] == 0),
-        lane_pos <= cur_width,
-        pe_k[pe],
-        (open2_down > del2_src) ? open2_down : del2_src,
-        (open2_up > ins2_src) ? open2_up : ins2_src,
-        (open1_down > del1_src) ? open1_down : del1_src,
-        (open1_up > ins1_src) ? open1_up : ins1_src,
-        mis_src
-      };
-
-      assign lane_m[pe] = pe_lane_m[pe*OFF_W+:OFF_W];
-      assign lane_v[pe] = pe_lane_query[pe*POS_W+:POS_W];
-      assign wbuf_m[pe] = pe_wbuf[pe*HSL_PE_WBUF_W+HSL_PE_LANE_M_LSB+:OFF_W];
-      assign wbuf_k[pe] = pe_wbuf[pe*HSL_PE_WBUF_W+HSL_PE_WBUF_DIAG_LSB+:DIAG_W];
-    end
-  endgenerate
+  // WINDOWS AND PICKS
+  hsl_pea_row_pick u_pick (
+      .clk       (clk),
+      .rd_data   (spad_rdata),
+      .rd_valid  (spad_rvalid),
+      .pend_mask (pend_mask),
+      .null_mask (null_mask),
+      .src_shift (link_dr),
+      .fetch_pass(fetch_pass),
+      .cur_h     (cur_h_value),
+      .score_zero(score_q == {SCORE_W{1'b0}}),
+      .pe_src    (pe_src)
+  );
 
   assign pe_own = pe_own_q;
   assign pe_src_load = window_settled;
   assign pe_q_len = q_len_q;
   assign pe_p_len = p_len_q;
 
-  // EXTEND LANES
-  wire [   EXT_LANES*11-1:0] ext_path_pos;
-  wire [   EXT_LANES*11-1:0] ext_query_pos;
-  wire [   EXT_LANES*32-1:0] ext_path_bases;
-  wire [   EXT_LANES*32-1:0] ext_query_bases;
-  wire [      EXT_LANES-1:0] ext_active;
-  wire [      EXT_LANES-1:0] ext_skip;
-  wire [      EXT_LANES-1:0] ext_move;
-  wire [    EXT_LANES*5-1:0] ext_run;
-  wire [EXT_LANES*OFF_W-1:0] ext_h;
-  wire [EXT_LANES*OFF_W-1:0] ext_next_h;
-  wire [EXT_LANES*POS_W-1:0] ext_next_v;
-  wire [EXT_LANES*POS_W-1:0] ext_next_path_left;
-  wire [EXT_LANES*POS_W-1:0] ext_next_query_left;
-  wire [EXT_LANES*OFF_W-1:0] ext_step_h;
-  wire [EXT_LANES*POS_W-1:0] ext_step_v;
-  wire [EXT_LANES*POS_W-1:0] ext_step_path_left;
-  wire [EXT_LANES*POS_W-1:0] ext_step_query_left;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < EXT_LANES; lane = lane + 1) begin : g_ext
-      localparam integer LANE_FIRST_INT = lane * DIAGS_PER_LANE;
-
-      wire signed [OFF_W-1:0] h;
-      wire signed [POS_W-1:0] v;
-      wire signed [POS_W-1:0] path_left;
-      wire signed [POS_W-1:0] query_left;
-      wire        [     15:0] equal;
-      reg         [      4:0] run;
-      reg signed  [OFF_W-1:0] next_h;
-      reg signed  [POS_W-1:0] next_v;
-      integer                 b;
-      integer                 d;
-
-      // The first compare of a pass reads its lane registers directly.
-      assign h = ext_first_q ? lane_m[LANE_FIRST_INT] : ext_h_q[lane];
-      assign v = ext_first_q ? lane_v[LANE_FIRST_INT] : ext_v_q[lane];
-      assign path_left = ext_first_q ? $signed(
-          {6'd0, p_len_q}
-      ) - {{2{h[OFF_W-1]}}, h} : ext_path_left_q[lane];
-      assign query_left = ext_first_q ? $signed({6'd0, q_len_q}) - v : ext_query_left_q[lane];
-
-      assign ext_active[lane] = (ext_count_q[lane] < LANE_DIAGS);
-      assign ext_skip[lane] = (h < 0) || (path_left <= 0) || (query_left <= 0);
-      assign ext_move[lane] = ext_active[lane] && (ext_skip[lane] || run != 5'd16);
-      assign ext_path_pos[lane*11+:11] = h[10:0];
-      assign ext_query_pos[lane*11+:11] = v[10:0];
-
-      for (genvar base = 0; base < 16; base = base + 1) begin : g_cmp
-        assign equal[base] = (ext_path_bases[lane*32+base*2+:2] == ext_query_bases[lane*32+base*2+:2]) &&
-            (path_left > base) && (query_left > base);
-      end
-
-      // Leading run of equal bases.
-      always @(*) begin
-        run = 5'd16;
-        for (b = 15; b >= 0; b = b - 1) begin
-          if (!equal[b]) begin
-            run = b[4:0];
-          end
-        end
-      end
-
-      // Start of the following diagonal, read from its lane registers.
-      always @(*) begin
-        next_h = {OFF_W{1'b0}};
-        next_v = {POS_W{1'b0}};
-        for (d = LANE_FIRST_INT; d < LANE_FIRST_INT + DIAGS_PER_LANE - 1; d = d + 1) begin
-          next_h = next_h | ({OFF_W{ext_sel_q[d]}} & lane_m[d+1]);
-          next_v = next_v | ({POS_W{ext_sel_q[d]}} & lane_v[d+1]);
-        end
-      end
-
-      assign ext_run[lane*5+:5] = ext_skip[lane] ? 5'd0 : run;
-      assign ext_h[lane*OFF_W+:OFF_W] = h;
-      assign ext_next_h[lane*OFF_W+:OFF_W] = next_h;
-      assign ext_next_v[lane*POS_W+:POS_W] = next_v;
-      assign ext_next_path_left[lane*POS_W+:POS_W] = $signed(
-          {6'd0, p_len_q}
-      ) - {{2{next_h[OFF_W-1]}}, next_h};
-      assign ext_next_query_left[lane*POS_W+:POS_W] = $signed({6'd0, q_len_q}) - next_v;
-      assign ext_step_h[lane*OFF_W+:OFF_W] = h + 16'sd16;
-      assign ext_step_v[lane*POS_W+:POS_W] = v + 18'sd16;
-      assign ext_step_path_left[lane*POS_W+:POS_W] = path_left - 18'sd16;
-      assign ext_step_query_left[lane*POS_W+:POS_W] = query_left - 18'sd16;
-    end
-  endgenerate
-
-  hsl_pea_row_sbuf #(
-      .LANES(EXT_LANES)
-  ) u_sbuf (
-      .clk        (clk),
-      .sbuf_we    (sbuf_we),
-      .sbuf_path  (sbuf_path),
-      .sbuf_slot  (sbuf_slot),
-      .sbuf_addr  (sbuf_addr),
-      .sbuf_data  (sbuf_data),
-      .read_slot  (buf_slot_q),
-      .path_pos   (ext_path_pos),
-      .query_pos  (ext_query_pos),
-      .path_bases (ext_path_bases),
-      .query_bases(ext_query_bases)
-  );
-
-  // END CELL
-  reg                         end_hit;
-  reg [HSL_STRAIL_LANE_W-1:0] end_lane;
-
-  always @(*) begin
-    end_hit  = 1'b0;
-    end_lane = {HSL_STRAIL_LANE_W{1'b0}};
-    for (i = 0; i < PES; i = i + 1) begin
-      if (wbuf_k[i] == k_end && wbuf_m[i] == $signed({4'd0, p_len_q})) begin
-        end_hit  = 1'b1;
-        end_lane = i[HSL_STRAIL_LANE_W-1:0];
-      end
-    end
-  end
-
   // SOURCE LINKS
   // Traceback follows these from a word to the words of its source scores.
-  function [HSL_SLINK_W-1:0] link;
-    input on;
-    input [HSL_SPAD_WORD_ADDR_W-1:0] base;
-    input [7:0] words;
-    input [HSL_SLINK_DQ_W-1:0] dq;
-    input [3:0] dr;
-    begin
-      link = {dr, dq, words, base, on};
-    end
-  endfunction
-
-  wire [HSL_SLINK_W-1:0] link_mis;
-  wire [HSL_SLINK_W-1:0] link_open1;
-  wire [HSL_SLINK_W-1:0] link_open2;
-  wire [HSL_SLINK_W-1:0] link_ext1;
-  wire [HSL_SLINK_W-1:0] link_ext2;
-
-  assign link_mis = link(
-      src_on_q[0],
-      src_base_q[SRC_MIS],
-      src_words_q[SRC_MIS],
-      src_dq_q[SRC_MIS][HSL_SLINK_DQ_W-1:0],
-      src_dr_q[SRC_MIS]
-  );
-  assign link_open1 = link(
-      src_on_q[1],
-      src_base_q[SRC_OPEN1],
-      src_words_q[SRC_OPEN1],
-      src_dq_q[SRC_OPEN1][HSL_SLINK_DQ_W-1:0],
-      src_dr_q[SRC_OPEN1]
-  );
-  assign link_open2 = link(
-      src_on_q[2],
-      src_base_q[SRC_OPEN2],
-      src_words_q[SRC_OPEN2],
-      src_dq_q[SRC_OPEN2][HSL_SLINK_DQ_W-1:0],
-      src_dr_q[SRC_OPEN2]
-  );
-  assign link_ext1 = link(
-      src_on_q[3],
-      src_base_q[SRC_GAP1],
-      src_words_q[SRC_GAP1],
-      src_dq_q[SRC_GAP1][HSL_SLINK_DQ_W-1:0],
-      src_dr_q[SRC_GAP1]
-  );
-  assign link_ext2 = link(
-      src_on_q[5],
-      src_base_q[SRC_GAP2],
-      src_words_q[SRC_GAP2],
-      src_dq_q[SRC_GAP2][HSL_SLINK_DQ_W-1:0],
-      src_dr_q[SRC_GAP2]
-  );
-
-  // WRITE WORD
-  reg [HSL_SPAD_WORD_W-1:0] trail_word;
-
-  always @(*) begin
-    trail_word = {HSL_SPAD_WORD_W{1'b0}};
-    trail_word[HSL_STRAIL_END_BASE_LSB+:HSL_SPAD_WORD_ADDR_W] = cur_base_q;
-    trail_word[HSL_STRAIL_END_PASS_LSB+:HSL_STRAIL_PASS_W] = end_pass_q;
-    trail_word[HSL_STRAIL_END_LANE_LSB+:HSL_STRAIL_LANE_W] = end_lane_q;
-    trail_word[HSL_STRAIL_WORDS_LSB+:HSL_STRAIL_WORDS_W] = item_words_q;
-  end
-
-  // One word per region, all written in the same cycle.
-  reg     [HSL_SPAD_REGIONS*HSL_SPAD_WORD_W-1:0] write_words;
-  reg     [                 HSL_SPAD_WORD_W-1:0] region_word;
-  integer                                        g;
-
-  always @(*) begin
-    for (g = 0; g < HSL_SPAD_REGIONS; g = g + 1) begin
-      region_word = {HSL_SPAD_WORD_W{1'b0}};
-      if (g == HSL_SPAD_REGION_M) begin
-        region_word[HSL_SWORD_MIS_LSB+:HSL_SLINK_W] = link_mis;
-        region_word[HSL_SWORD_ORIGIN_BIT] = (score_q == {SCORE_W{1'b0}});
-        region_word[HSL_SWORD_G1_BIT] = cur_g1_q;
-        region_word[HSL_SWORD_G2_BIT] = cur_g2_q;
-      end else if (g == HSL_SPAD_REGION_I1 || g == HSL_SPAD_REGION_D1) begin
-        region_word[HSL_SWORD_OPEN_LSB+:HSL_SLINK_W] = link_open1;
-        region_word[HSL_SWORD_EXT_LSB+:HSL_SLINK_W]  = link_ext1;
-      end else begin
-        region_word[HSL_SWORD_OPEN_LSB+:HSL_SLINK_W] = link_open2;
-        region_word[HSL_SWORD_EXT_LSB+:HSL_SLINK_W]  = link_ext2;
-      end
-      for (i = 0; i < PES; i = i + 1) begin
-        case (g)
-          HSL_SPAD_REGION_M:
-          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_M_LSB+:OFF_W];
-          HSL_SPAD_REGION_I1:
-          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_INS1_LSB+:OFF_W];
-          HSL_SPAD_REGION_D1:
-          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_DEL1_LSB+:OFF_W];
-          HSL_SPAD_REGION_I2:
-          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_INS2_LSB+:OFF_W];
-          default:
-          region_word[i*OFF_W+:OFF_W] = pe_wbuf[i*HSL_PE_WBUF_W+HSL_PE_LANE_DEL2_LSB+:OFF_W];
-        endcase
-      end
-      if (state_q == ST_TRAIL) begin
-        region_word = trail_word;
-      end
-      write_words[g*HSL_SPAD_WORD_W+:HSL_SPAD_WORD_W] = region_word;
-    end
-  end
-
-  // NULL WORD
-  wire [WORD_LANES_W-1:0] null_word;
+  wire [HSL_SLINK_W*SOURCES-1:0] links;
 
   generate
-    for (pe = 0; pe < PES; pe = pe + 1) begin : g_null
-      assign null_word[pe*OFF_W+:OFF_W] = NULL_OFFSET;
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_link
+      assign links[source*HSL_SLINK_W+:HSL_SLINK_W] = {
+        link_dr[source*4+:4],
+        link_dq[source*8+:HSL_SLINK_DQ_W],
+        link_words[source*8+:8],
+        link_base[source*AW+:AW],
+        src_enable[source]
+      };
     end
   endgenerate
 
-  // EXTENDED OFFSETS
-  // The run of a finished diagonal lands one cycle after its last compare.
-  generate
-    for (pe = 0; pe < PES; pe = pe + 1) begin : g_fix
-      localparam integer LANE = pe / DIAGS_PER_LANE;
+  // WRITE WORDS AND END CELL
+  wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_W-1:0] write_words;
+  wire [               HSL_STRAIL_LANE_W-1:0] end_lane;
 
-      assign pe_fix[pe] = fix_valid_q[LANE] && fix_sel_q[pe];
-      assign pe_fix_offset[pe*OFF_W+:OFF_W] = fix_h_q[LANE] + $signed({11'd0, fix_run_q[LANE]});
-    end
-  endgenerate
-
-  // EXTEND REGISTERS
-  always @(posedge clk) begin
-    for (i = 0; i < EXT_LANES; i = i + 1) begin
-      fix_h_q[i]   <= ext_h[i*OFF_W+:OFF_W];
-      fix_run_q[i] <= ext_run[i*5+:5];
-      if (ext_move[i]) begin
-        ext_h_q[i]          <= ext_next_h[i*OFF_W+:OFF_W];
-        ext_v_q[i]          <= ext_next_v[i*POS_W+:POS_W];
-        ext_path_left_q[i]  <= ext_next_path_left[i*POS_W+:POS_W];
-        ext_query_left_q[i] <= ext_next_query_left[i*POS_W+:POS_W];
-      end else begin
-        ext_h_q[i]          <= ext_step_h[i*OFF_W+:OFF_W];
-        ext_v_q[i]          <= ext_step_v[i*POS_W+:POS_W];
-        ext_path_left_q[i]  <= ext_step_path_left[i*POS_W+:POS_W];
-        ext_query_left_q[i] <= ext_step_query_left[i*POS_W+:POS_W];
-      end
-    end
-  end
+  hsl_pea_row_word u_word (
+      .wbuf      (pe_wbuf),
+      .q_len     (q_len_q),
+      .p_len     (p_len_q),
+      .links     (links),
+      .origin    (score_q == {SCORE_W{1'b0}}),
+      .gap1      (cur_g1_q),
+      .gap2      (cur_g2_q),
+      .trail     (state_q == ST_TRAIL),
+      .end_base  (cur_base_q),
+      .end_pass  (end_pass_q),
+      .end_lane_q(end_lane_q),
+      .item_words(item_words_q),
+      .words     (write_words),
+      .end_hit   (end_hit),
+      .end_lane  (end_lane)
+  );
 
   // PASS START
+  wire ext_done;
   // A pass starts from the compute state, or straight from the write of the
   // previous pass when its source words are already in.
-  wire start_pass;
   wire pass_finish;
   wire pass_overlap;
   wire next_ready;
 
   assign next_ready = window_settled && pick_ready_q && (pass_q + 8'd1 != cur_words_q);
-  assign pass_finish = (state_q == ST_EXTEND) && (ext_active == {EXT_LANES{1'b0}}) &&
+  assign pass_finish = (state_q == ST_EXTEND) && ext_done &&
       !(fetch_issue && !spad_gnt) && !wpend_q;
   assign pass_overlap = pass_finish && next_ready;
   assign start_pass = ((state_q == ST_COMPUTE) && window_settled && pick_ready_q) ||
@@ -918,69 +586,70 @@ module hsl_pea_row #(
   assign pe_extend = (state_q == ST_EXTEND);
   assign pe_finish = pass_finish;
 
+  // EXTENSION
+  hsl_pea_row_ext u_ext (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sbuf_we   (sbuf_we),
+      .sbuf_path (sbuf_path),
+      .sbuf_slot (sbuf_slot),
+      .sbuf_addr (sbuf_addr),
+      .sbuf_data (sbuf_data),
+      .read_slot (buf_slot_q),
+      .q_len     (q_len_q),
+      .p_len     (p_len_q),
+      .start     (start_pass),
+      .extending (state_q == ST_EXTEND),
+      .lane_m    (pe_lane_m),
+      .lane_query(pe_lane_query),
+      .done      (ext_done),
+      .fix       (pe_fix),
+      .fix_offset(pe_fix_offset)
+  );
+
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q          <= ST_IDLE;
-      pe_own_q         <= 1'b0;
-      item_id_q        <= 16'd0;
-      item_edit_q      <= 1'b0;
-      q_len_q          <= {LEN_W{1'b0}};
-      p_len_q          <= {LEN_W{1'b0}};
-      item_pair_q      <= 12'd0;
-      item_rank_q      <= 5'd0;
-      item_last_q      <= 1'b0;
-      buf_slot_q       <= 1'b0;
-      gap2_on_q        <= 1'b0;
-      score_q          <= {SCORE_W{1'b0}};
-      overflow_q       <= 1'b0;
-      first_alloc_q    <= 1'b0;
-      first_base_q     <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
-      item_words_q     <= {HSL_STRAIL_WORDS_W{1'b0}};
-      end_pass_q       <= {HSL_STRAIL_PASS_W{1'b0}};
-      end_lane_q       <= {HSL_STRAIL_LANE_W{1'b0}};
-      dir_wr_ptr_q     <= {DIR_PTR_W{1'b0}};
-      src_cached_q     <= {SOURCES{1'b0}};
-      look_src_q       <= 3'd0;
-      cur_h_q          <= {QR_W{1'b0}};
-      cur_hid1_q       <= {QR_W{1'b0}};
-      cur_hid2_q       <= {QR_W{1'b0}};
-      cur_g1_q         <= 1'b0;
-      cur_g2_q         <= 1'b0;
-      cur_words_q      <= 8'd0;
-      prev_words_q     <= 8'd0;
-      cur_base_q       <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
-      pass_q           <= 8'd0;
-      fetch_active_q   <= 1'b0;
-      fetch_pass_q     <= 8'd0;
-      wpend_q          <= 1'b0;
-      wpass_q          <= 8'd0;
-      fetch_slot_q     <= 2'd0;
-      fetch_step_q     <= 2'd0;
-      fetch_prologue_q <= 1'b0;
-      pend_mask_q      <= {ACCESSES{1'b0}};
+      state_q       <= ST_IDLE;
+      pe_own_q      <= 1'b0;
+      item_id_q     <= 16'd0;
+      item_edit_q   <= 1'b0;
+      q_len_q       <= {LEN_W{1'b0}};
+      p_len_q       <= {LEN_W{1'b0}};
+      item_pair_q   <= 12'd0;
+      item_rank_q   <= 5'd0;
+      item_last_q   <= 1'b0;
+      buf_slot_q    <= 1'b0;
+      gap2_on_q     <= 1'b0;
+      score_q       <= {SCORE_W{1'b0}};
+      overflow_q    <= 1'b0;
+      first_alloc_q <= 1'b0;
+      first_base_q  <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
+      item_words_q  <= {HSL_STRAIL_WORDS_W{1'b0}};
+      end_pass_q    <= {HSL_STRAIL_PASS_W{1'b0}};
+      end_lane_q    <= {HSL_STRAIL_LANE_W{1'b0}};
+      dir_wr_ptr_q  <= {DIR_PTR_W{1'b0}};
+      src_cached_q  <= {SOURCES{1'b0}};
+      look_src_q    <= 3'd0;
+      cur_h_q       <= {QR_W{1'b0}};
+      cur_hid1_q    <= {QR_W{1'b0}};
+      cur_hid2_q    <= {QR_W{1'b0}};
+      cur_g1_q      <= 1'b0;
+      cur_g2_q      <= 1'b0;
+      cur_words_q   <= 8'd0;
+      prev_words_q  <= 8'd0;
+      cur_base_q    <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
+      pass_q        <= 8'd0;
+      wpend_q       <= 1'b0;
+      wpass_q       <= 8'd0;
       for (i = 0; i < SOURCES; i = i + 1) begin
-        delta_q[i]     <= 9'd1;
-        src_ptr_q[i]   <= {DIR_PTR_W{1'b0}};
-        src_dq_q[i]    <= 10'sd0;
-        src_dr_q[i]    <= 4'd0;
-        src_words_q[i] <= 8'd0;
-        src_base_q[i]  <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
-        src_index_q[i] <= 11'sd0;
-        src_addr_q[i]  <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
+        delta_q[i]   <= 9'd1;
+        src_ptr_q[i] <= {DIR_PTR_W{1'b0}};
       end
-      src_in_range_q <= {SOURCES{1'b0}};
-      wr_addr_q      <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
+      wr_addr_q <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
       for (i = 0; i < ACCESSES; i = i + 1) begin
         src_on_q[i] <= 1'b0;
       end
-      for (i = 0; i < EXT_LANES; i = i + 1) begin
-        ext_count_q[i] <= 3'd0;
-      end
-      ext_sel_q    <= {PES{1'b0}};
-      ext_first_q  <= 1'b0;
-      fix_valid_q  <= {EXT_LANES{1'b0}};
-      fix_sel_q    <= {PES{1'b0}};
       pick_ready_q <= 1'b0;
     end else begin
       pick_ready_q <= window_settled && !start_pass;
@@ -989,38 +658,9 @@ module hsl_pea_row #(
       end else if (window_settled) begin
         pe_own_q <= 1'b1;
       end
-      ext_first_q <= 1'b0;
-      fix_valid_q <= (state_q == ST_EXTEND) ? ext_move : {EXT_LANES{1'b0}};
-      fix_sel_q   <= ext_sel_q;
-
-      // Read data arrives exactly one cycle after its grant.
-      if (spad_rvalid) begin
-        pend_mask_q <= {ACCESSES{1'b0}};
-      end
 
       if (wpend_q && spad_gnt) begin
         wpend_q <= 1'b0;
-      end
-
-      // FETCH ROUNDS
-      if (fetch_go) begin
-        pend_mask_q <= fetch_issue_mask;
-        if (round_last) begin
-          fetch_slot_q <= 2'd0;
-          fetch_step_q <= fetch_step_q + 2'd1;
-          for (i = 0; i < SOURCES; i = i + 1) begin
-            src_index_q[i] <= next_index[i];
-            src_addr_q[i] <= src_addr_q[i] + 1'b1;
-            src_in_range_q[i] <= src_enable[i] && !next_index[i][10] && (next_index[i] < $signed(
-                {3'd0, src_words_q[i]}
-            ));
-          end
-        end else begin
-          fetch_slot_q <= slot_next;
-        end
-        if (fetch_last) begin
-          fetch_active_q <= 1'b0;
-        end
       end
 
       case (state_q)
@@ -1123,20 +763,6 @@ module hsl_pea_row #(
 
         // WORDS OF THE SCORE
         ST_ALLOC: begin
-          // An absent source keeps a zero alignment so its null window is read
-          // through a known lane select.
-          for (i = 0; i < SOURCES; i = i + 1) begin
-            src_dq_q[i] <= src_match[i] ? align_dq[i] : 10'sd0;
-            src_dr_q[i] <= src_match[i] ? align_dr[i] : 4'd0;
-            src_words_q[i] <= start_words[i];
-            src_base_q[i] <= src_entry_q[i][DIR_BASE_LSB+:HSL_SPAD_WORD_ADDR_W];
-            src_index_q[i] <= start_index[i];
-            src_addr_q[i]  <= src_entry_q[i][DIR_BASE_LSB+:HSL_SPAD_WORD_ADDR_W] +
-                start_index[i][HSL_SPAD_WORD_ADDR_W-1:0];
-            src_in_range_q[i] <= src_enable[i] && !start_index[i][10] && (start_index[i] < $signed(
-                {3'd0, start_words[i]}
-            ));
-          end
           if (alloc_done) begin
             first_alloc_q <= 1'b0;
             if (alloc_bad) begin
@@ -1149,16 +775,11 @@ module hsl_pea_row #(
               if (!item_edit_q) begin
                 item_words_q <= item_words_q + cur_words_q;
               end
-              prev_words_q     <= cur_words_q;
-              cur_base_q       <= score_base;
-              dir_wr_ptr_q     <= dir_wr_ptr_q + 1'b1;
-              pass_q           <= 8'd0;
-              fetch_pass_q     <= 8'd0;
-              fetch_active_q   <= 1'b1;
-              fetch_slot_q     <= 2'd0;
-              fetch_step_q     <= 2'd0;
-              fetch_prologue_q <= 1'b1;
-              state_q          <= ST_FETCH;
+              prev_words_q <= cur_words_q;
+              cur_base_q   <= score_base;
+              dir_wr_ptr_q <= dir_wr_ptr_q + 1'b1;
+              pass_q       <= 8'd0;
+              state_q      <= ST_FETCH;
             end
           end
         end
@@ -1177,14 +798,6 @@ module hsl_pea_row #(
 
         // EXTEND
         ST_EXTEND: begin
-          for (i = 0; i < EXT_LANES; i = i + 1) begin
-            if (ext_move[i]) begin
-              ext_count_q[i] <= ext_count_q[i] + 3'd1;
-              ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {
-                ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE-1], 1'b0
-              };
-            end
-          end
 
           // The finished pass moves to the write buffer. The next pass of the
           // score starts at once when its words are in, and the write takes
@@ -1202,10 +815,9 @@ module hsl_pea_row #(
 
           // An overlapped write that ends the item drops the pass behind it.
           if (wpend_q && spad_gnt && end_hit) begin
-            end_pass_q     <= wpass_q;
-            end_lane_q     <= end_lane;
-            fetch_active_q <= 1'b0;
-            state_q        <= item_edit_q ? ST_END : ST_TRAIL;
+            end_pass_q <= wpass_q;
+            end_lane_q <= end_lane;
+            state_q    <= item_edit_q ? ST_END : ST_TRAIL;
           end
         end
 
@@ -1213,17 +825,16 @@ module hsl_pea_row #(
         ST_WRITE: begin
           if (spad_gnt) begin
             if (end_hit) begin
-              end_pass_q     <= wpass_q;
-              end_lane_q     <= end_lane;
-              fetch_active_q <= 1'b0;
-              state_q        <= item_edit_q ? ST_END : ST_TRAIL;
+              end_pass_q <= wpass_q;
+              end_lane_q <= end_lane;
+              state_q    <= item_edit_q ? ST_END : ST_TRAIL;
             end else if (pass_q + 8'd1 == cur_words_q) begin
               score_q <= score_q + 1'b1;
               state_q <= ST_DIR_LOOK;
             end else begin
               // With the next pass already fetched, its compute shares this cycle.
               pass_q  <= pass_q + 8'd1;
-              state_q <= fetch_active_q ? ST_FETCH : ST_COMPUTE;
+              state_q <= fetch_active ? ST_FETCH : ST_COMPUTE;
             end
           end
         end
@@ -1248,59 +859,19 @@ module hsl_pea_row #(
 
       // PASS START
       if (start_pass) begin
-        ext_first_q <= 1'b1;
-        for (i = 0; i < EXT_LANES; i = i + 1) begin
-          ext_count_q[i] <= 3'd0;
-          ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {{(DIAGS_PER_LANE - 1) {1'b0}}, 1'b1};
-        end
-        if (fetch_pass_q + 8'd1 != cur_words_q) begin
-          fetch_active_q   <= 1'b1;
-          fetch_pass_q     <= fetch_pass_q + 8'd1;
-          fetch_slot_q     <= 2'd0;
-          fetch_step_q     <= 2'd0;
-          fetch_prologue_q <= 1'b0;
-        end
         state_q <= ST_EXTEND;
       end
     end
   end
 
-  // WINDOW SHIFT
-  // A fetched word enters at the top of its source window, so after the
-  // prologue the window holds words p-dq-1 to p-dq+1 for pass p.
-  // Sources that are out of range in a round shift in a null word in its
-  // first slot. The last read of the previous round can land in the same
-  // cycle, and then its word goes in first.
-  genvar access;
-  generate
-    for (access = 0; access < ACCESSES; access = access + 1) begin : g_window
-      localparam [2:0] ACCESS_ID = access;
-      wire [WORD_LANES_W-1:0] shift_word;
-      wire                    shift_null;
-      wire                    shift_data;
-
-      assign shift_word = spad_rdata[access_region(ACCESS_ID)*HSL_SPAD_WORD_W+:WORD_LANES_W];
-      assign shift_null = fetch_go && (fetch_slot_q == 2'd0) && !acc_in_range[access];
-      assign shift_data = spad_rvalid && pend_mask_q[access];
-
-      always @(posedge clk) begin
-        if (shift_data && shift_null) begin
-          window_q[access] <= {null_word, shift_word, window_q[access][WINDOW_W-1:2*WORD_LANES_W]};
-        end else if (shift_data) begin
-          window_q[access] <= {shift_word, window_q[access][WINDOW_W-1:WORD_LANES_W]};
-        end else if (shift_null) begin
-          window_q[access] <= {null_word, window_q[access][WINDOW_W-1:WORD_LANES_W]};
-        end
-      end
-    end
-  endgenerate
-
   // SCRATCHPAD PORT
   // An alignment item that holds words leaves a trailer for traceback.
   assign trail_needed = !item_edit_q && (item_words_q != {HSL_STRAIL_WORDS_W{1'b0}});
 
-  reg [                     HSL_SPAD_REGIONS-1:0] bank_en;
-  reg [HSL_SPAD_REGIONS*HSL_SPAD_WORD_ADDR_W-1:0] bank_addr;
+  reg     [                     HSL_SPAD_REGIONS-1:0] bank_en;
+  integer                                             g;
+
+  reg     [HSL_SPAD_REGIONS*HSL_SPAD_WORD_ADDR_W-1:0] bank_addr;
 
   always @(*) begin
     bank_en   = {HSL_SPAD_REGIONS{1'b0}};
@@ -1311,11 +882,10 @@ module hsl_pea_row #(
     end else if (wpend_q) begin
       bank_en = item_edit_q ? 5'b00111 : 5'b11111;
     end else begin
-      for (a = 0; a < ACCESSES; a = a + 1) begin
-        if (fetch_issue_mask[a]) begin
-          bank_en[access_region(a[2:0])] = 1'b1;
-          bank_addr[access_region(a[2:0])*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W] =
-              src_addr_q[access_source(a[2:0])];
+      bank_en = read_en;
+      for (g = 0; g < HSL_SPAD_REGIONS; g = g + 1) begin
+        if (read_en[g]) begin
+          bank_addr[g*AW+:AW] = read_addr[g*AW+:AW];
         end
       end
     end

@@ -1,0 +1,247 @@
+// Extension lanes of a PE row: runs of equal bases along the diagonals of a pass.
+module hsl_pea_row_ext (
+    clk,
+    rst_n,
+    sbuf_we,
+    sbuf_path,
+    sbuf_slot,
+    sbuf_addr,
+    sbuf_data,
+    read_slot,
+    q_len,
+    p_len,
+    start,
+    extending,
+    lane_m,
+    lane_query,
+    done,
+    fix,
+    fix_offset
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+  `include "hsl_pea_bank.vh"
+
+  localparam integer PES = HSL_PE_PER_ROW;
+  localparam integer OFF_W = HSL_OFFSET_W;
+  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer POS_W = HSL_PE_POS_W;
+  localparam integer EXT_LANES = 3;
+  localparam integer DIAGS_PER_LANE = PES / EXT_LANES;
+  localparam [2:0] LANE_DIAGS = 3'd4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // SEQUENCE BUFFER WRITE
+  input wire sbuf_we;
+  input wire sbuf_path;
+  input wire sbuf_slot;
+  input wire [3:0] sbuf_addr;
+  input wire [HSL_DATA_W-1:0] sbuf_data;
+  input wire read_slot;
+
+  // PASS
+  input wire [LEN_W-1:0] q_len;
+  input wire [LEN_W-1:0] p_len;
+  input wire start;  // the lane banks take a new pass
+  input wire extending;
+  input wire [OFF_W*PES-1:0] lane_m;
+  input wire [POS_W*PES-1:0] lane_query;
+  output wire done;
+  output wire [PES-1:0] fix;
+  output wire [OFF_W*PES-1:0] fix_offset;
+
+  // LANE STATE
+  reg         [          2:0] ext_count_q     [0:EXT_LANES-1];
+  reg         [      PES-1:0] ext_sel_q;
+  reg                         ext_first_q;
+  reg signed  [    OFF_W-1:0] ext_h_q         [0:EXT_LANES-1];
+  reg signed  [    POS_W-1:0] ext_v_q         [0:EXT_LANES-1];
+  reg signed  [    POS_W-1:0] ext_path_left_q [0:EXT_LANES-1];
+  reg signed  [    POS_W-1:0] ext_query_left_q[0:EXT_LANES-1];
+  reg         [EXT_LANES-1:0] fix_valid_q;
+  reg         [      PES-1:0] fix_sel_q;
+  reg signed  [    OFF_W-1:0] fix_h_q         [0:EXT_LANES-1];
+  reg         [          4:0] fix_run_q       [0:EXT_LANES-1];
+  integer                     i;
+
+  wire signed [    OFF_W-1:0] lane_m_of       [      0:PES-1];
+  wire signed [    POS_W-1:0] lane_v_of       [      0:PES-1];
+
+  genvar pe;
+  generate
+    for (pe = 0; pe < PES; pe = pe + 1) begin : g_lane_in
+      assign lane_m_of[pe] = lane_m[pe*OFF_W+:OFF_W];
+      assign lane_v_of[pe] = lane_query[pe*POS_W+:POS_W];
+    end
+  endgenerate
+
+  // EXTEND LANES
+  wire [   EXT_LANES*11-1:0] ext_path_pos;
+  wire [   EXT_LANES*11-1:0] ext_query_pos;
+  wire [   EXT_LANES*32-1:0] ext_path_bases;
+  wire [   EXT_LANES*32-1:0] ext_query_bases;
+  wire [      EXT_LANES-1:0] ext_active;
+  wire [      EXT_LANES-1:0] ext_skip;
+  wire [      EXT_LANES-1:0] ext_move;
+  wire [    EXT_LANES*5-1:0] ext_run;
+  wire [EXT_LANES*OFF_W-1:0] ext_h;
+  wire [EXT_LANES*OFF_W-1:0] ext_next_h;
+  wire [EXT_LANES*POS_W-1:0] ext_next_v;
+  wire [EXT_LANES*POS_W-1:0] ext_next_path_left;
+  wire [EXT_LANES*POS_W-1:0] ext_next_query_left;
+  wire [EXT_LANES*OFF_W-1:0] ext_step_h;
+  wire [EXT_LANES*POS_W-1:0] ext_step_v;
+  wire [EXT_LANES*POS_W-1:0] ext_step_path_left;
+  wire [EXT_LANES*POS_W-1:0] ext_step_query_left;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < EXT_LANES; lane = lane + 1) begin : g_ext
+      localparam integer LANE_FIRST_INT = lane * DIAGS_PER_LANE;
+
+      wire signed [OFF_W-1:0] h;
+      wire signed [POS_W-1:0] v;
+      wire signed [POS_W-1:0] path_left;
+      wire signed [POS_W-1:0] query_left;
+      wire        [     15:0] equal;
+      reg         [      4:0] run;
+      reg signed  [OFF_W-1:0] next_h;
+      reg signed  [POS_W-1:0] next_v;
+      integer                 b;
+      integer                 d;
+
+      // The first compare of a pass reads its lane registers directly.
+      assign h = ext_first_q ? lane_m_of[LANE_FIRST_INT] : ext_h_q[lane];
+      assign v = ext_first_q ? lane_v_of[LANE_FIRST_INT] : ext_v_q[lane];
+      assign path_left = ext_first_q ? $signed(
+          {6'd0, p_len}
+      ) - {{2{h[OFF_W-1]}}, h} : ext_path_left_q[lane];
+      assign query_left = ext_first_q ? $signed({6'd0, q_len}) - v : ext_query_left_q[lane];
+
+      assign ext_active[lane] = (ext_count_q[lane] < LANE_DIAGS);
+      assign ext_skip[lane] = (h < 0) || (path_left <= 0) || (query_left <= 0);
+      assign ext_move[lane] = ext_active[lane] && (ext_skip[lane] || run != 5'd16);
+      assign ext_path_pos[lane*11+:11] = h[10:0];
+      assign ext_query_pos[lane*11+:11] = v[10:0];
+
+      for (genvar base = 0; base < 16; base = base + 1) begin : g_cmp
+        assign equal[base] = (ext_path_bases[lane*32+base*2+:2] == ext_query_bases[lane*32+base*2+:2]) &&
+            (path_left > base) && (query_left > base);
+      end
+
+      // Leading run of equal bases.
+      always @(*) begin
+        run = 5'd16;
+        for (b = 15; b >= 0; b = b - 1) begin
+          if (!equal[b]) begin
+            run = b[4:0];
+          end
+        end
+      end
+
+      // Start of the following diagonal, read from its lane registers.
+      always @(*) begin
+        next_h = {OFF_W{1'b0}};
+        next_v = {POS_W{1'b0}};
+        for (d = LANE_FIRST_INT; d < LANE_FIRST_INT + DIAGS_PER_LANE - 1; d = d + 1) begin
+          next_h = next_h | ({OFF_W{ext_sel_q[d]}} & lane_m_of[d+1]);
+          next_v = next_v | ({POS_W{ext_sel_q[d]}} & lane_v_of[d+1]);
+        end
+      end
+
+      assign ext_run[lane*5+:5] = ext_skip[lane] ? 5'd0 : run;
+      assign ext_h[lane*OFF_W+:OFF_W] = h;
+      assign ext_next_h[lane*OFF_W+:OFF_W] = next_h;
+      assign ext_next_v[lane*POS_W+:POS_W] = next_v;
+      assign ext_next_path_left[lane*POS_W+:POS_W] = $signed(
+          {6'd0, p_len}
+      ) - {{2{next_h[OFF_W-1]}}, next_h};
+      assign ext_next_query_left[lane*POS_W+:POS_W] = $signed({6'd0, q_len}) - next_v;
+      assign ext_step_h[lane*OFF_W+:OFF_W] = h + 16'sd16;
+      assign ext_step_v[lane*POS_W+:POS_W] = v + 18'sd16;
+      assign ext_step_path_left[lane*POS_W+:POS_W] = path_left - 18'sd16;
+      assign ext_step_query_left[lane*POS_W+:POS_W] = query_left - 18'sd16;
+    end
+  endgenerate
+
+  hsl_pea_row_sbuf #(
+      .LANES(EXT_LANES)
+  ) u_sbuf (
+      .clk        (clk),
+      .sbuf_we    (sbuf_we),
+      .sbuf_path  (sbuf_path),
+      .sbuf_slot  (sbuf_slot),
+      .sbuf_addr  (sbuf_addr),
+      .sbuf_data  (sbuf_data),
+      .read_slot  (read_slot),
+      .path_pos   (ext_path_pos),
+      .query_pos  (ext_query_pos),
+      .path_bases (ext_path_bases),
+      .query_bases(ext_query_bases)
+  );
+
+  // EXTENDED OFFSETS
+  // The run of a finished diagonal lands one cycle after its last compare.
+  generate
+    for (pe = 0; pe < PES; pe = pe + 1) begin : g_fix
+      localparam integer LANE = pe / DIAGS_PER_LANE;
+
+      assign fix[pe] = fix_valid_q[LANE] && fix_sel_q[pe];
+      assign fix_offset[pe*OFF_W+:OFF_W] = fix_h_q[LANE] + $signed({11'd0, fix_run_q[LANE]});
+    end
+  endgenerate
+
+  // EXTEND REGISTERS
+  always @(posedge clk) begin
+    for (i = 0; i < EXT_LANES; i = i + 1) begin
+      fix_h_q[i]   <= ext_h[i*OFF_W+:OFF_W];
+      fix_run_q[i] <= ext_run[i*5+:5];
+      if (ext_move[i]) begin
+        ext_h_q[i]          <= ext_next_h[i*OFF_W+:OFF_W];
+        ext_v_q[i]          <= ext_next_v[i*POS_W+:POS_W];
+        ext_path_left_q[i]  <= ext_next_path_left[i*POS_W+:POS_W];
+        ext_query_left_q[i] <= ext_next_query_left[i*POS_W+:POS_W];
+      end else begin
+        ext_h_q[i]          <= ext_step_h[i*OFF_W+:OFF_W];
+        ext_v_q[i]          <= ext_step_v[i*POS_W+:POS_W];
+        ext_path_left_q[i]  <= ext_step_path_left[i*POS_W+:POS_W];
+        ext_query_left_q[i] <= ext_step_query_left[i*POS_W+:POS_W];
+      end
+    end
+  end
+
+  // LANE CONTROL
+  // A new pass resets every lane to its first diagonal.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < EXT_LANES; i = i + 1) begin
+        ext_count_q[i] <= 3'd0;
+      end
+      ext_sel_q   <= {PES{1'b0}};
+      ext_first_q <= 1'b0;
+      fix_valid_q <= {EXT_LANES{1'b0}};
+      fix_sel_q   <= {PES{1'b0}};
+    end else begin
+      ext_first_q <= start;
+      fix_valid_q <= extending ? ext_move : {EXT_LANES{1'b0}};
+      fix_sel_q   <= ext_sel_q;
+      for (i = 0; i < EXT_LANES; i = i + 1) begin
+        if (start) begin
+          ext_count_q[i] <= 3'd0;
+          ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {{(DIAGS_PER_LANE - 1) {1'b0}}, 1'b1};
+        end else if (extending && ext_move[i]) begin
+          ext_count_q[i] <= ext_count_q[i] + 3'd1;
+          ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {
+            ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE-1], 1'b0
+          };
+        end
+      end
+    end
+  end
+
+  assign done = (ext_active == {EXT_LANES{1'b0}});
+
+endmodule
