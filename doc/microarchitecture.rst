@@ -483,9 +483,9 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 
 An M step takes 9 or 10 cycles and a gap step 5. Traceback reads take priority in the bank schedule and return the next cycle.
 
-Each walker pushes runs onto its own 256-entry stack whose newest run stays in a register, so a gap built one base at a time uses one entry. An item has at most 255 runs, because it has at most 128 scores and each score adds at most two. The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item, and the walker takes its next item once the stack is empty.
+Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
 
-The merger takes the items in item order. It looks at the item at the head of every walker's stack and takes runs from the one that holds the next ID, joins runs of one operation across item boundaries and holds the last run until the next item shows whether it continues. The run that ends the last item carries ``TILE_END``. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last run.
+The merger takes the items in item order, two runs per cycle. It looks at the item at the head of every walker's stack and takes from the one that holds the next ID. Two runs of one stack word never have the same operation, so only the first run of a word can join the run held from the item before. The merger joins runs of one operation across item boundaries, holds the last run until the next item shows whether it continues, and sends up to two runs per transfer to ``hsl_flt``. The run that ends the last item carries ``TILE_END`` and always leaves alone. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last word.
 
 Overflow and release
 ~~~~~~~~~~~~~~~~~~~~
@@ -521,11 +521,14 @@ Ports
    * - ``tbk_spad_*``
      - W per field
      - one read per cycle per walker to a row of its group and any region, one free per item
-   * - ``tbk_flt_run``, ``tbk_flt_pen``
-     - ``HSL_CRUN_W``, ``HSL_IPEN_W``
-     - CIGAR runs and item penalties to ``hsl_flt``
+   * - ``tbk_flt_run``
+     - 2 × ``HSL_CRUN_W``
+     - up to two CIGAR runs per transfer to ``hsl_flt``, the first in the low half. A second run of length 0 is absent.
+   * - ``tbk_flt_pen``
+     - ``HSL_IPEN_W``
+     - item penalties to ``hsl_flt``
 
-W is the number of walkers. The merger takes one run per cycle from the walkers, so it is short of the two runs per cycle of the traceback budget. The unit test reports the walkers' busy share, the cycles in which several walkers work at once and the row-cycles spent waiting on a full end queue (``tbk_large_s1`` for four walkers).
+W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its record word in one cycle, and a run that finds the word full opens the next one. The unit test reports the walkers' busy share, the cycles in which several walkers work at once, the transfers that carried two runs and the row-cycles spent waiting on a full end queue (``tbk_large_s1`` for four walkers).
 
 Row bank port
 ~~~~~~~~~~~~~

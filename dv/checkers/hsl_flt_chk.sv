@@ -48,7 +48,7 @@ module hsl_flt_chk (
     input logic [ 72:0] gpf_flt_pair,
     input logic         tbk_flt_run_valid,
     input logic         flt_tbk_run_ready,
-    input logic [ 49:0] tbk_flt_run,
+    input logic [ 99:0] tbk_flt_run,
     input logic         tbk_flt_pen_valid,
     input logic         flt_tbk_pen_ready,
 

@@ -14,7 +14,7 @@ module hsl_tbk_chk #(
     input logic [62*ROWS-1:0] pea_tbk_end,
     input logic              tbk_flt_run_valid,
     input logic              flt_tbk_run_ready,
-    input logic [      49:0] tbk_flt_run,
+    input logic [      99:0] tbk_flt_run,
     input logic              tbk_flt_pen_valid,
     input logic              flt_tbk_pen_ready,
     input logic [      32:0] tbk_flt_pen,
@@ -46,6 +46,18 @@ module hsl_tbk_chk #(
   a_run_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       tbk_flt_run_valid |-> tbk_flt_run[31:4] != 28'd0);
+
+  // The second run is absent when its length is 0, and it never continues
+  // the first or ends the tile.
+  a_second_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbk_flt_run_valid && tbk_flt_run[81:54] != 28'd0 |->
+      tbk_flt_run[53:50] inside {4'd1, 4'd2, 4'd7, 4'd8} && tbk_flt_run[53:50] != tbk_flt_run[3:0] &&
+      !tbk_flt_run[99] && !tbk_flt_run[49]);
+
+  c_two_runs :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tbk_flt_run_valid && flt_tbk_run_ready && tbk_flt_run[81:54] != 28'd0);
 
   a_run_operation :
   assert property (@(posedge clk) disable iff (!rst_n)

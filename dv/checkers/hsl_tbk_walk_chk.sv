@@ -12,7 +12,7 @@ module hsl_tbk_walk_chk (
     input logic       gap_ext,
     input logic       gap_open,
     input logic       stack_push_new,
-    input logic [8:0] stack_depth
+    input logic [7:0] stack_depth
 );
 
   localparam logic [4:0] WK_PICK = 5'd9;
@@ -56,7 +56,7 @@ module hsl_tbk_walk_chk (
       wk_state_q == WK_GAP_PICK |-> gap_ext || gap_open);
 
   a_stack_room :
-  assert property (@(posedge clk) disable iff (!rst_n) stack_push_new |-> stack_depth < 9'd256);
+  assert property (@(posedge clk) disable iff (!rst_n) stack_push_new |-> stack_depth < 8'd128);
 
   c_gap_extend :
   cover property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_GAP_PICK && gap_ext);

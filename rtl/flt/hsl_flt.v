@@ -54,7 +54,7 @@ module hsl_flt #(
     // TRACEBACK
     input  wire        tbk_flt_run_valid,
     output wire        flt_tbk_run_ready,
-    input  wire [49:0] tbk_flt_run,
+    input  wire [99:0] tbk_flt_run,
     input  wire        tbk_flt_pen_valid,
     output wire        flt_tbk_pen_ready,
     input  wire [32:0] tbk_flt_pen,

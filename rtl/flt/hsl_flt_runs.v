@@ -23,7 +23,7 @@ module hsl_flt_runs (
     // TRACEBACK
     input  wire        tbk_flt_run_valid,
     output wire        flt_tbk_run_ready,
-    input  wire [49:0] tbk_flt_run,
+    input  wire [99:0] tbk_flt_run,        // two runs, the second absent when of length 0
     input  wire        tbk_flt_pen_valid,
     output wire        flt_tbk_pen_ready,
     input  wire [32:0] tbk_flt_pen,
@@ -58,15 +58,27 @@ module hsl_flt_runs (
   reg  [HSL_QPOS_W-1:0] trail_q;
   reg  [        GA-1:0] limit_q;
 
+  // ENTRIES OF THE CYCLE
+  // Traceback sends up to two runs at once, so a cycle adds up to two
+  // entries. When only one place is left in the word, the second entry
+  // waits in the spill register and opens the next word.
   reg                   push;
+  reg                   push_two;
   reg  [   ENTRY_W-1:0] push_entry;
+  reg  [   ENTRY_W-1:0] push_second;
   reg  [           2:0] push_next;
+  reg                   spill_valid_q;
+  reg  [   ENTRY_W-1:0] spill_q;
   wire [HSL_DATA_W-1:0] word_next;
+  wire [           3:0] fill_next;
+  wire [           3:0] fill_second;
 
   always @(*) begin
-    push       = 1'b0;
-    push_entry = {ENTRY_W{1'b0}};
-    push_next  = state_q;
+    push        = 1'b0;
+    push_two    = 1'b0;
+    push_entry  = {ENTRY_W{1'b0}};
+    push_second = {ENTRY_W{1'b0}};
+    push_next   = state_q;
     case (state_q)
       SK_LEAD: begin
         push       = (lead_clip != {HSL_QPOS_W{1'b0}});
@@ -75,11 +87,18 @@ module hsl_flt_runs (
       end
       SK_RUN: begin
         push = tbk_flt_run_valid && !discard;
+        push_two = push &&
+            (tbk_flt_run[HSL_CRUN_W+HSL_CRUN_LEN_LSB+:HSL_CIGAR_LEN_W] != {HSL_CIGAR_LEN_W{1'b0}});
         push_entry = {
           tbk_flt_run[HSL_CRUN_LEN_LSB+:HSL_CIGAR_LEN_W],
           tbk_flt_run[HSL_CRUN_OP_LSB+:HSL_CIGAR_OP_W]
         };
-        push_next = tbk_flt_run[HSL_CRUN_TILE_END_BIT] ? SK_TRAIL : SK_RUN;
+        push_second = {
+          tbk_flt_run[HSL_CRUN_W+HSL_CRUN_LEN_LSB+:HSL_CIGAR_LEN_W],
+          tbk_flt_run[HSL_CRUN_W+HSL_CRUN_OP_LSB+:HSL_CIGAR_OP_W]
+        };
+        push_next = (tbk_flt_run[HSL_CRUN_TILE_END_BIT] ||
+                     tbk_flt_run[HSL_CRUN_W+HSL_CRUN_TILE_END_BIT]) ? SK_TRAIL : SK_RUN;
       end
       SK_TRAIL: begin
         push       = (trail_q != {HSL_QPOS_W{1'b0}});
@@ -92,11 +111,14 @@ module hsl_flt_runs (
     endcase
   end
 
+  assign fill_second = fill_q + 4'd1;
+  assign fill_next   = fill_q + {3'd0, push} + {3'd0, push_two};
+
   genvar e;
   generate
     for (e = 0; e < 8; e = e + 1) begin : g_entry
       assign word_next[e*ENTRY_W+:ENTRY_W] = (fill_q[2:0] == e) ? push_entry :
-          word_q[e*ENTRY_W+:ENTRY_W];
+          (push_two && (fill_second == e)) ? push_second : word_q[e*ENTRY_W+:ENTRY_W];
     end
   endgenerate
 
@@ -107,6 +129,8 @@ module hsl_flt_runs (
       addr_q        <= {GA{1'b0}};
       word_q        <= {HSL_DATA_W{1'b0}};
       fill_q        <= 4'd0;
+      spill_valid_q <= 1'b0;
+      spill_q       <= {ENTRY_W{1'b0}};
       trail_q       <= {HSL_QPOS_W{1'b0}};
       limit_q       <= {GA{1'b0}};
       run_count     <= 32'd0;
@@ -134,10 +158,12 @@ module hsl_flt_runs (
           if (discard) begin
             state_q <= SK_IDLE;
           end else if (push) begin
-            word_q    <= word_next;
-            fill_q    <= fill_q + 4'd1;
-            run_count <= run_count + 32'd1;
-            if (fill_q == 4'd7) begin
+            word_q        <= word_next;
+            fill_q        <= fill_next;
+            run_count     <= run_count + {31'd0, push} + {31'd0, push_two};
+            spill_valid_q <= fill_next[3] && (fill_next[2:0] != 3'd0);
+            spill_q       <= push_second;
+            if (fill_next[3]) begin
               return_q <= push_next;
               state_q  <= SK_WRITE;
             end else begin
@@ -160,10 +186,11 @@ module hsl_flt_runs (
         SK_WRITE: begin
           if (glb_gnt || (addr_q >= limit_q)) begin
             area_overflow <= area_overflow || (addr_q >= limit_q);
-            addr_q        <= addr_q + 16'd1;
-            word_q        <= {HSL_DATA_W{1'b0}};
-            fill_q        <= 4'd0;
-            state_q       <= return_q;
+            addr_q <= addr_q + 16'd1;
+            word_q <= {{(HSL_DATA_W - ENTRY_W) {1'b0}}, spill_valid_q ? spill_q : {ENTRY_W{1'b0}}};
+            fill_q <= {3'd0, spill_valid_q};
+            spill_valid_q <= 1'b0;
+            state_q <= return_q;
           end
         end
         default: begin

@@ -72,7 +72,7 @@ module hsl_tbk #(
   // CIGAR RUNS AND ITEM PENALTIES
   output wire tbk_flt_run_valid;
   input wire flt_tbk_run_ready;
-  output wire [HSL_CRUN_W-1:0] tbk_flt_run;
+  output wire [2*HSL_CRUN_W-1:0] tbk_flt_run;  // two runs, the second absent when of length 0
   output wire tbk_flt_pen_valid;
   input wire flt_tbk_pen_ready;
   output wire [HSL_IPEN_W-1:0] tbk_flt_pen;
@@ -80,7 +80,7 @@ module hsl_tbk #(
   localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;  // row select bits of this build
   localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
   localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
-  localparam integer RUN_ENTRY_W = HSL_CIGAR_OP_W + HSL_ITEM_LEN_W + 1;
+  localparam integer RUN_ENTRY_W = 2 * (HSL_CIGAR_OP_W + HSL_ITEM_LEN_W) + 1;
   localparam integer END_DEPTH = 4;
   localparam integer END_COUNT_W = $clog2(END_DEPTH + 1);
 
@@ -228,7 +228,7 @@ module hsl_tbk #(
           .free_words (tbk_spad_free_words[walker*HSL_SPAD_FREE_W+:HSL_SPAD_FREE_W]),
           .out_valid  (walk_out_valid[walker]),
           .out_ready  (walk_out_ready[walker]),
-          .out_run    (walk_out_run[walker*RUN_ENTRY_W+:RUN_ENTRY_W]),
+          .out_runs   (walk_out_run[walker*RUN_ENTRY_W+:RUN_ENTRY_W]),
           .out_item   (walk_out_item[walker*16+:16]),
           .out_last   (walk_out_last[walker]),
           .out_pen    (walk_out_pen[walker*HSL_IPEN_W+:HSL_IPEN_W])
@@ -248,7 +248,7 @@ module hsl_tbk #(
       .clear    (release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN))),
       .in_valid (walk_out_valid),
       .in_ready (walk_out_ready),
-      .in_run   (walk_out_run),
+      .in_runs  (walk_out_run),
       .in_item  (walk_out_item),
       .in_last  (walk_out_last),
       .in_pen   (walk_out_pen),

@@ -1,4 +1,4 @@
-// Traceback run stack: reverses the runs of one item and hands them out in forward order.
+// Traceback run stack: reverses the runs of one item and hands them out two at a time.
 module hsl_tbk_runs (
     clk,
     rst_n,
@@ -13,7 +13,7 @@ module hsl_tbk_runs (
     discard,
     out_valid,
     out_ready,
-    out_run,
+    out_runs,
     out_item,
     out_last,
     out_pen
@@ -24,10 +24,11 @@ module hsl_tbk_runs (
 
   localparam integer OP_W = HSL_CIGAR_OP_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer ENTRY_W = OP_W + LEN_W;
-  localparam integer DEPTH = 256;
-  localparam integer PTR_W = 9;
-  localparam integer QUEUE_W = ENTRY_W + 1;
+  localparam integer RUN_W = OP_W + LEN_W;
+  localparam integer PAIR_W = 2 * RUN_W;
+  localparam integer DEPTH = 128;  // pairs, for the 255 runs of the longest item
+  localparam integer PTR_W = 8;
+  localparam integer QUEUE_W = PAIR_W + 1;
   localparam integer QUEUE_DEPTH = 2;
 
   input wire clk;
@@ -46,10 +47,11 @@ module hsl_tbk_runs (
   output wire idle;
   input wire discard;
 
-  // RUNS OF THE ITEM, END MARK ON THE LAST
+  // RUNS OF THE ITEM, TWO A WORD, END MARK ON THE LAST WORD
+  // The first run is in the low half. A second run of length 0 is absent.
   output wire out_valid;
   input wire out_ready;
-  output wire [QUEUE_W-1:0] out_run;
+  output wire [QUEUE_W-1:0] out_runs;
   output wire [15:0] out_item;
   output wire out_last;
   output wire [HSL_IPEN_W-1:0] out_pen;
@@ -65,6 +67,8 @@ module hsl_tbk_runs (
   reg                   top_valid_q;
   reg  [      OP_W-1:0] top_op_q;
   reg  [     LEN_W-1:0] top_len_q;
+  reg                   half_valid_q;
+  reg  [     RUN_W-1:0] half_q;
   reg  [          15:0] item_id_q;
   reg                   item_last_q;
   reg  [HSL_IPEN_W-1:0] item_pen_q;
@@ -73,17 +77,20 @@ module hsl_tbk_runs (
 
   // STACK PUSH
   // The newest run stays in the top register, so a gap built one base per
-  // step costs one entry.
+  // step costs one entry, and the run before it waits in the half register
+  // until a second one joins it in a stack word.
   wire                  push_take;
   wire                  push_merge;
+  wire                  push_shift;
   wire                  stack_write;
   wire                  stack_read;
   wire [     PTR_W-1:0] read_ptr;
-  wire [   ENTRY_W-1:0] stack_rdata;
+  wire [    PAIR_W-1:0] stack_rdata;
 
   assign push_take   = push_valid && (push_len != {LEN_W{1'b0}}) && (state_q == ST_FILL);
   assign push_merge  = top_valid_q && (top_op_q == push_op);
-  assign stack_write = push_take && top_valid_q && !push_merge;
+  assign push_shift  = push_take && top_valid_q && !push_merge;
+  assign stack_write = push_shift && half_valid_q;
 
   // POP QUEUE
   wire               queue_in_valid;
@@ -98,28 +105,33 @@ module hsl_tbk_runs (
   wire [        1:0] queue_count;
   wire               queue_room;
   wire               queue_end_taken;
+  wire [  RUN_W-1:0] top_run;
 
   // A read is started only when its word has a place in the queue.
   assign queue_room = ({1'b0, queue_count} + {2'b00, read_pending_q}) < QUEUE_DEPTH[2:0];
   assign read_ptr   = depth_q - 1'b1;
   assign stack_read = (state_q == ST_POP) && (depth_q != {PTR_W{1'b0}}) && queue_room;
 
+  // A stack word holds the older run in its upper half, so popped words come
+  // out newest run first.
   hsl_ram_1p #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(PAIR_W),
       .DEPTH(DEPTH)
   ) u_stack (
       .clk  (clk),
       .en   (stack_write || stack_read),
       .we   (stack_write),
       .addr (stack_write ? depth_q[PTR_W-2:0] : read_ptr[PTR_W-2:0]),
-      .wdata({top_op_q, top_len_q}),
+      .wdata({half_q, top_op_q, top_len_q}),
       .rdata(stack_rdata)
   );
 
-  // The top register goes first; an item with no runs sends a bare end mark.
+  // The top and half registers go first, and an item with no runs sends a
+  // bare end mark.
+  assign top_run = top_valid_q ? {top_op_q, top_len_q} : {RUN_W{1'b0}};
   assign queue_in_valid = ((state_q == ST_TOP) && queue_room) || read_pending_q;
   assign queue_in_data = read_pending_q ? {read_end_q, stack_rdata} :
-      {(depth_q == {PTR_W{1'b0}}), top_op_q, top_valid_q ? top_len_q : {LEN_W{1'b0}}};
+      {(depth_q == {PTR_W{1'b0}}), half_valid_q ? half_q : {RUN_W{1'b0}}, top_run};
 
   hsl_fifo #(
       .WIDTH(QUEUE_W),
@@ -147,6 +159,8 @@ module hsl_tbk_runs (
       top_valid_q    <= 1'b0;
       top_op_q       <= {OP_W{1'b0}};
       top_len_q      <= {LEN_W{1'b0}};
+      half_valid_q   <= 1'b0;
+      half_q         <= {RUN_W{1'b0}};
       item_id_q      <= 16'd0;
       item_last_q    <= 1'b0;
       item_pen_q     <= {HSL_IPEN_W{1'b0}};
@@ -165,9 +179,13 @@ module hsl_tbk_runs (
               top_valid_q <= 1'b1;
               top_op_q    <= push_op;
               top_len_q   <= push_len;
-              if (top_valid_q) begin
-                depth_q <= depth_q + 1'b1;
-              end
+            end
+          end
+          if (push_shift) begin
+            half_valid_q <= !half_valid_q;
+            half_q       <= {top_op_q, top_len_q};
+            if (half_valid_q) begin
+              depth_q <= depth_q + 1'b1;
             end
           end
           // The walker hands an item over only while the stack takes pushes.
@@ -181,8 +199,9 @@ module hsl_tbk_runs (
 
         ST_TOP: begin
           if (queue_room) begin
-            top_valid_q <= 1'b0;
-            state_q     <= (depth_q == {PTR_W{1'b0}}) ? ST_DRAIN : ST_POP;
+            top_valid_q  <= 1'b0;
+            half_valid_q <= 1'b0;
+            state_q      <= (depth_q == {PTR_W{1'b0}}) ? ST_DRAIN : ST_POP;
           end
         end
 
@@ -205,10 +224,10 @@ module hsl_tbk_runs (
   end
 
   assign out_valid = queue_out_valid && !discard;
-  assign out_run = queue_out_data;
+  assign out_runs = queue_out_data;
   assign out_item = item_id_q;
   assign out_last = item_last_q;
   assign out_pen = item_pen_q;
-  assign idle = (state_q == ST_FILL) && !top_valid_q && (depth_q == {PTR_W{1'b0}});
+  assign idle = (state_q == ST_FILL) && !top_valid_q && !half_valid_q && (depth_q == {PTR_W{1'b0}});
 
 endmodule

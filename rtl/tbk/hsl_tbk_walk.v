@@ -23,7 +23,7 @@ module hsl_tbk_walk (
     free_words,
     out_valid,
     out_ready,
-    out_run,
+    out_runs,
     out_item,
     out_last,
     out_pen
@@ -65,7 +65,7 @@ module hsl_tbk_walk (
   // WALKED ITEMS, RUNS IN FORWARD ORDER
   output wire out_valid;
   input wire out_ready;
-  output wire [HSL_CIGAR_OP_W+HSL_ITEM_LEN_W:0] out_run;  // end mark, operation, length
+  output wire [2*(HSL_CIGAR_OP_W+HSL_ITEM_LEN_W):0] out_runs;  // end mark and two runs
   output wire [15:0] out_item;
   output wire out_last;
   output wire [HSL_IPEN_W-1:0] out_pen;
@@ -685,7 +685,7 @@ module hsl_tbk_walk (
       .discard   (discard),
       .out_valid (out_valid),
       .out_ready (out_ready),
-      .out_run   (out_run),
+      .out_runs  (out_runs),
       .out_item  (out_item),
       .out_last  (out_last),
       .out_pen   (out_pen)

@@ -253,7 +253,7 @@ module hsl_top #(
   wire [                           HSL_AEND_W*ROWS-1:0] pea_tbk_end;
   wire                                                  tbk_flt_run_valid;
   wire                                                  flt_tbk_run_ready;
-  wire [                                HSL_CRUN_W-1:0] tbk_flt_run;
+  wire [                              2*HSL_CRUN_W-1:0] tbk_flt_run;
   wire                                                  tbk_flt_pen_valid;
   wire                                                  flt_tbk_pen_ready;
   wire [                                HSL_IPEN_W-1:0] tbk_flt_pen;

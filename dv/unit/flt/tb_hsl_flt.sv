@@ -61,7 +61,7 @@ module tb_hsl_flt #(
   logic [HSL_PAIR_W-1:0] gpf_flt_pair = '0;
   logic tbk_flt_run_valid = 1'b0;
   logic flt_tbk_run_ready;
-  logic [HSL_CRUN_W-1:0] tbk_flt_run = '0;
+  logic [2*HSL_CRUN_W-1:0] tbk_flt_run = '0;
   logic tbk_flt_pen_valid = 1'b0;
   logic flt_tbk_pen_ready;
   logic [HSL_IPEN_W-1:0] tbk_flt_pen = '0;
@@ -887,6 +887,7 @@ module tb_hsl_flt #(
     if (env.multi_chain_records < 3) flt_log::error("too few records with several chains");
     if (env.second_scores < 3) flt_log::error("too few records with a second-best score");
     if (env.dropped_chains == 0) flt_log::error("no chain fell below the minimum score");
+    if (tbk.pairs == 0) flt_log::error("traceback never sent two runs in one transfer");
     if (env.overlapped_writebacks == 0) flt_log::error("no writeback overlapped the next tile");
     $display(
         "tb_hsl_flt: %0d edit items (%0d overflowed), %0d bridge items, %0d multi-chain records",

@@ -1052,20 +1052,29 @@ package tb_hsl_flt_pkg;
   // ==========================================================================
 
   class flt_tbk_model;
-    flt_source #(HSL_CRUN_W) runs = new();
+    flt_source #(2 * HSL_CRUN_W) runs = new();
+    int pairs;  // transfers that carried two runs
     flt_source #(HSL_IPEN_W) pens = new();
     int held_op;
     longint held_len;
     int held_item;
     bit holding;
 
+    // Traceback sends up to two runs per transfer, so a run joins the last
+    // queued transfer now and then when that one is not yet on the port.
     function void emit(flt_case c, int op, longint len, int item, bit tile_end);
       bit [HSL_CRUN_W-1:0] word = '0;
       word[HSL_CRUN_OP_LSB+:4] = op;
       word[HSL_CRUN_LEN_LSB+:28] = len;
       word[HSL_CRUN_ITEM_LSB+:16] = item;
       word[HSL_CRUN_TILE_END_BIT] = tile_end;
-      runs.queue.push_back(word);
+      if (runs.queue.size() != 0 && runs.queue[$][HSL_CRUN_W+HSL_CRUN_LEN_LSB+:28] == 0 &&
+          !runs.queue[$][HSL_CRUN_TILE_END_BIT] && !tile_end && $urandom_range(1)) begin
+        runs.queue[$][HSL_CRUN_W+:HSL_CRUN_W] = word;
+        pairs++;
+      end else begin
+        runs.queue.push_back({{HSL_CRUN_W{1'b0}}, word});
+      end
       c.run_ops.push_back(op);
       c.run_lens.push_back(len);
     endfunction

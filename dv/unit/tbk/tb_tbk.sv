@@ -25,7 +25,7 @@ interface tbk_if #(
   logic         done_ready;
   logic         run_valid;
   logic         run_ready;
-  logic [ 49:0] run;
+  logic [ 99:0] run;
   logic         pen_valid;
   logic         pen_ready;
   logic [ 32:0] pen;
@@ -280,6 +280,7 @@ module tb_tbk #(
   localparam int WALKERS = (ROWS + 3) / 4;
   localparam int TILES = 14;
   localparam int WATCHDOG = 3000000;
+  localparam int STALL_LIMIT = 200000;  // cycles without a run, penalty, done or end
 
   logic clk = 1'b0;
   always #0.87 clk = !clk;
@@ -430,14 +431,22 @@ module tb_tbk #(
   int          end_wait_cycles = 0;
   int          busy_cycles = 0;
   int          walk_cycles = 0;
+  int          pair_transfers = 0;
   int          walker_cycles = 0;
   int          parallel_cycles = 0;
   bit          finished = 0;
+  int          last_progress = 0;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (vif.rst_n) begin
-      if (vif.run_valid && vif.run_ready) runs_got.push_back(vif.run);
+      if (vif.run_valid && vif.run_ready) begin
+        runs_got.push_back(vif.run[49:0]);
+        if (vif.run[81:54] != 0) begin
+          runs_got.push_back(vif.run[99:50]);
+          pair_transfers++;
+        end
+      end
       if (vif.pen_valid && vif.pen_ready) pens_got.push_back(vif.pen);
       if (vif.done_valid && vif.done_ready) dones++;
       for (int r = 0; r < ROWS; r++) begin
@@ -450,8 +459,12 @@ module tb_tbk #(
       vif.run_ready <= ($urandom_range(0, 4) != 0);
       vif.pen_ready <= ($urandom_range(0, 4) != 0);
     end
-    if (cycles > WATCHDOG && !finished) begin
-      $display("FAIL: watchdog after %0d cycles", cycles);
+    if ((vif.run_valid && vif.run_ready) || (vif.pen_valid && vif.pen_ready) ||
+        (vif.done_valid && vif.done_ready) || (end_valid & end_ready) != '0)
+      last_progress <= cycles;
+    if (!finished && (cycles > WATCHDOG || cycles - last_progress > STALL_LIMIT)) begin
+      $display("FAIL: watchdog after %0d cycles, last progress at cycle %0d", cycles,
+               last_progress);
       $finish;
     end
   end
@@ -646,6 +659,11 @@ module tb_tbk #(
              WALKERS, 100.0 * walk_cycles / cycles, 100.0 * walker_cycles / (WALKERS * cycles));
     $display("tbk: several walkers busy in %0d cycles, rows waited %0d row-cycles on traceback",
              parallel_cycles, end_wait_cycles);
+    $display("tbk: %0d transfers carried two runs", pair_transfers);
+    if (pair_transfers == 0) begin
+      $display("FAIL: the merger never sent two runs in one transfer");
+      errors++;
+    end
     if (WALKERS > 1 && parallel_cycles == 0) begin
       $display("FAIL: the walkers never worked at the same time");
       errors++;
