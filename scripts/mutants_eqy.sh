@@ -38,6 +38,9 @@ done >"$work/$id.eqy"
 # to the outputs and the next registers.
 target=$(sed -E 's/^\s*(assign\s+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' <<<"$old")
 printf '[match %s]\ngold-nomatch %s*\ngate-nomatch %s*\n\n' "$top" "$target" "$target" >>"$work/$id.eqy"
+# A SAT proof of each partition comes first, because it settles a fault that
+# folds away in a few seconds, and the bounded proof takes what remains.
+printf '[strategy simple]\nuse sat\n\n' >>"$work/$id.eqy"
 printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n' >>"$work/$id.eqy"
 
 cd "$work"

@@ -288,10 +288,9 @@ module hsl_tbk #(
         // end of a tile's alignment is reported by hsl_flt, which also covers
         // a tile without items.
         if (cmd_op == HSL_OP_ALIGN) begin
-          align_open_q  <= 1'b1;
-          done_align_q  <= 1'b1;
-          expected_id_q <= 16'd0;
-          job_slot_q    <= seq_xcmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_SLOT_LSB+:HSL_SLOT_W];
+          align_open_q <= 1'b1;
+          done_align_q <= 1'b1;
+          job_slot_q   <= seq_xcmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_SLOT_LSB+:HSL_SLOT_W];
         end else if (cmd_op == HSL_OP_RELEASE) begin
           release_q    <= 1'b1;
           align_open_q <= 1'b0;
@@ -301,8 +300,10 @@ module hsl_tbk #(
         end
       end
 
+      // The count starts again after the tile's last item and after a
+      // release, so it is 0 whenever ALIGN arrives.
       if (item_take && !release_q) begin
-        expected_id_q <= expected_id_q + 16'd1;
+        expected_id_q <= pick_end[HSL_AEND_LAST_BIT] ? 16'd0 : expected_id_q + 16'd1;
       end
 
       if (merge_tile_end && align_open_q && !release_q) begin
