@@ -212,6 +212,7 @@ class hsl_tb_graph_gen;
     end
     return graph;
   endfunction
+
 endclass
 
 // ==========================================================================
@@ -232,6 +233,7 @@ class hsl_tb_read_gen;
   int insertion_per_mille = 3;
   int deletion_per_mille = 3;
   int kmer = 17;
+  int stride = 0;  // bases between anchors of a clean run, kmer when 0
   int spurious = 2;
 
   function new(hsl_tb_random random);
@@ -335,7 +337,7 @@ class hsl_tb_read_gen;
         q++;
         continue;
       end
-      for (int a = 0; a + kmer <= run; a += kmer) begin
+      for (int a = 0; a + kmer <= run; a += (stride > 0) ? stride : kmer) begin
         hsl_anchor anchor = new(query_vertex[q], query_offset[q] + a + kmer, q + a + kmer, kmer);
         anchors.push_back(anchor);
       end
