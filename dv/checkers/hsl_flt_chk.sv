@@ -33,7 +33,7 @@ module hsl_flt_chk (
     // streams in
     input logic         pea_flt_anchor_valid,
     input logic         flt_pea_anchor_ready,
-    input logic [ 48:0] pea_flt_anchor,
+    input logic [112:0] pea_flt_anchor,
     input logic         pea_flt_chain_valid,
     input logic         flt_pea_chain_ready,
     input logic [160:0] pea_flt_chain,

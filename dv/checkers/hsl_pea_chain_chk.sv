@@ -23,7 +23,7 @@ module hsl_pea_chain_chk #(
     input logic         rmq_pea_res_valid,
     input logic         pea_flt_anchor_valid,
     input logic         flt_pea_anchor_ready,
-    input logic [ 48:0] pea_flt_anchor,
+    input logic [112:0] pea_flt_anchor,
     input logic         pea_flt_chain_valid,
     input logic         flt_pea_chain_ready,
     input logic [160:0] pea_flt_chain,
@@ -43,7 +43,7 @@ module hsl_pea_chain_chk #(
     input logic         fill_gc,
     input logic         slot_valid,
     input logic         op_valid,
-    input logic [158:0] op,
+    input logic [170:0] op,
     input logic [ 15:0] gamma,
     input logic [ 15:0] max_gap,
     input logic         word_fifo_ready,
@@ -55,7 +55,11 @@ module hsl_pea_chain_chk #(
     input logic         chain_push,
     input logic         gcr_fifo_ready,
     input logic         final_fresh,
-    input logic         final_gc
+    input logic         final_gc,
+    input logic         hold,
+    input logic         rescan_start,
+    input logic         rescan_stall,
+    input logic         rescan_done
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -207,6 +211,30 @@ module hsl_pea_chain_chk #(
         hsl_pea_chain.g_row[row].row_max_gap_q == max_gap);
   end
 
+  // RESCAN
+  // A rescan stops the entry and the enable until its result is in, and
+  // ends within its longest scan of 64 rows.
+  a_hold_blocks_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !fill_lc && !fill_gc);
+
+  a_stall_blocks_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) rescan_stall |-> !advance);
+
+  a_rescan_in_lc :
+  assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> op_code == OP_LC);
+
+  a_rescan_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> !rescan_stall);
+
+  a_rescan_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> ##[2:80] rescan_done);
+
+  c_rescan_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) rescan_start ##2 rescan_done);
+
+  c_rescan_scan :
+  cover property (@(posedge clk) disable iff (!rst_n) rescan_start ##[16:80] rescan_done);
+
   // PROGRESS
   // The last chain closes every linear chaining command before its done.
   int last_seen;
@@ -312,5 +340,9 @@ bind hsl_pea_chain hsl_pea_chain_chk #(
     .chain_push          (u_out.chain_push_q),
     .gcr_fifo_ready      (u_out.gcr_in_ready),
     .final_fresh         (final_fresh_q),
-    .final_gc            (op_q[FINAL][0])
+    .final_gc            (op_q[FINAL][0]),
+    .hold                (hold),
+    .rescan_start        (rescan_start),
+    .rescan_stall        (rescan_stall),
+    .rescan_done         (rescan_done)
 );

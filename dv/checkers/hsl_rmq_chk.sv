@@ -12,8 +12,7 @@ module hsl_rmq_chk #(
     input logic [ 11:0] qry_first,
     input logic         res_valid,
     input logic         res_found,
-    input logic [ 11:0] res_index,
-    input logic [120:0] res_state
+    input logic [ 73:0] res_key
 );
 
   localparam int LATENCY = 14;
@@ -59,8 +58,8 @@ module hsl_rmq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid && !clear |-> int'(upd_index) == upd_count % 4096);
 
-  // A leaf and its state entry are overwritten only after every query that
-  // could still read them has passed its last read.
+  // A leaf is overwritten only after every query that could still read it
+  // has passed its last read.
   a_update_behind_queries :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid && !clear |-> upd_count < qry_count);
 
@@ -90,21 +89,12 @@ module hsl_rmq_chk #(
   a_result_asked :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> in_flight > 0);
 
-  a_found_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid && res_found |-> $past(
-      qry_valid, LATENCY
-  ) && (int'(res_index) >= $past(
-      qry_lo, LATENCY
-  )) && (int'(res_index) <= $past(
-      qry_hi, LATENCY
-  )));
-
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({res_valid, res_found}));
 
-  a_state_known :
+  a_key_known :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid && res_found |-> !$isunknown(
-      res_state
+      res_key
   ));
 
   // COVERAGE
@@ -133,6 +123,5 @@ bind hsl_rmq hsl_rmq_chk #(
     .qry_first(qry_first),
     .res_valid(res_valid),
     .res_found(res_found),
-    .res_index(res_index),
-    .res_state(res_state)
+    .res_key  (res_key)
 );

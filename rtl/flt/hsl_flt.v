@@ -27,7 +27,7 @@ module hsl_flt #(
     // PE ARRAY
     input  wire         pea_flt_anchor_valid,
     output wire         flt_pea_anchor_ready,
-    input  wire [ 48:0] pea_flt_anchor,
+    input  wire [112:0] pea_flt_anchor,
     input  wire         pea_flt_chain_valid,
     output wire         flt_pea_chain_ready,
     input  wire [160:0] pea_flt_chain,
@@ -218,7 +218,6 @@ module hsl_flt #(
       .rst_n               (rst_n),
       .start               (start_lc_q),
       .anchors             (anchors),
-      .anchor_base         (tctx_q[HSL_TCTX_ANCHOR_BASE_LSB+:GA]),
       .link_base           (ir_base),
       .chain_base          (chain_base),
       .region_top          (region_top),
@@ -243,11 +242,6 @@ module hsl_flt #(
       .gpf_flt_pair_valid  (gpf_flt_pair_valid),
       .flt_gpf_pair_ready  (flt_gpf_pair_ready),
       .gpf_flt_pair        (gpf_flt_pair),
-      .anchor_req          (client_req[HSL_FLT_PORT_ANCHOR]),
-      .anchor_addr         (client_addr[HSL_FLT_PORT_ANCHOR*GA+:GA]),
-      .anchor_gnt          (client_gnt[HSL_FLT_PORT_ANCHOR]),
-      .anchor_rvalid       (client_rvalid[HSL_FLT_PORT_ANCHOR]),
-      .glb_rdata           (glb_rdata),
       .link_req            (client_req[HSL_FLT_PORT_LINK]),
       .link_addr           (client_addr[HSL_FLT_PORT_LINK*GA+:GA]),
       .link_wdata          (client_wdata[HSL_FLT_PORT_LINK*HSL_DATA_W+:HSL_DATA_W]),
@@ -262,6 +256,10 @@ module hsl_flt #(
       .pair_gnt            (client_gnt[HSL_FLT_PORT_PAIR])
   );
 
+  // The anchor coordinates arrive with the anchor results, so the anchor
+  // client stays idle.
+  assign client_req[HSL_FLT_PORT_ANCHOR] = 1'b0;
+  assign client_addr[HSL_FLT_PORT_ANCHOR*GA+:GA] = {GA{1'b0}};
   assign client_we[HSL_FLT_PORT_ANCHOR] = 1'b0;
   assign client_we[HSL_FLT_PORT_LINK] = 1'b1;
   assign client_we[HSL_FLT_PORT_CHAIN] = 1'b1;

@@ -6,7 +6,6 @@ module hsl_flt_lc (
     // TILE
     input  wire        start,
     input  wire [12:0] anchors,
-    input  wire [15:0] anchor_base,
     input  wire [15:0] link_base,
     input  wire [15:0] chain_base,
     input  wire [15:0] region_top,
@@ -22,7 +21,7 @@ module hsl_flt_lc (
     // ANCHOR RESULTS AND CHAINS
     input  wire         pea_flt_anchor_valid,
     output wire         flt_pea_anchor_ready,
-    input  wire [ 48:0] pea_flt_anchor,
+    input  wire [112:0] pea_flt_anchor,
     input  wire         pea_flt_chain_valid,
     output wire         flt_pea_chain_ready,
     input  wire [160:0] pea_flt_chain,
@@ -36,14 +35,7 @@ module hsl_flt_lc (
     output wire         flt_gpf_pair_ready,
     input  wire [ 72:0] gpf_flt_pair,
 
-    // BUFFER CLIENTS (anchor read, link, chain and pair writes)
-    output wire         anchor_req,
-    output wire [ 15:0] anchor_addr,
-    input  wire         anchor_gnt,
-    input  wire         anchor_rvalid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [255:0] glb_rdata,      // only the anchor keys are used
-    /* verilator lint_on UNUSEDSIGNAL */
+    // BUFFER CLIENTS (link, chain and pair writes)
     output wire         link_req,
     output wire [ 15:0] link_addr,
     output wire [255:0] link_wdata,
@@ -65,117 +57,33 @@ module hsl_flt_lc (
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer AW = HSL_ANCHOR_IDX_W;
-  localparam integer COORD_W = HSL_OFFSET_W + HSL_QPOS_W;
-  localparam integer AHEAD = 4;
   localparam integer WRITE_W = GA + HSL_DATA_W;
   localparam integer WINDOW = 16;
   localparam integer KEY_W = HSL_VERTEX_W + HSL_OFFSET_W + HSL_QPOS_W;
 
-  reg                  active_q;
-
-  // ANCHOR READ-AHEAD
-  // Coordinates are read from the anchor half ahead of the results, because
-  // the half is released as soon as the array finishes chaining.
-  reg  [         12:0] read_word_q;
-  reg  [         12:0] words_q;
-  reg                  read_req_q;
-  reg                  read_wait_q;
-  wire [          2:0] ahead_count;
-  wire                 ahead_valid;
-  wire                 ahead_pop;
-  wire [2*COORD_W-1:0] ahead_in;
-  wire [2*COORD_W-1:0] ahead_word;
-  wire                 read_room;
-  // the read credit keeps room, so the FIFO is never full on arrival
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                 ahead_in_ready;  // always set, the read credit keeps room
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign ahead_in = {
-    glb_rdata[HSL_AN_W+HSL_AN_Q_END_LSB+:HSL_QPOS_W],
-    glb_rdata[HSL_AN_W+HSL_AN_R_END_LSB+:HSL_OFFSET_W],
-    glb_rdata[HSL_AN_Q_END_LSB+:HSL_QPOS_W],
-    glb_rdata[HSL_AN_R_END_LSB+:HSL_OFFSET_W]
-  };
-  assign read_room = ({1'b0, ahead_count} + {3'd0, read_req_q} + {3'd0, read_wait_q}) < 4'd4;
-
-  hsl_fifo #(
-      .WIDTH(2 * COORD_W),
-      .DEPTH(AHEAD)
-  ) u_ahead (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (anchor_rvalid),
-      .in_ready (ahead_in_ready),
-      .in_data  (ahead_in),
-      .out_valid(ahead_valid),
-      .out_ready(ahead_pop),
-      .out_data (ahead_word),
-      .count    (ahead_count)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_word_q <= 13'd0;
-      words_q     <= 13'd0;
-      read_req_q  <= 1'b0;
-      read_wait_q <= 1'b0;
-    end else if (start) begin
-      read_word_q <= 13'd0;
-      words_q     <= (anchors + 13'd1) >> 1;
-      read_req_q  <= 1'b0;
-      read_wait_q <= 1'b0;
-    end else begin
-      read_wait_q <= anchor_gnt;
-      if (anchor_gnt) begin
-        read_req_q  <= 1'b0;
-        read_word_q <= read_word_q + 13'd1;
-      end else if (active_q && !read_req_q && read_room && (read_word_q != words_q)) begin
-        read_req_q <= 1'b1;
-      end
-    end
-  end
-
-  assign anchor_req  = read_req_q;
-  assign anchor_addr = anchor_base + {3'd0, read_word_q};
+  reg              active_q;
+  reg  [     12:0] taken_q;
 
   // ANCHOR ORDER CHECK
-  // Keys are vertex, r_end and q_end, compared on the words as they arrive.
+  // Keys are vertex, r_end and q_end, compared on consecutive anchor results.
   // The field compares and their lexicographic merge take a stage each.
-  reg  [     12:0] recv_word_q;
   reg              key_valid_q;
-  reg              key_inner_q;
   reg              key_cross_q;
-  reg  [KEY_W-1:0] key_low_q;
-  reg  [KEY_W-1:0] key_high_q;
+  reg  [KEY_W-1:0] key_q;
   reg  [KEY_W-1:0] key_prev_q;
   reg              cmp_valid_q;
-  reg              cmp_inner_q;
-  reg              cmp_cross_q;
-  reg  [      4:0] inner_flags_q;
-  reg  [      4:0] cross_flags_q;
+  reg  [      4:0] flags_q;
   reg              order_error_q;
-
-  wire [KEY_W-1:0] rdata_key_low;
-  wire [KEY_W-1:0] rdata_key_high;
-  wire             second_anchor;
-  wire             inner_descends;
-  wire             cross_descends;
+  wire [KEY_W-1:0] ares_key;
+  wire             descends;
   wire             order_busy;
+  wire             ares_take;
 
-  assign rdata_key_low = {
-    glb_rdata[HSL_AN_VERTEX_LSB+:HSL_VERTEX_W],
-    glb_rdata[HSL_AN_R_END_LSB+:HSL_OFFSET_W],
-    glb_rdata[HSL_AN_Q_END_LSB+:HSL_QPOS_W]
+  assign ares_key = {
+    pea_flt_anchor[HSL_ARES_VERTEX_LSB+:HSL_VERTEX_W],
+    pea_flt_anchor[HSL_ARES_R_END_LSB+:HSL_OFFSET_W],
+    pea_flt_anchor[HSL_ARES_Q_END_LSB+:HSL_QPOS_W]
   };
-  assign rdata_key_high = {
-    glb_rdata[HSL_AN_W+HSL_AN_VERTEX_LSB+:HSL_VERTEX_W],
-    glb_rdata[HSL_AN_W+HSL_AN_R_END_LSB+:HSL_OFFSET_W],
-    glb_rdata[HSL_AN_W+HSL_AN_Q_END_LSB+:HSL_QPOS_W]
-  };
-
-  // the upper anchor of the last word is padding when the count is odd
-  assign second_anchor = !anchors[0] || ((recv_word_q + 13'd1) != words_q);
 
   // flags: vertex less, vertex equal, r_end less, r_end equal, q_end less
   function automatic [4:0] key_flags;
@@ -190,55 +98,40 @@ module hsl_flt_lc (
     end
   endfunction
 
-  assign inner_descends = inner_flags_q[4] ||
-      (inner_flags_q[3] && (inner_flags_q[2] || (inner_flags_q[1] && inner_flags_q[0])));
-  assign cross_descends = cross_flags_q[4] ||
-      (cross_flags_q[3] && (cross_flags_q[2] || (cross_flags_q[1] && cross_flags_q[0])));
+  assign descends   = flags_q[4] || (flags_q[3] && (flags_q[2] || (flags_q[1] && flags_q[0])));
   assign order_busy = key_valid_q || cmp_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recv_word_q   <= 13'd0;
       key_valid_q   <= 1'b0;
-      key_inner_q   <= 1'b0;
       key_cross_q   <= 1'b0;
-      key_low_q     <= {KEY_W{1'b0}};
-      key_high_q    <= {KEY_W{1'b0}};
+      key_q         <= {KEY_W{1'b0}};
       key_prev_q    <= {KEY_W{1'b0}};
       cmp_valid_q   <= 1'b0;
-      cmp_inner_q   <= 1'b0;
-      cmp_cross_q   <= 1'b0;
-      inner_flags_q <= 5'd0;
-      cross_flags_q <= 5'd0;
+      flags_q       <= 5'd0;
       order_error_q <= 1'b0;
     end else if (start) begin
-      recv_word_q   <= 13'd0;
       key_valid_q   <= 1'b0;
+      key_cross_q   <= 1'b0;
       cmp_valid_q   <= 1'b0;
       order_error_q <= 1'b0;
     end else begin
       // arrival
-      key_valid_q <= anchor_rvalid;
-      if (anchor_rvalid) begin
-        recv_word_q <= recv_word_q + 13'd1;
-        key_inner_q <= second_anchor;
-        key_cross_q <= (recv_word_q != 13'd0);
-        key_low_q   <= rdata_key_low;
-        key_high_q  <= rdata_key_high;
-        key_prev_q  <= key_high_q;
+      key_valid_q <= ares_take;
+      if (ares_take) begin
+        key_cross_q <= (taken_q != 13'd0);
+        key_q       <= ares_key;
+        key_prev_q  <= key_q;
       end
 
       // field compares
-      cmp_valid_q <= key_valid_q;
+      cmp_valid_q <= key_valid_q && key_cross_q;
       if (key_valid_q) begin
-        cmp_inner_q   <= key_inner_q;
-        cmp_cross_q   <= key_cross_q;
-        inner_flags_q <= key_flags(key_high_q, key_low_q);
-        cross_flags_q <= key_flags(key_low_q, key_prev_q);
+        flags_q <= key_flags(key_q, key_prev_q);
       end
 
       // lexicographic merge
-      if (cmp_valid_q && ((cmp_inner_q && inner_descends) || (cmp_cross_q && cross_descends))) begin
+      if (cmp_valid_q && descends) begin
         order_error_q <= 1'b1;
       end
     end
@@ -251,28 +144,23 @@ module hsl_flt_lc (
   wire                      ares_pred_valid;
   wire [            AW-1:0] ares_pred;
   wire [HSL_FLT_LINK_W-1:0] link_entry;
-  wire [       COORD_W-1:0] ares_coord;
-  wire                      ares_take;
   wire                      link_flush;
   wire                      link_fifo_ready;
   reg  [    HSL_DATA_W-1:0] link_word_q;
-  reg  [              12:0] taken_q;
 
   assign ares_index = pea_flt_anchor[HSL_ARES_INDEX_LSB+:AW];
   assign ares_pred_valid = pea_flt_anchor[HSL_ARES_PRED_VALID_BIT];
   assign ares_pred = pea_flt_anchor[HSL_ARES_PRED_LSB+:AW];
-  assign ares_coord = ares_index[0] ? ahead_word[COORD_W+:COORD_W] : ahead_word[0+:COORD_W];
 
   assign link_entry[HSL_FLT_LINK_PRED_VALID_BIT] = ares_pred_valid;
   assign link_entry[HSL_FLT_LINK_PRED_LSB+:AW] = ares_pred;
   assign link_entry[HSL_FLT_LINK_PRED_LSB+AW+:HSL_FLT_LINK_R_END_LSB-HSL_FLT_LINK_PRED_LSB-AW] = 3'd0;
-  assign link_entry[HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W] = ares_coord[0+:HSL_OFFSET_W];
-  assign link_entry[HSL_FLT_LINK_Q_END_LSB+:HSL_QPOS_W] = ares_coord[HSL_OFFSET_W+:HSL_QPOS_W];
+  assign link_entry[HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W] = pea_flt_anchor[HSL_ARES_R_END_LSB+:HSL_OFFSET_W];
+  assign link_entry[HSL_FLT_LINK_Q_END_LSB+:HSL_QPOS_W] = pea_flt_anchor[HSL_ARES_Q_END_LSB+:HSL_QPOS_W];
 
   assign link_flush = (ares_index[1:0] == 2'd3) || ({1'b0, ares_index} == anchors - 13'd1);
-  assign ares_take = pea_flt_anchor_valid && ahead_valid && (link_fifo_ready || !link_flush);
-  assign ahead_pop = ares_take && (ares_index[0] || ({1'b0, ares_index} == anchors - 13'd1));
-  assign flt_pea_anchor_ready = ahead_valid && (link_fifo_ready || !link_flush);
+  assign ares_take = pea_flt_anchor_valid && active_q && (link_fifo_ready || !link_flush);
+  assign flt_pea_anchor_ready = active_q && (link_fifo_ready || !link_flush);
 
   wire [HSL_DATA_W-1:0] link_word_next;
   genvar slot;

@@ -12,7 +12,8 @@ localparam integer HSL_CHN_OP_SPAN = 79;
 localparam integer HSL_CHN_OP_START = 87;
 localparam integer HSL_CHN_OP_Q_START = 111;
 localparam integer HSL_CHN_OP_R_START = 143;
-localparam integer HSL_CHN_OP_W = 159;
+localparam integer HSL_CHN_OP_FIRST = 159;  // first anchor of the vertex
+localparam integer HSL_CHN_OP_W = 171;
 
 // CHAIN STATE (chain start, count, q_start, r_start as in HSL_AST)
 localparam integer HSL_CHN_CST_W = 73;
@@ -36,3 +37,24 @@ localparam [2:0] HSL_CHN_ST_DRAIN = 3'd3;
 localparam [2:0] HSL_CHN_ST_FLUSH = 3'd4;
 localparam [2:0] HSL_CHN_ST_FINISH = 3'd5;
 localparam [2:0] HSL_CHN_ST_DONE = 3'd6;
+
+// RESCAN STATES
+localparam [2:0] HSL_CHN_RS_IDLE = 3'd0;
+localparam [2:0] HSL_CHN_RS_MASK = 3'd1;
+localparam [2:0] HSL_CHN_RS_WALK = 3'd2;
+localparam [2:0] HSL_CHN_RS_FLUSH = 3'd3;
+localparam [2:0] HSL_CHN_RS_DONE = 3'd4;
+
+// FAR STORE ENTRY (one lane memory word)
+localparam integer HSL_CHN_FAR_R_END = 0;
+localparam integer HSL_CHN_FAR_Q_END = 16;
+localparam integer HSL_CHN_FAR_SCORE = 48;
+localparam integer HSL_CHN_FAR_W = 72;
+localparam integer HSL_CHN_FAR_LANES = 16;
+localparam integer HSL_CHN_FAR_ROWS = 64;
+localparam integer HSL_CHN_SPREAD_MAX_Q = 0;  // row extent: largest q_end
+localparam integer HSL_CHN_SPREAD_MIN_Q = 32;
+localparam integer HSL_CHN_SPREAD_MAX_R = 64;
+localparam integer HSL_CHN_SPREAD_MIN_R = 80;
+localparam integer HSL_CHN_SPREAD_W = 96;
+localparam integer HSL_CHN_RESCAN_FLUSH = 11;  // cycles from the last row read to the compare, less one

@@ -77,21 +77,23 @@ localparam integer HSL_XCMD_TCTX_LSB = 3;
 localparam integer HSL_XCMD_STATUS_LSB = 244;  // record status of a header-only writeback
 localparam integer HSL_XCMD_W = 252;
 
-// ANCHOR STATE (kept per anchor by hsl_rmq)
-localparam integer HSL_AST_R_END_LSB = 0;
-localparam integer HSL_AST_Q_END_LSB = 16;
-localparam integer HSL_AST_CHAIN_START_LSB = 48;
-localparam integer HSL_AST_CHAIN_COUNT_LSB = 60;
-localparam integer HSL_AST_Q_START_LSB = 73;
-localparam integer HSL_AST_R_START_LSB = 105;
-localparam integer HSL_AST_W = 121;
+// RANGE KEYS (per anchor to hsl_rmq, range maxima back)
+localparam integer HSL_RKEY_A_LSB = 0;  // f, unsigned
+localparam integer HSL_RKEY_B_LSB = 24;  // f - (r_end << 4), signed
+localparam integer HSL_RKEY_C_LSB = 49;  // f - (q_end << 4) clamped, signed
+localparam integer HSL_RKEY_A_W = 24;
+localparam integer HSL_RKEY_BC_W = 25;
+localparam integer HSL_RKEY_W = 74;
 
 // ANCHOR RESULT (hsl_pea to hsl_flt)
 localparam integer HSL_ARES_INDEX_LSB = 0;
 localparam integer HSL_ARES_SCORE_LSB = 12;
 localparam integer HSL_ARES_PRED_VALID_BIT = 36;
 localparam integer HSL_ARES_PRED_LSB = 37;
-localparam integer HSL_ARES_W = 49;
+localparam integer HSL_ARES_VERTEX_LSB = 49;
+localparam integer HSL_ARES_R_END_LSB = 65;
+localparam integer HSL_ARES_Q_END_LSB = 81;
+localparam integer HSL_ARES_W = 113;
 
 // LOCAL CHAIN
 localparam integer HSL_CHAIN_VERTEX_LSB = 0;

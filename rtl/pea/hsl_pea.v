@@ -31,16 +31,13 @@ module hsl_pea #(
     pea_rmq_clear,
     pea_rmq_upd_valid,
     pea_rmq_upd_index,
-    pea_rmq_upd_score,
-    pea_rmq_upd_state,
+    pea_rmq_upd_key,
     pea_rmq_qry_valid,
     pea_rmq_qry_index,
     pea_rmq_qry_first,
     rmq_pea_res_valid,
     rmq_pea_res_found,
-    rmq_pea_res_index,
-    rmq_pea_res_score,
-    rmq_pea_res_state,
+    rmq_pea_res_key,
     pea_flt_anchor_valid,
     flt_pea_anchor_ready,
     pea_flt_anchor,
@@ -121,16 +118,13 @@ module hsl_pea #(
   output wire pea_rmq_clear;
   output wire pea_rmq_upd_valid;
   output wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_upd_index;
-  output wire [HSL_SCORE_W-1:0] pea_rmq_upd_score;
-  output wire [HSL_AST_W-1:0] pea_rmq_upd_state;
+  output wire [HSL_RKEY_W-1:0] pea_rmq_upd_key;
   output wire pea_rmq_qry_valid;
   output wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_index;
   output wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_first;
   input wire rmq_pea_res_valid;
   input wire rmq_pea_res_found;
-  input wire [HSL_ANCHOR_IDX_W-1:0] rmq_pea_res_index;
-  input wire [HSL_SCORE_W-1:0] rmq_pea_res_score;
-  input wire [HSL_AST_W-1:0] rmq_pea_res_state;
+  input wire [HSL_RKEY_W-1:0] rmq_pea_res_key;
 
   // CHAINING STREAMS
   output wire pea_flt_anchor_valid;
@@ -206,16 +200,13 @@ module hsl_pea #(
       .pea_rmq_clear       (pea_rmq_clear),
       .pea_rmq_upd_valid   (pea_rmq_upd_valid),
       .pea_rmq_upd_index   (pea_rmq_upd_index),
-      .pea_rmq_upd_score   (pea_rmq_upd_score),
-      .pea_rmq_upd_state   (pea_rmq_upd_state),
+      .pea_rmq_upd_key     (pea_rmq_upd_key),
       .pea_rmq_qry_valid   (pea_rmq_qry_valid),
       .pea_rmq_qry_index   (pea_rmq_qry_index),
       .pea_rmq_qry_first   (pea_rmq_qry_first),
       .rmq_pea_res_valid   (rmq_pea_res_valid),
       .rmq_pea_res_found   (rmq_pea_res_found),
-      .rmq_pea_res_index   (rmq_pea_res_index),
-      .rmq_pea_res_score   (rmq_pea_res_score),
-      .rmq_pea_res_state   (rmq_pea_res_state),
+      .rmq_pea_res_key     (rmq_pea_res_key),
       .pea_flt_anchor_valid(pea_flt_anchor_valid),
       .flt_pea_anchor_ready(flt_pea_anchor_ready),
       .pea_flt_anchor      (pea_flt_anchor),

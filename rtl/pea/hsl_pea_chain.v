@@ -24,20 +24,17 @@ module hsl_pea_chain #(
     output wire          pea_rmq_clear,
     output wire          pea_rmq_upd_valid,
     output wire [  11:0] pea_rmq_upd_index,
-    output wire [  23:0] pea_rmq_upd_score,
-    output wire [ 120:0] pea_rmq_upd_state,
+    output wire [  73:0] pea_rmq_upd_key,
     output wire          pea_rmq_qry_valid,
     output wire [  11:0] pea_rmq_qry_index,
     output wire [  11:0] pea_rmq_qry_first,
     input  wire          rmq_pea_res_valid,
     input  wire          rmq_pea_res_found,
-    input  wire [  11:0] rmq_pea_res_index,
-    input  wire [  23:0] rmq_pea_res_score,
-    input  wire [ 120:0] rmq_pea_res_state,
+    input  wire [  73:0] rmq_pea_res_key,
     // HSL_FLT
     output wire          pea_flt_anchor_valid,
     input  wire          flt_pea_anchor_ready,
-    output wire [  48:0] pea_flt_anchor,
+    output wire [ 112:0] pea_flt_anchor,
     output wire          pea_flt_chain_valid,
     input  wire          flt_pea_chain_ready,
     output wire [ 160:0] pea_flt_chain,
@@ -61,10 +58,12 @@ module hsl_pea_chain #(
   // the pipeline enable and the broadcast copies come from registers. It
   // enters stage 0 on the next advance and its score is final in stage
   // FINAL. The range query leaves from the slot as the anchor enters stage 0
-  // and its answer is scored from stage RMQ_STAGE. Window
+  // and its answer becomes the far range bound from stage RMQ_STAGE. Window
   // predecessors up to NEAR behind are folded one per stage in stages 7 to
   // FINAL as their scores become final. Farther ones go through the tree, and
-  // their best meets the range candidate in stage MERGE.
+  // their best meets the fold in the last stage. An anchor whose bound may
+  // beat its window result holds the pipeline while its far range is
+  // rescanned.
   //
   // An anchor's update reaches the range tree one cycle after stage FINAL and
   // is visible to queries one cycle later, while the newest anchor of a range
@@ -118,6 +117,8 @@ module hsl_pea_chain #(
   wire                  advance_q;
   wire                  advance_hist_q;
   wire                  advance_far_q;
+  wire                  hold;
+  wire                  rescan_stall;
 
   assign cmd = seq_xcmd;
 
@@ -139,6 +140,7 @@ module hsl_pea_chain #(
       .room_lc           (room_lc),
       .room_gc           (room_gc),
       .drained           (drained),
+      .hold              (hold),
       .cmd_take          (cmd_take),
       .start_lc          (start_lc),
       .start_q           (start_q),
@@ -219,6 +221,7 @@ module hsl_pea_chain #(
   assign lc_op[HSL_CHN_OP_SPAN+:8] = feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W];
   assign lc_op[HSL_CHN_OP_START+:24] = {12'b0, feed_anchor[HSL_AN_SPAN_LSB+:HSL_SPAN_W], 4'b0};
   assign lc_op[HSL_CHN_OP_Q_START+:48] = 48'd0;
+  assign lc_op[HSL_CHN_OP_FIRST+:12] = in_first;
 
   assign gc_op[HSL_CHN_OP_GC] = 1'b1;
   assign gc_op[HSL_CHN_OP_LAST] = gc_item[HSL_GCI_LAST_BIT];
@@ -227,6 +230,7 @@ module hsl_pea_chain #(
   assign gc_op[HSL_CHN_OP_VERTEX+:72] = 72'd0;
   assign gc_op[HSL_CHN_OP_START+:24] = gc_item[HSL_GCI_SCORE_LSB+:24];
   assign gc_op[HSL_CHN_OP_Q_START+:48] = 48'd0;
+  assign gc_op[HSL_CHN_OP_FIRST+:12] = 12'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,35 +455,72 @@ module hsl_pea_chain #(
     end
   endgenerate
 
-  // RANGE CANDIDATE
-  wire                     range_valid;
-  wire [             23:0] range_score;
-  wire [             11:0] range_pred;
-  wire [HSL_CHN_CST_W-1:0] range_state;
-  wire                     res_take;
+  // FAR REACH
+  // The far range ends at the anchor that has just left the window. Anchors
+  // of a vertex are sorted by r_end, so when that anchor lies more than the
+  // gap below the anchor in stage 0, no far anchor is valid and the far
+  // range needs no rescan.
+  reg        beyond_valid_q;
+  reg [31:0] beyond_q;  // vertex and r_end
+  reg        far_open_q;
+  reg [16:0] far_span_q;
+  reg        far_reach_q                   [2:FINAL-2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beyond_valid_q <= 1'b0;
+      far_open_q     <= 1'b0;
+    end else if (start_lc) begin
+      beyond_valid_q <= 1'b0;
+      far_open_q     <= 1'b0;
+    end else if (advance_q) begin
+      beyond_valid_q <= row_pred_valid[ROWS];
+      far_open_q     <= beyond_valid_q && (beyond_q[15:0] == op_q[0][HSL_CHN_OP_VERTEX+:16]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance_q) begin
+      beyond_q   <= row_pred[ROWS][31:0];
+      far_span_q <= {1'b0, op_q[0][HSL_CHN_OP_R_END+:16]} - {1'b0, beyond_q[31:16]};
+    end
+  end
+
+  generate
+    for (stage = 2; stage <= FINAL - 2; stage = stage + 1) begin : g_far_reach
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          far_reach_q[stage] <= 1'b0;
+        end else if (advance_q) begin
+          if (stage == 2) far_reach_q[stage] <= far_open_q && (far_span_q <= {1'b0, max_gap_q});
+          else far_reach_q[stage] <= far_reach_q[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  // RANGE BOUND
+  wire               bound_valid;
+  wire signed [25:0] bound;
+  wire               res_take;
 
   assign res_take = advance_q && op_valid_q[RMQ_STAGE-1] && !op_q[RMQ_STAGE-1][HSL_CHN_OP_GC];
 
-  hsl_pea_chain_range u_range (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .advance   (advance_q),
-      .gamma     (gamma_q),
-      .max_gap   (max_gap_q),
-      .res_valid (rmq_pea_res_valid),
-      .res_found (rmq_pea_res_found),
-      .res_index (rmq_pea_res_index),
-      .res_score (rmq_pea_res_score),
-      .res_state (rmq_pea_res_state),
-      .take      (res_take),
-      .cur_vertex(op_q[RMQ_STAGE-1][HSL_CHN_OP_VERTEX+:16]),
-      .cur_r_end (op_q[RMQ_STAGE-1][HSL_CHN_OP_R_END+:16]),
-      .cur_q_end (op_q[RMQ_STAGE-1][HSL_CHN_OP_Q_END+:32]),
-      .cur_span  (op_q[RMQ_STAGE][HSL_CHN_OP_SPAN+:8]),
-      .cand_valid(range_valid),
-      .cand_score(range_score),
-      .cand_pred (range_pred),
-      .cand_state(range_state)
+  hsl_pea_chain_range #(
+      .DELAY(FINAL - RMQ_STAGE - 4)
+  ) u_range (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance_q),
+      .res_valid  (rmq_pea_res_valid),
+      .res_found  (rmq_pea_res_found),
+      .res_key    (rmq_pea_res_key),
+      .take       (res_take),
+      .cur_span   (op_q[RMQ_STAGE][HSL_CHN_OP_SPAN+:8]),
+      .cur_r_end  (op_q[RMQ_STAGE][HSL_CHN_OP_R_END+:16]),
+      .cur_q_end  (op_q[RMQ_STAGE][HSL_CHN_OP_Q_END+:32]),
+      .bound_valid(bound_valid),
+      .bound      (bound)
   );
 
   // FOLD
@@ -487,6 +528,12 @@ module hsl_pea_chain #(
   wire [     WINDOW*26-1:0] fold_lane_score;
   wire [FINAL-FOLD_FIRST:0] fold_start_max;
   wire [ HSL_CHN_WIN_W-1:0] final_q;
+  wire                      rescan_flag;
+  wire                      rescan_done;
+  wire                      rescan_load;
+  wire [              23:0] rescan_score;
+  wire [              11:0] rescan_pred;
+  wire [ HSL_CHN_CST_W-1:0] rescan_state;
 
   generate
     for (lane = 0; lane < WINDOW; lane = lane + 1) begin : g_fold_bus
@@ -520,35 +567,69 @@ module hsl_pea_chain #(
       .start_max(fold_start_max),
       .pick_index(op_q[PICK-1][HSL_CHN_OP_INDEX+:12]),
       .final_index(op_q[FINAL][HSL_CHN_OP_INDEX+:12]),
-      .range_valid(range_valid),
-      .range_score(range_score),
-      .range_pred(range_pred),
-      .range_state(range_state),
+      .bound_valid(bound_valid && far_reach_q[FINAL-2]),
+      .bound(bound),
+      .rescan_flag(rescan_flag),
+      .rescan_load(rescan_done && rescan_load),
+      .rescan_score(rescan_score),
+      .rescan_pred(rescan_pred),
+      .rescan_state(rescan_state),
       .final_win(final_q)
   );
 
-  // RESULTS
+  // RESCAN
+  // The anchor entering the last stage stops the pipeline when its far
+  // range may hold a better predecessor. It finishes its window result and
+  // waits there until the rescan has decided its score.
   reg  final_fresh_q;
   wire final_lc;
+  wire rescan_start;
+
+  assign rescan_start = advance_q && rescan_flag;
+  assign hold = rescan_start || rescan_stall;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       final_fresh_q <= 1'b0;
     end else begin
-      final_fresh_q <= advance_q && op_valid_q[FINAL-1];
+      final_fresh_q <= (advance_q && op_valid_q[FINAL-1] && !rescan_start) || rescan_done;
     end
   end
 
   assign final_lc = final_fresh_q && !op_q[FINAL][HSL_CHN_OP_GC];
 
+  hsl_pea_chain_rescan #(
+      .WINDOW(WINDOW)
+  ) u_rescan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .gamma       (gamma_q),
+      .max_gap     (max_gap_q),
+      .upd_valid   (final_lc),
+      .upd_index   (op_q[FINAL][HSL_CHN_OP_INDEX+:12]),
+      .upd_r_end   (op_q[FINAL][HSL_CHN_OP_R_END+:16]),
+      .upd_q_end   (op_q[FINAL][HSL_CHN_OP_Q_END+:32]),
+      .upd_score   (final_q[HSL_CHN_WIN_SCORE+:24]),
+      .upd_state   (final_q[HSL_CHN_WIN_STATE+:HSL_CHN_CST_W]),
+      .upd_key     (pea_rmq_upd_key),
+      .start       (rescan_start),
+      .start_index (op_q[FINAL-1][HSL_CHN_OP_INDEX+:12]),
+      .start_first (op_q[FINAL-1][HSL_CHN_OP_FIRST+:12]),
+      .start_r_end (op_q[FINAL-1][HSL_CHN_OP_R_END+:16]),
+      .start_q_end (op_q[FINAL-1][HSL_CHN_OP_Q_END+:32]),
+      .start_span  (op_q[FINAL-1][HSL_CHN_OP_SPAN+:8]),
+      .window_score(final_q[HSL_CHN_WIN_SCORE+:24]),
+      .stall       (rescan_stall),
+      .done        (rescan_done),
+      .load        (rescan_load),
+      .win_score   (rescan_score),
+      .win_pred    (rescan_pred),
+      .win_state   (rescan_state)
+  );
+
+  // RESULTS
   assign pea_rmq_upd_valid = final_lc;
   assign pea_rmq_upd_index = op_q[FINAL][HSL_CHN_OP_INDEX+:12];
-  assign pea_rmq_upd_score = final_q[HSL_CHN_WIN_SCORE+:24];
-  assign pea_rmq_upd_state = {
-    final_q[HSL_CHN_WIN_STATE+:HSL_CHN_CST_W],
-    op_q[FINAL][HSL_CHN_OP_Q_END+:32],
-    op_q[FINAL][HSL_CHN_OP_R_END+:16]
-  };
 
   hsl_pea_chain_out u_out (
       .clk            (clk),

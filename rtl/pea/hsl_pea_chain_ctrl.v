@@ -18,6 +18,7 @@ module hsl_pea_chain_ctrl #(
     input  wire          room_lc,
     input  wire          room_gc,
     input  wire          drained,
+    input  wire          hold,                // a rescan stops the pipeline
     // CONTROL
     output wire          cmd_take,
     output wire          start_lc,
@@ -72,9 +73,11 @@ module hsl_pea_chain_ctrl #(
   end
 
   // The entry slot is free in every cycle, because an anchor in the slot
-  // always advances into stage 0 in the next one.
-  assign fill_lc = (state_q == HSL_CHN_ST_LC) && feed_valid && room_lc && (entered_q != anchors_q);
-  assign fill_gc = (state_q == HSL_CHN_ST_GC) && gc_valid && room_gc;
+  // always advances into stage 0 in the next one. A hold therefore also
+  // keeps the slot empty.
+  assign fill_lc = (state_q == HSL_CHN_ST_LC) && feed_valid && room_lc && (entered_q != anchors_q) &&
+      !hold;
+  assign fill_gc = (state_q == HSL_CHN_ST_GC) && gc_valid && room_gc && !hold;
   assign last_entry = (entered_q + 13'd1 == anchors_q);
 
   always @(*) begin
@@ -96,7 +99,7 @@ module hsl_pea_chain_ctrl #(
         if (fill_gc && gc_last) state_next = HSL_CHN_ST_DRAIN;
       end
       HSL_CHN_ST_DRAIN: begin
-        if (drain_q == DRAIN_CYCLES) state_next = HSL_CHN_ST_FLUSH;
+        if (drain_q == DRAIN_CYCLES && !hold) state_next = HSL_CHN_ST_FLUSH;
       end
       HSL_CHN_ST_FLUSH: state_next = HSL_CHN_ST_FINISH;
       HSL_CHN_ST_FINISH: begin
@@ -111,8 +114,12 @@ module hsl_pea_chain_ctrl #(
 
   // PIPELINE ENABLE
   // The enable of the whole datapath is a register. The history, the far
-  // tree and every PE row hold their own copies of it.
-  assign advance_next = fill_lc || fill_gc || (state_next == HSL_CHN_ST_DRAIN);
+  // tree and every PE row hold their own copies of it. The drain counts
+  // advances, so a rescan in the drain only delays it.
+  wire drain_advance;
+
+  assign drain_advance = (state_next == HSL_CHN_ST_DRAIN) && (drain_q != DRAIN_CYCLES) && !hold;
+  assign advance_next  = fill_lc || fill_gc || drain_advance;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +147,7 @@ module hsl_pea_chain_ctrl #(
       end
       if (state_q != HSL_CHN_ST_DRAIN) begin
         drain_q <= {DRAIN_W{1'b0}};
-      end else begin
+      end else if (drain_advance) begin
         drain_q <= drain_q + {{(DRAIN_W - 1) {1'b0}}, 1'b1};
       end
     end

@@ -1,30 +1,34 @@
-// Late fold of the window predecessors, the far window and the range candidate into each anchor's final score.
+// Late fold of the window predecessors and the far window into each anchor's final score, and the rescan decision.
 module hsl_pea_chain_fold #(
     parameter integer WINDOW     = 192,
     parameter integer FINAL      = 22,
     parameter integer FOLD_FIRST = 7
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      advance,
-    input  wire                      advance_hist,
-    input  wire                      advance_far,
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             advance,
+    input  wire                             advance_hist,
+    input  wire                             advance_far,
     // STAGE 5 OF EVERY WINDOW LANE
-    input  wire [        WINDOW-1:0] lane_valid,
-    input  wire [     WINDOW*26-1:0] lane_score,
+    input  wire        [        WINDOW-1:0] lane_valid,
+    input  wire        [     WINDOW*26-1:0] lane_score,
     // ANCHOR FIELDS BY STAGE
-    input  wire [              23:0] start_score,   // stage FOLD_FIRST - 1
-    input  wire [              72:0] start_state,
-    input  wire [FINAL-FOLD_FIRST:0] start_max,     // bit k: stage FOLD_FIRST + k - 1
-    input  wire [              11:0] pick_index,
-    input  wire [              11:0] final_index,
-    // RANGE CANDIDATE AT STAGE FINAL - 2
-    input  wire                      range_valid,
-    input  wire [              23:0] range_score,
-    input  wire [              11:0] range_pred,
-    input  wire [              72:0] range_state,
+    input  wire        [              23:0] start_score,   // stage FOLD_FIRST - 1
+    input  wire        [              72:0] start_state,
+    input  wire        [FINAL-FOLD_FIRST:0] start_max,     // bit k: stage FOLD_FIRST + k - 1
+    input  wire        [              11:0] pick_index,
+    input  wire        [              11:0] final_index,
+    // FAR RANGE BOUND AT STAGE FINAL - 2
+    input  wire                             bound_valid,
+    input  wire signed [              25:0] bound,
+    output wire                             rescan_flag,   // stage FINAL - 1
+    // RESCAN RESULT WHILE THE PIPELINE WAITS
+    input  wire                             rescan_load,
+    input  wire        [              23:0] rescan_score,
+    input  wire        [              11:0] rescan_pred,
+    input  wire        [              72:0] rescan_state,
     // FINAL STAGE
-    output wire [             109:0] final_win
+    output wire        [             109:0] final_win
 );
 
   `include "hsl_chain.vh"
@@ -115,26 +119,21 @@ module hsl_pea_chain_fold #(
       .best_state(window_state)
   );
 
-  // FAR MERGE
-  // The window winner is nearer than the range candidate and wins a tie.
-  reg              far_best_valid_q;
-  reg  [WIN_W-1:0] far_best_q;
-  wire             take_window;
-
-  assign take_window = window_valid && (!range_valid || (window_score >= range_score));
+  // FAR WINDOW
+  reg             far_best_valid_q;
+  reg [WIN_W-1:0] far_best_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       far_best_valid_q <= 1'b0;
     end else if (advance) begin
-      far_best_valid_q <= window_valid || range_valid;
+      far_best_valid_q <= window_valid;
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      far_best_q <= take_window ? {extend(window_state), window_pred, 1'b1, window_score} :
-          {extend(range_state), range_pred, 1'b1, range_score};
+      far_best_q <= {extend(window_state), window_pred, 1'b1, window_score};
     end
   end
 
@@ -144,7 +143,8 @@ module hsl_pea_chain_fold #(
   // stage starts from the anchor's own start score.
   wire [ WIN_W-1:0] start_win;
   wire [WIN_W-1:24] hist_win;
-  reg  [ WIN_W-1:0] fold_q    [FOLD_FIRST:MERGE];
+  reg  [ WIN_W-1:0] fold_q                                           [FOLD_FIRST:MERGE];
+  wire              over_fold;  // bound above the fold of this stage
 
   assign start_win[WIN_SCORE+:24] = start_score;
   assign start_win[WIN_PRED_VALID] = 1'b0;
@@ -219,6 +219,31 @@ module hsl_pea_chain_fold #(
             fold_q[stage] <= near_take ? near_win : held;
           end
         end
+
+        // The rescan decision sees this stage's result through a second
+        // compare of the same sum against the bound, beside the fold.
+        if (stage == MERGE) begin : g_bound_fold
+          wire        sum_reaches_bound;
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire        unused_bound_sign;  // only the compare is used
+          wire [23:0] unused_bound_sum;
+          /* verilator lint_on UNUSEDSIGNAL */
+
+          hsl_pea_chain_acs u_bound (
+              .held       (bound[23:0]),
+              .strict     (1'b0),
+              .pred_score (final_q[WIN_SCORE+:24]),
+              .link_score (near_score_q[DELAY]),
+              .wins       (sum_reaches_bound),
+              .nonnegative(unused_bound_sign),
+              .sum        (unused_bound_sum)
+          );
+
+          assign over_fold = (bound >= 26'sd0) && (near_take ? !sum_reaches_bound :
+              (bound > $signed(
+              {2'b0, held[WIN_SCORE+:24]}
+          )));
+        end
       end else begin : g_final_stage
         // The loop closes here: the nearest predecessor, the folded
         // candidates and the far winner meet in one add-compare-select.
@@ -248,12 +273,33 @@ module hsl_pea_chain_fold #(
         always @(posedge clk) begin
           if (advance) begin
             final_q <= take_near ? near_win : (take_far ? far_best_q : held);
+          end else if (rescan_load) begin
+            final_q <= {extend(rescan_state), rescan_pred, 1'b1, rescan_score};
           end
         end
       end
     end
   endgenerate
 
-  assign final_win = final_q;
+  // RESCAN DECISION
+  // The bound is compared with everything known one stage before the last
+  // fold, which is all but the nearest predecessor. The flag is therefore
+  // set at least whenever the exact test would be.
+  reg  rescan_flag_q;
+  wire over_window;
+
+  assign over_window = !window_valid || (bound > $signed({2'b0, window_score}));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rescan_flag_q <= 1'b0;
+    end else if (advance) begin
+      rescan_flag_q <= bound_valid && over_fold && over_window;
+    end
+  end
+
+  assign rescan_flag = rescan_flag_q;
+
+  assign final_win   = final_q;
 
 endmodule

@@ -27,7 +27,7 @@ module hsl_pea_chain_out (
     // HSL_FLT
     output wire         anchor_valid,
     input  wire         anchor_ready,
-    output wire [ 48:0] anchor_result,
+    output wire [112:0] anchor_result,
     output wire         chain_valid,
     input  wire         chain_ready,
     output wire [160:0] chain,
@@ -131,6 +131,9 @@ module hsl_pea_chain_out (
   assign anchor_word[HSL_ARES_SCORE_LSB+:24] = done_score;
   assign anchor_word[HSL_ARES_PRED_VALID_BIT] = done_pred_valid;
   assign anchor_word[HSL_ARES_PRED_LSB+:12] = done_pred;
+  assign anchor_word[HSL_ARES_VERTEX_LSB+:16] = done_vertex;
+  assign anchor_word[HSL_ARES_R_END_LSB+:16] = done_r_end;
+  assign anchor_word[HSL_ARES_Q_END_LSB+:32] = done_q_end;
 
   // The graph chaining predecessor is sent as its slot p, a = b - 1 - p.
   assign gc_offset = done_index[2:0] - done_pred[2:0] - 3'd1;

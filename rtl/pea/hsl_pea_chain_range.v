@@ -1,50 +1,54 @@
-// Range candidate lane: the answer of the range query scored against the anchor.
-module hsl_pea_chain_range (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         advance,
-    input  wire [ 15:0] gamma,
-    input  wire [ 15:0] max_gap,
+// Range bound lane: the least of the three far range sums of each anchor.
+module hsl_pea_chain_range #(
+    parameter integer DELAY = 3
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               advance,
     // RANGE ANSWERS
-    input  wire         res_valid,
-    input  wire         res_found,
-    input  wire [ 11:0] res_index,
-    input  wire [ 23:0] res_score,
-    input  wire [120:0] res_state,
-    // ANCHOR ENTERING THE LANE AND ITS SPAN ONE STAGE LATER
-    input  wire         take,
-    input  wire [ 15:0] cur_vertex,
-    input  wire [ 15:0] cur_r_end,
-    input  wire [ 31:0] cur_q_end,
-    input  wire [  7:0] cur_span,
-    // CANDIDATE SIX STAGES LATER
-    output wire         cand_valid,
-    output wire [ 23:0] cand_score,
-    output wire [ 11:0] cand_pred,
-    output wire [ 72:0] cand_state
+    input  wire               res_valid,
+    input  wire               res_found,
+    input  wire        [73:0] res_key,
+    // ANCHOR TAKING ITS ANSWER AND ITS FIELDS ONE STAGE LATER
+    input  wire               take,
+    input  wire        [ 7:0] cur_span,
+    input  wire        [15:0] cur_r_end,
+    input  wire        [31:0] cur_q_end,
+    // BOUND DELAY + 3 STAGES AFTER THE TAKE
+    output wire               bound_valid,
+    output wire signed [25:0] bound
 );
 
+  `include "hsl_defs.vh"
   `include "hsl_if.vh"
 
-  localparam integer RES_W = 1 + 12 + 24 + HSL_AST_W;
+  localparam integer RES_W = 1 + HSL_RKEY_W;
   localparam integer RES_DEPTH = 16;
-  localparam integer CARRY_W = 12 + 24 + 73;  // index, score, chain state
-  localparam integer LANE_STAGES = 5;
+  localparam integer SUM_W = 26;
+  localparam integer WIDE_W = 38;
+  localparam signed [WIDE_W-1:0] SCORE_MAX = 38'sh7F_FFFF;
 
   genvar stage;
+
+  // Upper saturation of a wide signed sum. The lower end stays exact, because
+  // no sum falls below -2^25.
+  function signed [SUM_W-1:0] clip;
+    input signed [WIDE_W-1:0] value;
+    begin
+      clip = (value > SCORE_MAX) ? SCORE_MAX[SUM_W-1:0] : value[SUM_W-1:0];
+    end
+  endfunction
 
   // ANSWER FIFO
   // Answers wait here because the pipeline may stop while the range tree
   // keeps its fixed latency. At most 15 answers are outstanding, one per
   // anchor between the query and this lane, so 16 entries never fill.
-  wire                 fifo_valid;
-  wire [    RES_W-1:0] fifo_word;
+  wire             fifo_valid;
+  wire [RES_W-1:0] fifo_word;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 fifo_in_ready;  // observed by the bound checker
-  wire [          4:0] fifo_count;
-  wire [HSL_AST_W-1:0] fifo_state;  // r_end and q_end feed the PE
+  wire             fifo_in_ready;  // observed by the bound checker
+  wire [      4:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 found;
 
   hsl_fifo #(
       .WIDTH(RES_W),
@@ -54,94 +58,102 @@ module hsl_pea_chain_range (
       .rst_n    (rst_n),
       .in_valid (res_valid),
       .in_ready (fifo_in_ready),
-      .in_data  ({res_found, res_index, res_score, res_state}),
+      .in_data  ({res_found, res_key}),
       .out_valid(fifo_valid),
       .out_ready(take),
       .out_data (fifo_word),
       .count    (fifo_count)
   );
 
-  assign fifo_state = fifo_word[HSL_AST_W-1:0];
-  assign found = fifo_valid && fifo_word[RES_W-1];
-
-  // LANE
-  wire               lane_valid;
-  wire signed [25:0] lane_score;
-
-  hsl_pea_chain_pe u_pe (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .advance    (advance),
-      .gamma      (gamma),
-      .max_gap    (max_gap),
-      .cur_gc     (1'b0),
-      .cur_vertex (cur_vertex),
-      .cur_r_end  (cur_r_end),
-      .cur_q_end  (cur_q_end),
-      .pred_valid (take && found),
-      .pred_vertex(cur_vertex),
-      .pred_r_end (fifo_state[HSL_AST_R_END_LSB+:16]),
-      .pred_q_end (fifo_state[HSL_AST_Q_END_LSB+:32]),
-      .gc_valid   (1'b0),
-      .gc_distance(16'd0),
-      .cur_span   (cur_span),
-      .gc_base    (24'd0),
-      .score_valid(lane_valid),
-      .score      (lane_score)
-  );
-
-  // The range always lies on the anchor's vertex, so the vertex check passes
-  // by construction and only the position rules can reject the candidate.
-  reg [CARRY_W-1:0] carry_q[1:LANE_STAGES];
-
-  generate
-    for (stage = 1; stage <= LANE_STAGES; stage = stage + 1) begin : g_carry
-      always @(posedge clk) begin
-        if (advance) begin
-          if (stage == 1)
-            carry_q[stage] <= {fifo_word[RES_W-2-:36], fifo_state[HSL_AST_CHAIN_START_LSB+:73]};
-          else carry_q[stage] <= carry_q[stage-1];
-        end
-      end
-    end
-  endgenerate
-
-  // SUM
-  wire               nonnegative;
-  wire [       23:0] sum;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire               wins;  // nothing is held here, only the sum is used
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg                cand_valid_q;
-  reg  [CARRY_W-1:0] cand_q;
-
-  hsl_pea_chain_acs u_sum (
-      .held       (24'd0),
-      .strict     (1'b0),
-      .pred_score (carry_q[LANE_STAGES][73+:24]),
-      .link_score (lane_score),
-      .wins       (wins),
-      .nonnegative(nonnegative),
-      .sum        (sum)
-  );
+  // TAKE
+  reg                  found1_q;
+  reg [HSL_RKEY_W-1:0] key1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid_q <= 1'b0;
+      found1_q <= 1'b0;
     end else if (advance) begin
-      cand_valid_q <= lane_valid && nonnegative;
+      found1_q <= take && fifo_valid && fifo_word[RES_W-1];
     end
   end
 
   always @(posedge clk) begin
     if (advance) begin
-      cand_q <= {carry_q[LANE_STAGES][CARRY_W-1-:12], sum, carry_q[LANE_STAGES][72:0]};
+      key1_q <= fifo_word[HSL_RKEY_W-1:0];
     end
   end
 
-  assign cand_valid = cand_valid_q;
-  assign cand_pred  = cand_q[CARRY_W-1-:12];
-  assign cand_score = cand_q[73+:24];
-  assign cand_state = cand_q[72:0];
+  // SUMS
+  wire signed [WIDE_W-1:0] wide_a;
+  wire signed [WIDE_W-1:0] wide_b;
+  wire signed [WIDE_W-1:0] wide_c;
+  reg                      found2_q;
+  reg signed  [ SUM_W-1:0] sum_a2_q;
+  reg signed  [ SUM_W-1:0] sum_b2_q;
+  reg signed  [ SUM_W-1:0] sum_c2_q;
+
+  assign wide_a = $signed(
+      {14'd0, key1_q[HSL_RKEY_A_LSB+:HSL_RKEY_A_W]}
+  ) + $signed(
+      {26'd0, cur_span, 4'd0}
+  );
+  assign wide_b = $signed(
+      {{13{key1_q[HSL_RKEY_B_LSB+HSL_RKEY_BC_W-1]}}, key1_q[HSL_RKEY_B_LSB+:HSL_RKEY_BC_W]}
+  ) + $signed(
+      {18'd0, cur_r_end, 4'd0}
+  );
+  assign wide_c = $signed(
+      {{13{key1_q[HSL_RKEY_C_LSB+HSL_RKEY_BC_W-1]}}, key1_q[HSL_RKEY_C_LSB+:HSL_RKEY_BC_W]}
+  ) + $signed(
+      {2'd0, cur_q_end, 4'd0}
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found2_q <= 1'b0;
+    end else if (advance) begin
+      found2_q <= found1_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      sum_a2_q <= clip(wide_a);
+      sum_b2_q <= clip(wide_b);
+      sum_c2_q <= clip(wide_c);
+    end
+  end
+
+  // LEAST SUM
+  reg                     found_q  [3:DELAY+3];
+  reg signed  [SUM_W-1:0] bound_q  [3:DELAY+3];
+  wire signed [SUM_W-1:0] least_ab;
+  wire                    c_least;
+
+  assign least_ab = (sum_a2_q < sum_b2_q) ? sum_a2_q : sum_b2_q;
+  assign c_least  = (sum_c2_q < sum_a2_q) && (sum_c2_q < sum_b2_q);
+
+  generate
+    for (stage = 3; stage <= DELAY + 3; stage = stage + 1) begin : g_bound
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          found_q[stage] <= 1'b0;
+        end else if (advance) begin
+          if (stage == 3) found_q[stage] <= found2_q;
+          else found_q[stage] <= found_q[stage-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance) begin
+          if (stage == 3) bound_q[stage] <= c_least ? sum_c2_q : least_ab;
+          else bound_q[stage] <= bound_q[stage-1];
+        end
+      end
+    end
+  endgenerate
+
+  assign bound_valid = found_q[DELAY+3];
+  assign bound = bound_q[DELAY+3];
 
 endmodule

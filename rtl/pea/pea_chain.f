@@ -8,4 +8,5 @@ rtl/pea/hsl_pea_chain_feed.v
 rtl/pea/hsl_pea_chain_out.v
 rtl/pea/hsl_pea_chain_fold.v
 rtl/pea/hsl_pea_chain_ctrl.v
+rtl/pea/hsl_pea_chain_rescan.v
 rtl/pea/hsl_pea_chain.v

@@ -1,33 +1,30 @@
-// Range maximum over the final scores of the last 1,024 anchors of a tile.
+// Range maxima of the three bound keys over the last 1,024 anchors of a tile.
 module hsl_rmq #(
     parameter integer WINDOW = 192
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire         upd_valid,
-    input  wire [ 11:0] upd_index,
-    input  wire [ 23:0] upd_score,
-    input  wire [120:0] upd_state,
-    input  wire         qry_valid,
-    input  wire [ 11:0] qry_index,
-    input  wire [ 11:0] qry_first,
-    output wire         res_valid,
-    output wire         res_found,
-    output wire [ 11:0] res_index,
-    output wire [ 23:0] res_score,
-    output wire [120:0] res_state
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        clear,
+    input  wire        upd_valid,
+    input  wire [11:0] upd_index,
+    input  wire [73:0] upd_key,
+    input  wire        qry_valid,
+    input  wire [11:0] qry_index,
+    input  wire [11:0] qry_first,
+    output wire        res_valid,
+    output wire        res_found,
+    output wire [73:0] res_key
 );
 
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
+  `include "hsl_rkey_max.vh"
 
   // Query in cycle q, result in cycle q + HSL_RMQ_LATENCY. An update seen in
   // cycle u is visible to every query seen in cycle u + 1 or later.
 
   localparam integer IDX_W = HSL_ANCHOR_IDX_W;
-  localparam integer SCORE_W = HSL_SCORE_W;
-  localparam integer KEY_W = SCORE_W + IDX_W;  // {score, index}
+  localparam integer KEY_W = HSL_RKEY_W;
   localparam integer DEPTH = HSL_RMQ_DEPTH;
   localparam integer POS_W = 10;
   localparam integer LEVELS = POS_W;  // levels 0 (leaves) to 9, the root is never read
@@ -38,15 +35,21 @@ module hsl_rmq #(
 
   genvar level;
 
+
+  // Only the ring position of an update is used, because updates arrive in
+  // index order.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W-1:POS_W] unused_round = upd_index[IDX_W-1:POS_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // UPDATE PIPELINE
   // Updates arrive in index order from 0 after a clear, so the left sibling of
   // every node on the update path is the last node completed on its level.
   // That node is kept in hold_q and no tree level is read on update.
-  reg                 upd_valid_q [0:LEVELS-1];
-  reg [    POS_W-1:0] upd_pos_q   [0:LEVELS-1];
-  reg [    KEY_W-1:0] upd_key_q   [0:LEVELS-1];
-  reg [    KEY_W-1:0] hold_q      [0:LEVELS-2];
-  reg [HSL_AST_W-1:0] upd_state_q;
+  reg                  upd_valid_q                             [0:LEVELS-1];
+  reg  [    POS_W-1:0] upd_pos_q                               [0:LEVELS-1];
+  reg  [    KEY_W-1:0] upd_key_q                               [0:LEVELS-1];
+  reg  [    KEY_W-1:0] hold_q                                  [0:LEVELS-2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,8 +62,7 @@ module hsl_rmq #(
   always @(posedge clk) begin
     if (upd_valid) begin
       upd_pos_q[0] <= upd_index[POS_W-1:0];
-      upd_key_q[0] <= {upd_score, upd_index};
-      upd_state_q  <= upd_state;
+      upd_key_q[0] <= upd_key;
     end
   end
 
@@ -71,9 +73,9 @@ module hsl_rmq #(
       wire [KEY_W-1:0] parent_key;
       wire             node_done;
 
-      assign parent_key = (!upd_pos_q[level][level] ||
-          (upd_key_q[level][KEY_W-1:IDX_W] >= hold_q[level][KEY_W-1:IDX_W])) ?
-          upd_key_q[level] : hold_q[level];
+      assign parent_key = upd_pos_q[level][level] ? rkey_max(
+          upd_key_q[level], hold_q[level]
+      ) : upd_key_q[level];
       assign node_done = ((upd_pos_q[level] & LOW_MASK) == LOW_MASK);
 
       always @(posedge clk or negedge rst_n) begin
@@ -160,8 +162,6 @@ module hsl_rmq #(
       wire [NODE_W-1:0] write_node;
       wire [ KEY_W-1:0] left_key;
       wire [ KEY_W-1:0] right_key;
-      wire              take_left;
-      wire              take_right;
 
       assign in_range   = qry_valid_q[level] && qry_active_q[level] &&
           (qry_left_q[level] < qry_right_q[level]);
@@ -255,10 +255,6 @@ module hsl_rmq #(
         assign prior_right       = acc_right_q[level];
       end
 
-      assign take_left = read_left_q[level] && (!prior_left_valid ||
-          (left_key[KEY_W-1:IDX_W] >= prior_left[KEY_W-1:IDX_W]));
-      assign take_right = read_right_q[level] && (!prior_right_valid ||
-          (right_key[KEY_W-1:IDX_W] > prior_right[KEY_W-1:IDX_W]));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -275,25 +271,30 @@ module hsl_rmq #(
       end
 
       always @(posedge clk) begin
-        acc_left_q[level+1]  <= take_left ? left_key : prior_left;
-        acc_right_q[level+1] <= take_right ? right_key : prior_right;
+        if (!read_left_q[level]) acc_left_q[level+1] <= prior_left;
+        else if (!prior_left_valid) acc_left_q[level+1] <= left_key;
+        else acc_left_q[level+1] <= rkey_max(left_key, prior_left);
+        if (!read_right_q[level]) acc_right_q[level+1] <= prior_right;
+        else if (!prior_right_valid) acc_right_q[level+1] <= right_key;
+        else acc_right_q[level+1] <= rkey_max(right_key, prior_right);
       end
     end
   endgenerate
 
   // MERGE
-  // Right nodes hold larger indices than left nodes, so the right side wins a tie.
-  reg                  merge_valid_q;
-  reg                  merge_found_q;
-  reg  [    KEY_W-1:0] merge_key_q;
-  reg                  out_valid_q;
-  reg                  out_found_q;
-  reg  [    KEY_W-1:0] out_key_q;
-  wire                 merge_right;
-  wire [HSL_AST_W-1:0] table_state;
+  reg              merge_valid_q;
+  reg              merge_found_q;
+  reg  [KEY_W-1:0] merge_key_q;
+  reg              out_valid_q;
+  reg              out_found_q;
+  reg  [KEY_W-1:0] out_key_q;
+  wire [KEY_W-1:0] merge_key;
 
-  assign merge_right = acc_right_valid_q[LEVELS] && (!acc_left_valid_q[LEVELS] ||
-      (acc_right_q[LEVELS][KEY_W-1:IDX_W] >= acc_left_q[LEVELS][KEY_W-1:IDX_W]));
+  assign merge_key = !acc_right_valid_q[LEVELS] ? acc_left_q[LEVELS] :
+      (!acc_left_valid_q[LEVELS] ? acc_right_q[LEVELS] :
+      rkey_max(
+      acc_left_q[LEVELS], acc_right_q[LEVELS]
+  ));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,29 +312,14 @@ module hsl_rmq #(
     end
   end
 
+  // The second register keeps the answer at HSL_RMQ_LATENCY.
   always @(posedge clk) begin
-    merge_key_q <= merge_right ? acc_right_q[LEVELS] : acc_left_q[LEVELS];
+    merge_key_q <= merge_key;
     out_key_q   <= merge_key_q;
   end
 
-  // ANCHOR STATE TABLE
-  hsl_ram_1r1w #(
-      .WIDTH(HSL_AST_W),
-      .DEPTH(DEPTH)
-  ) u_state (
-      .clk    (clk),
-      .rd_en  (merge_valid_q && merge_found_q),
-      .rd_addr(merge_key_q[POS_W-1:0]),
-      .rd_data(table_state),
-      .wr_en  (upd_valid_q[0]),
-      .wr_addr(upd_pos_q[0]),
-      .wr_data(upd_state_q)
-  );
-
   assign res_valid = out_valid_q;
   assign res_found = out_found_q;
-  assign res_index = out_key_q[IDX_W-1:0];
-  assign res_score = out_key_q[KEY_W-1:IDX_W];
-  assign res_state = table_state;
+  assign res_key   = out_key_q;
 
 endmodule

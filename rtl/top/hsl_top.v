@@ -177,16 +177,13 @@ module hsl_top #(
   wire                                                  pea_rmq_clear;
   wire                                                  pea_rmq_upd_valid;
   wire [                          HSL_ANCHOR_IDX_W-1:0] pea_rmq_upd_index;
-  wire [                               HSL_SCORE_W-1:0] pea_rmq_upd_score;
-  wire [                                 HSL_AST_W-1:0] pea_rmq_upd_state;
+  wire [                                HSL_RKEY_W-1:0] pea_rmq_upd_key;
   wire                                                  pea_rmq_qry_valid;
   wire [                          HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_index;
   wire [                          HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_first;
   wire                                                  rmq_pea_res_valid;
   wire                                                  rmq_pea_res_found;
-  wire [                          HSL_ANCHOR_IDX_W-1:0] rmq_pea_res_index;
-  wire [                               HSL_SCORE_W-1:0] rmq_pea_res_score;
-  wire [                                 HSL_AST_W-1:0] rmq_pea_res_state;
+  wire [                                HSL_RKEY_W-1:0] rmq_pea_res_key;
 
   // CHAINING STREAMS
   wire                                                  pea_flt_anchor_valid;
@@ -524,16 +521,13 @@ module hsl_top #(
       .clear    (pea_rmq_clear),
       .upd_valid(pea_rmq_upd_valid),
       .upd_index(pea_rmq_upd_index),
-      .upd_score(pea_rmq_upd_score),
-      .upd_state(pea_rmq_upd_state),
+      .upd_key  (pea_rmq_upd_key),
       .qry_valid(pea_rmq_qry_valid),
       .qry_index(pea_rmq_qry_index),
       .qry_first(pea_rmq_qry_first),
       .res_valid(rmq_pea_res_valid),
       .res_found(rmq_pea_res_found),
-      .res_index(rmq_pea_res_index),
-      .res_score(rmq_pea_res_score),
-      .res_state(rmq_pea_res_state)
+      .res_key  (rmq_pea_res_key)
   );
 
   // PE ARRAY
@@ -569,16 +563,13 @@ module hsl_top #(
       .pea_rmq_clear       (pea_rmq_clear),
       .pea_rmq_upd_valid   (pea_rmq_upd_valid),
       .pea_rmq_upd_index   (pea_rmq_upd_index),
-      .pea_rmq_upd_score   (pea_rmq_upd_score),
-      .pea_rmq_upd_state   (pea_rmq_upd_state),
+      .pea_rmq_upd_key     (pea_rmq_upd_key),
       .pea_rmq_qry_valid   (pea_rmq_qry_valid),
       .pea_rmq_qry_index   (pea_rmq_qry_index),
       .pea_rmq_qry_first   (pea_rmq_qry_first),
       .rmq_pea_res_valid   (rmq_pea_res_valid),
       .rmq_pea_res_found   (rmq_pea_res_found),
-      .rmq_pea_res_index   (rmq_pea_res_index),
-      .rmq_pea_res_score   (rmq_pea_res_score),
-      .rmq_pea_res_state   (rmq_pea_res_state),
+      .rmq_pea_res_key     (rmq_pea_res_key),
       .pea_flt_anchor_valid(pea_flt_anchor_valid),
       .flt_pea_anchor_ready(flt_pea_anchor_ready),
       .pea_flt_anchor      (pea_flt_anchor),

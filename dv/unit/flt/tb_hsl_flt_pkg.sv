@@ -247,7 +247,7 @@ package tb_hsl_flt_pkg;
     longint record_addr;
     int load_resp = 0;  // failed load of a header-only BUS_ERROR tile
     int load_class = 0;
-    int order_anchor = -1;  // anchor whose vertex is rewritten in the anchor half
+    int order_anchor = -1;  // anchor whose vertex is rewritten
     int order_vertex;
     bit bad_order;  // the rewritten vertex puts the anchors out of order
 
@@ -321,10 +321,10 @@ package tb_hsl_flt_pkg;
 
     // Picks two neighbouring anchors, the pair inside one buffer word or
     // across two, and rewrites the vertex of the second in the anchor half
-    // only. Kind 0 makes the vertex descend, kind 1 the r_end on a shared
+    // and in its anchor result. Kind 0 makes the vertex descend, kind 1 the r_end on a shared
     // vertex and kind 2 the q_end on a shared vertex and r_end. Kind 3 shares
-    // the vertex with a rising r_end, which keeps the order. No other unit
-    // reads the vertex from the anchor half, so every other result stays.
+    // the vertex with a rising r_end, which keeps the order. The filter sees
+    // the vertex only in the anchor result, so every other result stays.
     function bit edit_order(int kind, bit across);
       for (int i = (across ? 1 : 0); i + 1 < tile_data.anchors.size(); i += 2) begin
         hsl_anchor a = tile_data.anchors[i];
@@ -818,6 +818,10 @@ package tb_hsl_flt_pkg;
         word[HSL_ARES_SCORE_LSB+:24]  = c.results[i].f;
         word[HSL_ARES_PRED_VALID_BIT] = (c.results[i].pred >= 0);
         word[HSL_ARES_PRED_LSB+:12]   = (c.results[i].pred >= 0) ? c.results[i].pred : $urandom();
+        word[HSL_ARES_VERTEX_LSB+:16] = (i == c.order_anchor) ? c.order_vertex :
+            c.tile_data.anchors[i].vertex;
+        word[HSL_ARES_R_END_LSB+:16]  = c.tile_data.anchors[i].r_end;
+        word[HSL_ARES_Q_END_LSB+:32]  = c.tile_data.anchors[i].q_end;
         ares.queue.push_back(word);
       end
       foreach (c.all_chains[n])

@@ -20,7 +20,7 @@ interface hsl_pea_chain_if (
   logic [ 255:0] glb_rdata;
   logic          anchor_valid;
   logic          anchor_ready;
-  logic [  48:0] anchor;
+  logic [ 112:0] anchor;
   logic          chain_valid;
   logic          chain_ready;
   logic [ 160:0] chain;
@@ -162,6 +162,115 @@ class chain_tile;
     anchors.sort() with ({item.vertex, item.r_end, item.q_end});
   endfunction
 
+  // A short chain, then more than a window of anchors with higher scores
+  // that lie beyond it on the query, then anchors that can follow only the
+  // short chain. A range maximum would return one of the strong anchors,
+  // which is invalid, and hide the short chain.
+  function void build_hidden(int window, int rounds);
+    anchor_t a;
+    int n;
+    int r;
+    anchors = new[rounds * (window + 40)];
+    n = 0;
+    r = 100;
+    for (int k = 0; k < rounds; k++) begin
+      for (int i = 0; i < 5; i++) begin
+        r += 10;
+        a.vertex = 3 + k;
+        a.r_end = r;
+        a.q_end = 100 + r;
+        a.span = 10;
+        anchors[n++] = a;
+      end
+      for (int i = 0; i < window + 30; i++) begin
+        r += 1;
+        a.vertex = 3 + k;
+        a.r_end = r;
+        a.q_end = 60000 + r + 7 * i;
+        a.span = (i == 0) ? 200 : 20;
+        anchors[n++] = a;
+      end
+      for (int i = 0; i < 5; i++) begin
+        r += 3;
+        a.vertex = 3 + k;
+        a.r_end = r;
+        a.q_end = 100 + r + 4 * i;
+        a.span = 12;
+        anchors[n++] = a;
+      end
+      r = 100;
+    end
+    anchors.sort() with ({item.vertex, item.r_end, item.q_end});
+  endfunction
+
+  // A strong chain on anchors 0 to 79, then 1,020 anchors that lie beyond
+  // it on the query, then anchor 1,100, whose best predecessor is anchor 79.
+  // Anchor 79 sits in the upper lanes of the far store row that also holds
+  // anchors 1,088 to 1,099.
+  function void build_split_row();
+    anchor_t a;
+    anchors = new[1101];
+    for (int k = 0; k < 80; k++) begin
+      a.vertex = 4;
+      a.r_end = 20 + 20 * k;
+      a.q_end = 20 + 20 * k;
+      a.span = 20;
+      anchors[k] = a;
+    end
+    for (int k = 0; k < 1020; k++) begin
+      a.vertex = 4;
+      a.r_end = 1601 + k;
+      a.q_end = 100000 + k;
+      a.span = 1;
+      anchors[80+k] = a;
+    end
+    a.vertex = 4;
+    a.r_end = 2625;
+    a.q_end = 2630;
+    a.span = 20;
+    anchors[1100] = a;
+    anchors.sort() with ({item.vertex, item.r_end, item.q_end});
+  endfunction
+
+  // One anchor per base along one diagonal, so every transition gains one
+  // base and the far range holds only anchors that the window beats.
+  function void build_dense(int count, int span);
+    anchor_t a;
+    anchors = new[count];
+    for (int k = 0; k < count; k++) begin
+      a.vertex = 2;
+      a.r_end = 100 + k;
+      a.q_end = 5000 + k;
+      a.span = span;
+      anchors[k] = a;
+    end
+  endfunction
+
+  // A read through a tandem repeat of the given period on one long vertex.
+  // Every k-mer of the read matches every copy, so most anchors have many
+  // predecessors with higher scores that lie ahead of them on the query.
+  function void build_repeat(int count, int period, int copies);
+    anchor_t a;
+    int n;
+    int q;
+    anchors = new[count];
+    n = 0;
+    q = 20;
+    while (n < count) begin
+      for (int c = 0; c < copies && n < count; c++) begin
+        a.vertex = 9;
+        a.r_end = 300 + q + c * period;
+        if (a.r_end > 65000) a.r_end = 65000 - $urandom_range(100);
+        a.q_end = q + $urandom_range(2);
+        a.span = 15;
+        if ($urandom_range(9) == 0) a.q_end = $urandom_range(4000, 15);
+        anchors[n++] = a;
+      end
+      q += 1 + $urandom_range(period / 2);
+    end
+    anchors.sort() with ({item.vertex, item.r_end, item.q_end});
+  endfunction
+
   // Anchors follow noisy diagonals on each vertex, with repeats and jumps
   // close to the maximum gap.
   function void build(int count, int run);
@@ -212,7 +321,7 @@ class chain_tile;
   endfunction
 endclass
 
-// Reference model of linear chaining with the range narrowing rule.
+// Reference model of linear chaining over the whole lookback of every anchor.
 class chain_model;
   int window;
   anchor_result_t result[];
@@ -222,7 +331,7 @@ class chain_model;
   int bound_errors;
   int near_preds;  // distance up to 16, folded late
   int far_preds;  // through the window tree
-  int range_preds;  // the range candidate
+  int range_preds;  // older than the window
 
   function new(int window);
     this.window = window;
@@ -260,8 +369,6 @@ class chain_model;
   function void run(chain_tile tile);
     int count;
     int lo;
-    int hi;
-    int range_best;
     anchor_result_t best;
     count  = tile.anchors.size();
     result = new[count];
@@ -277,17 +384,11 @@ class chain_model;
       best.q_start = tile.anchors[i].q_end - tile.anchors[i].span;
       best.r_start = tile.anchors[i].r_end - tile.anchors[i].span;
 
-      // Window from the nearest, then the range candidate. A later candidate
-      // must be strictly better.
-      for (int j = i - 1; j >= 0 && j >= i - window; j--) score_candidate(tile, i, j, best);
+      // Every predecessor of the lookback from the nearest, so a later
+      // candidate must be strictly better and the start score wins a tie.
       lo = first[i];
       if (i - 1024 > lo) lo = i - 1024;
-      hi = i - window - 1;
-      range_best = -1;
-      for (int j = hi; j >= lo; j--) begin
-        if (range_best < 0 || result[j].score > result[range_best].score) range_best = j;
-      end
-      if (range_best >= 0) score_candidate(tile, i, range_best, best);
+      for (int j = i - 1; j >= lo; j--) score_candidate(tile, i, j, best);
       result[i] = best;
       if (best.pred_valid && i - best.pred <= 16) near_preds++;
       else if (best.pred_valid && i - best.pred <= window) far_preds++;
@@ -440,16 +541,13 @@ module tb_pea_chain #(
   logic         rmq_clear;
   logic         rmq_upd_valid;
   logic [ 11:0] rmq_upd_index;
-  logic [ 23:0] rmq_upd_score;
-  logic [120:0] rmq_upd_state;
+  logic [ 73:0] rmq_upd_key;
   logic         rmq_qry_valid;
   logic [ 11:0] rmq_qry_index;
   logic [ 11:0] rmq_qry_first;
   logic         rmq_res_valid;
   logic         rmq_res_found;
-  logic [ 11:0] rmq_res_index;
-  logic [ 23:0] rmq_res_score;
-  logic [120:0] rmq_res_state;
+  logic [ 73:0] rmq_res_key;
   logic [255:0] glb_wdata;
 
   hsl_pea_chain #(
@@ -475,16 +573,13 @@ module tb_pea_chain #(
       .pea_rmq_clear       (rmq_clear),
       .pea_rmq_upd_valid   (rmq_upd_valid),
       .pea_rmq_upd_index   (rmq_upd_index),
-      .pea_rmq_upd_score   (rmq_upd_score),
-      .pea_rmq_upd_state   (rmq_upd_state),
+      .pea_rmq_upd_key     (rmq_upd_key),
       .pea_rmq_qry_valid   (rmq_qry_valid),
       .pea_rmq_qry_index   (rmq_qry_index),
       .pea_rmq_qry_first   (rmq_qry_first),
       .rmq_pea_res_valid   (rmq_res_valid),
       .rmq_pea_res_found   (rmq_res_found),
-      .rmq_pea_res_index   (rmq_res_index),
-      .rmq_pea_res_score   (rmq_res_score),
-      .rmq_pea_res_state   (rmq_res_state),
+      .rmq_pea_res_key     (rmq_res_key),
       .pea_flt_anchor_valid(bus.anchor_valid),
       .flt_pea_anchor_ready(bus.anchor_ready),
       .pea_flt_anchor      (bus.anchor),
@@ -509,16 +604,13 @@ module tb_pea_chain #(
       .clear    (rmq_clear),
       .upd_valid(rmq_upd_valid),
       .upd_index(rmq_upd_index),
-      .upd_score(rmq_upd_score),
-      .upd_state(rmq_upd_state),
+      .upd_key  (rmq_upd_key),
       .qry_valid(rmq_qry_valid),
       .qry_index(rmq_qry_index),
       .qry_first(rmq_qry_first),
       .res_valid(rmq_res_valid),
       .res_found(rmq_res_found),
-      .res_index(rmq_res_index),
-      .res_score(rmq_res_score),
-      .res_state(rmq_res_state)
+      .res_key  (rmq_res_key)
   );
 
   chain_model model;
@@ -528,7 +620,7 @@ module tb_pea_chain #(
   int ready_pct = 100;
   int gc_pct = 100;
   logic [255:0] memory[int];
-  logic [48:0] expect_anchor[$];
+  logic [112:0] expect_anchor[$];
   logic [161:0] expect_chain[$];
   logic [40:0] expect_gcr[$];
   int anchors_checked = 0;
@@ -537,6 +629,9 @@ module tb_pea_chain #(
   int issue_first = -1;
   int issue_last = -1;
   int issued = 0;
+  int rescans = 0;
+  int rescan_rows = 0;
+  int hold_cycles = 0;
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -586,6 +681,9 @@ module tb_pea_chain #(
   // MONITOR
   always @(posedge clk) begin
     if (bus.rst_n) begin
+      if (dut.rescan_start) rescans++;
+      if (dut.u_rescan.read_en) rescan_rows++;
+      if (dut.hold) hold_cycles++;
       if (bus.lc_anchor) begin
         if (issue_first < 0) issue_first = cycle;
         issue_last = cycle;
@@ -680,7 +778,7 @@ module tb_pea_chain #(
   task automatic run_tile(chain_tile tile);
     int base;
     int count;
-    logic [48:0] result;
+    logic [112:0] result;
     count = tile.anchors.size();
     base  = $urandom_range(1000);
     memory.delete();
@@ -713,12 +811,18 @@ module tb_pea_chain #(
       result[35:12] = 24'(model.result[i].score);
       result[36] = model.result[i].pred_valid;
       result[48:37] = model.result[i].pred_valid ? 12'(model.result[i].pred) : 12'd0;
+      result[64:49] = 16'(tile.anchors[i].vertex);
+      result[80:65] = 16'(tile.anchors[i].r_end);
+      result[112:81] = 32'(tile.anchors[i].q_end);
       expect_anchor.push_back(result);
     end
     foreach (model.chains[i])
       expect_chain.push_back({(i == model.chains.size() - 1), model.chains[i]});
     issue_first = -1;
     issued = 0;
+    rescans = 0;
+    rescan_rows = 0;
+    hold_cycles = 0;
     issue_command(OP_LC, $urandom_range(2), count, base, tile.gamma, tile.max_gap);
     wait_done(OP_LC);
     if (expect_anchor.size() != 0 || expect_chain.size() != 0) begin
@@ -756,6 +860,14 @@ module tb_pea_chain #(
     end
   endtask
 
+  function automatic real report_rate(string name);
+    real rate;
+    rate = real'(issued) / real'(issue_last - issue_first + 1);
+    $display("INFO: %s: %0d anchors at %0.3f anchors per cycle, %0d rescans of %0d rows in %0d held cycles",
+             name, issued, rate, rescans, rescan_rows, hold_cycles);
+    return rate;
+  endfunction
+
   task automatic set_rates(int grant, int ready, int gc);
     grant_pct = grant;
     ready_pct = ready;
@@ -766,6 +878,7 @@ module tb_pea_chain #(
     chain_tile tile;
     gc_batch batch;
     real rate;
+    int hidden_before;
     model = new(WINDOW);
     tile  = new();
     batch = new();
@@ -788,13 +901,49 @@ module tb_pea_chain #(
     tile.build_range(WINDOW, 12);
     run_tile(tile);
 
+    // HIDDEN AND REPEATED PREDECESSORS
+    hidden_before = model.range_preds;
+    tile.build_hidden(WINDOW, 3);
+    run_tile(tile);
+    if (model.range_preds - hidden_before < 3) begin
+      $display("FAIL: the hidden tile took %0d predecessors from beyond the window",
+               model.range_preds - hidden_before);
+      errors++;
+    end
+    hidden_before = model.range_preds;
+    tile.build_split_row();
+    run_tile(tile);
+    if (model.result[1100].pred !== 79) begin
+      $display("FAIL: the split row tile chained anchor 1100 to %0d", model.result[1100].pred);
+      errors++;
+    end
+    tile.gamma   = 40;
+    tile.max_gap = 5000;
+    tile.build_repeat(2000, 11, 6);
+    run_tile(tile);
+    report_rate("tandem repeat, period 11, 6 copies");
+    tile.gamma = 600;
+    tile.build_repeat(900, 37, 3);
+    run_tile(tile);
+    report_rate("tandem repeat, period 37, 3 copies");
+
+    // DENSE COLINEAR CHAIN
+    tile.gamma   = 100;
+    tile.max_gap = 5000;
+    tile.build_dense(2000, 63);
+    run_tile(tile);
+    rate = report_rate("dense colinear chain, span 63");
+    if (rate < 0.9) begin
+      $display("FAIL: dense colinear chain issued at %0.3f anchors per cycle", rate);
+      errors++;
+    end
+
     // THROUGHPUT
     tile.gamma   = 820;
     tile.max_gap = 2000;
     tile.build(2000, 30);
     run_tile(tile);
-    rate = real'(issued) / real'(issue_last - issue_first + 1);
-    $display("INFO: 2000-anchor tile issued at %0.3f anchors per cycle", rate);
+    rate = report_rate("2000-anchor tile");
     if (issued != 2000 || rate < 0.9) begin
       $display("FAIL: issue rate %0.3f below 0.9", rate);
       errors++;

@@ -1,4 +1,4 @@
-// Random update and query streams through hsl_rmq against a brute-force range maximum.
+// Random update and query streams through hsl_rmq against brute-force range maxima of the three keys.
 `timescale 1ns / 1ps
 
 interface hsl_rmq_if (
@@ -8,19 +8,16 @@ interface hsl_rmq_if (
   logic         clear;
   logic         upd_valid;
   logic [ 11:0] upd_index;
-  logic [ 23:0] upd_score;
-  logic [120:0] upd_state;
+  logic [ 73:0] upd_key;
   logic         qry_valid;
   logic [ 11:0] qry_index;
   logic [ 11:0] qry_first;
   logic         res_valid;
   logic         res_found;
-  logic [ 11:0] res_index;
-  logic [ 23:0] res_score;
-  logic [120:0] res_state;
+  logic [ 73:0] res_key;
 endinterface
 
-// One tile: anchor scores, states and the first index of each anchor's vertex.
+// One tile: anchor scores, the other two keys and the first index of each anchor's vertex.
 class rmq_tile;
   rand int unsigned size_class;
   rand int unsigned score_levels;
@@ -35,10 +32,11 @@ class rmq_tile;
     qry_pct inside {[40 : 100]};
   }
 
-  int unsigned         anchors;
-  int                  score   [];
-  logic        [120:0] state   [];
-  int                  first   [];
+  int unsigned anchors;
+  int          score  [];
+  int          key_b  [];
+  int          key_c  [];
+  int          first  [];
 
   function void post_randomize();
     case (size_class)
@@ -53,7 +51,8 @@ class rmq_tile;
     int vertex_left;
     int vertex_first;
     score = new[anchors];
-    state = new[anchors];
+    key_b = new[anchors];
+    key_c = new[anchors];
     first = new[anchors];
     vertex_left = 0;
     vertex_first = 0;
@@ -66,7 +65,9 @@ class rmq_tile;
       first[i] = vertex_first;
       score[i] = (score_levels == 1) ? 0 : $urandom_range(score_levels - 1);
       if (score_levels == 4) score[i] = score[i] * 16;
-      state[i] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      key_b[i] = score[i] - 16 * $urandom_range((score_levels == 1) ? 0 : 65535);
+      key_c[i] = score[i] - 16 * $urandom_range((score_levels == 1) ? 0 : 2000000);
+      if (key_c[i] < -(1 << 24)) key_c[i] = -(1 << 24);
     end
   endfunction
 endclass
@@ -79,7 +80,8 @@ class rmq_model;
     this.window = window;
   endfunction
 
-  function void expect_result(rmq_tile tile, int index, output bit found, output int best);
+  function void expect_result(rmq_tile tile, int index, output bit found, output int best,
+                              output int best_b, output int best_c);
     int lo;
     int hi;
     lo = tile.first[index];
@@ -87,11 +89,13 @@ class rmq_model;
     hi = index - window - 1;
     found = 0;
     best = -1;
+    best_b = 0;
+    best_c = 0;
     for (int j = lo; j <= hi; j++) begin
-      if (!found || tile.score[j] >= tile.score[best]) begin
-        found = 1;
-        best  = j;
-      end
+      if (!found || tile.score[j] > best) best = tile.score[j];
+      if (!found || tile.key_b[j] > best_b) best_b = tile.key_b[j];
+      if (!found || tile.key_c[j] > best_c) best_c = tile.key_c[j];
+      found = 1;
     end
   endfunction
 endclass
@@ -100,7 +104,9 @@ class rmq_expectation;
   int due;
   int index;
   bit found;
-  int best;
+  int best;  // largest score in the range
+  int best_b;
+  int best_c;
 endclass
 
 class rmq_scoreboard;
@@ -110,8 +116,7 @@ class rmq_scoreboard;
   int             checked         = 0;
   int             found_count     = 0;
 
-  function void check(int cycle, logic found, logic [11:0] index, logic [23:0] score,
-                      logic [120:0] state);
+  function void check(int cycle, logic found, logic [73:0] key);
     rmq_expectation expected;
     if (pending.size() == 0) begin
       $display("FAIL: result in cycle %0d with no query pending", cycle);
@@ -125,10 +130,12 @@ class rmq_scoreboard;
                expected.due);
       errors++;
     end
-    if (found !== expected.found || (expected.found && (int'(index) != expected.best ||
-        int'(score) != tile.score[expected.best] || state !== tile.state[expected.best]))) begin
-      $display("FAIL: query %0d gave found %0b index %0d score %0d, expected %0b %0d",
-               expected.index, found, index, score, expected.found, expected.best);
+    if (found !== expected.found || (expected.found && key !== {
+            25'(expected.best_c), 25'(expected.best_b), 24'(expected.best)
+        })) begin
+      $display("FAIL: query %0d gave found %0b keys %0d %0d %0d, expected %0b %0d %0d %0d",
+               expected.index, found, key[23:0], $signed(key[48:24]), $signed(key[73:49]),
+               expected.found, expected.best, expected.best_b, expected.best_c);
       errors++;
     end
     if (expected.found) found_count++;
@@ -154,16 +161,13 @@ module tb_rmq #(
       .clear    (rmq_if.clear),
       .upd_valid(rmq_if.upd_valid),
       .upd_index(rmq_if.upd_index),
-      .upd_score(rmq_if.upd_score),
-      .upd_state(rmq_if.upd_state),
+      .upd_key  (rmq_if.upd_key),
       .qry_valid(rmq_if.qry_valid),
       .qry_index(rmq_if.qry_index),
       .qry_first(rmq_if.qry_first),
       .res_valid(rmq_if.res_valid),
       .res_found(rmq_if.res_found),
-      .res_index(rmq_if.res_index),
-      .res_score(rmq_if.res_score),
-      .res_state(rmq_if.res_state)
+      .res_key  (rmq_if.res_key)
   );
 
   rmq_model model;
@@ -184,8 +188,7 @@ module tb_rmq #(
   // MONITOR
   always @(posedge clk) begin
     if (rmq_if.rst_n && rmq_if.res_valid) begin
-      scoreboard.check(cycle, rmq_if.res_found, rmq_if.res_index, rmq_if.res_score,
-                       rmq_if.res_state);
+      scoreboard.check(cycle, rmq_if.res_found, rmq_if.res_key);
     end
   end
 
@@ -194,8 +197,7 @@ module tb_rmq #(
     rmq_if.upd_valid = 1'b0;
     rmq_if.qry_valid = 1'b0;
     rmq_if.upd_index = '0;
-    rmq_if.upd_score = '0;
-    rmq_if.upd_state = '0;
+    rmq_if.upd_key   = '0;
     rmq_if.qry_index = '0;
     rmq_if.qry_first = '0;
   endtask
@@ -239,8 +241,9 @@ module tb_rmq #(
           ) < tile.upd_pct) begin
         rmq_if.upd_valid = 1'b1;
         rmq_if.upd_index = 12'(updated);
-        rmq_if.upd_score = 24'(tile.score[updated]);
-        rmq_if.upd_state = tile.state[updated];
+        rmq_if.upd_key = {
+          25'(tile.key_c[updated]), 25'(tile.key_b[updated]), 24'(tile.score[updated])
+        };
         updated++;
       end
       if (queried < tile.anchors && queried - WINDOW - 1 < updated_before && $urandom_range(
@@ -253,7 +256,8 @@ module tb_rmq #(
         expected = new();
         expected.due = cycle + LATENCY;
         expected.index = queried;
-        model.expect_result(tile, queried, expected.found, expected.best);
+        model.expect_result(tile, queried, expected.found, expected.best, expected.best_b,
+                            expected.best_c);
         scoreboard.pending.push_back(expected);
         queried++;
       end

@@ -1,0 +1,595 @@
+// Far store of final anchors and the lane that rescans an anchor's far range row by row.
+module hsl_pea_chain_rescan #(
+    parameter integer WINDOW = 192
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire [15:0] gamma,
+    input  wire [15:0] max_gap,
+    // FINAL ANCHORS
+    input  wire        upd_valid,
+    input  wire [11:0] upd_index,
+    input  wire [15:0] upd_r_end,
+    input  wire [31:0] upd_q_end,
+    input  wire [23:0] upd_score,
+    input  wire [72:0] upd_state,
+    output wire [73:0] upd_key,
+    // ANCHOR ENTERING THE LAST STAGE
+    input  wire        start,
+    input  wire [11:0] start_index,
+    input  wire [11:0] start_first,
+    input  wire [15:0] start_r_end,
+    input  wire [31:0] start_q_end,
+    input  wire [ 7:0] start_span,
+    input  wire [23:0] window_score,  // read in the cycle after start
+    // RESULT
+    output wire        stall,
+    output wire        done,
+    output wire        load,
+    output wire [23:0] win_score,
+    output wire [11:0] win_pred,
+    output wire [72:0] win_state
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+  `include "hsl_rkey_max.vh"
+  `include "hsl_chain.vh"
+
+  localparam integer LANES = HSL_CHN_FAR_LANES;
+  localparam integer ROWS = HSL_CHN_FAR_ROWS;
+  localparam integer ROW_W = 6;
+  localparam integer LANE_W = 4;
+  localparam integer POS_W = ROW_W + LANE_W;
+  localparam integer ENTRY_W = HSL_CHN_FAR_W;
+  localparam integer CST_W = HSL_CHN_CST_W;
+  localparam integer KEY_W = HSL_RKEY_W;
+  localparam integer OFFSET_W = 27;
+  localparam integer TEST_W = 28;
+  localparam integer SPREAD_W = HSL_CHN_SPREAD_W;
+  localparam integer SPREAD_MAX_Q = HSL_CHN_SPREAD_MAX_Q;
+  localparam integer SPREAD_MIN_Q = HSL_CHN_SPREAD_MIN_Q;
+  localparam integer SPREAD_MAX_R = HSL_CHN_SPREAD_MAX_R;
+  localparam integer SPREAD_MIN_R = HSL_CHN_SPREAD_MIN_R;
+  localparam integer WIDE_W = 38;
+  localparam integer CARRY = 10;  // row read data to the tree root
+  localparam integer PE_STAGES = 5;
+  localparam [WIDE_W-1:0] KEY_FLOOR = -(38'sd1 <<< 24);
+  localparam [OFFSET_W-1:0] OFFSET_CLIP = 27'h400_0000;
+  localparam integer WINDOW_BACK_COUNT = WINDOW + 1;
+  localparam [11:0] WINDOW_BACK = WINDOW_BACK_COUNT[11:0];
+  localparam [23:0] SCORE_MAX = 24'h7F_FFFF;
+  localparam integer LAST_ROW_COUNT = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_COUNT[ROW_W-1:0];
+  localparam integer LAST_LANE_COUNT = LANES - 1;
+  localparam [LANE_W-1:0] LAST_LANE = LAST_LANE_COUNT[LANE_W-1:0];
+  localparam [3:0] FLUSH_LAST = HSL_CHN_RESCAN_FLUSH[3:0];
+
+  genvar lane;
+  genvar row;
+  genvar stage;
+
+  // KEYS
+  // The q_end key is clamped from below, which only raises a bound. The
+  // store keeps ring positions, so the index's round is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:POS_W] unused_round = upd_index[11:POS_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [WIDE_W-1:0] key_c_wide;
+
+  assign key_c_wide = $signed({14'd0, upd_score}) - $signed({2'd0, upd_q_end, 4'd0});
+  assign upd_key[HSL_RKEY_A_LSB+:HSL_RKEY_A_W] = upd_score;
+  assign upd_key[HSL_RKEY_B_LSB+:HSL_RKEY_BC_W] = {1'b0, upd_score} - {5'd0, upd_r_end, 4'd0};
+  assign upd_key[HSL_RKEY_C_LSB+:HSL_RKEY_BC_W] = (key_c_wide < $signed(
+      KEY_FLOOR
+  )) ? KEY_FLOOR[HSL_RKEY_BC_W-1:0] : key_c_wide[HSL_RKEY_BC_W-1:0];
+
+  // STORE WRITE
+  reg                wr_valid_q;
+  reg  [  POS_W-1:0] wr_index_q;
+  reg  [  KEY_W-1:0] wr_key_q;
+  reg  [ENTRY_W-1:0] wr_entry_q;
+  reg  [  CST_W-1:0] wr_state_q;
+  wire [  ROW_W-1:0] wr_row;
+  wire [ LANE_W-1:0] wr_lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= upd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (upd_valid) begin
+      wr_index_q <= upd_index[POS_W-1:0];
+      wr_key_q   <= upd_key;
+      wr_entry_q <= {upd_score, upd_q_end, upd_r_end};
+      wr_state_q <= upd_state;
+    end
+  end
+
+  assign wr_row  = wr_index_q[LANE_W+:ROW_W];
+  assign wr_lane = wr_index_q[0+:LANE_W];
+
+  // ROW SUMMARIES
+  // Each row keeps the maxima of the three keys and the extent of its
+  // coordinates since its lane 0 was last written, which starts a new round.
+  reg [KEY_W-1:0] row_max_q[0:ROWS-1];
+  reg [SPREAD_W-1:0] row_spread_q[0:ROWS-1];  // min r_end, max r_end, min q_end, max q_end
+  wire [SPREAD_W-1:0] wr_spread;
+
+  assign wr_spread = {
+    wr_entry_q[HSL_CHN_FAR_R_END+:16],
+    wr_entry_q[HSL_CHN_FAR_R_END+:16],
+    wr_entry_q[HSL_CHN_FAR_Q_END+:32],
+    wr_entry_q[HSL_CHN_FAR_Q_END+:32]
+  };
+
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row_summary
+      wire [SPREAD_W-1:0] old;
+      wire [SPREAD_W-1:0] merged;
+
+      assign old = row_spread_q[row];
+      assign merged = {
+        (wr_spread[SPREAD_MIN_R+:16] < old[SPREAD_MIN_R+:16]) ? wr_spread[SPREAD_MIN_R+:16] :
+            old[SPREAD_MIN_R+:16],
+        (wr_spread[SPREAD_MAX_R+:16] > old[SPREAD_MAX_R+:16]) ? wr_spread[SPREAD_MAX_R+:16] :
+            old[SPREAD_MAX_R+:16],
+        (wr_spread[SPREAD_MIN_Q+:32] < old[SPREAD_MIN_Q+:32]) ? wr_spread[SPREAD_MIN_Q+:32] :
+            old[SPREAD_MIN_Q+:32],
+        (wr_spread[SPREAD_MAX_Q+:32] > old[SPREAD_MAX_Q+:32]) ? wr_spread[SPREAD_MAX_Q+:32] :
+            old[SPREAD_MAX_Q+:32]
+      };
+
+      always @(posedge clk) begin
+        if (wr_valid_q && (wr_row == row)) begin
+          if (wr_lane == {LANE_W{1'b0}}) begin
+            row_max_q[row]    <= wr_key_q;
+            row_spread_q[row] <= wr_spread;
+          end else begin
+            row_max_q[row]    <= rkey_max(row_max_q[row], wr_key_q);
+            row_spread_q[row] <= merged;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // CONTROL
+  reg        [         2:0] state_q;
+  reg                       stall_q;
+  reg        [        11:0] index_q;
+  reg        [   ROW_W-1:0] lo_row_q;
+  reg        [   ROW_W-1:0] hi_row_q;
+  reg        [        15:0] r_end_q;
+  reg        [        31:0] q_end_q;
+  reg        [         7:0] span_q;
+  reg        [OFFSET_W-1:0] offset_a_q;
+  reg        [OFFSET_W-1:0] offset_b_q;
+  reg        [OFFSET_W-1:0] offset_c_q;
+  reg signed [        16:0] r_floor_q;
+  reg signed [        32:0] q_floor_q;
+  reg        [        23:0] window_q;
+  reg        [   LANES-1:0] lo_lanes_q;
+  reg        [   LANES-1:0] hi_lanes_q;
+  reg        [    ROWS-1:0] mask_q;
+  reg        [         3:0] flush_q;
+  reg                       load_q;
+  reg        [        23:0] win_score_q;
+  reg        [        11:0] win_pred_q;
+  wire       [        11:0] index_back;
+  // Only the ring positions of the far range's ends are kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [        11:0] first_back;
+  wire       [        11:0] hi_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire       [   ROW_W-1:0] lo_row;
+  wire       [   ROW_W-1:0] hi_row;
+  wire       [   ROW_W-1:0] index_row;
+  wire                      wraps;
+  wire       [    ROWS-1:0] from_lo;  // rows from the first of the far range
+  wire       [    ROWS-1:0] to_hi;  // rows up to its last
+  wire       [    ROWS-1:0] mask_next;
+  wire                      window_max;
+  reg        [   ROW_W-1:0] pick_row;
+  wire       [    ROWS-1:0] pick_one;
+  wire                      read_en;
+  wire                      last_read;
+  wire                      compare;
+
+  // The far range is [max(first, index - 1024), index - WINDOW - 1].
+  assign index_back = start_index - 12'd1024;
+  assign first_back = (start_index[11:10] != 2'd0 && index_back > start_first) ? index_back : start_first;
+  assign hi_index = start_index - WINDOW_BACK;
+  assign lo_row = lo_row_q;
+  assign hi_row = hi_row_q;
+  assign index_row = index_q[LANE_W+:ROW_W];
+  assign wraps = (lo_row > hi_row);
+  assign from_lo = {ROWS{1'b1}} << lo_row;
+  assign to_hi = {ROWS{1'b1}} >> (LAST_ROW - hi_row);
+  assign window_max = (window_score == SCORE_MAX);
+
+  // ROW TEST
+  // A row passes when each of its three sums exceeds the window result and
+  // its extent admits a valid predecessor. Each sum is compared as one
+  // three-input add, straight from the window result. The row of the
+  // anchor's own position mixes window anchors in its low lanes with far
+  // anchors written before its lane 0, so its summaries do not cover it and
+  // it is read whenever it holds a far index.
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row_test
+      localparam [ROW_W-1:0] ROW = row;
+
+      wire                       in_range;
+      wire                       split;
+      wire signed [  TEST_W-1:0] gap_a;
+      wire signed [  TEST_W-1:0] gap_b;
+      wire signed [  TEST_W-1:0] gap_c;
+      wire                       keys_pass;
+      wire                       extent_pass;
+      wire        [SPREAD_W-1:0] spread;
+
+      assign spread = row_spread_q[row];
+      assign in_range = wraps ? (from_lo[row] || to_hi[row]) : (from_lo[row] && to_hi[row]);
+      assign split = (ROW == index_row) && (index_q[0+:LANE_W] != {LANE_W{1'b0}});
+      assign gap_a = $signed(
+          {4'd0, window_score}
+      ) - $signed(
+          {4'd0, row_max_q[row][HSL_RKEY_A_LSB+:HSL_RKEY_A_W]}
+      ) - $signed(
+          {1'b0, offset_a_q}
+      );
+      assign gap_b = $signed(
+          {4'd0, window_score}
+      ) - $signed(
+          {{3{row_max_q[row][HSL_RKEY_B_LSB+HSL_RKEY_BC_W-1]}},
+          row_max_q[row][HSL_RKEY_B_LSB+:HSL_RKEY_BC_W]}
+      ) - $signed(
+          {1'b0, offset_b_q}
+      );
+      assign gap_c = $signed(
+          {4'd0, window_score}
+      ) - $signed(
+          {{3{row_max_q[row][HSL_RKEY_C_LSB+HSL_RKEY_BC_W-1]}},
+          row_max_q[row][HSL_RKEY_C_LSB+:HSL_RKEY_BC_W]}
+      ) - $signed(
+          {1'b0, offset_c_q}
+      );
+      assign keys_pass = !window_max && gap_a[TEST_W-1] && gap_b[TEST_W-1] && gap_c[TEST_W-1];
+      assign extent_pass = (spread[SPREAD_MIN_R+:16] < r_end_q) && ($signed(
+          {1'b0, spread[SPREAD_MAX_R+:16]}
+      ) >= r_floor_q) && (spread[SPREAD_MIN_Q+:32] < q_end_q) && ($signed(
+          {1'b0, spread[SPREAD_MAX_Q+:32]}
+      ) >= q_floor_q);
+      assign mask_next[row] = in_range && (split || (keys_pass && extent_pass));
+    end
+  endgenerate
+
+  // ROW PICK
+  // Lowest row of the mask first, as a priority over eight groups of eight.
+  integer group;
+  integer member;
+  reg [7:0] group_any;
+  reg [2:0] pick_group;
+  reg [7:0] group_bits;
+  reg [2:0] pick_member;
+
+  always @(*) begin
+    for (group = 0; group < 8; group = group + 1) group_any[group] = |mask_q[group*8+:8];
+    pick_group = 3'd0;
+    for (group = 7; group >= 0; group = group - 1) if (group_any[group]) pick_group = group[2:0];
+    group_bits  = mask_q[pick_group*8+:8];
+    pick_member = 3'd0;
+    for (member = 7; member >= 0; member = member - 1)
+    if (group_bits[member]) pick_member = member[2:0];
+    pick_row = {pick_group, pick_member};
+  end
+
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_pick
+      assign pick_one[row] = (pick_row == row);
+    end
+  endgenerate
+
+  assign read_en   = (state_q == HSL_CHN_RS_WALK);
+  assign last_read = read_en && ((mask_q & ~pick_one) == {ROWS{1'b0}});
+  assign compare   = (state_q == HSL_CHN_RS_FLUSH) && (flush_q == FLUSH_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= HSL_CHN_RS_IDLE;
+      stall_q <= 1'b0;
+      flush_q <= 4'd0;
+      mask_q  <= {ROWS{1'b0}};
+    end else begin
+      case (state_q)
+        HSL_CHN_RS_IDLE: begin
+          if (start) begin
+            state_q <= HSL_CHN_RS_MASK;
+            stall_q <= 1'b1;
+          end
+        end
+        HSL_CHN_RS_MASK: begin
+          mask_q <= mask_next;
+          if (mask_next == {ROWS{1'b0}}) begin
+            state_q <= HSL_CHN_RS_DONE;
+            stall_q <= 1'b0;
+          end else begin
+            state_q <= HSL_CHN_RS_WALK;
+          end
+        end
+        HSL_CHN_RS_WALK: begin
+          mask_q  <= mask_q & ~pick_one;
+          flush_q <= 4'd0;
+          if (last_read) state_q <= HSL_CHN_RS_FLUSH;
+        end
+        HSL_CHN_RS_FLUSH: begin
+          flush_q <= flush_q + 4'd1;
+          if (compare) begin
+            state_q <= HSL_CHN_RS_DONE;
+            stall_q <= 1'b0;
+          end
+        end
+        default: state_q <= HSL_CHN_RS_IDLE;
+      endcase
+    end
+  end
+
+  // Offsets above 2^26 are clipped, which still passes every row.
+  wire [37:0] q_offset;
+
+  assign q_offset = {2'd0, start_q_end, 4'd0};
+
+  always @(posedge clk) begin
+    if (start) begin
+      index_q <= start_index;
+      lo_row_q <= first_back[LANE_W+:ROW_W];
+      hi_row_q <= hi_index[LANE_W+:ROW_W];
+      lo_lanes_q <= {LANES{1'b1}} << first_back[0+:LANE_W];
+      hi_lanes_q <= {LANES{1'b1}} >> (LAST_LANE - hi_index[0+:LANE_W]);
+      r_end_q <= start_r_end;
+      q_end_q <= start_q_end;
+      span_q <= start_span;
+      offset_a_q <= {{(OFFSET_W - 12) {1'b0}}, start_span, 4'd0};
+      offset_b_q <= {{(OFFSET_W - 20) {1'b0}}, start_r_end, 4'd0};
+      offset_c_q <= (q_offset[37:OFFSET_W] != {(38 - OFFSET_W) {1'b0}}) ? OFFSET_CLIP :
+          q_offset[OFFSET_W-1:0];
+      r_floor_q <= $signed({1'b0, start_r_end}) - $signed({1'b0, max_gap});
+      q_floor_q <= $signed({1'b0, start_q_end}) - $signed({17'd0, max_gap});
+    end
+    if (state_q == HSL_CHN_RS_MASK) begin
+      window_q <= window_score;
+    end
+  end
+
+  // LANE MEMORIES
+  wire [ENTRY_W-1:0] entry[0:LANES-1];
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_store
+      hsl_ram_1r1w #(
+          .WIDTH(ENTRY_W),
+          .DEPTH(ROWS)
+      ) u_lane (
+          .clk    (clk),
+          .rd_en  (read_en),
+          .rd_addr(pick_row),
+          .rd_data(entry[lane]),
+          .wr_en  (wr_valid_q && (wr_lane == lane)),
+          .wr_addr(wr_row),
+          .wr_data(wr_entry_q)
+      );
+    end
+  endgenerate
+
+  // ROW IN FLIGHT
+  // row_q[k] is the row read k cycles ago. below_q[k] marks the lanes whose
+  // position lies below the anchor's own, whose index is therefore in the
+  // anchor's own 1,024 round rather than the one before.
+  reg              row_valid_q;
+  reg  [ROW_W-1:0] row_q       [1:CARRY+1];
+  reg  [LANES-1:0] below_q     [2:CARRY+1];
+  wire [LANES-1:0] below_now;
+
+  assign below_now = (row_q[1] < index_row) ? {LANES{1'b1}} :
+      ((row_q[1] == index_row) ? ~({LANES{1'b1}} << index_q[0+:LANE_W]) : {LANES{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= read_en;
+    end
+  end
+
+  generate
+    for (stage = 1; stage <= CARRY + 1; stage = stage + 1) begin : g_row_carry
+      always @(posedge clk) begin
+        if (stage == 1) row_q[stage] <= pick_row;
+        else row_q[stage] <= row_q[stage-1];
+      end
+    end
+    for (stage = 2; stage <= CARRY + 1; stage = stage + 1) begin : g_below_carry
+      always @(posedge clk) begin
+        if (stage == 2) below_q[stage] <= below_now;
+        else below_q[stage] <= below_q[stage-1];
+      end
+    end
+  endgenerate
+
+  // SCORING SLOTS
+  wire        [   LANES-1:0] slot_valid;
+  wire        [   LANES-1:0] leaf_in_valid;
+  wire signed [        25:0] slot_score    [0:LANES-1];
+  reg         [        23:0] slot_f_q      [0:LANES-1] [1:PE_STAGES];
+  reg         [   LANES-1:0] leaf_valid_q;
+  reg         [LANES*24-1:0] leaf_score_q;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
+      localparam integer LEAF = LANES - 1 - lane;  // the higher lane wins a tie in the tree
+
+      wire in_range;
+      wire nonnegative;
+      wire [23:0] sum;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire wins;  // nothing is held here, only the sum is used
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign in_range = row_valid_q && ((row_q[1] != lo_row) || lo_lanes_q[lane]) &&
+          ((row_q[1] != hi_row) || hi_lanes_q[lane]);
+
+      hsl_pea_chain_pe u_pe (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .advance    (1'b1),
+          .gamma      (gamma),
+          .max_gap    (max_gap),
+          .cur_gc     (1'b0),
+          .cur_vertex (16'd0),
+          .cur_r_end  (r_end_q),
+          .cur_q_end  (q_end_q),
+          .pred_valid (in_range),
+          .pred_vertex(16'd0),
+          .pred_r_end (entry[lane][HSL_CHN_FAR_R_END+:16]),
+          .pred_q_end (entry[lane][HSL_CHN_FAR_Q_END+:32]),
+          .gc_valid   (1'b0),
+          .gc_distance(16'd0),
+          .cur_span   (span_q),
+          .gc_base    (24'd0),
+          .score_valid(slot_valid[lane]),
+          .score      (slot_score[lane])
+      );
+
+      for (stage = 1; stage <= PE_STAGES; stage = stage + 1) begin : g_f
+        always @(posedge clk) begin
+          if (stage == 1) slot_f_q[lane][stage] <= entry[lane][HSL_CHN_FAR_SCORE+:24];
+          else slot_f_q[lane][stage] <= slot_f_q[lane][stage-1];
+        end
+      end
+
+      hsl_pea_chain_acs u_sum (
+          .held       (24'd0),
+          .strict     (1'b0),
+          .pred_score (slot_f_q[lane][PE_STAGES]),
+          .link_score (slot_score[lane]),
+          .wins       (wins),
+          .nonnegative(nonnegative),
+          .sum        (sum)
+      );
+
+      assign leaf_in_valid[lane] = slot_valid[lane] && nonnegative;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          leaf_valid_q[LEAF] <= 1'b0;
+        end else begin
+          leaf_valid_q[LEAF] <= leaf_in_valid[lane];
+        end
+      end
+
+      always @(posedge clk) begin
+        leaf_score_q[LEAF*24+:24] <= sum;
+      end
+    end
+  endgenerate
+
+  // ROW MAXIMUM
+  wire        tree_valid;
+  wire [23:0] tree_score;
+  wire [ 3:0] tree_tag;
+
+  hsl_pea_chain_tree #(
+      .LEAVES(LANES),
+      .LEVELS(LANE_W),
+      .TAG_W (LANE_W)
+  ) u_tree (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .advance   (1'b1),
+      .leaf_valid(leaf_valid_q),
+      .leaf_score(leaf_score_q),
+      .best_valid(tree_valid),
+      .best_score(tree_score),
+      .best_tag  (tree_tag)
+  );
+
+  // RUNNING BEST
+  // Candidates are keyed by score and then index, so the order of the rows
+  // does not matter.
+  reg               acc_valid_q;
+  reg  [      23:0] acc_score_q;
+  reg  [      11:0] acc_index_q;
+  wire [LANE_W-1:0] tree_lane;
+  wire [      11:0] tree_index;
+  wire [       1:0] index_round;
+  wire              tree_better;
+
+  assign tree_lane = ~tree_tag;
+  assign index_round = below_q[CARRY+1][tree_lane] ? index_q[11:10] : (index_q[11:10] - 2'd1);
+  assign tree_index = {index_round, row_q[CARRY+1], tree_lane};
+  assign tree_better = !acc_valid_q || (tree_score > acc_score_q) ||
+      ((tree_score == acc_score_q) && (tree_index > acc_index_q));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q <= 1'b0;
+    end else if (state_q == HSL_CHN_RS_MASK) begin
+      acc_valid_q <= 1'b0;
+    end else if (tree_valid) begin
+      acc_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tree_valid && tree_better) begin
+      acc_score_q <= tree_score;
+      acc_index_q <= tree_index;
+    end
+  end
+
+  // RESULT
+  // The far best must beat the window outright.
+  wire [CST_W-1:0] table_state;
+
+  hsl_ram_1r1w #(
+      .WIDTH(CST_W),
+      .DEPTH(1 << POS_W)
+  ) u_state (
+      .clk    (clk),
+      .rd_en  (compare && acc_valid_q),
+      .rd_addr(acc_index_q[POS_W-1:0]),
+      .rd_data(table_state),
+      .wr_en  (wr_valid_q),
+      .wr_addr(wr_index_q),
+      .wr_data(wr_state_q)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+    end else if (state_q == HSL_CHN_RS_MASK) begin
+      load_q <= 1'b0;
+    end else if (compare) begin
+      load_q <= acc_valid_q && (acc_score_q > window_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (compare) begin
+      win_score_q <= acc_score_q;
+      win_pred_q  <= acc_index_q;
+    end
+  end
+
+  assign stall     = stall_q;
+  assign done      = (state_q == HSL_CHN_RS_DONE);
+  assign load      = load_q;
+  assign win_score = win_score_q;
+  assign win_pred  = win_pred_q;
+  assign win_state = table_state;
+
+endmodule
