@@ -136,11 +136,11 @@ Bound. ``P4`` is never negative, so ``s(j->i) <= min(span_i, dr, dq) << 4``. Eac
 
 bounds ``sat(f(j) + s(j->i))`` for every far ``j``, valid or not (the clamp only raises ``C_i``). Let ``w_i`` be the best result over the start score and the window. A far candidate can change ``f(i)`` only by exceeding ``w_i``, since it loses every tie to the start score and to the nearer window. When ``B_i <= w_i`` the far range is therefore skipped, and ``f(i) = w_i`` is exact.
 
-Rescan. Otherwise the far range is rescanned. The lookback positions ``p = j mod 1024`` are grouped in 64 rows of 16 (row ``p >> 4``, lane ``p mod 16``). Each row keeps the maxima of the three keys over the anchors written to it since its lane 0 was last written. A row is scanned when it holds an index of the far range and the three sums formed from its maxima, as for ``B_i``, all exceed ``w_i``. The row of position ``i mod 1024`` is an exception when ``i mod 16`` is not 0: its upper lanes can still hold far anchors that were written before its lane 0, outside its maxima, so it is scanned whenever it holds a far index. Every valid predecessor of the far range in a scanned row is scored with equation 1, and ``f(i)`` is the best of ``w_i`` and those candidates under the tie rules above. A row that is not scanned holds no candidate above ``w_i``, so the result equals the exhaustive maximum.
+Rescan. Otherwise the far range is rescanned. The lookback positions ``p = j mod 1024`` are grouped in 64 rows of 16 (row ``p >> 4``, lane ``p mod 16``). Each row keeps the maxima of the three keys and the least and largest ``r_end`` and ``q_end`` over the anchors written to it since its lane 0 was last written. A row is scanned when it holds an index of the far range, the three sums formed from its maxima, as for ``B_i``, all exceed ``w_i``, and its extent admits a valid predecessor (least ``r_end`` below ``r_end_i``, largest ``r_end`` at least ``r_end_i - G``, and the same for ``q_end``). The row of position ``i mod 1024`` is an exception when ``i mod 16`` is not 0: its upper lanes can still hold far anchors that were written before its lane 0, outside its maxima, so it is scanned whenever it holds a far index. Every valid predecessor of the far range in a scanned row is scored with equation 1, and ``f(i)`` is the best of ``w_i`` and those candidates under the tie rules above. A row that is not scanned holds no candidate above ``w_i``, so the result equals the exhaustive maximum.
 
-The decision to stall is taken one stage before ``w_i`` is complete, against ``w'_i``, the best of the start score, the far window and the window predecessors except ``i-1`` and ``i-2``. A rescan is started when the far range is not empty and ``B_i > w'_i``. Because ``w'_i <= w_i`` it starts at least whenever it is needed, and the row test then uses the exact ``w_i``.
+The decision to stall is taken one stage before ``w_i`` is complete, against ``w'_i``, the best of the start score, the far window and the window predecessors except ``i-1``. A rescan is started when the far range is not empty, ``B_i > w'_i`` and the newest far anchor (``hi_i``, the largest ``r_end`` of the far range because anchors are sorted) lies on the vertex of ``i`` with ``r_end_i - r_end_hi <= G``. Otherwise no far anchor can be valid or beat ``w_i``. Because ``w'_i <= w_i`` a rescan starts at least whenever it is needed, and the row test then uses the exact ``w_i``.
 
-Cost. A rescan stops the anchor stream. It costs 3 cycles when no row passes the row test and ``15 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most 53 in the large build and 62 in the small, so a rescan costs at most 68 and 77 cycles. A tile whose anchors lie on short vertices never has a far range and never pays it. On a colinear chain the ``r_end`` and ``q_end`` terms make ``B_i`` equal to the score the chain would give, so the chain rescans only where a far anchor could really tie or beat the window. Anchors whose start score wins while older anchors on the same vertex lie before them on the query, as in a tandem repeat or among spurious hits on a long vertex, start a rescan that scans the rows of those anchors.
+Cost. A rescan stops the anchor stream. It costs 2 cycles when no row passes the row test and ``14 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most 53 in the large build and 62 in the small, so a rescan costs at most 67 and 76 cycles. A tile whose anchors lie on short vertices never has a far range and never pays it. On a colinear chain the ``r_end`` and ``q_end`` terms make ``B_i`` equal to the score the chain would give, so the chain rescans only where a far anchor could really tie or beat the window. Anchors whose start score wins while older anchors on the same vertex lie before them on the query within the gap, as in a tandem repeat, start a rescan that scans the rows of those anchors.
 
 Per-anchor state
 ~~~~~~~~~~~~~~~~

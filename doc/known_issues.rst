@@ -42,6 +42,10 @@ Missed targets
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
      - only one walker is built, so the large build cannot keep 16 rows busy
+   * - chaining rate on tandem-repeat tiles
+     - 0.9 anchors per cycle
+     - 0.081 (small build, period 11, six copies, 2,000 anchors) and 0.660 (large build, same tile)
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
    * - chaining rate with memory latency, AXI traffic against equation 5, PE-row utilization
      - 0.9 anchors per cycle, 5%, 75%
      - not measured
@@ -61,15 +65,15 @@ Features not yet built
 Known weaknesses
 ----------------
 
-- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The chain scores stay bit-exact with the model, which follows the same rule, but the chain can be shorter than equation 1 alone would give (second review case, ``model_lc``).
+- The far range rescan runs in its own lane of 16 scoring slots beside the PE array, with a far store of 16 lane memories, a 1,024-entry state table and 64 row summaries in flops, instead of passing the far anchors through the array's slots. The array's slots are not loaded from the far store.
+- The rescan lane, the far store, the bound lane and the stall gate on the entry slot have not been synthesized, so their timing at 575 MHz is not measured (``make synth`` not run).
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_gpf finds a pair's bubble with a binary search of the bubble table (up to 17 reads), and hsl_flt finds the second-best score by reading the whole chain table. Both are loops over a RAM.
 - The path finder's search issues one cache access at a time, so the pipelined heap is far from its 2- and 3-cycle rates during a real search.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.
-- The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
-- hsl_flt_align.v, hsl_gpf.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
+- hsl_flt_align.v and hsl_gpf.v are over 600 lines of logic and should be split.
 - hsl_dma's read path from ``m_axi_rid`` to the burst allocation misses by 118 ps with ideal clocks (``make synth``, run ``dma_large``), although the estimate after layout meets.
 - The mutant rows of hsl_gpf, hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.

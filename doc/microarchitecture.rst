@@ -154,18 +154,17 @@ Linear chaining and the range query
 
 Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the last 1,024 anchors whose nodes hold the maxima of the three keys of the algorithm specification (``a``, ``b`` and ``c``, each maximized on its own). It answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, the three maxima. It holds no anchor state. The bound lane forms the three sums and their minimum ``B_i`` in two stages. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. A bound checker asserts this margin. Answers wait in a 16-entry FIFO of the bound lane while the pipeline stalls, because the tree keeps its fixed latency.
 
-Rescan decision. One stage before the last, the bound is compared with ``w'_i`` of the algorithm specification (the start score, the far window and the folded predecessors other than ``i-1`` and ``i-2``), both compares taken from registers of the stage before. When ``B_i`` is larger and the far range is not empty, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile waits in the same way. Graph chaining items never start a rescan.
+Rescan decision. In the stage before the last, the bound is compared with ``w'_i`` of the algorithm specification: with the start score and the folded predecessors through ``i-2``, by a second compare of the fold's own three-input sum, and with the far window. A far reach bit is carried from stage 2. It holds when the anchor that has just left the window lies on the anchor's vertex within the gap in ``r_end``. When the bound is larger, the far range is not empty and the reach bit is set, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile counts advances and waits in the same way. Graph chaining items never start a rescan.
 
-Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The three row maxima of each of the 64 rows are kept in flops, restarted by each write to lane 0 and raised by the others. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
+Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The summaries of each of the 64 rows (three key maxima and the ``r_end`` and ``q_end`` extents) are kept in flops, restarted by each write to lane 0 and widened by the others. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
 
-1. cycle ``c``: the anchor's index, first index, ``r_end``, ``q_end`` and span are captured,
-2. cycle ``c+1``: the three thresholds ``w_i - (span_i << 4)``, ``w_i - (r_end_i << 4)`` and ``w_i - (q_end_i << 4)`` are formed from the window result,
-3. cycle ``c+2``: every row's maxima are compared with the thresholds and a 64-bit row mask is kept (rows that pass and hold a far index, and the split row of the algorithm specification),
-4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored in 16 slots of the five-stage arithmetic, masking indices outside the far range,
-5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
-6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table.
+1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
+2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
+3. from cycle ``c+2``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored in 16 slots of the five-stage arithmetic, masking indices outside the far range,
+4. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
+5. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
-The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 scoring slots beside the array rather than loading the array's slots, because the far store delivers 16 predecessors per cycle. Passing them through the R × 12 slots of the array would take as many cycles and a load path into every slot.
+The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+1``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 scoring slots beside the array rather than loading the array's slots, because the far store delivers 16 predecessors per cycle. Passing them through the R × 12 slots of the array would take as many cycles and a load path into every slot.
 
 Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 
