@@ -227,7 +227,7 @@ The search runs over vertices with ID in ``(v_a, v_b]``. Vertex IDs are topologi
 4. If ``w != v_b``, the out-edges of ``w`` are expanded in adjacency order. For an edge to ``x`` in range, the new distance ``dist + weight(x)`` is formed exactly and the entry ``{dist + weight(x), x, n}`` is inserted only if that distance is at most T.
 5. The search stops when k paths are found, when the heap is empty, or when a node must be allocated and the store already holds 4,096 nodes. The last case sets the pair's truncation flag.
 
-An insert into a full heap (256 entries) is dropped and sets the truncation flag, and the search goes on. The pop of step 2 leaves the heap before the inserts of step 4, and the inserts are made one by one in adjacency order, so the entries that are dropped are exactly defined. A path is read back from its target node through the parent links. A path of more than 256 vertices (``HSL_PATH_MAX_VERTICES``, both ends counted) is not stored: it still counts toward k, but it is left out of the pair's list and the truncation flag is set.
+An insert into a full heap (256 entries) is dropped and sets the truncation flag, and the search goes on. The pop of step 2 leaves the heap before the inserts of step 4, and the inserts are made one by one in adjacency order, so the entries that are dropped are exactly defined. The heap's count here is the count in this one-at-a-time order. Hardware that overlaps a pop with the inserts of the pop before it must return exactly this result. A path is read back from its target node through the parent links. A path of more than 256 vertices (``HSL_PATH_MAX_VERTICES``, both ends counted) is not stored: it still counts toward k, but it is left out of the pair's list and the truncation flag is set.
 
 Order of paths. Without truncation the search returns the first k paths from ``v_a`` to ``v_b`` with distance at most T in the order below, and this is what an exhaustive enumerator checks on small graphs.
 
@@ -235,6 +235,17 @@ Order of paths. Without truncation the search returns the first k paths from ``v
 * for equal distance, the vertex lists are compared backward from the target, and the path with the smaller vertex ID at the first difference comes first.
 
 The argument runs as follows. Every vertex has length at least 1, so an inserted key is larger than the key of the pop that inserted it: its distance grows, or, for an edge into the target with ``r_start(b) = 0``, its distance stays and its vertex grows. Pops therefore come out in nondecreasing key order, and node indices follow key order. The weight into a vertex depends only on that vertex. Two nodes on the same vertex with the same distance therefore have parents with the same distance, and the heap orders them by parent vertex first and by parent index next. By induction back to node 0, two such nodes are ordered by the backward comparison of their vertex lists. The order is suffix-compatible (appending the same suffix to two prefixes keeps their order), so a path that uses a prefix ranked below k at some vertex is beaten by k paths that use the better prefixes. Hence settling each vertex at most k times loses none of the first k paths. A path with distance at most T has every prefix at most T, so the threshold only removes whole paths. Bins must not list an edge twice.
+
+Heap rates
+~~~~~~~~~~
+
+The heap must take an insert 2 cycles and an extract-min 3 cycles after the request it accepted before, at any occupancy. The rates are measured on the heap's request port during a search. An accepted request is measured when it was already presented in the first cycle that the issue rule allowed it, which is 2 cycles after the previous accepted request for an insert and 3 for an extract-min:
+
+* the interval is the number of cycles from the previous accepted request to this one,
+* an insert's interval must be exactly 2 and an extract-min's exactly 3,
+* the figures are the largest interval of each kind and the number of measured intervals of each kind, taken while the heap holds at least 192 entries.
+
+A request that the search presents late is not measured. The share of accepted requests that were measured is reported beside the figures. A test that measures fewer than 64 intervals of either kind fails.
 
 Bubble table
 ~~~~~~~~~~~~
@@ -417,13 +428,13 @@ Fused traffic. Equation 5 of the reference paper (Section III-A) is evaluated ov
    * - LC 0.9 anchors per cycle
      - T divided by the cycles from the first anchor issue to the last anchor issue of the tile, both counted, on 2,000-anchor tiles with a 120-cycle memory latency. Every such tile must reach it.
    * - PE-row utilization 75%
-     - busy row-cycles divided by R times the cycles spent in alignment and edit-distance modes, on bubble-dense tiles. A row is busy from the cycle it takes an item to the cycle it ends it. The cycles the array waits for the path finder are reported beside it and are not in the denominator.
+     - busy row-cycles divided by R times the cycles spent in alignment and edit-distance modes, on bubble-dense tiles. A row is busy from the cycle it takes an item (``seq_pea_item_valid[r]`` and ``pea_seq_item_ready[r]``) to the cycle it ends it, both counted, which is where ``pea_seq_row_busy[r]`` is high. The path-finder wait is the cycles of the path-finder stall of ``hsl_prf`` (after the array's LC done, until the path finder's done). It is reported beside the figure and is not in the denominator. The traceback wait is the row-cycles in which a row holds an end that traceback does not take (``pea_tbk_end_valid[r]`` without ``tbk_pea_end_ready[r]``) or waits for a free ring word. These cycles count as busy and are reported separately.
    * - heap rates
      - with at least 192 entries held throughout, intervals between accepted operations on the heap request handshake over at least 64 operations: every 2 cycles for inserts, every 3 for extract-min.
    * - mode switch 3 cycles
      - cycles from the last issue in the old mode to the first issue in the new mode, less the cycles of data-dependency stalls, which are counted separately.
 
-Traceback rate. Traceback must keep up with R rows at 75% utilization. It has one walker per four rows (four in the large build, one in the small) and an in-order merger that takes at least two CIGAR runs per cycle. The utilization test also counts the cycles a row waits on traceback for a free ring word.
+Traceback rate. Traceback must keep up with R rows at 75% utilization. It has one walker per four rows (four in the large build, one in the small) and an in-order merger that takes at least two CIGAR runs per cycle.
 
 Directed walkthrough cases
 --------------------------

@@ -25,6 +25,7 @@ rtl/seq/hsl_seq_sched.v
 rtl/seq/hsl_seq_topo.v
 rtl/rmq/hsl_rmq.v
 rtl/pea/hsl_pea.v
+rtl/pea/hsl_pea_array.v
 rtl/pea/hsl_pea_chain.v
 rtl/pea/hsl_pea_chain_acs.v
 rtl/pea/hsl_pea_chain_far.v
@@ -33,7 +34,6 @@ rtl/pea/hsl_pea_chain_out.v
 rtl/pea/hsl_pea_chain_fold.v
 rtl/pea/hsl_pea_chain_ctrl.v
 rtl/pea/hsl_pea_chain_rescan.v
-rtl/pea/hsl_pea_chain_pe.v
 rtl/pea/hsl_pea_chain_range.v
 rtl/pea/hsl_pea_chain_tree.v
 rtl/pea/hsl_pea_merge.v
@@ -43,15 +43,23 @@ rtl/pea/hsl_pea_row_sbuf.v
 rtl/spad/hsl_spad.v
 rtl/spad/hsl_spad_ring.v
 rtl/gpf/hsl_gpf.v
+rtl/gpf/hsl_gpf_bubble.v
 rtl/gpf/hsl_gpf_cache.v
 rtl/gpf/hsl_gpf_dist.v
 rtl/gpf/hsl_gpf_heap.v
+rtl/gpf/hsl_gpf_limit.v
+rtl/gpf/hsl_gpf_port.v
 rtl/gpf/hsl_gpf_rec.v
+rtl/gpf/hsl_gpf_relax.v
 rtl/gpf/hsl_gpf_search.v
+rtl/gpf/hsl_gpf_walk.v
 rtl/tbk/hsl_tbk.v
 rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk_walk.v
+rtl/tbk/hsl_tbk_merge.v
 rtl/flt/hsl_flt.v
 rtl/flt/hsl_flt_align.v
+rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_lc.v

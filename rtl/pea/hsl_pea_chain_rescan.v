@@ -14,6 +14,10 @@ module hsl_pea_chain_rescan #(
     input  wire [23:0] upd_score,
     input  wire [72:0] upd_state,
     output wire [73:0] upd_key,
+    // NEWEST FAR ANCHOR OF THE ANCHOR ENTERING THE SLOT, ONE CYCLE LATER
+    input  wire        probe,
+    input  wire [11:0] probe_index,
+    output wire [15:0] probe_r_end,
     // ANCHOR ENTERING THE LAST STAGE
     input  wire        start,
     input  wire [11:0] start_index,
@@ -74,6 +78,7 @@ module hsl_pea_chain_rescan #(
   // store keeps ring positions, so the index's round is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [11:POS_W] unused_round = upd_index[11:POS_W];
+  wire [11:POS_W] unused_probe_round = probe_index[11:POS_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [WIDE_W-1:0] key_c_wide;
 
@@ -366,7 +371,23 @@ module hsl_pea_chain_rescan #(
   end
 
   // LANE MEMORIES
-  wire [ENTRY_W-1:0] entry[0:LANES-1];
+  // Outside a rescan the memories read the newest far anchor of each
+  // entering anchor. Entry is held during a rescan, so the two never meet.
+  wire [ENTRY_W-1:0] entry        [0:LANES-1];
+  wire [  POS_W-1:0] probe_pos;
+  reg  [ LANE_W-1:0] probe_lane_q;
+  wire [  ROW_W-1:0] store_row;
+
+  assign probe_pos = probe_index[POS_W-1:0] - WINDOW_BACK[POS_W-1:0];
+  assign store_row = read_en ? pick_row : probe_pos[LANE_W+:ROW_W];
+
+  always @(posedge clk) begin
+    if (probe) begin
+      probe_lane_q <= probe_pos[0+:LANE_W];
+    end
+  end
+
+  assign probe_r_end = entry[probe_lane_q][HSL_CHN_FAR_R_END+:16];
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_store
@@ -375,8 +396,8 @@ module hsl_pea_chain_rescan #(
           .DEPTH(ROWS)
       ) u_lane (
           .clk    (clk),
-          .rd_en  (read_en),
-          .rd_addr(pick_row),
+          .rd_en  (read_en || probe),
+          .rd_addr(store_row),
           .rd_data(entry[lane]),
           .wr_en  (wr_valid_q && (wr_lane == lane)),
           .wr_addr(wr_row),
@@ -442,27 +463,68 @@ module hsl_pea_chain_rescan #(
       assign in_range = row_valid_q && ((row_q[1] != lo_row) || lo_lanes_q[lane]) &&
           ((row_q[1] != hi_row) || hi_lanes_q[lane]);
 
-      hsl_pea_chain_pe u_pe (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .advance    (1'b1),
-          .gamma      (gamma),
-          .max_gap    (max_gap),
-          .cur_gc     (1'b0),
-          .cur_vertex (16'd0),
-          .cur_r_end  (r_end_q),
-          .cur_q_end  (q_end_q),
-          .pred_valid (in_range),
-          .pred_vertex(16'd0),
-          .pred_r_end (entry[lane][HSL_CHN_FAR_R_END+:16]),
-          .pred_q_end (entry[lane][HSL_CHN_FAR_Q_END+:32]),
-          .gc_valid   (1'b0),
+      // The slot scores its predecessor straight from the load port, and
+      // its wavefront side is unused.
+      /* verilator lint_off PINCONNECTEMPTY */
+      hsl_pea_pe #(
+          .DIRECT_GROUP(1)
+      ) u_pe (
+          .clk(clk),
+          .rst_n(rst_n),
+          .row_own(1'b0),
+          .advance(1'b1),
+          .op_valid(1'b1),
+          .shift(1'b0),
+          .clear(1'b0),
+          .group(1'b1),
+          .gamma(gamma),
+          .max_gap(max_gap),
+          .cur_gc(1'b0),
+          .cur_vertex(16'd0),
+          .cur_r_end(r_end_q),
+          .cur_q_end(q_end_q),
+          .cur_span(span_q),
+          .gc_base(24'd0),
+          .gc_valid(1'b0),
           .gc_distance(16'd0),
-          .cur_span   (span_q),
-          .gc_base    (24'd0),
+          .shift_in_valid(1'b0),
+          .shift_in_pred(64'd0),
+          .shift_out_valid(),
+          .shift_out_pred(),
+          .load(1'b1),
+          .load_valid(in_range),
+          .load_pred({
+            entry[lane][HSL_CHN_FAR_Q_END+:32], entry[lane][HSL_CHN_FAR_R_END+:16], 16'd0
+          }),
           .score_valid(slot_valid[lane]),
-          .score      (slot_score[lane])
+          .score(slot_score[lane]),
+          .chain_busy(),
+          .src_load(1'b0),
+          .mis_src(16'sd0),
+          .ins1_src(16'sd0),
+          .del1_src(16'sd0),
+          .ins2_src(16'sd0),
+          .del2_src(16'sd0),
+          .src_diag(14'sd0),
+          .src_lane_on(1'b0),
+          .src_origin(1'b0),
+          .q_len(12'd0),
+          .p_len(12'd0),
+          .compute(1'b0),
+          .extend(1'b0),
+          .fix(1'b0),
+          .fix_offset(16'sd0),
+          .finish(1'b0),
+          .lane_m(),
+          .lane_query(),
+          .wbuf_m(),
+          .wbuf_ins1(),
+          .wbuf_del1(),
+          .wbuf_ins2(),
+          .wbuf_del2(),
+          .wbuf_diag()
       );
+      /* verilator lint_on PINCONNECTEMPTY */
 
       for (stage = 1; stage <= PE_STAGES; stage = stage + 1) begin : g_f
         always @(posedge clk) begin
