@@ -48,6 +48,10 @@ Missed targets
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
      - only one walker is built, so the large build cannot keep 16 rows busy
+   * - chaining rate on tandem-repeat tiles
+     - 0.9 anchors per cycle
+     - 0.081 (small build, period 11, six copies, 2,000 anchors) and 0.660 (large build, same tile)
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
      - 0.192 (large), 0.193 (small)
@@ -72,7 +76,8 @@ Features not yet built
 Known weaknesses
 ----------------
 
-- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
+- The far range rescan runs in its own lane of 16 scoring slots beside the PE array, with a far store of 16 lane memories, a 1,024-entry state table and 64 row summaries in flops, instead of passing the far anchors through the array's slots. The array's slots are not loaded from the far store.
+- The rescan lane, the far store, the bound lane and the stall gate on the entry slot have not been synthesized, so their timing at 575 MHz is not measured (``make synth`` not run).
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
@@ -81,8 +86,7 @@ Known weaknesses
 - In ``top_small`` the layout estimate names only paths inside hsl_pea, so the other paths are known only to be no worse than -78 ps. Under ideal clocks these endpoints miss by more than 150 ps and must be checked after layout: hsl_spad's region bank addresses from the traceback walker's issue register (-310 ps), the scheduler's input skid from the filter's item walk (-255 ps), hsl_dma's burst queue from the head slot that a freed slot is taken again through (-173 ps) and the filter's graph chaining queue from the path finder's record state (-167 ps) (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``).
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.
-- The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
-- hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
+- hsl_flt_align.v is over 600 lines of logic and should be split.
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table, so this closing entry is covered only by the tile without chains.
-- The mutant rows of hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
+- The mutant rows of hsl_pea are not yet in CI, although the unit's own tests pass.
