@@ -20,6 +20,10 @@ Failing tests
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
+   * - ``top_random_volume_large_s1``, ``top_random_volume_small_s1``
+     - on a read of about 4,500 bases the record takes the other allele of a bubble (path vertex 199 for 200) with a penalty 4 above the model's, and the CIGAR has a mismatch where the query matches the model's allele. The bridge goes to the path with the larger edit distance. The other 34 records of the test match.
+   * - ``perf_traffic_large``
+     - three tiles of the β = 10 job take the other allele of a bubble, as in ``top_random_volume``, and the traffic target is missed (below).
    * - ``pea_mode_small``, ``pea_mode_large``
      - every chaining, alignment and edit-distance result matches its reference, but the array takes row items while the chaining control holds it and accepts a chaining command while rows are busy. The chaining and wavefront datapaths are still separate, so the array does not yet follow the mode switch of the microarchitecture specification (PE array, Mode switch).
 
@@ -58,10 +62,10 @@ Missed targets
      - 75%
      - 36.8% (large), 51.4% (small)
      - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
-   * - AXI traffic against equation 5
-     - 5%
-     - not measured
-     - the measurement test ``perf_traffic`` of the test plan is not written yet
+   * - AXI bytes against equation 5 as written
+     - within 5%
+     - 24.1% above at β = 10, 32.3% above at β = 50
+     - the packed query (15 to 18% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 8.1% and 8.4%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
 
 Features not yet built
 ----------------------
@@ -69,10 +73,16 @@ Features not yet built
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5).
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
-- Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error and fatal cases, and the ``perf_traffic`` and ``perf_mode`` measurements.
+- ``top_random_errors`` of the test plan is not written. ``top_random_volume`` puts an error response on a query load of some jobs, not on every request class.
 
 Known weaknesses
 ----------------
+
+- ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a phase shorter than that can be missed. The test then fails with "phase not seen" rather than passing without the case.
+- The row busy, heap and stall counters are checked at the end of ``top_random_volume`` only against bounds (at most the cycle counter, a heap maximum of at most 256, heap-full cycles only with a full heap, row counters of absent rows at 0), because the testbench sees no row, heap or stall event at the ports. The byte, tile, job and anchor counters are compared exactly.
+- The bytes of a record whose header write failed are expected from the model's record size, because the header that would give the design's counts never lands. A design that picks another optimal alignment with a different run count would differ there.
+- ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes and the stall outputs, not at the block's ports.
+- Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow itself is covered by the path finder's tests and ``top_tiles_small``.
 
 - The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.

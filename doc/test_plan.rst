@@ -11,7 +11,10 @@ The scoreboard compares every result record with the model's expected record (``
 * the path is compared vertex by vertex,
 * the CIGAR is checked by ``hsl_model::check_cigar`` for consumption, base-by-base ``=`` and ``X``, item boundaries and per-item penalty against the model's Gotoh DP,
 * per-anchor scores and predecessors, when a test taps them, are compared bit for bit, and each transition of the chosen chains is checked against equation 1 in double precision within 1/16,
-* pair results from the path finder are compared path by path (vertices, distance, rank, truncation flag).
+* pair results from the path finder are compared path by path (vertices, distance, rank, truncation flag),
+* whether a record is TRUNCATED is decided from the model's record size and the tile's result capacity, never from the counts the design wrote,
+* a tile without a record (failed descriptor read, capacity below two units, a job that failed or was aborted before the tile reported) must leave its whole record slot untouched,
+* the completion entry is compared field by field, and for an aborted job only the records whose header landed are checked and counted.
 
 Model self-tests
 ----------------
