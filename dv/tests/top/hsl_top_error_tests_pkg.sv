@@ -1084,7 +1084,7 @@ package hsl_top_error_tests_pkg;
       watchdog_cycles = 6_000_000;
     endfunction
 
-    task measure(hsl_tb_env env, int beta);
+    task measure(hsl_tb_env env, int beta, ref hsl_tb_job jobs[$]);
       hsl_tb_bin_knobs knobs = new();
       hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
       hsl_tb_job_knobs job_knobs = new();
@@ -1103,6 +1103,7 @@ package hsl_top_error_tests_pkg;
       knobs.bubbles = 20;
       job_knobs.apply(params);
       job = reads_job(env, params, graph_gen.build(knobs), beta, 200, 400);
+      jobs.push_back(job);
       for (int n = 1; n < 10; n++) earlier[n] = env.monitor.total(n);
       env.submit('{job});
       env.collect('{job}, where, 5_000_000);
@@ -1136,8 +1137,10 @@ package hsl_top_error_tests_pkg;
       env.slave.valid_percent = 90;
       env.setup(2'b00);
       env.regs.write_ok(REG_PRF_CTRL, 1);
-      measure(env, 10);
-      measure(env, 50);
+      env.monitor.clear_counts();
+      measure(env, 10, jobs);
+      measure(env, 50, jobs);
+      check_all_counters(env, 60, 2, anchors_of(jobs), name);
     endtask
   endclass
 
@@ -1158,8 +1161,10 @@ package hsl_top_error_tests_pkg;
       env.slave.valid_percent = 100;
       for (int n = 0; n < 2; n++) jobs.push_back(random_job(env, 3, 300, 600));
       env.setup(2'b00);
+      env.regs.write_ok(REG_PRF_CTRL, 1);
       env.submit(jobs);
       env.collect(jobs, name, 1_500_000);
+      check_all_counters(env, 6, 2, anchors_of(jobs), name);
       foreach (hsl_tb_mode_pkg::gaps[n]) begin
         int switch_cycles = hsl_tb_mode_pkg::gaps[n] - hsl_tb_mode_pkg::stalls[n];
         if (histogram.exists(switch_cycles)) histogram[switch_cycles]++;
