@@ -52,12 +52,12 @@ Missed targets
      - only one walker is built, so the large build cannot keep 16 rows busy
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.192 (large), 0.193 (small)
+     - 0.226 (large), 0.202 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%
-     - 36.8% (large), 51.4% (small)
-     - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
+     - 43.0% (large), 67.4% (small)
+     - alignment mode 57.5% and 82.5%, edit-distance mode 42.6% and 66.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI traffic against equation 5
      - 5%
      - not measured

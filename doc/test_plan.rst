@@ -28,7 +28,7 @@ The model is tested on its own before it checks the design. These tests use hand
    * - ``model_lc``
      - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, predecessors beyond the window scored like near ones, a valid predecessor behind a stronger invalid one, a tie between two far predecessors, the end of the 1,024-anchor lookback, and 20,000 random transitions within the 0.0525 bound of double precision
    * - ``model_gpf``
-     - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, and 400 random small DAGs against the exhaustive enumerator
+     - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, 400 random small DAGs against the exhaustive enumerator, and IR_OVERFLOW at the edge of one small-build bank from the path records of a wide bubble and from the links, chains and pair results of a line
    * - ``model_align``
      - edit distance on known pairs, Gotoh against a brute-force enumerator of every alignment on 300 random tiny pairs, wavefront word counts worked by hand, overflow by words and by length, and the CIGAR checker on good and bad run lists, merged gaps and random tracebacks
    * - ``model_record``
@@ -122,11 +122,11 @@ Measurements
    * - test
      - target and rule (algorithm specification, traffic and measurement rules)
    * - ``perf_lc``
-     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is reported beside it.
+     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is held to the same target and reported beside them.
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50, with the query term and both excess figures reported
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the scratchpad wait (counter 41) reported beside it. The counters do not split busy cycles by mode, so one figure covers both modes.
+     - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the traceback wait (counter 41) reported beside it. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure and both mode figures must reach 75%.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``

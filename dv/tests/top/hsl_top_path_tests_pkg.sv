@@ -437,9 +437,10 @@ package hsl_top_path_tests_pkg;
     env.wait_cycles(20);
   endtask
 
-  // Chaining rate on 2,000-anchor generator tiles with a 120-cycle memory, per tile from
-  // the anchors chained and the chaining cycles. The chaining cycles also hold the graph
-  // chaining pass, so the figure is a lower bound of the rate from first to last issue.
+  // Chaining rate on 2,000-anchor tiles with a 120-cycle memory, per tile from the anchors
+  // chained and the chaining cycles. The chaining cycles also hold the graph chaining pass,
+  // so the figure is a lower bound of the rate from first to last issue. Generator tiles
+  // and a tandem-repeat tile are held to the same target.
   class perf_lc extends hsl_tb_test;
     localparam int ANCHORS = 2000;
     localparam real TARGET = 0.9;
@@ -532,21 +533,80 @@ package hsl_top_path_tests_pkg;
         job = lc_job(env, graph, tile);
         void'(model_record(job, 0));
         measure(env, job, "tandem repeat tile", rate);
+        hsl_tb_log::check(rate >= TARGET, $sformatf(
+                          "%s: %0.3f anchors per cycle on the tandem repeat tile, target %0.1f", name,
+                          rate, TARGET));
       end
       $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
     endtask
   endclass
 
   // PE-row utilization on bubble-dense tiles, with the path-finder wait and the
-  // scratchpad wait reported beside it.
+  // traceback wait reported beside it. The busy counters cover both modes, so a sampler
+  // reads them with the mode cycle counters every few hundred cycles and gives each
+  // interval's busy cycles to the mode whose counter advanced, in proportion when both did.
   class perf_rows extends hsl_tb_test;
     localparam real TARGET = 0.75;
+    localparam int SAMPLE_CYCLES = 200;
     int tiles_count = 3;
+    bit sampling;
+    real busy_in[2];  // alignment, edit distance
+    longint late;  // busy cycles read in an interval after their mode's cycles
 
     function new();
       super.new("perf_rows");
       watchdog_cycles = 8_000_000;
     endfunction
+
+    task read_low(hsl_tb_env env, int index, output longint value);
+      bit [31:0] low;
+      env.regs.read_ok(12'h100 + 8 * index, low);
+      value = low;
+    endtask
+
+    task sampler(hsl_tb_env env);
+      longint last_align = 0;
+      longint last_edit = 0;
+      longint last_busy = 0;
+      int last_mode = 1;
+      while (sampling) begin
+        longint align_cycles;
+        longint edit_cycles;
+        longint busy = 0;
+        longint steps;
+        env.wait_cycles(SAMPLE_CYCLES);
+        read_low(env, 38, align_cycles);
+        read_low(env, 39, edit_cycles);
+        for (int r = 0; r < env.rows; r++) begin
+          longint value;
+          read_low(env, 16 + r, value);
+          busy += value;
+        end
+        steps = (align_cycles - last_align) + (edit_cycles - last_edit);
+        if (steps > 0) begin
+          busy_in[0] += real'(busy - last_busy) * real'(align_cycles - last_align) / real'(steps);
+          busy_in[1] += real'(busy - last_busy) * real'(edit_cycles - last_edit) / real'(steps);
+          last_mode = (align_cycles - last_align >= edit_cycles - last_edit) ? 0 : 1;
+        end else begin
+          // the busy counters are read after the mode counters, so a mode's last cycles
+          // can show up one interval late
+          busy_in[last_mode] += real'(busy - last_busy);
+          late += busy - last_busy;
+        end
+        last_align = align_cycles;
+        last_edit = edit_cycles;
+        last_busy = busy;
+      end
+    endtask
+
+    // Waits for the job's completion entry in memory, without a register access.
+    task wait_entry(hsl_tb_env env, longint timeout);
+      bit [255:0] entry = env.mem.read_word(env.host.cq_base + 32 * env.host.cq_head);
+      for (longint waited = 0; entry[56] != env.host.phase && waited < timeout; waited += 100) begin
+        env.wait_cycles(100);
+        entry = env.mem.read_word(env.host.cq_base + 32 * env.host.cq_head);
+      end
+    endtask
 
     task body(hsl_tb_env env);
       hsl_tb_read_gen read_gen = new(env.random);
@@ -556,6 +616,7 @@ package hsl_top_path_tests_pkg;
       longint gpf_wait;
       longint spad_wait;
       real utilization;
+      real mode_utilization[2];
       hsl_tb_job job;
       hsl_bin_graph graph = dense_bin(env, 40, 100);
       job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5257_0000).tile, 4, 4);
@@ -572,7 +633,18 @@ package hsl_top_path_tests_pkg;
       for (int t = 1; t < tiles_count; t++) job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
       foreach (job.tiles[t]) void'(model_record(job, t));
       env.setup(2'b00);
-      run_measured(env, job, name, 7_000_000);
+      env.regs.write_ok(12'h070, 32'h1);
+      env.submit('{job});
+      sampling = 1;
+      fork
+        sampler(env);
+      join_none
+      wait_entry(env, 7_000_000);
+      sampling = 0;
+      env.wait_cycles(2 * SAMPLE_CYCLES + 40 * env.rows);
+      env.collect('{job}, name, 100_000);
+      env.wait_cycles(20);
+
       for (int r = 0; r < env.rows; r++) begin
         longint value;
         read_counter(env, 16 + r, value);
@@ -584,12 +656,22 @@ package hsl_top_path_tests_pkg;
       read_counter(env, 41, spad_wait);
       utilization = (align_cycles + edit_cycles > 0) ?
           real'(busy) / real'(env.rows * (align_cycles + edit_cycles)) : 0.0;
-      $display("%s: %0d busy row-cycles, %0d alignment and %0d edit-distance cycles, utilization %0.3f",
+      mode_utilization[0] = (align_cycles > 0) ? busy_in[0] / real'(env.rows * align_cycles) : 0.0;
+      mode_utilization[1] = (edit_cycles > 0) ? busy_in[1] / real'(env.rows * edit_cycles) : 0.0;
+      $display("%s: %0d busy row-cycles over %0d alignment and %0d edit-distance cycles, utilization %0.3f",
                name, busy, align_cycles, edit_cycles, utilization);
-      $display("%s: %0d cycles waiting for the path finder, %0d cycles waiting for scratchpad words",
+      $display("%s: alignment mode %0.3f, edit-distance mode %0.3f (sampled every %0d cycles, %0d busy cycles read one interval late)",
+               name, mode_utilization[0], mode_utilization[1], SAMPLE_CYCLES, late);
+      $display("%s: %0d cycles waiting for the path finder, %0d cycles with a row waiting on traceback for ring words",
                name, gpf_wait, spad_wait);
       hsl_tb_log::check(utilization >= TARGET, $sformatf("%s: utilization %0.3f, target %0.2f", name,
                                                          utilization, TARGET));
+      hsl_tb_log::check(mode_utilization[0] >= TARGET, $sformatf(
+                        "%s: alignment-mode utilization %0.3f, target %0.2f", name,
+                        mode_utilization[0], TARGET));
+      hsl_tb_log::check(mode_utilization[1] >= TARGET, $sformatf(
+                        "%s: edit-distance-mode utilization %0.3f, target %0.2f", name,
+                        mode_utilization[1], TARGET));
     endtask
   endclass
 endpackage
