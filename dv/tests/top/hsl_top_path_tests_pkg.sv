@@ -276,6 +276,77 @@ package hsl_top_path_tests_pkg;
     endtask
   endclass
 
+  // One small-build bank per IR half (128 words below the middle, 128 above). A bubble of
+  // 26 alleles of 14 vertices needs 130 words of path records and one of 25 needs 125. A
+  // line of 20 chains with G = 0 needs 5 link, 20 chain and 112 pair words at K_gc 7, and
+  // 99 at K_gc 6. The tiles that do not fit must end with a header-only IR_OVERFLOW record.
+  class top_ir_overflow extends hsl_tb_test;
+    function new();
+      super.new("top_ir_overflow");
+      watchdog_cycles = 1_000_000;
+    endfunction
+
+    function hsl_tb_job split_job(hsl_tb_env env, hsl_bin_graph graph, hsl_tile tile, int kgc);
+      hsl_tb_job job = single_job(env, graph, tile, 4, kgc);
+      job.anchor_banks = 4;
+      job.ir_banks = 1;
+      job.seq_banks = 2;
+      job.topo_banks = 9;
+      return job;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_job jobs[$];
+      bit expected[$];
+      for (int alleles = 25; alleles <= 26; alleles++) begin
+        hsl_bin_graph graph = new();
+        hsl_tile tile = new();
+        hsl_bubble bubble;
+        int exit_vertex = 1 + 14 * alleles;
+        cases.add_vertices(graph, '{60});
+        for (int n = 0; n < 14 * alleles; n++) void'(graph.add_vertex('{0}));
+        cases.add_vertices(graph, '{60});
+        bubble = graph.add_bubble(0, exit_vertex, 0);
+        for (int a = 0; a < alleles; a++) begin
+          int interior[$];
+          for (int n = 0; n < 14; n++) interior.push_back(1 + 14 * a + n);
+          graph.add_edge(0, interior[0]);
+          for (int n = 0; n + 1 < 14; n++) graph.add_edge(interior[n], interior[n+1]);
+          graph.add_edge(interior[13], exit_vertex);
+          bubble.add_path(interior);
+        end
+        tile.query = graph.vertices[0].bases;
+        repeat (14) tile.query.push_back(0);
+        foreach (graph.vertices[exit_vertex].bases[n]) tile.query.push_back(graph.vertices[exit_vertex].bases[n]);
+        tile.add_anchor(0, 60, 60, 60);
+        tile.add_anchor(exit_vertex, 60, 134, 60);
+        jobs.push_back(split_job(env, graph, tile, 4));
+        expected.push_back(alleles > 25);
+      end
+      for (int kgc = 6; kgc <= 7; kgc++) begin
+        hsl_bin_graph graph = new();
+        hsl_tile tile = new();
+        hsl_tb_job job;
+        for (int v = 0; v < 20; v++) begin
+          cases.add_vertices(graph, '{30});
+          if (v > 0) graph.add_edge(v - 1, v);
+          foreach (graph.vertices[v].bases[n]) tile.query.push_back(graph.vertices[v].bases[n]);
+          tile.add_anchor(v, 30, 30 * v + 30, 30);
+        end
+        job = split_job(env, graph, tile, kgc);
+        job.max_gap = 0;
+        jobs.push_back(job);
+        expected.push_back(kgc > 6);
+      end
+      foreach (jobs[n]) begin
+        hsl_record rec = model_record(jobs[n], 0);
+        hsl_tb_log::equal(rec.ir_overflow, expected[n], $sformatf("%s: model IR_OVERFLOW of job %0d", name, n));
+      end
+      run_jobs(env, jobs, name, 800_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // ALIGNMENT ITEMS
   // ==========================================================================

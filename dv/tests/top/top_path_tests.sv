@@ -99,3 +99,13 @@ module perf_rows #(
     tb.run_test(test);
   end
 endmodule
+
+module top_ir_overflow #(
+    parameter int LARGE = 1
+);
+  tb_top #(.LARGE(LARGE)) tb ();
+  initial begin
+    automatic hsl_top_path_tests_pkg::top_ir_overflow test = new();
+    tb.run_test(test);
+  end
+endmodule
