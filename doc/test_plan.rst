@@ -1,5 +1,4 @@
 Test plan
-=========
 
 Every test is a class-based SystemVerilog testbench that runs under the simulator and under Verilator, checks itself, has a cycle watchdog and prints PASS or FAIL. Expected values come from the reference model ``hsl_model_pkg`` or from an independent implementation inside the test, never from the design. Random tests run on fixed seeds in CI. Top-level tests run both builds unless a row says otherwise, with assertions on, from a random initial state, and with the memory model adding random latency and backpressure.
 
@@ -62,21 +61,19 @@ Directed tests
    * - ``top_ir_overflow``
      - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
    * - ``top_spad_overflow``
-     - a bridge whose wavefront needs more than 128 words in the M region, and one longer than 2,048 bases. The record has the I and D runs and the OVERFLOW flag.
+     - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
      - a read of 60 copies (small build) or 210 copies (large build) of a 30-base unit against a vertex of 30 or 19 copies, with an anchor for every pair of copies, so that each anchor's best predecessor lies beyond the window and the range maximum is an invalid anchor (review case SR-4). Three random tiles follow on bins of tandem repeats, seeded with every exact hit of each k-mer on its vertex. Records against the model's exhaustive lookback. The test reports how many predecessors a range maximum would hide.
    * - ``top_item_stretches``
      - a 1,000-base read on one vertex with 30 substitutions, one anchor per exact stretch, so that the chain is aligned as 31 anchor-to-anchor items (review case SR-1). The model must give no overflow and a penalty of 30x, and the record must equal it.
    * - ``top_truncated``
-     - a result capacity smaller than the record, status TRUNCATED and full counts in the header
+     - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_capacity``
-     - tiles that break each inequality of the capacity bound by one byte and tiles that meet it exactly
+     - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE)
    * - ``top_split_change``
      - consecutive jobs with different buffer splits, with and without the same image
    * - ``top_prefetch``
-     - a short tile followed by a job with a large bin, an error response on the last prefetch beat, an abort during a prefetch followed by a job naming the same image
-   * - ``top_prefetch_error``
-     - an error response on the next bin's prefetch while the current tile computes
+     - an error response on the last beat of the next bin's prefetch while the current job's tiles compute, the failed image named again once the memory answers, and an abort during a large prefetch followed by a job naming the same image
    * - ``top_same_address``
      - a bin rewritten at the same address with a new generation, which must be loaded afresh and give records of the new image
    * - ``top_bins_same_ids``
@@ -84,13 +81,17 @@ Directed tests
    * - ``top_three_jobs``
      - three jobs with different penalties and bins and short tiles, every record and completion
    * - ``top_abort``
-     - abort of the running, the next, an unfetched and an already completed job, abort during alignment followed by a normal job, and abort during the last tile of a job followed by a job naming the same image
+     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. Compute phases are found by polling the counters through the registers.
    * - ``top_record_errors``
      - write error on each piece of a record split at 4 KB, read error on a tile descriptor, on anchors and on a query
    * - ``top_fatal``
-     - error on a submission ring read and on a completion write
+     - error on a submission ring read with a job already held, and on a completion write after a reset: FATAL code, IRQ_STATUS.FATAL not cleared by writing, ``irq`` held, no load or completion write afterwards
+   * - ``top_bin_format``
+     - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
+   * - ``top_reset_phases``
+     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
    * - ``top_many_items``
      - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
 
@@ -109,6 +110,10 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - mixed jobs, backpressure and random latency, every record against the model
    * - ``top_random_errors``
      - as ``top_random`` with error responses on every request class
+   * - ``top_random_volume``
+     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
+   * - ``top_random_small_graphs``
+     - bins of at most 12 vertices, every pair result checked against the exhaustive enumerator
    * - ``top_kpaths``
      - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``unit_gpf_random``
@@ -126,7 +131,7 @@ Measurements
    * - ``perf_lc``
      - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is held to the same target and reported beside them.
    * - ``perf_traffic``
-     - AXI bytes within 5% of equation 5 at β = 10 and β = 50, with the query term and both excess figures reported
+     - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
      - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the traceback wait (counter 41) reported beside it. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure and both mode figures must reach 75%.
    * - ``unit_gpf_heap``
@@ -134,7 +139,7 @@ Measurements
    * - ``gpf_rates``
      - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification
    * - ``perf_mode``
-     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, with an assertion
+     - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``unit_pea_row``
      - cycles per pass of a row (one pass per 4 cycles)
    * - ``pea_mode``
@@ -204,6 +209,6 @@ Review cases
    * - RMQ hiding a valid predecessor
      - ``top_rmq_hidden``, ``model_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles)
    * - abort hanging the next same-image job
-     - ``top_abort`` (abort during the last tile, then a job naming the same image)
+     - ``top_abort`` (abort in each phase, then a job naming the same image)
    * - traceback rate
      - ``perf_rows`` (traceback wait) and ``top_many_items``
