@@ -54,8 +54,8 @@ Missed targets
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%
-     - 43.0% (large), 67.4% (small)
-     - alignment mode 57.5% and 82.5%, edit-distance mode 42.6% and 66.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - 51.2% (large), 69.3% (small)
+     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
    * - AXI traffic against equation 5
      - 5%
      - not measured

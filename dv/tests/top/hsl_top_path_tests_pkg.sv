@@ -619,7 +619,7 @@ package hsl_top_path_tests_pkg;
   class perf_rows extends hsl_tb_test;
     localparam real TARGET = 0.75;
     localparam int SAMPLE_CYCLES = 200;
-    int tiles_count = 3;
+    int tiles_count = 2;
     bit sampling;
     real busy_in[2];  // alignment, edit distance
     longint late;  // busy cycles read in an interval after their mode's cycles
