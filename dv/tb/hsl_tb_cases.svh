@@ -265,10 +265,10 @@ class hsl_tb_cases;
     for (int n = 0; n < fan; n++) result.graph.add_edge(3 + n, hub_b);
     result.graph.add_edge(hub_b, hub_c);
     for (int n = 0; n < fan; n++)
-      if (result.graph.length(3 + n) == gap_length) begin
-        walk = '{0, 1, 3 + n, hub_b, hub_c};
-        break;
-      end
+    if (result.graph.length(3 + n) == gap_length) begin
+      walk = '{0, 1, 3 + n, hub_b, hub_c};
+      break;
+    end
     result.tile = hub_read(result.graph, walk, '{0, hub_b, hub_c});
     result.expected_path = walk;
     return result;
@@ -281,10 +281,11 @@ class hsl_tb_cases;
     foreach (hubs[n]) is_hub[hubs[n]] = 1;
     foreach (walk[w]) begin
       int vertex = walk[w];
-      foreach (graph.vertices[vertex].bases[n]) tile.query.push_back(graph.vertices[vertex].bases[n]);
+      foreach (graph.vertices[vertex].bases[n])
+      tile.query.push_back(graph.vertices[vertex].bases[n]);
       if (is_hub.exists(vertex))
-        tile.add_anchor(vertex, graph.length(vertex) - 1, tile.query.size() - 1,
-                        graph.length(vertex) - 2);
+        tile.add_anchor(vertex, graph.length(vertex) - 1, tile.query.size() - 1, graph.length(vertex
+                        ) - 2);
     end
     return tile;
   endfunction

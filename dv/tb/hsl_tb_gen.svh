@@ -400,7 +400,7 @@ class hsl_tb_hub_gen;
 
   function void edge_once(hsl_bin_graph graph, int from_vertex, int to_vertex);
     foreach (graph.vertices[from_vertex].edges[n])
-      if (graph.vertices[from_vertex].edges[n] == to_vertex) return;
+    if (graph.vertices[from_vertex].edges[n] == to_vertex) return;
     graph.add_edge(from_vertex, to_vertex);
   endfunction
 
@@ -421,7 +421,8 @@ class hsl_tb_hub_gen;
         int vertex = first + n;
         if (n == 0 || random.chance(50)) edge_once(graph, hubs[h-1], vertex);
         else edge_once(graph, first + random.below(n), vertex);
-        for (int m = n + 1; m < count; m++) if (random.chance(40)) edge_once(graph, vertex, first + m);
+        for (int m = n + 1; m < count; m++)
+        if (random.chance(40)) edge_once(graph, vertex, first + m);
         if (n + 1 == count || random.chance(50)) edge_once(graph, vertex, next_hub);
         else edge_once(graph, vertex, vertex + 1 + random.below(count - n - 1));
       end
@@ -451,9 +452,10 @@ class hsl_tb_hub_gen;
         gaps.push_back(random.range(0, max_gap));
         repeat (gaps[h-1]) tile.query.push_back(0);
       end
-      foreach (graph.vertices[vertex].bases[n]) tile.query.push_back(graph.vertices[vertex].bases[n]);
-      tile.add_anchor(vertex, graph.length(vertex) - 1, tile.query.size() - 1,
-                      graph.length(vertex) - 2);
+      foreach (graph.vertices[vertex].bases[n])
+      tile.query.push_back(graph.vertices[vertex].bases[n]);
+      tile.add_anchor(vertex, graph.length(vertex) - 1, tile.query.size() - 1, graph.length(vertex
+                      ) - 2);
     end
     return tile;
   endfunction
@@ -536,7 +538,8 @@ class hsl_tb_repeat_gen;
       end
       found.push_back(anchor);
       if (anchor.span != kmer) continue;
-      for (int m = 0; m < kmer; m++) key = key | (longint'(tile.query[anchor.q_end-kmer+m]) << (2 * m));
+      for (int m = 0; m < kmer; m++)
+      key = key | (longint'(tile.query[anchor.q_end-kmer+m]) << (2 * m));
       if (!positions.exists(key)) continue;
       begin
         int match_ends[$] = positions[key];

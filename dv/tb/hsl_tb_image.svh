@@ -31,7 +31,8 @@ class hsl_tb_image;
       int entry_vertex = graph.bubbles[b].entry_vertex;
       if (word_of.exists(entry_vertex)) begin
         int slot = 2 * word_of[entry_vertex] + 1;
-        if (entries[slot] >= 0) $fatal(1, "more than two bubbles start at vertex %0d", entry_vertex);
+        if (entries[slot] >= 0)
+          $fatal(1, "more than two bubbles start at vertex %0d", entry_vertex);
         entries[slot] = b;
       end else begin
         word_of[entry_vertex] = entries.size() / 2;

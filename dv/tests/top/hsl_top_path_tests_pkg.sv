@@ -17,7 +17,7 @@ package hsl_top_path_tests_pkg;
   // The model's record of one tile. The first call per tile also sets the tile's result
   // capacity, so that placing the job does not run the model again.
   function automatic hsl_record model_record(hsl_tb_job job, int t);
-    hsl_model model;
+    hsl_model  model;
     hsl_record rec;
     job.params.max_gap = job.max_gap;
     job.params.ir_banks = job.ir_banks;
@@ -68,8 +68,8 @@ package hsl_top_path_tests_pkg;
       if (pred < 0 || pred >= i - window) continue;
       lo = (first_of_vertex > i - LOOKBACK) ? first_of_vertex : i - LOOKBACK;
       for (int j = lo; j <= i - window - 1; j++)
-        if (range_best < 0 || rec.anchor_results[j].f >= rec.anchor_results[range_best].f)
-          range_best = j;
+      if (range_best < 0 || rec.anchor_results[j].f >= rec.anchor_results[range_best].f)
+        range_best = j;
       if (range_best != pred) hidden++;
     end
     return hidden;
@@ -135,35 +135,44 @@ package hsl_top_path_tests_pkg;
             if (pair.bubble || pair.truncated) continue;
             enumerator.enumerate(a.vertex, a.r_end, b.vertex, b.r_start, model.threshold(pair.dq),
                                  jobs[n].params.k, expected);
-            hsl_tb_log::equal(pair.paths.size(), expected.size(), $sformatf(
-                              "%s job %0d tile %0d pair %0d-%0d: path count", name, n, t, pair.a,
-                              pair.b));
+            hsl_tb_log::equal(
+                pair.paths.size(), expected.size(), $sformatf(
+                "%s job %0d tile %0d pair %0d-%0d: path count", name, n, t, pair.a, pair.b));
             foreach (expected[r]) begin
               if (r >= pair.paths.size()) break;
-              hsl_tb_log::check(pair.paths[r].vertices == expected[r].vertices
-                                && pair.paths[r].distance == expected[r].distance, $sformatf(
-                                "%s job %0d tile %0d pair %0d-%0d: rank %0d differs from the enumerator",
-                                name, n, t, pair.a, pair.b, r));
+              hsl_tb_log::check(
+                  pair.paths[r].vertices == expected[r].vertices
+                                && pair.paths[r].distance == expected[r].distance,
+                  $sformatf(
+                  "%s job %0d tile %0d pair %0d-%0d: rank %0d differs from the enumerator",
+                  name,
+                  n,
+                  t,
+                  pair.a,
+                  pair.b,
+                  r
+                  ));
               compared++;
             end
-            enumerator.enumerate(a.vertex, a.r_end, b.vertex, b.r_start, DIST_MAX,
-                                 jobs[n].params.k, unlimited);
+            enumerator.enumerate(a.vertex, a.r_end, b.vertex, b.r_start, DIST_MAX, jobs[n].params.k,
+                                 unlimited);
             if (unlimited.size() > expected.size()) by_threshold++;
             if (pair.paths.size() > 1) several++;
             if (pair.paths.size() > 1)
               foreach (pair.paths[r])
-                if (r != pair.bridge && pair.edit[r] == pair.edit[pair.bridge]
+              if (r != pair.bridge && pair.edit[r] == pair.edit[pair.bridge]
                     && pair.paths[r].distance == pair.paths[pair.bridge].distance) begin
-                  by_rank++;
-                  break;
-                end
+                by_rank++;
+                break;
+              end
           end
         end
       end
-      $display("%s: %0d pairs, %0d paths compared with the enumerator, %0d pairs of several paths, %0d bridges chosen by rank, %0d pairs cut by the threshold",
-               name, pairs, compared, several, by_rank, by_threshold);
-      hsl_tb_log::check(several > 0 && by_rank > 0,
-                        {name, ": no pair where the order of the k paths decides the bridge"});
+      $display(
+          "%s: %0d pairs, %0d paths compared with the enumerator, %0d pairs of several paths, %0d bridges chosen by rank, %0d pairs cut by the threshold",
+          name, pairs, compared, several, by_rank, by_threshold);
+      hsl_tb_log::check(several > 0 && by_rank > 0, {
+                        name, ": no pair where the order of the k paths decides the bridge"});
 
       run_jobs(env, jobs, name, 1_200_000);
     endtask
@@ -185,15 +194,22 @@ package hsl_top_path_tests_pkg;
       hsl_search_result search;
       rec = model_record(job, 0);
       model = new(job.params, job.graph);
-      search = model.shortest_k(0, rec.chains[0].r_end, fan.graph.vertices.size() - 2,
-                                rec.chains[1].r_start, model.threshold(rec.pairs[0].dq));
+      search = model.shortest_k(
+          0,
+          rec.chains[0].r_end,
+          fan.graph.vertices.size() - 2,
+          rec.chains[1].r_start,
+          model.threshold(
+              rec.pairs[0].dq)
+      );
       $display("%s: heap held at most %0d entries, %0d pops, %0d paths", name, search.heap_max,
                search.pops, search.paths.size());
-      hsl_tb_log::check(search.truncated && search.heap_max == HEAP_DEPTH,
-                        {name, ": the first search does not fill the heap"});
-      hsl_tb_log::check(search.paths.size() == job.params.k,
-                        {name, ": the first search does not go on to k paths"});
-      hsl_tb_log::check(rec.flags[FLAG_PATH_TRUNCATED], {name, ": model record not PATH_TRUNCATED"});
+      hsl_tb_log::check(search.truncated && search.heap_max == HEAP_DEPTH, {
+                        name, ": the first search does not fill the heap"});
+      hsl_tb_log::check(search.paths.size() == job.params.k, {
+                        name, ": the first search does not go on to k paths"});
+      hsl_tb_log::check(rec.flags[FLAG_PATH_TRUNCATED], {name, ": model record not PATH_TRUNCATED"
+                        });
       run_jobs(env, '{job}, name, 1_200_000);
       check_haplotype(env, job, fan.expected_path, name);
     endtask
@@ -318,7 +334,8 @@ package hsl_top_path_tests_pkg;
         end
         tile.query = graph.vertices[0].bases;
         repeat (14) tile.query.push_back(0);
-        foreach (graph.vertices[exit_vertex].bases[n]) tile.query.push_back(graph.vertices[exit_vertex].bases[n]);
+        foreach (graph.vertices[exit_vertex].bases[n])
+        tile.query.push_back(graph.vertices[exit_vertex].bases[n]);
         tile.add_anchor(0, 60, 60, 60);
         tile.add_anchor(exit_vertex, 60, 134, 60);
         jobs.push_back(split_job(env, graph, tile, 4));
@@ -341,7 +358,8 @@ package hsl_top_path_tests_pkg;
       end
       foreach (jobs[n]) begin
         hsl_record rec = model_record(jobs[n], 0);
-        hsl_tb_log::equal(rec.ir_overflow, expected[n], $sformatf("%s: model IR_OVERFLOW of job %0d", name, n));
+        hsl_tb_log::equal(rec.ir_overflow, expected[n], $sformatf(
+                          "%s: model IR_OVERFLOW of job %0d", name, n));
       end
       run_jobs(env, jobs, name, 800_000);
     endtask
@@ -375,8 +393,8 @@ package hsl_top_path_tests_pkg;
       rec = model_record(job, 0);
       $display("%s: %0d anchors, %0d items, penalty %0d", name, tile.anchors.size(),
                rec.item_count, rec.penalty);
-      hsl_tb_log::check(rec.chain_count == 1 && rec.item_count == tile.anchors.size(),
-                        {name, ": the model does not chain every anchor"});
+      hsl_tb_log::check(rec.chain_count == 1 && rec.item_count == tile.anchors.size(), {
+                        name, ": the model does not chain every anchor"});
       hsl_tb_log::check(!rec.flags[FLAG_OVERFLOW], {name, ": the model overflows an item"});
       hsl_tb_log::equal(rec.penalty, 30 * job.params.x, {name, ": model penalty"});
       run_jobs(env, '{job}, name, 800_000);
@@ -407,8 +425,9 @@ package hsl_top_path_tests_pkg;
         hsl_bubble bubble;
         cases.add_vertices(graph, '{1, 1, 900});
         graph.vertices[entry+2].bases[0] = byte'((graph.vertices[entry+1].bases[0] + 1) % 4);
-        cases.add_edges(graph, '{entry, entry + 1, entry, entry + 2, entry + 1, entry + 3, entry + 2,
-                                 entry + 3});
+        cases.add_edges(
+            graph,
+            '{entry, entry + 1, entry, entry + 2, entry + 1, entry + 3, entry + 2, entry + 3});
         bubble = graph.add_bubble(entry, entry + 3, env.random.below(env.rows));
         bubble.add_path('{entry + 1});
         bubble.add_path('{entry + 2});
@@ -427,9 +446,10 @@ package hsl_top_path_tests_pkg;
         words += region[0];
       end
       wraps = real'(words) / real'(REGION_WORDS * env.rows);
-      $display("%s: %0d query bases, %0d anchors, %0d chains, %0d items, %0d M words, %0.1f ring turns per row",
-               name, read.tile.query.size(), read.tile.anchors.size(), rec.chains.size(),
-               rec.item_count, words, wraps);
+      $display(
+          "%s: %0d query bases, %0d anchors, %0d chains, %0d items, %0d M words, %0.1f ring turns per row",
+          name, read.tile.query.size(), read.tile.anchors.size(), rec.chains.size(),
+          rec.item_count, words, wraps);
       hsl_tb_log::check(wraps >= 3.0, {name, ": the items do not turn every ring three times"});
       run_jobs(env, '{job}, name, 5_000_000);
     endtask
@@ -488,8 +508,10 @@ package hsl_top_path_tests_pkg;
         job.add_tile(read.tile);
       end
       hidden = 0;
-      foreach (job.tiles[t]) hidden += hidden_predecessors(job.tiles[t], model_record(job, t), env.rows);
-      $display("%s: random repeat tiles, %0d predecessors a range maximum would hide", name, hidden);
+      foreach (job.tiles[t])
+        hidden += hidden_predecessors(job.tiles[t], model_record(job, t), env.rows);
+      $display("%s: random repeat tiles, %0d predecessors a range maximum would hide", name,
+               hidden);
       jobs.push_back(job);
 
       run_jobs(env, jobs, name, 3_500_000);
@@ -530,7 +552,8 @@ package hsl_top_path_tests_pkg;
       foreach (tile.anchors[n]) ends.push_back(tile.anchors[n].q_end);
       ends.sort();
       cut = ends[ANCHORS-1];
-      foreach (tile.anchors[n]) if (tile.anchors[n].q_end <= cut && kept.size() < ANCHORS) kept.push_back(tile.anchors[n]);
+      foreach (tile.anchors[n])
+      if (tile.anchors[n].q_end <= cut && kept.size() < ANCHORS) kept.push_back(tile.anchors[n]);
       tile.anchors = kept;
     endfunction
 
@@ -553,7 +576,8 @@ package hsl_top_path_tests_pkg;
       run_measured(env, job, name, 7_000_000);
       read_counter(env, 36, anchors);
       read_counter(env, 37, cycles);
-      hsl_tb_log::equal(anchors, job.tiles[0].anchors.size(), {name, " ", label, ": anchors chained"});
+      hsl_tb_log::equal(anchors, job.tiles[0].anchors.size(), {name, " ", label, ": anchors chained"
+                        });
       rate = (cycles > 0) ? real'(anchors) / real'(cycles) : 0.0;
       $display("%s: %s, %0d anchors in %0d chaining cycles, %0.3f anchors per cycle", name, label,
                anchors, cycles, rate);
@@ -568,15 +592,15 @@ package hsl_top_path_tests_pkg;
       env.slave.ready_percent = 100;
       env.slave.valid_percent = 100;
       env.setup(2'b00);
-      read_gen.kmer = 12;
+      read_gen.kmer   = 12;
       read_gen.stride = 2;
       for (int t = 0; t < tiles_count; t++) begin
         hsl_bin_graph graph = dense_bin(env, 130, 30);
         hsl_tb_read read = read_gen.sample(graph, 7_000, 32'h4C43_0000 + t);
         hsl_tb_job job;
         if (read.tile.anchors.size() < ANCHORS) begin
-          hsl_tb_log::fail($sformatf("%s: tile %0d has only %0d anchors", name, t,
-                                     read.tile.anchors.size()));
+          hsl_tb_log::fail($sformatf(
+                           "%s: tile %0d has only %0d anchors", name, t, read.tile.anchors.size()));
           continue;
         end
         trim(read.tile);
@@ -587,7 +611,10 @@ package hsl_top_path_tests_pkg;
       end
       hsl_tb_log::check(worst >= TARGET, $sformatf(
                         "%s: %0.3f anchors per cycle on the slowest generator tile, target %0.1f",
-                        name, worst, TARGET));
+                        name,
+                        worst,
+                        TARGET
+                        ));
 
       // tandem repeat on one long vertex, reported beside the target
       begin
@@ -599,14 +626,17 @@ package hsl_top_path_tests_pkg;
         void'(repeat_gen.repeat_vertex(graph, unit, 33));
         repeat (61) foreach (unit[n]) tile.query.push_back(unit[n]);
         for (int a = 0; a < 33; a++)
-          for (int b = 0; b < 61; b++)
-            if (tile.anchors.size() < ANCHORS) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
+        for (int b = 0; b < 61; b++)
+        if (tile.anchors.size() < ANCHORS) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
         job = lc_job(env, graph, tile);
         void'(model_record(job, 0));
         measure(env, job, "tandem repeat tile", rate);
         hsl_tb_log::check(rate >= TARGET, $sformatf(
-                          "%s: %0.3f anchors per cycle on the tandem repeat tile, target %0.1f", name,
-                          rate, TARGET));
+                          "%s: %0.3f anchors per cycle on the tandem repeat tile, target %0.1f",
+                          name,
+                          rate,
+                          TARGET
+                          ));
       end
       $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
     endtask
@@ -665,8 +695,8 @@ package hsl_top_path_tests_pkg;
           late += busy - last_busy;
         end
         last_align = align_cycles;
-        last_edit = edit_cycles;
-        last_busy = busy;
+        last_edit  = edit_cycles;
+        last_busy  = busy;
       end
     endtask
 
@@ -701,7 +731,8 @@ package hsl_top_path_tests_pkg;
         job.seq_banks = 1;
         job.topo_banks = 3;
       end
-      for (int t = 1; t < tiles_count; t++) job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
+      for (int t = 1; t < tiles_count; t++)
+        job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
       foreach (job.tiles[t]) void'(model_record(job, t));
       env.setup(2'b00);
       env.regs.write_ok(12'h070, 32'h1);
@@ -729,20 +760,26 @@ package hsl_top_path_tests_pkg;
           real'(busy) / real'(env.rows * (align_cycles + edit_cycles)) : 0.0;
       mode_utilization[0] = (align_cycles > 0) ? busy_in[0] / real'(env.rows * align_cycles) : 0.0;
       mode_utilization[1] = (edit_cycles > 0) ? busy_in[1] / real'(env.rows * edit_cycles) : 0.0;
-      $display("%s: %0d busy row-cycles over %0d alignment and %0d edit-distance cycles, utilization %0.3f",
-               name, busy, align_cycles, edit_cycles, utilization);
-      $display("%s: alignment mode %0.3f, edit-distance mode %0.3f (sampled every %0d cycles, %0d busy cycles read one interval late)",
-               name, mode_utilization[0], mode_utilization[1], SAMPLE_CYCLES, late);
-      $display("%s: %0d cycles waiting for the path finder, %0d cycles with a row waiting on traceback for ring words",
-               name, gpf_wait, spad_wait);
-      hsl_tb_log::check(utilization >= TARGET, $sformatf("%s: utilization %0.3f, target %0.2f", name,
-                                                         utilization, TARGET));
-      hsl_tb_log::check(mode_utilization[0] >= TARGET, $sformatf(
-                        "%s: alignment-mode utilization %0.3f, target %0.2f", name,
-                        mode_utilization[0], TARGET));
+      $display(
+          "%s: %0d busy row-cycles over %0d alignment and %0d edit-distance cycles, utilization %0.3f",
+          name, busy, align_cycles, edit_cycles, utilization);
+      $display(
+          "%s: alignment mode %0.3f, edit-distance mode %0.3f (sampled every %0d cycles, %0d busy cycles read one interval late)",
+          name, mode_utilization[0], mode_utilization[1], SAMPLE_CYCLES, late);
+      $display(
+          "%s: %0d cycles waiting for the path finder, %0d cycles with a row waiting on traceback for ring words",
+          name, gpf_wait, spad_wait);
+      hsl_tb_log::check(utilization >= TARGET, $sformatf(
+                        "%s: utilization %0.3f, target %0.2f", name, utilization, TARGET));
+      hsl_tb_log::check(
+          mode_utilization[0] >= TARGET, $sformatf(
+          "%s: alignment-mode utilization %0.3f, target %0.2f", name, mode_utilization[0], TARGET));
       hsl_tb_log::check(mode_utilization[1] >= TARGET, $sformatf(
-                        "%s: edit-distance-mode utilization %0.3f, target %0.2f", name,
-                        mode_utilization[1], TARGET));
+                        "%s: edit-distance-mode utilization %0.3f, target %0.2f",
+                        name,
+                        mode_utilization[1],
+                        TARGET
+                        ));
     endtask
   endclass
 endpackage

@@ -63,8 +63,8 @@ module top_gen_selftest;
         int target = int'(field(bytes, edge_area + 4 * (first_edge + e), 2));
         hsl_tb_log::equal(target, graph.vertices[v].edges[e], $sformatf(
                           "%s: edge %0d.%0d", name, v, e));
-        hsl_tb_log::equal(field(bytes, edge_area + 4 * (first_edge + e) + 2, 2), graph.length(target),
-                          $sformatf("%s: edge %0d.%0d destination length", name, v, e));
+        hsl_tb_log::equal(field(bytes, edge_area + 4 * (first_edge + e) + 2, 2), graph.length(target
+                          ), $sformatf("%s: edge %0d.%0d destination length", name, v, e));
         hsl_tb_log::check(target > v, $sformatf("%s: edge %0d->%0d not topological", name, v, target
                           ));
       end
@@ -85,13 +85,20 @@ module top_gen_selftest;
                           "%s: bubble index of vertex %0d is %0d", name, v, index));
         if (index == 0 || 2 * index > entries) continue;
         entry_address = bubble_area + 32 * (index - 1);
-        if (field(bytes, entry_address + 2, 2) != bubble.exit_vertex
-            || field(bytes, entry_address + 4, 1) == 0)
+        if (field(
+                bytes, entry_address + 2, 2
+            ) != bubble.exit_vertex || field(
+                bytes, entry_address + 4, 1
+            ) == 0)
           entry_address += 16;
-        hsl_tb_log::equal(field(bytes, entry_address, 2), bubble.entry_vertex, {name, ": bubble entry"});
-        hsl_tb_log::equal(field(bytes, entry_address + 2, 2), bubble.exit_vertex, {name, ": bubble exit"});
-        hsl_tb_log::equal(field(bytes, entry_address + 4, 1), bubble.paths.size(), {name, ": bubble paths"});
-        hsl_tb_log::equal(field(bytes, entry_address + 5, 1), bubble.first_row, {name, ": bubble row"});
+        hsl_tb_log::equal(field(bytes, entry_address, 2), bubble.entry_vertex, {
+                          name, ": bubble entry"});
+        hsl_tb_log::equal(field(bytes, entry_address + 2, 2), bubble.exit_vertex, {
+                          name, ": bubble exit"});
+        hsl_tb_log::equal(field(bytes, entry_address + 4, 1), bubble.paths.size(), {
+                          name, ": bubble paths"});
+        hsl_tb_log::equal(field(bytes, entry_address + 5, 1), bubble.first_row, {
+                          name, ": bubble row"});
         path = path_area + field(bytes, entry_address + 8, 4);
         foreach (bubble.paths[p]) begin
           int count = int'(field(bytes, path, 2));
