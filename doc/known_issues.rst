@@ -16,10 +16,10 @@ Failing tests
      - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
+   * - ``pea_mode_small``, ``pea_mode_large``
+     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
-   * - ``pea_mode_small``, ``pea_mode_large``
-     - every chaining, alignment and edit-distance result matches its reference, but the array takes row items while the chaining control holds it and accepts a chaining command while rows are busy. The chaining and wavefront datapaths are still separate, so the array does not yet follow the mode switch of the microarchitecture specification (PE array, Mode switch).
 
 Missed targets
 --------------
@@ -83,5 +83,5 @@ Known weaknesses
 - The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.
 - The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
-- hsl_flt_align.v, hsl_gpf.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
+- hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
 - The mutant rows of hsl_gpf, hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.

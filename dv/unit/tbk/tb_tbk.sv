@@ -317,7 +317,7 @@ module tb_tbk #(
   logic [                   ROWS-1:0] ring_live;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    hsl_pea_row #(
+    pea_row_unit #(
         .ROW_INDEX(r)
     ) u_row (
         .clk           (clk),
