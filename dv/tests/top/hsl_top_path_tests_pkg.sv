@@ -27,7 +27,7 @@ package hsl_top_path_tests_pkg;
     return rec;
   endfunction
 
-  // Jobs of one tile each, on a bin built by the caller.
+  // A job of one tile on a bin built by the caller.
   function automatic hsl_tb_job single_job(hsl_tb_env env, hsl_bin_graph graph, hsl_tile tile,
                                            int k = 4, int kgc = 4);
     hsl_job_params params = env.default_params();
