@@ -58,12 +58,12 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.192 (large), 0.193 (small)
+     - 0.226 (large), 0.202 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%
-     - 36.8% (large), 51.4% (small)
-     - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
+     - 51.2% (large), 69.3% (small)
+     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 24.1% above at β = 10, 32.3% above at β = 50
