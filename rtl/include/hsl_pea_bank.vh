@@ -58,3 +58,13 @@ localparam integer HSL_PE_S3_EXPONENT_LSB = 49;
 localparam integer HSL_PE_S3_MANTISSA_LSB = 54;
 localparam integer HSL_PE_S3_MATCH_LSB = 60;
 localparam integer HSL_PE_S5_SCORE_LSB = 68;
+
+// SCORE DIRECTORY ENTRY OF A ROW: one per score at which M exists
+localparam integer HSL_ROW_DIR_SCORE_LSB = 0;
+localparam integer HSL_ROW_DIR_H_LSB = 16;
+localparam integer HSL_ROW_DIR_G1_BIT = 28;
+localparam integer HSL_ROW_DIR_HID1_LSB = 29;
+localparam integer HSL_ROW_DIR_G2_BIT = 41;
+localparam integer HSL_ROW_DIR_HID2_LSB = 42;
+localparam integer HSL_ROW_DIR_BASE_LSB = 54;
+localparam integer HSL_ROW_DIR_W = 61;

@@ -141,15 +141,6 @@ module hsl_pea_row #(
   localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
   localparam [8:0] RING_WORDS = HSL_SPAD_REGION_WORDS[8:0];
 
-  // DIRECTORY ENTRY
-  localparam integer DIR_SCORE_LSB = 0;
-  localparam integer DIR_H_LSB = 16;
-  localparam integer DIR_G1_BIT = 28;
-  localparam integer DIR_HID1_LSB = 29;
-  localparam integer DIR_G2_BIT = 41;
-  localparam integer DIR_HID2_LSB = 42;
-  localparam integer DIR_BASE_LSB = 54;
-  localparam integer DIR_W = 61;
 
   // STATES
   localparam [3:0] ST_IDLE = 4'd0;
@@ -163,41 +154,6 @@ module hsl_pea_row #(
   localparam [3:0] ST_WRITE = 4'd8;
   localparam [3:0] ST_END = 4'd9;
   localparam [3:0] ST_TRAIL = 4'd10;
-
-  // EXTENT ARITHMETIC
-  function [QR_W-1:0] qr_inc;
-    input [QR_W-1:0] a;
-    begin
-      qr_inc = (a[3:0] == 4'd11) ? {a[11:4] + 8'd1, 4'd0} : {a[11:4], a[3:0] + 4'd1};
-    end
-  endfunction
-
-  function [QR_W-1:0] qr_max;
-    input [QR_W-1:0] a;
-    input [QR_W-1:0] b;
-    begin
-      qr_max = (a > b) ? a : b;
-    end
-  endfunction
-
-  // Words of an M extent [-H, H]: ceil((2H + 1) / 12) = 2q + 1, plus 1 when r >= 6.
-  // Saturates at 255, which is past the ring and so always overflows.
-  function [7:0] qr_words;
-    input [QR_W-1:0] a;
-    reg [9:0] wide;
-    begin
-      wide = {1'b0, a[11:4], 1'b0} + ((a[3:0] >= 4'd6) ? 10'd2 : 10'd1);
-      qr_words = (wide > 10'd255) ? 8'd255 : wide[7:0];
-    end
-  endfunction
-
-  function [QR_W-1:0] qr_value;
-    input [QR_W-1:0] a;
-    begin
-      qr_value = {1'b0, a[11:4], 3'b000} + {2'b00, a[11:4], 2'b00} + {8'd0, a[3:0]};
-    end
-  endfunction
-
 
   // ITEM
   reg  [                     3:0] state_q;
@@ -246,15 +202,15 @@ module hsl_pea_row #(
   // One entry per score at which M exists: extents, gap existence and word base.
   reg         [           DIR_PTR_W-1:0] dir_wr_ptr_q;
   reg         [           DIR_PTR_W-1:0] src_ptr_q         [ 0:SOURCES-1];
-  reg         [               DIR_W-1:0] src_entry_q       [ 0:SOURCES-1];
+  reg         [       HSL_ROW_DIR_W-1:0] src_entry_q       [ 0:SOURCES-1];
   reg         [             SOURCES-1:0] src_cached_q;
   reg         [                     2:0] look_src_q;
 
   wire                                   dir_rd_en;
   wire        [           DIR_PTR_W-2:0] dir_rd_addr;
-  wire        [               DIR_W-1:0] dir_rd_data;
+  wire        [       HSL_ROW_DIR_W-1:0] dir_rd_data;
   wire                                   dir_wr_en;
-  wire        [               DIR_W-1:0] dir_wr_data;
+  wire        [       HSL_ROW_DIR_W-1:0] dir_wr_data;
 
   // CURRENT SCORE
   reg         [                QR_W-1:0] cur_h_q;
@@ -304,7 +260,7 @@ module hsl_pea_row #(
     for (i = 0; i < SOURCES; i = i + 1) begin
       if (look_src_q == i[2:0]) begin
         look_delta  = delta_q[i];
-        look_score  = src_entry_q[i][DIR_SCORE_LSB+:SCORE_W];
+        look_score  = src_entry_q[i][HSL_ROW_DIR_SCORE_LSB+:SCORE_W];
         look_cached = src_cached_q[i];
         look_ptr    = src_ptr_q[i];
       end
@@ -320,57 +276,52 @@ module hsl_pea_row #(
       !look_cached && (look_ptr != dir_wr_ptr_q);
   assign dir_rd_addr = look_ptr[DIR_PTR_W-2:0];
 
-  // SOURCE MATCHES
-  reg [SOURCES-1:0] src_match;
-
-  always @(*) begin
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      src_match[i] = src_cached_q[i] && (score_q != 0) &&
-          (((i == SRC_OPEN2) || (i == SRC_GAP2)) ? gap2_on_q : 1'b1) &&
-          ({1'b0, score_q} >= {8'd0, delta_q[i]}) &&
-          (src_entry_q[i][DIR_SCORE_LSB+:SCORE_W] == score_q - {7'd0, delta_q[i]});
-    end
-  end
-
   // EXTENTS OF THE NEW SCORE
-  wire            mis_on;
-  wire            open1_on;
-  wire            open2_on;
-  wire            ext1_on;
-  wire            ext2_on;
-  wire            new_g1;
-  wire            new_g2;
-  wire [QR_W-1:0] new_hid1;
-  wire [QR_W-1:0] new_hid2;
-  wire            new_m;
-  wire [QR_W-1:0] new_h;
-  wire [     7:0] new_words;
+  wire [              SOURCES-1:0] src_match;
+  wire [              SOURCES-1:0] new_src_on;
+  wire                             new_g1;
+  wire                             new_g2;
+  wire [                 QR_W-1:0] new_hid1;
+  wire [                 QR_W-1:0] new_hid2;
+  wire                             new_m;
+  wire [                 QR_W-1:0] new_h;
+  wire [                      7:0] new_words;
+  wire [           10*SOURCES-1:0] align_dq_bus;
+  wire [            4*SOURCES-1:0] align_dr_bus;
+  wire [            8*SOURCES-1:0] start_words_bus;
+  wire [                 QR_W-1:0] cur_h_value;
+  wire [HSL_ROW_DIR_W*SOURCES-1:0] entries;
+  wire [            9*SOURCES-1:0] deltas;
 
-  assign mis_on = src_match[SRC_MIS];
-  assign open1_on = src_match[SRC_OPEN1];
-  assign open2_on = src_match[SRC_OPEN2];
-  assign ext1_on = src_match[SRC_GAP1] && src_entry_q[SRC_GAP1][DIR_G1_BIT];
-  assign ext2_on = src_match[SRC_GAP2] && src_entry_q[SRC_GAP2][DIR_G2_BIT];
+  genvar source;
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_entry
+      assign entries[source*HSL_ROW_DIR_W+:HSL_ROW_DIR_W] = src_entry_q[source];
+      assign deltas[source*9+:9] = delta_q[source];
+    end
+  endgenerate
 
-  assign new_g1 = open1_on || ext1_on;
-  assign new_g2 = open2_on || ext2_on;
-  assign new_hid1 = qr_inc(
-      qr_max(
-          open1_on ? src_entry_q[SRC_OPEN1][DIR_H_LSB+:QR_W] : {QR_W{1'b0}},
-          ext1_on ? src_entry_q[SRC_GAP1][DIR_HID1_LSB+:QR_W] : {QR_W{1'b0}})
+  hsl_pea_row_extent u_extent (
+      .entries    (entries),
+      .cached     (src_cached_q),
+      .deltas     (deltas),
+      .score      (score_q),
+      .gap2_on    (gap2_on_q),
+      .cur_h      (cur_h_q),
+      .src_match  (src_match),
+      .src_on     (new_src_on),
+      .new_g1     (new_g1),
+      .new_g2     (new_g2),
+      .new_hid1   (new_hid1),
+      .new_hid2   (new_hid2),
+      .new_m      (new_m),
+      .new_h      (new_h),
+      .new_words  (new_words),
+      .align_dq   (align_dq_bus),
+      .align_dr   (align_dr_bus),
+      .start_words(start_words_bus),
+      .cur_h_value(cur_h_value)
   );
-  assign new_hid2 = qr_inc(
-      qr_max(
-          open2_on ? src_entry_q[SRC_OPEN2][DIR_H_LSB+:QR_W] : {QR_W{1'b0}},
-          ext2_on ? src_entry_q[SRC_GAP2][DIR_HID2_LSB+:QR_W] : {QR_W{1'b0}})
-  );
-  assign new_m = (score_q == 0) || mis_on || new_g1 || new_g2;
-  assign new_h = qr_max(
-      mis_on ? src_entry_q[SRC_MIS][DIR_H_LSB+:QR_W] : {QR_W{1'b0}},
-      qr_max(
-          new_g1 ? new_hid1 : {QR_W{1'b0}}, new_g2 ? new_hid2 : {QR_W{1'b0}})
-  );
-  assign new_words = qr_words(new_h);
 
   // ALLOCATION
   wire                            ed_over;
@@ -388,7 +339,7 @@ module hsl_pea_row #(
   assign dir_wr_data = {score_base, cur_hid2_q, cur_g2_q, cur_hid1_q, cur_g1_q, cur_h_q, score_q};
 
   hsl_ram_1r1w #(
-      .WIDTH(DIR_W),
+      .WIDTH(HSL_ROW_DIR_W),
       .DEPTH(DIR_DEPTH)
   ) u_dir (
       .clk    (clk),
@@ -400,34 +351,8 @@ module hsl_pea_row #(
       .wr_data(dir_wr_data)
   );
 
-  // SOURCE ALIGNMENT
-  // Sources sit on the grid of their own M extent, so each gets the offset
-  // (H - H_source) split into whole words and a lane remainder.
-  reg signed [     9:0] align_dq     [0:SOURCES-1];
-  reg        [     3:0] align_dr     [0:SOURCES-1];
-  reg signed [     4:0] align_r_diff;
-  reg        [QR_W-1:0] align_src_h;
-
-  always @(*) begin
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      align_src_h  = src_entry_q[i][DIR_H_LSB+:QR_W];
-      align_r_diff = $signed({1'b0, cur_h_q[3:0]}) - $signed({1'b0, align_src_h[3:0]});
-      if (align_r_diff < 0) begin
-        align_dr[i] = align_r_diff[3:0] + 4'd12;
-        align_dq[i] = $signed({2'b00, cur_h_q[11:4]}) - $signed({2'b00, align_src_h[11:4]}) -
-            10'sd1;
-      end else begin
-        align_dr[i] = align_r_diff[3:0];
-        align_dq[i] = $signed({2'b00, cur_h_q[11:4]}) - $signed({2'b00, align_src_h[11:4]});
-      end
-    end
-  end
-
   // FETCH ROUNDS
   wire [            SOURCES-1:0] src_enable;
-  wire [         10*SOURCES-1:0] align_dq_bus;
-  wire [          4*SOURCES-1:0] align_dr_bus;
-  wire [          8*SOURCES-1:0] start_words_bus;
   wire [         AW*SOURCES-1:0] src_base_bus;
   wire [          8*SOURCES-1:0] link_dq;
   wire [          4*SOURCES-1:0] link_dr;
@@ -452,13 +377,9 @@ module hsl_pea_row #(
   assign fetch_stop = (((state_q == ST_EXTEND) && wpend_q) || (state_q == ST_WRITE)) && spad_gnt &&
       end_hit;
 
-  genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_source
-      assign align_dq_bus[source*10+:10] = align_dq[source];
-      assign align_dr_bus[source*4+:4] = align_dr[source];
-      assign start_words_bus[source*8+:8] = qr_words(src_entry_q[source][DIR_H_LSB+:QR_W]);
-      assign src_base_bus[source*AW+:AW] = src_entry_q[source][DIR_BASE_LSB+:AW];
+      assign src_base_bus[source*AW+:AW] = src_entry_q[source][HSL_ROW_DIR_BASE_LSB+:AW];
     end
   endgenerate
 
@@ -495,10 +416,6 @@ module hsl_pea_row #(
   );
 
   // PE SOURCES
-  wire [QR_W-1:0] cur_h_value;
-
-  assign cur_h_value = qr_value(cur_h_q);
-
   // Source picks go into the PE source banks once the windows have settled,
   // which takes the lane select and the gap maxima out of the compute cycle.
   // The first load of an item waits until no chaining operation is left in
@@ -750,13 +667,13 @@ module hsl_pea_row #(
             cur_g1_q    <= new_g1;
             cur_g2_q    <= new_g2;
             cur_words_q <= new_words;
-            src_on_q[0] <= mis_on;
-            src_on_q[1] <= open1_on;
-            src_on_q[2] <= open2_on;
-            src_on_q[3] <= ext1_on;
-            src_on_q[4] <= ext1_on;
-            src_on_q[5] <= ext2_on;
-            src_on_q[6] <= ext2_on;
+            src_on_q[0] <= new_src_on[SRC_MIS];
+            src_on_q[1] <= new_src_on[SRC_OPEN1];
+            src_on_q[2] <= new_src_on[SRC_OPEN2];
+            src_on_q[3] <= new_src_on[SRC_GAP1];
+            src_on_q[4] <= new_src_on[SRC_GAP1];
+            src_on_q[5] <= new_src_on[SRC_GAP2];
+            src_on_q[6] <= new_src_on[SRC_GAP2];
             state_q     <= ST_ALLOC;
           end
         end
