@@ -72,4 +72,4 @@ Known weaknesses
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v, hsl_gpf.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
 - hsl_dma's read path from ``m_axi_rid`` to the burst allocation misses by 118 ps with ideal clocks (``make synth``, run ``dma_large``), although the estimate after layout meets.
-- The mutant rows of hsl_gpf, hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
+- The mutant rows of hsl_gpf and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
