@@ -134,3 +134,66 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
     .wpend       (wpend_q),
     .fetch_issue (fetch_issue)
 );
+
+// Bank ownership of one PE.
+module hsl_pea_pe_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic chain_sel,
+    input logic chain_busy,
+    input logic row_write
+);
+
+  // A row writes no bank of a PE that still holds a chaining operation.
+  a_row_write_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_sel && row_write |-> !chain_busy);
+
+  c_row_write :
+  cover property (@(posedge clk) disable iff (!rst_n) !chain_sel && row_write);
+
+endmodule
+
+bind hsl_pea_pe hsl_pea_pe_chk u_hsl_pea_pe_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .chain_sel (chain_sel),
+    .chain_busy(chain_busy),
+    .row_write (src_load || compute || extend || finish)
+);
+
+// Owner of the PE array between the chaining control and the rows.
+module hsl_pea_owner_chk #(
+    parameter int ROWS = 16
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            cmd_fire,
+    input logic [ROWS-1:0] row_busy,
+    input logic [ROWS-1:0] item_take,
+    input logic            owner_chain,
+    input logic            chain_pe_last
+);
+
+  a_cmd_rows_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_fire |-> row_busy == '0 && item_take == '0);
+
+  a_no_item_while_chaining :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take != '0 |-> !owner_chain);
+
+  a_release_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_pe_last |-> ##3 !owner_chain);
+
+endmodule
+
+bind hsl_pea hsl_pea_owner_chk #(
+    .ROWS(ROWS)
+) u_hsl_pea_owner_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cmd_fire     (cmd_fire),
+    .row_busy     (row_busy),
+    .item_take    (seq_pea_item_valid & pea_seq_item_ready),
+    .owner_chain  (owner_chain_q),
+    .chain_pe_last(chain_pe_last)
+);
