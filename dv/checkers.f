@@ -7,6 +7,7 @@ dv/checkers/hsl_glb_chk.sv
 dv/checkers/hsl_gpf_chk.sv
 dv/checkers/hsl_pea_chain_chk.sv
 dv/checkers/hsl_pea_chk.sv
+dv/checkers/hsl_pea_owner_chk.sv
 dv/checkers/hsl_prf_chk.sv
 dv/checkers/hsl_ram_1p_chk.sv
 dv/checkers/hsl_ram_1r1w_chk.sv

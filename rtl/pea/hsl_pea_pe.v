@@ -269,13 +269,20 @@ module hsl_pea_pe #(
   wire signed [POS_W-1:0] ins2_v = sub_y[3][POS_W-1:0];
   wire signed [POS_W-1:0] del2_v = sub_y[4][POS_W-1:0];
 
+  // The query bounds 0 <= h - k <= q_len are tested as k <= h <= q_len + k,
+  // so the query position subtract stays off the path into the maxima.
+  wire signed [POS_W-1:0] diag_wide = {{(POS_W - DIAG_W) {diag[DIAG_W-1]}}, diag};
+  wire signed [POS_W-1:0] query_limit = $signed(q_len_wide) + diag_wide;
+
   function signed [OFF_W-1:0] bound;
     input signed [OFF_W-1:0] h;
-    input signed [POS_W-1:0] v;
     input past_path;
-    input signed [POS_W-1:0] query_len;
+    input signed [POS_W-1:0] low;
+    input signed [POS_W-1:0] high;
+    reg signed [POS_W-1:0] wide;
     begin
-      if (h < 0 || past_path || v < 0 || v > query_len) begin
+      wide = {{2{h[OFF_W-1]}}, h};
+      if (h < 0 || past_path || wide < low || wide > high) begin
         bound = NULL_OFFSET;
       end else begin
         bound = h;
@@ -284,11 +291,11 @@ module hsl_pea_pe #(
   endfunction
 
   wire del2_past = $signed(p_len_wide) < $signed({{2{del2_raw[OFF_W-1]}}, del2_raw});
-  wire signed [OFF_W-1:0] mis_ok = bound(mis_raw, mis_v, cmp_lt[0], q_len_wide);
-  wire signed [OFF_W-1:0] ins1_ok = bound(ins1_raw, ins1_v, cmp_lt[1], q_len_wide);
-  wire signed [OFF_W-1:0] del1_ok = bound(del1_raw, del1_v, cmp_lt[2], q_len_wide);
-  wire signed [OFF_W-1:0] ins2_ok = bound(ins2_raw, ins2_v, cmp_lt[3], q_len_wide);
-  wire signed [OFF_W-1:0] del2_ok = bound(del2_raw, del2_v, del2_past, q_len_wide);
+  wire signed [OFF_W-1:0] mis_ok = bound(mis_raw, cmp_lt[0], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] ins1_ok = bound(ins1_raw, cmp_lt[1], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] del1_ok = bound(del1_raw, cmp_lt[2], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] ins2_ok = bound(ins2_raw, cmp_lt[3], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] del2_ok = bound(del2_raw, del2_past, diag_wide, query_limit);
 
   // SHARED MAX-SELECTORS
   // Chaining stage 2 picks min(dr, span), min(dq, span) and then one of the
