@@ -12,8 +12,14 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_tiles_small``
-     - tile 0 fills the path record region of the small build's IR half, and the path finder drops the later paths with PATH_TRUNCATED where the specification ends the tile with IR_OVERFLOW. The model follows the specification, so 12 of 429 checks fail.
+   * - ``top_rmq_hidden_large``, ``top_rmq_hidden_small``
+     - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
+   * - ``perf_lc_large``, ``perf_lc_small``
+     - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
+   * - ``pea_mode_small``, ``pea_mode_large``
+     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
+   * - ``perf_rows_large``, ``perf_rows_small``
+     - missed PE-row utilization (below).
 
 Missed targets
 --------------
@@ -42,34 +48,40 @@ Missed targets
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
      - only one walker is built, so the large build cannot keep 16 rows busy
-   * - chaining rate with memory latency, AXI traffic against equation 5, PE-row utilization
-     - 0.9 anchors per cycle, 5%, 75%
+   * - chaining rate with a 120-cycle memory
+     - 0.9 anchors per cycle
+     - 0.192 (large), 0.193 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+   * - PE-row utilization on bubble-dense tiles
+     - 75%
+     - 36.8% (large), 51.4% (small)
+     - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
+   * - AXI traffic against equation 5
+     - 5%
      - not measured
-     - the top-level measurement tests ``perf_lc``, ``perf_traffic`` and ``perf_rows`` of the test plan are not written yet
+     - the measurement test ``perf_traffic`` of the test plan is not written yet
 
 Features not yet built
 ----------------------
 
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5).
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
-- The bin image magic is not checked, so error code BIN_FORMAT is never reported.
-- A path record that does not fit the IR half drops the path and sets PATH_TRUNCATED instead of ending the tile with IR_OVERFLOW, and an IR overflow is reported only at writeback instead of ending the tile at once.
-- A result capacity of 0 or 1 still writes the 64 B header past the host's buffer.
 - The coverage, formal, pnr and model make targets are not built.
-- Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error, fatal and many-items cases, and the measurements.
+- Top-level tests of the test plan not yet written: the abort, capacity, truncation, split-change, prefetch, same-address, three-jobs, record-error and fatal cases, and the ``perf_traffic`` and ``perf_mode`` measurements.
 
 Known weaknesses
 ----------------
 
-- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The chain scores stay bit-exact with the model, which follows the same rule, but the chain can be shorter than equation 1 alone would give (second review case, ``model_lc``).
+- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
+- The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
+- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
-- hsl_gpf finds a pair's bubble with a binary search of the bubble table (up to 17 reads), and hsl_flt finds the second-best score by reading the whole chain table. Both are loops over a RAM.
-- The path finder's search issues one cache access at a time, so the pipelined heap is far from its 2- and 3-cycle rates during a real search.
+- hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
+- The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 13 cycles with 192 or more entries held, and the heap is busy for 5,040 of 13,102 cycles, because most reads miss the 64-line cache.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.
 - The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
-- hsl_flt_align.v, hsl_gpf.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
-- hsl_dma's read path from ``m_axi_rid`` to the burst allocation misses by 118 ps with ideal clocks (``make synth``, run ``dma_large``), although the estimate after layout meets.
+- hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
 - The mutant rows of hsl_gpf and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
