@@ -98,4 +98,3 @@ Known weaknesses
 - Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v is over 600 lines of logic and should be split.
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table, so this closing entry is covered only by the tile without chains.
-- The mutant rows of hsl_pea are not yet in CI, although the unit's own tests pass.

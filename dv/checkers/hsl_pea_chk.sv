@@ -134,3 +134,29 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
     .wpend       (wpend_q),
     .fetch_issue (fetch_issue)
 );
+
+// Bank ownership of one PE.
+module hsl_pea_pe_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic chain_sel,
+    input logic chain_busy,
+    input logic row_write
+);
+
+  // A row writes no bank of a PE that still holds a chaining operation.
+  a_row_write_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_sel && row_write |-> !chain_busy);
+
+  c_row_write :
+  cover property (@(posedge clk) disable iff (!rst_n) !chain_sel && row_write);
+
+endmodule
+
+bind hsl_pea_pe hsl_pea_pe_chk u_hsl_pea_pe_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .chain_sel (chain_sel),
+    .chain_busy(chain_busy),
+    .row_write (src_load || compute || extend || finish)
+);
