@@ -100,11 +100,12 @@ module tb_pea_mode #(
   logic [     ROWS-1:0]   alloc_ready;
   logic [     ROWS-1:0]   alloc_overflow;
   logic [   7*ROWS-1:0]   alloc_base;
-  logic                   tbk_rvalid;
-  logic [        255:0]   tbk_rdata;
-  logic                   free_valid;
-  logic [          3:0]   free_row;
-  logic [          8:0]   free_words;
+  localparam int WALKERS = (ROWS + 3) / 4;  // traceback walkers, each freeing its own four rows
+  logic [  WALKERS-1:0]   tbk_rvalid;
+  logic [256*WALKERS-1:0] tbk_rdata;
+  logic [  WALKERS-1:0]   free_valid;
+  logic [4*WALKERS-1:0]   free_row;
+  logic [9*WALKERS-1:0]   free_words;
 
   // TRACEBACK AND COUNTERS
   logic [     ROWS-1:0]   end_valid;
@@ -346,14 +347,18 @@ module tb_pea_mode #(
   endtask
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      free_valid <= 1'b0;
+    if (!rst_n) begin
+      free_valid <= '0;
+    end else begin
+      free_valid <= '0;
       if (free_queue.size() != 0) begin
         int entry;
+        int walker;
         entry = free_queue.pop_front();
-        free_valid <= 1'b1;
-        free_row   <= 4'(entry >> 16);
-        free_words <= 9'(entry);
+        walker = (entry >> 16) / 4;
+        free_valid[walker] <= 1'b1;
+        free_row[walker*4+:4] <= 4'(entry >> 16);
+        free_words[walker*9+:9] <= 9'(entry);
       end
       for (int r = 0; r < ROWS; r++) begin
         if (alloc_valid[r] && alloc_ready[r] && !alloc_overflow[r])
