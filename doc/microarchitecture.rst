@@ -149,7 +149,7 @@ Rows and items
 
 Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row.
 
-The scheduler keeps two ready queues of R items each. Bubble paths wait in one queue for their own row, and every other item waits in the other, so a path that waits for its row never holds back the items behind it. In one cycle a bubble path can be placed on its row and another item on an idle row, or on the second slot of a busy row when no row is idle, never on the row the path takes. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives ``first_row + (rank mod rows)``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
+The scheduler gives every row its own queue of two bubble paths, and every other item waits in one shared queue of R items. A path that waits for its row therefore holds back neither the paths of other rows nor the other items. In one cycle every row whose second slot is free takes the path at the head of its queue, and one other item is placed on a row with no path queued, on an idle row first and otherwise on the second slot of a busy row. The filter's items enter in order, so a path whose row queue is full stops the intake until that row takes its next path. The block of a bubble is ``rows = min(paths, R)`` rows from its first row, wrapping past row R−1 to row 0, so every wave of paths uses R rows. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
 PE array
 --------

@@ -11,9 +11,8 @@ module hsl_seq_sched_chk #(
     input logic [  4:0] in_block,
     input logic [  3:0] in_first,
     input logic [  4:0] wave_now,
-    input logic         fixed_valid,
-    input logic         fixed_place,
-    input logic [  3:0] fixed_row,
+    input logic [ROWS-1:0] fixed_valid,
+    input logic [ROWS-1:0] fixed_place,
     input logic         open_valid,
     input logic         open_place,
     input logic [  3:0] open_pick,
@@ -37,9 +36,9 @@ module hsl_seq_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_fixed && in_rank != 5'd0 |-> in_rank == last_rank_q + 5'd1);
 
-  a_block_inside :
+  a_block_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_fixed |-> 32'(in_first) + 32'(in_block) <= ROWS);
+      in_valid && in_fixed |-> in_block <= ROWS);
 
   a_wave_matches_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,20 +46,20 @@ module hsl_seq_sched_chk #(
 
   // PLACEMENT
   a_fixed_open :
-  assert property (@(posedge clk) disable iff (!rst_n) fixed_place |-> open_rows[fixed_row]);
+  assert property (@(posedge clk) disable iff (!rst_n) (fixed_place & ~open_rows) == '0);
 
+  // A row with a queued path is left to that path.
   a_two_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fixed_place && open_place |-> fixed_row != open_pick);
+  assert property (@(posedge clk) disable iff (!rst_n) open_place |-> !fixed_valid[open_pick]);
 
   a_open_row :
   assert property (@(posedge clk) disable iff (!rst_n) open_place |-> open_rows[open_pick]);
 
-  // A sequential item never waits while a row is idle and unclaimed.
+  // A sequential item never waits while a row is idle with no path queued.
   a_idle_row_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-      open_valid && ((idle_rows & ~(fixed_place ? (ROWS'(1) << fixed_row) : '0)) != '0) |->
-      open_place && idle_rows[open_pick]);
+      open_valid && ((idle_rows & ~fixed_valid) != '0) |-> open_place && idle_rows[open_pick]);
+
 
   // HAND-OVER
   for (genvar r = 0; r < ROWS; r++) begin : g_offer
@@ -74,7 +73,11 @@ module hsl_seq_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(seq_pea_item_valid));
 
   c_open_past_fixed :
-  cover property (@(posedge clk) disable iff (!rst_n) fixed_valid && !fixed_place && open_place);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (fixed_valid & ~fixed_place) != '0 && open_place);
+
+  c_two_paths_placed :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(fixed_place) > 1);
 
 endmodule
 
@@ -92,7 +95,6 @@ bind hsl_seq_sched hsl_seq_sched_chk #(
     .wave_now          (wave_now),
     .fixed_valid       (fixed_valid),
     .fixed_place       (fixed_place),
-    .fixed_row         (4'(fixed_row)),
     .open_valid        (open_valid),
     .open_place        (open_place),
     .open_pick         (4'(open_pick)),

@@ -75,7 +75,6 @@ module hsl_flt_edit #(
   wire [           3:0] pair_first_row;
   wire                  pair_bubble;
   wire [           4:0] block_rows;
-  wire [           4:0] rows_left;
 
   assign pair_paths = pair_word_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
   assign pair_first = pair_word_q[HSL_FLT_PW_REC_ADDR_LSB+:GA];
@@ -84,10 +83,10 @@ module hsl_flt_edit #(
   assign pair_first_row = pair_word_q[HSL_FLT_PW_FIRST_ROW_LSB+:HSL_ROW_ID_W];
   assign pair_bubble = pair_word_q[HSL_FLT_PW_BUBBLE_BIT];
 
-  // A bubble's block runs from its first row to the last row of the array.
-  assign rows_left = ROW_COUNT - {1'b0, pair_first_row};
+  // A bubble's paths are verified in waves of up to R rows from its first
+  // row, wrapping past the last row of the array to row 0.
   assign block_rows = !pair_bubble ? 5'd0 :
-      ({1'b0, pair_paths} < {2'b0, rows_left}) ? pair_paths[4:0] : rows_left;
+      ({1'b0, pair_paths} < {2'b0, ROW_COUNT}) ? pair_paths[4:0] : ROW_COUNT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

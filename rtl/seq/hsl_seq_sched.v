@@ -47,7 +47,7 @@ module hsl_seq_sched #(
   `include "hsl_if.vh"
 
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam integer FIXED_W = HSL_ITEM_W + ROW_W;
+  localparam integer FIXED_DEPTH = 2;  // bubble paths queued per row
   localparam integer RANK_W = 5;
   localparam integer BLOCK_W = 5;
 
@@ -97,7 +97,7 @@ module hsl_seq_sched #(
   assign wave_next = (wave_q + 1'b1 == in_block) ? {BLOCK_W{1'b0}} : wave_q + 1'b1;
   assign wave_now = in_rank_first ? {BLOCK_W{1'b0}} : wave_next;
 
-  // The block never passes the last row, so only the row bits of the sum are kept.
+  // The block wraps past the last row to row 0, so only the row bits of the sum are kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HSL_ROW_ID_W-1:0] in_row_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -119,33 +119,41 @@ module hsl_seq_sched #(
   end
 
   // READY QUEUES
-  // Bubble paths wait for their own row in one queue and every other item
-  // takes any row from the other, so a waiting path never holds back the rest.
-  wire fixed_valid;
-  wire fixed_take;
-  wire [FIXED_W-1:0] fixed_head;
-  wire [HSL_ITEM_W-1:0] fixed_item;
-  wire [ROW_W-1:0] fixed_row;
+  // Every row has its own short queue of bubble paths, and every other item
+  // waits in one shared queue and takes any row, so a path that waits for its
+  // row holds back neither the paths of other rows nor the other items.
+  wire [ROWS-1:0] fixed_valid;
+  wire [ROWS-1:0] fixed_place;
+  wire [ROWS-1:0] fixed_room;
+  wire [HSL_ITEM_W-1:0] fixed_item[0:ROWS-1];
   wire open_valid;
   wire open_take;
   wire [HSL_ITEM_W-1:0] open_item;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  hsl_fifo #(
-      .WIDTH(FIXED_W),
-      .DEPTH(ROWS)
-  ) u_fixed_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fixed_push),
-      .in_ready (fixed_ready),
-      .in_data  ({in_row, in_item}),
-      .out_valid(fixed_valid),
-      .out_ready(fixed_take),
-      .out_data (fixed_head),
-      .count    ()
-  );
+  assign fixed_ready = fixed_room[in_row];
 
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_fixed
+      /* verilator lint_off PINCONNECTEMPTY */
+      hsl_fifo #(
+          .WIDTH(HSL_ITEM_W),
+          .DEPTH(FIXED_DEPTH)
+      ) u_fixed_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (fixed_push && (in_row == r)),
+          .in_ready (fixed_room[r]),
+          .in_data  (in_item),
+          .out_valid(fixed_valid[r]),
+          .out_ready(fixed_place[r]),
+          .out_data (fixed_item[r]),
+          .count    ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
+
+  /* verilator lint_off PINCONNECTEMPTY */
   hsl_fifo #(
       .WIDTH(HSL_ITEM_W),
       .DEPTH(ROWS)
@@ -162,8 +170,6 @@ module hsl_seq_sched #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign fixed_item = fixed_head[HSL_ITEM_W-1:0];
-  assign fixed_row  = fixed_head[HSL_ITEM_W+:ROW_W];
 
   // ROW STATE
   // Each row fills its two sequence slots alternately, and the row reads
@@ -185,12 +191,10 @@ module hsl_seq_sched #(
   assign idle_rows = ~pend_q & ~pea_seq_row_busy;
 
   // PLACEMENT
-  // A bubble path and another item can both be placed in one cycle. The
-  // other item takes an idle row first and otherwise the second slot of a
-  // busy row, never the row that the bubble path takes.
-  wire [ROWS-1:0] fixed_onehot;
-  wire fixed_place;
-  wire [ROWS-1:0] fixed_claim;
+  // Every row whose path is queued and whose second slot is free takes the
+  // path, and one other item can be placed in the same cycle. That item goes
+  // to a row with no path queued, an idle one first and otherwise the second
+  // slot of a busy one.
   wire [ROWS-1:0] open_idle;
   wire [ROWS-1:0] open_busy;
   reg [ROW_W-1:0] idle_pick;
@@ -199,11 +203,9 @@ module hsl_seq_sched #(
   wire open_any;
   wire open_place;
 
-  assign fixed_onehot = {{(ROWS - 1) {1'b0}}, 1'b1} << fixed_row;
-  assign fixed_place = fixed_valid && open_rows[fixed_row];
-  assign fixed_claim = fixed_place ? fixed_onehot : {ROWS{1'b0}};
-  assign open_idle = idle_rows & ~fixed_claim;
-  assign open_busy = open_rows & ~fixed_claim;
+  assign fixed_place = fixed_valid & open_rows;
+  assign open_idle   = idle_rows & ~fixed_valid;
+  assign open_busy   = open_rows & ~fixed_valid;
 
   always @(*) begin
     idle_pick = {ROW_W{1'b0}};
@@ -221,7 +223,6 @@ module hsl_seq_sched #(
   assign open_pick  = (open_idle != {ROWS{1'b0}}) ? idle_pick : busy_pick;
   assign open_any   = (open_busy != {ROWS{1'b0}});
   assign open_place = open_valid && open_any;
-  assign fixed_take = fixed_place;
   assign open_take  = open_place;
 
   // FEEDER COMMANDS
@@ -344,7 +345,7 @@ module hsl_seq_sched #(
       wire placed_here;
       wire picked_here;
 
-      assign placed_here = (fixed_place && (fixed_row == r)) || (open_place && (open_pick == r));
+      assign placed_here = fixed_place[r] || (open_place && (open_pick == r));
       assign picked_here = pick_fire && (offer_pick == r);
 
       always @(posedge clk or negedge rst_n) begin
@@ -385,7 +386,7 @@ module hsl_seq_sched #(
 
       always @(posedge clk) begin
         if (placed_here) begin
-          row_item_q[r] <= (fixed_place && (fixed_row == r)) ? fixed_item : open_item;
+          row_item_q[r] <= fixed_place[r] ? fixed_item[r] : open_item;
         end
       end
     end
@@ -394,7 +395,7 @@ module hsl_seq_sched #(
   assign stall_spad = |(loaded & ~pea_seq_row_busy & ~pea_seq_item_ready);
 
   // Every item taken from the filter has been handed to a row.
-  assign idle = !in_valid && !fixed_valid && !open_valid && (pend_q == {ROWS{1'b0}}) &&
+  assign idle = !in_valid && (fixed_valid == {ROWS{1'b0}}) && !open_valid && (pend_q == {ROWS{1'b0}}) &&
       (offer_q == {ROWS{1'b0}});
 
 endmodule

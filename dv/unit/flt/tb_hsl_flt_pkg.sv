@@ -1190,7 +1190,8 @@ package tb_hsl_flt_pkg;
       flt_log::equal(item[HSL_ITEM_LAST_BIT], 0, {where, ": LAST"});
       if (pair.bubble) begin
         int first_row = c.graph.bubbles[pair.bubble_index].first_row;
-        int block = rows - first_row;
+        // a wave takes up to R rows from the first row and wraps past the last one
+        int block = rows;
         if (pair.paths.size() < block) block = pair.paths.size();
         flt_log::equal(item[HSL_ITEM_FIRST_ROW_LSB+:4], first_row, {where, ": first row"});
         flt_log::equal(item[HSL_ITEM_ROWS_LSB+:5], block, {where, ": rows"});

@@ -1078,7 +1078,7 @@ module tb_hsl_seq #(
       if (vif.seq_pea_item_valid[r] && vif.pea_seq_item_ready[r]) take_item(r);
     end
     if ($countones(vif.seq_pea_sbuf_we) > 1) multicast_seen++;
-    if (dut.u_sched.open_place && dut.u_sched.fixed_valid && !dut.u_sched.fixed_place)
+    if (dut.u_sched.open_place && (dut.u_sched.fixed_valid & ~dut.u_sched.fixed_place) != '0)
       placed_past_bubble++;
     if (vif.glb_query_req && vif.glb_query_gnt && query_granted_last) query_back_to_back++;
     if (vif.glb_path_req && vif.glb_path_gnt && path_granted_last) path_back_to_back++;
