@@ -66,7 +66,7 @@ Known weaknesses
 
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle. A lane keeps one item in its reads while the words of earlier items wait in its output queue of eight words.
 - Traceback's end-queue wait (rows holding an end that traceback does not take) has no counter in hsl_prf, so the utilization test does not report it. The unit test measures it (``make test``, ``tbk_large_s1``: 0 row-cycles with four walkers).
-- The walker's scratchpad address, a run of 5-bit lane arithmetic and a 2:1 mux per bank, reaches the bank macros in the cycle it is formed. Synthesis of ``top_small`` with the single walker gave -450 ps on this path with ideal clocks (``make synth``), and the walkers have not been synthesized since.
+- Synthesis of ``top_small`` with the single walker gave -450 ps with ideal clocks from the walker's address logic to the scratchpad banks (``make synth``). The walkers now register their requests, but they have not been synthesized since.
 - Edit-distance items leave hsl_flt_edit at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
 - The filter's alignment items are formed from its walk registers with a subtraction and a saturation in the cycle they are offered, and go straight into the scheduler's input skid. Synthesis of ``top_small`` gave -279 ps on this path with ideal clocks (``make synth``).
 - hsl_tbk_walk.v holds about 600 lines of logic, at the limit of the house rule.

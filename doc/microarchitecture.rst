@@ -488,7 +488,7 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 * At an I cell it reads the same component at s−e and M at s−o−e on diagonal k+1 and follows the one that equals h, extension first. A D cell uses diagonal k−1 and h−1. Each step pushes one I or D.
 * The M cell with the score-0 flag pushes its value as the final match run.
 
-An M step takes 9 or 10 cycles and a gap step 5. Traceback reads take priority in the bank schedule and return the next cycle.
+An M step takes 10 or 11 cycles and a gap step 6. Traceback reads take priority in the bank schedule and return the cycle after they reach the scratchpad. The walker registers each request before it leaves, so its data returns two cycles after the walker forms the address.
 
 Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
 

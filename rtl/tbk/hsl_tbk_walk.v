@@ -112,6 +112,9 @@ module hsl_tbk_walk (
   localparam [4:0] WK_OVF_SUM = 5'd17;
   localparam [4:0] WK_FREE = 5'd18;
   localparam [4:0] WK_HAND = 5'd19;
+  localparam [4:0] WK_TRAIL_WAIT = 5'd20;
+  localparam [4:0] WK_END_WAIT = 5'd21;
+  localparam [4:0] WK_WAIT_LAST = 5'd22;
 
   integer i;
 
@@ -194,6 +197,9 @@ module hsl_tbk_walk (
   reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
   reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
   reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
+  reg                           rd_sent_q;
+  reg        [             2:0] rd_sent_index_q;
+  reg        [      LANE_W-1:0] rd_sent_lane_q;
   reg                           rd_pend_q;
   reg        [             2:0] rd_pend_index_q;
   reg        [      LANE_W-1:0] rd_pend_lane_q;
@@ -300,10 +306,30 @@ module hsl_tbk_walk (
     endcase
   end
 
-  assign spad_req    = spad_req_now;
+  // The request is registered before it leaves, because the lane arithmetic
+  // of a source address and the bank's address mux do not fit one cycle.
+  // Read data therefore returns two cycles after the state that asks for it.
+  reg          spad_req_q;
+  reg [   2:0] spad_region_q;
+  reg [AW-1:0] spad_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_req_q <= 1'b0;
+    end else begin
+      spad_req_q <= spad_req_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    spad_region_q <= spad_region_now;
+    spad_addr_q   <= spad_addr_now;
+  end
+
+  assign spad_req    = spad_req_q;
   assign spad_row    = wk_row_q;
-  assign spad_region = spad_region_now;
-  assign spad_addr   = spad_addr_now;
+  assign spad_region = spad_region_q;
+  assign spad_addr   = spad_addr_q;
 
   // READ DATA
   wire signed [ OFF_W-1:0] return_value;
@@ -432,6 +458,9 @@ module hsl_tbk_walk (
       wk_issue_last_q <= 3'd0;
       wk_penalty_q    <= {PEN_W{1'b0}};
       rd_ok_q         <= {READS{1'b0}};
+      rd_sent_q       <= 1'b0;
+      rd_sent_index_q <= 3'd0;
+      rd_sent_lane_q  <= {LANE_W{1'b0}};
       rd_pend_q       <= 1'b0;
       rd_pend_index_q <= 3'd0;
       rd_pend_lane_q  <= {LANE_W{1'b0}};
@@ -442,9 +471,12 @@ module hsl_tbk_walk (
       gap_q[0] <= {COST_W{1'b0}};
       gap_q[1] <= {COST_W{1'b0}};
     end else begin
-      rd_pend_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
-      rd_pend_index_q <= wk_issue_q;
-      rd_pend_lane_q  <= issue_lane;
+      rd_sent_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
+      rd_sent_index_q <= wk_issue_q;
+      rd_sent_lane_q  <= issue_lane;
+      rd_pend_q       <= rd_sent_q;
+      rd_pend_index_q <= rd_sent_index_q;
+      rd_pend_lane_q  <= rd_sent_lane_q;
 
       case (wk_state_q)
 
@@ -471,6 +503,10 @@ module hsl_tbk_walk (
 
         // TRAILER
         WK_TRAIL: begin
+          wk_state_q <= WK_TRAIL_WAIT;
+        end
+
+        WK_TRAIL_WAIT: begin
           wk_state_q <= WK_TRAIL_DATA;
         end
 
@@ -492,6 +528,10 @@ module hsl_tbk_walk (
 
         // END CELL
         WK_END_READ: begin
+          wk_state_q <= WK_END_WAIT;
+        end
+
+        WK_END_WAIT: begin
           wk_state_q <= WK_END_DATA;
         end
 
@@ -521,6 +561,10 @@ module hsl_tbk_walk (
         end
 
         WK_WAIT: begin
+          wk_state_q <= WK_WAIT_LAST;
+        end
+
+        WK_WAIT_LAST: begin
           wk_state_q <= wk_m_step ? WK_MAX : WK_GAP_PICK;
         end
 
