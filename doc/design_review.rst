@@ -34,8 +34,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - DR-5
      - Abort or IR_OVERFLOW ends a tile during alignment, its items stay allocated, and the next job's rows stall behind them.
      - high
-     - hsl_tbk releases an ended tile's remaining items without output before the next tile's edit-distance or alignment work starts.
-     - ``tbk_s1`` (RELEASE), ``top_abort``
+     - hsl_tbk releases an ended tile's remaining items without output before the next tile's edit-distance or alignment work starts. hsl_flt is released first, stops its items and drops the runs still coming, and hsl_seq waits until its scheduler holds no item of the tile before it releases hsl_tbk.
+     - ``tbk_s1`` (RELEASE), ``flt_s1`` (RELEASE during ALIGN), ``top_abort``
    * - DR-6
      - A record crossing 4 KB has its header (status OK) issued before the body's B responses, and a late body error leaves an OK record with a stale tail. A failed tile descriptor read leaves an untrusted record address.
      - high
@@ -115,7 +115,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - One traceback unit walking items in order cannot keep up with 16 rows at 75% utilization.
      - high
      - The specification sets a traceback rate budget: one walker per four rows and an in-order merger taking two CIGAR runs per cycle.
-     - ``perf_rows``
+     - ``tbk_large_s1`` (four walkers, two runs per transfer), ``perf_rows``
 
 PE array
 --------
