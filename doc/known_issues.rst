@@ -1,5 +1,4 @@
 Known issues
-============
 
 This list holds every test that fails, every missed target, every feature not yet built and every known weakness, a line and a reason each. A failing test listed in ``dv/known_failures.list`` is reported by ``make test`` as a known failure and does not fail the target. Figures name the make target and test that measured them.
 
@@ -16,9 +15,7 @@ Failing tests
      - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
-   * - ``pea_mode_small``, ``pea_mode_large``
-     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
-   * - ``perf_rows_large``, ``perf_rows_small``
+   * - ``perf_rows_large``
      - missed PE-row utilization (below).
    * - ``top_random_volume_large_s1``, ``top_random_volume_small_s1``
      - on a read of about 4,500 bases the record takes the other allele of a bubble (path vertex 199 for 200) with a penalty 4 above the model's, and the CIGAR has a mismatch where the query matches the model's allele. The bridge goes to the path with the larger edit distance. The other 34 records of the test match.
@@ -56,11 +53,13 @@ Missed targets
      - 0.9 anchors per cycle
      - 0.081 (small build, period 11, six copies, 2,000 anchors) and 0.660 (large build, same tile)
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
+     - not measured after retiming
+     - ``pea_small`` meets with +24 ps, but ``pea_large``, ``top_small`` and ``top_large`` have not been synthesized again (``make synth``)
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
      - 0.226 (large), 0.202 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles
+   * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 51.2% (large), 69.3% (small)
      - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
@@ -68,12 +67,16 @@ Missed targets
      - within 5%
      - 24.1% above at β = 10, 32.3% above at β = 50
      - the packed query (15 to 18% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 8.1% and 8.4%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
+     - 47.6% (76.3% in the small build, which meets it)
+     - ``make test``, ``perf_rows_large`` and ``perf_rows_small``. Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, and the random first rows of the bin load some rows far more than others, so for most of the mode a path waits for its busy row while other rows have nothing to take. Four paths per row in the row queues instead of two gave 49.2%.
+   * - AXI traffic against equation 5
+     - 5%
+     - not measured
+     - the measurement test ``perf_traffic`` of the test plan is not written yet
 
 Features not yet built
 ----------------------
 
-- Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5).
-- The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
 - ``top_random_errors`` of the test plan is not written. ``top_random_volume`` puts an error response on a query load of some jobs, not on every request class.
 
@@ -99,3 +102,21 @@ Known weaknesses
 - Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v is over 600 lines of logic and should be split.
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table, so this closing entry is covered only by the tile without chains.
+- The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle. A lane keeps one item in its reads while the words of earlier items wait in its output queue of eight words.
+- Traceback's end-queue wait (rows holding an end that traceback does not take) has no counter in hsl_prf, so the utilization test does not report it. The unit test measures it (``make test``, ``tbk_large_s1``: 0 row-cycles with four walkers).
+- Synthesis of ``top_small`` with the single walker gave -450 ps with ideal clocks from the walker's address logic to the scratchpad banks (``make synth``). The walkers now register their requests, but they have not been synthesized since.
+- Edit-distance items leave hsl_flt_edit at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
+- The filter's alignment items are formed from its walk registers with a subtraction and a saturation in the cycle they are offered, and go straight into the scheduler's input skid. Synthesis of ``top_small`` gave -279 ps on this path with ideal clocks (``make synth``).
+- hsl_tbk_walk.v holds about 600 lines of logic, at the limit of the house rule.
+
+- The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
+- The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
+- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
+- The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
+- The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 13 cycles with 192 or more entries held, and the heap is busy for 5,040 of 13,102 cycles, because most reads miss the 64-line cache.
+- The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
+- The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
+- The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
+- Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
+- hsl_pea_chain.v is over 600 lines of logic and should be split.
+- The mutant rows of hsl_gpf and hsl_pea are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane).

@@ -149,7 +149,7 @@ Rows and items
 
 Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row.
 
-The scheduler keeps two ready queues of R items each. Bubble paths wait in one queue for their own row, and every other item waits in the other, so a path that waits for its row never holds back the items behind it. In one cycle a bubble path can be placed on its row and another item on an idle row, or on the second slot of a busy row when no row is idle, never on the row the path takes. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives ``first_row + (rank mod rows)``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
+The scheduler gives every row its own queue of two bubble paths, and every other item waits in one shared queue of R items. A path that waits for its row therefore holds back neither the paths of other rows nor the other items. In one cycle every row whose second slot is free takes the path at the head of its queue, and one other item is placed on a row with no path queued, on an idle row first and otherwise on the second slot of a busy row. The filter's items enter in order, so a path whose row queue is full stops the intake until that row takes its next path. The block of a bubble is ``rows = min(paths, R)`` rows from its first row, wrapping past row R−1 to row 0, so every wave of paths uses R rows. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
 PE array
 --------
@@ -487,7 +487,7 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 * At an I cell it reads the same component at s−e and M at s−o−e on diagonal k+1 and follows the one that equals h, extension first. A D cell uses diagonal k−1 and h−1. Each step pushes one I or D.
 * The M cell with the score-0 flag pushes its value as the final match run.
 
-An M step takes 9 or 10 cycles and a gap step 5. Traceback reads take priority in the bank schedule and return the next cycle.
+An M step takes 10 or 11 cycles and a gap step 6. Traceback reads take priority in the bank schedule and return the cycle after they reach the scratchpad. The walker registers each request before it leaves, so its data returns two cycles after the walker forms the address.
 
 Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
 
