@@ -56,21 +56,18 @@ module tb_pea_mode #(
   logic                   rmq_clear;
   logic                   rmq_upd_valid;
   logic [         11:0]   rmq_upd_index;
-  logic [         23:0]   rmq_upd_score;
-  logic [        120:0]   rmq_upd_state;
+  logic [         73:0]   rmq_upd_key;
   logic                   rmq_qry_valid;
   logic [         11:0]   rmq_qry_index;
   logic [         11:0]   rmq_qry_first;
   logic                   rmq_res_valid;
   logic                   rmq_res_found;
-  logic [         11:0]   rmq_res_index;
-  logic [         23:0]   rmq_res_score;
-  logic [        120:0]   rmq_res_state;
+  logic [         73:0]   rmq_res_key;
 
   // FILTER SIDE
   logic                   anchor_valid;
   logic                   anchor_ready;
-  logic [         48:0]   anchor;
+  logic [        112:0]   anchor;
   logic                   chain_valid;
   logic                   chain_ready;
   logic [        160:0]   chain;
@@ -146,16 +143,13 @@ module tb_pea_mode #(
       .pea_rmq_clear       (rmq_clear),
       .pea_rmq_upd_valid   (rmq_upd_valid),
       .pea_rmq_upd_index   (rmq_upd_index),
-      .pea_rmq_upd_score   (rmq_upd_score),
-      .pea_rmq_upd_state   (rmq_upd_state),
+      .pea_rmq_upd_key     (rmq_upd_key),
       .pea_rmq_qry_valid   (rmq_qry_valid),
       .pea_rmq_qry_index   (rmq_qry_index),
       .pea_rmq_qry_first   (rmq_qry_first),
       .rmq_pea_res_valid   (rmq_res_valid),
       .rmq_pea_res_found   (rmq_res_found),
-      .rmq_pea_res_index   (rmq_res_index),
-      .rmq_pea_res_score   (rmq_res_score),
-      .rmq_pea_res_state   (rmq_res_state),
+      .rmq_pea_res_key     (rmq_res_key),
       .pea_flt_anchor_valid(anchor_valid),
       .flt_pea_anchor_ready(anchor_ready),
       .pea_flt_anchor      (anchor),
@@ -202,16 +196,13 @@ module tb_pea_mode #(
       .clear    (rmq_clear),
       .upd_valid(rmq_upd_valid),
       .upd_index(rmq_upd_index),
-      .upd_score(rmq_upd_score),
-      .upd_state(rmq_upd_state),
+      .upd_key  (rmq_upd_key),
       .qry_valid(rmq_qry_valid),
       .qry_index(rmq_qry_index),
       .qry_first(rmq_qry_first),
       .res_valid(rmq_res_valid),
       .res_found(rmq_res_found),
-      .res_index(rmq_res_index),
-      .res_score(rmq_res_score),
-      .res_state(rmq_res_state)
+      .res_key  (rmq_res_key)
   );
 
   hsl_spad #(
@@ -250,7 +241,7 @@ module tb_pea_mode #(
   int                 cycle = 0;
   int                 errors = 0;
   logic [255:0]       memory             [int];
-  logic [ 48:0]       expect_anchor      [$];
+  logic [112:0]       expect_anchor      [$];
   logic [161:0]       expect_chain       [$];
   logic [ 40:0]       expect_gcr         [$];
   row_expect          expect_item        [int];
@@ -591,7 +582,7 @@ module tb_pea_mode #(
   endtask
 
   task automatic load_tile(chain_tile tile, output int base);
-    logic [48:0] result;
+    logic [112:0] result;
     base = $urandom_range(1000);
     memory.delete();
     for (int i = 0; i < tile.anchors.size(); i++) begin
@@ -611,6 +602,9 @@ module tb_pea_mode #(
       result[35:12] = 24'(model.result[i].score);
       result[36] = model.result[i].pred_valid;
       result[48:37] = model.result[i].pred_valid ? 12'(model.result[i].pred) : 12'd0;
+      result[64:49] = 16'(tile.anchors[i].vertex);
+      result[80:65] = 16'(tile.anchors[i].r_end);
+      result[112:81] = 32'(tile.anchors[i].q_end);
       expect_anchor.push_back(result);
     end
     foreach (model.chains[i])
