@@ -12,10 +12,8 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_rmq_hidden_large``, ``top_rmq_hidden_small``
-     - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
-     - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
+     - missed chaining rate (below). Every record equals the model.
    * - ``pea_mode_small``, ``pea_mode_large``
      - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
@@ -50,12 +48,12 @@ Missed targets
      - only one walker is built, so the large build cannot keep 16 rows busy
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.081 (small build, period 11, six copies, 2,000 anchors) and 0.660 (large build, same tile)
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
+     - 0.021 (small build, ``perf_lc_small``, tandem repeat tile), 0.081 (small) and 0.660 (large) on the period-11 tile of ``pea_chain_small`` and ``pea_chain_large``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
      - 0.192 (large), 0.193 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%
      - 36.8% (large), 51.4% (small)
@@ -76,7 +74,7 @@ Features not yet built
 Known weaknesses
 ----------------
 
-- The far range rescan runs in its own lane of 16 scoring slots beside the PE array, with a far store of 16 lane memories, a 1,024-entry state table and 64 row summaries in flops, instead of passing the far anchors through the array's slots. The array's slots are not loaded from the far store.
+- The far range rescan runs in its own lane of 16 PEs (the unified PE in chaining mode) beside the PE array, so the chaining arithmetic is duplicated there, with a far store of 16 lane memories, a 1,024-entry state table and 64 row summaries in flops. The array's group banks are not used, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The rescan lane, the far store, the bound lane and the stall gate on the entry slot have not been synthesized, so their timing at 575 MHz is not measured (``make synth`` not run).
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
