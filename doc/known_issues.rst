@@ -48,11 +48,11 @@ Missed targets
      - only one walker is built, so the large build cannot keep 16 rows busy
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.021 (small build, ``perf_lc_small``, tandem repeat tile), 0.081 (small) and 0.660 (large) on the period-11 tile of ``pea_chain_small`` and ``pea_chain_large``
+     - 0.021 on the tandem repeat tile of ``perf_lc_small`` (0.872 on the large build, where the best predecessor lies in the window), and 0.081 (small) and 0.660 (large) on the period-11 tile of ``pea_chain_small`` and ``pea_chain_large``
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.192 (large), 0.193 (small)
+     - 0.208 (large), 0.211 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%

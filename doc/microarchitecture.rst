@@ -239,7 +239,7 @@ A PE therefore holds 373 register bits, against 272 for the chaining PE with its
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
 
-In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its shift is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the range candidate and the history.
+In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its shift is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the history.
 
 .. list-table:: Ports between the chaining control and the array
    :header-rows: 1

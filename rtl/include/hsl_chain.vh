@@ -15,7 +15,7 @@ localparam integer HSL_CHN_OP_R_START = 143;
 localparam integer HSL_CHN_OP_FIRST = 159;  // first anchor of the vertex
 localparam integer HSL_CHN_OP_W = 171;
 
-// CHAIN STATE (chain start, count, q_start, r_start as in HSL_AST)
+// CHAIN STATE (chain start, count, q_start, r_start)
 localparam integer HSL_CHN_CST_W = 73;
 localparam integer HSL_CHN_CST_COUNT = 12;
 localparam integer HSL_CHN_CST_Q_START = 25;
