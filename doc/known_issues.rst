@@ -75,7 +75,7 @@ Known weaknesses
 ----------------
 
 - The far range rescan runs in its own lane of 16 PEs (the unified PE in chaining mode) beside the PE array, so the chaining arithmetic is duplicated there, with a far store of 16 lane memories, a 1,024-entry state table and 64 row summaries in flops. The array's group banks are not used, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
-- The rescan lane, the far store, the bound lane and the stall gate on the entry slot have not been synthesized, so their timing at 575 MHz is not measured (``make synth`` not run).
+- The chaining datapath with its rescan lane meets 575 MHz only by the layout estimate, with +5 ps (``chain_small``) and +4 ps (``chain_large``) on the row test from the window result to the rescan stall (``make synth``). With ideal clocks the same runs miss by 1,456 and 1,640 ps, because the unbuffered row address fans out to the 64 register-file macros of the far store and the store's key write to the 64 row summaries. The whole pea and top runs were not synthesized again.
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
