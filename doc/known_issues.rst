@@ -11,11 +11,13 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_rmq_hidden_large``, ``top_rmq_hidden_small``
-     - on the repeat tile the range query returns an invalid far anchor and the design never scores the valid predecessor one copy back, so every anchor takes its start score (score 480 against 9,120 large and 14,400 small). The random repeat tiles match.
    * - ``perf_lc_large``, ``perf_lc_small``
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
    * - ``perf_rows_large``
+     - missed chaining rate (below). Every record equals the model.
+   * - ``pea_mode_small``, ``pea_mode_large``
+     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
+   * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
    * - ``top_random_volume_large_s1``, ``top_random_volume_small_s1``
      - on a read of about 4,500 bases the record takes the other allele of a bubble (path vertex 199 for 200) with a penalty 4 above the model's, and the CIGAR has a mismatch where the query matches the model's allele. The bridge goes to the path with the larger edit distance. The other 34 records of the test match.
@@ -60,6 +62,13 @@ Missed targets
      - 0.226 (large), 0.202 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles, large build
+     - 0.021 on the tandem repeat tile of ``perf_lc_small`` (0.872 on the large build, where the best predecessor lies in the window), and 0.081 (small) and 0.660 (large) on the period-11 tile of ``pea_chain_small`` and ``pea_chain_large``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
+   * - chaining rate with a 120-cycle memory
+     - 0.9 anchors per cycle
+     - 0.208 (large), 0.211 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+   * - PE-row utilization on bubble-dense tiles
      - 75%
      - 51.2% (large), 69.3% (small)
      - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
@@ -90,6 +99,8 @@ Known weaknesses
 - The bytes of a record whose header write failed are expected from the model's record size, because the header that would give the design's counts never lands. A design that picks another optimal alignment with a different run count would differ there.
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes and the stall outputs, not at the block's ports.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow itself is covered by the path finder's tests and ``top_tiles_small``.
+- The far range rescan runs in its own lane of 16 PEs (the unified PE in chaining mode) beside the PE array, so the chaining arithmetic is duplicated there, with a far store of 16 lane memories, a 1,024-entry state table and 64 row summaries in flops. The array's group banks are not used, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
+- The chaining datapath with its rescan lane meets 575 MHz only by the layout estimate, with +5 ps (``chain_small``) and +4 ps (``chain_large``) on the row test from the window result to the rescan stall (``make synth``). With ideal clocks the same runs miss by 1,456 and 1,640 ps, because the unbuffered row address fans out to the 64 register-file macros of the far store and the store's key write to the 64 row summaries. The whole pea and top runs were not synthesized again.
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
