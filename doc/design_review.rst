@@ -19,8 +19,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - DR-2
      - Short job A, large bin for job B. The swap fires before B's prefetch has finished, so B searches a half-loaded adjacency. A later prefetch error cannot fail B, and a partly loaded image is reused.
      - high
-     - Each topology half has a tag that becomes valid only when every prefetch beat returned OKAY, and is cleared by an error, reset, or an abort during its prefetch. A job's first Execute waits for its valid half.
-     - ``seq_small_s1`` (tags, prefetch error), ``top_prefetch`` (error on the last prefetch beat while the current job computes, abort during a prefetch)
+     - Each topology half has a tag that becomes valid only when every prefetch beat returned OKAY and the image's magic matched, and is cleared by an error, reset, or an abort during its prefetch. A job's first Execute, and every tile result of the job, waits for its valid half.
+     - ``seq_small_s1`` (tags, prefetch error, bad magic with tiles that end without running), ``top_prefetch``, ``top_bin_format`` (error on the last prefetch beat while the current job computes, abort during a prefetch)
    * - DR-3
      - The arc cache, keyed by bin-local vertex IDs, returns bin X's adjacency after the swap to bin Y.
      - high
@@ -84,8 +84,8 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - DR-15
      - A record whose path and CIGAR exceed the result capacity had no defined outcome.
      - medium
-     - Written up to the capacity with status TRUNCATED, and the header gives the full counts.
-     - ``flt_s1`` (truncation), ``top_truncated``
+     - Written up to the capacity with status TRUNCATED, and the header gives the full counts. A capacity below the 64 B header is refused before Load and nothing is written.
+     - ``flt_s1`` (truncation), ``seq_small_s1`` (capacities 0 and 1), ``top_truncated``
    * - SR-1
      - A chain over 1,000 bases with 30 mismatches is aligned as one item. Its wavefront overflows the row's slice and the item falls back to one insertion plus one deletion.
      - high
