@@ -49,7 +49,8 @@ module hsl_seq_chk #(
     input logic [ROWS-1:0] seq_pea_sbuf_we,
     input logic [     5:0] seq_prf_stall,
     input logic            seq_prf_tile_done,
-    input logic            seq_gpf_swap
+    input logic            seq_gpf_swap,
+    input logic [     2:0] topo_ready
 );
 
   localparam logic [1:0] MODE_CHAIN = 2'd0;
@@ -279,7 +280,49 @@ module hsl_seq_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       issue && seen_q && (issue_mode != last_mode_q));
 
+  // IMAGE BEFORE RESULTS
+  // No tile of a job reports before its image is in, so a failed image
+  // leaves its job without tile results.
+  a_tile_after_image :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cmd_tile_valid |-> topo_ready[seq_cmd_tile[1:0]]);
+
 endmodule
+
+// Bound assertions for the image header check of the topology halves.
+module hsl_seq_topo_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       pf_done_valid,
+    input logic       done_error,
+    input logic       done_format,
+    input logic       header_ok,
+    input logic       pf_half_q,
+    input logic [1:0] valid_q
+);
+
+  a_format_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_format |-> pf_done_valid && !done_error);
+
+  a_valid_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_done_valid && !header_ok |=> !valid_q[$past(pf_half_q)]);
+
+  c_bad_magic :
+  cover property (@(posedge clk) disable iff (!rst_n) done_format);
+
+endmodule
+
+bind hsl_seq_topo hsl_seq_topo_chk u_hsl_seq_topo_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pf_done_valid(pf_done_valid),
+    .done_error   (done_error),
+    .done_format  (done_format),
+    .header_ok    (header_ok),
+    .pf_half_q    (pf_half_q),
+    .valid_q      (valid_q)
+);
 
 bind hsl_seq hsl_seq_chk #(
     .ROWS(ROWS)
@@ -331,5 +374,6 @@ bind hsl_seq hsl_seq_chk #(
     .seq_pea_sbuf_we       (seq_pea_sbuf_we),
     .seq_prf_stall         (seq_prf_stall),
     .seq_prf_tile_done     (seq_prf_tile_done),
-    .seq_gpf_swap          (seq_gpf_swap)
+    .seq_gpf_swap          (seq_gpf_swap),
+    .topo_ready            (topo_ready)
 );
