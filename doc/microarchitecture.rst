@@ -112,6 +112,8 @@ Job and tile flow
 
 ``hsl_seq`` reports each tile once on ``seq_cmd_tile`` (status, error code and class, record bytes) and then the job once on ``seq_cmd_job``, after its last tile. ``hsl_cmd`` builds the completion entry from these, writes it in submission order and frees the slot when the entry's B response has arrived.
 
+A tile result leaves ``hsl_seq`` only once the job's topology half is valid, including the result of a tile that never runs. ``hsl_seq`` watches the fill writes of port 0 (``glb_fill_valid``, ``glb_fill_addr`` and the magic field of the write data) for the word written at the base of a loading topology half, and a half turns valid only if that word holds the image magic and every beat came back OKAY. A bad magic fails the loading job like a prefetch error, with code BIN_FORMAT.
+
 Execute operations
 ------------------
 
