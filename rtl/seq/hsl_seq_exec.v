@@ -209,6 +209,7 @@ module hsl_seq_exec (
   wire [HSL_MODE_W-1:0] req_mode;
   wire                  pending;
   wire                  switching;
+  wire                  resting;
   wire [HSL_MODE_W-1:0] next_mode;
   wire                  chain_grant;
   wire                  pea_issue;
@@ -218,7 +219,10 @@ module hsl_seq_exec (
   assign req_mode = chain_req ? HSL_MODE_CHAIN : item_req_mode;
   assign pending = cmd_valid_q[UNIT_PEA] || item_pending;
   assign switching = any_req && (req_mode != mode_q) && (gap_q >= 2'd2) && !pending;
-  assign next_mode = switching ? req_mode : mode_q;
+  // With no tile in Execute the array returns to idle, so that the mode
+  // counters see only cycles of real work.
+  assign resting = (state_q == ST_IDLE) && !any_req && !pending && (gap_q >= 2'd2);
+  assign next_mode = switching ? req_mode : resting ? HSL_MODE_IDLE : mode_q;
   assign chain_grant = chain_req && (next_mode == HSL_MODE_CHAIN);
   assign item_grant = item_req_valid && !chain_req && (next_mode == item_req_mode);
   assign pea_issue = cmd_fire[UNIT_PEA] || item_issue;

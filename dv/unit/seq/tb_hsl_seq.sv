@@ -98,6 +98,7 @@ endinterface
 package seq_tb_pkg;
   localparam int JCTX_W = 528;
   localparam int OP_LC = 0, OP_GC = 1, OP_EDIT = 2, OP_ALIGN = 3, OP_WB = 4, OP_RELEASE = 5;
+  localparam int MODE_IDLE = 3;
   localparam int REC_OK = 0, REC_CAPACITY = 1, REC_BUS_ERROR = 3, REC_TRUNCATED = 5;
   localparam int REC_BAD_TILE = 7;
   localparam int JOB_OK = 0, JOB_TILE_ERRORS = 1, JOB_BUS_ERROR = 3, JOB_ABORTED = 4;
@@ -1780,6 +1781,10 @@ module tb_hsl_seq #(
       errors++;
     end
     repeat (100) step();
+    if (vif.seq_pea_mode != MODE_IDLE) begin
+      $display("FAIL: array mode %0d with no tile in Execute, expected idle", vif.seq_pea_mode);
+      errors++;
+    end
 
     check_records();
 
