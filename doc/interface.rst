@@ -219,7 +219,7 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 37
      - cycles in chaining mode, the graph chaining pass included
    * - 38, 39
-     - cycles in alignment mode and in edit-distance mode
+     - cycles in alignment mode and in edit-distance mode. The array returns to idle mode two cycles after its last issue once no tile is in Execute, so cycles between tiles and after the last job count in none of 37 to 39.
    * - 40
      - cycles in which the array has finished a tile's linear chaining and the path finder has not
    * - 41
