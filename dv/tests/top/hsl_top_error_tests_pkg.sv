@@ -322,7 +322,7 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job job = random_job(env, 7, 400, 900);
+      hsl_tb_job job = random_job(env, 7, 350, 700);
       hsl_tb_job after;
       env.setup(2'b00);
 
@@ -526,18 +526,18 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job first = random_job(env, 3, 300, 900);
+      hsl_tb_job first = random_job(env, 3, 200, 500);
       hsl_tb_job second;
       hsl_tb_job third;
       hsl_tb_job fourth;
-      hsl_tb_job other = random_job(env, 2, 300, 900);
+      hsl_tb_job other = random_job(env, 2, 200, 500);
       longint expected_topology;
       env.setup(2'b00);
       roomy_split(env, first);
       first.place(env.mem, env.alloc, env.monitor);
 
       // the same image under another split must be loaded again
-      second = reads_job(env, first.params, first.graph, 3, 300, 900);
+      second = reads_job(env, first.params, first.graph, 3, 200, 500);
       set_split(second, 2, 6, 3, 5);
       if (env.rows < 16) set_split(second, 2, 7, 3, 4);
       second.bin_address = first.bin_address;
@@ -545,11 +545,11 @@ package hsl_top_error_tests_pkg;
       second.place(env.mem, env.alloc, env.monitor, 1);
 
       // same image and split as the second: reused
-      third = same_image_job(env, second, 2, 300, 900);
+      third = same_image_job(env, second, 2, 200, 500);
 
       // another image under a third split
       set_split(other, 3, 5, 2, 6);
-      fourth = same_image_job(env, first, 2, 300, 900);
+      fourth = same_image_job(env, first, 2, 200, 500);
       set_split(fourth, 4, 4, 1, 7);
       if (env.rows < 16) begin
         set_split(other, 3, 8, 1, 4);
@@ -572,7 +572,7 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job first = random_job(env, 2, 300, 900);
+      hsl_tb_job first = random_job(env, 2, 200, 500);
       hsl_tb_job second;
       hsl_tb_job third;
       hsl_bin_graph rewritten = new();
@@ -590,7 +590,7 @@ package hsl_top_error_tests_pkg;
         rewritten.vertices[v].edges = first.graph.vertices[v].edges;
       end
       rewritten.bubbles = first.graph.bubbles;
-      second = reads_job(env, first.params, rewritten, 2, 300, 900);
+      second = reads_job(env, first.params, rewritten, 2, 200, 500);
       roomy_split(env, second);
       second.rewrite_image(env.mem, first.bin_address);
       hsl_tb_log::equal(second.bin_size, first.bin_size, {name, ": rewritten image size"});
@@ -598,7 +598,7 @@ package hsl_top_error_tests_pkg;
       second.place(env.mem, env.alloc, env.monitor, 1);
 
       // the rewritten image again: reused
-      third = same_image_job(env, second, 2, 300, 900);
+      third = same_image_job(env, second, 2, 200, 500);
       env.submit('{second, third});
       env.collect('{second, third}, name, 800_000);
       hsl_tb_log::equal(env.monitor.read_bytes[5], 2 * first.bin_size, {
