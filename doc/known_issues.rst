@@ -20,10 +20,8 @@ Failing tests
      - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
-   * - ``top_random_volume_large_s1``, ``top_random_volume_small_s1``
-     - on a read of about 4,500 bases the record takes the other allele of a bubble (path vertex 199 for 200) with a penalty 4 above the model's, and the CIGAR has a mismatch where the query matches the model's allele. The bridge goes to the path with the larger edit distance. The other 34 records of the test match.
    * - ``perf_traffic_large``
-     - three tiles of the β = 10 job take the other allele of a bubble, as in ``top_random_volume``, and the traffic target is missed (below).
+     - the traffic target is missed (below). Every record of the test matches the model.
 
 Missed targets
 --------------
@@ -62,8 +60,8 @@ Missed targets
      - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
    * - AXI bytes against equation 5 as written
      - within 5%
-     - 24.1% above at β = 10, 32.3% above at β = 50
-     - the packed query (15 to 18% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 8.1% and 8.4%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
+     - 22.1% above at β = 10, 31.2% above at β = 50
+     - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.8%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
 
 Features not yet built
 ----------------------

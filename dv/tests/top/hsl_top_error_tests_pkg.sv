@@ -220,6 +220,13 @@ package hsl_top_error_tests_pkg;
     longint cycles;
     longint mode_cycles;
     longint align_edit;
+    bit [31:0] tail;
+    // the host sees an entry before its B response, which the job counter waits for
+    for (int n = 0; n < 1000; n++) begin
+      env.regs.read_ok(REG_CQ_TAIL, tail);
+      if (tail[11:0] == env.host.cq_head) break;
+    end
+    hsl_tb_log::equal(tail[11:0], env.host.cq_head, {name, ": CQ_TAIL before the counters"});
     check_counters(env, tiles, jobs, name);
     for (int n = 0; n < 3; n++) begin
       int index = (n == 0) ? 0 : 7 + n;
