@@ -22,6 +22,8 @@ Failing tests
      - missed PE-row utilization (below).
    * - ``perf_traffic_large``
      - the traffic target is missed (below). Every record of the test matches the model.
+   * - ``top_first_error_large``, ``top_first_error_small``
+     - the completion names tile 1 as the first failed tile but gives the error of tile 2 (TRUNCATED, class RECORD), which failed earlier in time because its capacity of one unit is refused before loading, instead of tile 1's CAPACITY error.
 
 Missed targets
 --------------

@@ -521,6 +521,31 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // The completion names the error of the lowest failed tile, whatever the
+  // order in which the tiles fail. A capacity below the header is checked first.
+  class top_first_error extends hsl_tb_test;
+    function new();
+      super.new("top_first_error");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      longint bank = env.scoreboard.bank_bytes;
+      hsl_bin_graph graph = line_graph(env.random, 4, 1000);
+      hsl_tb_job job = env.new_job(env.default_params(), graph);
+      env.setup(2'b00);
+      set_split(job, 1, 7, 1, 7);
+      // OK, past the anchor bound, past it with a capacity of one unit, OK
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCE00));
+      job.add_tile(line_tile(env.random, graph, int'(bank / 16) + 1, 4, 4000, 32'hCE01));
+      job.add_tile(line_tile(env.random, graph, int'(bank / 16) + 1, 4, 4000, 32'hCE02));
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCE03));
+      for (int t = 0; t < 4; t++) job.record_capacity.push_back(t == 2 ? 1 : 16);
+      env.submit('{job});
+      env.collect('{job}, name, 500_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // TOPOLOGY REUSE
   // ==========================================================================

@@ -27,3 +27,4 @@ endmodule
 `HSL_TOP_ERROR_TEST(perf_traffic)
 `HSL_TOP_ERROR_TEST(top_random_volume)
 `HSL_TOP_ERROR_TEST(perf_mode)
+`HSL_TOP_ERROR_TEST(top_first_error)
