@@ -71,7 +71,6 @@ Features not yet built
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5). ``top_abort`` aborts a job while its first tile is in alignment and then runs a job on the same image, and it passes on both builds.
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
-- ``top_random_errors`` of the test plan is not written. ``top_random_volume`` puts an error response on a query load of some jobs, not on every request class.
 
 Known weaknesses
 ----------------

@@ -112,7 +112,7 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
    * - ``top_random``
      - mixed jobs, backpressure and random latency, every record against the model
    * - ``top_random_errors``
-     - as ``top_random`` with error responses on every request class
+     - five random jobs on two seeds per build, each with an error response on one request of its own class: a query, an anchor array, a tile descriptor, a record body and the job's bin image. Records, completions and the counters are checked. Errors on the rings are in ``top_fatal``.
    * - ``top_random_volume``
      - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
    * - ``top_random_small_graphs``

@@ -1273,4 +1273,84 @@ package hsl_top_error_tests_pkg;
       return total;
     endfunction
   endclass
+  // Random jobs with an error response on one request of each job: a query,
+  // anchor, tile descriptor or record body, or the job's own image.
+  class top_random_errors extends hsl_tb_test;
+    function new();
+      super.new("top_random_errors");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      int tiles = 0;
+      longint anchors = 0;
+      hsl_tb_bin_knobs knobs = new();
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      env.slave.min_latency = 1;
+      env.slave.max_latency = 120;
+      env.slave.ready_percent = 60;
+      env.slave.valid_percent = 70;
+      env.setup(2'b00);
+      for (int n = 0; n < 5; n++) begin
+        hsl_tb_job_knobs job_knobs = new();
+        hsl_job_params params = env.default_params();
+        hsl_tb_job job;
+        int kind = n;
+        int t;
+        if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+        if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
+        job_knobs.apply(params);
+        job = reads_job(env, params, graph_gen.build(knobs), env.random.range(2, 8), 100, 500);
+        roomy_split(env, job);
+        job.place(env.mem, env.alloc, env.monitor);
+        t = env.random.below(job.tiles.size());
+        case (kind)
+          0: begin
+            env.slave.add_error(job.query_address[t], job.query_address[t] + 32, 2'b11, 1, 0);
+            job.load_error[t] = 8'h11;
+            job.load_error_class[t] = 4;
+          end
+          1: begin
+            env.slave.add_error(job.anchor_address[t], job.anchor_address[t] + 32, 2'b10, 1, 0);
+            job.load_error[t] = 8'h10;
+            job.load_error_class[t] = 3;
+          end
+          2: begin
+            env.slave.add_error(job.tile_table_address + 32 * t,
+                                job.tile_table_address + 32 * t + 32, 2'b11, 1, 0);
+            job.tile_desc_error[t] = 8'h11;
+          end
+          3: begin
+            hsl_tb_expect expected = env.scoreboard.expect_tile(job, t);
+            if (expected.rec != null && expected.rec.bytes() > 64) begin
+              env.slave.add_error(job.record_address[t] + 64, job.record_address[t] + 96, 2'b10,
+                                  0, 1);
+              job.record_error[t] = 8'h12;
+            end
+          end
+          default: begin
+            env.slave.add_error(job.bin_address + job.bin_size - 32,
+                                job.bin_address + job.bin_size, 2'b10, 1, 0);
+            job.expect_job(JOB_BUS_ERROR, 8'h10, CLASS_TOPOLOGY);
+          end
+        endcase
+        $display("%s: job %0d, %0d tiles, error kind %0d on tile %0d", name, n, job.tiles.size(),
+                 kind, t);
+        jobs.push_back(job);
+        if (job.job_status == 0) begin
+          tiles += job.tiles.size();
+          foreach (job.tiles[m])
+          if (!job.load_error.exists(m) && !job.tile_desc_error.exists(m))
+            anchors += job.tiles[m].anchors.size();
+        end
+      end
+      env.regs.write_ok(REG_PRF_CTRL, 1);
+      env.monitor.clear_counts();
+      env.jobs_collected = 0;
+      env.submit(jobs);
+      env.collect(jobs, name, 3_000_000);
+      check_all_counters(env, tiles, jobs.size(), anchors, name);
+    endtask
+  endclass
 endpackage

@@ -28,3 +28,4 @@ endmodule
 `HSL_TOP_ERROR_TEST(top_random_volume)
 `HSL_TOP_ERROR_TEST(perf_mode)
 `HSL_TOP_ERROR_TEST(top_first_error)
+`HSL_TOP_ERROR_TEST(top_random_errors)
