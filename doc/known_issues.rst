@@ -19,10 +19,10 @@ Failing tests
      - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
-   * - ``top_random_volume_large_s1``, ``top_random_volume_small_s1``
-     - on a read of about 4,500 bases the record takes the other allele of a bubble (path vertex 199 for 200) with a penalty 4 above the model's, and the CIGAR has a mismatch where the query matches the model's allele. The bridge goes to the path with the larger edit distance. The other 34 records of the test match.
    * - ``perf_traffic_large``
-     - three tiles of the β = 10 job take the other allele of a bubble, as in ``top_random_volume``, and the traffic target is missed (below).
+     - the traffic target is missed (below). Every record of the test matches the model.
+   * - ``top_first_error_large``, ``top_first_error_small``
+     - the completion names tile 1 as the first failed tile but gives the error of tile 2 (TRUNCATED, class RECORD), which failed earlier in time because its capacity of one unit is refused before loading, instead of tile 1's CAPACITY error.
 
 Missed targets
 --------------
@@ -82,12 +82,15 @@ Missed targets
      - 5%
      - not measured
      - the measurement test ``perf_traffic`` of the test plan is not written yet
+     - 22.1% above at β = 10, 31.2% above at β = 50
+     - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.8%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
 
 Features not yet built
 ----------------------
 
+- Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5). ``top_abort`` aborts a job while its first tile is in alignment and then runs a job on the same image, and it passes on both builds.
+- The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
-- ``top_random_errors`` of the test plan is not written. ``top_random_volume`` puts an error response on a query load of some jobs, not on every request class.
 
 Known weaknesses
 ----------------
