@@ -57,7 +57,7 @@ Directed tests
    * - ``pea_row_path_end``
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``top_heap_overflow``
-     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops 145 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
+     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops the last 144 of its 200 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_ir_overflow``
      - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
    * - ``top_spad_overflow``
