@@ -55,7 +55,7 @@ Missed targets
    * - PE-row utilization on bubble-dense tiles
      - 75%
      - 51.2% (large), 69.3% (small)
-     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
+     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. Rows hold an end that traceback does not take for 33,429 row-cycles in the large build (about 30% of the alignment row-cycles) and 10,353 in the small, and counter 41 stays at 0.
    * - AXI traffic against equation 5
      - 5%
      - not measured

@@ -133,7 +133,7 @@ Measurements
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the traceback wait (counter 41) reported beside it. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure and both mode figures must reach 75%.
+     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``

@@ -716,6 +716,7 @@ package hsl_top_path_tests_pkg;
       longint edit_cycles;
       longint gpf_wait;
       longint spad_wait;
+      longint end_wait;
       real utilization;
       real mode_utilization[2];
       hsl_tb_job job;
@@ -736,12 +737,14 @@ package hsl_top_path_tests_pkg;
       foreach (job.tiles[t]) void'(model_record(job, t));
       env.setup(2'b00);
       env.regs.write_ok(12'h070, 32'h1);
+      end_wait = hsl_tb_tbk_pkg::end_wait;
       env.submit('{job});
       sampling = 1;
       fork
         sampler(env);
       join_none
       wait_entry(env, 7_000_000);
+      end_wait = hsl_tb_tbk_pkg::end_wait - end_wait;
       sampling = 0;
       env.wait_cycles(2 * SAMPLE_CYCLES + 40 * env.rows);
       env.collect('{job}, name, 100_000);
@@ -767,8 +770,8 @@ package hsl_top_path_tests_pkg;
           "%s: alignment mode %0.3f, edit-distance mode %0.3f (sampled every %0d cycles, %0d busy cycles read one interval late)",
           name, mode_utilization[0], mode_utilization[1], SAMPLE_CYCLES, late);
       $display(
-          "%s: %0d cycles waiting for the path finder, %0d cycles with a row waiting on traceback for ring words",
-          name, gpf_wait, spad_wait);
+          "%s: %0d cycles waiting for the path finder, traceback wait of %0d row-cycles with an end not taken and %0d cycles with a row waiting for ring words",
+          name, gpf_wait, end_wait, spad_wait);
       hsl_tb_log::check(utilization >= TARGET, $sformatf(
                         "%s: utilization %0.3f, target %0.2f", name, utilization, TARGET));
       hsl_tb_log::check(
