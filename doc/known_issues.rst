@@ -50,8 +50,8 @@ Missed targets
      - only one walker is built, so the large build cannot keep 16 rows busy
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.226 (large), 0.202 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+     - 0.167 (large), 0.205 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The tile on one tandem-repeat vertex reaches 0.608 and 0.640. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%
      - 51.2% (large), 69.3% (small)
