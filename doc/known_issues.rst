@@ -78,6 +78,12 @@ Missed targets
      - the packed query (15 to 18% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 8.1% and 8.4%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
      - 47.6% (76.3% in the small build, which meets it)
      - ``make test``, ``perf_rows_large`` and ``perf_rows_small``. Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, and the random first rows of the bin load some rows far more than others, so for most of the mode a path waits for its busy row while other rows have nothing to take. Four paths per row in the row queues instead of two gave 49.2%.
+     - 0.167 (large), 0.205 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The tile on one tandem-repeat vertex reaches 0.608 and 0.640. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+   * - PE-row utilization on bubble-dense tiles
+     - 75%
+     - 51.2% (large), 69.3% (small)
+     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. Rows hold an end that traceback does not take for 33,429 row-cycles in the large build (about 30% of the alignment row-cycles) and 10,353 in the small, and counter 41 stays at 0.
    * - AXI traffic against equation 5
      - 5%
      - not measured

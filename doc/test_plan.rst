@@ -60,7 +60,7 @@ Directed tests
    * - ``pea_row_path_end``
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``top_heap_overflow``
-     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops 145 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
+     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops the last 144 of its 200 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_ir_overflow``
      - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
    * - ``top_spad_overflow``
@@ -138,7 +138,7 @@ Measurements
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported, and the counters read at the end. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the traceback wait (counter 41) reported beside it. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure and both mode figures must reach 75%.
+     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
