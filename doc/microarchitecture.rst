@@ -112,6 +112,8 @@ Job and tile flow
 
 ``hsl_seq`` reports each tile once on ``seq_cmd_tile`` (status, error code and class, record bytes) and then the job once on ``seq_cmd_job``, after its last tile. ``hsl_cmd`` builds the completion entry from these, writes it in submission order and frees the slot when the entry's B response has arrived.
 
+A tile result leaves ``hsl_seq`` only once the job's topology half is valid, including the result of a tile that never runs. ``hsl_seq`` watches the fill writes of port 0 (``glb_fill_valid``, ``glb_fill_addr`` and the magic field of the write data) for the word written at the base of a loading topology half, and a half turns valid only if that word holds the image magic and every beat came back OKAY. A bad magic fails the loading job like a prefetch error, with code BIN_FORMAT.
+
 Execute operations
 ------------------
 
@@ -149,7 +151,7 @@ Rows and items
 
 Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row.
 
-The scheduler keeps two ready queues of R items each. Bubble paths wait in one queue for their own row, and every other item waits in the other, so a path that waits for its row never holds back the items behind it. In one cycle a bubble path can be placed on its row and another item on an idle row, or on the second slot of a busy row when no row is idle, never on the row the path takes. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives ``first_row + (rank mod rows)``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
+The scheduler gives every row its own queue of two bubble paths, and every other item waits in one shared queue of R items. A path that waits for its row therefore holds back neither the paths of other rows nor the other items. In one cycle every row whose second slot is free takes the path at the head of its queue, and one other item is placed on a row with no path queued, on an idle row first and otherwise on the second slot of a busy row. The filter's items enter in order, so a path whose row queue is full stops the intake until that row takes its next path. The block of a bubble is ``rows = min(paths, R)`` rows from its first row, wrapping past row R−1 to row 0, so every wave of paths uses R rows. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
 PE array
 --------
@@ -239,7 +241,7 @@ A PE therefore holds 373 register bits, against 272 for the chaining PE with its
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
 
-In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its shift is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the range candidate and the history.
+In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The predecessors form one shift chain through the array: each row shifts from PE 0 to PE 11 when its shift is asserted, PE 0 of row r takes PE 11 of row r − 1, and PE 0 of row 0 takes the anchor that the chaining control presents on ``chain_entry_pred``. The chaining control keeps the per-row registered copies of the broadcast fields, so the fan-out of the entry slot ends in a register ahead of each row's arithmetic. The stage column below gives the PE stage whose registers take a value, with 0 for the predecessor bank. The anchor fields and the candidates of one operation are presented together, and its scores leave stage 5 of every PE of the row five advances later. The chaining control folds the window scores with the history.
 
 .. list-table:: Ports between the chaining control and the array
    :header-rows: 1
@@ -383,18 +385,17 @@ Linear chaining and the range query
 
 Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the last 1,024 anchors whose nodes hold the maxima of the three keys of the algorithm specification (``a``, ``b`` and ``c``, each maximized on its own). It answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, the three maxima. It holds no anchor state. The bound lane forms the three sums and their minimum ``B_i`` in two stages. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. A bound checker asserts this margin. Answers wait in a 16-entry FIFO of the bound lane while the pipeline stalls, because the tree keeps its fixed latency.
 
-Rescan decision. One stage before the last, the bound is compared with ``w'_i`` of the algorithm specification (the start score, the far window and the folded predecessors other than ``i-1`` and ``i-2``), both compares taken from registers of the stage before. When ``B_i`` is larger and the far range is not empty, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile waits in the same way. Graph chaining items never start a rescan.
+Rescan decision. In the stage before the last, the bound is compared with ``w'_i`` of the algorithm specification: with the start score and the folded predecessors through ``i-2``, by a second compare of the fold's own three-input sum, and with the far window. A far reach bit is carried from stage 2. It holds when the anchor that has just left the window lies on the anchor's vertex within the gap in ``r_end``. When the bound is larger, the far range is not empty and the reach bit is set, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile counts advances and waits in the same way. Graph chaining items never start a rescan.
 
-Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The three row maxima of each of the 64 rows are kept in flops, restarted by each write to lane 0 and raised by the others. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
+Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The summaries of each of the 64 rows (three key maxima and the ``r_end`` and ``q_end`` extents) are kept in flops, restarted by each write to lane 0 and widened by the others. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
 
-1. cycle ``c``: the anchor's index, first index, ``r_end``, ``q_end`` and span are captured,
-2. cycle ``c+1``: the three thresholds ``w_i - (span_i << 4)``, ``w_i - (r_end_i << 4)`` and ``w_i - (q_end_i << 4)`` are formed from the window result,
-3. cycle ``c+2``: every row's maxima are compared with the thresholds and a 64-bit row mask is kept (rows that pass and hold a far index, and the split row of the algorithm specification),
-4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored in 16 slots of the five-stage arithmetic, masking indices outside the far range,
-5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
-6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table.
+1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
+2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
+3. from cycle ``c+2``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
+4. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
+5. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
-The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 scoring slots beside the array rather than loading the array's slots, because the far store delivers 16 predecessors per cycle. Passing them through the R × 12 slots of the array would take as many cycles and a load path into every slot.
+The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+1``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
 
 Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 
@@ -488,11 +489,11 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 * At an I cell it reads the same component at s−e and M at s−o−e on diagonal k+1 and follows the one that equals h, extension first. A D cell uses diagonal k−1 and h−1. Each step pushes one I or D.
 * The M cell with the score-0 flag pushes its value as the final match run.
 
-An M step takes 9 or 10 cycles and a gap step 5. Traceback reads take priority in the bank schedule and return the next cycle.
+An M step takes 10 or 11 cycles and a gap step 6. Traceback reads take priority in the bank schedule and return the cycle after they reach the scratchpad. The walker registers each request before it leaves, so its data returns two cycles after the walker forms the address.
 
-Each walker pushes runs onto its own 256-entry stack whose newest run stays in a register, so a gap built one base at a time uses one entry. An item has at most 255 runs, because it has at most 128 scores and each score adds at most two. The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item, and the walker takes its next item once the stack is empty.
+Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
 
-The merger takes the items in item order. It looks at the item at the head of every walker's stack and takes runs from the one that holds the next ID, joins runs of one operation across item boundaries and holds the last run until the next item shows whether it continues. The run that ends the last item carries ``TILE_END``. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last run.
+The merger takes the items in item order, two runs per cycle. It looks at the item at the head of every walker's stack and takes from the one that holds the next ID. Two runs of one stack word never have the same operation, so only the first run of a word can join the run held from the item before. The merger joins runs of one operation across item boundaries, holds the last run until the next item shows whether it continues, and sends up to two runs per transfer to ``hsl_flt``. The run that ends the last item carries ``TILE_END`` and always leaves alone. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last word.
 
 Overflow and release
 ~~~~~~~~~~~~~~~~~~~~
@@ -528,11 +529,14 @@ Ports
    * - ``tbk_spad_*``
      - W per field
      - one read per cycle per walker to a row of its group and any region, one free per item
-   * - ``tbk_flt_run``, ``tbk_flt_pen``
-     - ``HSL_CRUN_W``, ``HSL_IPEN_W``
-     - CIGAR runs and item penalties to ``hsl_flt``
+   * - ``tbk_flt_run``
+     - 2 × ``HSL_CRUN_W``
+     - up to two CIGAR runs per transfer to ``hsl_flt``, the first in the low half. A second run of length 0 is absent.
+   * - ``tbk_flt_pen``
+     - ``HSL_IPEN_W``
+     - item penalties to ``hsl_flt``
 
-W is the number of walkers. The merger takes one run per cycle from the walkers, so it is short of the two runs per cycle of the traceback budget. The unit test reports the walkers' busy share, the cycles in which several walkers work at once and the row-cycles spent waiting on a full end queue (``tbk_large_s1`` for four walkers).
+W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its record word in one cycle, and a run that finds the word full opens the next one. The unit test reports the walkers' busy share, the cycles in which several walkers work at once, the transfers that carried two runs and the row-cycles spent waiting on a full end queue (``tbk_large_s1`` for four walkers).
 
 Row bank port
 ~~~~~~~~~~~~~

@@ -98,6 +98,7 @@ endinterface
 package seq_tb_pkg;
   localparam int JCTX_W = 528;
   localparam int OP_LC = 0, OP_GC = 1, OP_EDIT = 2, OP_ALIGN = 3, OP_WB = 4, OP_RELEASE = 5;
+  localparam int MODE_IDLE = 3;
   localparam int REC_OK = 0, REC_CAPACITY = 1, REC_BUS_ERROR = 3, REC_TRUNCATED = 5;
   localparam int REC_BAD_TILE = 7;
   localparam int JOB_OK = 0, JOB_TILE_ERRORS = 1, JOB_BUS_ERROR = 3, JOB_ABORTED = 4;
@@ -1078,7 +1079,7 @@ module tb_hsl_seq #(
       if (vif.seq_pea_item_valid[r] && vif.pea_seq_item_ready[r]) take_item(r);
     end
     if ($countones(vif.seq_pea_sbuf_we) > 1) multicast_seen++;
-    if (dut.u_sched.open_place && dut.u_sched.fixed_valid && !dut.u_sched.fixed_place)
+    if (dut.u_sched.open_place && (dut.u_sched.fixed_valid & ~dut.u_sched.fixed_place) != '0)
       placed_past_bubble++;
     if (vif.glb_query_req && vif.glb_query_gnt && query_granted_last) query_back_to_back++;
     if (vif.glb_path_req && vif.glb_path_gnt && path_granted_last) path_back_to_back++;
@@ -1780,6 +1781,10 @@ module tb_hsl_seq #(
       errors++;
     end
     repeat (100) step();
+    if (vif.seq_pea_mode != MODE_IDLE) begin
+      $display("FAIL: array mode %0d with no tile in Execute, expected idle", vif.seq_pea_mode);
+      errors++;
+    end
 
     check_records();
 
