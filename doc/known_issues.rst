@@ -38,12 +38,16 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - cycles between wavefront passes of one score
      - 4
-     - 5.60 at 575 MHz (4.61 in a version that missed the clock by 377 ps)
-     - the extension loop takes two stages to meet the clock, and the last M read of a pass returns after the pass's extension has ended (``make test``, ``pea_row_s1``)
-   * - 575 MHz in the large build and the whole tops
+     - 5.60 (4.61 in a version that missed the clock by 377 ps)
+     - the rows still fetch in rounds of three slots with three extension lanes, so the last M read of a pass returns after its extension has ended. The four-slot round and the four lanes of the microarchitecture specification (PE array, Pass schedule) are not built (``make test``, ``pea_row_s1``).
+   * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - not measured after retiming
-     - ``pea_small`` meets with +24 ps, but ``pea_large``, ``top_small`` and ``top_large`` have not been synthesized again (``make synth``)
+     - -132 ps in the small build, -213 ps in the large
+     - two paths miss after two attempts (a copy of the bank owner in every PE, and query bounds tested against the diagonal). The wavefront compute of a PE, from the row's ``q_len_q`` through the shared operators into the lane bank, misses by 53 ps (41 cells). The extension loop, from ``u_ext.ext_first_q`` through the 2,048-position read mux of the flop sequence buffer, misses by 331 ps with ideal clocks. The sequence buffer in RAM of the specification would remove that mux (``make synth``, runs ``pea_small`` and ``pea_large``).
+   * - 575 MHz in the whole tops
+     - 0 ps slack
+     - not measured
+     - ``top_small`` and ``top_large`` have not been synthesized with the shared PE array (``make synth``)
    * - traceback rate
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
@@ -64,6 +68,10 @@ Missed targets
 Features not yet built
 ----------------------
 
+- The sequence buffer of every row is still four 4,096-bit flop arrays (``rtl/pea/hsl_pea_row_sbuf.v``) read by three lanes through 2,048-position muxes, not the single-port RAM with per-lane two-chunk windows of the microarchitecture specification (PE array, Sequence buffer). It holds 65,536 of the 124,898 flops of the small build (``make synth``, run ``pea_small``).
+- The four-slot pass round, the four extension lanes and the scratchpad requests from registers of the microarchitecture specification (PE array, Pass schedule) are not built. ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` are still formed from the fetch state in the cycle of the request.
+- The group bank and the load port of the PEs are built and scored against equation 1 on one row of the array (``pea_group``), but the chaining control drives them idle, so synthesis removes the bank.
+
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5).
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
@@ -75,8 +83,8 @@ Known weaknesses
 - The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
-- The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
+- hsl_pea_row.v holds 701 lines that are neither blank nor comments, about 130 of them port and register declarations. The directory lookup and the control process are still in one file.
 - The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 13 cycles with 192 or more entries held, and the heap is busy for 5,040 of 13,102 cycles, because most reads miss the 64-line cache.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.

@@ -190,14 +190,14 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
 What cannot be shared stays private to its mode.
 
 * Chaining keeps the validity tests of stage 1 (a 16-bit vertex compare, and a compare of the upper halves of the query ends for equal or one above, which with the borrow of the low half decides that ``dq`` fits 16 bits), the tests ``dr > 0`` and ``dq != 0`` of stage 2, the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder.
-* The wavefront keeps the two ``+1`` of the deletion candidates, the six remaining bound compares, the sign tests of the candidates and the last max-selector (best gap against the M candidate).
+* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
 
 Edit-distance items use the alignment datapath with ``x = 1``, ``o1 = 0``, ``e1 = 1`` and the second gap pair off, so a gap of length L costs L and the score is the Levenshtein distance. They need nothing of their own.
 
 PE registers
 ~~~~~~~~~~~~
 
-The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the seven control bits are reset. Every data bit is written before it is read in every mode.
+The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the eight control bits are reset. Every data bit is written before it is read in every mode.
 
 .. list-table:: Registers of one PE
    :header-rows: 1
@@ -229,12 +229,14 @@ The registers of a PE are shared between the modes as well. They fall in three b
      - 
      - a loaded predecessor outside the window (vertex, ``r_end``, ``q_end``)
    * - control
-     - 7
+     - 8
      - 
      - 
-     - window and group predecessor valids, stage valids 1 to 5
+     - copy of the bank owner, window and group predecessor valids, stage valids 1 to 5
 
-A PE therefore holds 373 register bits, against 272 for the chaining PE with its window lane and 302 for the wavefront lane of the earlier split array (574 per PE position in all). The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
+A PE therefore holds 374 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
+
+Synthesis of the unit maps each PE to 309 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,832 flops in the small build, in a unit of 682,112 cells and 124,898 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,328 flops, in a unit of 2,587,244 cells and 451,181 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~

@@ -117,6 +117,52 @@ The worst paths are the wavefront extension of ``hsl_pea_row`` again (``u_pea.g_
 
 ``top_large`` was not run. ``pea_large`` alone took 392 to 542 s and about 10 GB of memory, so the large build is expected to come close to the 15-minute limit that ``make synth`` sets on one run.
 
+Shared PE array
+---------------
+
+After the change to one PE array for the three modes (microarchitecture specification, PE array), ``hsl_pea`` was synthesized again with ``make synth SYNTH_ONLY=pea_small`` and ``make synth SYNTH_ONLY=pea_large``. The pea rows of the unit table above were measured before this change. The flop counts of the array and of the sequence buffers are counted by instance name in the netlist, because the flattened netlist does not keep the array's other cells apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cells
+     - registers
+     - array flops
+     - sequence buffer flops
+     - slack
+     - depth
+   * - ``pea_small`` before (separate datapaths)
+     - 685,527
+     - 135,502
+     - 
+     - 65,536
+     - +24 ps
+     - 40
+   * - ``pea_small``
+     - 682,112
+     - 124,898
+     - 14,832
+     - 65,536
+     - -132 ps
+     - 42
+   * - ``pea_large`` before (separate datapaths, unit table above)
+     - 2,658,537
+     - 460,505
+     - 
+     - 
+     - -416 ps
+     - 51
+   * - ``pea_large``
+     - 2,587,244
+     - 451,181
+     - 59,328
+     - 262,144
+     - -213 ps
+     - 41
+
+``pea_large`` took 881 s on 6 threads, close to the 15-minute limit of one run, and a first attempt on 4 threads was stopped by that limit. Each PE maps to 309 flops, the 374 register bits of the specification less the group bank, which the chaining control leaves idle so that synthesis removes it. The worst paths are listed with the missed target in ``doc/known_issues.rst``.
+
 Synthesis warnings
 ------------------
 

@@ -10,6 +10,7 @@ module tb_pea_mode #(
   timeunit 1ns; timeprecision 1ps;
 
   localparam int WINDOW = 12 * ROWS;
+  localparam int WALKERS = (ROWS + 3) / 4;
   localparam int JCTX_W = 528;
   localparam int OP_LC = 0;
   localparam int OP_GC = 1;
@@ -100,11 +101,11 @@ module tb_pea_mode #(
   logic [     ROWS-1:0]   alloc_ready;
   logic [     ROWS-1:0]   alloc_overflow;
   logic [   7*ROWS-1:0]   alloc_base;
-  logic                   tbk_rvalid;
-  logic [        255:0]   tbk_rdata;
-  logic                   free_valid;
-  logic [          3:0]   free_row;
-  logic [          8:0]   free_words;
+  logic [  WALKERS-1:0]   tbk_rvalid;
+  logic [256*WALKERS-1:0] tbk_rdata;
+  logic [  WALKERS-1:0]   free_valid;
+  logic [4*WALKERS-1:0]   free_row;
+  logic [9*WALKERS-1:0]   free_words;
 
   // TRACEBACK AND COUNTERS
   logic [     ROWS-1:0]   end_valid;
@@ -233,10 +234,10 @@ module tb_pea_mode #(
       .spad_pea_alloc_ready(alloc_ready),
       .spad_pea_overflow   (alloc_overflow),
       .spad_pea_alloc_base (alloc_base),
-      .tbk_spad_req        (1'b0),
-      .tbk_spad_row        (4'd0),
-      .tbk_spad_region     (3'd0),
-      .tbk_spad_addr       (7'd0),
+      .tbk_spad_req        ('0),
+      .tbk_spad_row        ('0),
+      .tbk_spad_region     ('0),
+      .tbk_spad_addr       ('0),
       .spad_tbk_rvalid     (tbk_rvalid),
       .spad_tbk_rdata      (tbk_rdata),
       .tbk_spad_free_valid (free_valid),
@@ -347,13 +348,16 @@ module tb_pea_mode #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      free_valid <= 1'b0;
+      // Each walker frees the rows of its own group of four.
+      free_valid <= '0;
       if (free_queue.size() != 0) begin
         int entry;
+        int row;
         entry = free_queue.pop_front();
-        free_valid <= 1'b1;
-        free_row   <= 4'(entry >> 16);
-        free_words <= 9'(entry);
+        row = entry >> 16;
+        free_valid[row/4] <= 1'b1;
+        free_row[row/4*4+:4] <= 4'(row);
+        free_words[row/4*9+:9] <= 9'(entry);
       end
       for (int r = 0; r < ROWS; r++) begin
         if (alloc_valid[r] && alloc_ready[r] && !alloc_overflow[r])
@@ -709,6 +713,9 @@ module tb_pea_mode #(
     sbuf_data = '0;
     gc_valid = 1'b0;
     gc = '0;
+    free_valid = '0;
+    free_row = '0;
+    free_words = '0;
     for (int r = 0; r < ROWS; r++) begin
       row_items[r] = 0;
       row_words[r] = 0;
