@@ -247,7 +247,7 @@ package tb_hsl_flt_pkg;
     longint record_addr;
     int load_resp = 0;  // failed load of a header-only BUS_ERROR tile
     int load_class = 0;
-    int order_anchor = -1;  // anchor whose vertex is rewritten in the anchor half
+    int order_anchor = -1;  // anchor whose vertex is rewritten
     int order_vertex;
     bit bad_order;  // the rewritten vertex puts the anchors out of order
 
@@ -321,10 +321,10 @@ package tb_hsl_flt_pkg;
 
     // Picks two neighbouring anchors, the pair inside one buffer word or
     // across two, and rewrites the vertex of the second in the anchor half
-    // only. Kind 0 makes the vertex descend, kind 1 the r_end on a shared
+    // and in its anchor result. Kind 0 makes the vertex descend, kind 1 the r_end on a shared
     // vertex and kind 2 the q_end on a shared vertex and r_end. Kind 3 shares
-    // the vertex with a rising r_end, which keeps the order. No other unit
-    // reads the vertex from the anchor half, so every other result stays.
+    // the vertex with a rising r_end, which keeps the order. The filter sees
+    // the vertex only in the anchor result, so every other result stays.
     function bit edit_order(int kind, bit across);
       for (int i = (across ? 1 : 0); i + 1 < tile_data.anchors.size(); i += 2) begin
         hsl_anchor a = tile_data.anchors[i];
@@ -819,6 +819,10 @@ package tb_hsl_flt_pkg;
         word[HSL_ARES_SCORE_LSB+:24]  = c.results[i].f;
         word[HSL_ARES_PRED_VALID_BIT] = (c.results[i].pred >= 0);
         word[HSL_ARES_PRED_LSB+:12]   = (c.results[i].pred >= 0) ? c.results[i].pred : $urandom();
+        word[HSL_ARES_VERTEX_LSB+:16] = (i == c.order_anchor) ? c.order_vertex :
+            c.tile_data.anchors[i].vertex;
+        word[HSL_ARES_R_END_LSB+:16]  = c.tile_data.anchors[i].r_end;
+        word[HSL_ARES_Q_END_LSB+:32]  = c.tile_data.anchors[i].q_end;
         ares.queue.push_back(word);
       end
       foreach (c.all_chains[n])
@@ -1052,20 +1056,29 @@ package tb_hsl_flt_pkg;
   // ==========================================================================
 
   class flt_tbk_model;
-    flt_source #(HSL_CRUN_W) runs = new();
+    flt_source #(2 * HSL_CRUN_W) runs = new();
+    int pairs;  // transfers that carried two runs
     flt_source #(HSL_IPEN_W) pens = new();
     int held_op;
     longint held_len;
     int held_item;
     bit holding;
 
+    // Traceback sends up to two runs per transfer, so a run joins the last
+    // queued transfer now and then when that one is not yet on the port.
     function void emit(flt_case c, int op, longint len, int item, bit tile_end);
       bit [HSL_CRUN_W-1:0] word = '0;
       word[HSL_CRUN_OP_LSB+:4] = op;
       word[HSL_CRUN_LEN_LSB+:28] = len;
       word[HSL_CRUN_ITEM_LSB+:16] = item;
       word[HSL_CRUN_TILE_END_BIT] = tile_end;
-      runs.queue.push_back(word);
+      if (runs.queue.size() != 0 && runs.queue[$][HSL_CRUN_W+HSL_CRUN_LEN_LSB+:28] == 0 &&
+          !runs.queue[$][HSL_CRUN_TILE_END_BIT] && !tile_end && $urandom_range(1)) begin
+        runs.queue[$][HSL_CRUN_W+:HSL_CRUN_W] = word;
+        pairs++;
+      end else begin
+        runs.queue.push_back({{HSL_CRUN_W{1'b0}}, word});
+      end
       c.run_ops.push_back(op);
       c.run_lens.push_back(len);
     endfunction
@@ -1181,7 +1194,8 @@ package tb_hsl_flt_pkg;
       flt_log::equal(item[HSL_ITEM_LAST_BIT], 0, {where, ": LAST"});
       if (pair.bubble) begin
         int first_row = c.graph.bubbles[pair.bubble_index].first_row;
-        int block = rows - first_row;
+        // a wave takes up to R rows from the first row and wraps past the last one
+        int block = rows;
         if (pair.paths.size() < block) block = pair.paths.size();
         flt_log::equal(item[HSL_ITEM_FIRST_ROW_LSB+:4], first_row, {where, ": first row"});
         flt_log::equal(item[HSL_ITEM_ROWS_LSB+:5], block, {where, ": rows"});

@@ -126,6 +126,115 @@ class chain_tile;
     anchors.sort() with ({item.vertex, item.r_end, item.q_end});
   endfunction
 
+  // A short chain, then more than a window of anchors with higher scores
+  // that lie beyond it on the query, then anchors that can follow only the
+  // short chain. A range maximum would return one of the strong anchors,
+  // which is invalid, and hide the short chain.
+  function void build_hidden(int window, int rounds);
+    anchor_t a;
+    int n;
+    int r;
+    anchors = new[rounds * (window + 40)];
+    n = 0;
+    r = 100;
+    for (int k = 0; k < rounds; k++) begin
+      for (int i = 0; i < 5; i++) begin
+        r += 10;
+        a.vertex = 3 + k;
+        a.r_end = r;
+        a.q_end = 100 + r;
+        a.span = 10;
+        anchors[n++] = a;
+      end
+      for (int i = 0; i < window + 30; i++) begin
+        r += 1;
+        a.vertex = 3 + k;
+        a.r_end = r;
+        a.q_end = 60000 + r + 7 * i;
+        a.span = (i == 0) ? 200 : 20;
+        anchors[n++] = a;
+      end
+      for (int i = 0; i < 5; i++) begin
+        r += 3;
+        a.vertex = 3 + k;
+        a.r_end = r;
+        a.q_end = 100 + r + 4 * i;
+        a.span = 12;
+        anchors[n++] = a;
+      end
+      r = 100;
+    end
+    anchors.sort() with ({item.vertex, item.r_end, item.q_end});
+  endfunction
+
+  // A strong chain on anchors 0 to 79, then 1,020 anchors that lie beyond
+  // it on the query, then anchor 1,100, whose best predecessor is anchor 79.
+  // Anchor 79 sits in the upper lanes of the far store row that also holds
+  // anchors 1,088 to 1,099.
+  function void build_split_row();
+    anchor_t a;
+    anchors = new[1101];
+    for (int k = 0; k < 80; k++) begin
+      a.vertex = 4;
+      a.r_end = 20 + 20 * k;
+      a.q_end = 20 + 20 * k;
+      a.span = 20;
+      anchors[k] = a;
+    end
+    for (int k = 0; k < 1020; k++) begin
+      a.vertex = 4;
+      a.r_end = 1601 + k;
+      a.q_end = 100000 + k;
+      a.span = 1;
+      anchors[80+k] = a;
+    end
+    a.vertex = 4;
+    a.r_end = 2625;
+    a.q_end = 2630;
+    a.span = 20;
+    anchors[1100] = a;
+    anchors.sort() with ({item.vertex, item.r_end, item.q_end});
+  endfunction
+
+  // One anchor per base along one diagonal, so every transition gains one
+  // base and the far range holds only anchors that the window beats.
+  function void build_dense(int count, int span);
+    anchor_t a;
+    anchors = new[count];
+    for (int k = 0; k < count; k++) begin
+      a.vertex = 2;
+      a.r_end = 100 + k;
+      a.q_end = 5000 + k;
+      a.span = span;
+      anchors[k] = a;
+    end
+  endfunction
+
+  // A read through a tandem repeat of the given period on one long vertex.
+  // Every k-mer of the read matches every copy, so most anchors have many
+  // predecessors with higher scores that lie ahead of them on the query.
+  function void build_repeat(int count, int period, int copies);
+    anchor_t a;
+    int n;
+    int q;
+    anchors = new[count];
+    n = 0;
+    q = 20;
+    while (n < count) begin
+      for (int c = 0; c < copies && n < count; c++) begin
+        a.vertex = 9;
+        a.r_end = 300 + q + c * period;
+        if (a.r_end > 65000) a.r_end = 65000 - $urandom_range(100);
+        a.q_end = q + $urandom_range(2);
+        a.span = 15;
+        if ($urandom_range(9) == 0) a.q_end = $urandom_range(4000, 15);
+        anchors[n++] = a;
+      end
+      q += 1 + $urandom_range(period / 2);
+    end
+    anchors.sort() with ({item.vertex, item.r_end, item.q_end});
+  endfunction
+
   // Anchors follow noisy diagonals on each vertex, with repeats and jumps
   // close to the maximum gap.
   function void build(int count, int run);
@@ -176,7 +285,7 @@ class chain_tile;
   endfunction
 endclass
 
-// Reference model of linear chaining with the range narrowing rule.
+// Reference model of linear chaining over the whole lookback of every anchor.
 class chain_model;
   int window;
   anchor_result_t result[];
@@ -186,7 +295,7 @@ class chain_model;
   int bound_errors;
   int near_preds;  // distance up to 16, folded late
   int far_preds;  // through the window tree
-  int range_preds;  // the range candidate
+  int range_preds;  // older than the window
 
   function new(int window);
     this.window = window;
@@ -224,8 +333,6 @@ class chain_model;
   function void run(chain_tile tile);
     int count;
     int lo;
-    int hi;
-    int range_best;
     anchor_result_t best;
     count  = tile.anchors.size();
     result = new[count];
@@ -241,17 +348,11 @@ class chain_model;
       best.q_start = tile.anchors[i].q_end - tile.anchors[i].span;
       best.r_start = tile.anchors[i].r_end - tile.anchors[i].span;
 
-      // Window from the nearest, then the range candidate. A later candidate
-      // must be strictly better.
-      for (int j = i - 1; j >= 0 && j >= i - window; j--) score_candidate(tile, i, j, best);
+      // Every predecessor of the lookback from the nearest, so a later
+      // candidate must be strictly better and the start score wins a tie.
       lo = first[i];
       if (i - 1024 > lo) lo = i - 1024;
-      hi = i - window - 1;
-      range_best = -1;
-      for (int j = hi; j >= lo; j--) begin
-        if (range_best < 0 || result[j].score > result[range_best].score) range_best = j;
-      end
-      if (range_best >= 0) score_candidate(tile, i, range_best, best);
+      for (int j = i - 1; j >= lo; j--) score_candidate(tile, i, j, best);
       result[i] = best;
       if (best.pred_valid && i - best.pred <= 16) near_preds++;
       else if (best.pred_valid && i - best.pred <= window) far_preds++;

@@ -10,7 +10,6 @@ module tb_pea_mode #(
   timeunit 1ns; timeprecision 1ps;
 
   localparam int WINDOW = 12 * ROWS;
-  localparam int WALKERS = (ROWS + 3) / 4;
   localparam int JCTX_W = 528;
   localparam int OP_LC = 0;
   localparam int OP_GC = 1;
@@ -57,21 +56,18 @@ module tb_pea_mode #(
   logic                   rmq_clear;
   logic                   rmq_upd_valid;
   logic [         11:0]   rmq_upd_index;
-  logic [         23:0]   rmq_upd_score;
-  logic [        120:0]   rmq_upd_state;
+  logic [         73:0]   rmq_upd_key;
   logic                   rmq_qry_valid;
   logic [         11:0]   rmq_qry_index;
   logic [         11:0]   rmq_qry_first;
   logic                   rmq_res_valid;
   logic                   rmq_res_found;
-  logic [         11:0]   rmq_res_index;
-  logic [         23:0]   rmq_res_score;
-  logic [        120:0]   rmq_res_state;
+  logic [         73:0]   rmq_res_key;
 
   // FILTER SIDE
   logic                   anchor_valid;
   logic                   anchor_ready;
-  logic [         48:0]   anchor;
+  logic [        112:0]   anchor;
   logic                   chain_valid;
   logic                   chain_ready;
   logic [        160:0]   chain;
@@ -101,6 +97,7 @@ module tb_pea_mode #(
   logic [     ROWS-1:0]   alloc_ready;
   logic [     ROWS-1:0]   alloc_overflow;
   logic [   7*ROWS-1:0]   alloc_base;
+  localparam int WALKERS = (ROWS + 3) / 4;  // traceback walkers, each freeing its own four rows
   logic [  WALKERS-1:0]   tbk_rvalid;
   logic [256*WALKERS-1:0] tbk_rdata;
   logic [  WALKERS-1:0]   free_valid;
@@ -147,16 +144,13 @@ module tb_pea_mode #(
       .pea_rmq_clear       (rmq_clear),
       .pea_rmq_upd_valid   (rmq_upd_valid),
       .pea_rmq_upd_index   (rmq_upd_index),
-      .pea_rmq_upd_score   (rmq_upd_score),
-      .pea_rmq_upd_state   (rmq_upd_state),
+      .pea_rmq_upd_key     (rmq_upd_key),
       .pea_rmq_qry_valid   (rmq_qry_valid),
       .pea_rmq_qry_index   (rmq_qry_index),
       .pea_rmq_qry_first   (rmq_qry_first),
       .rmq_pea_res_valid   (rmq_res_valid),
       .rmq_pea_res_found   (rmq_res_found),
-      .rmq_pea_res_index   (rmq_res_index),
-      .rmq_pea_res_score   (rmq_res_score),
-      .rmq_pea_res_state   (rmq_res_state),
+      .rmq_pea_res_key     (rmq_res_key),
       .pea_flt_anchor_valid(anchor_valid),
       .flt_pea_anchor_ready(anchor_ready),
       .pea_flt_anchor      (anchor),
@@ -203,16 +197,13 @@ module tb_pea_mode #(
       .clear    (rmq_clear),
       .upd_valid(rmq_upd_valid),
       .upd_index(rmq_upd_index),
-      .upd_score(rmq_upd_score),
-      .upd_state(rmq_upd_state),
+      .upd_key  (rmq_upd_key),
       .qry_valid(rmq_qry_valid),
       .qry_index(rmq_qry_index),
       .qry_first(rmq_qry_first),
       .res_valid(rmq_res_valid),
       .res_found(rmq_res_found),
-      .res_index(rmq_res_index),
-      .res_score(rmq_res_score),
-      .res_state(rmq_res_state)
+      .res_key  (rmq_res_key)
   );
 
   hsl_spad #(
@@ -234,10 +225,10 @@ module tb_pea_mode #(
       .spad_pea_alloc_ready(alloc_ready),
       .spad_pea_overflow   (alloc_overflow),
       .spad_pea_alloc_base (alloc_base),
-      .tbk_spad_req        ('0),
-      .tbk_spad_row        ('0),
-      .tbk_spad_region     ('0),
-      .tbk_spad_addr       ('0),
+      .tbk_spad_req        (1'b0),
+      .tbk_spad_row        (4'd0),
+      .tbk_spad_region     (3'd0),
+      .tbk_spad_addr       (7'd0),
       .spad_tbk_rvalid     (tbk_rvalid),
       .spad_tbk_rdata      (tbk_rdata),
       .tbk_spad_free_valid (free_valid),
@@ -251,7 +242,7 @@ module tb_pea_mode #(
   int                 cycle = 0;
   int                 errors = 0;
   logic [255:0]       memory             [int];
-  logic [ 48:0]       expect_anchor      [$];
+  logic [112:0]       expect_anchor      [$];
   logic [161:0]       expect_chain       [$];
   logic [ 40:0]       expect_gcr         [$];
   row_expect          expect_item        [int];
@@ -347,17 +338,18 @@ module tb_pea_mode #(
   endtask
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      // Each walker frees the rows of its own group of four.
+    if (!rst_n) begin
+      free_valid <= '0;
+    end else begin
       free_valid <= '0;
       if (free_queue.size() != 0) begin
         int entry;
-        int row;
+        int walker;
         entry = free_queue.pop_front();
-        row = entry >> 16;
-        free_valid[row/4] <= 1'b1;
-        free_row[row/4*4+:4] <= 4'(row);
-        free_words[row/4*9+:9] <= 9'(entry);
+        walker = (entry >> 16) / 4;
+        free_valid[walker] <= 1'b1;
+        free_row[walker*4+:4] <= 4'(entry >> 16);
+        free_words[walker*9+:9] <= 9'(entry);
       end
       for (int r = 0; r < ROWS; r++) begin
         if (alloc_valid[r] && alloc_ready[r] && !alloc_overflow[r])
@@ -595,7 +587,7 @@ module tb_pea_mode #(
   endtask
 
   task automatic load_tile(chain_tile tile, output int base);
-    logic [48:0] result;
+    logic [112:0] result;
     base = $urandom_range(1000);
     memory.delete();
     for (int i = 0; i < tile.anchors.size(); i++) begin
@@ -615,6 +607,9 @@ module tb_pea_mode #(
       result[35:12] = 24'(model.result[i].score);
       result[36] = model.result[i].pred_valid;
       result[48:37] = model.result[i].pred_valid ? 12'(model.result[i].pred) : 12'd0;
+      result[64:49] = 16'(tile.anchors[i].vertex);
+      result[80:65] = 16'(tile.anchors[i].r_end);
+      result[112:81] = 32'(tile.anchors[i].q_end);
       expect_anchor.push_back(result);
     end
     foreach (model.chains[i])
@@ -713,9 +708,6 @@ module tb_pea_mode #(
     sbuf_data = '0;
     gc_valid = 1'b0;
     gc = '0;
-    free_valid = '0;
-    free_row = '0;
-    free_words = '0;
     for (int r = 0; r < ROWS; r++) begin
       row_items[r] = 0;
       row_words[r] = 0;
