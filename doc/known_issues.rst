@@ -15,8 +15,6 @@ Failing tests
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
    * - ``perf_rows_large``
      - missed chaining rate (below). Every record equals the model.
-   * - ``pea_mode_small``, ``pea_mode_large``
-     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
      - missed PE-row utilization (below).
    * - ``perf_traffic_large``
@@ -41,8 +39,12 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - cycles between wavefront passes of one score
      - 4
-     - 5.60 at 575 MHz (4.61 in a version that missed the clock by 377 ps)
-     - the extension loop takes two stages to meet the clock, and the last M read of a pass returns after the pass's extension has ended (``make test``, ``pea_row_s1``)
+     - 5.60 (4.61 in a version that missed the clock by 377 ps)
+     - the rows still fetch in rounds of three slots with three extension lanes, so the last M read of a pass returns after its extension has ended. The four-slot round and the four lanes of the microarchitecture specification (PE array, Pass schedule) are not built (``make test``, ``pea_row_s1``).
+   * - 575 MHz for ``hsl_pea``
+     - 0 ps slack
+     - -132 ps in the small build, -213 ps in the large
+     - two paths miss after two attempts (a copy of the bank owner in every PE, and query bounds tested against the diagonal). The wavefront compute of a PE, from the row's ``q_len_q`` through the shared operators into the lane bank, misses by 53 ps in the small build and 20 ps in the large (41 cells). The extension loop, from ``u_ext.ext_first_q`` through the 2,048-position read mux of the flop sequence buffer, misses by 331 ps (small) and 643 ps (large) with ideal clocks. The sequence buffer in RAM of the specification would remove that mux (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz in the large build and the whole tops
      - 0 ps slack
      - -80 ps (``top_small``)
@@ -94,6 +96,10 @@ Missed targets
 Features not yet built
 ----------------------
 
+- The sequence buffer of every row is still four 4,096-bit flop arrays (``rtl/pea/hsl_pea_row_sbuf.v``) read by three lanes through 2,048-position muxes, not the single-port RAM with per-lane two-chunk windows of the microarchitecture specification (PE array, Sequence buffer). It holds 65,536 of the 124,898 flops of the small build and 262,144 of the 451,181 of the large (``make synth``, runs ``pea_small`` and ``pea_large``).
+- The four-slot pass round, the four extension lanes and the scratchpad requests from registers of the microarchitecture specification (PE array, Pass schedule) are not built. ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` are still formed from the fetch state in the cycle of the request.
+- The group bank and the load port of the PEs are built and scored against equation 1 on one row of the array (``pea_group``), but the chaining control drives them idle, so synthesis removes the bank.
+
 - Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5). ``top_abort`` aborts a job while its first tile is in alignment and then runs a job on the same image, and it passes on both builds.
 - The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
@@ -112,7 +118,6 @@ Known weaknesses
 - The chaining datapath with its rescan lane meets 575 MHz only by the layout estimate, with +5 ps (``chain_small``) and +4 ps (``chain_large``) on the row test from the window result to the rescan stall (``make synth``). With ideal clocks the same runs miss by 1,456 and 1,640 ps, because the unbuffered row address fans out to the 64 register-file macros of the far store and the store's key write to the 64 row summaries. The whole pea and top runs were not synthesized again.
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
-- The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
 - The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 9 cycles with 192 or more entries held, not every 3, and the heap is busy for 5,040 of 9,240 cycles.
 - ``gpf_small`` misses 575 MHz by 4 ps by the layout estimate on the record header into ``glb_wdata`` (``make synth``), and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps (fetch state into the cache's tag lookup) in the large build. These paths moved between runs of the same unit by tens of picoseconds.
@@ -133,12 +138,15 @@ Known weaknesses
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
+- The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 13 cycles with 192 or more entries held, and the heap is busy for 5,040 of 13,102 cycles, because most reads miss the 64-line cache.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
 - hsl_pea_chain.v is over 600 lines of logic and should be split.
 - The mutant rows of hsl_pea are not yet in CI, although their unit's own tests pass. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane).
+- hsl_pea_row.v holds 701 lines that are neither blank nor comments, about 130 of them port and register declarations. The directory lookup and the control process are still in one file.
+- The mutant rows of hsl_gpf and hsl_pea are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane).
 - Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
 - The path finder takes the next chain only when the pairs of the one before are answered, because hsl_flt keeps the query ends of the last 16 chains only for the pair gaps, so the searches hold linear chaining back. A 256-entry chain queue in the path finder raised the slowest ``perf_lc_small`` tile from 0.198 to 0.259 anchors per cycle but overran that window, so it was taken out.
