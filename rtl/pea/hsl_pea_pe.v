@@ -107,21 +107,24 @@ module hsl_pea_pe #(
   // The banks hold the chaining stages in chaining mode and the wavefront
   // lanes otherwise. A bank follows chaining unless its row holds it.
   (* keep *)
-  reg  [ HSL_PE_SRC_W-1:0] src_q;
+  reg [ HSL_PE_SRC_W-1:0] src_q;
   (* keep *)
-  reg  [HSL_PE_LANE_W-1:0] lane_q;
+  reg [HSL_PE_LANE_W-1:0] lane_q;
   (* keep *)
-  reg  [HSL_PE_WBUF_W-1:0] wbuf_q;
-  reg                      win_valid_q;
-  reg                      valid1_q;
-  reg                      valid2_q;
-  reg                      valid3_q;
-  reg                      valid4_q;
-  reg                      valid5_q;
+  reg [HSL_PE_WBUF_W-1:0] wbuf_q;
+  reg                     win_valid_q;
+  reg                     valid1_q;
+  reg                     valid2_q;
+  reg                     valid3_q;
+  reg                     valid4_q;
+  reg                     valid5_q;
 
-  wire                     chain_sel;
+  // Each PE keeps its own copy of the bank owner, because it selects the
+  // operands of every shared operator. The row takes the banks at the start
+  // of an item, many cycles before its first compute, so the lag is harmless.
+  (* keep *)
+  reg                     chain_sel;
 
-  assign chain_sel  = !row_own;
   assign chain_busy = valid1_q || valid2_q || valid3_q || valid4_q || valid5_q;
 
   // PREDECESSOR
@@ -266,13 +269,20 @@ module hsl_pea_pe #(
   wire signed [POS_W-1:0] ins2_v = sub_y[3][POS_W-1:0];
   wire signed [POS_W-1:0] del2_v = sub_y[4][POS_W-1:0];
 
+  // The query bounds 0 <= h - k <= q_len are tested as k <= h <= q_len + k,
+  // so the query position subtract stays off the path into the maxima.
+  wire signed [POS_W-1:0] diag_wide = {{(POS_W - DIAG_W) {diag[DIAG_W-1]}}, diag};
+  wire signed [POS_W-1:0] query_limit = $signed(q_len_wide) + diag_wide;
+
   function signed [OFF_W-1:0] bound;
     input signed [OFF_W-1:0] h;
-    input signed [POS_W-1:0] v;
     input past_path;
-    input signed [POS_W-1:0] query_len;
+    input signed [POS_W-1:0] low;
+    input signed [POS_W-1:0] high;
+    reg signed [POS_W-1:0] wide;
     begin
-      if (h < 0 || past_path || v < 0 || v > query_len) begin
+      wide = {{2{h[OFF_W-1]}}, h};
+      if (h < 0 || past_path || wide < low || wide > high) begin
         bound = NULL_OFFSET;
       end else begin
         bound = h;
@@ -281,11 +291,11 @@ module hsl_pea_pe #(
   endfunction
 
   wire del2_past = $signed(p_len_wide) < $signed({{2{del2_raw[OFF_W-1]}}, del2_raw});
-  wire signed [OFF_W-1:0] mis_ok = bound(mis_raw, mis_v, cmp_lt[0], q_len_wide);
-  wire signed [OFF_W-1:0] ins1_ok = bound(ins1_raw, ins1_v, cmp_lt[1], q_len_wide);
-  wire signed [OFF_W-1:0] del1_ok = bound(del1_raw, del1_v, cmp_lt[2], q_len_wide);
-  wire signed [OFF_W-1:0] ins2_ok = bound(ins2_raw, ins2_v, cmp_lt[3], q_len_wide);
-  wire signed [OFF_W-1:0] del2_ok = bound(del2_raw, del2_v, del2_past, q_len_wide);
+  wire signed [OFF_W-1:0] mis_ok = bound(mis_raw, cmp_lt[0], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] ins1_ok = bound(ins1_raw, cmp_lt[1], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] del1_ok = bound(del1_raw, cmp_lt[2], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] ins2_ok = bound(ins2_raw, cmp_lt[3], diag_wide, query_limit);
+  wire signed [OFF_W-1:0] del2_ok = bound(del2_raw, del2_past, diag_wide, query_limit);
 
   // SHARED MAX-SELECTORS
   // Chaining stage 2 picks min(dr, span), min(dq, span) and then one of the
@@ -395,6 +405,7 @@ module hsl_pea_pe #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      chain_sel   <= 1'b1;
       win_valid_q <= 1'b0;
       valid1_q    <= 1'b0;
       valid2_q    <= 1'b0;
@@ -402,6 +413,7 @@ module hsl_pea_pe #(
       valid4_q    <= 1'b0;
       valid5_q    <= 1'b0;
     end else begin
+      chain_sel <= !row_own;
       if (clear) begin
         win_valid_q <= 1'b0;
       end else if (shift) begin

@@ -49,7 +49,7 @@ module hsl_spad #(
   // RING ALLOCATION
   input wire [ROWS-1:0] pea_spad_alloc_valid;
   input wire [ROWS-1:0] pea_spad_alloc_first;
-  input wire [8*ROWS-1:0] pea_spad_alloc_words;
+  input wire [HSL_SPAD_ALLOC_W*ROWS-1:0] pea_spad_alloc_words;
   output wire [ROWS-1:0] spad_pea_alloc_ready;
   output wire [ROWS-1:0] spad_pea_overflow;
   output wire [HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;
@@ -59,7 +59,7 @@ module hsl_spad #(
   // the walkers never meet on a row.
   input wire [WALKERS-1:0] tbk_spad_req;
   input wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
-  input wire [WALKERS*3-1:0] tbk_spad_region;
+  input wire [WALKERS*HSL_SPAD_REGION_SEL_W-1:0] tbk_spad_region;
   input wire [WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
   output wire [WALKERS-1:0] spad_tbk_rvalid;
   output wire [WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
@@ -88,7 +88,7 @@ module hsl_spad #(
       localparam [HSL_ROW_ID_W-1:0] ROW_ID = row;
       localparam integer WALKER = row / GROUP;
       localparam integer ROW_AT = WALKER * HSL_ROW_ID_W;
-      localparam integer REGION_AT = WALKER * 3;
+      localparam integer REGION_AT = WALKER * HSL_SPAD_REGION_SEL_W;
       localparam integer ADDR_AT = WALKER * AW;
 
       // BANK SCHEDULE
@@ -109,7 +109,7 @@ module hsl_spad #(
         wire          bank_we;
         wire [AW-1:0] bank_addr;
 
-        assign bank_en   = tbk_hit ? (tbk_spad_region[REGION_AT+:3] == region) :
+        assign bank_en   = tbk_hit ? (tbk_spad_region[REGION_AT+:HSL_SPAD_REGION_SEL_W] == region) :
             (row_gnt && pea_spad_en[PORT]);
         assign bank_we = !tbk_hit && pea_spad_we[row];
         assign bank_addr = tbk_hit ? tbk_spad_addr[ADDR_AT+:AW] : pea_spad_addr[PORT*AW+:AW];
@@ -136,7 +136,7 @@ module hsl_spad #(
         end else begin
           row_rvalid_q <= row_gnt && !pea_spad_we[row];
           if (tbk_hit) begin
-            tbk_region_q <= tbk_spad_region[REGION_AT+:3];
+            tbk_region_q <= tbk_spad_region[REGION_AT+:HSL_SPAD_REGION_SEL_W];
           end
         end
       end
@@ -163,13 +163,13 @@ module hsl_spad #(
           .rst_n(rst_n),
           .alloc_valid(pea_spad_alloc_valid[row]),
           .alloc_first(pea_spad_alloc_first[row]),
-          .alloc_words(pea_spad_alloc_words[row*8+:8]),
+          .alloc_words(pea_spad_alloc_words[row*HSL_SPAD_ALLOC_W+:HSL_SPAD_ALLOC_W]),
           .alloc_ready(spad_pea_alloc_ready[row]),
           .alloc_overflow(spad_pea_overflow[row]),
           .alloc_base(spad_pea_alloc_base[row*AW+:AW]),
           .free_valid    (tbk_spad_free_valid[WALKER] &&
                           (tbk_spad_free_row[ROW_AT+:HSL_ROW_ID_W] == ROW_ID)),
-          .free_words(tbk_spad_free_words[WALKER*HSL_SPAD_FREE_W+:8])
+          .free_words(tbk_spad_free_words[WALKER*HSL_SPAD_FREE_W+:HSL_SPAD_ALLOC_W])
       );
     end
 

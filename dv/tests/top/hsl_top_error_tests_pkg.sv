@@ -220,6 +220,13 @@ package hsl_top_error_tests_pkg;
     longint cycles;
     longint mode_cycles;
     longint align_edit;
+    bit [31:0] tail;
+    // the host sees an entry before its B response, which the job counter waits for
+    for (int n = 0; n < 1000; n++) begin
+      env.regs.read_ok(REG_CQ_TAIL, tail);
+      if (tail[11:0] == env.host.cq_head) break;
+    end
+    hsl_tb_log::equal(tail[11:0], env.host.cq_head, {name, ": CQ_TAIL before the counters"});
     check_counters(env, tiles, jobs, name);
     for (int n = 0; n < 3; n++) begin
       int index = (n == 0) ? 0 : 7 + n;
@@ -322,7 +329,7 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job job = random_job(env, 7, 400, 900);
+      hsl_tb_job job = random_job(env, 7, 350, 700);
       hsl_tb_job after;
       env.setup(2'b00);
 
@@ -514,6 +521,31 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // The completion names the error of the lowest failed tile, whatever the
+  // order in which the tiles fail. A capacity below the header is checked first.
+  class top_first_error extends hsl_tb_test;
+    function new();
+      super.new("top_first_error");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      longint bank = env.scoreboard.bank_bytes;
+      hsl_bin_graph graph = line_graph(env.random, 4, 1000);
+      hsl_tb_job job = env.new_job(env.default_params(), graph);
+      env.setup(2'b00);
+      set_split(job, 1, 7, 1, 7);
+      // OK, past the anchor bound, past it with a capacity of one unit, OK
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCE00));
+      job.add_tile(line_tile(env.random, graph, int'(bank / 16) + 1, 4, 4000, 32'hCE01));
+      job.add_tile(line_tile(env.random, graph, int'(bank / 16) + 1, 4, 4000, 32'hCE02));
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCE03));
+      for (int t = 0; t < 4; t++) job.record_capacity.push_back(t == 2 ? 1 : 16);
+      env.submit('{job});
+      env.collect('{job}, name, 500_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // TOPOLOGY REUSE
   // ==========================================================================
@@ -526,18 +558,18 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job first = random_job(env, 3, 300, 900);
+      hsl_tb_job first = random_job(env, 3, 200, 500);
       hsl_tb_job second;
       hsl_tb_job third;
       hsl_tb_job fourth;
-      hsl_tb_job other = random_job(env, 2, 300, 900);
+      hsl_tb_job other = random_job(env, 2, 200, 500);
       longint expected_topology;
       env.setup(2'b00);
       roomy_split(env, first);
       first.place(env.mem, env.alloc, env.monitor);
 
       // the same image under another split must be loaded again
-      second = reads_job(env, first.params, first.graph, 3, 300, 900);
+      second = reads_job(env, first.params, first.graph, 3, 200, 500);
       set_split(second, 2, 6, 3, 5);
       if (env.rows < 16) set_split(second, 2, 7, 3, 4);
       second.bin_address = first.bin_address;
@@ -545,11 +577,11 @@ package hsl_top_error_tests_pkg;
       second.place(env.mem, env.alloc, env.monitor, 1);
 
       // same image and split as the second: reused
-      third = same_image_job(env, second, 2, 300, 900);
+      third = same_image_job(env, second, 2, 200, 500);
 
       // another image under a third split
       set_split(other, 3, 5, 2, 6);
-      fourth = same_image_job(env, first, 2, 300, 900);
+      fourth = same_image_job(env, first, 2, 200, 500);
       set_split(fourth, 4, 4, 1, 7);
       if (env.rows < 16) begin
         set_split(other, 3, 8, 1, 4);
@@ -572,7 +604,7 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job first = random_job(env, 2, 300, 900);
+      hsl_tb_job first = random_job(env, 2, 200, 500);
       hsl_tb_job second;
       hsl_tb_job third;
       hsl_bin_graph rewritten = new();
@@ -590,7 +622,7 @@ package hsl_top_error_tests_pkg;
         rewritten.vertices[v].edges = first.graph.vertices[v].edges;
       end
       rewritten.bubbles = first.graph.bubbles;
-      second = reads_job(env, first.params, rewritten, 2, 300, 900);
+      second = reads_job(env, first.params, rewritten, 2, 200, 500);
       roomy_split(env, second);
       second.rewrite_image(env.mem, first.bin_address);
       hsl_tb_log::equal(second.bin_size, first.bin_size, {name, ": rewritten image size"});
@@ -598,7 +630,7 @@ package hsl_top_error_tests_pkg;
       second.place(env.mem, env.alloc, env.monitor, 1);
 
       // the rewritten image again: reused
-      third = same_image_job(env, second, 2, 300, 900);
+      third = same_image_job(env, second, 2, 200, 500);
       env.submit('{second, third});
       env.collect('{second, third}, name, 800_000);
       hsl_tb_log::equal(env.monitor.read_bytes[5], 2 * first.bin_size, {
@@ -1084,7 +1116,7 @@ package hsl_top_error_tests_pkg;
       watchdog_cycles = 6_000_000;
     endfunction
 
-    task measure(hsl_tb_env env, int beta);
+    task measure(hsl_tb_env env, int beta, ref hsl_tb_job jobs[$]);
       hsl_tb_bin_knobs knobs = new();
       hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
       hsl_tb_job_knobs job_knobs = new();
@@ -1103,6 +1135,7 @@ package hsl_top_error_tests_pkg;
       knobs.bubbles = 20;
       job_knobs.apply(params);
       job = reads_job(env, params, graph_gen.build(knobs), beta, 200, 400);
+      jobs.push_back(job);
       for (int n = 1; n < 10; n++) earlier[n] = env.monitor.total(n);
       env.submit('{job});
       env.collect('{job}, where, 5_000_000);
@@ -1136,8 +1169,10 @@ package hsl_top_error_tests_pkg;
       env.slave.valid_percent = 90;
       env.setup(2'b00);
       env.regs.write_ok(REG_PRF_CTRL, 1);
-      measure(env, 10);
-      measure(env, 50);
+      env.monitor.clear_counts();
+      measure(env, 10, jobs);
+      measure(env, 50, jobs);
+      check_all_counters(env, 60, 2, anchors_of(jobs), name);
     endtask
   endclass
 
@@ -1158,8 +1193,10 @@ package hsl_top_error_tests_pkg;
       env.slave.valid_percent = 100;
       for (int n = 0; n < 2; n++) jobs.push_back(random_job(env, 3, 300, 600));
       env.setup(2'b00);
+      env.regs.write_ok(REG_PRF_CTRL, 1);
       env.submit(jobs);
       env.collect(jobs, name, 1_500_000);
+      check_all_counters(env, 6, 2, anchors_of(jobs), name);
       foreach (hsl_tb_mode_pkg::gaps[n]) begin
         int switch_cycles = hsl_tb_mode_pkg::gaps[n] - hsl_tb_mode_pkg::stalls[n];
         if (histogram.exists(switch_cycles)) histogram[switch_cycles]++;
@@ -1235,5 +1272,85 @@ package hsl_top_error_tests_pkg;
       foreach (jobs[j].load_error[t]) total += jobs[j].tiles[t].anchors.size();
       return total;
     endfunction
+  endclass
+  // Random jobs with an error response on one request of each job: a query,
+  // anchor, tile descriptor or record body, or the job's own image.
+  class top_random_errors extends hsl_tb_test;
+    function new();
+      super.new("top_random_errors");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      int tiles = 0;
+      longint anchors = 0;
+      hsl_tb_bin_knobs knobs = new();
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      env.slave.min_latency = 1;
+      env.slave.max_latency = 120;
+      env.slave.ready_percent = 60;
+      env.slave.valid_percent = 70;
+      env.setup(2'b00);
+      for (int n = 0; n < 5; n++) begin
+        hsl_tb_job_knobs job_knobs = new();
+        hsl_job_params params = env.default_params();
+        hsl_tb_job job;
+        int kind = n;
+        int t;
+        if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+        if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
+        job_knobs.apply(params);
+        job = reads_job(env, params, graph_gen.build(knobs), env.random.range(2, 8), 100, 500);
+        roomy_split(env, job);
+        job.place(env.mem, env.alloc, env.monitor);
+        t = env.random.below(job.tiles.size());
+        case (kind)
+          0: begin
+            env.slave.add_error(job.query_address[t], job.query_address[t] + 32, 2'b11, 1, 0);
+            job.load_error[t] = 8'h11;
+            job.load_error_class[t] = 4;
+          end
+          1: begin
+            env.slave.add_error(job.anchor_address[t], job.anchor_address[t] + 32, 2'b10, 1, 0);
+            job.load_error[t] = 8'h10;
+            job.load_error_class[t] = 3;
+          end
+          2: begin
+            env.slave.add_error(job.tile_table_address + 32 * t,
+                                job.tile_table_address + 32 * t + 32, 2'b11, 1, 0);
+            job.tile_desc_error[t] = 8'h11;
+          end
+          3: begin
+            hsl_tb_expect expected = env.scoreboard.expect_tile(job, t);
+            if (expected.rec != null && expected.rec.bytes() > 64) begin
+              env.slave.add_error(job.record_address[t] + 64, job.record_address[t] + 96, 2'b10,
+                                  0, 1);
+              job.record_error[t] = 8'h12;
+            end
+          end
+          default: begin
+            env.slave.add_error(job.bin_address + job.bin_size - 32,
+                                job.bin_address + job.bin_size, 2'b10, 1, 0);
+            job.expect_job(JOB_BUS_ERROR, 8'h10, CLASS_TOPOLOGY);
+          end
+        endcase
+        $display("%s: job %0d, %0d tiles, error kind %0d on tile %0d", name, n, job.tiles.size(),
+                 kind, t);
+        jobs.push_back(job);
+        if (job.job_status == 0) begin
+          tiles += job.tiles.size();
+          foreach (job.tiles[m])
+          if (!job.load_error.exists(m) && !job.tile_desc_error.exists(m))
+            anchors += job.tiles[m].anchors.size();
+        end
+      end
+      env.regs.write_ok(REG_PRF_CTRL, 1);
+      env.monitor.clear_counts();
+      env.jobs_collected = 0;
+      env.submit(jobs);
+      env.collect(jobs, name, 3_000_000);
+      check_all_counters(env, tiles, jobs.size(), anchors, name);
+    endtask
   endclass
 endpackage

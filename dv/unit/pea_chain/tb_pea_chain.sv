@@ -20,7 +20,7 @@ interface hsl_pea_chain_if (
   logic [ 255:0] glb_rdata;
   logic          anchor_valid;
   logic          anchor_ready;
-  logic [  48:0] anchor;
+  logic [ 112:0] anchor;
   logic          chain_valid;
   logic          chain_ready;
   logic [ 160:0] chain;
@@ -53,16 +53,13 @@ module tb_pea_chain #(
   logic         rmq_clear;
   logic         rmq_upd_valid;
   logic [ 11:0] rmq_upd_index;
-  logic [ 23:0] rmq_upd_score;
-  logic [120:0] rmq_upd_state;
+  logic [ 73:0] rmq_upd_key;
   logic         rmq_qry_valid;
   logic [ 11:0] rmq_qry_index;
   logic [ 11:0] rmq_qry_first;
   logic         rmq_res_valid;
   logic         rmq_res_found;
-  logic [ 11:0] rmq_res_index;
-  logic [ 23:0] rmq_res_score;
-  logic [120:0] rmq_res_state;
+  logic [ 73:0] rmq_res_key;
   logic [255:0] glb_wdata;
 
   // PE ARRAY
@@ -107,16 +104,13 @@ module tb_pea_chain #(
       .pea_rmq_clear       (rmq_clear),
       .pea_rmq_upd_valid   (rmq_upd_valid),
       .pea_rmq_upd_index   (rmq_upd_index),
-      .pea_rmq_upd_score   (rmq_upd_score),
-      .pea_rmq_upd_state   (rmq_upd_state),
+      .pea_rmq_upd_key     (rmq_upd_key),
       .pea_rmq_qry_valid   (rmq_qry_valid),
       .pea_rmq_qry_index   (rmq_qry_index),
       .pea_rmq_qry_first   (rmq_qry_first),
       .rmq_pea_res_valid   (rmq_res_valid),
       .rmq_pea_res_found   (rmq_res_found),
-      .rmq_pea_res_index   (rmq_res_index),
-      .rmq_pea_res_score   (rmq_res_score),
-      .rmq_pea_res_state   (rmq_res_state),
+      .rmq_pea_res_key     (rmq_res_key),
       .pea_flt_anchor_valid(bus.anchor_valid),
       .flt_pea_anchor_ready(bus.anchor_ready),
       .pea_flt_anchor      (bus.anchor),
@@ -196,16 +190,13 @@ module tb_pea_chain #(
       .clear    (rmq_clear),
       .upd_valid(rmq_upd_valid),
       .upd_index(rmq_upd_index),
-      .upd_score(rmq_upd_score),
-      .upd_state(rmq_upd_state),
+      .upd_key  (rmq_upd_key),
       .qry_valid(rmq_qry_valid),
       .qry_index(rmq_qry_index),
       .qry_first(rmq_qry_first),
       .res_valid(rmq_res_valid),
       .res_found(rmq_res_found),
-      .res_index(rmq_res_index),
-      .res_score(rmq_res_score),
-      .res_state(rmq_res_state)
+      .res_key  (rmq_res_key)
   );
 
   chain_model model;
@@ -215,7 +206,7 @@ module tb_pea_chain #(
   int ready_pct = 100;
   int gc_pct = 100;
   logic [255:0] memory[int];
-  logic [48:0] expect_anchor[$];
+  logic [112:0] expect_anchor[$];
   logic [161:0] expect_chain[$];
   logic [40:0] expect_gcr[$];
   int anchors_checked = 0;
@@ -224,6 +215,9 @@ module tb_pea_chain #(
   int issue_first = -1;
   int issue_last = -1;
   int issued = 0;
+  int rescans = 0;
+  int rescan_rows = 0;
+  int hold_cycles = 0;
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -273,6 +267,9 @@ module tb_pea_chain #(
   // MONITOR
   always @(posedge clk) begin
     if (bus.rst_n) begin
+      if (dut.rescan_start) rescans++;
+      if (dut.u_rescan.read_en) rescan_rows++;
+      if (dut.hold) hold_cycles++;
       if (bus.lc_anchor) begin
         if (issue_first < 0) issue_first = cycle;
         issue_last = cycle;
@@ -367,7 +364,7 @@ module tb_pea_chain #(
   task automatic run_tile(chain_tile tile);
     int base;
     int count;
-    logic [48:0] result;
+    logic [112:0] result;
     count = tile.anchors.size();
     base  = $urandom_range(1000);
     memory.delete();
@@ -400,12 +397,18 @@ module tb_pea_chain #(
       result[35:12] = 24'(model.result[i].score);
       result[36] = model.result[i].pred_valid;
       result[48:37] = model.result[i].pred_valid ? 12'(model.result[i].pred) : 12'd0;
+      result[64:49] = 16'(tile.anchors[i].vertex);
+      result[80:65] = 16'(tile.anchors[i].r_end);
+      result[112:81] = 32'(tile.anchors[i].q_end);
       expect_anchor.push_back(result);
     end
     foreach (model.chains[i])
       expect_chain.push_back({(i == model.chains.size() - 1), model.chains[i]});
     issue_first = -1;
     issued = 0;
+    rescans = 0;
+    rescan_rows = 0;
+    hold_cycles = 0;
     issue_command(OP_LC, $urandom_range(2), count, base, tile.gamma, tile.max_gap);
     wait_done(OP_LC);
     if (expect_anchor.size() != 0 || expect_chain.size() != 0) begin
@@ -443,6 +446,14 @@ module tb_pea_chain #(
     end
   endtask
 
+  function automatic real report_rate(string name);
+    real rate;
+    rate = real'(issued) / real'(issue_last - issue_first + 1);
+    $display("INFO: %s: %0d anchors at %0.3f anchors per cycle, %0d rescans of %0d rows in %0d held cycles",
+             name, issued, rate, rescans, rescan_rows, hold_cycles);
+    return rate;
+  endfunction
+
   task automatic set_rates(int grant, int ready, int gc);
     grant_pct = grant;
     ready_pct = ready;
@@ -453,6 +464,7 @@ module tb_pea_chain #(
     chain_tile tile;
     gc_batch batch;
     real rate;
+    int hidden_before;
     model = new(WINDOW);
     tile  = new();
     batch = new();
@@ -475,13 +487,49 @@ module tb_pea_chain #(
     tile.build_range(WINDOW, 12);
     run_tile(tile);
 
+    // HIDDEN AND REPEATED PREDECESSORS
+    hidden_before = model.range_preds;
+    tile.build_hidden(WINDOW, 3);
+    run_tile(tile);
+    if (model.range_preds - hidden_before < 3) begin
+      $display("FAIL: the hidden tile took %0d predecessors from beyond the window",
+               model.range_preds - hidden_before);
+      errors++;
+    end
+    hidden_before = model.range_preds;
+    tile.build_split_row();
+    run_tile(tile);
+    if (model.result[1100].pred !== 79) begin
+      $display("FAIL: the split row tile chained anchor 1100 to %0d", model.result[1100].pred);
+      errors++;
+    end
+    tile.gamma   = 40;
+    tile.max_gap = 5000;
+    tile.build_repeat(2000, 11, 6);
+    run_tile(tile);
+    report_rate("tandem repeat, period 11, 6 copies");
+    tile.gamma = 600;
+    tile.build_repeat(900, 37, 3);
+    run_tile(tile);
+    report_rate("tandem repeat, period 37, 3 copies");
+
+    // DENSE COLINEAR CHAIN
+    tile.gamma   = 100;
+    tile.max_gap = 5000;
+    tile.build_dense(2000, 63);
+    run_tile(tile);
+    rate = report_rate("dense colinear chain, span 63");
+    if (rate < 0.9) begin
+      $display("FAIL: dense colinear chain issued at %0.3f anchors per cycle", rate);
+      errors++;
+    end
+
     // THROUGHPUT
     tile.gamma   = 820;
     tile.max_gap = 2000;
     tile.build(2000, 30);
     run_tile(tile);
-    rate = real'(issued) / real'(issue_last - issue_first + 1);
-    $display("INFO: 2000-anchor tile issued at %0.3f anchors per cycle", rate);
+    rate = report_rate("2000-anchor tile");
     if (issued != 2000 || rate < 0.9) begin
       $display("FAIL: issue rate %0.3f below 0.9", rate);
       errors++;
