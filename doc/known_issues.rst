@@ -50,12 +50,12 @@ Missed targets
      - only one walker is built, so the large build cannot keep 16 rows busy
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.192 (large), 0.193 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
+     - 0.192 (large), 0.205 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 (large) and 0.640 (small). The small figures were measured after the array was made to return to idle mode between tiles, and the large ones before. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - PE-row utilization on bubble-dense tiles
      - 75%
-     - 36.8% (large), 51.4% (small)
-     - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode.
+     - 36.8% (large), 67.9% (small)
+     - edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The counters do not split busy cycles by mode. The small figure was measured after the array was made to return to idle mode between tiles, which takes idle cycles out of the mode counters, and the large one before.
    * - AXI traffic against equation 5
      - 5%
      - not measured
