@@ -39,7 +39,7 @@ Normal operation
 
 The unit answers every ``seq_xcmd`` it is given. An LC command starts a tile: the job's k, K_gc, maximum gap, threshold factor and slack are latched from the job slot of the tile context, and the two words of the bin header are read through the arc cache. Any other command is answered at once.
 
-Chains are taken one at a time. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
+Chains enter a queue of 256 entries as ``hsl_flt`` passes them, so linear chaining does not wait for the searches of earlier chains, and they are worked one at a time. A tile of more than 256 chains can still hold linear chaining back. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
 
 Pair result fields:
 
@@ -67,13 +67,13 @@ The search is a pipeline around the heap. Its result is exactly the one the algo
 Stages of one pop:
 
 1. Pop. An extract-min takes the root key ``{dist, w, p}``.
-2. Check. The distance table reads the settlement count of ``w``. The arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
+2. Check. The distance table reads the settlement count of ``w`` in the cycle of the extract, and the arc cache is asked for the vertex entry of ``w`` in the same cycle, before the check is known.
 3. Settle. Below k settlements the count is written back, and node ``n`` is allocated in the node store. A pop of the target starts a walk. Any other settled pop reads its adjacency, which is one cache access per 32 B word that its out-edge list touches (one access for up to 8 edges that do not cross a word). A pop at k settlements is discarded and ends here.
-4. Relax. Every edge entry carries the length of its destination, so the new distances of all edges of a word are formed in parallel, with no read of the destination's vertex entry. Edges out of range and distances above T are removed. The rest form the pop's batch, in adjacency order.
+4. Relax. Every edge entry carries the length of its destination, so all edges of a word are relaxed in parallel, with no read of the destination's vertex entry. Edges out of range and edges whose weight is above T minus the pop's distance are removed. The rest form the pop's batch, in adjacency order, and their distances are added as the batch enters the queue.
 5. Admit. The batch of one adjacency word is admitted in one step against the search's own occupancy count, which is the heap's count in the one-at-a-time order. With ``room = 256 - count``, the first ``room`` entries of the batch are kept and the rest are dropped, which sets the truncation flag. The kept entries go to the insert queue and the count grows by their number. The queue holds one batch (8 entries), so the batch of the next word of the same list waits until the queue is empty.
 6. Insert. The queue issues one insert every 2 cycles, in adjacency order.
 
-Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), the heap is not empty, and the heap root is smaller than every entry still in the insert queue. An empty heap counts as larger than every key, so the queue drains into it first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison uses the root of a cycle with no heap request in it, registered, so it is valid whenever the heap's own issue rule lets the extract go.
+Issue rule. The next extract-min may issue only when the previous pop is finished up to stage 5 (admitted, discarded or handed to the walk), the heap is not empty, and the heap root is smaller than every entry still in the insert queue. An empty heap counts as larger than every key, so the queue drains into it first. Because keys are unique (a parent node inserts a vertex once), the root then is the minimum of the heap and the queue together, so the pop is the one the one-at-a-time order takes, and the count used for drops is the one that order sees. The comparison is registered, and it is used only when neither the heap nor the queue changed in the cycle it was made in, which the heap's own 3-cycle rule leaves room for.
 
 A pop's settlement is written to the distance table before the next pop is taken, and node numbers are given in pop order. Two pops in flight never meet on one vertex, one table word or one node, so these tables need no bypass. The cache serves one request at a time. The search asks for the vertex entry, then the adjacency words, and the record writer waits while a search request is pending, except that a record request already offered keeps the cache until it is taken. Record writes and cache fills share buffer port 3 in the same way, the write first. A request of a discarded pop or a stopped search that was already offered is still completed, and its data is dropped.
 
@@ -81,7 +81,7 @@ When a pop of the target is found, the walk reads the parent links from the node
 
 The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
-Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 6 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 4-cycle distance check), so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to each of the two reads. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (232 inserts) or 3 (653 extract-mins), and the search took one extract-min per 13 cycles with 192 or more entries held, the heap being busy for 5,040 of 13,102 such cycles. The arc cache misses on most pops of that bin, which sets the pace there.
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to a read. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (236 inserts) or 3 (654 extract-mins), and the search took one extract-min per 9 cycles with 192 or more entries held, the heap being busy for 5,040 of 9,240 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
 
 Heap
 ----
@@ -119,14 +119,17 @@ Memories
      - 4,096 x 39 bits
      - RAM wrapper, two 2048x39 macros
    * - arc cache data
-     - 64 x 256 bits
-     - RAM wrapper, one 64x256 macro
+     - 256 x 256 bits
+     - RAM wrapper, one 256x256 macro
    * - path buffer
      - 256 x 16 bits
      - RAM wrapper, flops
    * - insert queue and batch
      - 8 x 48 bits each
      - flops
+   * - chain queue
+     - 256 x 174 bits
+     - FIFO wrapper
 
 The distance table is sized for 65,536 vertices in the large build. The small build's topology half holds at most 13 banks of 8 KiB, which cannot hold 16,384 vertex entries, so its table covers 16,384 vertices. A word holds the counts of 64 vertices and the 16-bit epoch that wrote it (208 bits, padded to the macro width), and a word of another epoch reads as zero. The table is swept once after reset and whenever the epoch wraps (1,024 or 256 cycles), and a search waits for the sweep.
 
@@ -135,7 +138,7 @@ The path-node word is padded from 28 to 39 bits so that the store maps to two 20
 Arc cache
 ---------
 
-The cache holds 64 words of the topology half, indexed by the low six bits of the buffer word address and tagged with the rest. Vertex entries, edge words, bubble entries and path lists all pass through it. A filled line is read back from the array before it is returned, which costs two cycles per miss and keeps buffer read data out of the requesters' logic. ``seq_gpf_swap`` clears every valid bit, and a fill that is in flight during the swap is not kept.
+The cache holds 256 words of the topology half, indexed by the low eight bits of the buffer word address and tagged with the rest, so the vertex entries and edge words of a bin of about a thousand vertices stay in it through a search. Vertex entries, edge words, bubble entries and path lists all pass through it. A filled line is read back from the array before it is returned, which costs two cycles per miss and keeps buffer read data out of the requesters' logic. ``seq_gpf_swap`` clears every valid bit, and a fill that is in flight during the swap is not kept.
 
 Bubble lookup
 -------------
@@ -187,7 +190,7 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - test
      - checks
    * - ``tb_hsl_gpf_heap``
-     - heap order against a list model under random traffic, drops at full occupancy, clear, and the issue intervals with at least 192 entries held (64 inserts at 2 cycles, 64 extracts at 3 cycles)
+     - heap order against a list model under random traffic, drops at full occupancy, clear (also while operations still descend), and the issue intervals with at least 192 entries held (64 inserts at 2 cycles, 64 extracts at 3 cycles)
    * - ``tb_hsl_gpf``
      - every pair result and path record on generated bins, against a shortest-k reference with the same heap and node limits, and against exhaustive enumeration of paths (distance order and the backward tie-break) where the search was not truncated
    * - ``tb_hsl_gpf`` (``SELECT=5``)

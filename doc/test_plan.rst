@@ -11,7 +11,10 @@ The scoreboard compares every result record with the model's expected record (``
 * the path is compared vertex by vertex,
 * the CIGAR is checked by ``hsl_model::check_cigar`` for consumption, base-by-base ``=`` and ``X``, item boundaries and per-item penalty against the model's Gotoh DP,
 * per-anchor scores and predecessors, when a test taps them, are compared bit for bit, and each transition of the chosen chains is checked against equation 1 in double precision within 1/16,
-* pair results from the path finder are compared path by path (vertices, distance, rank, truncation flag).
+* pair results from the path finder are compared path by path (vertices, distance, rank, truncation flag),
+* whether a record is TRUNCATED is decided from the model's record size and the tile's result capacity, never from the counts the design wrote,
+* a tile without a record (failed descriptor read, capacity below two units, a job that failed or was aborted before the tile reported) must leave its whole record slot untouched,
+* the completion entry is compared field by field, and for an aborted job only the records whose header landed are checked and counted.
 
 Model self-tests
 ----------------
@@ -27,7 +30,7 @@ The model is tested on its own before it checks the design. These tests use hand
    * - ``model_lc``
      - both log2 tables against the values written in the algorithm specification, a three-anchor chain worked by hand, validity, tie rules, predecessors beyond the window scored like near ones, a valid predecessor behind a stronger invalid one, a tie between two far predecessors, the end of the 1,024-anchor lookback, and 20,000 random transitions within the 0.0525 bound of double precision
    * - ``model_gpf``
-     - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, and 400 random small DAGs against the exhaustive enumerator
+     - a diamond with a direct edge in the specified order, the settlement limit by node and pop counts, heap overflow at 256 entries with the search going on, a full node store, a 301-vertex path, 400 random small DAGs against the exhaustive enumerator, and IR_OVERFLOW at the edge of one small-build bank from the path records of a wide bubble and from the links, chains and pair results of a line
    * - ``model_align``
      - edit distance on known pairs, Gotoh against a brute-force enumerator of every alignment on 300 random tiny pairs, wavefront word counts worked by hand, overflow by words and by length, and the CIGAR checker on good and bad run lists, merged gaps and random tracebacks
    * - ``model_record``
@@ -57,7 +60,9 @@ Directed tests
    * - ``pea_row_path_end``
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``top_heap_overflow``
-     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops 145 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
+     - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops the last 144 of its 200 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
+   * - ``top_ir_overflow``
+     - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
    * - ``top_spad_overflow``
      - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
@@ -67,7 +72,9 @@ Directed tests
    * - ``top_truncated``
      - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_capacity``
-     - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE)
+     - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE).
+   * - ``top_first_error``
+     - a job whose tile 1 breaks the anchor bound and whose tile 2 breaks it too with a result capacity of one unit, so tile 2 is refused as TRUNCATED before tile 1's CAPACITY. The completion must name tile 1 and its error.
    * - ``top_split_change``
      - consecutive jobs with different buffer splits, with and without the same image
    * - ``top_prefetch``
@@ -107,7 +114,7 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
    * - ``top_random``
      - mixed jobs, backpressure and random latency, every record against the model
    * - ``top_random_errors``
-     - as ``top_random`` with error responses on every request class
+     - five random jobs on two seeds per build, each with an error response on one request of its own class: a query, an anchor array, a tile descriptor, a record body and the job's bin image. Records, completions and the counters are checked. Errors on the rings are in ``top_fatal``.
    * - ``top_random_volume``
      - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
    * - ``top_random_small_graphs``
@@ -127,11 +134,11 @@ Measurements
    * - test
      - target and rule (algorithm specification, traffic and measurement rules)
    * - ``perf_lc``
-     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is reported beside it.
+     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is held to the same target and reported beside them.
    * - ``perf_traffic``
-     - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported. It runs on the large build only, because the small build takes several times as long on the same reads.
+     - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported, and the counters read at the end. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on three 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) and the scratchpad wait (counter 41) reported beside it. The counters do not split busy cycles by mode, so one figure covers both modes.
+     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
