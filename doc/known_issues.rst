@@ -1,4 +1,5 @@
 Known issues
+============
 
 This list holds every test that fails, every missed target, every feature not yet built and every known weakness, a line and a reason each. A failing test listed in ``dv/known_failures.list`` is reported by ``make test`` as a known failure and does not fail the target. Figures name the make target and test that measured them.
 
@@ -11,14 +12,14 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_ir_overflow_small``
+     - on the line of 20 chains that fits its IR half (K_gc 6, G = 0), the best graph chain holds chains 4 to 19 only (score 7,680 against 9,600 from the model's 20 chains) and chains 0 to 3 become the second-best chain. The tiles that overflow still end with IR_OVERFLOW as expected. It passed before the merge of the shared PE array.
    * - ``perf_lc_large``, ``perf_lc_small``
-     - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
-   * - ``perf_rows_large``
-     - missed chaining rate (below). Every record equals the model.
+     - missed chaining rate (below). Since the merge of the shared PE array the records of the generator tiles also break the best graph chain into pieces, as in ``top_ir_overflow_small`` (20 chains against 92 in the model).
+   * - ``perf_rows_large``, ``perf_rows_small``
+     - missed alignment-mode utilization in the large build (below), and the records break the best graph chain into pieces as in ``top_ir_overflow_small`` (16 chains against 57).
    * - ``pea_mode_small``, ``pea_mode_large``
      - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
-   * - ``perf_rows_large``, ``perf_rows_small``
-     - missed PE-row utilization (below).
    * - ``perf_traffic_large``
      - the traffic target is missed (below). Every record of the test matches the model.
    * - ``top_first_error_large``, ``top_first_error_small``
@@ -51,43 +52,20 @@ Missed targets
      - one walker per four rows, two runs per cycle
      - one walker, one run per cycle
      - only one walker is built, so the large build cannot keep 16 rows busy
+   * - chaining rate with a 120-cycle memory
+     - 0.9 anchors per cycle
+     - 0.246 (large), 0.217 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.081 (small build, period 11, six copies, 2,000 anchors) and 0.660 (large build, same tile)
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
-     - not measured after retiming
-     - ``pea_small`` meets with +24 ps, but ``pea_large``, ``top_small`` and ``top_large`` have not been synthesized again (``make synth``)
-   * - chaining rate with a 120-cycle memory
-     - 0.9 anchors per cycle
-     - 0.226 (large), 0.202 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles, large build
-     - 0.021 on the tandem repeat tile of ``perf_lc_small`` (0.872 on the large build, where the best predecessor lies in the window), and 0.081 (small) and 0.660 (large) on the period-11 tile of ``pea_chain_small`` and ``pea_chain_large``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
-   * - chaining rate with a 120-cycle memory
-     - 0.9 anchors per cycle
-     - 0.208 (large), 0.211 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles
+     - 0.872 (large), 0.021 (small) on the 2,000-anchor repeat tile of ``perf_lc``, and 0.660 (large) and 0.081 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
+   * - PE-row utilization on bubble-dense tiles, alignment mode
      - 75%
-     - 51.2% (large), 69.3% (small)
-     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
+     - 35.2% (large), 86.2% (small)
+     - the whole figure of the measurement rule is 95.2% (large) and 92.2% (small), and edit-distance mode alone 96.1% and 92.4%, on two 4,000-base reads (``make test``, ``perf_rows_large`` and ``perf_rows_small``). Alignment mode is 1.4% of the mode cycles in the large build. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. Rows hold an end that traceback does not take for 15,588 row-cycles (large) and 9,077 (small), and counter 41 stays at 0. These figures were taken on records that break the best graph chain (above).
    * - AXI bytes against equation 5 as written
      - within 5%
-     - 24.1% above at β = 10, 32.3% above at β = 50
-     - the packed query (15 to 18% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 8.1% and 8.4%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
-     - 47.6% (76.3% in the small build, which meets it)
-     - ``make test``, ``perf_rows_large`` and ``perf_rows_small``. Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, and the random first rows of the bin load some rows far more than others, so for most of the mode a path waits for its busy row while other rows have nothing to take. Four paths per row in the row queues instead of two gave 49.2%.
-     - 0.167 (large), 0.205 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The tile on one tandem-repeat vertex reaches 0.608 and 0.640. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles
-     - 75%
-     - 51.2% (large), 69.3% (small)
-     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. Rows hold an end that traceback does not take for 33,429 row-cycles in the large build (about 30% of the alignment row-cycles) and 10,353 in the small, and counter 41 stays at 0.
-   * - AXI traffic against equation 5
-     - 5%
-     - not measured
-     - the measurement test ``perf_traffic`` of the test plan is not written yet
      - 22.1% above at β = 10, 31.2% above at β = 50
      - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.8%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
 
