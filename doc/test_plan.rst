@@ -117,8 +117,6 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - five random jobs on two seeds per build, each with an error response on one request of its own class: a query, an anchor array, a tile descriptor, a record body and the job's bin image. Records, completions and the counters are checked. Errors on the rings are in ``top_fatal``.
    * - ``top_random_volume``
      - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
-   * - ``top_random_small_graphs``
-     - bins of at most 12 vertices, every pair result checked against the exhaustive enumerator
    * - ``top_kpaths``
      - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``unit_gpf_random``
