@@ -13,12 +13,8 @@ Failing tests
      - reason
    * - ``perf_lc_large``, ``perf_lc_small``
      - missed chaining rate (below). The small build also fails the record of its tandem-repeat tile for the reason of ``top_rmq_hidden``.
-   * - ``perf_rows_large``
-     - missed chaining rate (below). Every record equals the model.
-   * - ``pea_mode_small``, ``pea_mode_large``
-     - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_rows_large``, ``perf_rows_small``
-     - missed PE-row utilization (below).
+     - the records of both tiles differ from the model in their chains (for example 15 chains and score 12,709 against 55 chains and 43,603 in tile 1 of the small build), and the large build misses the alignment-mode utilization (below).
    * - ``perf_traffic_large``
      - the traffic target is missed (below). Every record of the test matches the model.
    * - ``top_first_error_large``, ``top_first_error_small``
@@ -47,55 +43,26 @@ Missed targets
      - 0 ps slack
      - -80 ps (``top_small``)
      - the graph chaining fold of ``hsl_pea_chain`` (``make synth SYNTH_ONLY=top_small``). ``pea_large`` and ``top_large`` have not been synthesized again.
-   * - traceback rate
-     - one walker per four rows, two runs per cycle
-     - one walker, one run per cycle
-     - only one walker is built, so the large build cannot keep 16 rows busy
+   * - chaining rate with a 120-cycle memory
+     - 0.9 anchors per cycle
+     - 0.167 (large), 0.205 (small)
+     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. The tile on one tandem-repeat vertex reaches 0.608 and 0.640. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
      - 0.081 (small build, period 11, six copies, 2,000 anchors) and 0.660 (large build, same tile)
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``, ``pea_chain_small`` and ``pea_chain_large``, tandem repeat lines). Tiles of the unit test's noisy diagonals and a dense colinear chain run at 1.000.
-     - not measured after retiming
-     - ``pea_small`` meets with +24 ps, but ``pea_large``, ``top_small`` and ``top_large`` have not been synthesized again (``make synth``)
-   * - chaining rate with a 120-cycle memory
-     - 0.9 anchors per cycle
-     - 0.226 (large), 0.202 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). A tile on one tandem-repeat vertex reaches 0.901 and 0.942, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles, large build
-     - 0.021 on the tandem repeat tile of ``perf_lc_small`` (0.872 on the large build, where the best predecessor lies in the window), and 0.081 (small) and 0.660 (large) on the period-11 tile of ``pea_chain_small`` and ``pea_chain_large``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
-   * - chaining rate with a 120-cycle memory
-     - 0.9 anchors per cycle
-     - 0.208 (large), 0.211 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles
+   * - PE-row utilization in alignment mode on bubble-dense tiles, large build
      - 75%
-     - 51.2% (large), 69.3% (small)
-     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. No counter holds the traceback wait of the measurement rule, so the test reports counter 41 (rows waiting for a free ring word) in its place.
+     - 35.2% (86.2% in the small build)
+     - ``make test``, ``perf_rows_large`` and ``perf_rows_small``. Both modes together reach 95.2% (large) and 92.2% (small), and edit-distance mode alone 96.1% and 92.4%, but alignment takes about 1% of the mode cycles. In alignment mode the filter's item walk makes an item only every few cycles, because each needs reads of link, chain and vertex words through its shared buffer port, and rows hold an end that traceback does not take for 15,588 row-cycles in the large build. The records of these runs have far fewer chains than the model's (above), so the figures are not yet taken on the intended items, and the split by mode comes from counters sampled every 200 cycles.
    * - AXI bytes against equation 5 as written
      - within 5%
-     - 24.1% above at β = 10, 32.3% above at β = 50
-     - the packed query (15 to 18% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 8.1% and 8.4%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
-     - 47.6% (76.3% in the small build, which meets it)
-     - ``make test``, ``perf_rows_large`` and ``perf_rows_small``. Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, and the random first rows of the bin load some rows far more than others, so for most of the mode a path waits for its busy row while other rows have nothing to take. Four paths per row in the row queues instead of two gave 49.2%.
-     - 0.167 (large), 0.205 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The tile on one tandem-repeat vertex reaches 0.608 and 0.640. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
-   * - PE-row utilization on bubble-dense tiles
-     - 75%
-     - 51.2% (large), 69.3% (small)
-     - alignment mode 45.8% and 82.3%, edit-distance mode 51.3% and 68.7%, and edit-distance mode takes 97% of the mode cycles (``make test``, ``perf_rows_large`` and ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. Rows hold an end that traceback does not take for 33,429 row-cycles in the large build (about 30% of the alignment row-cycles) and 10,353 in the small, and counter 41 stays at 0.
-   * - AXI traffic against equation 5
-     - 5%
-     - not measured
-     - the measurement test ``perf_traffic`` of the test plan is not written yet
      - 22.1% above at β = 10, 31.2% above at β = 50
      - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.8%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases)
 
 Features not yet built
 ----------------------
 
-- Abort or IR overflow during alignment: hsl_tbk releases the ended tile's items, but hsl_flt has no release and waits for the runs of every item, so an abort during alignment can hang the next tile (review finding DR-5). ``top_abort`` aborts a job while its first tile is in alignment and then runs a job on the same image, and it passes on both builds.
-- The feeder serves one item per lane at a time and reads at most one word every two cycles, so it cannot keep 16 rows busy at 75% (review finding DR-10).
 - The coverage, formal, pnr and model make targets are not built.
 
 Known weaknesses
@@ -113,33 +80,19 @@ Known weaknesses
 - The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
-- hsl_flt finds the second-best score by reading the whole chain table, which is a loop over a RAM.
 - The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 9 cycles with 192 or more entries held, not every 3, and the heap is busy for 5,040 of 9,240 cycles.
 - With ideal clocks the path finder misses by about 300 ps in both builds on the write pointer of its chain queue (``hsl_fifo`` in RAM), and by up to 212 ps on the heap's compare from the level 3 node to the level 4 key, although the layout estimate meets by 37 ps and 29 ps (``make synth``, runs ``gpf_small`` and ``gpf_large``).
-- In ``top_small`` the layout estimate names only paths inside hsl_pea, so the other paths are known only to be no worse than -78 ps. Under ideal clocks these endpoints miss by more than 150 ps and must be checked after layout: hsl_spad's region bank addresses from the traceback walker's issue register (-310 ps), the scheduler's input skid from the filter's item walk (-255 ps), hsl_dma's burst queue from the head slot that a freed slot is taken again through (-173 ps) and the filter's graph chaining queue from the path finder's record state (-167 ps) (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``).
+- In ``top_small`` the layout estimate names only paths inside hsl_pea, so the other paths are known only to be no worse than -78 ps. Under ideal clocks these endpoints miss by more than 150 ps and must be checked after layout: hsl_spad's region bank addresses from the traceback walker's issue register (-310 ps, before the walkers registered their requests), the scheduler's input skid from the filter's item walk (-255 ps), hsl_dma's burst queue from the head slot that a freed slot is taken again through (-173 ps) and the filter's graph chaining queue from the path finder's record state (-167 ps) (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``).
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
-- The row scheduler blocks sequential items behind a bubble item that waits for its own row, and computes a rank modulo the block size with a small restoring divider.
 - Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
-- hsl_flt_align.v is over 600 lines of logic and should be split.
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table, so this closing entry is covered only by the tile without chains.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle. A lane keeps one item in its reads while the words of earlier items wait in its output queue of eight words.
-- Traceback's end-queue wait (rows holding an end that traceback does not take) has no counter in hsl_prf, so the utilization test does not report it. The unit test measures it (``make test``, ``tbk_large_s1``: 0 row-cycles with four walkers).
-- Synthesis of ``top_small`` with the single walker gave -450 ps with ideal clocks from the walker's address logic to the scratchpad banks (``make synth``). The walkers now register their requests, but they have not been synthesized since.
 - Edit-distance items leave hsl_flt_edit at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
-- The filter's alignment items are formed from its walk registers with a subtraction and a saturation in the cycle they are offered, and go straight into the scheduler's input skid. Synthesis of ``top_small`` gave -279 ps on this path with ideal clocks (``make synth``).
 - hsl_tbk_walk.v holds about 600 lines of logic, at the limit of the house rule.
-
 - The range query narrows far predecessors by raw score, so a repeat can hide a valid older predecessor behind an invalid one with a higher score. The model scores the whole lookback, so such tiles fail (``top_rmq_hidden``).
-- The model predicts a run-time IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining.
-- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
-- The chaining and wavefront datapaths are separate sub-blocks of hsl_pea under one mode register, not one PE with shared arithmetic.
 - The path finder's search takes one pop at a time between extract and admission, and reads the vertex entry and then the adjacency word through an arc cache that serves one request at a time. The heap takes every waiting request at its 2- or 3-cycle interval, but on the dense bin of ``gpf_rates`` (``make test``) the search offers an extract-min only every 13 cycles with 192 or more entries held, and the heap is busy for 5,040 of 13,102 cycles, because most reads miss the 64-line cache.
 - The global buffer returns read data through a 32-to-1 mux after the SRAM output, and a request passes hsl_flt's 11-way arbiter and the bank arbiter in one cycle. Synthesis met timing on hsl_glb alone, but these paths were not timed at the top level.
-- The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes 32 small register-file macros per copy.
 - The anchor half is read twice, by the chaining datapath and by hsl_flt's read-ahead.
 - Port widths of several units are literal numbers rather than the named widths of ``rtl/include``.
 - hsl_pea_chain.v is over 600 lines of logic and should be split.
 - The mutant rows of hsl_gpf and hsl_pea are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane).
-- Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
-- hsl_flt_align.v and hsl_pea_chain.v are over 600 lines of logic and should be split.
-- The mutant rows of hsl_gpf, hsl_pea and hsl_tbk are not yet in CI, although their units' own tests pass. In hsl_gpf, m019 changes the reset value of a data register that is loaded before it is read; a bounded check of 40 cycles found no difference, an unbounded proof did not finish, and the two waivers allowed are taken by m001 and m018. In hsl_pea, m028 survives the row test (the remaining path length of an extend lane). In hsl_tbk, m029 and m030 survive and their equivalence proofs had not finished.
