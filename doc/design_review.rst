@@ -207,36 +207,6 @@ The pipelined search of the path finder, the bubble index of the bin image and t
      - The cause is removed from the TRUNC row.
      - ``gpf_limits`` (region cases check TRUNC, REC_ADDR, DIST and FIRST_ROW zero after the overflow)
 
-The path finder answers the pairs it has and finishes.
-     - ``gpf_limits`` (``region_search``: chains after a path-record overflow and the closing entry). The closing entry after a chain-table overflow in hsl_flt has no directed test of its own.
-   * - PF-2
-     - A search stops on an empty heap while the walk of its 200-vertex path is still reading parent links. The next pair's search allocates nodes 0, 1, 2 and the record gets that search's vertices.
-     - medium
-     - Every stop (k paths, empty heap, full node store) waits for the walk and the record of a path found before it, and only then is the search done.
-     - ``gpf_paths``, ``gpf_limits`` (records checked against the reference) and the assertion that a search is never done while its walk is busy
-   * - PF-3
-     - A search stops one cycle after an insert was accepted, and the next search clears the heap while that insert still descends. Its key could land below the cleared root.
-     - medium
-     - The heap is cleared at every stop and again at the next start, and a clear cancels every operation in flight (stage valids, level writes and subtree counts), which the specification now states.
-     - ``gpf_heap`` (clear with operations in flight), ``gpf_paths`` (searches stopped on k with inserts in flight, against the reference)
-   * - PF-4
-     - At a search start the heap is empty and the registered root is a key of the previous search. The search offers an extract the heap refuses and holds back the inserts, so it deadlocks.
-     - low
-     - An empty heap counts as larger than every key, so the insert queue drains first and no extract is offered on an empty heap.
-     - ``gpf_paths`` (every search start), assertion that no extract is offered on an empty heap
-   * - PF-5
-     - A vertex with 255 out-edges would need a queue of up to 256 entries and 256 comparators to check the root against every queued key.
-     - low
-     - Batches are admitted one adjacency word (8 entries) at a time, the queue holds one batch, and the next word waits for an empty queue. The queue and the batch are in the memory table.
-     - ``gpf_limits`` (a source with 200 out-edges in the heap overflow case)
-   * - PF-6
-     - The pair result table lists a full record region as a cause of TRUNC, while a record overflow now answers the pair with every field zero.
-     - low
-     - The cause is removed from the TRUNC row.
-     - ``gpf_limits`` (region cases check TRUNC, REC_ADDR, DIST and FIRST_ROW zero after the overflow)
-
-Findings judged not to be faults: the range query narrows far predecessors by raw score, ignoring validity and the transition term. This is a rule that the specification states and the reference model follows.
-
 Cases worked and judged not to be faults: the overlap of a pop with the inserts of the pop before it returns the one-at-a-time result (one pop between extract and admission, unique keys, root below every queued key), a stale registered root after an insert is conservative, the distance table and node store need no bypass because the next pop follows the previous settlement, the record writer gets the cache while a second target pop waits, and a swap comes only at the end of a tile.
    * - CR-1
      - The row of position ``i mod 1024`` holds the window anchors ``i-m`` to ``i-1`` in its low lanes and far anchors from 1,024 places back in its upper lanes. Its row maximum restarted at the lane 0 write, so a winning far anchor in the upper lanes was never read.
