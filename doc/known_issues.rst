@@ -13,11 +13,11 @@ Failing tests
    * - test
      - reason
    * - ``top_ir_overflow_small``
-     - on the line of 20 chains that fits its IR half (K_gc 6, G = 0), the best graph chain holds chains 4 to 19 only (score 7,680 against 9,600 from the model's 20 chains) and chains 0 to 3 become the second-best chain. The tiles that overflow still end with IR_OVERFLOW as expected. It passed before the merge of the shared PE array.
+     - on the line of 20 chains that fits its IR half (K_gc 6, G = 0), the best graph chain holds chains 4 to 19 only (score 7,680 against 9,600 from the model's 20 chains) and chains 0 to 3 become the second-best chain. The tiles that overflow still end with IR_OVERFLOW as expected. The path finder queues incoming chains while the filter keeps the query ends of only the last 16 chains for the pair gaps. The test passes when the path finder takes chains one at a time.
    * - ``perf_lc_large``, ``perf_lc_small``
-     - missed chaining rate (below). Since the merge of the shared PE array the records of the generator tiles also break the best graph chain into pieces, as in ``top_ir_overflow_small`` (20 chains against 92 in the model).
+     - missed chaining rate (below). While the path finder queues incoming chains, the records of the generator tiles also break the best graph chain, as in ``top_ir_overflow_small`` (20 chains against 92 in the model).
    * - ``perf_rows_large``, ``perf_rows_small``
-     - missed alignment-mode utilization in the large build (below), and the records break the best graph chain into pieces as in ``top_ir_overflow_small`` (16 chains against 57).
+     - missed utilization in the large build (below). While the path finder queues incoming chains, the records of both builds break the best graph chain as in ``top_ir_overflow_small`` (16 chains against 57), and the small build passes once it takes chains one at a time.
    * - ``pea_mode_small``, ``pea_mode_large``
      - the test bench of the array leaves the scratchpad ports of the traceback walkers undriven, so the ring checker fires and the watchdog ends the run.
    * - ``perf_traffic_large``
@@ -54,16 +54,16 @@ Missed targets
      - only one walker is built, so the large build cannot keep 16 rows busy
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.246 (large), 0.217 (small)
+     - 0.216 (large), 0.218 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only after every search of the previous one, so the loss grows with the number of chains. Counter 37 also counts the graph chaining pass, so the rate of the rule is not read exactly.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
      - 0.872 (large), 0.021 (small) on the 2,000-anchor repeat tile of ``perf_lc``, and 0.660 (large) and 0.081 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Tiles of the chaining unit test's noisy diagonals and a dense colinear chain run at 1.000.
-   * - PE-row utilization on bubble-dense tiles, alignment mode
+   * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 35.2% (large), 86.2% (small)
-     - the whole figure of the measurement rule is 95.2% (large) and 92.2% (small), and edit-distance mode alone 96.1% and 92.4%, on two 4,000-base reads (``make test``, ``perf_rows_large`` and ``perf_rows_small``). Alignment mode is 1.4% of the mode cycles in the large build. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. Rows hold an end that traceback does not take for 15,588 row-cycles (large) and 9,077 (small), and counter 41 stays at 0. These figures were taken on records that break the best graph chain (above).
+     - 55.9% (alignment mode 54.1%, edit-distance mode 55.9%)
+     - two 4,000-base reads of a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Rows hold an end that traceback does not take for 30,584 row-cycles, and counter 41 stays at 0. The small build reaches 76.7% (alignment 90.3%, edit distance 76.1%). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact. These figures were taken with the path finder taking chains one at a time, which the records need.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 31.2% above at β = 50
