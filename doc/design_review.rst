@@ -208,6 +208,21 @@ The pipelined search of the path finder, the bubble index of the bin image and t
      - ``gpf_limits`` (region cases check TRUNC, REC_ADDR, DIST and FIRST_ROW zero after the overflow)
 
 Cases worked and judged not to be faults: the overlap of a pop with the inserts of the pop before it returns the one-at-a-time result (one pop between extract and admission, unique keys, root below every queued key), a stale registered root after an insert is conservative, the distance table and node store need no bypass because the next pop follows the previous settlement, the record writer gets the cache while a second target pop waits, and a swap comes only at the end of a tile.
+
+Exact chaining
+--------------
+
+The change of linear chaining to the exact maximum over the lookback, with the range tree as a bound and a rescan of the far range, was reviewed in the same way, from the requirements and the changed algorithm and microarchitecture specifications, looking for a predecessor that could win and is never scored, for the chaining rate, and for hazards between the tree's updates and queries and the rescan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
    * - CR-1
      - The row of position ``i mod 1024`` holds the window anchors ``i-m`` to ``i-1`` in its low lanes and far anchors from 1,024 places back in its upper lanes. Its row maximum restarted at the lane 0 write, so a winning far anchor in the upper lanes was never read.
      - high
