@@ -106,7 +106,7 @@ Verification limits:
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
-- ``make test`` now holds 176 rows and takes about half an hour on eight cores, against the ten minutes that CI aims at.
+- ``make test`` now holds 176 rows, and the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
 
 Code:
 
