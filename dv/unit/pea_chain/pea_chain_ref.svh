@@ -362,6 +362,20 @@ class chain_model;
     check_bound(tile);
   endfunction
 
+  // Anchor result word that the datapath should send for anchor i after run().
+  function logic [112:0] anchor_word(chain_tile tile, int i);
+    logic [112:0] word;
+    word = '0;
+    word[11:0] = 12'(i);
+    word[35:12] = 24'(result[i].score);
+    word[36] = result[i].pred_valid;
+    word[48:37] = result[i].pred_valid ? 12'(result[i].pred) : 12'd0;
+    word[64:49] = 16'(tile.anchors[i].vertex);
+    word[80:65] = 16'(tile.anchors[i].r_end);
+    word[112:81] = 32'(tile.anchors[i].q_end);
+    return word;
+  endfunction
+
   function void build_chains(chain_tile tile);
     int best;
     logic [160:0] chain;

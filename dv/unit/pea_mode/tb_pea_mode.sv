@@ -587,7 +587,6 @@ module tb_pea_mode #(
   endtask
 
   task automatic load_tile(chain_tile tile, output int base);
-    logic [112:0] result;
     base = $urandom_range(1000);
     memory.delete();
     for (int i = 0; i < tile.anchors.size(); i++) begin
@@ -601,17 +600,7 @@ module tb_pea_mode #(
       memory[base+i/2][(i%2)*128+:128] = word;
     end
     model.run(tile);
-    foreach (model.result[i]) begin
-      result = '0;
-      result[11:0] = 12'(i);
-      result[35:12] = 24'(model.result[i].score);
-      result[36] = model.result[i].pred_valid;
-      result[48:37] = model.result[i].pred_valid ? 12'(model.result[i].pred) : 12'd0;
-      result[64:49] = 16'(tile.anchors[i].vertex);
-      result[80:65] = 16'(tile.anchors[i].r_end);
-      result[112:81] = 32'(tile.anchors[i].q_end);
-      expect_anchor.push_back(result);
-    end
+    foreach (model.result[i]) expect_anchor.push_back(model.anchor_word(tile, i));
     foreach (model.chains[i])
       expect_chain.push_back({(i == model.chains.size() - 1), model.chains[i]});
   endtask
