@@ -18,8 +18,6 @@ Failing tests
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_traffic_large``
      - missed traffic target (below). Every record of the test equals the model.
-   * - ``top_first_error_large``, ``top_first_error_small``
-     - the completion names tile 1 as the first failed tile but carries error code TRUNCATED (class RECORD), where the model gives tile 1's CAPACITY (class COMPUTE). Tile 2 of the job has a result capacity of one unit and is refused before Load. The completion keeps the code of the lowest failed index, so the result reported for tile 1 itself is the suspect. Not yet diagnosed.
 
 Missed targets
 --------------

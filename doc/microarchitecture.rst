@@ -110,7 +110,7 @@ Job and tile flow
 
 ``hsl_cmd`` fetches and checks job descriptors and holds up to three jobs in slots 0 to 2 (``cmd_job_ctx`` is the descriptor and ring index per slot, ``cmd_job_live`` marks a held slot). It hands checked jobs to ``hsl_seq`` in submission order (``cmd_seq_job_valid`` with the slot). A job that fails its descriptor check is never handed over, and ``hsl_cmd`` completes it itself in ring order. ``cmd_seq_abort[s]`` is held high from an accepted abort of the job in slot s until that job's result is taken.
 
-``hsl_seq`` reports each tile once on ``seq_cmd_tile`` (status, error code and class, record bytes) and then the job once on ``seq_cmd_job``, after its last tile. ``hsl_cmd`` builds the completion entry from these, writes it in submission order and frees the slot when the entry's B response has arrived.
+``hsl_seq`` reports each tile once on ``seq_cmd_tile`` (status, error code and class, record bytes) and then the job once on ``seq_cmd_job``, after its last tile. ``hsl_cmd`` builds the completion entry from these, writes it in submission order and frees the slot when the entry's B response has arrived. Tiles can finish out of index order, and the job status TILE_ERRORS from ``hsl_seq`` names the tile that failed first in time. ``hsl_cmd`` therefore takes the status alone from it and fills the error code and class from its own record of the lowest failed tile index.
 
 A tile result leaves ``hsl_seq`` only once the job's topology half is valid, including the result of a tile that never runs. ``hsl_seq`` watches the fill writes of port 0 (``glb_fill_valid``, ``glb_fill_addr`` and the magic field of the write data) for the word written at the base of a loading topology half, and a half turns valid only if that word holds the image magic and every beat came back OKAY. A bad magic fails the loading job like a prefetch error, with code BIN_FORMAT.
 

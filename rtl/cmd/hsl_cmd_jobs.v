@@ -513,7 +513,9 @@ module hsl_cmd_jobs (
   assign c_bytes        = slot_bytes[comp_ptr_q*CNT_W+:CNT_W];
   assign c_tag          = slot_tag[comp_ptr_q*HSL_JD_TAG_W+:HSL_JD_TAG_W];
   assign c_index        = slot_index[comp_ptr_q*IDX_W+:IDX_W];
-  assign c_job_failed   = (c_status != HSL_JOB_OK);
+  // The sequencer's TILE_ERRORS carries the code of the tile that failed first
+  // in time, so the code of the lowest failed index is taken from the slot.
+  assign c_job_failed   = (c_status != HSL_JOB_OK) && (c_status != HSL_JOB_TILE_ERRORS);
   assign c_tile_failed  = (c_tiles_failed != {CNT_W{1'b0}});
 
   always @(*) begin

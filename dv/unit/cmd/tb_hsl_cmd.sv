@@ -255,7 +255,7 @@ package hsl_cmd_tb_pkg;
         e[159:128] = failed;
         e[191:160] = bytes;
         if (first >= 0) e[95:64] = r.tile_index[first];
-        if (r.job_status != JOB_OK) begin
+        if (r.job_status != JOB_OK && r.job_status != JOB_TILE_ERRORS) begin
           e[39:32] = r.job_status;
           e[47:40] = r.job_code;
           e[55:48] = r.job_class;
@@ -690,6 +690,15 @@ module tb_hsl_cmd #(
           status = JOB_BUS_ERROR;
           code = ERR_RD_SLVERR;
           cls = CLASS_TOPOLOGY;
+        end else begin
+          // like the sequencer, name the tile that failed first in time
+          foreach (runs[0].report.tile_status[k]) begin
+            if (status == JOB_OK && runs[0].report.tile_status[k] != 0) begin
+              status = JOB_TILE_ERRORS;
+              code   = runs[0].report.tile_code[k];
+              cls    = runs[0].report.tile_class[k];
+            end
+          end
         end
         runs[0].report.job_status = status;
         runs[0].report.job_code = code;
