@@ -28,7 +28,7 @@ module hsl_rmq #(
   localparam integer DEPTH = HSL_RMQ_DEPTH;
   localparam integer POS_W = 10;
   localparam integer LEVELS = POS_W;  // levels 0 (leaves) to 9, the root is never read
-  localparam integer RAM_LEVELS = 4;  // levels 0 to 3 sit in RAMs, the rest in flops
+  localparam integer RAM_LEVELS = 5;  // levels 0 to 4 sit in RAMs, the rest in flops
   localparam integer SPAN_W = POS_W + 1;
   localparam [IDX_W:0] WINDOW_SPAN = WINDOW[IDX_W:0];
   localparam [IDX_W:0] RING = DEPTH[IDX_W:0];
