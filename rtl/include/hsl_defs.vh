@@ -83,6 +83,7 @@ localparam integer HSL_HEAP_OCC_W = 9;
 localparam integer HSL_PATH_NODES = 4096;
 localparam integer HSL_PATH_NODE_W = 12;
 localparam integer HSL_BUBBLE_PATHS_MAX = 32;
+localparam integer HSL_RANK_W = 5;  // path rank within a bubble or a search
 
 // REQUEST CLASSES
 localparam integer HSL_CLASS_W = 4;

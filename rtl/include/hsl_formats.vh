@@ -29,6 +29,7 @@ localparam integer HSL_JD_E1_LSB = 336;
 localparam integer HSL_JD_O2_LSB = 344;
 localparam integer HSL_JD_E2_LSB = 352;
 localparam integer HSL_JD_THRESH_LSB = 360;
+localparam integer HSL_JD_THRESH_W = 8;
 localparam integer HSL_JD_RHO_C_LSB = 368;
 localparam integer HSL_JD_RHO_P_LSB = 376;
 localparam integer HSL_JD_MIN_SCORE_LSB = 384;
@@ -97,6 +98,7 @@ localparam integer HSL_EDGE_DST_LSB = 0;
 localparam integer HSL_EDGE_LENGTH_LSB = 16;
 localparam integer HSL_EDGE_LENGTH_W = 16;
 localparam integer HSL_EDGES_PER_WORD = 8;
+localparam integer HSL_EDGE_WORD_W = 13;  // adjacency word number of an edge index
 
 // BUBBLE ENTRY (16 B)
 localparam integer HSL_BB_W = 128;
@@ -105,6 +107,7 @@ localparam integer HSL_BB_EXIT_LSB = 16;
 localparam integer HSL_BB_PATH_COUNT_LSB = 32;
 localparam integer HSL_BB_FIRST_ROW_LSB = 40;
 localparam integer HSL_BB_PATHS_OFF_LSB = 64;
+localparam integer HSL_BB_PATHS_OFF_W = 32;
 localparam integer HSL_BB_PER_WORD = 2;
 
 // BUBBLE INDEX ENTRY (2 B, one per vertex, 0 or 1 + bubble table word)
@@ -129,7 +132,9 @@ localparam integer HSL_RH_PATH_COUNT_LSB = 192;
 localparam integer HSL_RH_CIGAR_COUNT_LSB = 224;
 localparam integer HSL_RH_COUNT_W = 32;
 localparam integer HSL_RH_PENALTY_LSB = 256;
+localparam integer HSL_RH_PENALTY_W = 32;
 localparam integer HSL_RH_CHAIN_COUNT_LSB = 288;
+localparam integer HSL_RH_CHAIN_COUNT_W = 16;
 localparam integer HSL_RH_ITEM_COUNT_LSB = 304;
 localparam integer HSL_RH_REF_START_LSB = 320;
 localparam integer HSL_RH_REF_END_LSB = 336;
@@ -138,6 +143,7 @@ localparam integer HSL_RH_TILE_INDEX_LSB = 384;
 localparam integer HSL_RH_BYTES = 64;
 localparam integer HSL_REC_PATH_ENTRY_BYTES = 4;
 localparam integer HSL_REC_CIGAR_ENTRY_BYTES = 4;
+localparam integer HSL_REC_FILL_W = 3;  // 4 B entries already in a record word
 
 // COMPLETION ENTRY (32 B)
 localparam integer HSL_CE_W = 256;

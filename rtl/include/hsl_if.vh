@@ -158,6 +158,8 @@ localparam integer HSL_PENT_SEQ_BASE_LSB = 16;
 localparam integer HSL_PENT_SEQ_LEN_LSB = 40;
 localparam integer HSL_PENT_W = 64;
 localparam integer HSL_PATH_MAX_VERTICES = 256;
+localparam integer HSL_PATH_COUNT_W = 9;  // vertex count of a path, 0 to HSL_PATH_MAX_VERTICES
+localparam integer HSL_PATH_POS_W = 8;  // vertex position in a path
 
 // ALIGNMENT AND EDIT-DISTANCE ITEM (hsl_flt to hsl_seq to a PE row)
 localparam integer HSL_ITEM_ID_LSB = 0;
