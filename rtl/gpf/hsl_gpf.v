@@ -2,38 +2,64 @@
 module hsl_gpf #(
     parameter integer ROWS = 16
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [1583:0] cmd_job_ctx,          // HSL_NUM_SLOTS * HSL_JCTX_W
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 251:0] seq_xcmd,             // HSL_XCMD_W, status field unused
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire          seq_gpf_cmd_valid,
-    output wire          gpf_seq_cmd_ready,
-    output wire          gpf_seq_done_valid,
-    input  wire          seq_gpf_done_ready,
-    input  wire          seq_gpf_swap,
-    output wire          glb_req,
-    output wire          glb_we,
-    output wire [  15:0] glb_addr,             // HSL_GLB_ADDR_W
-    output wire [ 255:0] glb_wdata,            // HSL_DATA_W
-    input  wire          glb_gnt,
-    input  wire          glb_rvalid,
-    input  wire [ 255:0] glb_rdata,
-    input  wire          flt_gpf_chain_valid,
-    output wire          gpf_flt_chain_ready,
-    input  wire [ 173:0] flt_gpf_chain,        // HSL_ICHAIN_W
-    output wire          gpf_flt_pair_valid,
-    input  wire          flt_gpf_pair_ready,
-    output wire [  72:0] gpf_flt_pair,         // HSL_PAIR_W
-    output wire          gpf_flt_overflow,
-    output wire [   8:0] gpf_prf_heap_occ,
-    output wire          gpf_prf_heap_full
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    seq_xcmd,
+    seq_gpf_cmd_valid,
+    gpf_seq_cmd_ready,
+    gpf_seq_done_valid,
+    seq_gpf_done_ready,
+    seq_gpf_swap,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata,
+    flt_gpf_chain_valid,
+    gpf_flt_chain_ready,
+    flt_gpf_chain,
+    gpf_flt_pair_valid,
+    flt_gpf_pair_ready,
+    gpf_flt_pair,
+    gpf_flt_overflow,
+    gpf_prf_heap_occ,
+    gpf_prf_heap_full
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [HSL_XCMD_W-1:0] seq_xcmd;  // status field unused
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire seq_gpf_cmd_valid;
+  output wire gpf_seq_cmd_ready;
+  output wire gpf_seq_done_valid;
+  input wire seq_gpf_done_ready;
+  input wire seq_gpf_swap;
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
+  input wire flt_gpf_chain_valid;
+  output wire gpf_flt_chain_ready;
+  input wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  output wire gpf_flt_pair_valid;
+  input wire flt_gpf_pair_ready;
+  output wire [HSL_PAIR_W-1:0] gpf_flt_pair;
+  output wire gpf_flt_overflow;
+  output wire [HSL_HEAP_OCC_W-1:0] gpf_prf_heap_occ;
+  output wire gpf_prf_heap_full;
 
   // SIZES
   // The small build's topology half holds at most 13 banks of 8 KiB, so

@@ -1,43 +1,71 @@
 // Bubble lookup of a chain pair through the bubble index, and its listed alleles.
 module hsl_gpf_bubble (
-    input wire clk,
-    input wire rst_n,
-
-    // LOOKUP
-    input  wire        start,
-    input  wire        abort,
-    input  wire [15:0] entry_vertex,
-    input  wire [15:0] exit_vertex,
-    input  wire [15:0] topo_base,
-    input  wire [15:0] bubble_base,
-    input  wire [15:0] index_base,
-    input  wire [31:0] paths_offset,
-    output wire        lookup_done,
-    output wire        found,
-    output wire [ 3:0] first_row,
-
-    // ALLELES (one record request per allele)
-    output wire       record_valid,
-    output wire [8:0] record_vertices,
-    output wire [4:0] rank,
-    input  wire       record_taken,
-    output wire       list_done,
-
-    // PATH BUFFER FILL
-    output wire        path_we,
-    output wire [ 7:0] path_index,
-    output wire [15:0] path_vertex,
-
-    // ARC CACHE
-    output wire         cache_req_valid,
-    input  wire         cache_req_ready,
-    output reg  [ 15:0] cache_req_addr,
-    input  wire         cache_resp_valid,
-    input  wire [255:0] cache_resp_data
+    clk,
+    rst_n,
+    start,
+    abort,
+    entry_vertex,
+    exit_vertex,
+    topo_base,
+    bubble_base,
+    index_base,
+    paths_offset,
+    lookup_done,
+    found,
+    first_row,
+    record_valid,
+    record_vertices,
+    rank,
+    record_taken,
+    list_done,
+    path_we,
+    path_index,
+    path_vertex,
+    cache_req_valid,
+    cache_req_ready,
+    cache_req_addr,
+    cache_resp_valid,
+    cache_resp_data
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // LOOKUP
+  input wire start;
+  input wire abort;
+  input wire [HSL_VERTEX_W-1:0] entry_vertex;
+  input wire [HSL_VERTEX_W-1:0] exit_vertex;
+  input wire [HSL_GLB_ADDR_W-1:0] topo_base;
+  input wire [HSL_GLB_ADDR_W-1:0] bubble_base;
+  input wire [HSL_GLB_ADDR_W-1:0] index_base;
+  input wire [HSL_BB_PATHS_OFF_W-1:0] paths_offset;
+  output wire lookup_done;
+  output wire found;
+  output wire [HSL_ROW_ID_W-1:0] first_row;
+
+  // ALLELES (one record request per allele)
+  output wire record_valid;
+  output wire [HSL_PATH_COUNT_W-1:0] record_vertices;
+  output wire [HSL_RANK_W-1:0] rank;
+  input wire record_taken;
+  output wire list_done;
+
+  // PATH BUFFER FILL
+  output wire path_we;
+  output wire [HSL_PATH_POS_W-1:0] path_index;
+  output wire [HSL_VERTEX_W-1:0] path_vertex;
+
+  // ARC CACHE
+  output wire cache_req_valid;
+  input wire cache_req_ready;
+  output reg [HSL_GLB_ADDR_W-1:0] cache_req_addr;
+  input wire cache_resp_valid;
+  input wire [HSL_DATA_W-1:0] cache_resp_data;
 
   // STATES
   localparam [3:0] ST_IDLE = 4'd0;

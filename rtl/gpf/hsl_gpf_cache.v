@@ -2,20 +2,36 @@
 module hsl_gpf_cache #(
     parameter integer LINES = 64
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         invalidate,
-    input  wire         req_valid,
-    output wire         req_ready,
-    input  wire [ 15:0] req_addr,
-    output wire         resp_valid,
-    output wire [255:0] resp_data,
-    output wire         glb_req,
-    output wire [ 15:0] glb_addr,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata
+    clk,
+    rst_n,
+    invalidate,
+    req_valid,
+    req_ready,
+    req_addr,
+    resp_valid,
+    resp_data,
+    glb_req,
+    glb_addr,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata
 );
+
+  `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire invalidate;
+  input wire req_valid;
+  output wire req_ready;
+  input wire [HSL_GLB_ADDR_W-1:0] req_addr;
+  output wire resp_valid;
+  output wire [HSL_DATA_W-1:0] resp_data;
+  output wire glb_req;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
 
   localparam integer INDEX_W = $clog2(LINES);
   localparam integer TAG_W = 16 - INDEX_W;

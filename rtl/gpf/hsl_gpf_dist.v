@@ -2,17 +2,30 @@
 module hsl_gpf_dist #(
     parameter integer VERTICES = 65536
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start_valid,
-    output wire        start_ready,
-    input  wire        check_valid,
-    output wire        check_ready,
-    input  wire [15:0] check_vertex,
-    input  wire [ 2:0] check_limit,
-    output wire        check_done,
-    output wire        check_settled
+    clk,
+    rst_n,
+    start_valid,
+    start_ready,
+    check_valid,
+    check_ready,
+    check_vertex,
+    check_limit,
+    check_done,
+    check_settled
 );
+
+  `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start_valid;
+  output wire start_ready;
+  input wire check_valid;
+  output wire check_ready;
+  input wire [HSL_VERTEX_W-1:0] check_vertex;
+  input wire [HSL_K_W-1:0] check_limit;
+  output wire check_done;
+  output wire check_settled;
 
   // WORD LAYOUT
   // One word holds the counts of 64 vertices and the epoch that wrote it. A

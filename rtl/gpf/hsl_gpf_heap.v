@@ -2,19 +2,34 @@
 module hsl_gpf_heap #(
     parameter integer KEY_W = 48
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             clear,
-    input  wire             req_valid,
-    output wire             req_ready,
-    input  wire             req_extract,
-    input  wire [KEY_W-1:0] req_key,
-    output wire [KEY_W-1:0] top_key,
-    output wire [      8:0] occupancy,
-    output wire             empty,
-    output wire             full,
-    output wire             drop
+    clk,
+    rst_n,
+    clear,
+    req_valid,
+    req_ready,
+    req_extract,
+    req_key,
+    top_key,
+    occupancy,
+    empty,
+    full,
+    drop
 );
+
+  `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire req_valid;
+  output wire req_ready;
+  input wire req_extract;
+  input wire [KEY_W-1:0] req_key;
+  output wire [KEY_W-1:0] top_key;
+  output wire [HSL_HEAP_OCC_W-1:0] occupancy;
+  output wire empty;
+  output wire full;
+  output wire drop;
 
   // GEOMETRY
   // Level 0 is a root with one child, levels 1 to 8 a complete tree of 255

@@ -1,20 +1,33 @@
 // Gap rule and distance threshold of a chain pair, one carry chain or narrow multiply per stage.
 module hsl_gpf_limit (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        start,
-    input  wire [31:0] q_start_b,
-    input  wire [31:0] q_end_a,
-    input  wire [15:0] max_gap,
-    input  wire [ 7:0] factor,
-    input  wire [15:0] slack,
-    output wire        done,
-    output wire        gap_fail,   // b starts before a ends, or the gap is over the maximum
-    output wire [20:0] limit
+    clk,
+    rst_n,
+    start,
+    q_start_b,
+    q_end_a,
+    max_gap,
+    factor,
+    slack,
+    done,
+    gap_fail,
+    limit
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire start;
+  input wire [HSL_QPOS_W-1:0] q_start_b;
+  input wire [HSL_QPOS_W-1:0] q_end_a;
+  input wire [HSL_GAP_W-1:0] max_gap;
+  input wire [HSL_JD_THRESH_W-1:0] factor;
+  input wire [HSL_JD_SLACK_W-1:0] slack;
+  output wire done;
+  output wire gap_fail;  // b starts before a ends, or the gap is over the maximum
+  output wire [HSL_DIST_W+1-1:0] limit;
 
   localparam [20:0] DIST_LIMIT = (1 << HSL_DIST_W) - 1;
   localparam integer STAGES = 5;

@@ -1,45 +1,79 @@
 // Arc cache shared by the path finder's requesters, and buffer port 3 shared by fills and record writes.
 module hsl_gpf_port (
-    input wire clk,
-    input wire rst_n,
-    input wire invalidate,
-
-    // CACHE REQUESTERS
-    input  wire        main_valid,
-    input  wire [15:0] main_addr,
-    output wire        main_ready,
-    input  wire        bubble_phase,
-    input  wire        bubble_valid,
-    input  wire [15:0] bubble_addr,
-    output wire        bubble_ready,
-    input  wire        search_valid,
-    input  wire [15:0] search_addr,
-    output wire        search_ready,
-    input  wire        rec_busy,
-    input  wire        rec_valid,
-    input  wire [15:0] rec_addr,
-    output wire        rec_ready,
-
-    // CACHE DATA (to whichever requester waits)
-    output wire         resp_valid,
-    output wire [255:0] resp_data,
-
-    // RECORD WRITES
-    input  wire         rec_glb_req,
-    input  wire [ 15:0] rec_glb_addr,
-    input  wire [255:0] rec_glb_wdata,
-    output wire         rec_glb_gnt,
-    output wire         cache_glb_req,
-
-    // BUFFER PORT
-    output wire         glb_req,
-    output wire         glb_we,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata
+    clk,
+    rst_n,
+    invalidate,
+    main_valid,
+    main_addr,
+    main_ready,
+    bubble_phase,
+    bubble_valid,
+    bubble_addr,
+    bubble_ready,
+    search_valid,
+    search_addr,
+    search_ready,
+    rec_busy,
+    rec_valid,
+    rec_addr,
+    rec_ready,
+    resp_valid,
+    resp_data,
+    rec_glb_req,
+    rec_glb_addr,
+    rec_glb_wdata,
+    rec_glb_gnt,
+    cache_glb_req,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata
 );
+
+  `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire invalidate;
+
+  // CACHE REQUESTERS
+  input wire main_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] main_addr;
+  output wire main_ready;
+  input wire bubble_phase;
+  input wire bubble_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] bubble_addr;
+  output wire bubble_ready;
+  input wire search_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] search_addr;
+  output wire search_ready;
+  input wire rec_busy;
+  input wire rec_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] rec_addr;
+  output wire rec_ready;
+
+  // CACHE DATA (to whichever requester waits)
+  output wire resp_valid;
+  output wire [HSL_DATA_W-1:0] resp_data;
+
+  // RECORD WRITES
+  input wire rec_glb_req;
+  input wire [HSL_GLB_ADDR_W-1:0] rec_glb_addr;
+  input wire [HSL_DATA_W-1:0] rec_glb_wdata;
+  output wire rec_glb_gnt;
+  output wire cache_glb_req;
+
+  // BUFFER PORT
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
 
   // CACHE REQUEST SELECT
   // The search goes first, so the record of its last path never holds up

@@ -1,45 +1,75 @@
 // Path record writer: vertex list to header and sequence entries in the IR half.
 module hsl_gpf_rec (
-    input wire clk,
-    input wire rst_n,
-
-    // PATH BUFFER FILL
-    input wire        path_we,
-    input wire [ 7:0] path_index,
-    input wire [15:0] path_vertex,
-
-    // RECORD REQUEST
-    input  wire        start,
-    input  wire        reverse,
-    input  wire [ 8:0] vertices,
-    input  wire [15:0] record_addr,
-    input  wire [15:0] vertex_base,
-    input  wire [15:0] r_end_a,
-    input  wire [15:0] r_start_b,
-    input  wire [ 4:0] rank,
-    input  wire [11:0] chain_a,
-    input  wire [11:0] chain_b,
-    input  wire        truncated,
-    output wire        busy,
-    output wire        done,
-    output wire [19:0] distance,
-
-    // ARC CACHE
-    output wire         cache_req_valid,
-    input  wire         cache_req_ready,
-    output wire [ 15:0] cache_req_addr,
-    input  wire         cache_resp_valid,
-    input  wire [255:0] cache_resp_data,
-
-    // BUFFER WRITES
-    output wire         glb_req,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt
+    clk,
+    rst_n,
+    path_we,
+    path_index,
+    path_vertex,
+    start,
+    reverse,
+    vertices,
+    record_addr,
+    vertex_base,
+    r_end_a,
+    r_start_b,
+    rank,
+    chain_a,
+    chain_b,
+    truncated,
+    busy,
+    done,
+    distance,
+    cache_req_valid,
+    cache_req_ready,
+    cache_req_addr,
+    cache_resp_valid,
+    cache_resp_data,
+    glb_req,
+    glb_addr,
+    glb_wdata,
+    glb_gnt
 );
 
+  `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // PATH BUFFER FILL
+  input wire path_we;
+  input wire [HSL_PATH_POS_W-1:0] path_index;
+  input wire [HSL_VERTEX_W-1:0] path_vertex;
+
+  // RECORD REQUEST
+  input wire start;
+  input wire reverse;
+  input wire [HSL_PATH_COUNT_W-1:0] vertices;
+  input wire [HSL_GLB_ADDR_W-1:0] record_addr;
+  input wire [HSL_GLB_ADDR_W-1:0] vertex_base;
+  input wire [HSL_OFFSET_W-1:0] r_end_a;
+  input wire [HSL_OFFSET_W-1:0] r_start_b;
+  input wire [HSL_RANK_W-1:0] rank;
+  input wire [11:0] chain_a;
+  input wire [11:0] chain_b;
+  input wire truncated;
+  output wire busy;
+  output wire done;
+  output wire [HSL_DIST_W-1:0] distance;
+
+  // ARC CACHE
+  output wire cache_req_valid;
+  input wire cache_req_ready;
+  output wire [HSL_GLB_ADDR_W-1:0] cache_req_addr;
+  input wire cache_resp_valid;
+  input wire [HSL_DATA_W-1:0] cache_resp_data;
+
+  // BUFFER WRITES
+  output wire glb_req;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
 
   localparam [1:0] LAST_SLOT = 2'd3;  // four entries per word
 

@@ -2,45 +2,75 @@
 module hsl_gpf_relax #(
     parameter integer KEY_W = 48
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire flush,
-    input wire batch_drop, // the pop in flight was discarded
-
-    // ADJACENCY WORD OF THE POP IN FLIGHT
-    input wire         word_valid,
-    input wire [255:0] word_data,
-    input wire [ 12:0] word_number,
-    input wire [ 15:0] list_first,
-    input wire [ 16:0] list_end,
-    input wire [ 15:0] source,
-    input wire [ 15:0] target,
-    input wire [ 15:0] target_start,
-    input wire [ 19:0] distance,
-    input wire [ 20:0] slack,         // threshold minus distanceance
-    input wire         slack_none,    // distance already past the threshold
-    input wire [ 11:0] node,
-
-    // ADMISSION
-    input  wire       admit_enable,
-    output wire       batch_full,
-    output wire       admitted,
-    output wire       dropped,
-    input  wire       pop_taken,
-    output wire [8:0] count,
-
-    // HEAP
-    input  wire [KEY_W-1:0] heap_top,
-    input  wire             heap_empty,
-    input  wire             heap_accept,
-    input  wire             heap_insert_accept,
-    output wire             queue_valid,
-    output wire [KEY_W-1:0] queue_key,
-    output wire             root_ok
+    clk,
+    rst_n,
+    flush,
+    batch_drop,
+    word_valid,
+    word_data,
+    word_number,
+    list_first,
+    list_end,
+    source,
+    target,
+    target_start,
+    distance,
+    slack,
+    slack_none,
+    node,
+    admit_enable,
+    batch_full,
+    admitted,
+    dropped,
+    pop_taken,
+    count,
+    heap_top,
+    heap_empty,
+    heap_accept,
+    heap_insert_accept,
+    queue_valid,
+    queue_key,
+    root_ok
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire batch_drop;  // the pop in flight was discarded
+
+  // ADJACENCY WORD OF THE POP IN FLIGHT
+  input wire word_valid;
+  input wire [HSL_DATA_W-1:0] word_data;
+  input wire [HSL_EDGE_WORD_W-1:0] word_number;
+  input wire [HSL_VX_EDGE_START_W-1:0] list_first;
+  input wire [HSL_VX_EDGE_START_W+1-1:0] list_end;
+  input wire [HSL_VERTEX_W-1:0] source;
+  input wire [HSL_VERTEX_W-1:0] target;
+  input wire [HSL_OFFSET_W-1:0] target_start;
+  input wire [HSL_DIST_W-1:0] distance;
+  input wire [HSL_DIST_W+1-1:0] slack;  // threshold minus distanceance
+  input wire slack_none;  // distance already past the threshold
+  input wire [HSL_PATH_NODE_W-1:0] node;
+
+  // ADMISSION
+  input wire admit_enable;
+  output wire batch_full;
+  output wire admitted;
+  output wire dropped;
+  input wire pop_taken;
+  output wire [HSL_HEAP_OCC_W-1:0] count;
+
+  // HEAP
+  input wire [KEY_W-1:0] heap_top;
+  input wire heap_empty;
+  input wire heap_accept;
+  input wire heap_insert_accept;
+  output wire queue_valid;
+  output wire [KEY_W-1:0] queue_key;
+  output wire root_ok;
 
   localparam integer LANES = HSL_EDGES_PER_WORD;
   localparam [8:0] CAPACITY = HSL_HEAP_DEPTH[8:0];

@@ -2,47 +2,76 @@
 module hsl_gpf_search #(
     parameter integer DIST_VERTICES = 65536
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // SEARCH REQUEST
-    input  wire        start,
-    input  wire        abort,
-    input  wire [15:0] source,
-    input  wire [15:0] source_end,
-    input  wire [15:0] target,
-    input  wire [15:0] target_start,
-    input  wire [20:0] limit,
-    input  wire [ 2:0] k,
-    input  wire [15:0] vertex_base,
-    input  wire [15:0] edge_base,
-    output wire        done,
-    output wire        truncated,
-    output wire [ 4:0] found,
-
-    // PATH HANDOFF (vertex list in the path buffer, target first)
-    output wire        path_valid,
-    output wire [ 8:0] path_vertices,
-    input  wire        path_taken,
-    output wire        path_we,
-    output wire [ 7:0] path_index,
-    output wire [15:0] path_vertex,
-
-    // ARC CACHE
-    output wire         cache_req_valid,
-    input  wire         cache_req_ready,
-    output wire [ 15:0] cache_req_addr,
-    input  wire         cache_resp_valid,
-    input  wire [255:0] cache_resp_data,
-
-    // HEAP COUNTERS
-    output wire [8:0] heap_occupancy,
-    output wire       heap_full
+    clk,
+    rst_n,
+    start,
+    abort,
+    source,
+    source_end,
+    target,
+    target_start,
+    limit,
+    k,
+    vertex_base,
+    edge_base,
+    done,
+    truncated,
+    found,
+    path_valid,
+    path_vertices,
+    path_taken,
+    path_we,
+    path_index,
+    path_vertex,
+    cache_req_valid,
+    cache_req_ready,
+    cache_req_addr,
+    cache_resp_valid,
+    cache_resp_data,
+    heap_occupancy,
+    heap_full
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // SEARCH REQUEST
+  input wire start;
+  input wire abort;
+  input wire [HSL_VERTEX_W-1:0] source;
+  input wire [HSL_OFFSET_W-1:0] source_end;
+  input wire [HSL_VERTEX_W-1:0] target;
+  input wire [HSL_OFFSET_W-1:0] target_start;
+  input wire [HSL_DIST_W+1-1:0] limit;
+  input wire [HSL_K_W-1:0] k;
+  input wire [HSL_GLB_ADDR_W-1:0] vertex_base;
+  input wire [HSL_GLB_ADDR_W-1:0] edge_base;
+  output wire done;
+  output wire truncated;
+  output wire [HSL_RANK_W-1:0] found;
+
+  // PATH HANDOFF (vertex list in the path buffer, target first)
+  output wire path_valid;
+  output wire [HSL_PATH_COUNT_W-1:0] path_vertices;
+  input wire path_taken;
+  output wire path_we;
+  output wire [HSL_PATH_POS_W-1:0] path_index;
+  output wire [HSL_VERTEX_W-1:0] path_vertex;
+
+  // ARC CACHE
+  output wire cache_req_valid;
+  input wire cache_req_ready;
+  output wire [HSL_GLB_ADDR_W-1:0] cache_req_addr;
+  input wire cache_resp_valid;
+  input wire [HSL_DATA_W-1:0] cache_resp_data;
+
+  // HEAP COUNTERS
+  output wire [HSL_HEAP_OCC_W-1:0] heap_occupancy;
+  output wire heap_full;
 
   localparam integer KEY_W = HSL_DIST_W + HSL_VERTEX_W + HSL_PATH_NODE_W;
   localparam integer NODE_WORD_W = 39;  // two 2048x39 macros instead of many narrow ones

@@ -1,34 +1,54 @@
 // Walk from a target node back to node 0 through the parent links, into the path buffer.
 module hsl_gpf_walk (
-    input wire clk,
-    input wire rst_n,
-    input wire abort,
-
-    // WALK REQUEST
-    input  wire        start,
-    input  wire [15:0] target_vertex,
-    input  wire [15:0] source_vertex,
-    input  wire [11:0] parent,
-    output wire        busy,
-    output wire        too_long,
-
-    // PATH HANDOFF
-    output wire        path_valid,
-    output wire [ 8:0] path_vertices,
-    input  wire        path_taken,
-    output wire        path_we,
-    output wire [ 7:0] path_index,
-    output wire [15:0] path_vertex,
-
-    // NODE STORE READS (a node write of the search wins the port)
-    output wire        node_read,
-    output wire [11:0] node_addr,
-    input  wire        node_port_free,
-    input  wire [27:0] node_word
+    clk,
+    rst_n,
+    abort,
+    start,
+    target_vertex,
+    source_vertex,
+    parent,
+    busy,
+    too_long,
+    path_valid,
+    path_vertices,
+    path_taken,
+    path_we,
+    path_index,
+    path_vertex,
+    node_read,
+    node_addr,
+    node_port_free,
+    node_word
 );
 
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire abort;
+
+  // WALK REQUEST
+  input wire start;
+  input wire [HSL_VERTEX_W-1:0] target_vertex;
+  input wire [HSL_VERTEX_W-1:0] source_vertex;
+  input wire [HSL_PATH_NODE_W-1:0] parent;
+  output wire busy;
+  output wire too_long;
+
+  // PATH HANDOFF
+  output wire path_valid;
+  output wire [HSL_PATH_COUNT_W-1:0] path_vertices;
+  input wire path_taken;
+  output wire path_we;
+  output wire [HSL_PATH_POS_W-1:0] path_index;
+  output wire [HSL_VERTEX_W-1:0] path_vertex;
+
+  // NODE STORE READS (a node write of the search wins the port)
+  output wire node_read;
+  output wire [HSL_PATH_NODE_W-1:0] node_addr;
+  input wire node_port_free;
+  input wire [HSL_VERTEX_W+HSL_PATH_NODE_W-1:0] node_word;
 
   localparam [8:0] PATH_LIMIT = HSL_PATH_MAX_VERTICES[8:0];
   localparam [HSL_PATH_NODE_W-1:0] ROOT_NODE = {HSL_PATH_NODE_W{1'b0}};
