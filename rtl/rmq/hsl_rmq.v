@@ -2,23 +2,36 @@
 module hsl_rmq #(
     parameter integer WINDOW = 192
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        clear,
-    input  wire        upd_valid,
-    input  wire [11:0] upd_index,
-    input  wire [73:0] upd_key,
-    input  wire        qry_valid,
-    input  wire [11:0] qry_index,
-    input  wire [11:0] qry_first,
-    output wire        res_valid,
-    output wire        res_found,
-    output wire [73:0] res_key
+    clk,
+    rst_n,
+    clear,
+    upd_valid,
+    upd_index,
+    upd_key,
+    qry_valid,
+    qry_index,
+    qry_first,
+    res_valid,
+    res_found,
+    res_key
 );
 
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
   `include "hsl_rkey_max.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire upd_valid;
+  input wire [HSL_ANCHOR_IDX_W-1:0] upd_index;
+  input wire [HSL_RKEY_W-1:0] upd_key;
+  input wire qry_valid;
+  input wire [HSL_ANCHOR_IDX_W-1:0] qry_index;
+  input wire [HSL_ANCHOR_IDX_W-1:0] qry_first;
+  output wire res_valid;
+  output wire res_found;
+  output wire [HSL_RKEY_W-1:0] res_key;
 
   // Query in cycle q, result in cycle q + HSL_RMQ_LATENCY. An update seen in
   // cycle u is visible to every query seen in cycle u + 1 or later.
