@@ -3,60 +3,100 @@ module hsl_seq_feed #(
     parameter integer ROWS      = 16,
     parameter integer GLB_ROW_W = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [1583:0] cmd_job_ctx,
-
-    // COMMANDS FROM THE SCHEDULER
-    input  wire            query_cmd_valid,
-    output wire            query_cmd_ready,
-    input  wire [ROWS-1:0] query_cmd_rows,
-    input  wire            query_cmd_slot,
-    input  wire [   143:0] query_cmd_item,
-    input  wire            path_cmd_valid,
-    output wire            path_cmd_ready,
-    input  wire [ROWS-1:0] path_cmd_rows,
-    input  wire            path_cmd_slot,
-    input  wire [   143:0] path_cmd_item,
-    output wire            query_done_valid,
-    output wire [ROWS-1:0] query_done_rows,
-    output wire            path_done_valid,
-    output wire [ROWS-1:0] path_done_rows,
-
-    // ACTIVE TOPOLOGY HALF
-    input wire [15:0] topo_base,
-    input wire        topo_clear,
-
-    // GLOBAL BUFFER PORTS
-    output wire         glb_query_req,
-    output wire         glb_query_we,
-    output wire [ 15:0] glb_query_addr,
-    output wire [255:0] glb_query_wdata,
-    input  wire         glb_query_gnt,
-    input  wire         glb_query_rvalid,
-    input  wire [255:0] glb_query_rdata,
-    output wire         glb_path_req,
-    output wire         glb_path_we,
-    output wire [ 15:0] glb_path_addr,
-    output wire [255:0] glb_path_wdata,
-    input  wire         glb_path_gnt,
-    input  wire         glb_path_rvalid,
-    input  wire [255:0] glb_path_rdata,
-
-    // SEQUENCE BUFFERS
-    output wire [ROWS-1:0] seq_pea_sbuf_we,
-    output wire            seq_pea_sbuf_path,
-    output wire            seq_pea_sbuf_slot,
-    output wire [     3:0] seq_pea_sbuf_addr,
-    output wire [   255:0] seq_pea_sbuf_data,
-
-    output wire stall_glb
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    query_cmd_valid,
+    query_cmd_ready,
+    query_cmd_rows,
+    query_cmd_slot,
+    query_cmd_item,
+    path_cmd_valid,
+    path_cmd_ready,
+    path_cmd_rows,
+    path_cmd_slot,
+    path_cmd_item,
+    query_done_valid,
+    query_done_rows,
+    path_done_valid,
+    path_done_rows,
+    topo_base,
+    topo_clear,
+    glb_query_req,
+    glb_query_we,
+    glb_query_addr,
+    glb_query_wdata,
+    glb_query_gnt,
+    glb_query_rvalid,
+    glb_query_rdata,
+    glb_path_req,
+    glb_path_we,
+    glb_path_addr,
+    glb_path_wdata,
+    glb_path_gnt,
+    glb_path_rvalid,
+    glb_path_rdata,
+    seq_pea_sbuf_we,
+    seq_pea_sbuf_path,
+    seq_pea_sbuf_slot,
+    seq_pea_sbuf_addr,
+    seq_pea_sbuf_data,
+    stall_glb
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+
+  // COMMANDS FROM THE SCHEDULER
+  input wire query_cmd_valid;
+  output wire query_cmd_ready;
+  input wire [ROWS-1:0] query_cmd_rows;
+  input wire query_cmd_slot;
+  input wire [HSL_ITEM_W-1:0] query_cmd_item;
+  input wire path_cmd_valid;
+  output wire path_cmd_ready;
+  input wire [ROWS-1:0] path_cmd_rows;
+  input wire path_cmd_slot;
+  input wire [HSL_ITEM_W-1:0] path_cmd_item;
+  output wire query_done_valid;
+  output wire [ROWS-1:0] query_done_rows;
+  output wire path_done_valid;
+  output wire [ROWS-1:0] path_done_rows;
+
+  // ACTIVE TOPOLOGY HALF
+  input wire [HSL_GLB_ADDR_W-1:0] topo_base;
+  input wire topo_clear;
+
+  // GLOBAL BUFFER PORTS
+  output wire glb_query_req;
+  output wire glb_query_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_query_addr;
+  output wire [HSL_DATA_W-1:0] glb_query_wdata;
+  input wire glb_query_gnt;
+  input wire glb_query_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_query_rdata;
+  output wire glb_path_req;
+  output wire glb_path_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_path_addr;
+  output wire [HSL_DATA_W-1:0] glb_path_wdata;
+  input wire glb_path_gnt;
+  input wire glb_path_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_path_rdata;
+
+  // SEQUENCE BUFFERS
+  output wire [ROWS-1:0] seq_pea_sbuf_we;
+  output wire seq_pea_sbuf_path;
+  output wire seq_pea_sbuf_slot;
+  output wire [HSL_SBUF_ADDR_W-1:0] seq_pea_sbuf_addr;
+  output wire [HSL_DATA_W-1:0] seq_pea_sbuf_data;
+
+  output wire stall_glb;
 
   localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
   localparam integer TAG_W = ROWS + 1;  // rows and sequence slot of an item

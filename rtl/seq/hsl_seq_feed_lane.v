@@ -2,44 +2,72 @@
 module hsl_seq_feed_lane #(
     parameter integer TAG_W = 17
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // COMMAND
-    input  wire             cmd_valid,
-    output wire             cmd_ready,
-    input  wire             cmd_topo,       // area is the topology sequence area
-    input  wire             cmd_use_path,
-    input  wire [     15:0] cmd_path_addr,
-    input  wire [     15:0] cmd_area_base,
-    input  wire [     31:0] cmd_start,
-    input  wire [     11:0] cmd_length,
-    input  wire [TAG_W-1:0] cmd_tag,        // rows and slot of the item
-    input  wire [     15:0] topo_base,
-    input  wire             topo_clear,
-
-    // GLOBAL BUFFER PORT
-    output wire         glb_req,
-    output wire         glb_we,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata,
-
-    // SEQUENCE BUFFER WORDS
-    output wire             out_valid,
-    input  wire             out_ready,
-    output wire [      3:0] out_addr,
-    output wire [    255:0] out_data,
-    output wire             out_write,  // clear on the bare end mark of an item
-    output wire             out_last,
-    output wire [TAG_W-1:0] out_tag
+    clk,
+    rst_n,
+    cmd_valid,
+    cmd_ready,
+    cmd_topo,
+    cmd_use_path,
+    cmd_path_addr,
+    cmd_area_base,
+    cmd_start,
+    cmd_length,
+    cmd_tag,
+    topo_base,
+    topo_clear,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata,
+    out_valid,
+    out_ready,
+    out_addr,
+    out_data,
+    out_write,
+    out_last,
+    out_tag
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // COMMAND
+  input wire cmd_valid;
+  output wire cmd_ready;
+  input wire cmd_topo;  // area is the topology sequence area
+  input wire cmd_use_path;
+  input wire [HSL_GLB_ADDR_W-1:0] cmd_path_addr;
+  input wire [HSL_GLB_ADDR_W-1:0] cmd_area_base;
+  input wire [HSL_QPOS_W-1:0] cmd_start;
+  input wire [HSL_ITEM_LEN_W-1:0] cmd_length;
+  input wire [TAG_W-1:0] cmd_tag;  // rows and slot of the item
+  input wire [HSL_GLB_ADDR_W-1:0] topo_base;
+  input wire topo_clear;
+
+  // GLOBAL BUFFER PORT
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
+
+  // SEQUENCE BUFFER WORDS
+  output wire out_valid;
+  input wire out_ready;
+  output wire [HSL_SBUF_ADDR_W-1:0] out_addr;
+  output wire [HSL_DATA_W-1:0] out_data;
+  output wire out_write;  // clear on the bare end mark of an item
+  output wire out_last;
+  output wire [TAG_W-1:0] out_tag;
 
   localparam integer BASE_OFF_W = 7;
   localparam integer COUNT_W = 8;
