@@ -3,84 +3,142 @@ module hsl_flt #(
     parameter integer ROWS = 16,
     parameter integer GLB_ROW_W = 10
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [1583:0] cmd_job_ctx,
-
-    // OPERATIONS
-    input  wire [251:0] seq_xcmd,
-    input  wire         seq_flt_cmd_valid,
-    output wire         flt_seq_cmd_ready,
-    output wire         flt_seq_done_valid,
-    input  wire         seq_flt_done_ready,
-    output wire [  2:0] flt_seq_done_op,
-
-    // ITEMS AND TILE RESULTS
-    output wire         flt_seq_item_valid,
-    input  wire         seq_flt_item_ready,
-    output wire [143:0] flt_seq_item,
-    output wire         flt_seq_tile_valid,
-    input  wire         seq_flt_tile_ready,
-    output wire [ 69:0] flt_seq_tile,
-
-    // PE ARRAY
-    input  wire         pea_flt_anchor_valid,
-    output wire         flt_pea_anchor_ready,
-    input  wire [112:0] pea_flt_anchor,
-    input  wire         pea_flt_chain_valid,
-    output wire         flt_pea_chain_ready,
-    input  wire [160:0] pea_flt_chain,
-    input  wire         pea_flt_lc_last,
-    output wire         flt_pea_gc_valid,
-    input  wire         pea_flt_gc_ready,
-    output wire [172:0] flt_pea_gc,
-    input  wire         pea_flt_gcr_valid,
-    output wire         flt_pea_gcr_ready,
-    input  wire [ 40:0] pea_flt_gcr,
-    input  wire         pea_flt_ed_valid,
-    output wire         flt_pea_ed_ready,
-    input  wire [ 49:0] pea_flt_ed,
-
-    // PATH FINDER
-    output wire         flt_gpf_chain_valid,
-    input  wire         gpf_flt_chain_ready,
-    output wire [173:0] flt_gpf_chain,
-    input  wire         gpf_flt_pair_valid,
-    output wire         flt_gpf_pair_ready,
-    input  wire [ 72:0] gpf_flt_pair,
-    input  wire         gpf_flt_overflow,
-
-    // TRACEBACK
-    input  wire        tbk_flt_run_valid,
-    output wire        flt_tbk_run_ready,
-    input  wire [99:0] tbk_flt_run,
-    input  wire        tbk_flt_pen_valid,
-    output wire        flt_tbk_pen_ready,
-    input  wire [32:0] tbk_flt_pen,
-
-    // GLOBAL BUFFER PORT 6
-    output wire         glb_req,
-    output wire         glb_we,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata,
-
-    // DMA WRITE CLIENT 1
-    output wire        flt_dma_wr_req_valid,
-    input  wire        dma_flt_wr_req_ready,
-    output wire [89:0] flt_dma_wr_req,
-    input  wire        dma_flt_wr_done_valid,
-    output wire        flt_dma_wr_done_ready,
-    input  wire [11:0] dma_wr_done
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    seq_xcmd,
+    seq_flt_cmd_valid,
+    flt_seq_cmd_ready,
+    flt_seq_done_valid,
+    seq_flt_done_ready,
+    flt_seq_done_op,
+    flt_seq_item_valid,
+    seq_flt_item_ready,
+    flt_seq_item,
+    flt_seq_tile_valid,
+    seq_flt_tile_ready,
+    flt_seq_tile,
+    pea_flt_anchor_valid,
+    flt_pea_anchor_ready,
+    pea_flt_anchor,
+    pea_flt_chain_valid,
+    flt_pea_chain_ready,
+    pea_flt_chain,
+    pea_flt_lc_last,
+    flt_pea_gc_valid,
+    pea_flt_gc_ready,
+    flt_pea_gc,
+    pea_flt_gcr_valid,
+    flt_pea_gcr_ready,
+    pea_flt_gcr,
+    pea_flt_ed_valid,
+    flt_pea_ed_ready,
+    pea_flt_ed,
+    flt_gpf_chain_valid,
+    gpf_flt_chain_ready,
+    flt_gpf_chain,
+    gpf_flt_pair_valid,
+    flt_gpf_pair_ready,
+    gpf_flt_pair,
+    gpf_flt_overflow,
+    tbk_flt_run_valid,
+    flt_tbk_run_ready,
+    tbk_flt_run,
+    tbk_flt_pen_valid,
+    flt_tbk_pen_ready,
+    tbk_flt_pen,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata,
+    flt_dma_wr_req_valid,
+    dma_flt_wr_req_ready,
+    flt_dma_wr_req,
+    dma_flt_wr_done_valid,
+    flt_dma_wr_done_ready,
+    dma_wr_done
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+
+  // OPERATIONS
+  input wire [HSL_XCMD_W-1:0] seq_xcmd;
+  input wire seq_flt_cmd_valid;
+  output wire flt_seq_cmd_ready;
+  output wire flt_seq_done_valid;
+  input wire seq_flt_done_ready;
+  output wire [HSL_OP_W-1:0] flt_seq_done_op;
+
+  // ITEMS AND TILE RESULTS
+  output wire flt_seq_item_valid;
+  input wire seq_flt_item_ready;
+  output wire [HSL_ITEM_W-1:0] flt_seq_item;
+  output wire flt_seq_tile_valid;
+  input wire seq_flt_tile_ready;
+  output wire [HSL_TRES_W-1:0] flt_seq_tile;
+
+  // PE ARRAY
+  input wire pea_flt_anchor_valid;
+  output wire flt_pea_anchor_ready;
+  input wire [HSL_ARES_W-1:0] pea_flt_anchor;
+  input wire pea_flt_chain_valid;
+  output wire flt_pea_chain_ready;
+  input wire [HSL_CHAIN_W-1:0] pea_flt_chain;
+  input wire pea_flt_lc_last;
+  output wire flt_pea_gc_valid;
+  input wire pea_flt_gc_ready;
+  output wire [HSL_GCI_W-1:0] flt_pea_gc;
+  input wire pea_flt_gcr_valid;
+  output wire flt_pea_gcr_ready;
+  input wire [HSL_GCR_W-1:0] pea_flt_gcr;
+  input wire pea_flt_ed_valid;
+  output wire flt_pea_ed_ready;
+  input wire [HSL_EDR_W-1:0] pea_flt_ed;
+
+  // PATH FINDER
+  output wire flt_gpf_chain_valid;
+  input wire gpf_flt_chain_ready;
+  output wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  input wire gpf_flt_pair_valid;
+  output wire flt_gpf_pair_ready;
+  input wire [HSL_PAIR_W-1:0] gpf_flt_pair;
+  input wire gpf_flt_overflow;
+
+  // TRACEBACK
+  input wire tbk_flt_run_valid;
+  output wire flt_tbk_run_ready;
+  input wire [2*HSL_CRUN_W-1:0] tbk_flt_run;
+  input wire tbk_flt_pen_valid;
+  output wire flt_tbk_pen_ready;
+  input wire [HSL_IPEN_W-1:0] tbk_flt_pen;
+
+  // GLOBAL BUFFER PORT 6
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
+
+  // DMA WRITE CLIENT 1
+  output wire flt_dma_wr_req_valid;
+  input wire dma_flt_wr_req_ready;
+  output wire [HSL_DREQ_W-1:0] flt_dma_wr_req;
+  input wire dma_flt_wr_done_valid;
+  output wire flt_dma_wr_done_ready;
+  input wire [HSL_DDONE_W-1:0] dma_wr_done;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer NP = HSL_FLT_PORTS;

@@ -1,66 +1,112 @@
 // Best graph chain walk, mapping quality, record path and the hand-over to the item walk.
 module hsl_flt_align (
-    input wire clk,
-    input wire rst_n,
-
-    // TILE
-    input  wire        start,
-    input  wire [12:0] chain_count,
-    input  wire [23:0] best_score,
-    input  wire [11:0] best_index,
-    input  wire        second_valid,
-    input  wire [23:0] second_in,
-    input  wire [15:0] link_base,
-    input  wire [15:0] chain_base,
-    input  wire [15:0] region_top,
-    input  wire [15:0] topo_base,
-    input  wire [ 1:0] slot,
-    input  wire        parity,
-    input  wire        release_tile,
-    output wire        done,
-
-    // RECORD FIELDS
-    output reg         unmapped,
-    output reg         no_second,
-    output reg  [23:0] second_score,
-    output reg  [ 7:0] mapq,
-    output reg  [31:0] query_start,
-    output reg  [31:0] query_end,
-    output reg  [15:0] ref_start,
-    output reg  [15:0] ref_end,
-    output reg  [31:0] path_count,
-    output reg  [15:0] best_chains,
-    output wire [15:0] item_count,
-    output reg  [15:0] area_base,
-    output reg         path_overflow,
-
-    // RUN COLLECTION
-    output wire         runs_start,
-    output wire [ 15:0] runs_addr,
-    output wire [255:0] runs_word,
-    output wire [  2:0] runs_fill,
-    input  wire         runs_done,
-    input  wire [ 15:0] penalty_count,
-
-    // ITEMS
-    output wire         item_valid,
-    input  wire         item_ready,
-    output wire [143:0] item,
-
-    // BUFFER CLIENT
-    output wire         glb_req,
-    output wire         glb_we,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata
+    clk,
+    rst_n,
+    start,
+    chain_count,
+    best_score,
+    best_index,
+    second_valid,
+    second_in,
+    link_base,
+    chain_base,
+    region_top,
+    topo_base,
+    slot,
+    parity,
+    release_tile,
+    done,
+    unmapped,
+    no_second,
+    second_score,
+    mapq,
+    query_start,
+    query_end,
+    ref_start,
+    ref_end,
+    path_count,
+    best_chains,
+    item_count,
+    area_base,
+    path_overflow,
+    runs_start,
+    runs_addr,
+    runs_word,
+    runs_fill,
+    runs_done,
+    penalty_count,
+    item_valid,
+    item_ready,
+    item,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE
+  input wire start;
+  input wire [12:0] chain_count;
+  input wire [HSL_SCORE_W-1:0] best_score;
+  input wire [11:0] best_index;
+  input wire second_valid;
+  input wire [HSL_SCORE_W-1:0] second_in;
+  input wire [HSL_GLB_ADDR_W-1:0] link_base;
+  input wire [HSL_GLB_ADDR_W-1:0] chain_base;
+  input wire [HSL_GLB_ADDR_W-1:0] region_top;
+  input wire [HSL_GLB_ADDR_W-1:0] topo_base;
+  input wire [HSL_SLOT_W-1:0] slot;
+  input wire parity;
+  input wire release_tile;
+  output wire done;
+
+  // RECORD FIELDS
+  output reg unmapped;
+  output reg no_second;
+  output reg [HSL_SCORE_W-1:0] second_score;
+  output reg [HSL_MAPQ_W-1:0] mapq;
+  output reg [HSL_QPOS_W-1:0] query_start;
+  output reg [HSL_QPOS_W-1:0] query_end;
+  output reg [HSL_OFFSET_W-1:0] ref_start;
+  output reg [HSL_OFFSET_W-1:0] ref_end;
+  output reg [HSL_RH_COUNT_W-1:0] path_count;
+  output reg [HSL_RH_CHAIN_COUNT_W-1:0] best_chains;
+  output wire [15:0] item_count;
+  output reg [HSL_GLB_ADDR_W-1:0] area_base;
+  output reg path_overflow;
+
+  // RUN COLLECTION
+  output wire runs_start;
+  output wire [HSL_GLB_ADDR_W-1:0] runs_addr;
+  output wire [HSL_DATA_W-1:0] runs_word;
+  output wire [HSL_REC_FILL_W-1:0] runs_fill;
+  input wire runs_done;
+  input wire [15:0] penalty_count;
+
+  // ITEMS
+  output wire item_valid;
+  input wire item_ready;
+  output wire [HSL_ITEM_W-1:0] item;
+
+  // BUFFER CLIENT
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
 
   localparam integer GA = HSL_GLB_ADDR_W;
 

@@ -2,44 +2,71 @@
 module hsl_flt_edit #(
     parameter integer ROWS = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // TILE
-    input  wire        start,
-    input  wire [15:0] pair_count,
-    input  wire [15:0] region_top,
-    input  wire        pairs_written,
-    input  wire [ 1:0] slot,
-    input  wire        parity,
-    output wire        done,
-
-    // ITEMS AND RESULTS
-    output wire         item_valid,
-    input  wire         item_ready,
-    output wire [143:0] item,
-    input  wire         pea_flt_ed_valid,
-    output wire         flt_pea_ed_ready,
-    input  wire [ 49:0] pea_flt_ed,
-
-    // BUFFER CLIENTS (pair and record reads, pair updates)
-    output wire         emit_req,
-    output wire [ 15:0] emit_addr,
-    input  wire         emit_gnt,
-    input  wire         emit_rvalid,
-    output wire         result_req,
-    output wire         result_we,
-    output wire [ 15:0] result_addr,
-    output wire [255:0] result_wdata,
-    input  wire         result_gnt,
-    input  wire         result_rvalid,
-    input  wire [255:0] glb_rdata
+    clk,
+    rst_n,
+    start,
+    pair_count,
+    region_top,
+    pairs_written,
+    slot,
+    parity,
+    done,
+    item_valid,
+    item_ready,
+    item,
+    pea_flt_ed_valid,
+    flt_pea_ed_ready,
+    pea_flt_ed,
+    emit_req,
+    emit_addr,
+    emit_gnt,
+    emit_rvalid,
+    result_req,
+    result_we,
+    result_addr,
+    result_wdata,
+    result_gnt,
+    result_rvalid,
+    glb_rdata
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE
+  input wire start;
+  input wire [15:0] pair_count;
+  input wire [HSL_GLB_ADDR_W-1:0] region_top;
+  input wire pairs_written;
+  input wire [HSL_SLOT_W-1:0] slot;
+  input wire parity;
+  output wire done;
+
+  // ITEMS AND RESULTS
+  output wire item_valid;
+  input wire item_ready;
+  output wire [HSL_ITEM_W-1:0] item;
+  input wire pea_flt_ed_valid;
+  output wire flt_pea_ed_ready;
+  input wire [HSL_EDR_W-1:0] pea_flt_ed;
+
+  // BUFFER CLIENTS (pair and record reads, pair updates)
+  output wire emit_req;
+  output wire [HSL_GLB_ADDR_W-1:0] emit_addr;
+  input wire emit_gnt;
+  input wire emit_rvalid;
+  output wire result_req;
+  output wire result_we;
+  output wire [HSL_GLB_ADDR_W-1:0] result_addr;
+  output wire [HSL_DATA_W-1:0] result_wdata;
+  input wire result_gnt;
+  input wire result_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;

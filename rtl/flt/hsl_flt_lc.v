@@ -1,59 +1,100 @@
 // Linear chaining intake: anchor links, chain filter, chain table, chains to the path finder, pair list.
 module hsl_flt_lc (
-    input wire clk,
-    input wire rst_n,
-
-    // TILE
-    input  wire        start,
-    input  wire [12:0] anchors,
-    input  wire [15:0] link_base,
-    input  wire [15:0] chain_base,
-    input  wire [15:0] region_top,
-    input  wire [31:0] min_score,
-    output wire        done,
-    output reg  [12:0] chain_count,
-    output reg  [15:0] pair_count,
-    output reg         path_truncated,
-    output wire        overflow,
-    output wire        order_error,
-    output wire        pairs_written,
-
-    // ANCHOR RESULTS AND CHAINS
-    input  wire         pea_flt_anchor_valid,
-    output wire         flt_pea_anchor_ready,
-    input  wire [112:0] pea_flt_anchor,
-    input  wire         pea_flt_chain_valid,
-    output wire         flt_pea_chain_ready,
-    input  wire [160:0] pea_flt_chain,
-    input  wire         pea_flt_lc_last,
-
-    // PATH FINDER
-    output wire         flt_gpf_chain_valid,
-    input  wire         gpf_flt_chain_ready,
-    output wire [173:0] flt_gpf_chain,
-    input  wire         gpf_flt_pair_valid,
-    output wire         flt_gpf_pair_ready,
-    input  wire [ 72:0] gpf_flt_pair,
-
-    // BUFFER CLIENTS (link, chain and pair writes)
-    output wire         link_req,
-    output wire [ 15:0] link_addr,
-    output wire [255:0] link_wdata,
-    input  wire         link_gnt,
-    output wire         chain_req,
-    output wire [ 15:0] chain_addr,
-    output wire [255:0] chain_wdata,
-    input  wire         chain_gnt,
-    output wire         pair_req,
-    output wire [ 15:0] pair_addr,
-    output wire [255:0] pair_wdata,
-    input  wire         pair_gnt
+    clk,
+    rst_n,
+    start,
+    anchors,
+    link_base,
+    chain_base,
+    region_top,
+    min_score,
+    done,
+    chain_count,
+    pair_count,
+    path_truncated,
+    overflow,
+    order_error,
+    pairs_written,
+    pea_flt_anchor_valid,
+    flt_pea_anchor_ready,
+    pea_flt_anchor,
+    pea_flt_chain_valid,
+    flt_pea_chain_ready,
+    pea_flt_chain,
+    pea_flt_lc_last,
+    flt_gpf_chain_valid,
+    gpf_flt_chain_ready,
+    flt_gpf_chain,
+    gpf_flt_pair_valid,
+    flt_gpf_pair_ready,
+    gpf_flt_pair,
+    link_req,
+    link_addr,
+    link_wdata,
+    link_gnt,
+    chain_req,
+    chain_addr,
+    chain_wdata,
+    chain_gnt,
+    pair_req,
+    pair_addr,
+    pair_wdata,
+    pair_gnt
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE
+  input wire start;
+  input wire [HSL_ANCHOR_CNT_W-1:0] anchors;
+  input wire [HSL_GLB_ADDR_W-1:0] link_base;
+  input wire [HSL_GLB_ADDR_W-1:0] chain_base;
+  input wire [HSL_GLB_ADDR_W-1:0] region_top;
+  input wire [HSL_JD_MIN_SCORE_W-1:0] min_score;
+  output wire done;
+  output reg [12:0] chain_count;
+  output reg [15:0] pair_count;
+  output reg path_truncated;
+  output wire overflow;
+  output wire order_error;
+  output wire pairs_written;
+
+  // ANCHOR RESULTS AND CHAINS
+  input wire pea_flt_anchor_valid;
+  output wire flt_pea_anchor_ready;
+  input wire [HSL_ARES_W-1:0] pea_flt_anchor;
+  input wire pea_flt_chain_valid;
+  output wire flt_pea_chain_ready;
+  input wire [HSL_CHAIN_W-1:0] pea_flt_chain;
+  input wire pea_flt_lc_last;
+
+  // PATH FINDER
+  output wire flt_gpf_chain_valid;
+  input wire gpf_flt_chain_ready;
+  output wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  input wire gpf_flt_pair_valid;
+  output wire flt_gpf_pair_ready;
+  input wire [HSL_PAIR_W-1:0] gpf_flt_pair;
+
+  // BUFFER CLIENTS (link, chain and pair writes)
+  output wire link_req;
+  output wire [HSL_GLB_ADDR_W-1:0] link_addr;
+  output wire [HSL_DATA_W-1:0] link_wdata;
+  input wire link_gnt;
+  output wire chain_req;
+  output wire [HSL_GLB_ADDR_W-1:0] chain_addr;
+  output wire [HSL_DATA_W-1:0] chain_wdata;
+  input wire chain_gnt;
+  output wire pair_req;
+  output wire [HSL_GLB_ADDR_W-1:0] pair_addr;
+  output wire [HSL_DATA_W-1:0] pair_wdata;
+  input wire pair_gnt;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer AW = HSL_ANCHOR_IDX_W;

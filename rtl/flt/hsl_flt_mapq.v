@@ -1,16 +1,24 @@
 // Mapping quality from the best and second-best graph chain scores, with a reciprocal table.
 module hsl_flt_mapq (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        in_valid,
-    input  wire [23:0] best,
-    input  wire [23:0] second,
-    output wire        out_valid,
-    output wire [ 7:0] mapq
+    clk,
+    rst_n,
+    in_valid,
+    best,
+    second,
+    out_valid,
+    mapq
 );
 
   `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire in_valid;
+  input wire [HSL_SCORE_W-1:0] best;
+  input wire [HSL_SCORE_W-1:0] second;
+  output wire out_valid;
+  output wire [HSL_MAPQ_W-1:0] mapq;
 
   localparam integer STAGES = 6;
   localparam [6:0] MAPQ_MAX = 7'd60;

@@ -1,42 +1,71 @@
 // CIGAR runs and item penalties from traceback into the record assembly area.
 module hsl_flt_runs (
-    input wire clk,
-    input wire rst_n,
-
-    // TILE
-    input  wire         clear,
-    input  wire         discard,
-    input  wire         start,
-    input  wire [ 15:0] start_addr,
-    input  wire [255:0] start_word,
-    input  wire [  2:0] start_fill,
-    input  wire [ 31:0] lead_clip,
-    input  wire [ 31:0] trail_clip,
-    input  wire [ 15:0] limit,
-    output wire         done,
-    output reg  [ 31:0] run_count,
-    output reg  [ 31:0] penalty,
-    output reg  [ 15:0] penalty_count,
-    output reg          item_overflow,
-    output reg          area_overflow,
-
-    // TRACEBACK
-    input  wire        tbk_flt_run_valid,
-    output wire        flt_tbk_run_ready,
-    input  wire [99:0] tbk_flt_run,        // two runs, the second absent when of length 0
-    input  wire        tbk_flt_pen_valid,
-    output wire        flt_tbk_pen_ready,
-    input  wire [32:0] tbk_flt_pen,
-
-    // BUFFER CLIENT
-    output wire         glb_req,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt
+    clk,
+    rst_n,
+    clear,
+    discard,
+    start,
+    start_addr,
+    start_word,
+    start_fill,
+    lead_clip,
+    trail_clip,
+    limit,
+    done,
+    run_count,
+    penalty,
+    penalty_count,
+    item_overflow,
+    area_overflow,
+    tbk_flt_run_valid,
+    flt_tbk_run_ready,
+    tbk_flt_run,
+    tbk_flt_pen_valid,
+    flt_tbk_pen_ready,
+    tbk_flt_pen,
+    glb_req,
+    glb_addr,
+    glb_wdata,
+    glb_gnt
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE
+  input wire clear;
+  input wire discard;
+  input wire start;
+  input wire [HSL_GLB_ADDR_W-1:0] start_addr;
+  input wire [HSL_DATA_W-1:0] start_word;
+  input wire [HSL_REC_FILL_W-1:0] start_fill;
+  input wire [HSL_QPOS_W-1:0] lead_clip;
+  input wire [HSL_QPOS_W-1:0] trail_clip;
+  input wire [HSL_GLB_ADDR_W-1:0] limit;
+  output wire done;
+  output reg [HSL_RH_COUNT_W-1:0] run_count;
+  output reg [HSL_RH_PENALTY_W-1:0] penalty;
+  output reg [15:0] penalty_count;
+  output reg item_overflow;
+  output reg area_overflow;
+
+  // TRACEBACK
+  input wire tbk_flt_run_valid;
+  output wire flt_tbk_run_ready;
+  input wire [2*HSL_CRUN_W-1:0] tbk_flt_run;  // two runs, the second absent when of length 0
+  input wire tbk_flt_pen_valid;
+  output wire flt_tbk_pen_ready;
+  input wire [HSL_IPEN_W-1:0] tbk_flt_pen;
+
+  // BUFFER CLIENT
+  output wire glb_req;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer ENTRY_W = 32;
