@@ -531,7 +531,8 @@ module hsl_seq_load #(
 
   assign busy = (state_q != ST_IDLE) || td_valid;
 
-  assign stall_dma = (state_q == ST_WAIT) || (state_q == ST_REQ_ANCHOR) ||
+  // The cycle after the last done is not a wait, though the state leaves only then.
+  assign stall_dma = ((state_q == ST_WAIT) && !loads_back) || (state_q == ST_REQ_ANCHOR) ||
       (state_q == ST_REQ_QUERY);
 
 endmodule
