@@ -684,6 +684,35 @@ Status and error codes
    * - 0x30
      - ABORTED
 
+A failed tile's result carries the error code and class of its status, and the completion repeats those of its first failed tile.
+
+.. list-table:: Error code and class of a failed tile
+   :header-rows: 1
+
+   * - tile status
+     - error code
+     - class
+   * - CAPACITY
+     - CAPACITY
+     - COMPUTE
+   * - IR_OVERFLOW
+     - IR_OVERFLOW
+     - COMPUTE
+   * - BUS_ERROR
+     - the read or write code of the failed request
+     - TILE_DESC, ANCHOR, QUERY or RECORD, the class of that request
+   * - TRUNCATED
+     - TRUNCATED
+     - RECORD
+   * - BAD_ANCHORS
+     - ANCHOR_ORDER
+     - CHECK
+   * - BAD_TILE
+     - ANCHOR_COUNT, also for a query length of 0
+     - CHECK
+
+The tile checks are made in this order, and the first that fails gives the tile's status: the descriptor read, a result capacity below two units, BAD_TILE, CAPACITY, the anchor and query loads, then BAD_ANCHORS and IR_OVERFLOW. A tile that fails BAD_TILE or CAPACITY is not loaded, so it cannot get a load error. The anchor order is checked while the tile runs, so a tile with anchors out of order executes and then writes a header-only record with status BAD_ANCHORS, even where its tables also overflowed the IR half. Anchors with equal keys are in order.
+
 Errors
 ------
 
