@@ -102,12 +102,18 @@ Verification limits:
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
+- No top-level test gives a tile anchors out of order (status BAD_ANCHORS), because the reference model does not predict that status. The filter's unit test covers it (``flt_s1``).
 - After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
-- ``make test`` now holds 176 rows, and the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
+- ``make test`` now holds 182 rows. With 176 rows the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
+
+Counters:
+
+- Counter 44 (mode switch dependency) counts every drained cycle of the array with work in flight and no request, also while the old mode is still issuing, so it is an upper bound of the cycles that end in a switch rather than their exact count. The per-cycle bit is kept because the mode switch figure of ``seq_small_*`` and ``perf_mode`` takes the stall sum of each gap from it.
+- Counter 41 (scratchpad ring wait) read 0 in ``top_random_volume_small_s1`` where a probe at the rows' allocation ports counted 4 waiting cycles. Its bit is formed in the scheduler from rows that hold an item and are neither busy nor ready, and the cause is not yet confirmed.
 
 Code:
 
 - hsl_pea_row.v holds about 700 lines of logic and hsl_tbk_walk.v about 630, over the 600 of the house rule.
-- Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
+- Port widths of hsl_pea, hsl_tbk, the sequencer's scheduler, ``hsl_flt_align_items.v`` and ``hsl_flt_gc.v`` are still literal numbers rather than the named widths of ``rtl/include``, and so are the chain, pair, item and penalty count ports of ``hsl_flt_align.v``, ``hsl_flt_edit.v``, ``hsl_flt_lc.v`` and ``hsl_flt_runs.v`` and the chain index ports of ``hsl_gpf_rec.v``, which wait for the names of those counts.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.

@@ -77,6 +77,8 @@ Directed tests
      - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE).
    * - ``top_first_error``
      - a job whose tile 1 breaks the anchor bound and whose tile 2 breaks it too with a result capacity of one unit, so tile 2 is refused as TRUNCATED before tile 1's CAPACITY. The completion must name tile 1 and its error.
+   * - ``top_tile_checks``
+     - tiles that fail BAD_TILE with no anchors, with 4,097 anchors and with no query, and a tile without anchors and a result capacity of one unit, which must be TRUNCATED, between tiles that run. Records and the completion against the scoreboard's tile checks.
    * - ``top_split_change``
      - consecutive jobs with different buffer splits, with and without the same image
    * - ``top_prefetch``
@@ -95,6 +97,8 @@ Directed tests
      - error on a submission ring read with a job already held, and on a completion write after a reset: FATAL code, IRQ_STATUS.FATAL not cleared by writing, ``irq`` held, no load or completion write afterwards
    * - ``top_bin_format``
      - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
+   * - ``top_desc_checks``
+     - each descriptor check the other tests leave out (KGC_RANGE above and below its range, ZERO_SIZE on the tile count and the bin size, PENALTY on x, e1 and e2, ALIGN on the image address, the tile table address and the bin size), pairs of failing fields for each step of the stated order from K_RANGE to BIN_SIZE, and a clean job on the same image afterwards
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
    * - ``top_reset_phases``

@@ -17,6 +17,12 @@ package hsl_top_error_tests_pkg;
   localparam int JOB_BUS_ERROR = 3;
   localparam int JOB_ABORTED = 4;
   localparam int JOB_BAD_DESC = 8;
+  localparam int ERR_K_RANGE = 8'h01;
+  localparam int ERR_SPLIT_SUM = 8'h02;
+  localparam int ERR_ZERO_SIZE = 8'h03;
+  localparam int ERR_KGC_RANGE = 8'h06;
+  localparam int ERR_ALIGN = 8'h08;
+  localparam int ERR_PENALTY = 8'h0A;
   localparam int ERR_ABORTED = 8'h30;
   localparam int CLASS_NONE = 0;
   localparam int CLASS_TILE_DESC = 2;
@@ -546,6 +552,39 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // Tiles that fail BAD_TILE on each of its fields, and one that would fail it
+  // with a capacity below the header, between tiles that run.
+  class top_tile_checks extends hsl_tb_test;
+    function new();
+      super.new("top_tile_checks");
+      watchdog_cycles = 600_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_bin_graph graph = line_graph(env.random, 4, 1000);
+      hsl_tb_job job = env.new_job(env.default_params(), graph);
+      hsl_tile tile;
+      env.setup(2'b00);
+
+      // OK, no anchors, past the anchor limit, no query, no anchors with one unit, OK
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCF00));
+      tile = line_tile(env.random, graph, 40, 17, 4000, 32'hCF01);
+      tile.anchors.delete();
+      job.add_tile(tile);
+      job.add_tile(line_tile(env.random, graph, 4097, 4, 4000, 32'hCF02));
+      tile = line_tile(env.random, graph, 40, 17, 4000, 32'hCF03);
+      tile.query.delete();
+      job.add_tile(tile);
+      tile = line_tile(env.random, graph, 40, 17, 4000, 32'hCF04);
+      tile.anchors.delete();
+      job.add_tile(tile);
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hCF05));
+      for (int t = 0; t < 6; t++) job.record_capacity.push_back(t == 4 ? 1 : 16);
+      env.submit('{job});
+      env.collect('{job}, name, 500_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // TOPOLOGY REUSE
   // ==========================================================================
@@ -873,6 +912,80 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // An abort after a job's last result while its completion waits on a full
+  // ring, which has no effect, and an abort of a job whose image prefetch has
+  // failed, which completes it as ABORTED.
+  class top_abort_late extends hsl_tb_test;
+    function new();
+      super.new("top_abort_late");
+      watchdog_cycles = 3_000_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job first = random_job(env, 1, 200, 400);
+      hsl_tb_job late;
+      hsl_tb_job running;
+      hsl_tb_job failing;
+      hsl_tb_job again;
+      bit [31:0] data = 0;
+      bit seen = 0;
+
+      // a two-entry completion ring is full once the first entry is written
+      env.setup(2'b00, 4, 1);
+      env.submit('{first});
+      for (int n = 0; n < 100_000 && !seen; n++) begin
+        bit [255:0] entry;
+        @(posedge env.ctrl.clk);
+        entry = env.mem.read_word(env.cq_base);
+        seen  = entry[56];
+      end
+      hsl_tb_log::check(seen, {name, ": first completion not written"});
+      late = same_image_job(env, first, 2, 200, 400);
+      env.submit('{late});
+
+      // STATUS.CQ_FULL is already set, so the last record header marks the end
+      // of the job's results, and its B response comes well within the wait
+      seen = 0;
+      for (int n = 0; n < 400_000 && !seen; n++) begin
+        @(posedge env.ctrl.clk);
+        seen = !env.scoreboard.header_unwritten(late, 0) &&
+            !env.scoreboard.header_unwritten(late, 1);
+      end
+      hsl_tb_log::check(seen, {name, ": records of the second job not written"});
+      env.wait_cycles(2000);
+      env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[2], {name, ": STATUS.CQ_FULL not set with the ring full"});
+      abort(env, late.sq_index);
+      env.regs.expect_reg(REG_ABORT_STATUS, 0,
+                          "ABORT_STATUS after aborting a job past its results");
+      env.collect('{first, late}, {name, " (completion held)"}, 400_000);
+
+      // the prefetch of the next job's image fails while a long job runs
+      running = random_job(env, 5, 500, 700);
+      failing = random_job(env, 2, 200, 400);
+      running.place(env.mem, env.alloc, env.monitor);
+      failing.place(env.mem, env.alloc, env.monitor);
+      env.slave.add_error(failing.bin_address + failing.bin_size - 32,
+                          failing.bin_address + failing.bin_size, 2'b10, 1, 0);
+      env.submit('{running, failing});
+      seen = 0;
+      for (int n = 0; n < 400_000 && !seen; n++) begin
+        @(posedge env.ctrl.clk);
+        seen = env.axi.rvalid === 1'b1 && env.axi.rready === 1'b1 && env.axi.rresp === 2'b10;
+      end
+      hsl_tb_log::check(seen, {name, ": no error response on the prefetch"});
+      abort(env, failing.sq_index);
+      failing.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+      env.collect('{running, failing}, {name, " (failed prefetch)"}, 1_500_000);
+
+      // the same image once the memory answers
+      env.slave.error_ranges.delete();
+      again = same_image_job(env, failing, 2, 200, 400);
+      env.submit('{again});
+      env.collect('{again}, {name, " (after)"}, 400_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // FATAL ERRORS AND BAD INPUTS
   // ==========================================================================
@@ -980,6 +1093,98 @@ package hsl_top_error_tests_pkg;
       split.expect_job(JOB_BAD_DESC, 8'h02, CLASS_CHECK);
       env.submit('{bad_magic, both, split, after});
       env.collect('{bad_magic, both, split, after}, name, 600_000);
+    endtask
+  endclass
+
+  // Each descriptor check alone, and pairs of failing fields that show the
+  // stated order, then a clean job on the same image.
+  class top_desc_checks extends hsl_tb_test;
+    function new();
+      super.new("top_desc_checks");
+      watchdog_cycles = 800_000;
+    endfunction
+
+    // A one-tile job on the image, failing with the given code.
+    function automatic hsl_tb_job failing(hsl_tb_env env, hsl_tb_job image, int tiles, int code);
+      hsl_tb_job job = same_image_job(env, image, tiles, 100, 200);
+      job.expect_job(JOB_BAD_DESC, code, CLASS_CHECK);
+      return job;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job image = random_job(env, 1, 200, 400);
+      hsl_tb_job jobs[$];
+      hsl_tb_job job;
+      hsl_tb_job after;
+      longint topology_half;
+      env.setup(2'b00);
+      env.submit('{image});
+      env.collect('{image}, {name, " (image)"}, 400_000);
+      topology_half = env.scoreboard.bank_bytes * image.topo_banks;
+
+      // K_RANGE ahead of KGC_RANGE
+      job = failing(env, image, 1, ERR_K_RANGE);
+      job.params.k = 5;
+      job.params.kgc = 9;
+      jobs.push_back(job);
+
+      // KGC_RANGE above and below its range, and ahead of SPLIT_SUM
+      job = failing(env, image, 1, ERR_KGC_RANGE);
+      job.params.kgc = 9;
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_KGC_RANGE);
+      job.params.kgc = 0;
+      set_split(job, 4, 4, 2, 5);
+      jobs.push_back(job);
+
+      // SPLIT_SUM ahead of ZERO_SIZE
+      job = failing(env, image, 0, ERR_SPLIT_SUM);
+      set_split(job, 4, 4, 2, 5);
+      jobs.push_back(job);
+
+      // ZERO_SIZE on the tile count and on the bin size, and ahead of PENALTY
+      job = failing(env, image, 0, ERR_ZERO_SIZE);
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_ZERO_SIZE);
+      job.bin_size = 0;
+      jobs.push_back(job);
+      job = failing(env, image, 0, ERR_ZERO_SIZE);
+      job.params.x = 0;
+      jobs.push_back(job);
+
+      // PENALTY on x, e1 and e2, and ahead of ALIGN
+      job = failing(env, image, 1, ERR_PENALTY);
+      job.params.x = 0;
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_PENALTY);
+      job.params.e1 = 0;
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_PENALTY);
+      job.params.e2 = 0;
+      job.bin_address += 16;
+      jobs.push_back(job);
+
+      // ALIGN on the image address, the tile table address and the bin size,
+      // and ahead of BIN_SIZE
+      job = failing(env, image, 1, ERR_ALIGN);
+      job.bin_address += 16;
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_ALIGN);
+      job.tile_table_address += 8;
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_ALIGN);
+      job.bin_size -= 16;
+      jobs.push_back(job);
+      job = failing(env, image, 1, ERR_ALIGN);
+      job.bin_size = topology_half + 16;
+      jobs.push_back(job);
+
+      after = same_image_job(env, image, 2, 200, 400);
+      jobs.push_back(after);
+      foreach (jobs[n])
+      $display("%s: job %0d expects code %0h", name, jobs[n].tag, jobs[n].job_code);
+      env.submit(jobs);
+      env.collect(jobs, name, 600_000);
     endtask
   endclass
 
