@@ -62,7 +62,7 @@ module hsl_cmd_fetch #(
 
   localparam integer IDX_W = HSL_RING_IDX_W;
   localparam integer BEAT_W = HSL_DATA_W;
-  localparam integer ENTRY_SHIFT = 6;
+  localparam integer ENTRY_SHIFT = HSL_SQ_ENTRY_SHIFT;
   localparam integer LO_W = 32 - ENTRY_SHIFT + 1;
   localparam [IDX_W-1:0] IDX_ONE = 1;
   localparam integer ENTRY_BYTE_COUNT = HSL_JD_W / 8;

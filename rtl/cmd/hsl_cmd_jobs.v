@@ -105,7 +105,7 @@ module hsl_cmd_jobs (
   localparam integer ERR_W = HSL_ERR_W;
   localparam integer CLS_W = HSL_CLASS_W;
   localparam integer TILE_W = HSL_TILE_IDX_W;
-  localparam integer ENTRY_SHIFT = 5;
+  localparam integer ENTRY_SHIFT = HSL_CQ_ENTRY_SHIFT;
   localparam integer LO_W = 32 - ENTRY_SHIFT + 1;
   localparam [IDX_W-1:0] IDX_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;

@@ -25,6 +25,7 @@ module hsl_prf #(
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_if.vh"
   `include "hsl_regs.vh"
 
   input wire clk;
@@ -49,9 +50,9 @@ module hsl_prf #(
   input wire seq_prf_tile_done;
 
   localparam integer COUNTERS = HSL_PRF_COUNTERS;
-  localparam integer INC_W = 16;
-  localparam integer OCC_W = 9;
-  localparam integer STALLS = 6;
+  localparam integer INC_W = HSL_PEV_W;
+  localparam integer OCC_W = HSL_HEAP_OCC_W;
+  localparam integer STALLS = HSL_PRF_STALLS;
   localparam integer STALL_GLB_BIT = HSL_PRF_STALL_GLB - HSL_PRF_STALL_BASE;
   localparam integer STALL_CQ_BIT = HSL_PRF_STALL_CQ_FULL - HSL_PRF_STALL_BASE;
   localparam [INC_W-1:0] INC_ONE = 1;
