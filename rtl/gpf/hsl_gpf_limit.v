@@ -27,7 +27,7 @@ module hsl_gpf_limit (
   input wire [HSL_JD_SLACK_W-1:0] slack;
   output wire done;
   output wire gap_fail;  // b starts before a ends, or the gap is over the maximum
-  output wire [HSL_DIST_W+1-1:0] limit;
+  output wire [HSL_DIST_W:0] limit;
 
   localparam [20:0] DIST_LIMIT = (1 << HSL_DIST_W) - 1;
   localparam integer STAGES = 5;

@@ -46,12 +46,12 @@ module hsl_gpf_relax #(
   input wire [HSL_DATA_W-1:0] word_data;
   input wire [HSL_EDGE_WORD_W-1:0] word_number;
   input wire [HSL_VX_EDGE_START_W-1:0] list_first;
-  input wire [HSL_VX_EDGE_START_W+1-1:0] list_end;
+  input wire [HSL_VX_EDGE_START_W:0] list_end;
   input wire [HSL_VERTEX_W-1:0] source;
   input wire [HSL_VERTEX_W-1:0] target;
   input wire [HSL_OFFSET_W-1:0] target_start;
   input wire [HSL_DIST_W-1:0] distance;
-  input wire [HSL_DIST_W+1-1:0] slack;  // threshold minus distanceance
+  input wire [HSL_DIST_W:0] slack;  // threshold minus distance
   input wire slack_none;  // distance already past the threshold
   input wire [HSL_PATH_NODE_W-1:0] node;
 

@@ -46,7 +46,7 @@ module hsl_gpf_search #(
   input wire [HSL_OFFSET_W-1:0] source_end;
   input wire [HSL_VERTEX_W-1:0] target;
   input wire [HSL_OFFSET_W-1:0] target_start;
-  input wire [HSL_DIST_W+1-1:0] limit;
+  input wire [HSL_DIST_W:0] limit;
   input wire [HSL_K_W-1:0] k;
   input wire [HSL_GLB_ADDR_W-1:0] vertex_base;
   input wire [HSL_GLB_ADDR_W-1:0] edge_base;
