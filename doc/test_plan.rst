@@ -98,7 +98,7 @@ Directed tests
    * - ``top_bin_format``
      - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_desc_checks``
-     - each descriptor check the other tests leave out (KGC_RANGE above and below its range, ZERO_SIZE on the tile count and the bin size, PENALTY on x, e1 and e2, ALIGN on the image address, the tile table address and the bin size), pairs of failing fields for each step of the stated order from K_RANGE to BIN_SIZE, and a clean job on the same image afterwards
+     - each descriptor check the other tests leave out (KGC_RANGE above and below its range, ZERO_SIZE on the tile count and the bin size, PENALTY on x, e1 and e2, ALIGN on the image address, the tile table address and the bin size), pairs of failing fields for each step of the stated order from K_RANGE to BIN_SIZE, and a clean job on the same image afterwards. Then two jobs on an image with a bad magic, which must each load and check it (BIN_FORMAT), and a job on the same image once the magic is mended, which must load it a third time and run.
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
    * - ``top_reset_phases``

@@ -21,6 +21,7 @@ package hsl_top_error_tests_pkg;
   localparam int ERR_SPLIT_SUM = 8'h02;
   localparam int ERR_ZERO_SIZE = 8'h03;
   localparam int ERR_KGC_RANGE = 8'h06;
+  localparam int ERR_BIN_FORMAT = 8'h07;
   localparam int ERR_ALIGN = 8'h08;
   localparam int ERR_PENALTY = 8'h0A;
   localparam int ERR_ABORTED = 8'h30;
@@ -1097,7 +1098,8 @@ package hsl_top_error_tests_pkg;
   endclass
 
   // Each descriptor check alone, and pairs of failing fields that show the
-  // stated order, then a clean job on the same image.
+  // stated order, then a clean job on the same image. Last, jobs on an image
+  // with a bad magic.
   class top_desc_checks extends hsl_tb_test;
     function new();
       super.new("top_desc_checks");
@@ -1116,7 +1118,11 @@ package hsl_top_error_tests_pkg;
       hsl_tb_job jobs[$];
       hsl_tb_job job;
       hsl_tb_job after;
+      hsl_tb_job bad_magic;
+      hsl_tb_job again;
+      hsl_tb_job mended;
       longint topology_half;
+      longint topology_bytes;
       env.setup(2'b00);
       env.submit('{image});
       env.collect('{image}, {name, " (image)"}, 400_000);
@@ -1185,6 +1191,24 @@ package hsl_top_error_tests_pkg;
       $display("%s: job %0d expects code %0h", name, jobs[n].tag, jobs[n].job_code);
       env.submit(jobs);
       env.collect(jobs, name, 600_000);
+
+      // an image with a bad magic is loaded and checked again by every job
+      // naming it, and runs once the magic is mended
+      bad_magic = random_job(env, 1, 200, 400);
+      bad_magic.place(env.mem, env.alloc, env.monitor);
+      env.mem.write32(bad_magic.bin_address, 32'h424C_5349);
+      bad_magic.expect_job(JOB_BAD_DESC, ERR_BIN_FORMAT, CLASS_TOPOLOGY);
+      again = same_image_job(env, bad_magic, 1, 100, 200);
+      again.expect_job(JOB_BAD_DESC, ERR_BIN_FORMAT, CLASS_TOPOLOGY);
+      topology_bytes = env.monitor.read_bytes[5];
+      env.submit('{bad_magic, again});
+      env.collect('{bad_magic, again}, {name, " (bad magic)"}, 400_000);
+      env.mem.write32(bad_magic.bin_address, 32'h424C_5348);
+      mended = same_image_job(env, bad_magic, 2, 200, 400);
+      env.submit('{mended});
+      env.collect('{mended}, {name, " (magic mended)"}, 400_000);
+      hsl_tb_log::equal(env.monitor.read_bytes[5] - topology_bytes, 3 * bad_magic.bin_size, {
+                        name, ": topology bytes, one load per job on the bad image"});
     endtask
   endclass
 
