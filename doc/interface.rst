@@ -711,7 +711,7 @@ A failed tile's result carries the error code and class of its status, and the c
      - ANCHOR_COUNT, also for a query length of 0
      - CHECK
 
-The tile checks are made in this order, and the first that fails gives the tile's status: the descriptor read, a result capacity below two units, BAD_TILE, CAPACITY, the anchor and query loads, then BAD_ANCHORS and IR_OVERFLOW. A tile that fails BAD_TILE or CAPACITY is not loaded, so it cannot get a load error. The anchor order is checked while the tile runs, so a tile with anchors out of order executes and then writes a header-only record with status BAD_ANCHORS, even where its tables also overflowed the IR half. Anchors with equal keys are in order.
+The tile checks are made in this order, and the first that fails gives the tile's status: the descriptor read, a result capacity below two units, BAD_TILE, CAPACITY, the anchor and query loads, BAD_ANCHORS, IR_OVERFLOW and last a record cut at the result capacity (TRUNCATED). An error response on a record write then gives BUS_ERROR in place of TRUNCATED or OK. A tile that fails BAD_TILE or CAPACITY is not loaded, so it cannot get a load error. The anchor order is checked while the tile runs, so a tile with anchors out of order executes and then writes a header-only record with status BAD_ANCHORS, even where its tables also overflowed the IR half. Anchors with equal keys are in order.
 
 Errors
 ------

@@ -91,6 +91,8 @@ Directed tests
      - three jobs with different penalties and bins and short tiles, every record and completion
    * - ``top_abort``
      - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. Compute phases are found by polling the counters through the registers.
+   * - ``top_abort_late``
+     - an abort of a job whose records are written while its completion waits on a full two-entry completion ring, which must have no effect (the job completes OK and ABORT_STATUS reads 0), then an abort of a job after an error response on its image prefetch while an earlier job still runs, which must complete as ABORTED, and a job on the same image once the memory answers
    * - ``top_record_errors``
      - write error on each piece of a record split at 4 KB, read error on a tile descriptor, on anchors and on a query
    * - ``top_fatal``
