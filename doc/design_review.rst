@@ -50,7 +50,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Abort by tag misses a job still in the ring, and a held tag could hit a later job with the same tag.
      - medium
      - Abort names a ring index, is held until that entry is fetched, and has no effect after the completion is issued.
-     - ``cmd_s1`` (abort outcomes), ``top_abort``
+     - ``cmd_s1`` (abort outcomes), ``top_abort``, ``top_abort_late`` (abort between the last result and the completion)
    * - DR-9
      - One extend unit per row serializes 12 diagonals, and the M region needs three reads and one write per pass from single-port macros.
      - high
@@ -85,7 +85,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A record whose path and CIGAR exceed the result capacity had no defined outcome.
      - medium
      - Written up to the capacity with status TRUNCATED, and the header gives the full counts. A capacity below the 64 B header is refused before Load and nothing is written.
-     - ``flt_s1`` (truncation), ``seq_small_s1`` (capacities 0 and 1), ``top_truncated``
+     - ``flt_s1`` (truncation), ``seq_small_s1`` (capacities 0 and 1), ``top_truncated``, ``top_tile_checks`` (capacity 1 on a tile that would fail BAD_TILE)
    * - SR-1
      - A chain over 1,000 bases with 30 mismatches is aligned as one item. Its wavefront overflows the row's slice and the item falls back to one insertion plus one deletion.
      - high
