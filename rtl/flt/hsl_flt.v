@@ -528,10 +528,18 @@ module hsl_flt #(
   assign flt_seq_item = align_item_valid ? align_item : edit_item;
 
   // CIGAR RUNS AND PENALTIES
-  wire [31:0] run_count;
-  wire [31:0] penalty;
-  wire        item_overflow;
-  wire        runs_overflow;
+  wire [          31:0] run_count;
+  wire [          31:0] penalty;
+  wire                  item_overflow;
+  wire                  runs_overflow;
+
+  // The trailing clip is subtracted a cycle ahead, off the collector's load
+  // path. The aligned range is final several cycles before the runs start.
+  reg  [HSL_QPOS_W-1:0] trail_clip_q;
+
+  always @(posedge clk) begin
+    trail_clip_q <= tctx_q[HSL_TCTX_QUERY_LEN_LSB+:HSL_QPOS_W] - query_end;
+  end
 
   hsl_flt_runs u_runs (
       .clk              (clk),
@@ -543,7 +551,7 @@ module hsl_flt #(
       .start_word       (runs_word),
       .start_fill       (runs_fill),
       .lead_clip        (query_start),
-      .trail_clip       (tctx_q[HSL_TCTX_QUERY_LEN_LSB+:HSL_QPOS_W] - query_end),
+      .trail_clip       (trail_clip_q),
       .limit            (region_top),
       .done             (runs_done),
       .run_count        (run_count),
