@@ -229,7 +229,7 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 43
      - cycles in which the Load phase waits for a load request to be taken or for its data
    * - 44
-     - cycles in which a mode switch waits on a dependency between modes
+     - cycles in which a mode switch waits on a dependency between modes. The waiting cycles between two issues to the array (an array command, or an item taken by a row) are added in one step at the second issue, and only when its mode differs from the first issue's. A gap of more than 65,535 waiting cycles adds 65,535.
    * - 45
      - cycles in which a completion entry is ready and the completion ring is full
    * - 46

@@ -109,7 +109,6 @@ Verification limits:
 
 Counters:
 
-- Counter 44 (mode switch dependency) counts every drained cycle of the array with work in flight and no request, also while the old mode is still issuing, so it is an upper bound of the cycles that end in a switch rather than their exact count. The per-cycle bit is kept because the mode switch figure of ``seq_small_*`` and ``perf_mode`` takes the stall sum of each gap from it.
 - Counter 41 (scratchpad ring wait) read 0 in ``top_random_volume_small_s1`` where a probe at the rows' allocation ports counted 4 waiting cycles. Its bit is formed in the scheduler from rows that hold an item and are neither busy nor ready, and the cause is not yet confirmed.
 
 Code:

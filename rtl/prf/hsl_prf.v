@@ -21,6 +21,8 @@ module hsl_prf #(
     gpf_prf_heap_occ,
     gpf_prf_heap_full,
     seq_prf_stall,
+    seq_prf_issue,
+    seq_prf_issue_mode,
     seq_prf_tile_done
 );
 
@@ -47,6 +49,8 @@ module hsl_prf #(
   input wire [HSL_HEAP_OCC_W-1:0] gpf_prf_heap_occ;
   input wire gpf_prf_heap_full;
   input wire [HSL_PRF_STALLS-1:0] seq_prf_stall;
+  input wire seq_prf_issue;
+  input wire [HSL_MODE_W-1:0] seq_prf_issue_mode;
   input wire seq_prf_tile_done;
 
   localparam integer COUNTERS = HSL_PRF_COUNTERS;
@@ -55,6 +59,7 @@ module hsl_prf #(
   localparam integer STALLS = HSL_PRF_STALLS;
   localparam integer STALL_GLB_BIT = HSL_PRF_STALL_GLB - HSL_PRF_STALL_BASE;
   localparam integer STALL_CQ_BIT = HSL_PRF_STALL_CQ_FULL - HSL_PRF_STALL_BASE;
+  localparam integer STALL_MODE_BIT = HSL_PRF_STALL_MODE - HSL_PRF_STALL_BASE;
   localparam [INC_W-1:0] INC_ONE = 1;
   localparam [INC_W-1:0] INC_BEAT = HSL_BEAT_BYTES[INC_W-1:0];
 
@@ -73,23 +78,27 @@ module hsl_prf #(
   reg                   heap_full_q;
   reg [     STALLS-1:0] stall_q;
   reg                   tile_done_q;
+  reg                   issue_q;
+  reg [ HSL_MODE_W-1:0] issue_mode_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_q     <= 1'b0;
-      freeze_q    <= 1'b0;
-      job_done_q  <= 1'b0;
-      rd_beat_q   <= 1'b0;
-      rd_class_q  <= HSL_CLASS_NONE;
-      wr_beat_q   <= 1'b0;
-      wr_class_q  <= HSL_CLASS_NONE;
-      row_busy_q  <= {ROWS{1'b0}};
-      lc_anchor_q <= 1'b0;
-      mode_q      <= HSL_MODE_IDLE;
-      heap_occ_q  <= {OCC_W{1'b0}};
-      heap_full_q <= 1'b0;
-      stall_q     <= {STALLS{1'b0}};
-      tile_done_q <= 1'b0;
+      clear_q      <= 1'b0;
+      freeze_q     <= 1'b0;
+      job_done_q   <= 1'b0;
+      rd_beat_q    <= 1'b0;
+      rd_class_q   <= HSL_CLASS_NONE;
+      wr_beat_q    <= 1'b0;
+      wr_class_q   <= HSL_CLASS_NONE;
+      row_busy_q   <= {ROWS{1'b0}};
+      lc_anchor_q  <= 1'b0;
+      mode_q       <= HSL_MODE_IDLE;
+      heap_occ_q   <= {OCC_W{1'b0}};
+      heap_full_q  <= 1'b0;
+      stall_q      <= {STALLS{1'b0}};
+      tile_done_q  <= 1'b0;
+      issue_q      <= 1'b0;
+      issue_mode_q <= HSL_MODE_IDLE;
     end else begin
       clear_q                <= cmd_prf_clear;
       freeze_q               <= cmd_prf_freeze;
@@ -107,6 +116,38 @@ module hsl_prf #(
       stall_q[STALL_GLB_BIT] <= seq_prf_stall[STALL_GLB_BIT] || glb_prf_conflict;
       stall_q[STALL_CQ_BIT]  <= seq_prf_stall[STALL_CQ_BIT] || cmd_prf_cq_full;
       tile_done_q            <= seq_prf_tile_done;
+      issue_q                <= seq_prf_issue;
+      issue_mode_q           <= seq_prf_issue_mode;
+    end
+  end
+
+  // MODE SWITCH WAITS
+  // Stall cycles between two array issues count only once the second issue
+  // shows that the gap was a mode switch, so they are added in one step at
+  // that issue. A gap past the increment width is counted at its maximum.
+  reg  [     INC_W-1:0] mode_wait_q;
+  reg  [HSL_MODE_W-1:0] issue_last_q;
+  reg                   issue_seen_q;
+
+  wire                  mode_switch;
+
+  assign mode_switch = issue_q && issue_seen_q && (issue_mode_q != issue_last_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_wait_q  <= {INC_W{1'b0}};
+      issue_last_q <= HSL_MODE_IDLE;
+      issue_seen_q <= 1'b0;
+    end else begin
+      if (clear_q || issue_q) begin
+        mode_wait_q <= {INC_W{1'b0}};
+      end else if (stall_q[STALL_MODE_BIT] && (mode_wait_q != {INC_W{1'b1}})) begin
+        mode_wait_q <= mode_wait_q + INC_ONE;
+      end
+      if (issue_q) begin
+        issue_last_q <= issue_mode_q;
+        issue_seen_q <= 1'b1;
+      end
     end
   end
 
@@ -159,6 +200,8 @@ module hsl_prf #(
         assign inc_all[n*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, mode_q == HSL_MODE_ALIGN};
       end else if (n == HSL_PRF_EDIT_CYCLES) begin : g_edit
         assign inc_all[n*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, mode_q == HSL_MODE_EDIT};
+      end else if (n == HSL_PRF_STALL_MODE) begin : g_mode_wait
+        assign inc_all[n*INC_W+:INC_W] = mode_switch ? mode_wait_q : {INC_W{1'b0}};
       end else if (n >= HSL_PRF_STALL_BASE && n < HSL_PRF_STALL_BASE + STALLS) begin : g_stall
         assign inc_all[n*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, stall_q[n-HSL_PRF_STALL_BASE]};
       end else if (n == HSL_PRF_TILES) begin : g_tiles

@@ -89,6 +89,8 @@ module hsl_seq #(
     seq_flt_tile_ready,
     flt_seq_tile,
     seq_prf_stall,
+    seq_prf_issue,
+    seq_prf_issue_mode,
     seq_prf_tile_done
 );
 
@@ -199,6 +201,8 @@ module hsl_seq #(
 
   // PERFORMANCE EVENTS
   output wire [HSL_PRF_STALLS-1:0] seq_prf_stall;
+  output wire seq_prf_issue;  // an array command or an item taken by a row
+  output wire [HSL_MODE_W-1:0] seq_prf_issue_mode;
   output wire seq_prf_tile_done;
 
   // JOB STATE
@@ -541,12 +545,17 @@ module hsl_seq #(
 
   // STALL CAUSES
   // The completion ring stall is counted by the command unit.
-  assign seq_prf_stall[HSL_PRF_STALL_GPF_WAIT-HSL_PRF_STALL_BASE]  = stall_gpf_wait;
+  assign seq_prf_stall[HSL_PRF_STALL_GPF_WAIT-HSL_PRF_STALL_BASE] = stall_gpf_wait;
   assign seq_prf_stall[HSL_PRF_STALL_SPAD_FULL-HSL_PRF_STALL_BASE] = stall_spad;
-  assign seq_prf_stall[HSL_PRF_STALL_GLB-HSL_PRF_STALL_BASE]       = stall_glb;
-  assign seq_prf_stall[HSL_PRF_STALL_DMA-HSL_PRF_STALL_BASE]       = stall_dma;
-  assign seq_prf_stall[HSL_PRF_STALL_MODE-HSL_PRF_STALL_BASE]      = stall_mode;
-  assign seq_prf_stall[HSL_PRF_STALL_CQ_FULL-HSL_PRF_STALL_BASE]   = 1'b0;
+  assign seq_prf_stall[HSL_PRF_STALL_GLB-HSL_PRF_STALL_BASE] = stall_glb;
+  assign seq_prf_stall[HSL_PRF_STALL_DMA-HSL_PRF_STALL_BASE] = stall_dma;
+  assign seq_prf_stall[HSL_PRF_STALL_MODE-HSL_PRF_STALL_BASE] = stall_mode;
+  assign seq_prf_stall[HSL_PRF_STALL_CQ_FULL-HSL_PRF_STALL_BASE] = 1'b0;
+
+  // ARRAY ISSUES
+  assign seq_prf_issue = (seq_pea_cmd_valid && pea_seq_cmd_ready) ||
+      |(seq_pea_item_valid & pea_seq_item_ready);
+  assign seq_prf_issue_mode = seq_pea_mode;
 
   // The job slots are tracked from the job hand-over, and the descriptor
   // read's tag is not needed because responses arrive in request order.

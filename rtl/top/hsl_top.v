@@ -329,6 +329,8 @@ module hsl_top #(
   wire [                                           8:0] gpf_prf_heap_occ;
   wire                                                  gpf_prf_heap_full;
   wire [                                           5:0] seq_prf_stall;
+  wire                                                  seq_prf_issue;
+  wire [                                HSL_MODE_W-1:0] seq_prf_issue_mode;
   wire                                                  seq_prf_tile_done;
 
   // COMMAND, REGISTERS AND RINGS
@@ -576,6 +578,8 @@ module hsl_top #(
       .seq_flt_tile_ready    (seq_flt_tile_ready),
       .flt_seq_tile          (flt_seq_tile),
       .seq_prf_stall         (seq_prf_stall),
+      .seq_prf_issue         (seq_prf_issue),
+      .seq_prf_issue_mode    (seq_prf_issue_mode),
       .seq_prf_tile_done     (seq_prf_tile_done)
   );
 
@@ -840,26 +844,28 @@ module hsl_top #(
   hsl_prf #(
       .ROWS(ROWS)
   ) u_prf (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .cmd_prf_index    (cmd_prf_index),
-      .prf_cmd_value    (prf_cmd_value),
-      .cmd_prf_clear    (cmd_prf_clear),
-      .cmd_prf_freeze   (cmd_prf_freeze),
-      .cmd_prf_job_done (cmd_prf_job_done),
-      .cmd_prf_cq_full  (cmd_prf_cq_full),
-      .dma_prf_rd_beat  (dma_prf_rd_beat),
-      .dma_prf_rd_class (dma_prf_rd_class),
-      .dma_prf_wr_beat  (dma_prf_wr_beat),
-      .dma_prf_wr_class (dma_prf_wr_class),
-      .glb_prf_conflict (glb_prf_conflict),
-      .pea_prf_row_busy (pea_prf_row_busy),
-      .pea_prf_lc_anchor(pea_prf_lc_anchor),
-      .pea_prf_mode     (pea_prf_mode),
-      .gpf_prf_heap_occ (gpf_prf_heap_occ),
-      .gpf_prf_heap_full(gpf_prf_heap_full),
-      .seq_prf_stall    (seq_prf_stall),
-      .seq_prf_tile_done(seq_prf_tile_done)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .cmd_prf_index     (cmd_prf_index),
+      .prf_cmd_value     (prf_cmd_value),
+      .cmd_prf_clear     (cmd_prf_clear),
+      .cmd_prf_freeze    (cmd_prf_freeze),
+      .cmd_prf_job_done  (cmd_prf_job_done),
+      .cmd_prf_cq_full   (cmd_prf_cq_full),
+      .dma_prf_rd_beat   (dma_prf_rd_beat),
+      .dma_prf_rd_class  (dma_prf_rd_class),
+      .dma_prf_wr_beat   (dma_prf_wr_beat),
+      .dma_prf_wr_class  (dma_prf_wr_class),
+      .glb_prf_conflict  (glb_prf_conflict),
+      .pea_prf_row_busy  (pea_prf_row_busy),
+      .pea_prf_lc_anchor (pea_prf_lc_anchor),
+      .pea_prf_mode      (pea_prf_mode),
+      .gpf_prf_heap_occ  (gpf_prf_heap_occ),
+      .gpf_prf_heap_full (gpf_prf_heap_full),
+      .seq_prf_stall     (seq_prf_stall),
+      .seq_prf_issue     (seq_prf_issue),
+      .seq_prf_issue_mode(seq_prf_issue_mode),
+      .seq_prf_tile_done (seq_prf_tile_done)
   );
 
 endmodule

@@ -28,12 +28,17 @@ class prf_model #(
     bit [8:0]  heap_occ;
     bit        heap_full;
     bit [5:0]  stall;
+    bit        issue;
+    bit [1:0]  issue_mode;
     bit        tile_done;
   } events_t;
 
   bit      [63:0] count      [COUNTERS];
   events_t        held;
   bit             held_valid;
+  int             mode_wait;
+  bit      [ 1:0] issue_last;
+  bit             issue_seen;
 
   // The event registers leave reset empty with the array idle, and the cycle
   // counter runs from the first edge.
@@ -41,15 +46,34 @@ class prf_model #(
     foreach (count[n]) count[n] = 0;
     held = '{default: 0};
     held.mode = 2'd3;
+    held.issue_mode = 2'd3;
     held_valid = 1;
+    mode_wait = 0;
+    issue_last = 2'd3;
+    issue_seen = 0;
+  endfunction
+
+  // Counter 44 takes the stall cycles of a gap between two array issues, in
+  // one step at the second issue and only if its mode differs from the first.
+  function void track_issues(events_t ev);
+    if (ev.clear || ev.issue) mode_wait = 0;
+    else if (ev.stall[4] && mode_wait != 16'hFFFF) mode_wait++;
+    if (ev.issue) begin
+      issue_last = ev.issue_mode;
+      issue_seen = 1;
+    end
   endfunction
 
   function void apply(events_t ev);
     if (ev.clear) begin
       foreach (count[n]) count[n] = 0;
+      track_issues(ev);
       return;
     end
-    if (ev.freeze) return;
+    if (ev.freeze) begin
+      track_issues(ev);
+      return;
+    end
     for (int c = 0; c < 10; c++) begin
       if (ev.rd_beat && ev.rd_class == c) count[c] += BEAT_BYTES;
       if (ev.wr_beat && ev.wr_class == c) count[c] += BEAT_BYTES;
@@ -66,8 +90,11 @@ class prf_model #(
     if (ev.mode == MODE_ALIGN) count[38]++;
     if (ev.mode == MODE_EDIT) count[39]++;
     for (int s = 0; s < 6; s++) begin
+      if (s == 4) continue;
       if (ev.stall[s] || (s == 2 && ev.conflict) || (s == 5 && ev.cq_full)) count[40+s]++;
     end
+    if (ev.issue && issue_seen && ev.issue_mode != issue_last) count[44] += mode_wait;
+    track_issues(ev);
     if (ev.tile_done) count[46]++;
     if (ev.job_done) count[47]++;
   endfunction
@@ -115,6 +142,8 @@ module tb_hsl_prf #(
   logic [     8:0] heap_occ;
   logic            heap_full;
   logic [     5:0] stall;
+  logic            issue;
+  logic [     1:0] issue_mode;
   logic            tile_done;
 
   always #5 clk = ~clk;
@@ -140,8 +169,10 @@ module tb_hsl_prf #(
       .pea_prf_mode     (mode),
       .gpf_prf_heap_occ (heap_occ),
       .gpf_prf_heap_full(heap_full),
-      .seq_prf_stall    (stall),
-      .seq_prf_tile_done(tile_done)
+      .seq_prf_stall     (stall),
+      .seq_prf_issue     (issue),
+      .seq_prf_issue_mode(issue_mode),
+      .seq_prf_tile_done (tile_done)
   );
 
   prf_model #(ROWS) model;
@@ -151,6 +182,7 @@ module tb_hsl_prf #(
   int reads = 0;
   int nonzero_reads = 0;
   int high_reads = 0;
+  int mode_wait_reads = 0;
   bit [63:0] expect_value;
   bit expect_valid = 0;
   int expect_index;
@@ -181,6 +213,8 @@ module tb_hsl_prf #(
     ev.heap_occ = heap_occ;
     ev.heap_full = heap_full;
     ev.stall = stall;
+    ev.issue = issue;
+    ev.issue_mode = issue_mode;
     ev.tile_done = tile_done;
     return ev;
   endfunction
@@ -208,6 +242,9 @@ module tb_hsl_prf #(
     heap_full = pick(pct / 3);
     stall = 6'($urandom);
     if (!pick(pct)) stall = '0;
+    // issues come in runs of one mode, with a switch now and then
+    issue = pick(pct / 5);
+    if (pick(20)) issue_mode = 2'($urandom_range(2));
     tile_done = pick(pct / 3);
     index = 6'($urandom_range(63));
   endtask
@@ -225,6 +262,7 @@ module tb_hsl_prf #(
         errors++;
       end
       if (expect_value != 0) nonzero_reads++;
+      if (expect_value != 0 && expect_index == 44) mode_wait_reads++;
       if (expect_value[63:16] != 0) high_reads++;
     end
     // The index of this cycle is read against the count before this edge.
@@ -237,6 +275,7 @@ module tb_hsl_prf #(
 
   task automatic apply_reset();
     rst_n = 1'b0;
+    issue_mode = 2'd0;
     drive_random(0, 0, 0);
     clear = 0;
     freeze = 0;
@@ -268,6 +307,10 @@ module tb_hsl_prf #(
     apply_reset();
     repeat (2000) step(80, 1, 10);
 
+    if (mode_wait_reads < 20) begin
+      $display("FAIL: only %0d nonzero reads of counter 44", mode_wait_reads);
+      errors++;
+    end
     if (high_reads < 20) begin
       $display("FAIL: only %0d reads above 16 bits", high_reads);
       errors++;
