@@ -19,6 +19,9 @@ foreach pattern [words_of SYNTH_DONT_USE] {
   set_dont_use -quiet $pattern
 }
 set_thread_count [words_of SYNTH_THREADS]
+if {[words_of SYNTH_MEMORY_LIMIT] ne {}} {
+  set_memory_limit [words_of SYNTH_MEMORY_LIMIT]
+}
 
 # SOURCES
 set read_options [list -top $top -language 1364-2005]
