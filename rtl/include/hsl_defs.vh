@@ -179,4 +179,6 @@ localparam integer HSL_SPAD_REGION_I2 = 3;
 localparam integer HSL_SPAD_REGION_D2 = 4;
 localparam integer HSL_SPAD_WORD_W = 256;
 localparam integer HSL_TBK_GROUP_ROWS = 4;  // rows served by one traceback walker
+localparam integer HSL_TBK_READS = 5;  // reads of one traceback step
+localparam integer HSL_TBK_READ_SEL_W = 3;
 localparam integer HSL_SPAD_FREE_W = 9;

@@ -161,6 +161,7 @@ localparam integer HSL_PATH_MAX_VERTICES = 256;
 
 // ALIGNMENT AND EDIT-DISTANCE ITEM (hsl_flt to hsl_seq to a PE row)
 localparam integer HSL_ITEM_ID_LSB = 0;
+localparam integer HSL_ITEM_ID_W = 16;  // item ID, also item and penalty counts
 localparam integer HSL_ITEM_EDIT_BIT = 16;
 localparam integer HSL_ITEM_Q_START_LSB = 17;
 localparam integer HSL_ITEM_Q_LEN_LSB = 49;

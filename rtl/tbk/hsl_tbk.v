@@ -61,7 +61,7 @@ module hsl_tbk #(
   // SCRATCHPAD, ONE PORT PER WALKER
   output wire [WALKERS-1:0] tbk_spad_req;
   output wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
-  output wire [WALKERS*3-1:0] tbk_spad_region;
+  output wire [WALKERS*HSL_SPAD_REGION_SEL_W-1:0] tbk_spad_region;
   output wire [WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
   input wire [WALKERS-1:0] spad_tbk_rvalid;
   input wire [WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
@@ -188,13 +188,13 @@ module hsl_tbk #(
   assign item_take = pick_any && pick_walker_ready && (align_open_q || release_q);
 
   // WALKERS
-  wire [            WALKERS-1:0] walk_idle;
-  wire [            WALKERS-1:0] walk_out_valid;
-  wire [            WALKERS-1:0] walk_out_ready;
-  wire [WALKERS*RUN_ENTRY_W-1:0] walk_out_run;
-  wire [         WALKERS*16-1:0] walk_out_item;
-  wire [            WALKERS-1:0] walk_out_last;
-  wire [ WALKERS*HSL_IPEN_W-1:0] walk_out_pen;
+  wire [              WALKERS-1:0] walk_idle;
+  wire [              WALKERS-1:0] walk_out_valid;
+  wire [              WALKERS-1:0] walk_out_ready;
+  wire [  WALKERS*RUN_ENTRY_W-1:0] walk_out_run;
+  wire [WALKERS*HSL_ITEM_ID_W-1:0] walk_out_item;
+  wire [              WALKERS-1:0] walk_out_last;
+  wire [   WALKERS*HSL_IPEN_W-1:0] walk_out_pen;
 
   genvar walker;
   generate
@@ -219,7 +219,7 @@ module hsl_tbk #(
           .idle       (walk_idle[walker]),
           .spad_req   (tbk_spad_req[walker]),
           .spad_row   (tbk_spad_row[walker*HSL_ROW_ID_W+:HSL_ROW_ID_W]),
-          .spad_region(tbk_spad_region[walker*3+:3]),
+          .spad_region(tbk_spad_region[walker*HSL_SPAD_REGION_SEL_W+:HSL_SPAD_REGION_SEL_W]),
           .spad_addr  (tbk_spad_addr[walker*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W]),
           .spad_rvalid(spad_tbk_rvalid[walker]),
           .spad_rdata (spad_tbk_rdata[walker*HSL_SPAD_WORD_W+:HSL_SPAD_WORD_W]),
@@ -229,7 +229,7 @@ module hsl_tbk #(
           .out_valid  (walk_out_valid[walker]),
           .out_ready  (walk_out_ready[walker]),
           .out_runs   (walk_out_run[walker*RUN_ENTRY_W+:RUN_ENTRY_W]),
-          .out_item   (walk_out_item[walker*16+:16]),
+          .out_item   (walk_out_item[walker*HSL_ITEM_ID_W+:HSL_ITEM_ID_W]),
           .out_last   (walk_out_last[walker]),
           .out_pen    (walk_out_pen[walker*HSL_IPEN_W+:HSL_IPEN_W])
       );

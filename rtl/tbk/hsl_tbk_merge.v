@@ -43,7 +43,7 @@ module hsl_tbk_merge #(
   input wire [WALKERS-1:0] in_valid;
   output wire [WALKERS-1:0] in_ready;
   input wire [WALKERS*ENTRY_W-1:0] in_runs;
-  input wire [WALKERS*16-1:0] in_item;
+  input wire [WALKERS*HSL_ITEM_ID_W-1:0] in_item;
   input wire [WALKERS-1:0] in_last;
   input wire [WALKERS*HSL_IPEN_W-1:0] in_pen;
   output wire tile_end;
@@ -59,17 +59,17 @@ module hsl_tbk_merge #(
   // ITEM SELECT
   // The next item is held by exactly one walker, because walkers get their
   // items in item order and hand them over one at a time.
-  reg     [       15:0] next_id_q;
-  reg     [WALKERS-1:0] hit;
-  reg     [ PICK_W-1:0] pick;
-  reg                   pick_any;
-  integer               i;
+  reg     [HSL_ITEM_ID_W-1:0] next_id_q;
+  reg     [      WALKERS-1:0] hit;
+  reg     [       PICK_W-1:0] pick;
+  reg                         pick_any;
+  integer                     i;
 
   always @(*) begin
     pick     = {PICK_W{1'b0}};
     pick_any = 1'b0;
     for (i = WALKERS - 1; i >= 0; i = i - 1) begin
-      hit[i] = in_valid[i] && (in_item[i*16+:16] == next_id_q);
+      hit[i] = in_valid[i] && (in_item[i*HSL_ITEM_ID_W+:HSL_ITEM_ID_W] == next_id_q);
       if (hit[i]) begin
         pick     = i[PICK_W-1:0];
         pick_any = 1'b1;
@@ -105,25 +105,25 @@ module hsl_tbk_merge #(
   // MERGE
   // The last run seen is held until the next one shows whether it goes on,
   // and the last run of the tile waits until the last item has ended.
-  reg                     pend_valid_q;
-  reg  [        OP_W-1:0] pend_op_q;
-  reg  [   RUN_LEN_W-1:0] pend_len_q;
-  reg  [            15:0] pend_item_q;
-  reg                     pend_end_q;
-  reg                     flush_q;
-  reg                     out_valid_q;
-  reg  [2*HSL_CRUN_W-1:0] out_q;
-  reg                     pen_valid_q;
-  reg  [  HSL_IPEN_W-1:0] pen_q;
+  reg                      pend_valid_q;
+  reg  [         OP_W-1:0] pend_op_q;
+  reg  [    RUN_LEN_W-1:0] pend_len_q;
+  reg  [HSL_ITEM_ID_W-1:0] pend_item_q;
+  reg                      pend_end_q;
+  reg                      flush_q;
+  reg                      out_valid_q;
+  reg  [ 2*HSL_CRUN_W-1:0] out_q;
+  reg                      pen_valid_q;
+  reg  [   HSL_IPEN_W-1:0] pen_q;
 
-  wire                    out_free;
-  wire                    pen_free;
-  wire                    first_joins;
-  wire                    take;
-  wire                    flush_fire;
-  wire [   RUN_LEN_W-1:0] joined_len;
-  wire [  HSL_CRUN_W-1:0] pend_run;
-  wire [  HSL_CRUN_W-1:0] first_run;
+  wire                     out_free;
+  wire                     pen_free;
+  wire                     first_joins;
+  wire                     take;
+  wire                     flush_fire;
+  wire [    RUN_LEN_W-1:0] joined_len;
+  wire [   HSL_CRUN_W-1:0] pend_run;
+  wire [   HSL_CRUN_W-1:0] first_run;
 
   assign out_free = !out_valid_q || run_ready || discard;
   assign pen_free = !pen_valid_q || pen_ready || discard;
@@ -169,11 +169,11 @@ module hsl_tbk_merge #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_id_q    <= 16'd0;
+      next_id_q    <= {HSL_ITEM_ID_W{1'b0}};
       pend_valid_q <= 1'b0;
       pend_op_q    <= {OP_W{1'b0}};
       pend_len_q   <= {RUN_LEN_W{1'b0}};
-      pend_item_q  <= 16'd0;
+      pend_item_q  <= {HSL_ITEM_ID_W{1'b0}};
       pend_end_q   <= 1'b0;
       flush_q      <= 1'b0;
       out_valid_q  <= 1'b0;
@@ -181,7 +181,7 @@ module hsl_tbk_merge #(
       pen_valid_q  <= 1'b0;
       pen_q        <= {HSL_IPEN_W{1'b0}};
     end else if (clear) begin
-      next_id_q    <= 16'd0;
+      next_id_q    <= {HSL_ITEM_ID_W{1'b0}};
       pend_valid_q <= 1'b0;
       pend_end_q   <= 1'b0;
       flush_q      <= 1'b0;
@@ -219,7 +219,7 @@ module hsl_tbk_merge #(
         end
 
         if (entry_end) begin
-          next_id_q   <= next_id_q + 16'd1;
+          next_id_q   <= next_id_q + {{(HSL_ITEM_ID_W - 1) {1'b0}}, 1'b1};
           pen_valid_q <= 1'b1;
           pen_q       <= pen_pad[pick*HSL_IPEN_W+:HSL_IPEN_W];
           if (entry_last) begin

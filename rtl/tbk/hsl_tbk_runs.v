@@ -41,7 +41,7 @@ module hsl_tbk_runs (
 
   // ITEM HAND-OVER
   input wire item_valid;
-  input wire [15:0] item_id;
+  input wire [HSL_ITEM_ID_W-1:0] item_id;
   input wire item_last;
   input wire [HSL_IPEN_W-1:0] item_pen;
   output wire idle;
@@ -52,7 +52,7 @@ module hsl_tbk_runs (
   output wire out_valid;
   input wire out_ready;
   output wire [QUEUE_W-1:0] out_runs;
-  output wire [15:0] out_item;
+  output wire [HSL_ITEM_ID_W-1:0] out_item;
   output wire out_last;
   output wire [HSL_IPEN_W-1:0] out_pen;
 
@@ -62,30 +62,30 @@ module hsl_tbk_runs (
   localparam [1:0] ST_POP = 2'd2;
   localparam [1:0] ST_DRAIN = 2'd3;
 
-  reg  [           1:0] state_q;
-  reg  [     PTR_W-1:0] depth_q;
-  reg                   top_valid_q;
-  reg  [      OP_W-1:0] top_op_q;
-  reg  [     LEN_W-1:0] top_len_q;
-  reg                   half_valid_q;
-  reg  [     RUN_W-1:0] half_q;
-  reg  [          15:0] item_id_q;
-  reg                   item_last_q;
-  reg  [HSL_IPEN_W-1:0] item_pen_q;
-  reg                   read_pending_q;
-  reg                   read_end_q;
+  reg  [              1:0] state_q;
+  reg  [        PTR_W-1:0] depth_q;
+  reg                      top_valid_q;
+  reg  [         OP_W-1:0] top_op_q;
+  reg  [        LEN_W-1:0] top_len_q;
+  reg                      half_valid_q;
+  reg  [        RUN_W-1:0] half_q;
+  reg  [HSL_ITEM_ID_W-1:0] item_id_q;
+  reg                      item_last_q;
+  reg  [   HSL_IPEN_W-1:0] item_pen_q;
+  reg                      read_pending_q;
+  reg                      read_end_q;
 
   // STACK PUSH
   // The newest run stays in the top register, so a gap built one base per
   // step costs one entry, and the run before it waits in the half register
   // until a second one joins it in a stack word.
-  wire                  push_take;
-  wire                  push_merge;
-  wire                  push_shift;
-  wire                  stack_write;
-  wire                  stack_read;
-  wire [     PTR_W-1:0] read_ptr;
-  wire [    PAIR_W-1:0] stack_rdata;
+  wire                     push_take;
+  wire                     push_merge;
+  wire                     push_shift;
+  wire                     stack_write;
+  wire                     stack_read;
+  wire [        PTR_W-1:0] read_ptr;
+  wire [       PAIR_W-1:0] stack_rdata;
 
   assign push_take   = push_valid && (push_len != {LEN_W{1'b0}}) && (state_q == ST_FILL);
   assign push_merge  = top_valid_q && (top_op_q == push_op);
@@ -161,7 +161,7 @@ module hsl_tbk_runs (
       top_len_q      <= {LEN_W{1'b0}};
       half_valid_q   <= 1'b0;
       half_q         <= {RUN_W{1'b0}};
-      item_id_q      <= 16'd0;
+      item_id_q      <= {HSL_ITEM_ID_W{1'b0}};
       item_last_q    <= 1'b0;
       item_pen_q     <= {HSL_IPEN_W{1'b0}};
       read_pending_q <= 1'b0;

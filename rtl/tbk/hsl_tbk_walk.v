@@ -54,7 +54,7 @@ module hsl_tbk_walk (
   // SCRATCHPAD
   output wire spad_req;
   output wire [HSL_ROW_ID_W-1:0] spad_row;
-  output wire [2:0] spad_region;
+  output wire [HSL_SPAD_REGION_SEL_W-1:0] spad_region;
   output wire [HSL_SPAD_WORD_ADDR_W-1:0] spad_addr;
   input wire spad_rvalid;
   input wire [HSL_SPAD_WORD_W-1:0] spad_rdata;
@@ -66,7 +66,7 @@ module hsl_tbk_walk (
   output wire out_valid;
   input wire out_ready;
   output wire [2*(HSL_CIGAR_OP_W+HSL_ITEM_LEN_W):0] out_runs;  // end mark and two runs
-  output wire [15:0] out_item;
+  output wire [HSL_ITEM_ID_W-1:0] out_item;
   output wire out_last;
   output wire [HSL_IPEN_W-1:0] out_pen;
 
@@ -79,17 +79,24 @@ module hsl_tbk_walk (
   localparam integer LANE_W = HSL_STRAIL_LANE_W;
   localparam integer WORDS_W = HSL_STRAIL_WORDS_W;
   localparam integer SIDE_W = HSL_SPAD_WORD_W - HSL_SWORD_OFFSETS_W;
-  localparam integer READS = 5;
-  localparam integer PEN_W = 16;
-  localparam integer COST_W = 21;
+  localparam integer REGION_W = HSL_SPAD_REGION_SEL_W;
+  localparam integer SEL_W = HSL_TBK_READ_SEL_W;
+  localparam integer READS = HSL_TBK_READS;
+  localparam integer ID_W = HSL_ITEM_ID_W;
+  localparam integer SCORE_W = HSL_AEND_OVERFLOW_BIT - HSL_AEND_SCORE_LSB;
+  localparam integer PEN_W = HSL_IPEN_OVERFLOW_BIT - HSL_IPEN_PENALTY_LSB;
+  localparam integer COST_W = LEN_W + HSL_PEN_W + 1;
+  localparam integer LAST_M = READS - 1;
+  localparam [SEL_W-1:0] LAST_M_READ = LAST_M[SEL_W-1:0];
+  localparam [SEL_W-1:0] LAST_GAP_READ = 1;  // a gap reads its extension and its opening
   localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
 
   // COMPONENTS
-  localparam [2:0] COMP_M = 3'd0;
-  localparam [2:0] COMP_I1 = 3'd1;
-  localparam [2:0] COMP_D1 = 3'd2;
-  localparam [2:0] COMP_I2 = 3'd3;
-  localparam [2:0] COMP_D2 = 3'd4;
+  localparam [REGION_W-1:0] COMP_M = HSL_SPAD_REGION_M[REGION_W-1:0];
+  localparam [REGION_W-1:0] COMP_I1 = HSL_SPAD_REGION_I1[REGION_W-1:0];
+  localparam [REGION_W-1:0] COMP_D1 = HSL_SPAD_REGION_D1[REGION_W-1:0];
+  localparam [REGION_W-1:0] COMP_I2 = HSL_SPAD_REGION_I2[REGION_W-1:0];
+  localparam [REGION_W-1:0] COMP_D2 = HSL_SPAD_REGION_D2[REGION_W-1:0];
 
   // WALKER STATES
   localparam [4:0] WK_IDLE = 5'd0;
@@ -116,79 +123,27 @@ module hsl_tbk_walk (
   localparam [4:0] WK_END_WAIT = 5'd21;
   localparam [4:0] WK_WAIT_LAST = 5'd22;
 
-  integer i;
-
-  // SOURCE LOCATION
-  // Moves a lane position onto the grid of a linked source score and
-  // shifts it by one diagonal for gap sources.
-  function [AW+PASS_W+LANE_W:0] locate;
-    input [HSL_SLINK_W-1:0] source;
-    input [PASS_W-1:0] pass;
-    input [LANE_W-1:0] lane;
-    input signed [1:0] delta;
-    reg signed [5:0] lane_sum;
-    reg signed [9:0] pass_sum;
-    reg [LANE_W-1:0] lane_next;
-    reg signed [9:0] dq;
-    begin
-      dq = {
-        {2{source[HSL_SLINK_DQ_LSB+HSL_SLINK_DQ_W-1]}}, source[HSL_SLINK_DQ_LSB+:HSL_SLINK_DQ_W]
-      };
-      lane_sum = $signed({2'b00, lane}) -
-          $signed({2'b00, source[HSL_SLINK_DR_LSB+:HSL_SLINK_DR_W]}) + {{4{delta[1]}}, delta};
-      if (lane_sum < 0) begin
-        lane_next = lane_sum[LANE_W-1:0] + 4'd12;
-        pass_sum  = $signed({2'b00, pass}) - dq - 10'sd1;
-      end else if (lane_sum >= 6'sd12) begin
-        lane_next = lane_sum[LANE_W-1:0] - 4'd12;
-        pass_sum  = $signed({2'b00, pass}) - dq + 10'sd1;
-      end else begin
-        lane_next = lane_sum[LANE_W-1:0];
-        pass_sum  = $signed({2'b00, pass}) - dq;
-      end
-      locate = {
-        source[HSL_SLINK_VALID_BIT] && (pass_sum >= 0) && (pass_sum < $signed(
-            {2'b00, source[HSL_SLINK_WORDS_LSB+:HSL_SLINK_WORDS_W]}
-        )),
-        source[HSL_SLINK_BASE_LSB+:AW],
-        pass_sum[PASS_W-1:0],
-        lane_next
-      };
-    end
-  endfunction
-
-  function [2:0] comp_region;
-    input [2:0] comp;
-    begin
-      case (comp)
-        COMP_I1: comp_region = HSL_SPAD_REGION_I1[2:0];
-        COMP_D1: comp_region = HSL_SPAD_REGION_D1[2:0];
-        COMP_I2: comp_region = HSL_SPAD_REGION_I2[2:0];
-        COMP_D2: comp_region = HSL_SPAD_REGION_D2[2:0];
-        default: comp_region = HSL_SPAD_REGION_M[2:0];
-      endcase
-    end
-  endfunction
+  integer                       i;
 
   // WALKER
   reg        [             4:0] wk_state_q;
   reg        [HSL_ROW_ID_W-1:0] wk_row_q;
-  reg        [            15:0] wk_id_q;
+  reg        [        ID_W-1:0] wk_id_q;
   reg                           wk_last_q;
   reg                           wk_overflow_q;
   reg                           wk_release_q;
-  reg        [            15:0] wk_score_q;
+  reg        [     SCORE_W-1:0] wk_score_q;
   reg        [       LEN_W-1:0] wk_q_len_q;
   reg        [       LEN_W-1:0] wk_p_len_q;
   reg        [     WORDS_W-1:0] wk_words_q;
-  reg        [             2:0] wk_comp_q;
+  reg        [    REGION_W-1:0] wk_comp_q;
   reg        [          AW-1:0] wk_base_q;
   reg        [      PASS_W-1:0] wk_pass_q;
   reg        [      LANE_W-1:0] wk_lane_q;
   reg signed [         OFF_W:0] wk_value_q;
   reg        [      SIDE_W-1:0] wk_side_q;
-  reg        [             2:0] wk_issue_q;
-  reg        [             2:0] wk_issue_last_q;
+  reg        [       SEL_W-1:0] wk_issue_q;
+  reg        [       SEL_W-1:0] wk_issue_last_q;
   reg        [       PEN_W-1:0] wk_penalty_q;
 
   reg        [       READS-1:0] rd_ok_q;
@@ -198,10 +153,10 @@ module hsl_tbk_walk (
   reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
   reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
   reg                           rd_sent_q;
-  reg        [             2:0] rd_sent_index_q;
+  reg        [       SEL_W-1:0] rd_sent_index_q;
   reg        [      LANE_W-1:0] rd_sent_lane_q;
   reg                           rd_pend_q;
-  reg        [             2:0] rd_pend_index_q;
+  reg        [       SEL_W-1:0] rd_pend_index_q;
   reg        [      LANE_W-1:0] rd_pend_lane_q;
 
   reg signed [         OFF_W:0] best_q;
@@ -224,72 +179,41 @@ module hsl_tbk_walk (
   assign wk_m_step = (wk_comp_q == COMP_M);
 
   // READ ISSUE
-  reg                      issue_ok;
-  reg [            AW-1:0] issue_base;
-  reg [        PASS_W-1:0] issue_pass;
-  reg [        LANE_W-1:0] issue_lane;
-  reg [               2:0] issue_region;
-  reg [AW+PASS_W+LANE_W:0] issue_loc;
-  reg [   HSL_SLINK_W-1:0] issue_link;
+  wire                issue_ok;
+  wire [REGION_W-1:0] issue_region;
+  wire [      AW-1:0] issue_base;
+  wire [  PASS_W-1:0] issue_pass;
+  wire [  LANE_W-1:0] issue_lane;
 
-  always @(*) begin
-    issue_ok     = 1'b0;
-    issue_base   = wk_base_q;
-    issue_pass   = wk_pass_q;
-    issue_lane   = wk_lane_q;
-    issue_region = HSL_SPAD_REGION_M[2:0];
-    issue_link   = {HSL_SLINK_W{1'b0}};
-    issue_loc    = {(AW + PASS_W + LANE_W + 1) {1'b0}};
-    if (wk_m_step) begin
-      case (wk_issue_q)
-        3'd0: begin
-          issue_link = wk_side_q[HSL_SWORD_MIS_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-          issue_loc = locate(issue_link, wk_pass_q, wk_lane_q, 2'sd0);
-          {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
-        end
-        3'd1: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_I1[2:0];
-        end
-        3'd2: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_D1[2:0];
-        end
-        3'd3: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G2_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_I2[2:0];
-        end
-        default: begin
-          issue_ok     = wk_side_q[HSL_SWORD_G2_BIT-HSL_SWORD_OFFSETS_W];
-          issue_region = HSL_SPAD_REGION_D2[2:0];
-        end
-      endcase
-    end else begin
-      // Read 0 is the same gap at s-e, read 1 is M at s-o-e.
-      if (wk_issue_q == 3'd0) begin
-        issue_link   = wk_side_q[HSL_SWORD_EXT_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-        issue_region = comp_region(wk_comp_q);
-      end else begin
-        issue_link = wk_side_q[HSL_SWORD_OPEN_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-      end
-      issue_loc = locate(issue_link, wk_pass_q, wk_lane_q, wk_gap_is_delete ? -2'sd1 : 2'sd1);
-      {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
-    end
-  end
+  hsl_tbk_issue u_issue (
+      .m_step       (wk_m_step),
+      .gap_is_delete(wk_gap_is_delete),
+      .comp         (wk_comp_q),
+      .index        (wk_issue_q),
+      .side         (wk_side_q),
+      .base         (wk_base_q),
+      .pass         (wk_pass_q),
+      .lane         (wk_lane_q),
+      .issue_ok     (issue_ok),
+      .issue_region (issue_region),
+      .issue_base   (issue_base),
+      .issue_pass   (issue_pass),
+      .issue_lane   (issue_lane)
+  );
 
   // SCRATCHPAD PORT
-  reg          spad_req_now;
-  reg [   2:0] spad_region_now;
-  reg [AW-1:0] spad_addr_now;
+  reg                spad_req_now;
+  reg [REGION_W-1:0] spad_region_now;
+  reg [      AW-1:0] spad_addr_now;
 
   always @(*) begin
     spad_req_now    = 1'b0;
-    spad_region_now = HSL_SPAD_REGION_M[2:0];
+    spad_region_now = HSL_SPAD_REGION_M[REGION_W-1:0];
     spad_addr_now   = wk_base_q + wk_pass_q[AW-1:0];
     case (wk_state_q)
       WK_TRAIL: begin
         spad_req_now    = 1'b1;
-        spad_region_now = HSL_SPAD_REGION_I1[2:0];
+        spad_region_now = HSL_SPAD_REGION_I1[REGION_W-1:0];
         spad_addr_now   = tail_q[wk_row_q[GROUP_SEL_W-1:0]];
       end
       WK_END_READ: begin
@@ -309,9 +233,9 @@ module hsl_tbk_walk (
   // The request is registered before it leaves, because the lane arithmetic
   // of a source address and the bank's address mux do not fit one cycle.
   // Read data therefore returns two cycles after the state that asks for it.
-  reg          spad_req_q;
-  reg [   2:0] spad_region_q;
-  reg [AW-1:0] spad_addr_q;
+  reg                spad_req_q;
+  reg [REGION_W-1:0] spad_region_q;
+  reg [      AW-1:0] spad_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -440,11 +364,11 @@ module hsl_tbk_walk (
     if (!rst_n) begin
       wk_state_q      <= WK_IDLE;
       wk_row_q        <= {HSL_ROW_ID_W{1'b0}};
-      wk_id_q         <= 16'd0;
+      wk_id_q         <= {ID_W{1'b0}};
       wk_last_q       <= 1'b0;
       wk_overflow_q   <= 1'b0;
       wk_release_q    <= 1'b0;
-      wk_score_q      <= 16'd0;
+      wk_score_q      <= {SCORE_W{1'b0}};
       wk_q_len_q      <= {LEN_W{1'b0}};
       wk_p_len_q      <= {LEN_W{1'b0}};
       wk_words_q      <= {WORDS_W{1'b0}};
@@ -454,15 +378,15 @@ module hsl_tbk_walk (
       wk_lane_q       <= {LANE_W{1'b0}};
       wk_value_q      <= {(OFF_W + 1) {1'b0}};
       wk_side_q       <= {SIDE_W{1'b0}};
-      wk_issue_q      <= 3'd0;
-      wk_issue_last_q <= 3'd0;
+      wk_issue_q      <= {SEL_W{1'b0}};
+      wk_issue_last_q <= {SEL_W{1'b0}};
       wk_penalty_q    <= {PEN_W{1'b0}};
       rd_ok_q         <= {READS{1'b0}};
       rd_sent_q       <= 1'b0;
-      rd_sent_index_q <= 3'd0;
+      rd_sent_index_q <= {SEL_W{1'b0}};
       rd_sent_lane_q  <= {LANE_W{1'b0}};
       rd_pend_q       <= 1'b0;
-      rd_pend_index_q <= 3'd0;
+      rd_pend_index_q <= {SEL_W{1'b0}};
       rd_pend_lane_q  <= {LANE_W{1'b0}};
       best_q          <= {(OFF_W + 1) {1'b0}};
       for (i = 0; i < 4; i = i + 1) begin
@@ -484,11 +408,11 @@ module hsl_tbk_walk (
         WK_IDLE: begin
           if (item_take) begin
             wk_row_q      <= in_end[HSL_AEND_ROW_LSB+:HSL_ROW_ID_W];
-            wk_id_q       <= in_end[HSL_AEND_ID_LSB+:16];
+            wk_id_q       <= in_end[HSL_AEND_ID_LSB+:ID_W];
             wk_last_q     <= in_end[HSL_AEND_LAST_BIT];
             wk_overflow_q <= in_end[HSL_AEND_OVERFLOW_BIT];
             wk_release_q  <= in_release;
-            wk_score_q    <= in_end[HSL_AEND_SCORE_LSB+:16];
+            wk_score_q    <= in_end[HSL_AEND_SCORE_LSB+:SCORE_W];
             wk_q_len_q    <= in_end[HSL_AEND_Q_LEN_LSB+:LEN_W];
             wk_p_len_q    <= in_end[HSL_AEND_P_LEN_LSB+:LEN_W];
             wk_words_q    <= {WORDS_W{1'b0}};
@@ -542,19 +466,19 @@ module hsl_tbk_walk (
 
         // ONE STEP BACK
         WK_STEP: begin
-          wk_issue_q <= 3'd0;
+          wk_issue_q <= {SEL_W{1'b0}};
           rd_ok_q    <= {READS{1'b0}};
           if (wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W]) begin
             wk_state_q <= WK_FREE;
           end else begin
-            wk_issue_last_q <= wk_m_step ? 3'd4 : 3'd1;
+            wk_issue_last_q <= wk_m_step ? LAST_M_READ : LAST_GAP_READ;
             wk_state_q      <= WK_ISSUE;
           end
         end
 
         WK_ISSUE: begin
           rd_ok_q[wk_issue_q] <= issue_ok;
-          wk_issue_q          <= wk_issue_q + 3'd1;
+          wk_issue_q          <= wk_issue_q + {{(SEL_W - 1) {1'b0}}, 1'b1};
           if (wk_issue_q == wk_issue_last_q) begin
             wk_state_q <= WK_WAIT;
           end
@@ -702,7 +626,7 @@ module hsl_tbk_walk (
   // copy of every ring tail of its group to find an item's trailer.
   assign free_valid = (wk_state_q == WK_FREE) && (wk_words_q != {WORDS_W{1'b0}});
   assign free_row   = wk_row_q;
-  assign free_words = {{(9 - WORDS_W) {1'b0}}, wk_words_q};
+  assign free_words = {{(HSL_SPAD_FREE_W - WORDS_W) {1'b0}}, wk_words_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

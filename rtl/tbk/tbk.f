@@ -1,4 +1,5 @@
 rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk_issue.v
 rtl/tbk/hsl_tbk_walk.v
 rtl/tbk/hsl_tbk_merge.v
 rtl/tbk/hsl_tbk.v
