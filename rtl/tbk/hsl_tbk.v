@@ -104,10 +104,10 @@ module hsl_tbk #(
   wire    [JOB_CTX_ALL_W-1:0] job_ctx_all;
   wire    [   HSL_JCTX_W-1:0] job_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [    HSL_PEN_W-1:0] pen_o1;
-  wire    [    HSL_PEN_W-1:0] pen_e1;
-  wire    [    HSL_PEN_W-1:0] pen_o2;
-  wire    [    HSL_PEN_W-1:0] pen_e2;
+  reg     [    HSL_PEN_W-1:0] pen_o1;
+  reg     [    HSL_PEN_W-1:0] pen_e1;
+  reg     [    HSL_PEN_W-1:0] pen_o2;
+  reg     [    HSL_PEN_W-1:0] pen_e2;
 
   assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
   assign tbk_seq_cmd_ready = !release_q && !done_align_q && !done_release_q;
@@ -117,10 +117,16 @@ module hsl_tbk #(
   // Slot codes past the last job read zeros, so the select stays inside the vector.
   assign job_ctx_all = {{((1 << HSL_SLOT_W) - HSL_NUM_SLOTS) * HSL_JCTX_W{1'b0}}, cmd_job_ctx};
   assign job_ctx = job_ctx_all[job_slot_q*HSL_JCTX_W+:HSL_JCTX_W];
-  assign pen_o1 = job_ctx[HSL_JD_O1_LSB+:HSL_PEN_W];
-  assign pen_e1 = job_ctx[HSL_JD_E1_LSB+:HSL_PEN_W];
-  assign pen_o2 = job_ctx[HSL_JD_O2_LSB+:HSL_PEN_W];
-  assign pen_e2 = job_ctx[HSL_JD_E2_LSB+:HSL_PEN_W];
+
+  // The penalties are registered to keep the slot select out of the walkers'
+  // multiplies. They are valid two cycles after ALIGN is taken, and a walker
+  // multiplies by them three cycles after it at the earliest.
+  always @(posedge clk) begin
+    pen_o1 <= job_ctx[HSL_JD_O1_LSB+:HSL_PEN_W];
+    pen_e1 <= job_ctx[HSL_JD_E1_LSB+:HSL_PEN_W];
+    pen_o2 <= job_ctx[HSL_JD_O2_LSB+:HSL_PEN_W];
+    pen_e2 <= job_ctx[HSL_JD_E2_LSB+:HSL_PEN_W];
+  end
 
   // ROW END QUEUES
   // Rows end out of order and each row's ends arrive in item order, so the
