@@ -36,22 +36,29 @@ module hsl_spad_ring (
   reg  [      7:0] item_words_q;
 
   // The free words of the ring and of the item are kept ready, so that an
-  // allocation request reaches its ready through one compare each.
+  // allocation request reaches its ready through one compare each. Both
+  // outcomes of the counts are formed beside the compares and the take only
+  // selects between them, because the request arrives late from the row.
   reg  [      8:0] free_q;
   reg  [      8:0] item_room_q;
-  wire [      8:0] item_limit;
   wire             item_over;
   wire             ring_room;
   wire             alloc_take;
-  wire [      8:0] take_words;
   wire [      8:0] back_words;
+  wire [      8:0] free_kept;
+  wire [      8:0] free_taken;
+  wire [      8:0] item_room_first;
+  wire [      8:0] item_room_next;
 
-  assign item_limit = alloc_first ? RING_WORDS : item_room_q;
-  assign item_over = {1'b0, alloc_words} > item_limit;
+  assign item_over = alloc_first ? ({1'b0, alloc_words} > RING_WORDS) :
+      ({1'b0, alloc_words} > item_room_q);
   assign ring_room = {1'b0, alloc_words} <= free_q;
   assign alloc_take = alloc_valid && !item_over && ring_room;
-  assign take_words = alloc_take ? {1'b0, alloc_words} : 9'd0;
   assign back_words = free_valid ? {1'b0, free_words} : 9'd0;
+  assign free_kept = free_q + back_words;
+  assign free_taken = free_kept - {1'b0, alloc_words};
+  assign item_room_first = RING_WORDS - {1'b0, alloc_words};
+  assign item_room_next = item_room_q - {1'b0, alloc_words};
 
   assign alloc_ready = alloc_valid && (item_over || ring_room);
   assign alloc_overflow = item_over;
@@ -68,12 +75,12 @@ module hsl_spad_ring (
       if (alloc_take) begin
         head_q       <= head_q + alloc_words[PTR_W-1:0];
         item_words_q <= (alloc_first ? 8'd0 : item_words_q) + alloc_words;
-        item_room_q  <= item_limit - {1'b0, alloc_words};
+        item_room_q  <= alloc_first ? item_room_first : item_room_next;
       end
       if (free_valid) begin
         tail_q <= tail_q + free_words[PTR_W-1:0];
       end
-      free_q <= free_q - take_words + back_words;
+      free_q <= alloc_take ? free_taken : free_kept;
     end
   end
 
