@@ -2,54 +2,85 @@
 module hsl_seq_sched #(
     parameter integer ROWS = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // ITEMS FROM THE FILTER
-    input  wire         flt_seq_item_valid,
-    output wire         seq_flt_item_ready,
-    input  wire [143:0] flt_seq_item,
-
-    // ITEMS TO THE ROWS
-    output wire [ROWS-1:0] seq_pea_item_valid,
-    input  wire [ROWS-1:0] pea_seq_item_ready,
-    output wire [   143:0] seq_pea_item,
-    input  wire [ROWS-1:0] pea_seq_row_busy,
-
-    // MODE
-    output wire       item_req_valid,
-    output wire [1:0] item_req_mode,
-    input  wire       item_grant,
-    output wire       item_pending,
-    output wire       item_issue,
-
-    // FEEDER COMMANDS
-    output wire            query_cmd_valid,
-    input  wire            query_cmd_ready,
-    output wire [ROWS-1:0] query_cmd_rows,
-    output wire            query_cmd_slot,
-    output wire [   143:0] query_cmd_item,
-    output wire            path_cmd_valid,
-    input  wire            path_cmd_ready,
-    output wire [ROWS-1:0] path_cmd_rows,
-    output wire            path_cmd_slot,
-    output wire [   143:0] path_cmd_item,
-    input  wire            query_done_valid,
-    input  wire [ROWS-1:0] query_done_rows,
-    input  wire            path_done_valid,
-    input  wire [ROWS-1:0] path_done_rows,
-
-    output wire stall_spad,
-    output wire idle
+    clk,
+    rst_n,
+    flt_seq_item_valid,
+    seq_flt_item_ready,
+    flt_seq_item,
+    seq_pea_item_valid,
+    pea_seq_item_ready,
+    seq_pea_item,
+    pea_seq_row_busy,
+    item_req_valid,
+    item_req_mode,
+    item_grant,
+    item_pending,
+    item_issue,
+    query_cmd_valid,
+    query_cmd_ready,
+    query_cmd_rows,
+    query_cmd_slot,
+    query_cmd_item,
+    path_cmd_valid,
+    path_cmd_ready,
+    path_cmd_rows,
+    path_cmd_slot,
+    path_cmd_item,
+    query_done_valid,
+    query_done_rows,
+    path_done_valid,
+    path_done_rows,
+    stall_spad,
+    idle
 );
 
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // ITEMS FROM THE FILTER
+  input wire flt_seq_item_valid;
+  output wire seq_flt_item_ready;
+  input wire [HSL_ITEM_W-1:0] flt_seq_item;
+
+  // ITEMS TO THE ROWS
+  output wire [ROWS-1:0] seq_pea_item_valid;
+  input wire [ROWS-1:0] pea_seq_item_ready;
+  output wire [HSL_ITEM_W-1:0] seq_pea_item;
+  input wire [ROWS-1:0] pea_seq_row_busy;
+
+  // MODE
+  output wire item_req_valid;
+  output wire [HSL_MODE_W-1:0] item_req_mode;
+  input wire item_grant;
+  output wire item_pending;
+  output wire item_issue;
+
+  // FEEDER COMMANDS
+  output wire query_cmd_valid;
+  input wire query_cmd_ready;
+  output wire [ROWS-1:0] query_cmd_rows;
+  output wire query_cmd_slot;
+  output wire [HSL_ITEM_W-1:0] query_cmd_item;
+  output wire path_cmd_valid;
+  input wire path_cmd_ready;
+  output wire [ROWS-1:0] path_cmd_rows;
+  output wire path_cmd_slot;
+  output wire [HSL_ITEM_W-1:0] path_cmd_item;
+  input wire query_done_valid;
+  input wire [ROWS-1:0] query_done_rows;
+  input wire path_done_valid;
+  input wire [ROWS-1:0] path_done_rows;
+
+  output wire stall_spad;
+  output wire idle;
+
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer FIXED_DEPTH = 2;  // bubble paths queued per row
-  localparam integer RANK_W = 5;
-  localparam integer BLOCK_W = 5;
+  localparam integer RANK_W = HSL_ITEM_PAIR_LSB - HSL_ITEM_RANK_LSB;
+  localparam integer BLOCK_W = HSL_ITEM_RANK_LSB - HSL_ITEM_ROWS_LSB;
 
   genvar r;
   integer i;
