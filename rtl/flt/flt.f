@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
+rtl/common/hsl_skid.v
 rtl/common/hsl_ram_1p.v
 rtl/common/hsl_ram_1r1w.v
 rtl/flt/hsl_flt_port.v

@@ -1,44 +1,70 @@
 // Alignment items of the best graph chain, walked chain by chain and anchor by anchor.
 module hsl_flt_align_items (
-    input wire clk,
-    input wire rst_n,
-
-    // TILE
-    input  wire        start,
-    input  wire [11:0] first_chain,
-    input  wire [15:0] link_base,
-    input  wire [15:0] chain_base,
-    input  wire [15:0] topo_base,
-    input  wire [ 1:0] slot,
-    input  wire        parity,
-    input  wire        release_tile,
-    output wire        done,
-    output reg  [15:0] item_count,
-
-    // RUN COLLECTION
-    output reg         runs_start,
-    input  wire        runs_done,
-    input  wire [15:0] penalty_count,
-
-    // ITEMS
-    output wire         item_valid,
-    input  wire         item_ready,
-    output wire [143:0] item,
-
-    // BUFFER CLIENT
-    output reg          glb_req,
-    output reg          glb_we,
-    output reg  [ 15:0] glb_addr,
-    output reg  [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata
+    clk,
+    rst_n,
+    start,
+    first_chain,
+    link_base,
+    chain_base,
+    topo_base,
+    slot,
+    parity,
+    release_tile,
+    done,
+    item_count,
+    runs_start,
+    runs_done,
+    penalty_count,
+    item_valid,
+    item_ready,
+    item,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE
+  input wire start;
+  input wire [HSL_CHAIN_IDX_W-1:0] first_chain;
+  input wire [HSL_GLB_ADDR_W-1:0] link_base;
+  input wire [HSL_GLB_ADDR_W-1:0] chain_base;
+  input wire [HSL_GLB_ADDR_W-1:0] topo_base;
+  input wire [HSL_SLOT_W-1:0] slot;
+  input wire parity;
+  input wire release_tile;
+  output wire done;
+  output reg [HSL_ITEM_ID_W-1:0] item_count;
+
+  // RUN COLLECTION
+  output reg runs_start;
+  input wire runs_done;
+  input wire [HSL_ITEM_ID_W-1:0] penalty_count;
+
+  // ITEMS
+  output wire item_valid;
+  input wire item_ready;
+  output wire [HSL_ITEM_W-1:0] item;
+
+  // BUFFER CLIENT
+  output reg glb_req;
+  output reg glb_we;
+  output reg [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output reg [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
@@ -131,6 +157,9 @@ module hsl_flt_align_items (
   assign next_bridge_dist = next_word_q[HSL_FLT_CW_BRIDGE_DIST_LSB+:HSL_DIST_W];
 
   // ITEM FIELDS
+  wire                  offer_valid;
+  wire                  offer_ready;
+  wire [HSL_ITEM_W-1:0] offer;
   reg  [HSL_QPOS_W-1:0] item_q_start;
   reg  [HSL_QPOS_W-1:0] item_q_len;
   reg  [HSL_DIST_W-1:0] item_p_len;
@@ -163,23 +192,38 @@ module hsl_flt_align_items (
   assign item_p_sat = (item_p_len > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       item_p_len[LEN_W-1:0];
 
-  assign item[HSL_ITEM_ID_LSB+:16] = item_count;
-  assign item[HSL_ITEM_EDIT_BIT] = 1'b0;
-  assign item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = item_q_start;
-  assign item[HSL_ITEM_Q_LEN_LSB+:LEN_W] = item_q_sat;
-  assign item[HSL_ITEM_P_LEN_LSB+:LEN_W] = item_p_sat;
-  assign item[HSL_ITEM_PATH_ADDR_LSB+:GA] = next_bridge_addr;
-  assign item[HSL_ITEM_USE_PATH_BIT] = item_use_path;
-  assign item[HSL_ITEM_REF_BASE_LSB+:24] = item_ref_base;
-  assign item[HSL_ITEM_FIRST_ROW_LSB+:4] = 4'd0;
-  assign item[HSL_ITEM_ROWS_LSB+:5] = 5'd0;
-  assign item[HSL_ITEM_RANK_LSB+:5] = 5'd0;
-  assign item[HSL_ITEM_PAIR_LSB+:12] = 12'd0;
-  assign item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
-  assign item[HSL_ITEM_PARITY_BIT] = parity;
-  assign item[HSL_ITEM_LAST_BIT] = item_last;
-  assign item_valid = (state_q == IT_ITEM) ||
+  assign offer[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W] = item_count;
+  assign offer[HSL_ITEM_EDIT_BIT] = 1'b0;
+  assign offer[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = item_q_start;
+  assign offer[HSL_ITEM_Q_LEN_LSB+:LEN_W] = item_q_sat;
+  assign offer[HSL_ITEM_P_LEN_LSB+:LEN_W] = item_p_sat;
+  assign offer[HSL_ITEM_PATH_ADDR_LSB+:GA] = next_bridge_addr;
+  assign offer[HSL_ITEM_USE_PATH_BIT] = item_use_path;
+  assign offer[HSL_ITEM_REF_BASE_LSB+:24] = item_ref_base;
+  assign offer[HSL_ITEM_FIRST_ROW_LSB+:4] = 4'd0;
+  assign offer[HSL_ITEM_ROWS_LSB+:5] = 5'd0;
+  assign offer[HSL_ITEM_RANK_LSB+:5] = 5'd0;
+  assign offer[HSL_ITEM_PAIR_LSB+:12] = 12'd0;
+  assign offer[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
+  assign offer[HSL_ITEM_PARITY_BIT] = parity;
+  assign offer[HSL_ITEM_LAST_BIT] = item_last;
+  assign offer_valid = (state_q == IT_ITEM) ||
       ((state_q == IT_BRIDGE_ITEM) && ((bridge_gap != 0) || (next_bridge_dist != 0)));
+
+  // The item leaves through a skid buffer, so that its subtractions and
+  // saturations end at a register here instead of in the scheduler's intake.
+  hsl_skid #(
+      .WIDTH(HSL_ITEM_W)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offer_valid),
+      .in_ready (offer_ready),
+      .in_data  (offer),
+      .out_valid(item_valid),
+      .out_ready(item_ready),
+      .out_data (item)
+  );
 
   // CONTROL
   // A released tile stops after the item on offer, so the handshake with the
@@ -304,7 +348,7 @@ module hsl_flt_align_items (
           end
         end
         IT_ITEM: begin
-          if (item_ready) begin
+          if (offer_ready) begin
             item_count   <= item_count + 16'd1;
             prev_q_end_q <= link_q_end_q;
             prev_r_end_q <= link_r_end_q;
@@ -335,8 +379,8 @@ module hsl_flt_align_items (
         end
         IT_BRIDGE_ITEM: begin
           // A bridge with nothing on either side is left out.
-          if (!item_valid || item_ready) begin
-            if (item_valid) begin
+          if (!offer_valid || offer_ready) begin
+            if (offer_valid) begin
               item_count <= item_count + 16'd1;
             end
             cur_q   <= word_next_index;
@@ -346,7 +390,7 @@ module hsl_flt_align_items (
         end
 
         default: begin
-          if (release_tile || (runs_done_seen_q && (penalty_count == item_count))) begin
+          if (!item_valid && (release_tile || (runs_done_seen_q && (penalty_count == item_count)))) begin
             done_q  <= 1'b1;
             state_q <= IT_IDLE;
           end

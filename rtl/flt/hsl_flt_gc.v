@@ -1,45 +1,74 @@
 // Graph chaining items per kept chain and the graph chaining results into the chain table.
 module hsl_flt_gc (
-    input wire clk,
-    input wire rst_n,
-
-    // TILE
-    input  wire        start,
-    input  wire [12:0] chain_count,
-    input  wire [15:0] pair_count,
-    input  wire [15:0] chain_base,
-    input  wire [15:0] region_top,
-    input  wire [ 3:0] kgc,
-    output wire        done,
-    output reg  [23:0] best_score,
-    output reg  [11:0] best_index,
-    output wire        second_valid,
-    output wire [23:0] second_score,
-
-    // ITEMS AND RESULTS
-    output wire         flt_pea_gc_valid,
-    input  wire         pea_flt_gc_ready,
-    output wire [172:0] flt_pea_gc,
-    input  wire         pea_flt_gcr_valid,
-    output wire         flt_pea_gcr_ready,
-    input  wire [ 40:0] pea_flt_gcr,
-
-    // BUFFER CLIENTS (chain and pair reads, chain updates)
-    output wire         send_req,
-    output wire [ 15:0] send_addr,
-    input  wire         send_gnt,
-    input  wire         send_rvalid,
-    output wire         result_req,
-    output wire [ 15:0] result_addr,
-    output wire [255:0] result_wdata,
-    input  wire         result_gnt,
-    input  wire [255:0] glb_rdata
+    clk,
+    rst_n,
+    start,
+    chain_count,
+    pair_count,
+    chain_base,
+    region_top,
+    kgc,
+    done,
+    best_score,
+    best_index,
+    second_valid,
+    second_score,
+    flt_pea_gc_valid,
+    pea_flt_gc_ready,
+    flt_pea_gc,
+    pea_flt_gcr_valid,
+    flt_pea_gcr_ready,
+    pea_flt_gcr,
+    send_req,
+    send_addr,
+    send_gnt,
+    send_rvalid,
+    result_req,
+    result_addr,
+    result_wdata,
+    result_gnt,
+    glb_rdata
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_flt_ir.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // TILE
+  input wire start;
+  input wire [HSL_CHAIN_CNT_W-1:0] chain_count;
+  input wire [HSL_PAIR_CNT_W-1:0] pair_count;
+  input wire [HSL_GLB_ADDR_W-1:0] chain_base;
+  input wire [HSL_GLB_ADDR_W-1:0] region_top;
+  input wire [HSL_KGC_W-1:0] kgc;
+  output wire done;
+  output reg [HSL_SCORE_W-1:0] best_score;
+  output reg [HSL_CHAIN_IDX_W-1:0] best_index;
+  output wire second_valid;
+  output wire [HSL_SCORE_W-1:0] second_score;
+
+  // ITEMS AND RESULTS
+  output wire flt_pea_gc_valid;
+  input wire pea_flt_gc_ready;
+  output wire [HSL_GCI_W-1:0] flt_pea_gc;
+  input wire pea_flt_gcr_valid;
+  output wire flt_pea_gcr_ready;
+  input wire [HSL_GCR_W-1:0] pea_flt_gcr;
+
+  // BUFFER CLIENTS (chain and pair reads, chain updates)
+  output wire send_req;
+  output wire [HSL_GLB_ADDR_W-1:0] send_addr;
+  input wire send_gnt;
+  input wire send_rvalid;
+  output wire result_req;
+  output wire [HSL_GLB_ADDR_W-1:0] result_addr;
+  output wire [HSL_DATA_W-1:0] result_wdata;
+  input wire result_gnt;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer SLOTS = HSL_KGC_MAX;
@@ -267,22 +296,50 @@ module hsl_flt_gc (
   assign gcr_bridge = pend_bridge[gcr_pred*BRIDGE_W+:BRIDGE_W];
   assign gcr_here = pea_flt_gcr_valid && pend_valid;
 
-  assign result_req = gcr_here && !pend_marker;
-  assign result_addr = chain_base + {4'd0, gcr_index};
-  assign result_wdata = {
-    {(HSL_DATA_W - HSL_FLT_CW_BRIDGE_DIST_LSB - HSL_DIST_W) {1'b0}},
+  // A result goes through a skid buffer before its chain word is written, so
+  // the grant of the buffer port reaches neither the pending store nor the
+  // array's ready. The port grants a client every second cycle at most, so
+  // two entries keep the result rate.
+  localparam integer RESULT_W = HSL_FLT_CW_BRIDGE_DIST_LSB + HSL_DIST_W;
+
+  wire                   write_in_ready;
+  wire [GA+RESULT_W-1:0] write_in;
+  wire                   write_valid;
+  wire [         GA-1:0] write_addr;
+  wire [   RESULT_W-1:0] write_word;
+
+  assign write_in = {
+    chain_base + {4'd0, gcr_index},
     gcr_pred_valid ? gcr_bridge : {BRIDGE_W{1'b0}},
     gcr_pred,
     gcr_pred_valid,
     gcr_score,
     pend_chain
   };
-  assign flt_pea_gcr_ready = pend_valid && (pend_marker || result_gnt);
+
+  hsl_skid #(
+      .WIDTH(GA + RESULT_W)
+  ) u_write (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gcr_here && !pend_marker),
+      .in_ready (write_in_ready),
+      .in_data  (write_in),
+      .out_valid(write_valid),
+      .out_ready(result_gnt),
+      .out_data ({write_addr, write_word})
+  );
+
+  assign result_req = write_valid;
+  assign result_addr = write_addr;
+  assign result_wdata = {{(HSL_DATA_W - RESULT_W) {1'b0}}, write_word};
+  assign flt_pea_gcr_ready = pend_valid && (pend_marker || write_in_ready);
 
   // BEST CHAIN
   // Results come in chain order, so a strictly larger score keeps the
   // lowest index on a tie.
   reg  best_valid_q;
+  reg  done_wait_q;  // every result taken, writes still queued
   wire gcr_take;
   wire new_best;
 
@@ -295,14 +352,20 @@ module hsl_flt_gc (
       best_score   <= {HSL_SCORE_W{1'b0}};
       best_index   <= 12'd0;
       received_q   <= 13'd0;
+      done_wait_q  <= 1'b0;
       done_q       <= 1'b0;
     end else begin
       done_q <= 1'b0;
+      if (done_wait_q && !write_valid) begin
+        done_wait_q <= 1'b0;
+        done_q      <= 1'b1;
+      end
       if (start) begin
         best_valid_q <= 1'b0;
         best_score   <= {HSL_SCORE_W{1'b0}};
         best_index   <= 12'd0;
         received_q   <= 13'd0;
+        done_wait_q  <= 1'b0;
       end else if (gcr_here && flt_pea_gcr_ready) begin
         received_q <= received_q + 13'd1;
         if (gcr_take && new_best) begin
@@ -311,7 +374,7 @@ module hsl_flt_gc (
           best_index   <= gcr_index;
         end
         if ((sd_state_q == SD_IDLE) && (received_q + 13'd1 == sent_q)) begin
-          done_q <= 1'b1;
+          done_wait_q <= 1'b1;
         end
       end
     end

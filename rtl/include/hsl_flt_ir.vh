@@ -1,5 +1,10 @@
 // Layouts of the filter's own tables in the lower half of the IR half.
 
+// TABLE INDICES
+localparam integer HSL_CHAIN_IDX_W = 12;  // chain index in the chain table
+localparam integer HSL_CHAIN_CNT_W = 13;
+localparam integer HSL_PAIR_CNT_W = 16;
+
 // ANCHOR LINK (8 B, four per word)
 localparam integer HSL_FLT_LINK_W = 64;
 localparam integer HSL_FLT_LINK_PRED_VALID_BIT = 0;

@@ -2,6 +2,7 @@
 -f rtl/models.f
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
+rtl/common/hsl_skid.v
 rtl/common/hsl_ram_1p.v
 rtl/common/hsl_ram_1r1w.v
 rtl/flt/hsl_flt_port.v
@@ -16,6 +17,7 @@ rtl/flt/hsl_flt_wb.v
 rtl/flt/hsl_flt.v
 dv/checkers/hsl_arb_age_chk.sv
 dv/checkers/hsl_fifo_chk.sv
+dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_ram_1p_chk.sv
 dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_flt_chk.sv
