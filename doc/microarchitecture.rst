@@ -439,6 +439,8 @@ The chain table and the pair list grow toward each other during LC, and a chain 
 
 A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
 
+Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
+
 The best chain and the second-best score are kept as the graph chaining results arrive in chain order, so the chain table is never scanned. For each chain b the filter forms ``off(b)``, the largest g among chains up to b that are not on b's own graph chain:
 
 * without a predecessor, ``off(b)`` is the largest g of all earlier chains,
@@ -506,7 +508,7 @@ RELEASE can arrive while ALIGN is still open. Traceback then drops every run and
 
 A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
 
-1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter stops after the item on offer, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
+1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter stops after the item on offer, waits until its two-entry item buffer has handed every offered item to the scheduler, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
 2. ``hsl_seq`` waits until its scheduler holds no item, so that every item of the tile is on a row.
 3. RELEASE goes to ``hsl_tbk``, which frees the items as the rows end them.
 
