@@ -160,6 +160,7 @@ module hsl_tbk_walk (
   reg        [      LANE_W-1:0] rd_pend_lane_q;
 
   reg signed [         OFF_W:0] best_q;
+  reg signed [         OFF_W:0] front_q;
   reg        [      COST_W-1:0] cost_q           [      0:3];
   reg        [      COST_W-1:0] gap_q            [      0:1];
 
@@ -276,11 +277,14 @@ module hsl_tbk_walk (
 
   // M CANDIDATES
   // A candidate past the matrix edge is larger than the cell itself, so
-  // keeping only candidates at or below the cell value drops it.
+  // keeping only candidates at or below the cell value drops it. Reads 0 to 3
+  // are back one cycle before the last, so their largest candidate is
+  // registered (front_q) and only read 4 meets it in the cycle of the pick.
   reg signed [  OFF_W:0] cand      [0:READS-1];
   reg        [READS-1:0] cand_on;
   reg signed [  OFF_W:0] max_low;
   reg signed [  OFF_W:0] max_high;
+  reg signed [  OFF_W:0] max_front;
   reg signed [  OFF_W:0] max_all;
   reg        [READS-1:0] cand_pick;
 
@@ -293,8 +297,8 @@ module hsl_tbk_walk (
     if (cand_on[1] && cand[1] > max_low) max_low = cand[1];
     max_high = cand_on[2] ? cand[2] : -17'sd1;
     if (cand_on[3] && cand[3] > max_high) max_high = cand[3];
-    max_all = (max_high > max_low) ? max_high : max_low;
-    if (cand_on[4] && cand[4] > max_all) max_all = cand[4];
+    max_front = (max_high > max_low) ? max_high : max_low;
+    max_all   = (cand_on[4] && cand[4] > front_q) ? cand[4] : front_q;
     cand_pick = {READS{1'b0}};
     for (i = READS - 1; i >= 0; i = i - 1) begin
       if (cand_on[i] && cand[i] == best_q) begin
@@ -313,12 +317,10 @@ module hsl_tbk_walk (
   assign gap_open = rd_ok_q[1] && ({rd_value_q[1][OFF_W-1], rd_value_q[1]} == gap_target);
 
   // PUSHES
-  reg                       push_valid;
-  reg  [HSL_CIGAR_OP_W-1:0] push_op;
-  reg  [         LEN_W-1:0] push_len;
-  wire [         LEN_W-1:0] match_len;
-
-  assign match_len = wk_value_q[LEN_W-1:0] - best_q[LEN_W-1:0];
+  reg                      push_valid;
+  reg [HSL_CIGAR_OP_W-1:0] push_op;
+  reg [         LEN_W-1:0] push_len;
+  reg [         LEN_W-1:0] match_len_q;  // wk_value_q - best_q, formed with best_q
 
   always @(*) begin
     push_valid = 1'b0;
@@ -331,7 +333,7 @@ module hsl_tbk_walk (
       end
       WK_PICK: begin
         push_valid = 1'b1;
-        push_len   = match_len;
+        push_len   = match_len_q;
       end
       WK_PUSH_X: begin
         push_valid = 1'b1;
@@ -389,6 +391,8 @@ module hsl_tbk_walk (
       rd_pend_index_q <= {SEL_W{1'b0}};
       rd_pend_lane_q  <= {LANE_W{1'b0}};
       best_q          <= {(OFF_W + 1) {1'b0}};
+      front_q         <= {(OFF_W + 1) {1'b0}};
+      match_len_q     <= {LEN_W{1'b0}};
       for (i = 0; i < 4; i = i + 1) begin
         cost_q[i] <= {COST_W{1'b0}};
       end
@@ -489,13 +493,15 @@ module hsl_tbk_walk (
         end
 
         WK_WAIT_LAST: begin
+          front_q    <= max_front;
           wk_state_q <= wk_m_step ? WK_MAX : WK_GAP_PICK;
         end
 
         // M CELL
         WK_MAX: begin
-          best_q     <= max_all;
-          wk_state_q <= WK_PICK;
+          best_q      <= max_all;
+          match_len_q <= wk_value_q[LEN_W-1:0] - max_all[LEN_W-1:0];
+          wk_state_q  <= WK_PICK;
         end
 
         WK_PICK: begin
