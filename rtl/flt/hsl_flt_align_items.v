@@ -88,6 +88,8 @@ module hsl_flt_align_items (
   localparam [4:0] IT_NEXT_WAIT = 5'd14;
   localparam [4:0] IT_BRIDGE_ITEM = 5'd15;
   localparam [4:0] IT_FINISH = 5'd16;
+  localparam [4:0] IT_FORM = 5'd17;
+  localparam [4:0] IT_BRIDGE_FORM = 5'd18;
 
   reg  [           4:0] state_q;
   reg                   done_q;
@@ -169,8 +171,18 @@ module hsl_flt_align_items (
   wire [     LEN_W-1:0] item_q_sat;
   wire [     LEN_W-1:0] item_p_sat;
 
+  // The fields are formed in a state of their own and registered, so the
+  // subtractions and the saturations fall in different cycles.
+  reg  [HSL_QPOS_W-1:0] form_q_start_q;
+  reg  [HSL_QPOS_W-1:0] form_q_len_q;
+  reg  [HSL_DIST_W-1:0] form_p_len_q;
+  reg                   form_use_path_q;
+  reg  [          23:0] form_ref_base_q;
+  reg                   form_last_q;
+  reg                   form_empty_q;  // a bridge with nothing on either side
+
   always @(*) begin
-    if (state_q == IT_BRIDGE_ITEM) begin
+    if (state_q == IT_BRIDGE_FORM) begin
       item_q_start  = chain_q_end;
       item_q_len    = bridge_gap;
       item_p_len    = next_bridge_dist;
@@ -187,28 +199,39 @@ module hsl_flt_align_items (
     end
   end
 
-  assign item_q_sat = (item_q_len > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      item_q_len[LEN_W-1:0];
-  assign item_p_sat = (item_p_len > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      item_p_len[LEN_W-1:0];
+  always @(posedge clk) begin
+    if ((state_q == IT_FORM) || (state_q == IT_BRIDGE_FORM)) begin
+      form_q_start_q  <= item_q_start;
+      form_q_len_q    <= item_q_len;
+      form_p_len_q    <= item_p_len;
+      form_use_path_q <= item_use_path;
+      form_ref_base_q <= item_ref_base;
+      form_last_q     <= item_last;
+      form_empty_q    <= (bridge_gap == 0) && (next_bridge_dist == 0);
+    end
+  end
+
+  assign item_q_sat = (form_q_len_q > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
+      form_q_len_q[LEN_W-1:0];
+  assign item_p_sat = (form_p_len_q > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
+      form_p_len_q[LEN_W-1:0];
 
   assign offer[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W] = item_count;
   assign offer[HSL_ITEM_EDIT_BIT] = 1'b0;
-  assign offer[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = item_q_start;
+  assign offer[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = form_q_start_q;
   assign offer[HSL_ITEM_Q_LEN_LSB+:LEN_W] = item_q_sat;
   assign offer[HSL_ITEM_P_LEN_LSB+:LEN_W] = item_p_sat;
   assign offer[HSL_ITEM_PATH_ADDR_LSB+:GA] = next_bridge_addr;
-  assign offer[HSL_ITEM_USE_PATH_BIT] = item_use_path;
-  assign offer[HSL_ITEM_REF_BASE_LSB+:24] = item_ref_base;
+  assign offer[HSL_ITEM_USE_PATH_BIT] = form_use_path_q;
+  assign offer[HSL_ITEM_REF_BASE_LSB+:24] = form_ref_base_q;
   assign offer[HSL_ITEM_FIRST_ROW_LSB+:4] = 4'd0;
   assign offer[HSL_ITEM_ROWS_LSB+:5] = 5'd0;
   assign offer[HSL_ITEM_RANK_LSB+:5] = 5'd0;
   assign offer[HSL_ITEM_PAIR_LSB+:12] = 12'd0;
   assign offer[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
   assign offer[HSL_ITEM_PARITY_BIT] = parity;
-  assign offer[HSL_ITEM_LAST_BIT] = item_last;
-  assign offer_valid = (state_q == IT_ITEM) ||
-      ((state_q == IT_BRIDGE_ITEM) && ((bridge_gap != 0) || (next_bridge_dist != 0)));
+  assign offer[HSL_ITEM_LAST_BIT] = form_last_q;
+  assign offer_valid = (state_q == IT_ITEM) || ((state_q == IT_BRIDGE_ITEM) && !form_empty_q);
 
   // The item leaves through a skid buffer, so that its subtractions and
   // saturations end at a register here instead of in the scheduler's intake.
@@ -344,8 +367,11 @@ module hsl_flt_align_items (
             link_r_end_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W];
             link_next_valid_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_PRED_VALID_BIT];
             link_next_q <= glb_rdata[anchor_q[1:0]*HSL_FLT_LINK_W+HSL_FLT_LINK_PRED_LSB+:12];
-            state_q <= IT_ITEM;
+            state_q <= IT_FORM;
           end
+        end
+        IT_FORM: begin
+          state_q <= IT_ITEM;
         end
         IT_ITEM: begin
           if (offer_ready) begin
@@ -374,8 +400,11 @@ module hsl_flt_align_items (
         IT_NEXT_WAIT: begin
           if (glb_rvalid) begin
             next_word_q <= glb_rdata;
-            state_q     <= IT_BRIDGE_ITEM;
+            state_q     <= IT_BRIDGE_FORM;
           end
+        end
+        IT_BRIDGE_FORM: begin
+          state_q <= IT_BRIDGE_ITEM;
         end
         IT_BRIDGE_ITEM: begin
           // A bridge with nothing on either side is left out.
