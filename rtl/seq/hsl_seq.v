@@ -455,7 +455,6 @@ module hsl_seq #(
   wire [      ROWS-1:0] query_done_rows;
   wire                  path_done_valid;
   wire [      ROWS-1:0] path_done_rows;
-  wire                  stall_spad;
   wire                  stall_glb;
 
   hsl_seq_sched #(
@@ -489,7 +488,6 @@ module hsl_seq #(
       .query_done_rows   (query_done_rows),
       .path_done_valid   (path_done_valid),
       .path_done_rows    (path_done_rows),
-      .stall_spad        (stall_spad),
       .idle              (items_idle)
   );
 
@@ -540,9 +538,10 @@ module hsl_seq #(
   );
 
   // STALL CAUSES
-  // The completion ring stall is counted by the command unit.
+  // The completion ring stall is counted by the command unit, and the ring
+  // wait by the scratchpad.
   assign seq_prf_stall[HSL_PRF_STALL_GPF_WAIT-HSL_PRF_STALL_BASE]  = stall_gpf_wait;
-  assign seq_prf_stall[HSL_PRF_STALL_SPAD_FULL-HSL_PRF_STALL_BASE] = stall_spad;
+  assign seq_prf_stall[HSL_PRF_STALL_SPAD_FULL-HSL_PRF_STALL_BASE] = 1'b0;
   assign seq_prf_stall[HSL_PRF_STALL_GLB-HSL_PRF_STALL_BASE]       = stall_glb;
   assign seq_prf_stall[HSL_PRF_STALL_DMA-HSL_PRF_STALL_BASE]       = stall_dma;
   assign seq_prf_stall[HSL_PRF_STALL_MODE-HSL_PRF_STALL_BASE]      = stall_mode;

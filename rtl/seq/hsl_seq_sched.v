@@ -30,7 +30,6 @@ module hsl_seq_sched #(
     query_done_rows,
     path_done_valid,
     path_done_rows,
-    stall_spad,
     idle
 );
 
@@ -74,7 +73,6 @@ module hsl_seq_sched #(
   input wire path_done_valid;
   input wire [ROWS-1:0] path_done_rows;
 
-  output wire stall_spad;
   output wire idle;
 
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -422,8 +420,6 @@ module hsl_seq_sched #(
       end
     end
   endgenerate
-
-  assign stall_spad = |(loaded & ~pea_seq_row_busy & ~pea_seq_item_ready);
 
   // Every item taken from the filter has been handed to a row.
   assign idle = !in_valid && (fixed_valid == {ROWS{1'b0}}) && !open_valid && (pend_q == {ROWS{1'b0}}) &&

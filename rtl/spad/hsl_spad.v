@@ -27,7 +27,8 @@ module hsl_spad #(
     spad_tbk_rdata,
     tbk_spad_free_valid,
     tbk_spad_free_row,
-    tbk_spad_free_words
+    tbk_spad_free_words,
+    spad_prf_ring_wait
 );
 
   `include "hsl_defs.vh"
@@ -69,6 +70,9 @@ module hsl_spad #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [WALKERS*HSL_SPAD_FREE_W-1:0] tbk_spad_free_words;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // COUNTER EVENT
+  output reg spad_prf_ring_wait;
 
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer DW = HSL_SPAD_WORD_W;
@@ -205,5 +209,16 @@ module hsl_spad #(
       assign spad_tbk_rdata[walker*DW+:DW] = group_rdata[row_q];
     end
   endgenerate
+
+  // RING WAIT
+  // A row waits on its ring when the first allocation of an item finds too
+  // few free words. A request past the item limit is an overflow, not a wait.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spad_prf_ring_wait <= 1'b0;
+    end else begin
+      spad_prf_ring_wait <= |(pea_spad_alloc_valid & pea_spad_alloc_first & ~spad_pea_alloc_ready);
+    end
+  end
 
 endmodule

@@ -330,6 +330,8 @@ module hsl_top #(
   wire                                                  gpf_prf_heap_full;
   wire [                                           5:0] seq_prf_stall;
   wire                                                  seq_prf_tile_done;
+  wire                                                  spad_prf_ring_wait;
+  wire [                            HSL_PRF_STALLS-1:0] prf_stall;
 
   // COMMAND, REGISTERS AND RINGS
   hsl_cmd #(
@@ -704,7 +706,8 @@ module hsl_top #(
       .spad_tbk_rdata      (spad_tbk_rdata),
       .tbk_spad_free_valid (tbk_spad_free_valid),
       .tbk_spad_free_row   (tbk_spad_free_row),
-      .tbk_spad_free_words (tbk_spad_free_words)
+      .tbk_spad_free_words (tbk_spad_free_words),
+      .spad_prf_ring_wait  (spad_prf_ring_wait)
   );
 
   // GRAPH PATH FINDER
@@ -836,6 +839,10 @@ module hsl_top #(
       .dma_wr_done          (dma_wr_done)
   );
 
+  // The ring wait is seen by the scratchpad, and every other stall by the sequencer.
+  assign prf_stall = seq_prf_stall |
+      ({{(HSL_PRF_STALLS - 1) {1'b0}}, spad_prf_ring_wait} << (HSL_PRF_STALL_SPAD_FULL - HSL_PRF_STALL_BASE));
+
   // PERFORMANCE COUNTERS
   hsl_prf #(
       .ROWS(ROWS)
@@ -858,7 +865,7 @@ module hsl_top #(
       .pea_prf_mode     (pea_prf_mode),
       .gpf_prf_heap_occ (gpf_prf_heap_occ),
       .gpf_prf_heap_full(gpf_prf_heap_full),
-      .seq_prf_stall    (seq_prf_stall),
+      .seq_prf_stall    (prf_stall),
       .seq_prf_tile_done(seq_prf_tile_done)
   );
 

@@ -30,6 +30,7 @@ interface spad_if #(
   logic                 free_valid;
   logic [          3:0] free_row;
   logic [          8:0] free_words;
+  logic                 ring_wait;
 endinterface
 
 // Reference of one row: ring pointers, item words and the five banks.
@@ -100,7 +101,8 @@ module tb_spad;
       .spad_tbk_rdata      (vif.tbk_rdata),
       .tbk_spad_free_valid (vif.free_valid),
       .tbk_spad_free_row   (vif.free_row),
-      .tbk_spad_free_words (vif.free_words)
+      .tbk_spad_free_words (vif.free_words),
+      .spad_prf_ring_wait  (vif.ring_wait)
   );
 
   spad_row_model model[ROWS];
@@ -109,6 +111,11 @@ module tb_spad;
   int            stalls = 0;
   int            overflows = 0;
   int            full_waits = 0;
+  int            first_waits = 0;
+
+  // Expected ring wait flag, registered one cycle after the request.
+  bit            ring_wait_expect_q;
+  bit            ring_wait_now;
 
   // Expected read data one cycle after each granted read.
   bit            row_read_q    [ROWS][5];
@@ -176,6 +183,8 @@ module tb_spad;
       end
       if (vif.tbk_rvalid !== tbk_read_q) fail("traceback rvalid");
       if (tbk_read_q && tbk_known_q && vif.tbk_rdata !== tbk_expect_q) fail("traceback read data");
+      if (vif.ring_wait !== ring_wait_expect_q)
+        fail($sformatf("ring wait %b, expected %b", vif.ring_wait, ring_wait_expect_q));
 
       // Reads issued in the cycle that just ended return in the next one.
       tbk_read_q = vif.tbk_req;
@@ -203,6 +212,7 @@ module tb_spad;
       end
 
       // ALLOCATION AND FREE
+      ring_wait_now = 0;
       for (int r = 0; r < ROWS; r++) begin
         if (vif.alloc_valid[r]) begin
           bit ready;
@@ -217,6 +227,7 @@ module tb_spad;
                            vif.alloc_ready[r], vif.overflow[r], vif.alloc_base[r*7+:7], ready,
                            over, base));
           if (!ready) full_waits++;
+          if (!ready && vif.alloc_first[r]) ring_wait_now = 1;
           if (ready && !over) begin
             item_alloc[r].push_back(words);
             item_first[r] = 0;
@@ -225,6 +236,8 @@ module tb_spad;
         end
       end
       if (vif.free_valid) model[vif.free_row].free(vif.free_words);
+      ring_wait_expect_q = ring_wait_now;
+      if (ring_wait_now) first_waits++;
 
       // NEXT STIMULUS
       vif.free_valid <= 1'b0;
@@ -268,9 +281,10 @@ module tb_spad;
       end
     end
 
-    $display("spad: %0d checks, %0d row stalls behind traceback, %0d ring-full waits, %0d overflows",
-             checks, stalls, full_waits, overflows);
-    if (overflows == 0 || full_waits == 0 || stalls == 0) fail("stimulus missed a case");
+    $display("spad: %0d checks, %0d row stalls behind traceback, %0d ring-full waits (%0d cycles of a first allocation), %0d overflows",
+             checks, stalls, full_waits, first_waits, overflows);
+    if (overflows == 0 || full_waits == 0 || first_waits == 0 || stalls == 0)
+      fail("stimulus missed a case");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
