@@ -61,7 +61,7 @@ module hsl_tbk #(
   // SCRATCHPAD, ONE PORT PER WALKER
   output wire [WALKERS-1:0] tbk_spad_req;
   output wire [WALKERS*HSL_ROW_ID_W-1:0] tbk_spad_row;
-  output wire [WALKERS*3-1:0] tbk_spad_region;
+  output wire [WALKERS*HSL_SPAD_REGION_SEL_W-1:0] tbk_spad_region;
   output wire [WALKERS*HSL_SPAD_WORD_ADDR_W-1:0] tbk_spad_addr;
   input wire [WALKERS-1:0] spad_tbk_rvalid;
   input wire [WALKERS*HSL_SPAD_WORD_W-1:0] spad_tbk_rdata;
@@ -104,10 +104,10 @@ module hsl_tbk #(
   wire    [JOB_CTX_ALL_W-1:0] job_ctx_all;
   wire    [   HSL_JCTX_W-1:0] job_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [    HSL_PEN_W-1:0] pen_o1;
-  wire    [    HSL_PEN_W-1:0] pen_e1;
-  wire    [    HSL_PEN_W-1:0] pen_o2;
-  wire    [    HSL_PEN_W-1:0] pen_e2;
+  reg     [    HSL_PEN_W-1:0] pen_o1;
+  reg     [    HSL_PEN_W-1:0] pen_e1;
+  reg     [    HSL_PEN_W-1:0] pen_o2;
+  reg     [    HSL_PEN_W-1:0] pen_e2;
 
   assign cmd_op = seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W];
   assign tbk_seq_cmd_ready = !release_q && !done_align_q && !done_release_q;
@@ -117,10 +117,16 @@ module hsl_tbk #(
   // Slot codes past the last job read zeros, so the select stays inside the vector.
   assign job_ctx_all = {{((1 << HSL_SLOT_W) - HSL_NUM_SLOTS) * HSL_JCTX_W{1'b0}}, cmd_job_ctx};
   assign job_ctx = job_ctx_all[job_slot_q*HSL_JCTX_W+:HSL_JCTX_W];
-  assign pen_o1 = job_ctx[HSL_JD_O1_LSB+:HSL_PEN_W];
-  assign pen_e1 = job_ctx[HSL_JD_E1_LSB+:HSL_PEN_W];
-  assign pen_o2 = job_ctx[HSL_JD_O2_LSB+:HSL_PEN_W];
-  assign pen_e2 = job_ctx[HSL_JD_E2_LSB+:HSL_PEN_W];
+
+  // The penalties are registered to keep the slot select out of the walkers'
+  // multiplies. They are valid two cycles after ALIGN is taken, and a walker
+  // multiplies by them three cycles after it at the earliest.
+  always @(posedge clk) begin
+    pen_o1 <= job_ctx[HSL_JD_O1_LSB+:HSL_PEN_W];
+    pen_e1 <= job_ctx[HSL_JD_E1_LSB+:HSL_PEN_W];
+    pen_o2 <= job_ctx[HSL_JD_O2_LSB+:HSL_PEN_W];
+    pen_e2 <= job_ctx[HSL_JD_E2_LSB+:HSL_PEN_W];
+  end
 
   // ROW END QUEUES
   // Rows end out of order and each row's ends arrive in item order, so the
@@ -188,13 +194,13 @@ module hsl_tbk #(
   assign item_take = pick_any && pick_walker_ready && (align_open_q || release_q);
 
   // WALKERS
-  wire [            WALKERS-1:0] walk_idle;
-  wire [            WALKERS-1:0] walk_out_valid;
-  wire [            WALKERS-1:0] walk_out_ready;
-  wire [WALKERS*RUN_ENTRY_W-1:0] walk_out_run;
-  wire [         WALKERS*16-1:0] walk_out_item;
-  wire [            WALKERS-1:0] walk_out_last;
-  wire [ WALKERS*HSL_IPEN_W-1:0] walk_out_pen;
+  wire [              WALKERS-1:0] walk_idle;
+  wire [              WALKERS-1:0] walk_out_valid;
+  wire [              WALKERS-1:0] walk_out_ready;
+  wire [  WALKERS*RUN_ENTRY_W-1:0] walk_out_run;
+  wire [WALKERS*HSL_ITEM_ID_W-1:0] walk_out_item;
+  wire [              WALKERS-1:0] walk_out_last;
+  wire [   WALKERS*HSL_IPEN_W-1:0] walk_out_pen;
 
   genvar walker;
   generate
@@ -219,7 +225,7 @@ module hsl_tbk #(
           .idle       (walk_idle[walker]),
           .spad_req   (tbk_spad_req[walker]),
           .spad_row   (tbk_spad_row[walker*HSL_ROW_ID_W+:HSL_ROW_ID_W]),
-          .spad_region(tbk_spad_region[walker*3+:3]),
+          .spad_region(tbk_spad_region[walker*HSL_SPAD_REGION_SEL_W+:HSL_SPAD_REGION_SEL_W]),
           .spad_addr  (tbk_spad_addr[walker*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W]),
           .spad_rvalid(spad_tbk_rvalid[walker]),
           .spad_rdata (spad_tbk_rdata[walker*HSL_SPAD_WORD_W+:HSL_SPAD_WORD_W]),
@@ -229,7 +235,7 @@ module hsl_tbk #(
           .out_valid  (walk_out_valid[walker]),
           .out_ready  (walk_out_ready[walker]),
           .out_runs   (walk_out_run[walker*RUN_ENTRY_W+:RUN_ENTRY_W]),
-          .out_item   (walk_out_item[walker*16+:16]),
+          .out_item   (walk_out_item[walker*HSL_ITEM_ID_W+:HSL_ITEM_ID_W]),
           .out_last   (walk_out_last[walker]),
           .out_pen    (walk_out_pen[walker*HSL_IPEN_W+:HSL_IPEN_W])
       );
