@@ -259,7 +259,7 @@ module hsl_pea_pe #(
   endgenerate
 
   // WAVEFRONT BOUNDS
-  // An offset is kept only if both its path and query positions fall inside
+  // An offset is kept only if both its path and query positions fall in_bounds
   // the item. The upper path bound of M, I1, D1 and I2 comes from the shared
   // comparators.
   wire [POS_W-1:0] q_len_wide = {{(POS_W - LEN_W) {1'b0}}, q_len};
@@ -274,7 +274,7 @@ module hsl_pea_pe #(
   wire signed [POS_W-1:0] diag_wide = {{(POS_W - DIAG_W) {diag[DIAG_W-1]}}, diag};
   wire signed [POS_W-1:0] query_limit = $signed(q_len_wide) + diag_wide;
 
-  function signed [OFF_W-1:0] bound;
+  function in_bounds;
     input signed [OFF_W-1:0] h;
     input past_path;
     input signed [POS_W-1:0] low;
@@ -283,40 +283,70 @@ module hsl_pea_pe #(
     begin
       wide = {{2{h[OFF_W-1]}}, h};
       if (h < 0 || past_path || wide < low || wide > high) begin
-        bound = NULL_OFFSET;
+        in_bounds = 1'b0;
       end else begin
-        bound = h;
+        in_bounds = 1'b1;
       end
     end
   endfunction
 
   wire del2_past = $signed(p_len_wide) < $signed({{2{del2_raw[OFF_W-1]}}, del2_raw});
-  wire signed [OFF_W-1:0] mis_ok = bound(mis_raw, cmp_lt[0], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] ins1_ok = bound(ins1_raw, cmp_lt[1], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] del1_ok = bound(del1_raw, cmp_lt[2], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] ins2_ok = bound(ins2_raw, cmp_lt[3], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] del2_ok = bound(del2_raw, del2_past, diag_wide, query_limit);
+  wire mis_in = in_bounds(mis_raw, cmp_lt[0], diag_wide, query_limit);
+  wire ins1_in = in_bounds(ins1_raw, cmp_lt[1], diag_wide, query_limit);
+  wire del1_in = in_bounds(del1_raw, cmp_lt[2], diag_wide, query_limit);
+  wire ins2_in = in_bounds(ins2_raw, cmp_lt[3], diag_wide, query_limit);
+  wire del2_in = in_bounds(del2_raw, del2_past, diag_wide, query_limit);
+  wire signed [OFF_W-1:0] mis_ok = mis_in ? mis_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] ins1_ok = ins1_in ? ins1_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] del1_ok = del1_in ? del1_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] ins2_ok = ins2_in ? ins2_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] del2_ok = del2_in ? del2_raw : NULL_OFFSET;
+
+  // CANDIDATE ORDER
+  // A kept offset is at least 0 and the null offset is negative, so a > b of
+  // two bounded offsets follows from the raw compare and the two bound bits.
+  // The raw compares of every pair that can meet run beside the bounds, and
+  // the max-selectors below only steer.
+  function above;
+    input a_in;
+    input b_in;
+    input raw_greater;
+    begin
+      above = a_in && (!b_in || raw_greater);
+    end
+  endfunction
+
+  wire del1_over_ins1 = above(del1_in, ins1_in, del1_raw > ins1_raw);
+  wire del2_over_ins2 = above(del2_in, ins2_in, del2_raw > ins2_raw);
+  wire ins2_over_ins1 = above(ins2_in, ins1_in, ins2_raw > ins1_raw);
+  wire ins2_over_del1 = above(ins2_in, del1_in, ins2_raw > del1_raw);
+  wire del2_over_ins1 = above(del2_in, ins1_in, del2_raw > ins1_raw);
+  wire del2_over_del1 = above(del2_in, del1_in, del2_raw > del1_raw);
+  wire ins1_over_mis = above(ins1_in, mis_in, ins1_raw > mis_raw);
+  wire del1_over_mis = above(del1_in, mis_in, del1_raw > mis_raw);
+  wire ins2_over_mis = above(ins2_in, mis_in, ins2_raw > mis_raw);
+  wire del2_over_mis = above(del2_in, mis_in, del2_raw > mis_raw);
+
+  wire gap1_del = del1_over_ins1;
+  wire gap2_del = del2_over_ins2;
+  wire gap2_wins = gap2_del ? (gap1_del ? del2_over_del1 : del2_over_ins1) :
+      (gap1_del ? ins2_over_del1 : ins2_over_ins1);
+  wire best_gap = gap2_wins ? (gap2_del ? del2_over_mis : ins2_over_mis) :
+      (gap1_del ? del1_over_mis : ins1_over_mis);
 
   // SHARED MAX-SELECTORS
   // Chaining stage 2 picks min(dr, span), min(dq, span) and then one of the
   // two. The wavefront picks I1 or D1, I2 or D2, and then gap 1 or gap 2,
   // with its query position riding along.
-  wire gap1_del = del1_ok > ins1_ok;
-  wire gap2_del = del2_ok > ins2_ok;
-
   wire [POS_W+OFF_W-1:0] sel_a[0:2];
   wire [POS_W+OFF_W-1:0] sel_b[0:2];
   wire [POS_W+OFF_W-1:0] sel_y[0:2];
   wire [2:0] sel_take_a;
-  wire signed [OFF_W-1:0] gap1_best;
-  wire signed [OFF_W-1:0] gap2_best;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [17:0] dr_minus_dq;  // bit 16 is never needed
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dr_minus_dq = sub_y[2][17:0];
-  assign gap1_best = sel_y[0][OFF_W-1:0];
-  assign gap2_best = sel_y[1][OFF_W-1:0];
 
   assign sel_a[0] = chain_sel ? {26'd0, dr1[7:0]} : {del1_v, del1_ok};
   assign sel_b[0] = chain_sel ? {26'd0, cur_span} : {ins1_v, ins1_ok};
@@ -326,7 +356,7 @@ module hsl_pea_pe #(
   assign sel_take_a[1] = chain_sel ? cmp_lt[3] : gap2_del;
   assign sel_a[2] = chain_sel ? sel_y[0] : sel_y[1];
   assign sel_b[2] = chain_sel ? sel_y[1] : sel_y[0];
-  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : (gap2_best > gap1_best);
+  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : gap2_wins;
 
   generate
     for (op = 0; op < 3; op = op + 1) begin : g_sel
@@ -337,7 +367,6 @@ module hsl_pea_pe #(
   // MATCH COMPONENT
   wire signed [OFF_W-1:0] gap_best = sel_y[2][OFF_W-1:0];
   wire signed [POS_W-1:0] gap_best_v = sel_y[2][OFF_W+:POS_W];
-  wire best_gap = gap_best > mis_ok;
   wire signed [OFF_W-1:0] m_best = best_gap ? gap_best : mis_ok;
   wire signed [POS_W-1:0] m_best_v = best_gap ? gap_best_v : mis_v;
   wire lane_live = lane_on && !origin;
