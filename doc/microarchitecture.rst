@@ -389,13 +389,15 @@ Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its inde
 
 Rescan decision. In the stage before the last, the bound is compared with ``w'_i`` of the algorithm specification: with the start score and the folded predecessors through ``i-2``, by a second compare of the fold's own three-input sum, and with the far window. A far reach bit is carried from stage 2. It holds when the anchor that has just left the window lies on the anchor's vertex within the gap in ``r_end``. When the bound is larger, the far range is not empty and the reach bit is set, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile counts advances and waits in the same way. Graph chaining items never start a rescan.
 
-Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The summaries of each of the 64 rows (three key maxima and the ``r_end`` and ``q_end`` extents) are kept in flops, restarted by each write to lane 0 and widened by the others. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
+Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The summaries of each of the 64 rows (three key maxima and the ``r_end`` and ``q_end`` extents) are kept in flops, restarted by each write to lane 0 and widened by the others. Each group of eight rows takes its own registered copy of the write, so that no write field fans out to all 64 rows. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
 3. from cycle ``c+2``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
 4. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
 5. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
+
+The row of each read is picked in the cycle before the read, from the mask of step 2 for the first read and from the rows not yet read for the others. Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
 
 The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+1``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
 

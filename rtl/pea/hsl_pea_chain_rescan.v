@@ -16,6 +16,7 @@ module hsl_pea_chain_rescan #(
     output wire [73:0] upd_key,
     // NEWEST FAR ANCHOR OF THE ANCHOR ENTERING THE SLOT, ONE CYCLE LATER
     input  wire        probe,
+    input  wire        probe_restart,  // the index of the next probe restarts at 0
     input  wire [11:0] probe_index,
     output wire [15:0] probe_r_end,
     // ANCHOR ENTERING THE LAST STAGE
@@ -25,7 +26,7 @@ module hsl_pea_chain_rescan #(
     input  wire [15:0] start_r_end,
     input  wire [31:0] start_q_end,
     input  wire [ 7:0] start_span,
-    input  wire [23:0] window_score,  // read in the cycle after start
+    input  wire [23:0] window_score,   // read in the cycle after start
     // RESULT
     output wire        stall,
     output wire        done,
@@ -37,8 +38,8 @@ module hsl_pea_chain_rescan #(
 
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
-  `include "hsl_rkey_max.vh"
   `include "hsl_chain.vh"
+  `include "hsl_rkey_max.vh"
 
   localparam integer LANES = HSL_CHN_FAR_LANES;
   localparam integer ROWS = HSL_CHN_FAR_ROWS;
@@ -92,7 +93,6 @@ module hsl_pea_chain_rescan #(
   // STORE WRITE
   reg                wr_valid_q;
   reg  [  POS_W-1:0] wr_index_q;
-  reg  [  KEY_W-1:0] wr_key_q;
   reg  [ENTRY_W-1:0] wr_entry_q;
   reg  [  CST_W-1:0] wr_state_q;
   wire [  ROW_W-1:0] wr_row;
@@ -109,7 +109,6 @@ module hsl_pea_chain_rescan #(
   always @(posedge clk) begin
     if (upd_valid) begin
       wr_index_q <= upd_index[POS_W-1:0];
-      wr_key_q   <= upd_key;
       wr_entry_q <= {upd_score, upd_q_end, upd_r_end};
       wr_state_q <= upd_state;
     end
@@ -121,41 +120,74 @@ module hsl_pea_chain_rescan #(
   // ROW SUMMARIES
   // Each row keeps the maxima of the three keys and the extent of its
   // coordinates since its lane 0 was last written, which starts a new round.
+  // Every group of eight rows takes its own copy of the write, so that no
+  // write field fans out to all 64 rows.
+  localparam integer GROUP_ROWS = 8;
+  localparam integer GROUPS = ROWS / GROUP_ROWS;
+
   reg [KEY_W-1:0] row_max_q[0:ROWS-1];
   reg [SPREAD_W-1:0] row_spread_q[0:ROWS-1];  // min r_end, max r_end, min q_end, max q_end
-  wire [SPREAD_W-1:0] wr_spread;
+  (* keep *)
+  reg [GROUPS-1:0] sum_valid_q;
+  (* keep *)
+  reg [POS_W-1:0] sum_index_q[0:GROUPS-1];
+  (* keep *)
+  reg [KEY_W-1:0] sum_key_q[0:GROUPS-1];
+  (* keep *)
+  reg [15:0] sum_r_end_q[0:GROUPS-1];
+  (* keep *)
+  reg [31:0] sum_q_end_q[0:GROUPS-1];
 
-  assign wr_spread = {
-    wr_entry_q[HSL_CHN_FAR_R_END+:16],
-    wr_entry_q[HSL_CHN_FAR_R_END+:16],
-    wr_entry_q[HSL_CHN_FAR_Q_END+:32],
-    wr_entry_q[HSL_CHN_FAR_Q_END+:32]
-  };
+  genvar part;
 
   generate
+    for (part = 0; part < GROUPS; part = part + 1) begin : g_summary_copy
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sum_valid_q[part] <= 1'b0;
+        end else begin
+          sum_valid_q[part] <= upd_valid;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (upd_valid) begin
+          sum_index_q[part] <= upd_index[POS_W-1:0];
+          sum_key_q[part]   <= upd_key;
+          sum_r_end_q[part] <= upd_r_end;
+          sum_q_end_q[part] <= upd_q_end;
+        end
+      end
+    end
+
     for (row = 0; row < ROWS; row = row + 1) begin : g_row_summary
+      localparam integer PART = row / GROUP_ROWS;
+      localparam [ROW_W-1:0] ROW = row;
+
+      wire [SPREAD_W-1:0] spread;
       wire [SPREAD_W-1:0] old;
       wire [SPREAD_W-1:0] merged;
 
+      assign spread = {sum_r_end_q[PART], sum_r_end_q[PART], sum_q_end_q[PART], sum_q_end_q[PART]};
       assign old = row_spread_q[row];
       assign merged = {
-        (wr_spread[SPREAD_MIN_R+:16] < old[SPREAD_MIN_R+:16]) ? wr_spread[SPREAD_MIN_R+:16] :
+        (spread[SPREAD_MIN_R+:16] < old[SPREAD_MIN_R+:16]) ? spread[SPREAD_MIN_R+:16] :
             old[SPREAD_MIN_R+:16],
-        (wr_spread[SPREAD_MAX_R+:16] > old[SPREAD_MAX_R+:16]) ? wr_spread[SPREAD_MAX_R+:16] :
+        (spread[SPREAD_MAX_R+:16] > old[SPREAD_MAX_R+:16]) ? spread[SPREAD_MAX_R+:16] :
             old[SPREAD_MAX_R+:16],
-        (wr_spread[SPREAD_MIN_Q+:32] < old[SPREAD_MIN_Q+:32]) ? wr_spread[SPREAD_MIN_Q+:32] :
+        (spread[SPREAD_MIN_Q+:32] < old[SPREAD_MIN_Q+:32]) ? spread[SPREAD_MIN_Q+:32] :
             old[SPREAD_MIN_Q+:32],
-        (wr_spread[SPREAD_MAX_Q+:32] > old[SPREAD_MAX_Q+:32]) ? wr_spread[SPREAD_MAX_Q+:32] :
+        (spread[SPREAD_MAX_Q+:32] > old[SPREAD_MAX_Q+:32]) ? spread[SPREAD_MAX_Q+:32] :
             old[SPREAD_MAX_Q+:32]
       };
 
       always @(posedge clk) begin
-        if (wr_valid_q && (wr_row == row)) begin
-          if (wr_lane == {LANE_W{1'b0}}) begin
-            row_max_q[row]    <= wr_key_q;
-            row_spread_q[row] <= wr_spread;
+        if (sum_valid_q[PART] && (sum_index_q[PART][LANE_W+:ROW_W] == ROW)) begin
+          if (sum_index_q[PART][0+:LANE_W] == {LANE_W{1'b0}}) begin
+            row_max_q[row]    <= sum_key_q[PART];
+            row_spread_q[row] <= spread;
           end else begin
-            row_max_q[row]    <= rkey_max(row_max_q[row], wr_key_q);
+            row_max_q[row]    <= rkey_max(row_max_q[row], sum_key_q[PART]);
             row_spread_q[row] <= merged;
           end
         end
@@ -199,8 +231,11 @@ module hsl_pea_chain_rescan #(
   wire       [    ROWS-1:0] to_hi;  // rows up to its last
   wire       [    ROWS-1:0] mask_next;
   wire                      window_max;
-  reg        [   ROW_W-1:0] pick_row;
+  reg        [   ROW_W-1:0] pick_row_q;  // row read in this cycle
   wire       [    ROWS-1:0] pick_one;
+  wire       [    ROWS-1:0] mask_rest;
+  wire       [   ROW_W-1:0] pick_next;
+  wire                      walk_next;
   wire                      read_en;
   wire                      last_read;
   wire                      compare;
@@ -275,32 +310,43 @@ module hsl_pea_chain_rescan #(
 
   // ROW PICK
   // Lowest row of the mask first, as a priority over eight groups of eight.
-  integer group;
-  integer member;
-  reg [7:0] group_any;
-  reg [2:0] pick_group;
-  reg [7:0] group_bits;
-  reg [2:0] pick_member;
-
-  always @(*) begin
-    for (group = 0; group < 8; group = group + 1) group_any[group] = |mask_q[group*8+:8];
-    pick_group = 3'd0;
-    for (group = 7; group >= 0; group = group - 1) if (group_any[group]) pick_group = group[2:0];
-    group_bits  = mask_q[pick_group*8+:8];
-    pick_member = 3'd0;
-    for (member = 7; member >= 0; member = member - 1)
-    if (group_bits[member]) pick_member = member[2:0];
-    pick_row = {pick_group, pick_member};
-  end
+  // The row is picked one cycle ahead of its read, so that the macro
+  // addresses come from flops.
+  function [ROW_W-1:0] lowest_row;
+    input [ROWS-1:0] rows;
+    integer group;
+    integer member;
+    reg [2:0] pick_group;
+    reg [7:0] group_bits;
+    reg [2:0] pick_member;
+    begin
+      pick_group = 3'd0;
+      for (group = 7; group >= 0; group = group - 1) if (|rows[group*8+:8]) pick_group = group[2:0];
+      group_bits  = rows[pick_group*8+:8];
+      pick_member = 3'd0;
+      for (member = 7; member >= 0; member = member - 1)
+      if (group_bits[member]) pick_member = member[2:0];
+      lowest_row = {pick_group, pick_member};
+    end
+  endfunction
 
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_pick
-      assign pick_one[row] = (pick_row == row);
+      assign pick_one[row] = (pick_row_q == row);
     end
   endgenerate
 
+  assign mask_rest = mask_q & ~pick_one;
+  assign pick_next = (state_q == HSL_CHN_RS_MASK) ? lowest_row(mask_next) : lowest_row(mask_rest);
+  assign walk_next = ((state_q == HSL_CHN_RS_MASK) && (mask_next != {ROWS{1'b0}})) ||
+      (read_en && !last_read);
+
+  always @(posedge clk) begin
+    pick_row_q <= pick_next;
+  end
+
   assign read_en   = (state_q == HSL_CHN_RS_WALK);
-  assign last_read = read_en && ((mask_q & ~pick_one) == {ROWS{1'b0}});
+  assign last_read = read_en && (mask_rest == {ROWS{1'b0}});
   assign compare   = (state_q == HSL_CHN_RS_FLUSH) && (flush_q == FLUSH_LAST);
 
   always @(posedge clk or negedge rst_n) begin
@@ -327,7 +373,7 @@ module hsl_pea_chain_rescan #(
           end
         end
         HSL_CHN_RS_WALK: begin
-          mask_q  <= mask_q & ~pick_one;
+          mask_q  <= mask_rest;
           flush_q <= 4'd0;
           if (last_read) state_q <= HSL_CHN_RS_FLUSH;
         end
@@ -373,13 +419,22 @@ module hsl_pea_chain_rescan #(
   // LANE MEMORIES
   // Outside a rescan the memories read the newest far anchor of each
   // entering anchor. Entry is held during a rescan, so the two never meet.
-  wire [ENTRY_W-1:0] entry        [0:LANES-1];
+  // Every lane memory has its own copy of the read row and of the walk
+  // enable, set one cycle ahead, because a single net to all the macros is
+  // far too slow. The keep attribute stops synthesis from joining the copies.
+  localparam [POS_W-1:0] PROBE_FIRST = {POS_W{1'b0}} - WINDOW_BACK[POS_W-1:0];
+
+  wire [ENTRY_W-1:0] entry                                        [0:LANES-1];
   wire [  POS_W-1:0] probe_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  POS_W-1:0] probe_pos_next;  // only its row is set ahead
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  ROW_W-1:0] store_row_next;
   reg  [ LANE_W-1:0] probe_lane_q;
-  wire [  ROW_W-1:0] store_row;
 
   assign probe_pos = probe_index[POS_W-1:0] - WINDOW_BACK[POS_W-1:0];
-  assign store_row = read_en ? pick_row : probe_pos[LANE_W+:ROW_W];
+  assign probe_pos_next = probe_restart ? PROBE_FIRST : (probe ? probe_pos + 1'b1 : probe_pos);
+  assign store_row_next = walk_next ? pick_next : probe_pos_next[LANE_W+:ROW_W];
 
   always @(posedge clk) begin
     if (probe) begin
@@ -391,13 +446,30 @@ module hsl_pea_chain_rescan #(
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_store
+      (* keep *)
+      reg [ROW_W-1:0] store_row_q;
+      (* keep *)
+      reg             store_walk_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          store_walk_q <= 1'b0;
+        end else begin
+          store_walk_q <= walk_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        store_row_q <= store_row_next;
+      end
+
       hsl_ram_1r1w #(
           .WIDTH(ENTRY_W),
           .DEPTH(ROWS)
       ) u_lane (
           .clk    (clk),
-          .rd_en  (read_en || probe),
-          .rd_addr(store_row),
+          .rd_en  (store_walk_q || probe),
+          .rd_addr(store_row_q),
           .rd_data(entry[lane]),
           .wr_en  (wr_valid_q && (wr_lane == lane)),
           .wr_addr(wr_row),
@@ -429,7 +501,7 @@ module hsl_pea_chain_rescan #(
   generate
     for (stage = 1; stage <= CARRY + 1; stage = stage + 1) begin : g_row_carry
       always @(posedge clk) begin
-        if (stage == 1) row_q[stage] <= pick_row;
+        if (stage == 1) row_q[stage] <= pick_row_q;
         else row_q[stage] <= row_q[stage-1];
       end
     end
