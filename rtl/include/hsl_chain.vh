@@ -21,6 +21,9 @@ localparam integer HSL_CHN_CST_COUNT = 12;
 localparam integer HSL_CHN_CST_Q_START = 25;
 localparam integer HSL_CHN_CST_R_START = 57;
 
+// FAR RANGE BOUND (signed)
+localparam integer HSL_CHN_BOUND_W = 26;
+
 // WINNER AND HISTORY
 localparam integer HSL_CHN_WIN_SCORE = 0;
 localparam integer HSL_CHN_WIN_PRED_VALID = 24;
@@ -30,6 +33,7 @@ localparam integer HSL_CHN_WIN_W = HSL_CHN_WIN_STATE + HSL_CHN_CST_W;
 localparam integer HSL_CHN_HIST_W = 24 + HSL_CHN_CST_W;
 
 // CONTROL STATES
+localparam integer HSL_CHN_ST_W = 3;
 localparam [2:0] HSL_CHN_ST_IDLE = 3'd0;
 localparam [2:0] HSL_CHN_ST_LC = 3'd1;
 localparam [2:0] HSL_CHN_ST_GC = 3'd2;

@@ -117,6 +117,7 @@ localparam integer HSL_ICHAIN_W = 174;
 // GRAPH CHAINING ITEM (hsl_flt to hsl_pea)
 localparam integer HSL_GCAND_VALID_BIT = 0;
 localparam integer HSL_GCAND_D_LSB = 1;
+localparam integer HSL_GCAND_D_W = 16;
 localparam integer HSL_GCAND_W = 17;
 localparam integer HSL_GCI_INDEX_LSB = 0;
 localparam integer HSL_GCI_SCORE_LSB = 12;

@@ -102,7 +102,7 @@ module hsl_pea #(
   input wire [ROWS-1:0] seq_pea_sbuf_we;
   input wire seq_pea_sbuf_path;
   input wire seq_pea_sbuf_slot;
-  input wire [3:0] seq_pea_sbuf_addr;
+  input wire [HSL_SBUF_ADDR_W-1:0] seq_pea_sbuf_addr;
   input wire [HSL_DATA_W-1:0] seq_pea_sbuf_data;
   output wire [ROWS-1:0] pea_seq_row_busy;
 
@@ -158,7 +158,7 @@ module hsl_pea #(
   input wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_W*ROWS-1:0] spad_pea_rdata;
   output wire [ROWS-1:0] pea_spad_alloc_valid;
   output wire [ROWS-1:0] pea_spad_alloc_first;
-  output wire [8*ROWS-1:0] pea_spad_alloc_words;
+  output wire [HSL_SPAD_ALLOC_W*ROWS-1:0] pea_spad_alloc_words;
   input wire [ROWS-1:0] spad_pea_alloc_ready;
   input wire [ROWS-1:0] spad_pea_overflow;
   input wire [HSL_SPAD_WORD_ADDR_W*ROWS-1:0] spad_pea_alloc_base;

@@ -2,74 +2,138 @@
 module hsl_pea_chain #(
     parameter integer ROWS = 16
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire [        1583:0] cmd_job_ctx,
-    input  wire [         251:0] seq_xcmd,
-    input  wire                  seq_pea_cmd_valid,
-    output wire                  pea_seq_cmd_ready,
-    output wire                  pea_seq_done_valid,
-    input  wire                  seq_pea_done_ready,
-    output wire [           2:0] pea_seq_done_op,
-    input  wire [           1:0] seq_pea_mode,
-    // GLOBAL BUFFER PORT 2
-    output wire                  glb_req,
-    output wire                  glb_we,
-    output wire [          15:0] glb_addr,
-    output wire [         255:0] glb_wdata,
-    input  wire                  glb_gnt,
-    input  wire                  glb_rvalid,
-    input  wire [         255:0] glb_rdata,
-    // RANGE QUERY
-    output wire                  pea_rmq_clear,
-    output wire                  pea_rmq_upd_valid,
-    output wire [          11:0] pea_rmq_upd_index,
-    output wire [          73:0] pea_rmq_upd_key,
-    output wire                  pea_rmq_qry_valid,
-    output wire [          11:0] pea_rmq_qry_index,
-    output wire [          11:0] pea_rmq_qry_first,
-    input  wire                  rmq_pea_res_valid,
-    input  wire                  rmq_pea_res_found,
-    input  wire [          73:0] rmq_pea_res_key,
-    // HSL_FLT
-    output wire                  pea_flt_anchor_valid,
-    input  wire                  flt_pea_anchor_ready,
-    output wire [         112:0] pea_flt_anchor,
-    output wire                  pea_flt_chain_valid,
-    input  wire                  flt_pea_chain_ready,
-    output wire [         160:0] pea_flt_chain,
-    output wire                  pea_flt_lc_last,
-    input  wire                  flt_pea_gc_valid,
-    output wire                  pea_flt_gc_ready,
-    input  wire [         172:0] flt_pea_gc,
-    output wire                  pea_flt_gcr_valid,
-    input  wire                  flt_pea_gcr_ready,
-    output wire [          40:0] pea_flt_gcr,
-    output wire                  pea_prf_lc_anchor,
-    // PE ARRAY
-    output wire [      ROWS-1:0] chain_row_advance,
-    output wire [      ROWS-1:0] chain_row_valid,
-    output wire [      ROWS-1:0] chain_row_shift,
-    output wire [      ROWS-1:0] chain_row_clear,
-    output wire [      ROWS-1:0] chain_row_group,
-    output wire [   16*ROWS-1:0] chain_row_gamma,
-    output wire [   16*ROWS-1:0] chain_row_max_gap,
-    output wire [   65*ROWS-1:0] chain_row_anchor,
-    output wire [    8*ROWS-1:0] chain_row_span,
-    output wire [   24*ROWS-1:0] chain_row_base,
-    output wire [          64:0] chain_entry_pred,
-    output wire [         135:0] chain_gc_cand,
-    output wire [      ROWS-1:0] chain_load,
-    output wire [         779:0] chain_load_pred,
-    output wire                  chain_pe_last,
-    input  wire [   12*ROWS-1:0] array_chain_valid,
-    input  wire [12*26*ROWS-1:0] array_chain_score
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    seq_xcmd,
+    seq_pea_cmd_valid,
+    pea_seq_cmd_ready,
+    pea_seq_done_valid,
+    seq_pea_done_ready,
+    pea_seq_done_op,
+    seq_pea_mode,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata,
+    pea_rmq_clear,
+    pea_rmq_upd_valid,
+    pea_rmq_upd_index,
+    pea_rmq_upd_key,
+    pea_rmq_qry_valid,
+    pea_rmq_qry_index,
+    pea_rmq_qry_first,
+    rmq_pea_res_valid,
+    rmq_pea_res_found,
+    rmq_pea_res_key,
+    pea_flt_anchor_valid,
+    flt_pea_anchor_ready,
+    pea_flt_anchor,
+    pea_flt_chain_valid,
+    flt_pea_chain_ready,
+    pea_flt_chain,
+    pea_flt_lc_last,
+    flt_pea_gc_valid,
+    pea_flt_gc_ready,
+    flt_pea_gc,
+    pea_flt_gcr_valid,
+    flt_pea_gcr_ready,
+    pea_flt_gcr,
+    pea_prf_lc_anchor,
+    chain_row_advance,
+    chain_row_valid,
+    chain_row_shift,
+    chain_row_clear,
+    chain_row_group,
+    chain_row_gamma,
+    chain_row_max_gap,
+    chain_row_anchor,
+    chain_row_span,
+    chain_row_base,
+    chain_entry_pred,
+    chain_gc_cand,
+    chain_load,
+    chain_load_pred,
+    chain_pe_last,
+    array_chain_valid,
+    array_chain_score
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_pea_bank.vh"
   `include "hsl_chain.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  input wire [HSL_XCMD_W-1:0] seq_xcmd;
+  input wire seq_pea_cmd_valid;
+  output wire pea_seq_cmd_ready;
+  output wire pea_seq_done_valid;
+  input wire seq_pea_done_ready;
+  output wire [HSL_OP_W-1:0] pea_seq_done_op;
+  input wire [HSL_MODE_W-1:0] seq_pea_mode;
+
+  // GLOBAL BUFFER PORT 2
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
+
+  // RANGE QUERY
+  output wire pea_rmq_clear;
+  output wire pea_rmq_upd_valid;
+  output wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_upd_index;
+  output wire [HSL_RKEY_W-1:0] pea_rmq_upd_key;
+  output wire pea_rmq_qry_valid;
+  output wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_index;
+  output wire [HSL_ANCHOR_IDX_W-1:0] pea_rmq_qry_first;
+  input wire rmq_pea_res_valid;
+  input wire rmq_pea_res_found;
+  input wire [HSL_RKEY_W-1:0] rmq_pea_res_key;
+
+  // HSL_FLT
+  output wire pea_flt_anchor_valid;
+  input wire flt_pea_anchor_ready;
+  output wire [HSL_ARES_W-1:0] pea_flt_anchor;
+  output wire pea_flt_chain_valid;
+  input wire flt_pea_chain_ready;
+  output wire [HSL_CHAIN_W-1:0] pea_flt_chain;
+  output wire pea_flt_lc_last;
+  input wire flt_pea_gc_valid;
+  output wire pea_flt_gc_ready;
+  input wire [HSL_GCI_W-1:0] flt_pea_gc;
+  output wire pea_flt_gcr_valid;
+  input wire flt_pea_gcr_ready;
+  output wire [HSL_GCR_W-1:0] pea_flt_gcr;
+  output wire pea_prf_lc_anchor;
+
+  // PE ARRAY
+  output wire [ROWS-1:0] chain_row_advance;
+  output wire [ROWS-1:0] chain_row_valid;
+  output wire [ROWS-1:0] chain_row_shift;
+  output wire [ROWS-1:0] chain_row_clear;
+  output wire [ROWS-1:0] chain_row_group;
+  output wire [HSL_GAMMA_W*ROWS-1:0] chain_row_gamma;
+  output wire [HSL_GAP_W*ROWS-1:0] chain_row_max_gap;
+  output wire [HSL_PE_ANCHOR_W*ROWS-1:0] chain_row_anchor;
+  output wire [HSL_SPAN_W*ROWS-1:0] chain_row_span;
+  output wire [HSL_SCORE_W*ROWS-1:0] chain_row_base;
+  output wire [HSL_PE_ANCHOR_W-1:0] chain_entry_pred;
+  output wire [HSL_GCAND_W*HSL_KGC_MAX-1:0] chain_gc_cand;
+  output wire [ROWS-1:0] chain_load;
+  output wire [(HSL_PE_PRED_W+1)*HSL_PE_PER_ROW-1:0] chain_load_pred;
+  output wire chain_pe_last;
+  input wire [HSL_PE_PER_ROW*ROWS-1:0] array_chain_valid;
+  input wire [HSL_PE_PER_ROW*HSL_PE_SCORE_W*ROWS-1:0] array_chain_score;
 
   // PIPELINE PLAN
   // An anchor is taken into the entry slot one cycle before stage 0, so that

@@ -1,13 +1,24 @@
 // Carry-save compare of a held score against a predecessor sum, with saturation.
 module hsl_pea_chain_acs (
-    input  wire        [23:0] held,
-    input  wire               strict,
-    input  wire        [23:0] pred_score,
-    input  wire signed [25:0] link_score,
-    output wire               wins,
-    output wire               nonnegative,
-    output wire        [23:0] sum
+    held,
+    strict,
+    pred_score,
+    link_score,
+    wins,
+    nonnegative,
+    sum
 );
+
+  `include "hsl_defs.vh"
+  `include "hsl_pea_bank.vh"
+
+  input wire [HSL_SCORE_W-1:0] held;
+  input wire strict;
+  input wire [HSL_SCORE_W-1:0] pred_score;
+  input wire [HSL_PE_SCORE_W-1:0] link_score;
+  output wire wins;
+  output wire nonnegative;
+  output wire [HSL_SCORE_W-1:0] sum;
 
   localparam integer W = 27;
   localparam [23:0] SCORE_MAX = 24'h7F_FFFF;

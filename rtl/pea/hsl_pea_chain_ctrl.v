@@ -2,45 +2,79 @@
 module hsl_pea_chain_ctrl #(
     parameter integer FINAL = 22
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [1583:0] cmd_job_ctx,
-    input  wire [ 251:0] seq_xcmd,
-    input  wire          seq_pea_cmd_valid,
-    output wire          pea_seq_cmd_ready,
-    output wire          pea_seq_done_valid,
-    input  wire          seq_pea_done_ready,
-    output wire [   2:0] pea_seq_done_op,
-    // ENTRY SOURCES AND ROOM
-    input  wire          feed_valid,
-    input  wire          gc_valid,
-    input  wire          gc_last,
-    input  wire          room_lc,
-    input  wire          room_gc,
-    input  wire          drained,
-    input  wire          hold,                // a rescan stops the pipeline
-    // CONTROL
-    output wire          cmd_take,
-    output wire          start_lc,
-    output reg           start_q,
-    output reg  [   2:0] state_q,
-    output reg  [   2:0] op_code_q,
-    output wire          fill_lc,
-    output wire          fill_gc,
-    output wire          last_entry,
-    output reg  [  12:0] entered_q,
-    output wire          advance_next,
-    output reg           advance_q,
-    output reg           advance_hist_q,
-    output reg           advance_far_q,
-    output reg  [  15:0] gamma_q,
-    output reg  [  15:0] max_gap_q
+    clk,
+    rst_n,
+    cmd_job_ctx,
+    seq_xcmd,
+    seq_pea_cmd_valid,
+    pea_seq_cmd_ready,
+    pea_seq_done_valid,
+    seq_pea_done_ready,
+    pea_seq_done_op,
+    feed_valid,
+    gc_valid,
+    gc_last,
+    room_lc,
+    room_gc,
+    drained,
+    hold,
+    cmd_take,
+    start_lc,
+    start_q,
+    state_q,
+    op_code_q,
+    fill_lc,
+    fill_gc,
+    last_entry,
+    entered_q,
+    advance_next,
+    advance_q,
+    advance_hist_q,
+    advance_far_q,
+    gamma_q,
+    max_gap_q
 );
 
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_chain.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx;
+  input wire [HSL_XCMD_W-1:0] seq_xcmd;
+  input wire seq_pea_cmd_valid;
+  output wire pea_seq_cmd_ready;
+  output wire pea_seq_done_valid;
+  input wire seq_pea_done_ready;
+  output wire [HSL_OP_W-1:0] pea_seq_done_op;
+
+  // ENTRY SOURCES AND ROOM
+  input wire feed_valid;
+  input wire gc_valid;
+  input wire gc_last;
+  input wire room_lc;
+  input wire room_gc;
+  input wire drained;
+  input wire hold;  // a rescan stops the pipeline
+
+  // CONTROL
+  output wire cmd_take;
+  output wire start_lc;
+  output reg start_q;
+  output reg [HSL_CHN_ST_W-1:0] state_q;
+  output reg [HSL_OP_W-1:0] op_code_q;
+  output wire fill_lc;
+  output wire fill_gc;
+  output wire last_entry;
+  output reg [HSL_ANCHOR_CNT_W-1:0] entered_q;
+  output wire advance_next;
+  output reg advance_q;
+  output reg advance_hist_q;
+  output reg advance_far_q;
+  output reg [HSL_GAMMA_W-1:0] gamma_q;
+  output reg [HSL_GAP_W-1:0] max_gap_q;
 
   localparam integer DRAIN_W = 5;
   localparam integer DRAIN_COUNT = FINAL + 1;

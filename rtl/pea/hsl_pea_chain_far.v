@@ -5,22 +5,42 @@ module hsl_pea_chain_far #(
     parameter integer NEAR   = 16,
     parameter integer DELAY  = 9
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              advance,
-    // STAGE 5: PE scores and predecessor scores
-    input  wire [   FAR-1:0] lane_valid,
-    input  wire [FAR*26-1:0] lane_score,
-    input  wire [FAR*24-1:0] hist_score,
-    // TREE ROOT STAGE: chain states and the anchor's index
-    input  wire [FAR*73-1:0] pick_state,
-    input  wire [      11:0] pick_index,
-    // RESULT AFTER DELAY MORE STAGES
-    output wire              best_valid,
-    output wire [      23:0] best_score,
-    output wire [      11:0] best_pred,
-    output wire [      72:0] best_state
+    clk,
+    rst_n,
+    advance,
+    lane_valid,
+    lane_score,
+    hist_score,
+    pick_state,
+    pick_index,
+    best_valid,
+    best_score,
+    best_pred,
+    best_state
 );
+
+  `include "hsl_defs.vh"
+  `include "hsl_pea_bank.vh"
+  `include "hsl_chain.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire advance;
+
+  // STAGE 5: PE scores and predecessor scores
+  input wire [FAR-1:0] lane_valid;
+  input wire [FAR*HSL_PE_SCORE_W-1:0] lane_score;
+  input wire [FAR*HSL_SCORE_W-1:0] hist_score;
+
+  // TREE ROOT STAGE: chain states and the anchor's index
+  input wire [FAR*HSL_CHN_CST_W-1:0] pick_state;
+  input wire [HSL_ANCHOR_IDX_W-1:0] pick_index;
+
+  // RESULT AFTER DELAY MORE STAGES
+  output wire best_valid;
+  output wire [HSL_SCORE_W-1:0] best_score;
+  output wire [HSL_ANCHOR_IDX_W-1:0] best_pred;
+  output wire [HSL_CHN_CST_W-1:0] best_state;
 
   localparam integer TAG_W = LEVELS;
   localparam integer BEST_W = 24 + 12 + 73;

@@ -1,23 +1,44 @@
 // Anchor stream from the tile's anchor half, two anchors per buffer word.
 module hsl_pea_chain_feed (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    input  wire [ 15:0] start_base,
-    input  wire [ 12:0] start_count,
-    // GLOBAL BUFFER PORT
-    output wire         glb_req,
-    output wire         glb_we,
-    output wire [ 15:0] glb_addr,
-    output wire [255:0] glb_wdata,
-    input  wire         glb_gnt,
-    input  wire         glb_rvalid,
-    input  wire [255:0] glb_rdata,
-    // ANCHORS
-    output wire         anchor_valid,
-    output wire [127:0] anchor,
-    input  wire         anchor_take
+    clk,
+    rst_n,
+    start,
+    start_base,
+    start_count,
+    glb_req,
+    glb_we,
+    glb_addr,
+    glb_wdata,
+    glb_gnt,
+    glb_rvalid,
+    glb_rdata,
+    anchor_valid,
+    anchor,
+    anchor_take
 );
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [HSL_GLB_ADDR_W-1:0] start_base;
+  input wire [HSL_ANCHOR_CNT_W-1:0] start_count;
+
+  // GLOBAL BUFFER PORT
+  output wire glb_req;
+  output wire glb_we;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_addr;
+  output wire [HSL_DATA_W-1:0] glb_wdata;
+  input wire glb_gnt;
+  input wire glb_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_rdata;
+
+  // ANCHORS
+  output wire anchor_valid;
+  output wire [HSL_AN_W-1:0] anchor;
+  input wire anchor_take;
 
   localparam integer DEPTH = 8;
   localparam integer COUNT_W = 4;

@@ -4,34 +4,63 @@ module hsl_pea_chain_fold #(
     parameter integer FINAL      = 22,
     parameter integer FOLD_FIRST = 7
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire                             advance,
-    input  wire                             advance_hist,
-    input  wire                             advance_far,
-    // STAGE 5 OF EVERY WINDOW LANE
-    input  wire        [        WINDOW-1:0] lane_valid,
-    input  wire        [     WINDOW*26-1:0] lane_score,
-    // ANCHOR FIELDS BY STAGE
-    input  wire        [              23:0] start_score,   // stage FOLD_FIRST - 1
-    input  wire        [              72:0] start_state,
-    input  wire        [FINAL-FOLD_FIRST:0] start_max,     // bit k: stage FOLD_FIRST + k - 1
-    input  wire        [              11:0] pick_index,
-    input  wire        [              11:0] final_index,
-    // FAR RANGE BOUND AT STAGE FINAL - 2
-    input  wire                             bound_valid,
-    input  wire signed [              25:0] bound,
-    output wire                             rescan_flag,   // stage FINAL - 1
-    // RESCAN RESULT WHILE THE PIPELINE WAITS
-    input  wire                             rescan_load,
-    input  wire        [              23:0] rescan_score,
-    input  wire        [              11:0] rescan_pred,
-    input  wire        [              72:0] rescan_state,
-    // FINAL STAGE
-    output wire        [             109:0] final_win
+    clk,
+    rst_n,
+    advance,
+    advance_hist,
+    advance_far,
+    lane_valid,
+    lane_score,
+    start_score,
+    start_state,
+    start_max,
+    pick_index,
+    final_index,
+    bound_valid,
+    bound,
+    rescan_flag,
+    rescan_load,
+    rescan_score,
+    rescan_pred,
+    rescan_state,
+    final_win
 );
 
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+  `include "hsl_pea_bank.vh"
   `include "hsl_chain.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire advance;
+  input wire advance_hist;
+  input wire advance_far;
+
+  // STAGE 5 OF EVERY WINDOW LANE
+  input wire [WINDOW-1:0] lane_valid;
+  input wire [WINDOW*HSL_PE_SCORE_W-1:0] lane_score;
+
+  // ANCHOR FIELDS BY STAGE
+  input wire [HSL_SCORE_W-1:0] start_score;  // stage FOLD_FIRST - 1
+  input wire [HSL_CHN_CST_W-1:0] start_state;
+  input wire [FINAL-FOLD_FIRST:0] start_max;  // bit k: stage FOLD_FIRST + k - 1
+  input wire [HSL_ANCHOR_IDX_W-1:0] pick_index;
+  input wire [HSL_ANCHOR_IDX_W-1:0] final_index;
+
+  // FAR RANGE BOUND AT STAGE FINAL - 2
+  input wire bound_valid;
+  input wire [HSL_CHN_BOUND_W-1:0] bound;
+  output wire rescan_flag;  // stage FINAL - 1
+
+  // RESCAN RESULT WHILE THE PIPELINE WAITS
+  input wire rescan_load;
+  input wire [HSL_SCORE_W-1:0] rescan_score;
+  input wire [HSL_ANCHOR_IDX_W-1:0] rescan_pred;
+  input wire [HSL_CHN_CST_W-1:0] rescan_state;
+
+  // FINAL STAGE
+  output wire [HSL_CHN_WIN_W-1:0] final_win;
 
   localparam integer MERGE = FINAL - 1;
   localparam integer NEAR = FINAL - FOLD_FIRST + 1;
@@ -47,6 +76,8 @@ module hsl_pea_chain_fold #(
   localparam integer WIN_PRED_VALID = HSL_CHN_WIN_PRED_VALID;
   localparam integer WIN_PRED = HSL_CHN_WIN_PRED;
   localparam integer WIN_STATE = HSL_CHN_WIN_STATE;
+
+  wire signed [HSL_CHN_BOUND_W-1:0] bound_value = bound;
 
   genvar lane;
   genvar stage;
@@ -239,8 +270,8 @@ module hsl_pea_chain_fold #(
               .sum        (unused_bound_sum)
           );
 
-          assign over_fold = (bound >= 26'sd0) && (near_take ? !sum_reaches_bound :
-              (bound > $signed(
+          assign over_fold = (bound_value >= 26'sd0) && (near_take ? !sum_reaches_bound :
+              (bound_value > $signed(
               {2'b0, held[WIN_SCORE+:24]}
           )));
         end
@@ -288,7 +319,7 @@ module hsl_pea_chain_fold #(
   reg  rescan_flag_q;
   wire over_window;
 
-  assign over_window = !window_valid || (bound > $signed({2'b0, window_score}));
+  assign over_window = !window_valid || (bound_value > $signed({2'b0, window_score}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

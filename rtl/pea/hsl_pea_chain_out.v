@@ -1,43 +1,81 @@
 // Result streams of the chaining datapath: anchor results, local chains and graph chain results.
 module hsl_pea_chain_out (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         start,
-    // ENTRY RESERVATIONS
-    input  wire         reserve_lc,
-    input  wire         reserve_gc,
-    output wire         room_lc,
-    output wire         room_gc,
-    output wire         drained,
-    // FINISHED ANCHOR OR ITEM
-    input  wire         done_valid,
-    input  wire         done_gc,
-    input  wire         done_last,
-    input  wire [ 11:0] done_index,
-    input  wire [ 15:0] done_vertex,
-    input  wire [ 15:0] done_r_end,
-    input  wire [ 31:0] done_q_end,
-    input  wire [ 23:0] done_score,
-    input  wire         done_pred_valid,
-    input  wire [ 11:0] done_pred,
-    input  wire [ 12:0] done_count,
-    input  wire [ 31:0] done_q_start,
-    input  wire [ 15:0] done_r_start,
-    input  wire         flush,
-    // HSL_FLT
-    output wire         anchor_valid,
-    input  wire         anchor_ready,
-    output wire [112:0] anchor_result,
-    output wire         chain_valid,
-    input  wire         chain_ready,
-    output wire [160:0] chain,
-    output wire         chain_last,
-    output wire         gcr_valid,
-    input  wire         gcr_ready,
-    output wire [ 40:0] gcr
+    clk,
+    rst_n,
+    start,
+    reserve_lc,
+    reserve_gc,
+    room_lc,
+    room_gc,
+    drained,
+    done_valid,
+    done_gc,
+    done_last,
+    done_index,
+    done_vertex,
+    done_r_end,
+    done_q_end,
+    done_score,
+    done_pred_valid,
+    done_pred,
+    done_count,
+    done_q_start,
+    done_r_start,
+    flush,
+    anchor_valid,
+    anchor_ready,
+    anchor_result,
+    chain_valid,
+    chain_ready,
+    chain,
+    chain_last,
+    gcr_valid,
+    gcr_ready,
+    gcr
 );
 
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
   `include "hsl_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+
+  // ENTRY RESERVATIONS
+  input wire reserve_lc;
+  input wire reserve_gc;
+  output wire room_lc;
+  output wire room_gc;
+  output wire drained;
+
+  // FINISHED ANCHOR OR ITEM
+  input wire done_valid;
+  input wire done_gc;
+  input wire done_last;
+  input wire [HSL_ANCHOR_IDX_W-1:0] done_index;
+  input wire [HSL_VERTEX_W-1:0] done_vertex;
+  input wire [HSL_AN_R_END_W-1:0] done_r_end;
+  input wire [HSL_QPOS_W-1:0] done_q_end;
+  input wire [HSL_SCORE_W-1:0] done_score;
+  input wire done_pred_valid;
+  input wire [HSL_ANCHOR_IDX_W-1:0] done_pred;
+  input wire [HSL_ANCHOR_CNT_W-1:0] done_count;
+  input wire [HSL_QPOS_W-1:0] done_q_start;
+  input wire [HSL_AN_R_END_W-1:0] done_r_start;
+  input wire flush;
+
+  // HSL_FLT
+  output wire anchor_valid;
+  input wire anchor_ready;
+  output wire [HSL_ARES_W-1:0] anchor_result;
+  output wire chain_valid;
+  input wire chain_ready;
+  output wire [HSL_CHAIN_W-1:0] chain;
+  output wire chain_last;
+  output wire gcr_valid;
+  input wire gcr_ready;
+  output wire [HSL_GCR_W-1:0] gcr;
 
   localparam integer DEPTH = 32;
   localparam integer COUNT_W = 6;

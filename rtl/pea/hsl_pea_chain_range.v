@@ -2,25 +2,43 @@
 module hsl_pea_chain_range #(
     parameter integer DELAY = 3
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               advance,
-    // RANGE ANSWERS
-    input  wire               res_valid,
-    input  wire               res_found,
-    input  wire        [73:0] res_key,
-    // ANCHOR TAKING ITS ANSWER AND ITS FIELDS ONE STAGE LATER
-    input  wire               take,
-    input  wire        [ 7:0] cur_span,
-    input  wire        [15:0] cur_r_end,
-    input  wire        [31:0] cur_q_end,
-    // BOUND DELAY + 3 STAGES AFTER THE TAKE
-    output wire               bound_valid,
-    output wire signed [25:0] bound
+    clk,
+    rst_n,
+    advance,
+    res_valid,
+    res_found,
+    res_key,
+    take,
+    cur_span,
+    cur_r_end,
+    cur_q_end,
+    bound_valid,
+    bound
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_chain.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire advance;
+
+  // RANGE ANSWERS
+  input wire res_valid;
+  input wire res_found;
+  input wire [HSL_RKEY_W-1:0] res_key;
+
+  // ANCHOR TAKING ITS ANSWER AND ITS FIELDS ONE STAGE LATER
+  input wire take;
+  input wire [HSL_SPAN_W-1:0] cur_span;
+  input wire [HSL_AN_R_END_W-1:0] cur_r_end;
+  input wire [HSL_QPOS_W-1:0] cur_q_end;
+
+  // BOUND DELAY + 3 STAGES AFTER THE TAKE
+  output wire bound_valid;
+  output wire [HSL_CHN_BOUND_W-1:0] bound;
 
   localparam integer RES_W = 1 + HSL_RKEY_W;
   localparam integer RES_DEPTH = 16;

@@ -2,44 +2,78 @@
 module hsl_pea_chain_rescan #(
     parameter integer WINDOW = 192
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [15:0] gamma,
-    input  wire [15:0] max_gap,
-    // FINAL ANCHORS
-    input  wire        upd_valid,
-    input  wire [11:0] upd_index,
-    input  wire [15:0] upd_r_end,
-    input  wire [31:0] upd_q_end,
-    input  wire [23:0] upd_score,
-    input  wire [72:0] upd_state,
-    output wire [73:0] upd_key,
-    // NEWEST FAR ANCHOR OF THE ANCHOR ENTERING THE SLOT, ONE CYCLE LATER
-    input  wire        probe,
-    input  wire        probe_restart,  // the index of the next probe restarts at 0
-    input  wire [11:0] probe_index,
-    output wire [15:0] probe_r_end,
-    // ANCHOR ENTERING THE LAST STAGE
-    input  wire        start,
-    input  wire [11:0] start_index,
-    input  wire [11:0] start_first,
-    input  wire [15:0] start_r_end,
-    input  wire [31:0] start_q_end,
-    input  wire [ 7:0] start_span,
-    input  wire [23:0] window_score,   // read in the cycle after start
-    // RESULT
-    output wire        stall,
-    output wire        done,
-    output wire        load,
-    output wire [23:0] win_score,
-    output wire [11:0] win_pred,
-    output wire [72:0] win_state
+    clk,
+    rst_n,
+    gamma,
+    max_gap,
+    upd_valid,
+    upd_index,
+    upd_r_end,
+    upd_q_end,
+    upd_score,
+    upd_state,
+    upd_key,
+    probe,
+    probe_restart,
+    probe_index,
+    probe_r_end,
+    start,
+    start_index,
+    start_first,
+    start_r_end,
+    start_q_end,
+    start_span,
+    window_score,
+    stall,
+    done,
+    load,
+    win_score,
+    win_pred,
+    win_state
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_chain.vh"
   `include "hsl_rkey_max.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [HSL_GAMMA_W-1:0] gamma;
+  input wire [HSL_GAP_W-1:0] max_gap;
+
+  // FINAL ANCHORS
+  input wire upd_valid;
+  input wire [HSL_ANCHOR_IDX_W-1:0] upd_index;
+  input wire [HSL_AN_R_END_W-1:0] upd_r_end;
+  input wire [HSL_QPOS_W-1:0] upd_q_end;
+  input wire [HSL_SCORE_W-1:0] upd_score;
+  input wire [HSL_CHN_CST_W-1:0] upd_state;
+  output wire [HSL_RKEY_W-1:0] upd_key;
+
+  // NEWEST FAR ANCHOR OF THE ANCHOR ENTERING THE SLOT, ONE CYCLE LATER
+  input wire probe;
+  input wire probe_restart;  // the index of the next probe restarts at 0
+  input wire [HSL_ANCHOR_IDX_W-1:0] probe_index;
+  output wire [HSL_AN_R_END_W-1:0] probe_r_end;
+
+  // ANCHOR ENTERING THE LAST STAGE
+  input wire start;
+  input wire [HSL_ANCHOR_IDX_W-1:0] start_index;
+  input wire [HSL_ANCHOR_IDX_W-1:0] start_first;
+  input wire [HSL_AN_R_END_W-1:0] start_r_end;
+  input wire [HSL_QPOS_W-1:0] start_q_end;
+  input wire [HSL_SPAN_W-1:0] start_span;
+  input wire [HSL_SCORE_W-1:0] window_score;  // read in the cycle after start
+
+  // RESULT
+  output wire stall;
+  output wire done;
+  output wire load;
+  output wire [HSL_SCORE_W-1:0] win_score;
+  output wire [HSL_ANCHOR_IDX_W-1:0] win_pred;
+  output wire [HSL_CHN_CST_W-1:0] win_state;
 
   localparam integer LANES = HSL_CHN_FAR_LANES;
   localparam integer ROWS = HSL_CHN_FAR_ROWS;

@@ -4,15 +4,26 @@ module hsl_pea_chain_tree #(
     parameter integer LEVELS = 5,   // at least log2(LEAVES)
     parameter integer TAG_W  = 8
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 advance,
-    input  wire [   LEAVES-1:0] leaf_valid,
-    input  wire [LEAVES*24-1:0] leaf_score,
-    output wire                 best_valid,
-    output wire [         23:0] best_score,
-    output wire [    TAG_W-1:0] best_tag
+    clk,
+    rst_n,
+    advance,
+    leaf_valid,
+    leaf_score,
+    best_valid,
+    best_score,
+    best_tag
 );
+
+  `include "hsl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire advance;
+  input wire [LEAVES-1:0] leaf_valid;
+  input wire [LEAVES*HSL_SCORE_W-1:0] leaf_score;
+  output wire best_valid;
+  output wire [HSL_SCORE_W-1:0] best_score;
+  output wire [TAG_W-1:0] best_tag;
 
   // Nodes are numbered as a heap: node 1 is the root, the children of node n
   // are 2n and 2n + 1, and leaf l is node 2^LEVELS + l.

@@ -5,63 +5,121 @@ module hsl_pea_pe #(
     parameter integer LEN_W = 12,
     parameter integer DIRECT_GROUP = 0  // score the load port itself, for a scorer outside the array
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire row_own,  // the row controller holds the banks
-    // CHAINING
-    input wire advance,
-    input wire op_valid,  // an operation is in stage 0
-    input wire shift,
-    input wire clear,
-    input wire group,
-    input wire [15:0] gamma,
-    input wire [15:0] max_gap,
-    input wire cur_gc,
-    input wire [15:0] cur_vertex,
-    input wire [15:0] cur_r_end,
-    input wire [31:0] cur_q_end,
-    input wire [7:0] cur_span,
-    input wire [23:0] gc_base,
-    input wire gc_valid,
-    input wire [15:0] gc_distance,
-    input wire shift_in_valid,
-    input wire [63:0] shift_in_pred,  // q_end, r_end, vertex
-    output wire shift_out_valid,
-    output wire [63:0] shift_out_pred,
-    input wire load,
-    input wire load_valid,
-    input wire [63:0] load_pred,
-    output wire score_valid,
-    output wire signed [25:0] score,
-    output wire chain_busy,
-    // WAVEFRONT
-    input wire src_load,
-    input wire signed [OFF_W-1:0] mis_src,  // M at s-x, diagonal k
-    input wire signed [OFF_W-1:0] ins1_src,  // max of M at s-o1-e1 and I1 at s-e1, diagonal k+1
-    input wire signed [OFF_W-1:0] del1_src,  // max of M at s-o1-e1 and D1 at s-e1, diagonal k-1
-    input wire signed [OFF_W-1:0] ins2_src,
-    input wire signed [OFF_W-1:0] del2_src,
-    input wire signed [DIAG_W-1:0] src_diag,
-    input wire src_lane_on,
-    input wire src_origin,
-    input wire [LEN_W-1:0] q_len,
-    input wire [LEN_W-1:0] p_len,
-    input wire compute,
-    input wire extend,
-    input wire fix,
-    input wire signed [OFF_W-1:0] fix_offset,
-    input wire finish,
-    output wire signed [OFF_W-1:0] lane_m,
-    output wire signed [OFF_W+1:0] lane_query,  // query position of lane_m
-    output wire signed [OFF_W-1:0] wbuf_m,
-    output wire signed [OFF_W-1:0] wbuf_ins1,
-    output wire signed [OFF_W-1:0] wbuf_del1,
-    output wire signed [OFF_W-1:0] wbuf_ins2,
-    output wire signed [OFF_W-1:0] wbuf_del2,
-    output wire signed [DIAG_W-1:0] wbuf_diag
+    clk,
+    rst_n,
+    row_own,
+    advance,
+    op_valid,
+    shift,
+    clear,
+    group,
+    gamma,
+    max_gap,
+    cur_gc,
+    cur_vertex,
+    cur_r_end,
+    cur_q_end,
+    cur_span,
+    gc_base,
+    gc_valid,
+    gc_distance,
+    shift_in_valid,
+    shift_in_pred,
+    shift_out_valid,
+    shift_out_pred,
+    load,
+    load_valid,
+    load_pred,
+    score_valid,
+    score,
+    chain_busy,
+    src_load,
+    mis_src,
+    ins1_src,
+    del1_src,
+    ins2_src,
+    del2_src,
+    src_diag,
+    src_lane_on,
+    src_origin,
+    q_len,
+    p_len,
+    compute,
+    extend,
+    fix,
+    fix_offset,
+    finish,
+    lane_m,
+    lane_query,
+    wbuf_m,
+    wbuf_ins1,
+    wbuf_del1,
+    wbuf_ins2,
+    wbuf_del2,
+    wbuf_diag
 );
 
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
   `include "hsl_pea_bank.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire row_own;  // the row controller holds the banks
+
+  // CHAINING
+  input wire advance;
+  input wire op_valid;  // an operation is in stage 0
+  input wire shift;
+  input wire clear;
+  input wire group;
+  input wire [HSL_GAMMA_W-1:0] gamma;
+  input wire [HSL_GAP_W-1:0] max_gap;
+  input wire cur_gc;
+  input wire [HSL_VERTEX_W-1:0] cur_vertex;
+  input wire [HSL_AN_R_END_W-1:0] cur_r_end;
+  input wire [HSL_QPOS_W-1:0] cur_q_end;
+  input wire [HSL_SPAN_W-1:0] cur_span;
+  input wire [HSL_SCORE_W-1:0] gc_base;
+  input wire gc_valid;
+  input wire [HSL_GCAND_D_W-1:0] gc_distance;
+  input wire shift_in_valid;
+  input wire [HSL_PE_PRED_W-1:0] shift_in_pred;  // q_end, r_end, vertex
+  output wire shift_out_valid;
+  output wire [HSL_PE_PRED_W-1:0] shift_out_pred;
+  input wire load;
+  input wire load_valid;
+  input wire [HSL_PE_PRED_W-1:0] load_pred;
+  output wire score_valid;
+  output wire [HSL_PE_SCORE_W-1:0] score;
+  output wire chain_busy;
+
+  // WAVEFRONT
+  input wire src_load;
+  input wire [OFF_W-1:0] mis_src;  // M at s-x, diagonal k
+  input wire [OFF_W-1:0] ins1_src;  // max of M at s-o1-e1 and I1 at s-e1, diagonal k+1
+  input wire [OFF_W-1:0] del1_src;  // max of M at s-o1-e1 and D1 at s-e1, diagonal k-1
+  input wire [OFF_W-1:0] ins2_src;
+  input wire [OFF_W-1:0] del2_src;
+  input wire [DIAG_W-1:0] src_diag;
+  input wire src_lane_on;
+  input wire src_origin;
+  input wire [LEN_W-1:0] q_len;
+  input wire [LEN_W-1:0] p_len;
+  input wire compute;
+  input wire extend;
+  input wire fix;
+  input wire [OFF_W-1:0] fix_offset;
+  input wire finish;
+  output wire [OFF_W-1:0] lane_m;
+  output wire [HSL_PE_POS_W-1:0] lane_query;  // query position of lane_m
+  output wire [OFF_W-1:0] wbuf_m;
+  output wire [OFF_W-1:0] wbuf_ins1;
+  output wire [OFF_W-1:0] wbuf_del1;
+  output wire [OFF_W-1:0] wbuf_ins2;
+  output wire [OFF_W-1:0] wbuf_del2;
+  output wire [DIAG_W-1:0] wbuf_diag;
 
   localparam integer POS_W = HSL_PE_POS_W;
   localparam integer OP_W = HSL_PE_SCORE_W;  // shared subtractors
