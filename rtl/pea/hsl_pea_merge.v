@@ -14,17 +14,36 @@ module hsl_pea_merge #(
 );
 
   wire    [    N-1:0] grant;
+  wire    [    N-1:0] request;
   wire                pick_valid;
   wire                pick_ready;
   reg     [WIDTH-1:0] pick_data;
+  reg                 stalled_q;
+  reg     [    N-1:0] held_q;
   integer             i;
+
+  // The arbiter favours the stream served longest ago, so a stream that
+  // raises its valid while the skid is full could take the grant from the
+  // one on offer. The choice is held while the skid refuses it, so that the
+  // skid input keeps its valid and data until it is taken.
+  assign request = stalled_q ? (held_q & in_valid) : in_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= 1'b0;
+      held_q    <= {N{1'b0}};
+    end else begin
+      stalled_q <= pick_valid && !pick_ready;
+      held_q    <= grant;
+    end
+  end
 
   hsl_arb_age #(
       .N(N)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (in_valid),
+      .req    (request),
       .advance(pick_valid && pick_ready),
       .grant  (grant)
   );
@@ -38,7 +57,7 @@ module hsl_pea_merge #(
     end
   end
 
-  assign pick_valid = |in_valid;
+  assign pick_valid = |request;
   assign in_ready   = grant & {N{pick_ready}};
 
   hsl_skid #(
