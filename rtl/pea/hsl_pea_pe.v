@@ -177,11 +177,16 @@ module hsl_pea_pe #(
   reg                     valid4_q;
   reg                     valid5_q;
 
-  // Each PE keeps its own copy of the bank owner, because it selects the
-  // operands of every shared operator. The row takes the banks at the start
+  // Each PE keeps its own copies of the bank owner, because they select the
+  // operands of every shared operator: one for the subtractors, one for the
+  // comparators and one for the rest. The row takes the banks at the start
   // of an item, many cycles before its first compute, so the lag is harmless.
   (* keep *)
   reg                     chain_sel;
+  (* keep *)
+  reg                     sub_chain_sel;
+  (* keep *)
+  reg                     cmp_chain_sel;
 
   assign chain_busy = valid1_q || valid2_q || valid3_q || valid4_q || valid5_q;
 
@@ -274,16 +279,16 @@ module hsl_pea_pe #(
   wire [OP_W-1:0] sub_b[0:4];
   wire [OP_W-1:0] sub_y[0:4];
 
-  assign sub_a[0] = chain_sel ? {10'd0, cur_r_end} : widen_offset(mis_raw);
-  assign sub_b[0] = chain_sel ? {10'd0, pred[HSL_PE_PRED_R_END_LSB+:16]} : widen_diag(diag);
-  assign sub_a[1] = chain_sel ? {10'd0, cur_q_end[15:0]} : widen_offset(ins1_raw);
-  assign sub_b[1] = chain_sel ? {10'd0, pred[HSL_PE_PRED_Q_END_LSB+:16]} : widen_diag(diag);
-  assign sub_a[2] = chain_sel ? {{9{dr1[16]}}, dr1} : widen_offset(del1_raw);
-  assign sub_b[2] = chain_sel ? {10'd0, dq1} : widen_diag(diag);
-  assign sub_a[3] = chain_sel ? {10'd0, dq1} : widen_offset(ins2_raw);
-  assign sub_b[3] = chain_sel ? {10'd0, dr1[15:0]} : widen_diag(diag);
-  assign sub_a[4] = chain_sel ? {2'b0, base4} : widen_offset(del2_raw);
-  assign sub_b[4] = chain_sel ? {2'b0, penalty4} : widen_diag(diag);
+  assign sub_a[0] = sub_chain_sel ? {10'd0, cur_r_end} : widen_offset(mis_raw);
+  assign sub_b[0] = sub_chain_sel ? {10'd0, pred[HSL_PE_PRED_R_END_LSB+:16]} : widen_diag(diag);
+  assign sub_a[1] = sub_chain_sel ? {10'd0, cur_q_end[15:0]} : widen_offset(ins1_raw);
+  assign sub_b[1] = sub_chain_sel ? {10'd0, pred[HSL_PE_PRED_Q_END_LSB+:16]} : widen_diag(diag);
+  assign sub_a[2] = sub_chain_sel ? {{9{dr1[16]}}, dr1} : widen_offset(del1_raw);
+  assign sub_b[2] = sub_chain_sel ? {10'd0, dq1} : widen_diag(diag);
+  assign sub_a[3] = sub_chain_sel ? {10'd0, dq1} : widen_offset(ins2_raw);
+  assign sub_b[3] = sub_chain_sel ? {10'd0, dr1[15:0]} : widen_diag(diag);
+  assign sub_a[4] = sub_chain_sel ? {2'b0, base4} : widen_offset(del2_raw);
+  assign sub_b[4] = sub_chain_sel ? {2'b0, penalty4} : widen_diag(diag);
 
   genvar op;
   generate
@@ -301,14 +306,14 @@ module hsl_pea_pe #(
 
   wire        [POS_W-1:0] p_len_wide = {{(POS_W - LEN_W) {1'b0}}, p_len};
 
-  assign cmp_a[0] = chain_sel ? {2'b0, max_gap} : p_len_wide;
-  assign cmp_b[0] = chain_sel ? {dr1[16], dr1} : {{2{mis_raw[OFF_W-1]}}, mis_raw};
-  assign cmp_a[1] = chain_sel ? {2'b0, max_gap} : p_len_wide;
-  assign cmp_b[1] = chain_sel ? {2'b0, dq1} : {{2{ins1_raw[OFF_W-1]}}, ins1_raw};
-  assign cmp_a[2] = chain_sel ? {dr1[16], dr1} : p_len_wide;
-  assign cmp_b[2] = chain_sel ? {10'd0, cur_span} : {{2{del1_raw[OFF_W-1]}}, del1_raw};
-  assign cmp_a[3] = chain_sel ? {2'b0, dq1} : p_len_wide;
-  assign cmp_b[3] = chain_sel ? {10'd0, cur_span} : {{2{ins2_raw[OFF_W-1]}}, ins2_raw};
+  assign cmp_a[0] = cmp_chain_sel ? {2'b0, max_gap} : p_len_wide;
+  assign cmp_b[0] = cmp_chain_sel ? {dr1[16], dr1} : {{2{mis_raw[OFF_W-1]}}, mis_raw};
+  assign cmp_a[1] = cmp_chain_sel ? {2'b0, max_gap} : p_len_wide;
+  assign cmp_b[1] = cmp_chain_sel ? {2'b0, dq1} : {{2{ins1_raw[OFF_W-1]}}, ins1_raw};
+  assign cmp_a[2] = cmp_chain_sel ? {dr1[16], dr1} : p_len_wide;
+  assign cmp_b[2] = cmp_chain_sel ? {10'd0, cur_span} : {{2{del1_raw[OFF_W-1]}}, del1_raw};
+  assign cmp_a[3] = cmp_chain_sel ? {2'b0, dq1} : p_len_wide;
+  assign cmp_b[3] = cmp_chain_sel ? {10'd0, cur_span} : {{2{ins2_raw[OFF_W-1]}}, ins2_raw};
 
   generate
     for (op = 0; op < 4; op = op + 1) begin : g_cmp
@@ -395,7 +400,9 @@ module hsl_pea_pe #(
   // SHARED MAX-SELECTORS
   // Chaining stage 2 picks min(dr, span), min(dq, span) and then one of the
   // two. The wavefront picks I1 or D1, I2 or D2, and then gap 1 or gap 2,
-  // with its query position riding along.
+  // with its query position riding along. Chaining reads only the low byte
+  // of the first two, so only that byte has an operand select, and the third
+  // needs none because its select is swapped instead.
   wire [POS_W+OFF_W-1:0] sel_a[0:2];
   wire [POS_W+OFF_W-1:0] sel_b[0:2];
   wire [POS_W+OFF_W-1:0] sel_y[0:2];
@@ -406,15 +413,23 @@ module hsl_pea_pe #(
 
   assign dr_minus_dq = sub_y[2][17:0];
 
-  assign sel_a[0] = chain_sel ? {26'd0, dr1[7:0]} : {del1_v, del1_ok};
-  assign sel_b[0] = chain_sel ? {26'd0, cur_span} : {ins1_v, ins1_ok};
+  assign sel_a[0] = {
+    del1_v, del1_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? dr1[HSL_SPAN_W-1:0] : del1_ok[HSL_SPAN_W-1:0]
+  };
+  assign sel_b[0] = {
+    ins1_v, ins1_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? cur_span : ins1_ok[HSL_SPAN_W-1:0]
+  };
   assign sel_take_a[0] = chain_sel ? cmp_lt[2] : gap1_del;
-  assign sel_a[1] = chain_sel ? {26'd0, dq1[7:0]} : {del2_v, del2_ok};
-  assign sel_b[1] = chain_sel ? {26'd0, cur_span} : {ins2_v, ins2_ok};
+  assign sel_a[1] = {
+    del2_v, del2_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? dq1[HSL_SPAN_W-1:0] : del2_ok[HSL_SPAN_W-1:0]
+  };
+  assign sel_b[1] = {
+    ins2_v, ins2_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? cur_span : ins2_ok[HSL_SPAN_W-1:0]
+  };
   assign sel_take_a[1] = chain_sel ? cmp_lt[3] : gap2_del;
-  assign sel_a[2] = chain_sel ? sel_y[0] : sel_y[1];
-  assign sel_b[2] = chain_sel ? sel_y[1] : sel_y[0];
-  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : gap2_wins;
+  assign sel_a[2] = sel_y[0];
+  assign sel_b[2] = sel_y[1];
+  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : !gap2_wins;
 
   generate
     for (op = 0; op < 3; op = op + 1) begin : g_sel
@@ -492,15 +507,19 @@ module hsl_pea_pe #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_sel   <= 1'b1;
-      win_valid_q <= 1'b0;
-      valid1_q    <= 1'b0;
-      valid2_q    <= 1'b0;
-      valid3_q    <= 1'b0;
-      valid4_q    <= 1'b0;
-      valid5_q    <= 1'b0;
+      chain_sel     <= 1'b1;
+      sub_chain_sel <= 1'b1;
+      cmp_chain_sel <= 1'b1;
+      win_valid_q   <= 1'b0;
+      valid1_q      <= 1'b0;
+      valid2_q      <= 1'b0;
+      valid3_q      <= 1'b0;
+      valid4_q      <= 1'b0;
+      valid5_q      <= 1'b0;
     end else begin
-      chain_sel <= !row_own;
+      chain_sel     <= !row_own;
+      sub_chain_sel <= !row_own;
+      cmp_chain_sel <= !row_own;
       if (clear) begin
         win_valid_q <= 1'b0;
       end else if (shift) begin
