@@ -192,7 +192,7 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
 What cannot be shared stays private to its mode.
 
 * Chaining keeps the validity tests of stage 1 (a 16-bit vertex compare, and a compare of the upper halves of the query ends for equal or one above, which with the borrow of the low half decides that ``dq`` fits 16 bits), the tests ``dr > 0`` and ``dq != 0`` of stage 2, the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder.
-* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
+* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). It also keeps ten compares of the raw candidates (I1 against D1, I2 against D2, each gap 2 candidate against each gap 1 candidate, and each gap candidate against M). A bounded candidate is either its raw value, which is at least 0, or the null offset, so every compare of the maxima follows from a raw compare and two bound bits. The raw compares run beside the bounds, and the max-selectors only steer. The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
 
 Edit-distance items use the alignment datapath with ``x = 1``, ``o1 = 0``, ``e1 = 1`` and the second gap pair off, so a gap of length L costs L and the score is the Levenshtein distance. They need nothing of their own.
 
@@ -393,11 +393,12 @@ Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes 
 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
-3. from cycle ``c+2``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
-4. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
-5. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
+3. cycle ``c+2``: the lowest row of the mask is picked,
+4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
+5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
+6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
-The row of each read is picked in the cycle before the read, from the mask of step 2 for the first read and from the rows not yet read for the others. Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
+Each row is picked in the cycle before its read, the first from the mask of step 2 and each later one from the rows not yet read. The first pick has a cycle of its own, because behind the row test in the same cycle it missed the clock by 104 ps (``make synth``, run ``pea_small``). Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
 
 The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+1``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
 

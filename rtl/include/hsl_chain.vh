@@ -48,6 +48,7 @@ localparam [2:0] HSL_CHN_RS_MASK = 3'd1;
 localparam [2:0] HSL_CHN_RS_WALK = 3'd2;
 localparam [2:0] HSL_CHN_RS_FLUSH = 3'd3;
 localparam [2:0] HSL_CHN_RS_DONE = 3'd4;
+localparam [2:0] HSL_CHN_RS_PICK = 3'd5;
 
 // FAR STORE ENTRY (one lane memory word)
 localparam integer HSL_CHN_FAR_R_END = 0;

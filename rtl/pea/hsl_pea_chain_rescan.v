@@ -345,7 +345,8 @@ module hsl_pea_chain_rescan #(
   // ROW PICK
   // Lowest row of the mask first, as a priority over eight groups of eight.
   // The row is picked one cycle ahead of its read, so that the macro
-  // addresses come from flops.
+  // addresses come from flops. The first row has a cycle of its own after
+  // the mask, because the priority behind the row test does not fit.
   function [ROW_W-1:0] lowest_row;
     input [ROWS-1:0] rows;
     integer group;
@@ -371,9 +372,8 @@ module hsl_pea_chain_rescan #(
   endgenerate
 
   assign mask_rest = mask_q & ~pick_one;
-  assign pick_next = (state_q == HSL_CHN_RS_MASK) ? lowest_row(mask_next) : lowest_row(mask_rest);
-  assign walk_next = ((state_q == HSL_CHN_RS_MASK) && (mask_next != {ROWS{1'b0}})) ||
-      (read_en && !last_read);
+  assign pick_next = lowest_row((state_q == HSL_CHN_RS_PICK) ? mask_q : mask_rest);
+  assign walk_next = (state_q == HSL_CHN_RS_PICK) || (read_en && !last_read);
 
   always @(posedge clk) begin
     pick_row_q <= pick_next;
@@ -403,9 +403,10 @@ module hsl_pea_chain_rescan #(
             state_q <= HSL_CHN_RS_DONE;
             stall_q <= 1'b0;
           end else begin
-            state_q <= HSL_CHN_RS_WALK;
+            state_q <= HSL_CHN_RS_PICK;
           end
         end
+        HSL_CHN_RS_PICK: state_q <= HSL_CHN_RS_WALK;
         HSL_CHN_RS_WALK: begin
           mask_q  <= mask_rest;
           flush_q <= 4'd0;
