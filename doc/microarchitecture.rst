@@ -393,14 +393,14 @@ Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes 
 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
-3. cycle ``c+2``: the lowest row of the mask is picked,
+3. cycle ``c+2``: the lowest row of the mask is picked, or the rescan ends if the mask is empty,
 4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
 5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
 6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
-Each row is picked in the cycle before its read, the first from the mask of step 2 and each later one from the rows not yet read. The first pick has a cycle of its own, because behind the row test in the same cycle it missed the clock by 104 ps (``make synth``, run ``pea_small``). Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
+Each row is picked in the cycle before its read, the first from the mask of step 2 and each later one from the rows not yet read. The first pick and the empty test have a cycle of their own, because behind the row test in the same cycle they missed the clock by 104 ps and 101 ps (``make synth``, run ``pea_small``). Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
 
-The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+1``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
+The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
 
 Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 

@@ -227,10 +227,10 @@ module hsl_pea_chain_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> !rescan_stall);
 
   a_rescan_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> ##[2:80] rescan_done);
+  assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> ##[3:80] rescan_done);
 
   c_rescan_empty :
-  cover property (@(posedge clk) disable iff (!rst_n) rescan_start ##2 rescan_done);
+  cover property (@(posedge clk) disable iff (!rst_n) rescan_start ##3 rescan_done);
 
   c_rescan_scan :
   cover property (@(posedge clk) disable iff (!rst_n) rescan_start ##[16:80] rescan_done);

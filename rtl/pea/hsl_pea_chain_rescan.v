@@ -270,6 +270,7 @@ module hsl_pea_chain_rescan #(
   wire       [    ROWS-1:0] mask_rest;
   wire       [   ROW_W-1:0] pick_next;
   wire                      walk_next;
+  wire                      mask_empty;
   wire                      read_en;
   wire                      last_read;
   wire                      compare;
@@ -345,8 +346,9 @@ module hsl_pea_chain_rescan #(
   // ROW PICK
   // Lowest row of the mask first, as a priority over eight groups of eight.
   // The row is picked one cycle ahead of its read, so that the macro
-  // addresses come from flops. The first row has a cycle of its own after
-  // the mask, because the priority behind the row test does not fit.
+  // addresses come from flops. The first row, or the end of a rescan with an
+  // empty mask, has a cycle of its own after the row test, because neither
+  // the priority nor the empty test fits behind it.
   function [ROW_W-1:0] lowest_row;
     input [ROWS-1:0] rows;
     integer group;
@@ -371,9 +373,10 @@ module hsl_pea_chain_rescan #(
     end
   endgenerate
 
-  assign mask_rest = mask_q & ~pick_one;
-  assign pick_next = lowest_row((state_q == HSL_CHN_RS_PICK) ? mask_q : mask_rest);
-  assign walk_next = (state_q == HSL_CHN_RS_PICK) || (read_en && !last_read);
+  assign mask_rest  = mask_q & ~pick_one;
+  assign pick_next  = lowest_row((state_q == HSL_CHN_RS_PICK) ? mask_q : mask_rest);
+  assign mask_empty = (mask_q == {ROWS{1'b0}});
+  assign walk_next  = ((state_q == HSL_CHN_RS_PICK) && !mask_empty) || (read_en && !last_read);
 
   always @(posedge clk) begin
     pick_row_q <= pick_next;
@@ -398,15 +401,17 @@ module hsl_pea_chain_rescan #(
           end
         end
         HSL_CHN_RS_MASK: begin
-          mask_q <= mask_next;
-          if (mask_next == {ROWS{1'b0}}) begin
+          mask_q  <= mask_next;
+          state_q <= HSL_CHN_RS_PICK;
+        end
+        HSL_CHN_RS_PICK: begin
+          if (mask_empty) begin
             state_q <= HSL_CHN_RS_DONE;
             stall_q <= 1'b0;
           end else begin
-            state_q <= HSL_CHN_RS_PICK;
+            state_q <= HSL_CHN_RS_WALK;
           end
         end
-        HSL_CHN_RS_PICK: state_q <= HSL_CHN_RS_WALK;
         HSL_CHN_RS_WALK: begin
           mask_q  <= mask_rest;
           flush_q <= 4'd0;
