@@ -38,8 +38,8 @@ Missed targets
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only when the pairs of the one before are answered, because ``hsl_flt_lc`` keeps the query ends of the last 16 chains only. A 256-entry chain queue in the path finder raised the small build to 0.259 but overran that window and broke the best graph chain, so it was taken out. Counter 37 also counts the graph chaining pass, so the figure is a lower bound of the rate of the rule. The same tiles run at 1.000 in the chaining unit test, which has no path finder.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.872 (large), 0.021 (small) on the repeat tile of ``perf_lc``, and 0.660 (large) and 0.081 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact.
+     - 0.872 (large), 0.021 (small) on the repeat tile of ``perf_lc``, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact. The ``perf_lc`` figures were measured before the rescan took its pick cycle and were not measured again.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 55.9% (alignment mode 54.1%, edit-distance mode 55.9%)
@@ -62,8 +62,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - -132 ps (small), -213 ps (large)
-     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal). The wavefront compute of a PE misses by 53 ps (small) and 20 ps (large). The extension loop through the 2,048-position read mux of the flop sequence buffer misses by 331 ps and 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
+     - -126 ps (small), -257 ps (large)
+     - the latest path of ``pea_large`` is the extension loop of a row through the 2,048-position read mux of the flop sequence buffer, which the sequence buffer in RAM of the specification removes. The latest path of ``pea_small`` starts at the copy of the bank owner that selects the operands of a PE's shared subtractors (``sub_chain_sel`` into the lane bank). The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner), so this path is left as it is. Behind these, the far window's leaf sums from the newest final score miss by 109 ps (small) and 88 ps (large), and ``pea_rmq_upd_key`` misses its output budget by 88 ps and 80 ps (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - -80 ps (``top_small``), ``top_large`` not run
@@ -83,7 +83,7 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- The chaining datapath with its rescan lane meets 575 MHz only by the layout estimate (+5 ps ``chain_small``, +4 ps ``chain_large``). With ideal clocks the same runs miss by 1,456 and 1,640 ps, because the unbuffered row address fans out to the 64 register-file macros of the far store (``make synth``).
+- The chaining datapath with its rescan lane meets 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``). With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
 - ``gpf_small`` misses by 4 ps by the layout estimate on the record header into ``glb_wdata``, and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps in the large (``make synth``, runs ``gpf_small`` and ``gpf_large``).
 - Under ideal clocks these endpoints of ``top_small`` miss by more than 150 ps and must be checked after layout: the scratchpad bank addresses from the traceback walker (-310 ps, before the walkers registered their requests), the scheduler's input skid from the filter's item walk (-255 ps), hsl_dma's burst queue from the head slot that a freed slot is taken again through (-173 ps) and the filter's graph chaining queue from the path finder (-167 ps) (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``).
 - The filter's alignment items are formed from its walk registers with a subtraction and a saturation in the cycle they are offered, and go straight into the scheduler's input skid (-279 ps with ideal clocks in ``top_small``).
@@ -111,5 +111,5 @@ Verification limits:
 Code:
 
 - hsl_pea_row.v holds about 700 lines of logic and hsl_tbk_walk.v about 630, over the 600 of the house rule.
-- Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
+- Port widths of hsl_gpf, the row controllers of hsl_pea (``hsl_pea_row*.v``), hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.

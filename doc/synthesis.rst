@@ -30,59 +30,64 @@ Results per unit
 
 The figures below are from one ``make synth`` run of all unit lines in ``syn/units.list``. Area includes the macros. Each row is measured again by ``make synth SYNTH_ONLY=<run>``.
 
-==========  ========================  =========  =========  ======  ==========  ==========  =====
-Run         Parameters                Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
-==========  ========================  =========  =========  ======  ==========  ==========  =====
-dma_small   GLB_ROW_W=8               19,860     5,360      4       4,040       14          34
-dma_large   GLB_ROW_W=10              20,102     5,424      4       4,076       76          16
-cmd_small   ROWS=4, GLB_ROW_W=8       11,995     3,362      0       1,746       8           31
-cmd_large   ROWS=16, GLB_ROW_W=10     11,975     3,362      0       1,745       3           31
-glb_small   GLB_ROW_W=8               79,833     746        32      97,626      5           14
-glb_large   GLB_ROW_W=10              87,577     778        128     363,338     1           12
-seq_small   ROWS=4, GLB_ROW_W=8       49,795     11,204     0       7,247       3           37
-seq_large   ROWS=16, GLB_ROW_W=10     64,927     14,856     0       9,448       10          34
-rmq_small   WINDOW=48                 26,732     6,908      136     18,229      21          20
-rmq_large   WINDOW=192                26,662     6,908      136     18,231      15          20
-pea_small   ROWS=4                    709,261    125,751    8       100,602     -225        49
-pea_large   ROWS=16                   2,658,537  460,505    20      370,125     -416        51
-spad_small  ROWS=4                    8,661      135        40      61,775      60          25
-spad_large  ROWS=16                   34,212     533        160     247,158     8           24
-gpf_small   ROWS=4                    80,425     20,786     4       22,867      16          35
-gpf_large   ROWS=16                   79,824     20,791     7       31,102      8           28
-tbk_small   ROWS=4                    24,489     6,171      0       3,625       42          28
-tbk_large   ROWS=16                   36,210     9,375      0       5,398       6           29
-flt_small   ROWS=4, GLB_ROW_W=8       36,412     9,151      0       5,894       22          33
-flt_large   ROWS=16, GLB_ROW_W=10     36,368     9,151      0       5,885       7           28
-prf_small   ROWS=4                    8,851      1,946      0       1,400       6           34
-prf_large   ROWS=16                   12,638     2,738      0       1,978       15          36
-==========  ========================  =========  =========  ======  ==========  ==========  =====
+===========  ========================  =========  =========  ======  ==========  ==========  =====
+Run          Parameters                Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
+===========  ========================  =========  =========  ======  ==========  ==========  =====
+dma_small    GLB_ROW_W=8               19,860     5,360      4       4,040       14          34
+dma_large    GLB_ROW_W=10              20,102     5,424      4       4,076       76          16
+cmd_small    ROWS=4, GLB_ROW_W=8       11,995     3,362      0       1,746       8           31
+cmd_large    ROWS=16, GLB_ROW_W=10     11,975     3,362      0       1,745       3           31
+glb_small    GLB_ROW_W=8               79,833     746        32      97,626      5           14
+glb_large    GLB_ROW_W=10              87,577     778        128     363,338     1           12
+seq_small    ROWS=4, GLB_ROW_W=8       49,795     11,204     0       7,247       3           37
+seq_large    ROWS=16, GLB_ROW_W=10     64,927     14,856     0       9,448       10          34
+rmq_small    WINDOW=48                 26,732     6,908      136     18,229      21          20
+rmq_large    WINDOW=192                26,662     6,908      136     18,231      15          20
+pea_small    ROWS=4                    795,231    145,919    136     122,129     -126        26
+pea_large    ROWS=16                   2,655,410  472,503    148     382,883     -257        29
+spad_small   ROWS=4                    8,661      135        40      61,775      60          25
+spad_large   ROWS=16                   34,212     533        160     247,158     8           24
+gpf_small    ROWS=4                    80,425     20,786     4       22,867      16          35
+gpf_large    ROWS=16                   79,824     20,791     7       31,102      8           28
+tbk_small    ROWS=4                    24,489     6,171      0       3,625       42          28
+tbk_large    ROWS=16                   36,210     9,375      0       5,398       6           29
+flt_small    ROWS=4, GLB_ROW_W=8       36,412     9,151      0       5,894       22          33
+flt_large    ROWS=16, GLB_ROW_W=10     36,368     9,151      0       5,885       7           28
+prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
+prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
+chain_small  ROWS=4                    189,138    44,967     132     38,821      5           33
+chain_large  ROWS=16                   272,586    68,917     132     52,680      0           35
+array_small  ROWS=4                    173,950    18,048     0       22,024      5           35
+===========  ========================  =========  =========  ======  ==========  ==========  =====
+
+The pea, chain and array rows were measured again on the RTL of the PE and rescan changes below (Retiming of the PE array), with ``make synth SYNTH_ONLY=<run>`` on 2 threads (3 for ``pea_large``, which took 1,083 s with a time limit raised for it). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
 The longest run was ``pea_large`` at 392 s. All runs together took 11 minutes on 8 threads.
 
 Failing paths
 -------------
 
-Among the unit runs, only ``hsl_pea`` misses the clock. In the large build the miss is beyond what synthesis can recover, so it stops aiming at the clock on that unit. The worst paths are listed below.
+Among the unit runs, only ``hsl_pea`` misses the clock. The latest path of each run, as synthesis reports it for the whole unit, and the latest paths of the layout estimate are listed below (``make synth``, runs ``pea_small`` and ``pea_large``).
 
-=========  ==========  =====  ==================================================  ===============================================
-Run        Slack (ps)  Depth  Start                                               End
-=========  ==========  =====  ==================================================  ===============================================
-pea_large  -416        51     ``g_row[7].u_row.ext_count_q[2]``                   ``g_row[7].u_row.lane_m_q[11]``
-pea_large  -271        18     ``g_row[4].u_row.fetch_prologue_q``                 ``pea_spad_req[4]`` (output)
-pea_large  -264        22     ``g_row[14].u_row.fetch_prologue_q``                ``pea_spad_addr[490]`` (output)
-pea_large  -258        19     ``g_row[0].u_row.fetch_pass_q``                     ``pea_spad_req[0]`` (output)
-pea_small  -225        35     ``u_chain.op_q[0]``                                 ``u_chain.g_pe[21].u_pe.dq1_q``
-pea_small  -213        49     ``g_row[1].u_row.ext_count_q[1]``                   ``g_row[1].u_row.lane_m_q[1]``
-pea_small  -173        17     ``g_row[0].u_row.fetch_pass_q``                     ``pea_spad_addr[7]`` (output)
-=========  ==========  =====  ==================================================  ===============================================
+=========  ==========  =====  ================================================================  ===============================================
+Run        Slack (ps)  Depth  Start                                                             End
+=========  ==========  =====  ================================================================  ===============================================
+pea_large  -257               ``g_row[3].u_row.u_ext.ext_first_q``                              ``g_row[3].u_row.u_ext.ext_v_q[2]``
+pea_large  -88         29     ``u_chain.u_fold.final_q[0]``                                     ``u_chain.u_fold.u_far.leaf_score_q[0]``
+pea_large  -80         13     ``u_chain.u_fold.final_q[5]``                                     ``pea_rmq_upd_key[56]`` (output)
+pea_small  -126               ``u_array.g_row[3].g_pe[11].u_pe.sub_chain_sel``                  ``u_array.g_row[3].g_pe[11].u_pe.lane_q[0]``
+pea_small  -109        26     ``u_chain.u_fold.final_q[0]``                                     ``u_chain.u_fold.u_far.leaf_score_q[19]``
+pea_small  -88         13     ``u_chain.u_fold.final_q[5]``                                     ``pea_rmq_upd_key[47]`` (output)
+=========  ==========  =====  ================================================================  ===============================================
 
-The three groups have separate causes.
+The paths have separate causes.
 
-- Wavefront extension in ``rtl/pea/hsl_pea_row.v``. ``ext_count_q`` selects the PE through ``pe_index``, and ``lane_m_q`` is then updated at that index with the extension run. A variable-index read, an add and a variable-index write fall in one cycle. The index should be decoded one stage earlier, or the update should be split over two stages.
-- Scratchpad requests in ``rtl/pea/hsl_pea_row.v``. ``pea_spad_req`` and ``pea_spad_addr`` are built combinationally from ``fetch_prologue_q`` and ``fetch_pass_q``, and 17 to 22 cells do not fit the 500 ps output budget. These outputs should be registered.
-- Anchor broadcast in ``rtl/pea/hsl_pea_chain.v`` and ``rtl/pea/hsl_pea_chain_pe.v``. ``op_q[0]`` drives every PE of the array, and each PE subtracts query ends into ``dq1_q`` (33 bits) in the same cycle. An earlier run missed in the same way on ``gamma_q`` feeding the 16 by 16 multiply into ``product3_q``. A registered copy of the broadcast fields per row would take the fan-out off the arithmetic.
+- Wavefront extension in ``rtl/pea/hsl_pea_row_ext.v``. The extension loop reads the flop sequence buffer through its 2,048-position muxes. The sequence buffer in RAM of the microarchitecture specification (PE array, Sequence buffer) removes that mux.
+- Shared subtractors of the PE. ``sub_chain_sel``, the copy of the bank owner that selects the operands of the five subtractors, drives about 200 operand selects ahead of the arithmetic. After two attempts (raw compares beside the bounds, and three copies of the bank owner) this path is left as it is. Selecting the results of separate subtractors instead of their operands would take the select off the path, but the subtractors would no longer be shared.
+- Far window of the chaining fold in ``rtl/pea/hsl_pea_chain_fold.v`` and ``rtl/pea/hsl_pea_chain_far.v``. The newest final score in ``final_q`` is a predecessor score of the far window, and its sum with a PE score and the saturation of that sum fall in the next cycle.
+- Range query keys in ``rtl/pea/hsl_pea_chain_rescan.v``. ``pea_rmq_upd_key`` is formed from ``final_q`` by a subtraction and a clamp in the cycle it leaves the unit, and 13 cells do not fit the 500 ps output budget of a unit port. At the top level the path ends in the first register of ``hsl_rmq``.
 
-The size of ``hsl_pea`` also needs attention. At 2.66 million cells and 460,000 flops in the large build it holds about 87% of the cells of all large-build units together.
+The size of ``hsl_pea`` also needs attention. At 2.66 million cells and 473,000 flops in the large build, 262,144 of them in the flop sequence buffers, it holds most of the cells of all large-build units together.
 
 Close paths
 -----------
@@ -142,7 +147,7 @@ The global buffer's read mux after the macro output does not appear among the te
 Shared PE array
 ---------------
 
-After the change to one PE array for the three modes (microarchitecture specification, PE array), ``hsl_pea`` was synthesized again with ``make synth SYNTH_ONLY=pea_small`` and ``make synth SYNTH_ONLY=pea_large``. The pea rows of the unit table above were measured before this change. The flop counts of the array and of the sequence buffers are counted by instance name in the netlist, because the flattened netlist does not keep the array's other cells apart.
+After the change to one PE array for the three modes (microarchitecture specification, PE array), ``hsl_pea`` was synthesized again with ``make synth SYNTH_ONLY=pea_small`` and ``make synth SYNTH_ONLY=pea_large``. The first rows below were measured before the rescan lane was merged, and the last two on the RTL of the PE and rescan changes (Retiming of the PE array), as in the unit table above. The flop counts of the array and of the sequence buffers are counted by instance name in the netlist, because the flattened netlist does not keep the array's other cells apart.
 
 .. list-table::
    :header-rows: 1
@@ -182,8 +187,22 @@ After the change to one PE array for the three modes (microarchitecture specific
      - 262,144
      - -213 ps
      - 41
+   * - ``pea_small`` with the rescan lane, after the PE and rescan changes
+     - 795,231
+     - 145,919
+     - 14,928
+     - 65,536
+     - -126 ps
+     - 26
+   * - ``pea_large`` with the rescan lane, after the PE and rescan changes
+     - 2,655,410
+     - 472,503
+     - 59,712
+     - 262,144
+     - -257 ps
+     - 29
 
-``pea_large`` took 881 s on 6 threads, close to the 15-minute limit of one run, and a first attempt on 4 threads was stopped by that limit. Each PE maps to 309 flops, the 374 register bits of the specification less the group bank, which the chaining control leaves idle so that synthesis removes it. The worst paths are listed with the missed target in ``doc/known_issues.rst``.
+``pea_large`` took 881 s on 6 threads, close to the 15-minute limit of one run, and a first attempt on 4 threads was stopped by that limit. Each PE of the array maps to 311 flops in both builds, the 376 register bits of the specification less the group bank, which the chaining control leaves idle so that synthesis removes it. The 16 PEs of the rescan lane map to 310 flops each (4,960 in all), and ``array_small``, which keeps the group bank at its ports, holds 376 per PE (18,048). The worst paths are listed with the missed target in ``doc/known_issues.rst``.
 
 Synthesis warnings
 ------------------
@@ -221,5 +240,23 @@ The misses above were fixed in the RTL, not by relaxing the clock. Each figure b
      - -377 ps
      - +24 ps
      - registered source picks of the rows and the extension loop split over two stages
+   * - ``chain_small``, ideal clocks
+     - -1,456 ps
+     - -257 ps
+     - far store macro addresses from per-lane registered row copies picked a cycle ahead, the first row and the empty test in a pick cycle of their own, a registered copy of the summary write per group of eight rows (estimate +5 ps before and after)
+   * - ``chain_large``, ideal clocks
+     - -1,640 ps
+     - -253 ps
+     - as above (estimate +4 ps before, 0 ps after)
+   * - ``pea_small`` (``hsl_pea``, ROWS=4)
+     - -132 ps
+     - -126 ps
+     - the maxima of a PE decided from raw compares beside the bounds, three copies of the bank owner in each PE, and the rescan changes above. The first figure was measured before the rescan lane was merged.
+   * - ``pea_large`` (``hsl_pea``, ROWS=16)
+     - -213 ps
+     - -257 ps
+     - as above. The latest path after the change is the extension loop of a row.
 
-The row change costs rate: passes of one score are 5.60 cycles apart instead of 4.61 (``make test``, ``pea_row_s1``). ``pea_large`` and the whole builds were not synthesized again.
+The row change costs rate: passes of one score are 5.60 cycles apart instead of 4.61 (``make test``, ``pea_row_s1``). The whole builds were not synthesized again.
+
+The pick cycle of a rescan costs rate on tandem repeats, where most anchors rescan. A rescan now takes 3 cycles with an empty mask and 15 + n cycles for n rows, and the period-11 tile of ``pea_chain_large`` runs at 0.688 anchors per cycle (``make test``, ``pea_chain_large``).
