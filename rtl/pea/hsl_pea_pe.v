@@ -322,7 +322,7 @@ module hsl_pea_pe #(
   endgenerate
 
   // WAVEFRONT BOUNDS
-  // An offset is kept only if both its path and query positions fall in_bounds
+  // An offset is kept only if both its path and query positions fall inside
   // the item. The upper path bound of M, I1, D1 and I2 comes from the shared
   // comparators.
   wire [POS_W-1:0] q_len_wide = {{(POS_W - LEN_W) {1'b0}}, q_len};
