@@ -192,7 +192,7 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
 What cannot be shared stays private to its mode.
 
 * Chaining keeps the validity tests of stage 1 (a 16-bit vertex compare, and a compare of the upper halves of the query ends for equal or one above, which with the borrow of the low half decides that ``dq`` fits 16 bits), the tests ``dr > 0`` and ``dq != 0`` of stage 2, the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder.
-* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
+* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). It also keeps ten compares of the raw candidates (I1 against D1, I2 against D2, each gap 2 candidate against each gap 1 candidate, and each gap candidate against M). A bounded candidate is either its raw value, which is at least 0, or the null offset, so every compare of the maxima follows from a raw compare and two bound bits. The raw compares run beside the bounds, and the max-selectors only steer. The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
 
 Edit-distance items use the alignment datapath with ``x = 1``, ``o1 = 0``, ``e1 = 1`` and the second gap pair off, so a gap of length L costs L and the score is the Levenshtein distance. They need nothing of their own.
 
@@ -231,14 +231,14 @@ The registers of a PE are shared between the modes as well. They fall in three b
      - 
      - a loaded predecessor outside the window (vertex, ``r_end``, ``q_end``)
    * - control
-     - 8
+     - 10
      - 
      - 
-     - copy of the bank owner, window and group predecessor valids, stage valids 1 to 5
+     - three copies of the bank owner, window and group predecessor valids, stage valids 1 to 5
 
-A PE therefore holds 374 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
+A PE therefore holds 376 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
 
-Synthesis of the unit maps each PE to 309 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,832 flops in the small build, in a unit of 682,112 cells and 124,898 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,328 flops, in a unit of 2,587,244 cells and 451,181 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit.
+Synthesis of the unit maps each PE to 311 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,928 flops in the small build, in a unit of 795,231 cells and 145,919 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,712 flops, in a unit of 2,655,410 cells and 472,503 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 173,950 cells and 18,048 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
@@ -389,15 +389,18 @@ Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its inde
 
 Rescan decision. In the stage before the last, the bound is compared with ``w'_i`` of the algorithm specification: with the start score and the folded predecessors through ``i-2``, by a second compare of the fold's own three-input sum, and with the far window. A far reach bit is carried from stage 2. It holds when the anchor that has just left the window lies on the anchor's vertex within the gap in ``r_end``. When the bound is larger, the far range is not empty and the reach bit is set, the stall signal is set in the cycle the anchor enters the last stage. It is an AND of flops, so it can hold the entry slot and every copy of the pipeline enable in that cycle. The anchor then completes its window result ``w_i`` and the whole pipeline waits, so nothing reads ``f(i)`` before the rescan has decided it. The drain at the end of a tile counts advances and waits in the same way. Graph chaining items never start a rescan.
 
-Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The summaries of each of the 64 rows (three key maxima and the ``r_end`` and ``q_end`` extents) are kept in flops, restarted by each write to lane 0 and widened by the others. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
+Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes ``r_end``, ``q_end`` and ``f`` into one of 16 lane memories (lane ``j mod 16``, row ``(j mod 1024) >> 4``, 64 rows of 72 bits each) and its chain state into a 1,024-entry state table. The summaries of each of the 64 rows (three key maxima and the ``r_end`` and ``q_end`` extents) are kept in flops, restarted by each write to lane 0 and widened by the others. Each group of eight rows takes its own registered copy of the write, so that no write field fans out to all 64 rows. A rescan takes these steps, counted from the cycle ``c`` in which the stall is set:
 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
-3. from cycle ``c+2``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
-4. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
-5. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
+3. cycle ``c+2``: the lowest row of the mask is picked, or the rescan ends if the mask is empty,
+4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
+5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
+6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
-The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+1``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
+Each row is picked in the cycle before its read, the first from the mask of step 2 and each later one from the rows not yet read. The first pick and the empty test have a cycle of their own, because behind the row test in the same cycle they missed the clock by 104 ps and 101 ps (``make synth``, run ``pea_small``). Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
+
+The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
 
 Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 

@@ -21,6 +21,9 @@ localparam integer HSL_CHN_CST_COUNT = 12;
 localparam integer HSL_CHN_CST_Q_START = 25;
 localparam integer HSL_CHN_CST_R_START = 57;
 
+// FAR RANGE BOUND (signed)
+localparam integer HSL_CHN_BOUND_W = 26;
+
 // WINNER AND HISTORY
 localparam integer HSL_CHN_WIN_SCORE = 0;
 localparam integer HSL_CHN_WIN_PRED_VALID = 24;
@@ -30,6 +33,7 @@ localparam integer HSL_CHN_WIN_W = HSL_CHN_WIN_STATE + HSL_CHN_CST_W;
 localparam integer HSL_CHN_HIST_W = 24 + HSL_CHN_CST_W;
 
 // CONTROL STATES
+localparam integer HSL_CHN_ST_W = 3;
 localparam [2:0] HSL_CHN_ST_IDLE = 3'd0;
 localparam [2:0] HSL_CHN_ST_LC = 3'd1;
 localparam [2:0] HSL_CHN_ST_GC = 3'd2;
@@ -44,6 +48,7 @@ localparam [2:0] HSL_CHN_RS_MASK = 3'd1;
 localparam [2:0] HSL_CHN_RS_WALK = 3'd2;
 localparam [2:0] HSL_CHN_RS_FLUSH = 3'd3;
 localparam [2:0] HSL_CHN_RS_DONE = 3'd4;
+localparam [2:0] HSL_CHN_RS_PICK = 3'd5;
 
 // FAR STORE ENTRY (one lane memory word)
 localparam integer HSL_CHN_FAR_R_END = 0;

@@ -5,63 +5,121 @@ module hsl_pea_pe #(
     parameter integer LEN_W = 12,
     parameter integer DIRECT_GROUP = 0  // score the load port itself, for a scorer outside the array
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire row_own,  // the row controller holds the banks
-    // CHAINING
-    input wire advance,
-    input wire op_valid,  // an operation is in stage 0
-    input wire shift,
-    input wire clear,
-    input wire group,
-    input wire [15:0] gamma,
-    input wire [15:0] max_gap,
-    input wire cur_gc,
-    input wire [15:0] cur_vertex,
-    input wire [15:0] cur_r_end,
-    input wire [31:0] cur_q_end,
-    input wire [7:0] cur_span,
-    input wire [23:0] gc_base,
-    input wire gc_valid,
-    input wire [15:0] gc_distance,
-    input wire shift_in_valid,
-    input wire [63:0] shift_in_pred,  // q_end, r_end, vertex
-    output wire shift_out_valid,
-    output wire [63:0] shift_out_pred,
-    input wire load,
-    input wire load_valid,
-    input wire [63:0] load_pred,
-    output wire score_valid,
-    output wire signed [25:0] score,
-    output wire chain_busy,
-    // WAVEFRONT
-    input wire src_load,
-    input wire signed [OFF_W-1:0] mis_src,  // M at s-x, diagonal k
-    input wire signed [OFF_W-1:0] ins1_src,  // max of M at s-o1-e1 and I1 at s-e1, diagonal k+1
-    input wire signed [OFF_W-1:0] del1_src,  // max of M at s-o1-e1 and D1 at s-e1, diagonal k-1
-    input wire signed [OFF_W-1:0] ins2_src,
-    input wire signed [OFF_W-1:0] del2_src,
-    input wire signed [DIAG_W-1:0] src_diag,
-    input wire src_lane_on,
-    input wire src_origin,
-    input wire [LEN_W-1:0] q_len,
-    input wire [LEN_W-1:0] p_len,
-    input wire compute,
-    input wire extend,
-    input wire fix,
-    input wire signed [OFF_W-1:0] fix_offset,
-    input wire finish,
-    output wire signed [OFF_W-1:0] lane_m,
-    output wire signed [OFF_W+1:0] lane_query,  // query position of lane_m
-    output wire signed [OFF_W-1:0] wbuf_m,
-    output wire signed [OFF_W-1:0] wbuf_ins1,
-    output wire signed [OFF_W-1:0] wbuf_del1,
-    output wire signed [OFF_W-1:0] wbuf_ins2,
-    output wire signed [OFF_W-1:0] wbuf_del2,
-    output wire signed [DIAG_W-1:0] wbuf_diag
+    clk,
+    rst_n,
+    row_own,
+    advance,
+    op_valid,
+    shift,
+    clear,
+    group,
+    gamma,
+    max_gap,
+    cur_gc,
+    cur_vertex,
+    cur_r_end,
+    cur_q_end,
+    cur_span,
+    gc_base,
+    gc_valid,
+    gc_distance,
+    shift_in_valid,
+    shift_in_pred,
+    shift_out_valid,
+    shift_out_pred,
+    load,
+    load_valid,
+    load_pred,
+    score_valid,
+    score,
+    chain_busy,
+    src_load,
+    mis_src,
+    ins1_src,
+    del1_src,
+    ins2_src,
+    del2_src,
+    src_diag,
+    src_lane_on,
+    src_origin,
+    q_len,
+    p_len,
+    compute,
+    extend,
+    fix,
+    fix_offset,
+    finish,
+    lane_m,
+    lane_query,
+    wbuf_m,
+    wbuf_ins1,
+    wbuf_del1,
+    wbuf_ins2,
+    wbuf_del2,
+    wbuf_diag
 );
 
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
   `include "hsl_pea_bank.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire row_own;  // the row controller holds the banks
+
+  // CHAINING
+  input wire advance;
+  input wire op_valid;  // an operation is in stage 0
+  input wire shift;
+  input wire clear;
+  input wire group;
+  input wire [HSL_GAMMA_W-1:0] gamma;
+  input wire [HSL_GAP_W-1:0] max_gap;
+  input wire cur_gc;
+  input wire [HSL_VERTEX_W-1:0] cur_vertex;
+  input wire [HSL_AN_R_END_W-1:0] cur_r_end;
+  input wire [HSL_QPOS_W-1:0] cur_q_end;
+  input wire [HSL_SPAN_W-1:0] cur_span;
+  input wire [HSL_SCORE_W-1:0] gc_base;
+  input wire gc_valid;
+  input wire [HSL_GCAND_D_W-1:0] gc_distance;
+  input wire shift_in_valid;
+  input wire [HSL_PE_PRED_W-1:0] shift_in_pred;  // q_end, r_end, vertex
+  output wire shift_out_valid;
+  output wire [HSL_PE_PRED_W-1:0] shift_out_pred;
+  input wire load;
+  input wire load_valid;
+  input wire [HSL_PE_PRED_W-1:0] load_pred;
+  output wire score_valid;
+  output wire [HSL_PE_SCORE_W-1:0] score;
+  output wire chain_busy;
+
+  // WAVEFRONT
+  input wire src_load;
+  input wire [OFF_W-1:0] mis_src;  // M at s-x, diagonal k
+  input wire [OFF_W-1:0] ins1_src;  // max of M at s-o1-e1 and I1 at s-e1, diagonal k+1
+  input wire [OFF_W-1:0] del1_src;  // max of M at s-o1-e1 and D1 at s-e1, diagonal k-1
+  input wire [OFF_W-1:0] ins2_src;
+  input wire [OFF_W-1:0] del2_src;
+  input wire [DIAG_W-1:0] src_diag;
+  input wire src_lane_on;
+  input wire src_origin;
+  input wire [LEN_W-1:0] q_len;
+  input wire [LEN_W-1:0] p_len;
+  input wire compute;
+  input wire extend;
+  input wire fix;
+  input wire [OFF_W-1:0] fix_offset;
+  input wire finish;
+  output wire [OFF_W-1:0] lane_m;
+  output wire [HSL_PE_POS_W-1:0] lane_query;  // query position of lane_m
+  output wire [OFF_W-1:0] wbuf_m;
+  output wire [OFF_W-1:0] wbuf_ins1;
+  output wire [OFF_W-1:0] wbuf_del1;
+  output wire [OFF_W-1:0] wbuf_ins2;
+  output wire [OFF_W-1:0] wbuf_del2;
+  output wire [DIAG_W-1:0] wbuf_diag;
 
   localparam integer POS_W = HSL_PE_POS_W;
   localparam integer OP_W = HSL_PE_SCORE_W;  // shared subtractors
@@ -119,11 +177,16 @@ module hsl_pea_pe #(
   reg                     valid4_q;
   reg                     valid5_q;
 
-  // Each PE keeps its own copy of the bank owner, because it selects the
-  // operands of every shared operator. The row takes the banks at the start
+  // Each PE keeps its own copies of the bank owner, because they select the
+  // operands of every shared operator: one for the subtractors, one for the
+  // comparators and one for the rest. The row takes the banks at the start
   // of an item, many cycles before its first compute, so the lag is harmless.
   (* keep *)
   reg                     chain_sel;
+  (* keep *)
+  reg                     sub_chain_sel;
+  (* keep *)
+  reg                     cmp_chain_sel;
 
   assign chain_busy = valid1_q || valid2_q || valid3_q || valid4_q || valid5_q;
 
@@ -216,16 +279,16 @@ module hsl_pea_pe #(
   wire [OP_W-1:0] sub_b[0:4];
   wire [OP_W-1:0] sub_y[0:4];
 
-  assign sub_a[0] = chain_sel ? {10'd0, cur_r_end} : widen_offset(mis_raw);
-  assign sub_b[0] = chain_sel ? {10'd0, pred[HSL_PE_PRED_R_END_LSB+:16]} : widen_diag(diag);
-  assign sub_a[1] = chain_sel ? {10'd0, cur_q_end[15:0]} : widen_offset(ins1_raw);
-  assign sub_b[1] = chain_sel ? {10'd0, pred[HSL_PE_PRED_Q_END_LSB+:16]} : widen_diag(diag);
-  assign sub_a[2] = chain_sel ? {{9{dr1[16]}}, dr1} : widen_offset(del1_raw);
-  assign sub_b[2] = chain_sel ? {10'd0, dq1} : widen_diag(diag);
-  assign sub_a[3] = chain_sel ? {10'd0, dq1} : widen_offset(ins2_raw);
-  assign sub_b[3] = chain_sel ? {10'd0, dr1[15:0]} : widen_diag(diag);
-  assign sub_a[4] = chain_sel ? {2'b0, base4} : widen_offset(del2_raw);
-  assign sub_b[4] = chain_sel ? {2'b0, penalty4} : widen_diag(diag);
+  assign sub_a[0] = sub_chain_sel ? {10'd0, cur_r_end} : widen_offset(mis_raw);
+  assign sub_b[0] = sub_chain_sel ? {10'd0, pred[HSL_PE_PRED_R_END_LSB+:16]} : widen_diag(diag);
+  assign sub_a[1] = sub_chain_sel ? {10'd0, cur_q_end[15:0]} : widen_offset(ins1_raw);
+  assign sub_b[1] = sub_chain_sel ? {10'd0, pred[HSL_PE_PRED_Q_END_LSB+:16]} : widen_diag(diag);
+  assign sub_a[2] = sub_chain_sel ? {{9{dr1[16]}}, dr1} : widen_offset(del1_raw);
+  assign sub_b[2] = sub_chain_sel ? {10'd0, dq1} : widen_diag(diag);
+  assign sub_a[3] = sub_chain_sel ? {10'd0, dq1} : widen_offset(ins2_raw);
+  assign sub_b[3] = sub_chain_sel ? {10'd0, dr1[15:0]} : widen_diag(diag);
+  assign sub_a[4] = sub_chain_sel ? {2'b0, base4} : widen_offset(del2_raw);
+  assign sub_b[4] = sub_chain_sel ? {2'b0, penalty4} : widen_diag(diag);
 
   genvar op;
   generate
@@ -243,14 +306,14 @@ module hsl_pea_pe #(
 
   wire        [POS_W-1:0] p_len_wide = {{(POS_W - LEN_W) {1'b0}}, p_len};
 
-  assign cmp_a[0] = chain_sel ? {2'b0, max_gap} : p_len_wide;
-  assign cmp_b[0] = chain_sel ? {dr1[16], dr1} : {{2{mis_raw[OFF_W-1]}}, mis_raw};
-  assign cmp_a[1] = chain_sel ? {2'b0, max_gap} : p_len_wide;
-  assign cmp_b[1] = chain_sel ? {2'b0, dq1} : {{2{ins1_raw[OFF_W-1]}}, ins1_raw};
-  assign cmp_a[2] = chain_sel ? {dr1[16], dr1} : p_len_wide;
-  assign cmp_b[2] = chain_sel ? {10'd0, cur_span} : {{2{del1_raw[OFF_W-1]}}, del1_raw};
-  assign cmp_a[3] = chain_sel ? {2'b0, dq1} : p_len_wide;
-  assign cmp_b[3] = chain_sel ? {10'd0, cur_span} : {{2{ins2_raw[OFF_W-1]}}, ins2_raw};
+  assign cmp_a[0] = cmp_chain_sel ? {2'b0, max_gap} : p_len_wide;
+  assign cmp_b[0] = cmp_chain_sel ? {dr1[16], dr1} : {{2{mis_raw[OFF_W-1]}}, mis_raw};
+  assign cmp_a[1] = cmp_chain_sel ? {2'b0, max_gap} : p_len_wide;
+  assign cmp_b[1] = cmp_chain_sel ? {2'b0, dq1} : {{2{ins1_raw[OFF_W-1]}}, ins1_raw};
+  assign cmp_a[2] = cmp_chain_sel ? {dr1[16], dr1} : p_len_wide;
+  assign cmp_b[2] = cmp_chain_sel ? {10'd0, cur_span} : {{2{del1_raw[OFF_W-1]}}, del1_raw};
+  assign cmp_a[3] = cmp_chain_sel ? {2'b0, dq1} : p_len_wide;
+  assign cmp_b[3] = cmp_chain_sel ? {10'd0, cur_span} : {{2{ins2_raw[OFF_W-1]}}, ins2_raw};
 
   generate
     for (op = 0; op < 4; op = op + 1) begin : g_cmp
@@ -274,7 +337,7 @@ module hsl_pea_pe #(
   wire signed [POS_W-1:0] diag_wide = {{(POS_W - DIAG_W) {diag[DIAG_W-1]}}, diag};
   wire signed [POS_W-1:0] query_limit = $signed(q_len_wide) + diag_wide;
 
-  function signed [OFF_W-1:0] bound;
+  function in_bounds;
     input signed [OFF_W-1:0] h;
     input past_path;
     input signed [POS_W-1:0] low;
@@ -283,50 +346,90 @@ module hsl_pea_pe #(
     begin
       wide = {{2{h[OFF_W-1]}}, h};
       if (h < 0 || past_path || wide < low || wide > high) begin
-        bound = NULL_OFFSET;
+        in_bounds = 1'b0;
       end else begin
-        bound = h;
+        in_bounds = 1'b1;
       end
     end
   endfunction
 
   wire del2_past = $signed(p_len_wide) < $signed({{2{del2_raw[OFF_W-1]}}, del2_raw});
-  wire signed [OFF_W-1:0] mis_ok = bound(mis_raw, cmp_lt[0], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] ins1_ok = bound(ins1_raw, cmp_lt[1], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] del1_ok = bound(del1_raw, cmp_lt[2], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] ins2_ok = bound(ins2_raw, cmp_lt[3], diag_wide, query_limit);
-  wire signed [OFF_W-1:0] del2_ok = bound(del2_raw, del2_past, diag_wide, query_limit);
+  wire mis_in = in_bounds(mis_raw, cmp_lt[0], diag_wide, query_limit);
+  wire ins1_in = in_bounds(ins1_raw, cmp_lt[1], diag_wide, query_limit);
+  wire del1_in = in_bounds(del1_raw, cmp_lt[2], diag_wide, query_limit);
+  wire ins2_in = in_bounds(ins2_raw, cmp_lt[3], diag_wide, query_limit);
+  wire del2_in = in_bounds(del2_raw, del2_past, diag_wide, query_limit);
+  wire signed [OFF_W-1:0] mis_ok = mis_in ? mis_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] ins1_ok = ins1_in ? ins1_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] del1_ok = del1_in ? del1_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] ins2_ok = ins2_in ? ins2_raw : NULL_OFFSET;
+  wire signed [OFF_W-1:0] del2_ok = del2_in ? del2_raw : NULL_OFFSET;
+
+  // CANDIDATE ORDER
+  // A kept offset is at least 0 and the null offset is negative, so a > b of
+  // two bounded offsets follows from the raw compare and the two bound bits.
+  // The raw compares of every pair that can meet run beside the bounds, and
+  // the max-selectors below only steer.
+  function above;
+    input a_in;
+    input b_in;
+    input raw_greater;
+    begin
+      above = a_in && (!b_in || raw_greater);
+    end
+  endfunction
+
+  wire del1_over_ins1 = above(del1_in, ins1_in, del1_raw > ins1_raw);
+  wire del2_over_ins2 = above(del2_in, ins2_in, del2_raw > ins2_raw);
+  wire ins2_over_ins1 = above(ins2_in, ins1_in, ins2_raw > ins1_raw);
+  wire ins2_over_del1 = above(ins2_in, del1_in, ins2_raw > del1_raw);
+  wire del2_over_ins1 = above(del2_in, ins1_in, del2_raw > ins1_raw);
+  wire del2_over_del1 = above(del2_in, del1_in, del2_raw > del1_raw);
+  wire ins1_over_mis = above(ins1_in, mis_in, ins1_raw > mis_raw);
+  wire del1_over_mis = above(del1_in, mis_in, del1_raw > mis_raw);
+  wire ins2_over_mis = above(ins2_in, mis_in, ins2_raw > mis_raw);
+  wire del2_over_mis = above(del2_in, mis_in, del2_raw > mis_raw);
+
+  wire gap1_del = del1_over_ins1;
+  wire gap2_del = del2_over_ins2;
+  wire gap2_wins = gap2_del ? (gap1_del ? del2_over_del1 : del2_over_ins1) :
+      (gap1_del ? ins2_over_del1 : ins2_over_ins1);
+  wire best_gap = gap2_wins ? (gap2_del ? del2_over_mis : ins2_over_mis) :
+      (gap1_del ? del1_over_mis : ins1_over_mis);
 
   // SHARED MAX-SELECTORS
   // Chaining stage 2 picks min(dr, span), min(dq, span) and then one of the
   // two. The wavefront picks I1 or D1, I2 or D2, and then gap 1 or gap 2,
-  // with its query position riding along.
-  wire gap1_del = del1_ok > ins1_ok;
-  wire gap2_del = del2_ok > ins2_ok;
-
+  // with its query position riding along. Chaining reads only the low byte
+  // of the first two, so only that byte has an operand select, and the third
+  // needs none because its select is swapped instead.
   wire [POS_W+OFF_W-1:0] sel_a[0:2];
   wire [POS_W+OFF_W-1:0] sel_b[0:2];
   wire [POS_W+OFF_W-1:0] sel_y[0:2];
   wire [2:0] sel_take_a;
-  wire signed [OFF_W-1:0] gap1_best;
-  wire signed [OFF_W-1:0] gap2_best;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [17:0] dr_minus_dq;  // bit 16 is never needed
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign dr_minus_dq = sub_y[2][17:0];
-  assign gap1_best = sel_y[0][OFF_W-1:0];
-  assign gap2_best = sel_y[1][OFF_W-1:0];
 
-  assign sel_a[0] = chain_sel ? {26'd0, dr1[7:0]} : {del1_v, del1_ok};
-  assign sel_b[0] = chain_sel ? {26'd0, cur_span} : {ins1_v, ins1_ok};
+  assign sel_a[0] = {
+    del1_v, del1_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? dr1[HSL_SPAN_W-1:0] : del1_ok[HSL_SPAN_W-1:0]
+  };
+  assign sel_b[0] = {
+    ins1_v, ins1_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? cur_span : ins1_ok[HSL_SPAN_W-1:0]
+  };
   assign sel_take_a[0] = chain_sel ? cmp_lt[2] : gap1_del;
-  assign sel_a[1] = chain_sel ? {26'd0, dq1[7:0]} : {del2_v, del2_ok};
-  assign sel_b[1] = chain_sel ? {26'd0, cur_span} : {ins2_v, ins2_ok};
+  assign sel_a[1] = {
+    del2_v, del2_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? dq1[HSL_SPAN_W-1:0] : del2_ok[HSL_SPAN_W-1:0]
+  };
+  assign sel_b[1] = {
+    ins2_v, ins2_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? cur_span : ins2_ok[HSL_SPAN_W-1:0]
+  };
   assign sel_take_a[1] = chain_sel ? cmp_lt[3] : gap2_del;
-  assign sel_a[2] = chain_sel ? sel_y[0] : sel_y[1];
-  assign sel_b[2] = chain_sel ? sel_y[1] : sel_y[0];
-  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : (gap2_best > gap1_best);
+  assign sel_a[2] = sel_y[0];
+  assign sel_b[2] = sel_y[1];
+  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : !gap2_wins;
 
   generate
     for (op = 0; op < 3; op = op + 1) begin : g_sel
@@ -337,7 +440,6 @@ module hsl_pea_pe #(
   // MATCH COMPONENT
   wire signed [OFF_W-1:0] gap_best = sel_y[2][OFF_W-1:0];
   wire signed [POS_W-1:0] gap_best_v = sel_y[2][OFF_W+:POS_W];
-  wire best_gap = gap_best > mis_ok;
   wire signed [OFF_W-1:0] m_best = best_gap ? gap_best : mis_ok;
   wire signed [POS_W-1:0] m_best_v = best_gap ? gap_best_v : mis_v;
   wire lane_live = lane_on && !origin;
@@ -405,15 +507,19 @@ module hsl_pea_pe #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_sel   <= 1'b1;
-      win_valid_q <= 1'b0;
-      valid1_q    <= 1'b0;
-      valid2_q    <= 1'b0;
-      valid3_q    <= 1'b0;
-      valid4_q    <= 1'b0;
-      valid5_q    <= 1'b0;
+      chain_sel     <= 1'b1;
+      sub_chain_sel <= 1'b1;
+      cmp_chain_sel <= 1'b1;
+      win_valid_q   <= 1'b0;
+      valid1_q      <= 1'b0;
+      valid2_q      <= 1'b0;
+      valid3_q      <= 1'b0;
+      valid4_q      <= 1'b0;
+      valid5_q      <= 1'b0;
     end else begin
-      chain_sel <= !row_own;
+      chain_sel     <= !row_own;
+      sub_chain_sel <= !row_own;
+      cmp_chain_sel <= !row_own;
       if (clear) begin
         win_valid_q <= 1'b0;
       end else if (shift) begin
