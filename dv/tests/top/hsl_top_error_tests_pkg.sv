@@ -3,6 +3,7 @@ package hsl_top_error_tests_pkg;
   import hsl_model_pkg::*;
   import hsl_tb_pkg::*;
   import hsl_top_tests_pkg::*;
+  import hsl_top_counter_pkg::*;
 
   // REGISTERS AND CODES
   localparam bit [11:0] REG_STATUS = 12'h00C;
@@ -1173,6 +1174,7 @@ package hsl_top_error_tests_pkg;
       measure(env, 10, jobs);
       measure(env, 50, jobs);
       check_all_counters(env, 60, 2, anchors_of(jobs), name);
+      check_event_counters(env, name);
     endtask
   endclass
 
@@ -1197,6 +1199,7 @@ package hsl_top_error_tests_pkg;
       env.submit(jobs);
       env.collect(jobs, name, 1_500_000);
       check_all_counters(env, 6, 2, anchors_of(jobs), name);
+      check_event_counters(env, name);
       foreach (hsl_tb_mode_pkg::gaps[n]) begin
         int switch_cycles = hsl_tb_mode_pkg::gaps[n] - hsl_tb_mode_pkg::stalls[n];
         if (histogram.exists(switch_cycles)) histogram[switch_cycles]++;
@@ -1264,6 +1267,7 @@ package hsl_top_error_tests_pkg;
       env.submit(jobs);
       env.collect(jobs, name, 7_000_000);
       check_all_counters(env, tiles, jobs.size(), anchors_of(jobs) - failed_anchors(jobs), name);
+      check_event_counters(env, name);
     endtask
 
     static function longint failed_anchors(hsl_tb_job jobs[$]);

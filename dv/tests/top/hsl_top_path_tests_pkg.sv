@@ -3,6 +3,7 @@ package hsl_top_path_tests_pkg;
   import hsl_model_pkg::*;
   import hsl_tb_pkg::*;
   import hsl_top_tests_pkg::*;
+  import hsl_top_counter_pkg::*;
 
   // ==========================================================================
   // SHARED STEPS
@@ -212,6 +213,7 @@ package hsl_top_path_tests_pkg;
                         });
       run_jobs(env, '{job}, name, 1_200_000);
       check_haplotype(env, job, fan.expected_path, name);
+      check_event_counters(env, name);
     endtask
   endclass
 
@@ -639,6 +641,7 @@ package hsl_top_path_tests_pkg;
                           ));
       end
       $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
+      check_event_counters(env, name);
     endtask
   endclass
 
@@ -783,6 +786,7 @@ package hsl_top_path_tests_pkg;
                         mode_utilization[1],
                         TARGET
                         ));
+      check_event_counters(env, name);
     endtask
   endclass
 endpackage

@@ -9,8 +9,10 @@ dv/tb/hsl_tb_pkg.sv
 dv/tb/hsl_axi_chk.sv
 dv/tb/hsl_tb_mode_probe.sv
 dv/tb/hsl_tb_tbk_probe.sv
+dv/tb/hsl_tb_prf_probe.sv
 dv/tb/tb_top.sv
 dv/tests/top/hsl_top_tests_pkg.sv
+dv/tests/top/hsl_top_counter_pkg.sv
 dv/tests/top/top_tests.sv
 dv/tests/top/hsl_top_path_tests_pkg.sv
 dv/tests/top/top_path_tests.sv
