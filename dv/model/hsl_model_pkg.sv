@@ -1146,6 +1146,22 @@ package hsl_model_pkg;
       return null;
     endfunction
 
+    // ------------------------------------------------- TILE CHECKS
+
+    // Anchors must be nondecreasing in vertex, then r_end, then q_end. Equal keys pass.
+    static function bit anchors_in_order(hsl_tile tile);
+      for (int n = 1; n < tile.anchors.size(); n++) begin
+        hsl_anchor earlier = tile.anchors[n-1];
+        hsl_anchor anchor = tile.anchors[n];
+        if (anchor.vertex != earlier.vertex) begin
+          if (anchor.vertex < earlier.vertex) return 0;
+        end else if (anchor.r_end != earlier.r_end) begin
+          if (anchor.r_end < earlier.r_end) return 0;
+        end else if (anchor.q_end < earlier.q_end) return 0;
+      end
+      return 1;
+    endfunction
+
     // ------------------------------------------------- CAPACITY AND TRAFFIC
 
     // Equation 6 per logical bank. Bank counts are per half.

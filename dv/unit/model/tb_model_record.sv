@@ -414,6 +414,26 @@ module tb_model_record;
     #1;
   endtask
 
+  // Anchor order by vertex, then r_end, then q_end.
+  task automatic test_anchor_order();
+    hsl_tile tile = new();
+    tally.check(hsl_model::anchors_in_order(tile), "no anchor");
+    tile.add_anchor(1, 10, 40, 8);
+    tile.add_anchor(1, 10, 40, 8);
+    tile.add_anchor(1, 12, 30, 8);
+    tile.add_anchor(2, 5, 20, 8);
+    tally.check(hsl_model::anchors_in_order(tile), "equal keys and rising keys");
+    tile.add_anchor(2, 5, 19, 8);
+    tally.check(!hsl_model::anchors_in_order(tile), "q_end falls on the same r_end");
+    tile.anchors[4].q_end = 21;
+    tile.anchors[4].r_end = 4;
+    tally.check(!hsl_model::anchors_in_order(tile), "r_end falls on the same vertex");
+    tile.anchors[4].r_end = 5;
+    tile.add_anchor(1, 50, 90, 8);
+    tally.check(!hsl_model::anchors_in_order(tile), "vertex falls");
+    #1;
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     test_mapq();
@@ -424,6 +444,7 @@ module tb_model_record;
     test_three_path_bubble();
     test_unmapped();
     test_capacity_traffic();
+    test_anchor_order();
     tally.finish();
   end
 endmodule
