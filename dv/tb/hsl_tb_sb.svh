@@ -133,10 +133,6 @@ class hsl_tb_scoreboard;
       result.error_class = 6;
       result.no_record = 1;
       result.bytes = 0;
-    end else if (job.load_error.exists(t)) begin
-      result.status = 3;
-      result.error_code = job.load_error[t];
-      result.error_class = job.load_error_class[t];
     end else if (tile.anchors.size() == 0 || tile.anchors.size() > 4096 || tile.query.size() == 0) begin
       result.status = 7;
       result.error_code = 8'h09;
@@ -153,6 +149,16 @@ class hsl_tb_scoreboard;
       result.status = 1;
       result.error_code = 8'h20;
       result.error_class = 9;
+    end else if (job.load_error.exists(t)) begin
+      // BAD_TILE and CAPACITY tiles are never loaded, so they cannot get a load error
+      result.status = 3;
+      result.error_code = job.load_error[t];
+      result.error_class = job.load_error_class[t];
+    end else if (!hsl_model::anchors_in_order(tile)) begin
+      // checked while the tile runs, and ahead of IR_OVERFLOW
+      result.status = 6;
+      result.error_code = 8'h04;
+      result.error_class = 8;
     end else begin
       result.rec = model.map_tile(tile);
       if (result.rec.ir_overflow) begin
@@ -230,7 +236,7 @@ class hsl_tb_scoreboard;
       expected.status = truncated ? 5 : 0;
       if (truncated) begin
         expected.error_code  = 8'h22;
-        expected.error_class = 9;
+        expected.error_class = 6;
       end
       written = truncated ? 32 * longint'(job.record_capacity[t]) : got.bytes();
       hsl_tb_log::equal(got.status(), expected.status, {where, ": status"});
@@ -327,7 +333,6 @@ class hsl_tb_scoreboard;
     int first_failed = -1;
     int first_code = 0;
     int first_class = 0;
-    bit first_unloaded = 0;
     longint bytes = 0;
     string where = $sformatf("%s job %0d", name, job.tag);
     job.has_record.delete();
@@ -349,16 +354,13 @@ class hsl_tb_scoreboard;
           first_failed = t;
           first_code   = expected.error_code;
           first_class  = expected.error_class;
-          first_unloaded = expected.no_record;
         end
       end
     end
     hsl_tb_log::equal(entry.job_tag(), job.tag, {where, ": completion tag"});
     hsl_tb_log::equal(entry.status(), failed > 0 ? 1 : 0, {where, ": completion status"});
     hsl_tb_log::equal(entry.error_code(), first_code, {where, ": completion error code"});
-    // the class of a record cut at the capacity is not given
-    if (first_code != 8'h22 || first_unloaded)
-      hsl_tb_log::equal(entry.error_class(), first_class, {where, ": completion error class"});
+    hsl_tb_log::equal(entry.error_class(), first_class, {where, ": completion error class"});
     hsl_tb_log::equal(entry.phase(), expect_phase, {where, ": completion phase"});
     hsl_tb_log::equal(entry.first_failed(), first_failed < 0 ? 32'hFFFF_FFFF : first_failed, {
                       where, ": first failed tile"});
