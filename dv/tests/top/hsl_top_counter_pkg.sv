@@ -14,6 +14,19 @@ package hsl_top_counter_pkg;
   localparam int PRF_MODE_WAIT = 44;
   localparam int PRF_CQ_FULL = 45;
 
+  // Heap counters alone, for a test whose other counters are not in question.
+  task automatic check_heap_counters(hsl_tb_env env, string name);
+    longint value;
+    env.wait_cycles(20);
+    hsl_tb_log::equal(hsl_tb_prf_pkg::heap_errors, 0, {name, ": extract-min on an empty heap"});
+    read_counter(env, PRF_HEAP_SUM, value);
+    hsl_tb_log::equal(value, hsl_tb_prf_pkg::heap_sum, {name, ": heap occupancy sum"});
+    read_counter(env, PRF_HEAP_MAX, value);
+    hsl_tb_log::equal(value, hsl_tb_prf_pkg::heap_max, {name, ": heap occupancy maximum"});
+    read_counter(env, PRF_HEAP_FULL, value);
+    hsl_tb_log::equal(value, hsl_tb_prf_pkg::heap_full, {name, ": heap-full cycles"});
+  endtask
+
   // The counts of hsl_tb_prf_pkg run since the last clear, so the block must be idle
   // when this is called. Counter 44 has no event at a unit port and is bounded by the
   // mode switch gaps that hsl_tb_mode_probe records. Counter 45 is exact only while
@@ -23,7 +36,6 @@ package hsl_top_counter_pkg;
     longint expected;
     longint gaps = 0;
     env.wait_cycles(20);
-    hsl_tb_log::equal(hsl_tb_prf_pkg::heap_errors, 0, {name, ": extract-min on an empty heap"});
     hsl_tb_log::equal(hsl_tb_prf_pkg::end_errors, 0, {
                       name, ": done without a command at the sequencer"});
 
@@ -46,13 +58,7 @@ package hsl_top_counter_pkg;
         );
     end
 
-    // heap
-    read_counter(env, PRF_HEAP_SUM, value);
-    hsl_tb_log::equal(value, hsl_tb_prf_pkg::heap_sum, {name, ": heap occupancy sum"});
-    read_counter(env, PRF_HEAP_MAX, value);
-    hsl_tb_log::equal(value, hsl_tb_prf_pkg::heap_max, {name, ": heap occupancy maximum"});
-    read_counter(env, PRF_HEAP_FULL, value);
-    hsl_tb_log::equal(value, hsl_tb_prf_pkg::heap_full, {name, ": heap-full cycles"});
+    check_heap_counters(env, name);
 
     // stalls
     read_counter(env, PRF_GPF_WAIT, value);

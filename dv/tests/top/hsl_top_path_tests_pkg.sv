@@ -213,7 +213,7 @@ package hsl_top_path_tests_pkg;
                         });
       run_jobs(env, '{job}, name, 1_200_000);
       check_haplotype(env, job, fan.expected_path, name);
-      check_event_counters(env, name);
+      check_heap_counters(env, name);
     endtask
   endclass
 
