@@ -428,7 +428,7 @@ Fused traffic. Equation 5 of the reference paper (Section III-A) is evaluated ov
    * - LC 0.9 anchors per cycle
      - T divided by the cycles from the first anchor issue to the last anchor issue of the tile, both counted, on 2,000-anchor tiles with a 120-cycle memory latency. Every such tile must reach it.
    * - PE-row utilization 75%
-     - busy row-cycles divided by R times the cycles spent in alignment and edit-distance modes, on bubble-dense tiles. A row is busy from the cycle it takes an item (``seq_pea_item_valid[r]`` and ``pea_seq_item_ready[r]``) to the cycle it ends it, both counted, which is where ``pea_seq_row_busy[r]`` is high. The path-finder wait is the cycles of the path-finder stall of ``hsl_prf`` (after the array's LC done, until the path finder's done). It is reported beside the figure and is not in the denominator. The traceback wait is the row-cycles in which a row holds an end that traceback does not take (``pea_tbk_end_valid[r]`` without ``tbk_pea_end_ready[r]``) or waits for a free ring word. These cycles count as busy and are reported separately.
+     - busy row-cycles divided by R times the cycles spent in alignment and edit-distance modes, on bubble-dense tiles. A row is busy from the cycle after it takes an item (``seq_pea_item_valid[r]`` and ``pea_seq_item_ready[r]``) to the cycle in which it hands over the item's end, that cycle included, which is where ``pea_seq_row_busy[r]`` is high. The path-finder wait is the cycles of the path-finder stall of ``hsl_prf`` (after the array's LC done, until the path finder's done). It is reported beside the figure and is not in the denominator. The traceback wait is the row-cycles in which a row holds an end that traceback does not take (``pea_tbk_end_valid[r]`` without ``tbk_pea_end_ready[r]``) or waits for a free ring word. These cycles count as busy and are reported separately.
    * - heap rates
      - the rule of section "Heap rates", on the heap alone with at least 192 entries held throughout and back-to-back requests, and during a search on a dense bin.
    * - mode switch 3 cycles

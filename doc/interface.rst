@@ -207,9 +207,9 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 0 to 9
      - bytes moved on the memory port for requests of class n: 32 for every R beat and every W beat accepted, whatever its response, including beats of aborted jobs whose data is dropped. Counters 0, 8 and 9 stay 0, because no request has those classes.
    * - 16 to 31
-     - cycles in which PE row n-16 holds an item while the array is in alignment or edit-distance mode
+     - cycles in which PE row n-16 holds an item while the array is in alignment or edit-distance mode. A row holds an item from the cycle after it takes it (``seq_pea_item_valid[r]`` and ``pea_seq_item_ready[r]``) to the cycle in which it hands over the item's end, that cycle included. An alignment item ends with its handshake on the row's end stream to ``hsl_tbk``, and an edit-distance item with the handshake of its result into the array's result merge.
    * - 32, 33
-     - heap occupancy summed over cycles, and its largest value. The path finder's heap is counted alone, without the up to 8 entries waiting in its insert queue, and it is empty between searches
+     - heap occupancy summed over cycles, and its largest value. The path finder's heap is counted alone, without the up to 8 entries waiting in its insert queue, and it is empty between searches. The occupancy of a cycle counts the inserts and extract-mins accepted at the heap's request port in earlier cycles. An insert accepted at full occupancy is dropped, and a clear empties the heap from the next cycle, together with any request accepted in its own cycle.
    * - 34
      - cycles with the heap full
    * - 35
@@ -221,15 +221,15 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 38, 39
      - cycles in alignment mode and in edit-distance mode. The array returns to idle mode two cycles after its last issue once no tile is in Execute, so cycles between tiles and after the last job count in none of 37 to 39.
    * - 40
-     - cycles in which the array has finished a tile's linear chaining and the path finder has not
+     - cycles in which the array has finished a tile's linear chaining and the path finder has not. They run from the cycle after the array's done handshake of LC to the cycle of the path finder's done handshake of the same LC, that cycle included, and are 0 for a tile whose path finder finishes first.
    * - 41
-     - cycles in which at least one row has its next item loaded but can neither start it nor is busy, because its scratchpad ring is full
+     - cycles in which at least one row has taken an item but cannot start it, because its scratchpad ring has too few free words. This is the wait for the first allocation of the item (``pea_spad_alloc_valid[r]`` and ``pea_spad_alloc_first[r]`` without ``spad_pea_alloc_ready[r]``). A wait for words later in an item is not counted.
    * - 42
-     - cycles in which at least one global buffer port requests without a grant
+     - cycles in which at least one of the seven global buffer ports requests without a grant
    * - 43
-     - cycles in which the Load phase waits for a load request to be taken or for its data
+     - cycles in which the Load phase waits for a load request to be taken or for its data. Each anchor or query load counts from the first cycle its request is offered to ``hsl_dma`` to the cycle of its done handshake, both included, and a cycle counts once however many loads wait in it.
    * - 44
-     - cycles in which a mode switch waits on a dependency between modes
+     - cycles in which a mode switch waits on a dependency between modes. Only cycles between the last issue to the array in the old mode and the first issue in the new mode can count, so a cycle in which the array takes a command or an item never counts.
    * - 45
      - cycles in which a completion entry is ready and the completion ring is full
    * - 46

@@ -118,7 +118,7 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
    * - ``top_random_errors``
      - five random jobs on two seeds per build, each with an error response on one request of its own class: a query, an anchor array, a tile descriptor, a record body and the job's bin image. Records, completions and the counters are checked. Errors on the rings are in ``top_fatal``.
    * - ``top_random_volume``
-     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
+     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end. The byte, tile, job and anchor counters are compared with the memory monitor and the testbench's counts, and the row busy, heap and stall counters with the probes (Counter checks below).
    * - ``top_kpaths``
      - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``unit_gpf_random``
@@ -138,7 +138,7 @@ Measurements
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported, and the counters read at the end. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
+     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words before they can start an item. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
    * - ``unit_gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
@@ -151,6 +151,20 @@ Measurements
      - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``unit_rmq``
      - one update and one query per cycle, range maxima and empty ranges against a brute-force maximum, and the window margin assertion
+
+Counter checks
+--------------
+
+At the end of ``top_random_volume``, ``perf_lc``, ``perf_rows``, ``perf_traffic`` and ``perf_mode`` the block is idle and every counter is read through the registers. ``top_heap_overflow``, the only test whose heap fills, reads the heap counters alone. Probes bound to the units count the events of the row busy, heap and stall counters at unit ports, by the rules of the interface specification's counter table, without reading ``hsl_prf``:
+
+* rows: the item handshakes at ``hsl_pea`` and each item's end, on the row's end stream to ``hsl_tbk`` or into the edit-distance result merge,
+* heap: the insert, extract-min and clear at the heap's request port,
+* path-finder wait: the LC done handshakes of ``hsl_pea`` and ``hsl_gpf`` at ``hsl_seq``,
+* ring wait: the first allocation handshake of each item between ``hsl_pea`` and ``hsl_spad``,
+* buffer wait: request and grant of the seven ports of ``hsl_glb``,
+* load wait: the load requests and their done handshakes between ``hsl_seq`` and ``hsl_dma``.
+
+Counters 16 to 34 and 40 to 43 must equal the probes. Counter 44 has no event at a unit port, so it is only held to the sum of the mode switch gaps that ``hsl_tb_mode_probe`` records. Counter 45 must be 0 while the completion ring never fills, which the probe on ``hsl_cmd`` follows from the register writes and completion writes, and is otherwise held to the cycles with the ring full.
 
 Cover points
 ------------
