@@ -101,6 +101,7 @@ Verification limits:
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills, which holds in every test that checks it. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
 - ``top_random_errors`` still checks the row busy, heap and stall counters against bounds only.
+- Counters 37 to 39 (cycles per array mode) are held only to the cycle counter. The mode returns to idle once no tile is in Execute, which is decided inside ``hsl_seq``, and the only port that carries the mode is the sequencer's own mode output, so no independent count is made.
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
