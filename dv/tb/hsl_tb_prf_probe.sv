@@ -13,6 +13,7 @@ package hsl_tb_prf_pkg;
   longint glb_wait;  // counter 42
   longint load_wait;  // counter 43
   longint cq_full;  // cycles with the completion ring full, a bound of counter 45
+  longint head_writes;  // CQ_HEAD writes, each of which may leave one more stall cycle
   longint clears;
 
   // Other readings of the same events, printed when a count differs.
@@ -30,6 +31,7 @@ package hsl_tb_prf_pkg;
   longint items_taken[MAX_ROWS];
   longint align_ends[MAX_ROWS];
   longint edit_ends[MAX_ROWS];
+  longint job_results;  // job results taken by hsl_cmd from hsl_seq
 
   bit frozen;
 
@@ -48,6 +50,7 @@ package hsl_tb_prf_pkg;
     glb_wait = 0;
     load_wait = 0;
     cq_full = 0;
+    head_writes = 0;
     spad_wait_any = 0;
     load_wait_open = 0;
     heap_drops = 0;
@@ -62,6 +65,7 @@ package hsl_tb_prf_pkg;
       align_ends[r]  = 0;
       edit_ends[r]   = 0;
     end
+    job_results = 0;
     heap_errors = 0;
     end_errors = 0;
     frozen = 0;
@@ -70,7 +74,8 @@ endpackage
 
 // CLEAR, FREEZE AND COMPLETION RING
 // The ring is full when CQ_TAIL plus one equals CQ_HEAD. CQ_TAIL is taken from the
-// OKAY completion writes and CQ_HEAD and CQ_SIZE from the register writes.
+// OKAY completion writes and CQ_HEAD and CQ_SIZE from the register writes, each from
+// the cycle after its handshake.
 module hsl_tb_prf_cmd_probe (
     input logic        clk,
     input logic        rst_n,
@@ -82,6 +87,8 @@ module hsl_tb_prf_cmd_probe (
     input logic        s_axil_wvalid,
     input logic        s_axil_wready,
     input logic [31:0] s_axil_wdata,
+    input logic        job_result_valid,
+    input logic        job_result_ready,
     input logic        wr_done_valid,
     input logic        wr_done_ready,
     input logic [ 1:0] wr_done_resp
@@ -111,6 +118,7 @@ module hsl_tb_prf_cmd_probe (
       if (cmd_prf_clear) hsl_tb_prf_pkg::clear();
       hsl_tb_prf_pkg::frozen = cmd_prf_freeze;
       if (!cmd_prf_freeze && (tail + 1) % entries() == head % entries()) hsl_tb_prf_pkg::cq_full++;
+      if (job_result_valid && job_result_ready) hsl_tb_prf_pkg::job_results++;
 
       // register writes in the order of their handshakes
       if (s_axil_awvalid && s_axil_awready) addresses.push_back(s_axil_awaddr);
@@ -119,7 +127,10 @@ module hsl_tb_prf_cmd_probe (
         automatic logic [11:0] address = addresses.pop_front();
         automatic logic [31:0] value = data.pop_front();
         if (address == HSL_REG_CQ_SIZE) size_log2 = value[3:0];
-        if (address == HSL_REG_CQ_HEAD) head = value[11:0];
+        if (address == HSL_REG_CQ_HEAD) begin
+          head = value[11:0];
+          hsl_tb_prf_pkg::head_writes++;
+        end
       end
       if (wr_done_valid && wr_done_ready && wr_done_resp == 2'b00) tail = (tail + 1) % entries();
     end
@@ -315,19 +326,21 @@ module hsl_tb_prf_seq_probe #(
 endmodule
 
 bind hsl_cmd hsl_tb_prf_cmd_probe u_hsl_tb_prf_cmd_probe (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .cmd_prf_clear (cmd_prf_clear),
-    .cmd_prf_freeze(cmd_prf_freeze),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_awaddr (s_axil_awaddr),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_wdata  (s_axil_wdata),
-    .wr_done_valid (dma_cmd_wr_done_valid),
-    .wr_done_ready (cmd_dma_wr_done_ready),
-    .wr_done_resp  (dma_wr_done[HSL_DDONE_RESP_LSB+:HSL_AXI_RESP_W])
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cmd_prf_clear   (cmd_prf_clear),
+    .cmd_prf_freeze  (cmd_prf_freeze),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_wdata    (s_axil_wdata),
+    .job_result_valid(seq_cmd_job_valid),
+    .job_result_ready(cmd_seq_job_done_ready),
+    .wr_done_valid   (dma_cmd_wr_done_valid),
+    .wr_done_ready   (cmd_dma_wr_done_ready),
+    .wr_done_resp    (dma_wr_done[HSL_DDONE_RESP_LSB+:HSL_AXI_RESP_W])
 );
 
 bind hsl_pea hsl_tb_prf_row_probe #(

@@ -1,5 +1,6 @@
 // Row busy, heap and stall counters against the events counted by the bound probes.
 package hsl_top_counter_pkg;
+  import hsl_model_pkg::*;
   import hsl_tb_pkg::*;
   import hsl_top_tests_pkg::*;
 
@@ -30,7 +31,9 @@ package hsl_top_counter_pkg;
   // The counts of hsl_tb_prf_pkg run since the last clear, so the block must be idle
   // when this is called. Counter 44 has no event at a unit port and is bounded by the
   // mode switch gaps that hsl_tb_mode_probe records. Counter 45 is exact only while
-  // the completion ring never fills.
+  // the completion ring never fills, because when an entry turns ready is decided
+  // inside hsl_cmd. Otherwise it is held to the cycles with the ring full, plus the one
+  // cycle that a CQ_HEAD write may leave on the old head.
   task automatic check_event_counters(hsl_tb_env env, string name);
     longint value;
     longint expected;
@@ -84,13 +87,14 @@ package hsl_top_counter_pkg;
         "%s: %0d mode dependency cycles in mode switch gaps of %0d cycles", name, value, gaps));
     read_counter(env, PRF_CQ_FULL, value);
     if (hsl_tb_prf_pkg::cq_full == 0)
-      hsl_tb_log::equal(value, 0, {name, ": completion ring full cycles, ring never full"});
+      hsl_tb_log::equal(value, 0, {name, ": completion ring stall cycles, ring never full"});
     else
-      hsl_tb_log::check(value <= hsl_tb_prf_pkg::cq_full, $sformatf(
-                        "%s: %0d completion ring stall cycles, ring full for %0d",
+      hsl_tb_log::check(value <= hsl_tb_prf_pkg::cq_full + hsl_tb_prf_pkg::head_writes, $sformatf(
+                        "%s: %0d completion ring stall cycles, ring full for %0d cycles with %0d CQ_HEAD writes",
                         name,
                         value,
-                        hsl_tb_prf_pkg::cq_full
+                        hsl_tb_prf_pkg::cq_full,
+                        hsl_tb_prf_pkg::head_writes
                         ));
 
     $display(
@@ -99,4 +103,57 @@ package hsl_top_counter_pkg;
         hsl_tb_prf_pkg::heap_drops, hsl_tb_prf_pkg::gpf_wait, hsl_tb_prf_pkg::spad_wait,
         hsl_tb_prf_pkg::glb_wait, hsl_tb_prf_pkg::load_wait);
   endtask
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+
+  // A two-entry completion ring that the host leaves full while the jobs behind the
+  // first one finish. The block must write nothing into the full ring, and counter 45
+  // must count the wait.
+  class top_cq_full extends hsl_tb_test;
+    localparam int JOBS = 3;
+    localparam int HOLD_CYCLES = 2000;
+
+    function new();
+      super.new("top_cq_full");
+      watchdog_cycles = 800_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_job jobs[$];
+      bit [255:0] entry;
+      bit [31:0] data;
+      longint value;
+      longint waited = 0;
+      for (int n = 0; n < JOBS; n++) jobs.push_back(case_job(env, cases.line()));
+      env.setup(2'b00, 4, 1);
+      env.regs.write_ok(12'h070, 1);
+      env.submit(jobs);
+
+      // every job finishes while the first entry stays unread
+      while (hsl_tb_prf_pkg::job_results < JOBS && waited < 600_000) begin
+        env.wait_cycles(16);
+        waited += 16;
+      end
+      hsl_tb_log::equal(hsl_tb_prf_pkg::job_results, JOBS, {name, ": job results before the hold"});
+      env.wait_cycles(HOLD_CYCLES);
+      entry = env.mem.read_word(env.host.cq_base);
+      hsl_tb_log::equal(entry[56], env.host.phase, {name, ": first entry written"});
+      hsl_tb_log::equal(env.monitor.write_bytes[7], 32, {
+                        name, ": completion bytes with the ring full"});
+      env.regs.read_ok(12'h00C, data);
+      hsl_tb_log::equal(data[2], 1, {name, ": STATUS.CQ_FULL with an entry waiting"});
+      env.regs.expect_reg(12'h050, 1, {name, ": CQ_TAIL with the ring full"});
+
+      // the host takes one entry at a time, so the ring fills again after each write
+      env.collect(jobs, name, 200_000);
+      check_event_counters(env, name);
+      read_counter(env, 45, value);
+      hsl_tb_log::check(
+          value >= HOLD_CYCLES, $sformatf(
+          "%s: %0d completion ring stall cycles over a hold of %0d", name, value, HOLD_CYCLES));
+    endtask
+  endclass
 endpackage

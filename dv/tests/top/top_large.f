@@ -18,3 +18,4 @@ dv/tests/top/hsl_top_path_tests_pkg.sv
 dv/tests/top/top_path_tests.sv
 dv/tests/top/hsl_top_error_tests_pkg.sv
 dv/tests/top/top_error_tests.sv
+dv/tests/top/top_counter_tests.sv
