@@ -77,6 +77,8 @@ Directed tests
      - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE).
    * - ``top_first_error``
      - a job whose tile 1 breaks the anchor bound and whose tile 2 breaks it too with a result capacity of one unit, so tile 2 is refused as TRUNCATED before tile 1's CAPACITY. The completion must name tile 1 and its error.
+   * - ``top_cq_full``
+     - a completion ring of two entries that the host leaves full until three short jobs have reported their results and 2,000 more cycles have passed. No completion may be written into the full ring, STATUS.CQ_FULL must be set and CQ_TAIL held, and every completion must be right once the host takes them one at a time, which fills the ring twice. Counter 45 must count at least the 2,000 held cycles.
    * - ``top_split_change``
      - consecutive jobs with different buffer splits, with and without the same image
    * - ``top_prefetch``
@@ -164,7 +166,7 @@ At the end of ``top_random_volume``, ``perf_lc``, ``perf_rows``, ``perf_traffic`
 * buffer wait: request and grant of the seven ports of ``hsl_glb``,
 * load wait: the load requests and their done handshakes between ``hsl_seq`` and ``hsl_dma``.
 
-Counters 16 to 34 and 40 to 43 must equal the probes. Counter 44 has no event at a unit port, so it is only held to the sum of the mode switch gaps that ``hsl_tb_mode_probe`` records. Counter 45 must be 0 while the completion ring never fills, which the probe on ``hsl_cmd`` follows from the register writes and completion writes, and is otherwise held to the cycles with the ring full.
+Counters 16 to 34 and 40 to 43 must equal the probes. Counter 44 has no event at a unit port, so it is only held to the sum of the mode switch gaps that ``hsl_tb_mode_probe`` records. Counter 45 must be 0 while the completion ring never fills, which the probe on ``hsl_cmd`` follows from the register writes and completion writes. When the ring fills (``top_cq_full``), the cycle in which an entry turns ready is decided inside ``hsl_cmd``, so counter 45 is held to the cycles with the ring full plus one cycle per CQ_HEAD write, which the ordering rules allow to use the old head.
 
 Cover points
 ------------
