@@ -15,6 +15,7 @@ package hsl_tb_prf_pkg;
   longint cq_full;  // cycles with the completion ring full, a bound of counter 45
   longint head_writes;  // CQ_HEAD writes, each of which may leave one more stall cycle
   longint clears;
+  int gap_base;  // mode switch gaps recorded before the last clear
 
   // Other readings of the same events, printed when a count differs.
   longint spad_wait_any;  // any allocation waiting, not only the first of an item
@@ -55,6 +56,7 @@ package hsl_tb_prf_pkg;
     load_wait_open = 0;
     heap_drops = 0;
     load_notes.delete();
+    gap_base = hsl_tb_mode_pkg::gaps.size();
     clears++;
   endfunction
 

@@ -30,10 +30,10 @@ package hsl_top_counter_pkg;
 
   // The counts of hsl_tb_prf_pkg run since the last clear, so the block must be idle
   // when this is called. Counter 44 has no event at a unit port and is bounded by the
-  // mode switch gaps that hsl_tb_mode_probe records. Counter 45 is exact only while
-  // the completion ring never fills, because when an entry turns ready is decided
-  // inside hsl_cmd. Otherwise it is held to the cycles with the ring full, plus the one
-  // cycle that a CQ_HEAD write may leave on the old head.
+  // mode switch gaps that hsl_tb_mode_probe records since the last clear. Counter 45
+  // is exact only while the completion ring never fills, because when an entry turns
+  // ready is decided inside hsl_cmd. Otherwise it is held to the cycles with the ring
+  // full, plus the one cycle that a CQ_HEAD write may leave on the old head.
   task automatic check_event_counters(hsl_tb_env env, string name);
     longint value;
     longint expected;
@@ -80,7 +80,8 @@ package hsl_top_counter_pkg;
       foreach (hsl_tb_prf_pkg::load_notes[n])
       $display("%s: load stall %s", name, hsl_tb_prf_pkg::load_notes[n]);
     end
-    foreach (hsl_tb_mode_pkg::gaps[n]) gaps += hsl_tb_mode_pkg::gaps[n];
+    foreach (hsl_tb_mode_pkg::gaps[n])
+      if (n >= hsl_tb_prf_pkg::gap_base) gaps += hsl_tb_mode_pkg::gaps[n];
     read_counter(env, PRF_MODE_WAIT, value);
     hsl_tb_log::check(
         value <= gaps, $sformatf(
