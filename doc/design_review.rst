@@ -20,7 +20,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - Short job A, large bin for job B. The swap fires before B's prefetch has finished, so B searches a half-loaded adjacency. A later prefetch error cannot fail B, and a partly loaded image is reused.
      - high
      - Each topology half has a tag that becomes valid only when every prefetch beat returned OKAY and the image's magic matched, and is cleared by an error, reset, or an abort during its prefetch. A job's first Execute, and every tile result of the job, waits for its valid half.
-     - ``seq_small_s1`` (tags, prefetch error, bad magic with tiles that end without running), ``top_prefetch``, ``top_bin_format`` (error on the last prefetch beat while the current job computes, abort during a prefetch)
+     - ``seq_small_s1`` (tags, prefetch error, bad magic with tiles that end without running), ``top_prefetch`` (error on the last prefetch beat while the current job computes, abort during a prefetch), ``top_bin_format`` (bad magic)
    * - DR-3
      - The arc cache, keyed by bin-local vertex IDs, returns bin X's adjacency after the swap to bin Y.
      - high
@@ -180,7 +180,7 @@ The pipelined search of the path finder, the bubble index of the bin image and t
      - The chain table overflows at chain 300 of 600 during LC. hsl_flt passes no further chain, the path finder never sees LAST, never raises its done, and the tile hangs.
      - high
      - hsl_flt keeps no chain after an overflow but still closes the chain stream with a LAST entry at the end of linear chaining, as for a tile without chains. The path finder answers the pairs it has and finishes.
-     - ``gpf_limits`` (``region_search``: chains after a path-record overflow and the closing entry). The closing entry after a chain-table overflow in hsl_flt has no directed test of its own.
+     - ``gpf_limits`` (``region_search``: chains after a path-record overflow and the closing entry), ``top_chain_overflow`` (the lower IR half fills within the first half of 160 or 600 chains, with the path finder idle and with a search per pair, and a clean tile follows)
    * - PF-2
      - A search stops on an empty heap while the walk of its 200-vertex path is still reading parent links. The next pair's search allocates nodes 0, 1, 2 and the record gets that search's vertices.
      - medium

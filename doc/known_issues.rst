@@ -18,6 +18,8 @@ Failing tests
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_traffic_large``
      - missed traffic target (below). Every record of the test equals the model.
+   * - ``top_mode_mix_large``
+     - the skid assertion ``a_in_hold`` fails in the edit-distance result merge of ``hsl_pea`` (``u_ed_merge``) in the first tile: the result on offer changes from pair 2, rank 1 to pair 4, rank 2 of item 4 while the skid in front of ``hsl_flt`` is full, so one edit-distance result is lost. Every record of the run still equals the model. ``top_mode_mix_small`` passes.
    * - ``top_first_error_large``, ``top_first_error_small``
      - the completion names tile 1 as the first failed tile but carries error code TRUNCATED (class RECORD), where the model gives tile 1's CAPACITY (class COMPUTE). Tile 2 of the job has a result capacity of one unit and is refused before Load. The completion keeps the code of the lowest failed index, so the result reported for tile 1 itself is the suspect. Not yet diagnosed.
 
@@ -104,9 +106,13 @@ Verification limits:
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
-- After a chain-table or pair-list overflow in hsl_flt, the chain stream to the path finder is closed with LAST at the end of linear chaining (review finding PF-1), but no directed test overflows the chain table.
+- ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
+- ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
+- ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
+- No test that we read checks the fix of review finding DR-11 (edit-distance mode starts only when every search of the tile is done). ``perf_rows`` only reports the path-finder wait, and ``seq_small_s1`` checks the order of the operations of a tile, not the path finder's done before EDIT.
+- Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
-- ``make test`` now holds 176 rows, and the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
+- ``make test`` now holds 182 rows. With 176 of them the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
 
 Code:
 

@@ -99,6 +99,12 @@ Directed tests
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
    * - ``top_reset_phases``
      - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
+   * - ``top_long_items``
+     - three jobs of designed reads whose items reach the specification's 2,048 bases per side. Step items of up to 1,000 bases on one vertex carry substitutions at item positions 15 and 16, 63 and 64, 111 to 113 and 127 and 128, indels there that put the two sides on different 64-base chunks, gaps of 8 to 16 bases, and items of 127, 128, 256 and 384 bases that end on or beside a 128-base word. Bridges across interior vertices have 2,048 bases on both sides, exact and with substitutions at the vertex joint and on the last base, 2,047 against 2,048, 2,049 on either side or both (overflow, status OK with flag OVERFLOW), and sides of 300 against 1,300 and 1,400 against 1,500. Listed bubbles give edit-distance items of 2,048 bases, of 2,049 (overflow, the shorter allele wins on path distance), of 1,000 bases with differences at chunk edges, and of 360 and 400 edits. Every record is checked against the model.
+   * - ``top_mode_mix``
+     - one job of nine tiles on a generator bin with long components added, in which tiles that need edit-distance mode alternate with tiles that do not (a step tile, a 1,924-base bridge, a single anchor of a 1,024-base read), with items from a few bases to 1,924. Three random jobs with their own penalties follow in the same submission. The model must show at least six changes between the two kinds of tile, and every record and completion is checked.
+   * - ``top_chain_overflow``
+     - one IR bank per half and a line of 160 (small build) or 600 (large build) one-anchor vertices at K_gc 1, so that the links, chains and pair results fill the lower half within the first half of the chains (review finding PF-1). The tile must end with a header-only IR_OVERFLOW record and the completion must name it, which needs the chain stream to the path finder closed. A clean 12-vertex tile follows in the same job. One job keeps the path finder idle (G = 0 and a base between the vertices), the other has a search per pair.
    * - ``top_many_items``
      - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
 
@@ -121,7 +127,7 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end and compared with the monitor and the testbench's counts.
    * - ``top_kpaths``
      - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
-   * - ``unit_gpf_random``
+   * - ``gpf_paths``
      - the path finder alone on random bins, heap and pair results against the model
 
 Measurements
@@ -139,17 +145,17 @@ Measurements
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported, and the counters read at the end. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
      - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
-   * - ``unit_gpf_heap``
+   * - ``gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
      - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification
    * - ``perf_mode``
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
-   * - ``unit_pea_row``
+   * - ``pea_row_s1``
      - cycles per pass of a row (one pass per 4 cycles)
    * - ``pea_mode``
      - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
-   * - ``unit_rmq``
+   * - ``rmq_small``, ``rmq_large``
      - one update and one query per cycle, range maxima and empty ranges against a brute-force maximum, and the window margin assertion
 
 Cover points
@@ -192,7 +198,7 @@ Review cases
    * - DR-8
      - ``top_abort``
    * - DR-9
-     - ``unit_pea_row`` and synthesis of hsl_pea and hsl_spad with macros mapped
+     - ``pea_row_s1`` and synthesis of hsl_pea and hsl_spad with macros mapped
    * - DR-10
      - ``perf_rows`` on the large build
    * - DR-11
@@ -202,7 +208,7 @@ Review cases
    * - DR-13
      - ``perf_mode``
    * - DR-14
-     - ``unit_rmq``, ``unit_gpf_heap`` and synthesis of hsl_rmq and hsl_gpf with memories mapped
+     - ``rmq_small``, ``rmq_large``, ``gpf_heap`` and synthesis of hsl_rmq and hsl_gpf with memories mapped
    * - DR-15
      - ``top_truncated``
    * - whole-chain items

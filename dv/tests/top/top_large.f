@@ -16,3 +16,5 @@ dv/tests/top/hsl_top_path_tests_pkg.sv
 dv/tests/top/top_path_tests.sv
 dv/tests/top/hsl_top_error_tests_pkg.sv
 dv/tests/top/top_error_tests.sv
+dv/tests/top/hsl_top_item_tests_pkg.sv
+dv/tests/top/top_item_tests.sv
