@@ -448,6 +448,14 @@ package hsl_top_item_tests_pkg;
       tiles.push_back(bridge_tile(
                       env.random, graph, '{129}, '{'{0, EDIT_SUB, 128, 1}}, 32'h4C49_010B));
 
+      // an empty side against 12 bases, and 2,049 query bases against none
+      tiles.push_back(bridge_tile(
+                      env.random, graph, no_lengths, '{'{0, EDIT_INS, 0, 12}}, 32'h4C49_010C));
+      tiles.push_back(bridge_tile(env.random, graph, '{12}, '{'{0, EDIT_DEL, 0, 12}}, 32'h4C49_010D
+                      ));
+      tiles.push_back(bridge_tile(
+                      env.random, graph, no_lengths, '{'{0, EDIT_INS, 0, 2049}}, 32'h4C49_010E));
+
       job = env.new_job(params, graph);
       foreach (tiles[t]) job.add_tile(tiles[t]);
       return job;
