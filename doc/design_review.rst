@@ -65,7 +65,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - The path finder delivers far fewer paths per cycle than edit-distance mode consumes, so rows starve in the middle of the mode.
      - high
      - Edit-distance mode starts only when every search of the tile is done, and the wait is counted as a stall beside the utilization figure.
-     - ``perf_rows``
+     - ``perf_rows`` (wait reported), ``seq_small_s1`` and every top-level test (assertion in ``hsl_seq_order_chk`` that EDIT is issued only with no path finder command unanswered)
    * - DR-12
      - The packed query is outside equation 5, and counting it in the anchor term would rewrite the target.
      - medium

@@ -109,7 +109,6 @@ Verification limits:
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
-- No test that we read checks the fix of review finding DR-11 (edit-distance mode starts only when every search of the tile is done). ``perf_rows`` only reports the path-finder wait, and ``seq_small_s1`` checks the order of the operations of a tile, not the path finder's done before EDIT.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
 - ``make test`` now holds 182 rows. With 176 of them the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.

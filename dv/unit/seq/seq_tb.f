@@ -6,4 +6,5 @@ dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_seq_chk.sv
 dv/checkers/hsl_seq_sched_chk.sv
 dv/checkers/hsl_seq_feed_lane_chk.sv
+dv/checkers/hsl_seq_order_chk.sv
 dv/unit/seq/tb_hsl_seq.sv
