@@ -19,7 +19,7 @@ Failing tests
    * - ``perf_traffic_large``
      - missed traffic target (below). Every record of the test equals the model.
    * - ``top_mode_mix_large``
-     - the skid assertion ``a_in_hold`` fails in the edit-distance result merge of ``hsl_pea`` (``u_ed_merge``) early in the first job: the result on offer changes from pair 2, rank 1 to pair 4, rank 2 of item 4 while the skid in front of ``hsl_flt`` is full, so the result first offered can be lost. Every record of the run still equals the model. ``top_mode_mix_small`` passes.
+     - the skid assertion ``a_in_hold`` fails in the edit-distance result merge of ``hsl_pea`` (``u_ed_merge``) early in the first job: the result on offer changes from pair 2, rank 1 to pair 4, rank 2 of item 4 while the skid in front of ``hsl_flt`` is full. The arbiter of the merge grants again to a row served longer ago when that row raises its valid, and the row whose result was replaced keeps its valid, so the assertion fails but no result is lost. Every record of the run still equals the model. ``top_mode_mix_small`` passes.
    * - ``top_first_error_large``, ``top_first_error_small``
      - the completion names tile 1 as the first failed tile but carries error code TRUNCATED (class RECORD), where the model gives tile 1's CAPACITY (class COMPUTE). Tile 2 of the job has a result capacity of one unit and is refused before Load. The completion keeps the code of the lowest failed index, so the result reported for tile 1 itself is the suspect. Not yet diagnosed.
 
