@@ -100,7 +100,7 @@ Directed tests
    * - ``top_reset_phases``
      - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
    * - ``top_long_items``
-     - three jobs of designed reads whose items reach the specification's 2,048 bases per side. Step items of up to 1,000 bases on one vertex carry substitutions at item positions 15 and 16, 63 and 64, 111 to 113 and 127 and 128, indels there that put the two sides on different 64-base chunks, gaps of 8 to 16 bases, and items of 127, 128, 256 and 384 bases that end on or beside a 128-base word. Bridges across interior vertices have 2,048 bases on both sides, exact and with substitutions at the vertex joint and on the last base, 2,047 against 2,048, 2,049 on either side or both (overflow, status OK with flag OVERFLOW), sides of 300 against 1,300 and 1,400 against 1,500, an empty side against 12 bases on either side, and 2,049 query bases against an empty path. Listed bubbles give edit-distance items of 2,048 bases, of 2,049 (overflow, the shorter allele wins on path distance), of 1,000 bases with differences at chunk edges, and of 360 and 400 edits. Every record is checked against the model.
+     - three jobs of designed reads whose items reach the specification's 2,048 bases per side. Step items of up to 1,000 bases on one vertex carry substitutions at item positions 15 and 16, 63 and 64, 111 to 113 and 127 and 128, indels there that put the two sides on different 64-base chunks, gaps of 8 to 16 bases, and items of 127, 128, 256 and 384 bases that end on or beside a 128-base word. Bridges across interior vertices have 2,048 bases on both sides, exact and with substitutions at the vertex joint and on the last base, 2,047 against 2,048, 2,049 on either side or both (overflow, status OK with flag OVERFLOW), sides of 300 against 1,300 and 1,400 against 1,500, an empty side against 12 bases on either side, 2,049 query bases against an empty path, and sides of 64 and 192 bases whose last base is substituted. Listed bubbles give edit-distance items of 2,048 bases, of 2,049 (overflow, the shorter allele wins on path distance), of 1,000 bases with differences at chunk edges, and of 360 and 400 edits. Every record is checked against the model.
    * - ``top_mode_mix``
      - one job of nine tiles on a generator bin with long components added, in which tiles that need edit-distance mode alternate with tiles that do not (a step tile, a 1,924-base bridge, a single anchor of a 1,024-base read), with items from a few bases to 1,924. Three random jobs with their own penalties follow in the same submission. The model must show at least six changes between the two kinds of tile, and every record and completion is checked.
    * - ``top_chain_overflow``

@@ -448,6 +448,17 @@ package hsl_top_item_tests_pkg;
       tiles.push_back(bridge_tile(
                       env.random, graph, '{129}, '{'{0, EDIT_SUB, 128, 1}}, 32'h4C49_010B));
 
+      // sides that end on a chunk end inside a word, the last base changed
+      tiles.push_back(bridge_tile(env.random, graph, '{64}, '{'{0, EDIT_SUB, 63, 1}}, 32'h4C49_010F
+                      ));
+      tiles.push_back(bridge_tile(
+                      env.random,
+                      graph,
+                      '{192},
+                      '{'{0, EDIT_SUB, 127, 1}, '{0, EDIT_SUB, 191, 1}},
+                      32'h4C49_0110
+                      ));
+
       // an empty side against 12 bases, and 2,049 query bases against none
       tiles.push_back(bridge_tile(
                       env.random, graph, no_lengths, '{'{0, EDIT_INS, 0, 12}}, 32'h4C49_010C));
