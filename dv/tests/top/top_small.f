@@ -19,3 +19,5 @@ dv/tests/top/top_path_tests.sv
 dv/tests/top/hsl_top_error_tests_pkg.sv
 dv/tests/top/top_error_tests.sv
 dv/tests/top/top_counter_tests.sv
+dv/tests/top/hsl_top_item_tests_pkg.sv
+dv/tests/top/top_item_tests.sv
