@@ -39,6 +39,7 @@ rtl/pea/hsl_pea_chain_tree.v
 rtl/pea/hsl_pea_merge.v
 rtl/pea/hsl_pea_pe.v
 rtl/pea/hsl_pea_row_ext.v
+rtl/pea/hsl_pea_row_dir.v
 rtl/pea/hsl_pea_row_extent.v
 rtl/pea/hsl_pea_row_fetch.v
 rtl/pea/hsl_pea_row_pick.v

@@ -23,10 +23,14 @@ module hsl_pea_row_chk (
     input logic         end_valid,
     input logic         end_ready,
     input logic [ 61:0] end_data,
-    input logic         pend_any,
     input logic         pass_finish,
     input logic         wpend,
-    input logic         fetch_issue
+    input logic         prologue,
+    input logic         land_read_any,
+    input logic         land_other,
+    input logic         src_load,
+    input logic         src_full,
+    input logic         compute
 );
 
   // SCRATCHPAD PORT
@@ -49,8 +53,8 @@ module hsl_pea_row_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       spad_req && spad_gnt && !spad_we |=> spad_rvalid);
 
-  a_one_read_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) spad_rvalid |-> pend_any);
+  a_read_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) spad_rvalid == land_read_any);
 
   // ALLOCATION
   a_alloc_hold :
@@ -87,12 +91,34 @@ module hsl_pea_row_chk (
   c_spad_stall :
   cover property (@(posedge clk) disable iff (!rst_n) spad_req && !spad_gnt);
 
-  // PASS OVERLAP
+  // PASS ROUNDS
   a_wbuf_free :
   assert property (@(posedge clk) disable iff (!rst_n) pass_finish |-> !wpend);
 
-  a_write_before_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n) wpend |-> !fetch_issue);
+  // A pass write takes the pass in the write bank, the trailer excepted.
+  a_write_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_req && spad_we && spad_en != 5'b00010 |-> wpend);
+
+  a_prologue_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_req && !spad_we && prologue |-> !wpend);
+
+  a_source_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) src_load |-> !src_full);
+
+  a_compute_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) compute |-> src_full);
+
+  // Only the M word at s-x may bring read data in the cycle the source bank is loaded.
+  a_load_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) src_load |-> !land_other);
+
+  c_read_stolen :
+  cover property (@(posedge clk) disable iff (!rst_n) spad_req && !spad_we && !spad_gnt);
+
+  c_write_stolen :
+  cover property (@(posedge clk) disable iff (!rst_n) spad_req && spad_we && !spad_gnt && !prologue);
 
   c_overlapped_write :
   cover property (@(posedge clk) disable iff (!rst_n) wpend && spad_gnt && busy);
@@ -129,10 +155,14 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
     .end_valid   (end_valid),
     .end_ready   (end_ready),
     .end_data    (end_data),
-    .pend_any    (|pend_mask),
-    .pass_finish (pass_finish),
-    .wpend       (wpend_q),
-    .fetch_issue (fetch_issue)
+    .pass_finish  (finish),
+    .wpend        (wpend_q),
+    .prologue     (prologue),
+    .land_read_any(|land_read),
+    .land_other   (|land_read[HSL_ROW_ACCESSES-1:1]),
+    .src_load     (src_load),
+    .src_full     (src_full_q),
+    .compute      (compute)
 );
 
 // Bank ownership of one PE.

@@ -56,6 +56,7 @@ module hsl_pea_row #(
   `include "hsl_if.vh"
   `include "hsl_spad_word.vh"
   `include "hsl_pea_bank.vh"
+  `include "hsl_pea_row.vh"
 
   input wire clk;
   input wire rst_n;
@@ -80,7 +81,10 @@ module hsl_pea_row #(
   output wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_ADDR_W-1:0] spad_addr;
   output wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_W-1:0] spad_wdata;
   input wire spad_gnt;
+  // Read data lands by the round's own timing. The row checker compares the two.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire spad_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Offsets fill the low 192 bits of a word.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_W-1:0] spad_rdata;
@@ -118,76 +122,55 @@ module hsl_pea_row #(
   input wire [HSL_PE_WBUF_W*HSL_PE_PER_ROW-1:0] pe_wbuf;
 
   localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer SCORE_W = 16;
-  localparam integer QR_W = 12;  // extent as {q, r} with value 12q + r
-  localparam integer SOURCES = 5;
-  localparam integer ACCESSES = 7;
+  localparam integer SCORE_W = HSL_ROW_SCORE_W;
+  localparam integer QR_W = HSL_ROW_QR_W;
+  localparam integer SOURCES = HSL_ROW_SOURCES;
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
-  localparam integer DIR_DEPTH = HSL_SPAD_REGION_WORDS;
-  localparam integer DIR_PTR_W = HSL_SPAD_WORD_ADDR_W + 1;
+  localparam integer RG = HSL_SPAD_REGIONS;
+  localparam integer PASS_W = HSL_ROW_PASS_W;
+  localparam integer WORDS_W = HSL_ROW_WORDS_W;
+  localparam integer DQ_W = HSL_ROW_DQ_W;
+  localparam integer DR_W = HSL_ROW_DR_W;
+  localparam integer DELTA_W = HSL_ROW_DELTA_W;
   localparam integer HALF_RING = HSL_SPAD_REGION_WORDS / 2;
   localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
-
-
-  // LOOKBACK SOURCES
-  localparam integer SRC_MIS = 0;  // M at s-x
-  localparam integer SRC_OPEN1 = 1;  // M at s-o1-e1
-  localparam integer SRC_OPEN2 = 2;  // M at s-o2-e2
-  localparam integer SRC_GAP1 = 3;  // I1 and D1 at s-e1
-  localparam integer SRC_GAP2 = 4;  // I2 and D2 at s-e2
-  localparam [2:0] LOOK_OPEN2 = 3'd2;
-  localparam [2:0] LOOK_GAP2 = 3'd4;
-  localparam [2:0] LOOK_DONE = 3'd5;
   localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
-  localparam [8:0] RING_WORDS = HSL_SPAD_REGION_WORDS[8:0];
-
-
-  // STATES
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_DIR_LOOK = 4'd1;
-  localparam [3:0] ST_DIR_WAIT = 4'd2;
-  localparam [3:0] ST_EXTENT = 4'd3;
-  localparam [3:0] ST_ALLOC = 4'd4;
-  localparam [3:0] ST_FETCH = 4'd5;
-  localparam [3:0] ST_COMPUTE = 4'd6;
-  localparam [3:0] ST_EXTEND = 4'd7;
-  localparam [3:0] ST_WRITE = 4'd8;
-  localparam [3:0] ST_END = 4'd9;
-  localparam [3:0] ST_TRAIL = 4'd10;
+  localparam [WORDS_W:0] RING_WORDS = HSL_SPAD_REGION_WORDS[WORDS_W:0];
+  localparam [RG-1:0] ALIGN_REGIONS = {RG{1'b1}};
+  localparam [RG-1:0] EDIT_REGIONS = (1 << HSL_SPAD_REGION_M) | (1 << HSL_SPAD_REGION_I1) |
+      (1 << HSL_SPAD_REGION_D1);
 
   // ITEM
-  reg  [                     3:0] state_q;
-  reg  [                    15:0] item_id_q;
-  reg                             item_edit_q;
-  reg  [               LEN_W-1:0] q_len_q;
-  reg  [               LEN_W-1:0] p_len_q;
-  reg  [                    11:0] item_pair_q;
-  reg  [                     4:0] item_rank_q;
-  reg                             item_last_q;
-  reg                             buf_slot_q;
-  reg                             gap2_on_q;
-  reg  [                     8:0] delta_q       [0:SOURCES-1];
-  reg  [             SCORE_W-1:0] score_q;
-  reg                             overflow_q;
-  reg                             first_alloc_q;
+  reg  [   HSL_ROW_STATE_W-1:0] state_q;
+  reg  [                  15:0] item_id_q;
+  reg                           item_edit_q;
+  reg  [             LEN_W-1:0] q_len_q;
+  reg  [             LEN_W-1:0] p_len_q;
+  reg  [                  11:0] item_pair_q;
+  reg  [                   4:0] item_rank_q;
+  reg                           item_last_q;
+  reg                           buf_slot_q;
+  reg  [           SCORE_W-1:0] score_q;
+  reg                           overflow_q;
+  reg                           first_alloc_q;
 
   // TRAILER
-  reg  [HSL_SPAD_WORD_ADDR_W-1:0] first_base_q;
-  reg  [  HSL_STRAIL_WORDS_W-1:0] item_words_q;
-  reg  [   HSL_STRAIL_PASS_W-1:0] end_pass_q;
-  reg  [   HSL_STRAIL_LANE_W-1:0] end_lane_q;
-  wire                            trail_needed;
+  reg  [                AW-1:0] first_base_q;
+  reg  [HSL_STRAIL_WORDS_W-1:0] item_words_q;
+  reg  [ HSL_STRAIL_PASS_W-1:0] end_pass_q;
+  reg  [ HSL_STRAIL_LANE_W-1:0] end_lane_q;
+  wire                          trail_needed;
 
-  wire                            item_take;
+  wire                          item_take;
   // Only the penalty fields of the job context are used here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       JOB_CTX_ALL_W-1:0] job_ctx_all;
-  wire [          HSL_JCTX_W-1:0] item_ctx;
+  wire [     JOB_CTX_ALL_W-1:0] job_ctx_all;
+  wire [        HSL_JCTX_W-1:0] item_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          HSL_SLOT_W-1:0] item_slot;
-  wire [               LEN_W-1:0] item_q_len;
-  wire [               LEN_W-1:0] item_p_len;
-  wire                            item_too_long;
+  wire [        HSL_SLOT_W-1:0] item_slot;
+  wire [             LEN_W-1:0] item_q_len;
+  wire [             LEN_W-1:0] item_p_len;
+  wire                          item_too_long;
 
   assign item_take = item_valid && item_ready;
   assign item_slot = item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W];
@@ -199,114 +182,67 @@ module hsl_pea_row #(
   assign item_too_long = (item_q_len > MAX_BASES) || (item_p_len > MAX_BASES);
 
   // DIRECTORY
-  // One entry per score at which M exists: extents, gap existence and word base.
-  reg         [           DIR_PTR_W-1:0] dir_wr_ptr_q;
-  reg         [           DIR_PTR_W-1:0] src_ptr_q         [ 0:SOURCES-1];
-  reg         [       HSL_ROW_DIR_W-1:0] src_entry_q       [ 0:SOURCES-1];
-  reg         [             SOURCES-1:0] src_cached_q;
-  reg         [                     2:0] look_src_q;
+  wire                             look_done;
+  wire                             gap2_on;
+  wire [HSL_ROW_DIR_W*SOURCES-1:0] entries;
+  wire [              SOURCES-1:0] cached;
+  wire [      DELTA_W*SOURCES-1:0] deltas;
+  wire                             dir_wr_en;
+  wire [        HSL_ROW_DIR_W-1:0] dir_wr_data;
 
-  wire                                   dir_rd_en;
-  wire        [           DIR_PTR_W-2:0] dir_rd_addr;
-  wire        [       HSL_ROW_DIR_W-1:0] dir_rd_data;
-  wire                                   dir_wr_en;
-  wire        [       HSL_ROW_DIR_W-1:0] dir_wr_data;
+  hsl_pea_row_dir u_dir (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .item_take (item_take),
+      .item_edit (item[HSL_ITEM_EDIT_BIT]),
+      .penalty_x (item_ctx[HSL_JD_X_LSB+:HSL_PEN_W]),
+      .penalty_o1(item_ctx[HSL_JD_O1_LSB+:HSL_PEN_W]),
+      .penalty_e1(item_ctx[HSL_JD_E1_LSB+:HSL_PEN_W]),
+      .penalty_o2(item_ctx[HSL_JD_O2_LSB+:HSL_PEN_W]),
+      .penalty_e2(item_ctx[HSL_JD_E2_LSB+:HSL_PEN_W]),
+      .score     (score_q),
+      .look      (state_q == HSL_ROW_ST_LOOK),
+      .look_done (look_done),
+      .wr_en     (dir_wr_en),
+      .wr_data   (dir_wr_data),
+      .gap2_on   (gap2_on),
+      .entries   (entries),
+      .cached    (cached),
+      .deltas    (deltas)
+  );
 
   // CURRENT SCORE
-  reg         [                QR_W-1:0] cur_h_q;
-  reg         [                QR_W-1:0] cur_hid1_q;
-  reg         [                QR_W-1:0] cur_hid2_q;
-  reg                                    cur_g1_q;
-  reg                                    cur_g2_q;
-  reg         [                     7:0] cur_words_q;
-  reg         [                     7:0] prev_words_q;
-  reg         [HSL_SPAD_WORD_ADDR_W-1:0] cur_base_q;
-  reg         [                     7:0] pass_q;
-
-  // FETCH WINDOWS
-  reg                                    src_on_q          [0:ACCESSES-1];
-
-  // PICKED SOURCES
-  reg                                    pick_ready_q;
-
-  // WRITE BUFFER
-  // A finished pass waits in the write banks of the PEs for its slot while
-  // the next pass extends.
-  reg                                    wpend_q;
-  reg         [                     7:0] wpass_q;
-  reg         [HSL_SPAD_WORD_ADDR_W-1:0] wr_addr_q;
-
-  integer                                i;
-
-  // DIRECTORY LOOKUP
-  // Each source keeps a pointer that only moves forward, so finding the
-  // entry of score s - delta costs at most one step per score.
-  wire signed [             SCORE_W+1:0] look_target;
-  wire                                   look_enabled;
-  wire                                   look_in_range;
-  wire        [             SCORE_W-1:0] look_cached_score;
-
-  // Source under lookup
-  reg         [                     8:0] look_delta;
-  reg         [             SCORE_W-1:0] look_score;
-  reg                                    look_cached;
-  reg         [           DIR_PTR_W-1:0] look_ptr;
-
-  always @(*) begin
-    look_delta  = 9'd0;
-    look_score  = {SCORE_W{1'b0}};
-    look_cached = 1'b0;
-    look_ptr    = {DIR_PTR_W{1'b0}};
-    for (i = 0; i < SOURCES; i = i + 1) begin
-      if (look_src_q == i[2:0]) begin
-        look_delta  = delta_q[i];
-        look_score  = src_entry_q[i][HSL_ROW_DIR_SCORE_LSB+:SCORE_W];
-        look_cached = src_cached_q[i];
-        look_ptr    = src_ptr_q[i];
-      end
-    end
-  end
-
-  assign look_enabled = (look_src_q == LOOK_OPEN2 || look_src_q == LOOK_GAP2) ? gap2_on_q : 1'b1;
-  assign look_target = $signed({2'b00, score_q}) - $signed({9'd0, look_delta});
-  assign look_in_range = look_enabled && (look_target >= 0) && (score_q != 0);
-  assign look_cached_score = look_score;
-
-  assign dir_rd_en = (state_q == ST_DIR_LOOK) && (look_src_q < LOOK_DONE) && look_in_range &&
-      !look_cached && (look_ptr != dir_wr_ptr_q);
-  assign dir_rd_addr = look_ptr[DIR_PTR_W-2:0];
+  reg  [           QR_W-1:0] cur_h_q;
+  reg  [           QR_W-1:0] cur_hid1_q;
+  reg  [           QR_W-1:0] cur_hid2_q;
+  reg                        cur_g1_q;
+  reg                        cur_g2_q;
+  reg  [        WORDS_W-1:0] cur_words_q;
+  reg  [        WORDS_W-1:0] prev_words_q;
+  reg  [             AW-1:0] cur_base_q;
+  reg  [        SOURCES-1:0] src_on_q;
 
   // EXTENTS OF THE NEW SCORE
-  wire [              SOURCES-1:0] src_match;
-  wire [              SOURCES-1:0] new_src_on;
-  wire                             new_g1;
-  wire                             new_g2;
-  wire [                 QR_W-1:0] new_hid1;
-  wire [                 QR_W-1:0] new_hid2;
-  wire                             new_m;
-  wire [                 QR_W-1:0] new_h;
-  wire [                      7:0] new_words;
-  wire [           10*SOURCES-1:0] align_dq_bus;
-  wire [            4*SOURCES-1:0] align_dr_bus;
-  wire [            8*SOURCES-1:0] start_words_bus;
-  wire [                 QR_W-1:0] cur_h_value;
-  wire [HSL_ROW_DIR_W*SOURCES-1:0] entries;
-  wire [            9*SOURCES-1:0] deltas;
-
-  genvar source;
-  generate
-    for (source = 0; source < SOURCES; source = source + 1) begin : g_entry
-      assign entries[source*HSL_ROW_DIR_W+:HSL_ROW_DIR_W] = src_entry_q[source];
-      assign deltas[source*9+:9] = delta_q[source];
-    end
-  endgenerate
+  wire [        SOURCES-1:0] src_match;
+  wire [        SOURCES-1:0] new_src_on;
+  wire                       new_g1;
+  wire                       new_g2;
+  wire [           QR_W-1:0] new_hid1;
+  wire [           QR_W-1:0] new_hid2;
+  wire                       new_m;
+  wire [           QR_W-1:0] new_h;
+  wire [        WORDS_W-1:0] new_words;
+  wire [   DQ_W*SOURCES-1:0] align_dq_bus;
+  wire [   DR_W*SOURCES-1:0] align_dr_bus;
+  wire [WORDS_W*SOURCES-1:0] start_words_bus;
+  wire [           QR_W-1:0] cur_h_value;
 
   hsl_pea_row_extent u_extent (
       .entries    (entries),
-      .cached     (src_cached_q),
+      .cached     (cached),
       .deltas     (deltas),
       .score      (score_q),
-      .gap2_on    (gap2_on_q),
+      .gap2_on    (gap2_on),
       .cur_h      (cur_h_q),
       .src_match  (src_match),
       .src_on     (new_src_on),
@@ -324,127 +260,134 @@ module hsl_pea_row #(
   );
 
   // ALLOCATION
-  wire                            ed_over;
-  wire                            alloc_done;
-  wire                            alloc_bad;
-  wire [HSL_SPAD_WORD_ADDR_W-1:0] score_base;
+  wire          ed_over;
+  wire          alloc_done;
+  wire          alloc_bad;
+  wire [AW-1:0] score_base;
+  wire          score_stop;
 
   assign ed_over = ({1'b0, cur_words_q} + {1'b0, prev_words_q}) > RING_WORDS;
-  assign alloc_done = (state_q == ST_ALLOC) && (item_edit_q || alloc_ready);
+  assign alloc_done = (state_q == HSL_ROW_ST_ALLOC) && (item_edit_q || alloc_ready);
   assign alloc_bad = item_edit_q ? ed_over : alloc_overflow;
-  assign score_base = item_edit_q ? (score_q[0] ? HALF_RING[HSL_SPAD_WORD_ADDR_W-1:0] : 0) :
-      alloc_base;
+  assign score_base = item_edit_q ? (score_q[0] ? HALF_RING[AW-1:0] : {AW{1'b0}}) : alloc_base;
+  assign score_stop = (state_q == HSL_ROW_ST_EXTENT) && !new_m && (score_q == {SCORE_W{1'b1}});
 
   assign dir_wr_en = alloc_done && !alloc_bad;
   assign dir_wr_data = {score_base, cur_hid2_q, cur_g2_q, cur_hid1_q, cur_g1_q, cur_h_q, score_q};
 
-  hsl_ram_1r1w #(
-      .WIDTH(HSL_ROW_DIR_W),
-      .DEPTH(DIR_DEPTH)
-  ) u_dir (
-      .clk    (clk),
-      .rd_en  (dir_rd_en),
-      .rd_addr(dir_rd_addr),
-      .rd_data(dir_rd_data),
-      .wr_en  (dir_wr_en),
-      .wr_addr(dir_wr_ptr_q[DIR_PTR_W-2:0]),
-      .wr_data(dir_wr_data)
-  );
+  // PASS PIPELINE
+  // A pass moves from the windows to the source bank, is computed into the
+  // lane bank, extends there and moves to the write bank. Each bank holds
+  // one pass, so every step waits for the bank ahead of it.
+  reg               pe_own_q;
+  reg               own_settled_q;
+  reg               src_full_q;
+  reg               ext_busy_q;
+  reg               wpend_q;
+  reg  [PASS_W-1:0] src_pass_q;
+  reg  [PASS_W-1:0] lane_pass_q;
+  reg  [PASS_W-1:0] wpass_q;
 
-  // FETCH ROUNDS
-  wire [            SOURCES-1:0] src_enable;
-  wire [         AW*SOURCES-1:0] src_base_bus;
-  wire [          8*SOURCES-1:0] link_dq;
-  wire [          4*SOURCES-1:0] link_dr;
-  wire [          8*SOURCES-1:0] link_words;
-  wire [         AW*SOURCES-1:0] link_base;
-  wire                           fetch_active;
-  wire [                    7:0] fetch_pass;
-  wire                           fetch_issue;
-  wire                           fetch_go;
-  wire                           fetch_last;
-  wire [           ACCESSES-1:0] pend_mask;
-  wire [           ACCESSES-1:0] null_mask;
-  wire [   HSL_SPAD_REGIONS-1:0] read_en;
-  wire [HSL_SPAD_REGIONS*AW-1:0] read_addr;
-  wire                           fetch_start;
-  wire                           fetch_stop;
-  wire                           end_hit;
-  wire                           start_pass;
+  wire              in_pass;
+  wire              window_ready;
+  wire [PASS_W-1:0] fetch_pass;
+  wire              src_load;
+  wire              compute;
+  wire              finish;
+  wire              ext_done;
+  wire              write_grant;
+  wire              end_hit;
+  wire              item_stop;
+  wire              score_done;
+  wire              write_next;
+  wire [    AW-1:0] write_pass;
+  wire              trail_go;
 
-  assign src_enable = {src_on_q[5], src_on_q[3], src_on_q[2], src_on_q[1], src_on_q[0]};
-  assign fetch_start = (state_q == ST_ALLOC) && alloc_done && !alloc_bad;
-  assign fetch_stop = (((state_q == ST_EXTEND) && wpend_q) || (state_q == ST_WRITE)) && spad_gnt &&
-      end_hit;
+  assign in_pass = (state_q == HSL_ROW_ST_PASS);
+  assign src_load = in_pass && window_ready && !src_full_q && own_settled_q;
+  assign finish = in_pass && ext_busy_q && ext_done && !wpend_q;
+  assign compute = in_pass && src_full_q && (!ext_busy_q || finish);
+  assign write_grant = in_pass && spad_req && spad_we && spad_gnt;
+  assign item_stop = write_grant && end_hit;
+  assign score_done = write_grant && !end_hit && (wpass_q + 1'b1 == cur_words_q);
+  assign write_next = finish || (wpend_q && !write_grant);
+  assign write_pass = finish ? lane_pass_q[AW-1:0] : wpass_q[AW-1:0];
 
+  // An alignment item that holds words leaves a trailer for traceback.
+  assign trail_needed = !item_edit_q && (item_words_q != {HSL_STRAIL_WORDS_W{1'b0}});
+  assign trail_go = (trail_needed && (score_stop || (alloc_done && alloc_bad))) ||
+      (item_stop && !item_edit_q);
+
+  // BANK ROUNDS
+  wire [               SOURCES-1:0] src_enable;
+  wire [            AW*SOURCES-1:0] src_base_bus;
+  wire [HSL_SLINK_DQ_W*SOURCES-1:0] link_dq;
+  wire [          DR_W*SOURCES-1:0] link_dr;
+  wire [       WORDS_W*SOURCES-1:0] link_words;
+  wire [            AW*SOURCES-1:0] link_base;
+  wire [      HSL_ROW_ACCESSES-1:0] land;
+  wire [      HSL_ROW_ACCESSES-1:0] land_read;
+  // Read by the row checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              prologue;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_source
-      assign src_base_bus[source*AW+:AW] = src_entry_q[source][HSL_ROW_DIR_BASE_LSB+:AW];
+      assign src_base_bus[source*AW+:AW] = entries[source*HSL_ROW_DIR_W+HSL_ROW_DIR_BASE_LSB+:AW];
     end
   endgenerate
 
+  assign src_enable = src_on_q;
+
   hsl_pea_row_fetch u_fetch (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load       (state_q == ST_ALLOC),
-      .src_match  (src_match),
-      .src_enable (src_enable),
-      .align_dq   (align_dq_bus),
-      .align_dr   (align_dr_bus),
-      .src_words  (start_words_bus),
-      .src_base   (src_base_bus),
-      .start      (fetch_start),
-      .next       (start_pass),
-      .stop       (fetch_stop),
-      .cur_words  (cur_words_q),
-      .allow      (!wpend_q && ((state_q == ST_FETCH) || (state_q == ST_EXTEND))),
-      .spad_gnt   (spad_gnt),
-      .spad_rvalid(spad_rvalid),
-      .active     (fetch_active),
-      .pass       (fetch_pass),
-      .issue      (fetch_issue),
-      .go         (fetch_go),
-      .last       (fetch_last),
-      .pend_mask  (pend_mask),
-      .null_mask  (null_mask),
-      .read_en    (read_en),
-      .read_addr  (read_addr),
-      .link_dq    (link_dq),
-      .link_dr    (link_dr),
-      .link_words (link_words),
-      .link_base  (link_base)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (state_q == HSL_ROW_ST_ALLOC),
+      .src_match    (src_match),
+      .src_enable   (src_enable),
+      .align_dq     (align_dq_bus),
+      .align_dr     (align_dr_bus),
+      .src_words    (start_words_bus),
+      .src_base     (src_base_bus),
+      .start        (dir_wr_en),
+      .halt         (item_stop),
+      .cur_words    (cur_words_q),
+      .src_load     (src_load),
+      .write_next   (write_next),
+      .write_regions(item_edit_q ? EDIT_REGIONS : ALIGN_REGIONS),
+      .write_addr   (cur_base_q + write_pass),
+      .trail_go     (trail_go),
+      .trail_addr   (first_base_q),
+      .spad_gnt     (spad_gnt),
+      .spad_req     (spad_req),
+      .spad_we      (spad_we),
+      .spad_en      (spad_en),
+      .spad_addr    (spad_addr),
+      .land         (land),
+      .land_read    (land_read),
+      .window_ready (window_ready),
+      .fetch_pass   (fetch_pass),
+      .prologue     (prologue),
+      .link_dq      (link_dq),
+      .link_dr      (link_dr),
+      .link_words   (link_words),
+      .link_base    (link_base)
   );
-
-  // PE SOURCES
-  // Source picks go into the PE source banks once the windows have settled,
-  // which takes the lane select and the gap maxima out of the compute cycle.
-  // The first load of an item waits until no chaining operation is left in
-  // the PEs of the row, because the source bank is the window entry there.
-  reg  pe_own_q;
-  wire pe_free;
-  wire window_settled;
-
-  assign pe_free = pe_own_q || !pe_chain_busy;
-  assign window_settled = (pend_mask == {ACCESSES{1'b0}}) && !fetch_active && pe_free;
 
   // WINDOWS AND PICKS
   hsl_pea_row_pick u_pick (
       .clk       (clk),
       .rd_data   (spad_rdata),
-      .rd_valid  (spad_rvalid),
-      .pend_mask (pend_mask),
-      .null_mask (null_mask),
+      .land      (land),
+      .land_read (land_read),
       .src_shift (link_dr),
       .fetch_pass(fetch_pass),
       .cur_h     (cur_h_value),
       .score_zero(score_q == {SCORE_W{1'b0}}),
       .pe_src    (pe_src)
   );
-
-  assign pe_own = pe_own_q;
-  assign pe_src_load = window_settled;
-  assign pe_q_len = q_len_q;
-  assign pe_p_len = p_len_q;
 
   // SOURCE LINKS
   // Traceback follows these from a word to the words of its source scores.
@@ -453,9 +396,9 @@ module hsl_pea_row #(
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_link
       assign links[source*HSL_SLINK_W+:HSL_SLINK_W] = {
-        link_dr[source*4+:4],
-        link_dq[source*8+:HSL_SLINK_DQ_W],
-        link_words[source*8+:8],
+        link_dr[source*DR_W+:DR_W],
+        link_dq[source*HSL_SLINK_DQ_W+:HSL_SLINK_DQ_W],
+        link_words[source*WORDS_W+:WORDS_W],
         link_base[source*AW+:AW],
         src_enable[source]
       };
@@ -463,8 +406,7 @@ module hsl_pea_row #(
   endgenerate
 
   // WRITE WORDS AND END CELL
-  wire [HSL_SPAD_REGIONS*HSL_SPAD_WORD_W-1:0] write_words;
-  wire [               HSL_STRAIL_LANE_W-1:0] end_lane;
+  wire [HSL_STRAIL_LANE_W-1:0] end_lane;
 
   hsl_pea_row_word u_word (
       .wbuf      (pe_wbuf),
@@ -474,34 +416,15 @@ module hsl_pea_row #(
       .origin    (score_q == {SCORE_W{1'b0}}),
       .gap1      (cur_g1_q),
       .gap2      (cur_g2_q),
-      .trail     (state_q == ST_TRAIL),
+      .trail     (state_q == HSL_ROW_ST_TRAIL),
       .end_base  (cur_base_q),
       .end_pass  (end_pass_q),
       .end_lane_q(end_lane_q),
       .item_words(item_words_q),
-      .words     (write_words),
+      .words     (spad_wdata),
       .end_hit   (end_hit),
       .end_lane  (end_lane)
   );
-
-  // PASS START
-  wire ext_done;
-  // A pass starts from the compute state, or straight from the write of the
-  // previous pass when its source words are already in.
-  wire pass_finish;
-  wire pass_overlap;
-  wire next_ready;
-
-  assign next_ready = window_settled && pick_ready_q && (pass_q + 8'd1 != cur_words_q);
-  assign pass_finish = (state_q == ST_EXTEND) && ext_done &&
-      !(fetch_issue && !spad_gnt) && !wpend_q;
-  assign pass_overlap = pass_finish && next_ready;
-  assign start_pass = ((state_q == ST_COMPUTE) && window_settled && pick_ready_q) ||
-      ((state_q == ST_WRITE) && spad_gnt && !end_hit && next_ready) || pass_overlap;
-
-  assign pe_compute = start_pass;
-  assign pe_extend = (state_q == ST_EXTEND);
-  assign pe_finish = pass_finish;
 
   // EXTENSION
   hsl_pea_row_ext u_ext (
@@ -515,8 +438,8 @@ module hsl_pea_row #(
       .read_slot (buf_slot_q),
       .q_len     (q_len_q),
       .p_len     (p_len_q),
-      .start     (start_pass),
-      .extending (state_q == ST_EXTEND),
+      .start     (compute),
+      .extending (ext_busy_q),
       .lane_m    (pe_lane_m),
       .lane_query(pe_lane_query),
       .done      (ext_done),
@@ -524,11 +447,69 @@ module hsl_pea_row #(
       .fix_offset(pe_fix_offset)
   );
 
-  // CONTROL
+  // PE BANKS
+  assign pe_own = pe_own_q;
+  assign pe_src_load = src_load;
+  assign pe_q_len = q_len_q;
+  assign pe_p_len = p_len_q;
+  assign pe_compute = compute;
+  assign pe_extend = ext_busy_q;
+  assign pe_finish = finish;
+
+  // PASS REGISTERS
+  // The row takes its PEs once no chaining operation is left in them. Each
+  // PE follows the owner a cycle later, so the first load waits one more.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
       pe_own_q      <= 1'b0;
+      own_settled_q <= 1'b0;
+      src_full_q    <= 1'b0;
+      ext_busy_q    <= 1'b0;
+      wpend_q       <= 1'b0;
+      src_pass_q    <= {PASS_W{1'b0}};
+      lane_pass_q   <= {PASS_W{1'b0}};
+      wpass_q       <= {PASS_W{1'b0}};
+    end else begin
+      if (state_q == HSL_ROW_ST_IDLE) begin
+        pe_own_q <= 1'b0;
+      end else if (!pe_chain_busy) begin
+        pe_own_q <= 1'b1;
+      end
+      own_settled_q <= pe_own_q && (state_q != HSL_ROW_ST_IDLE);
+
+      if (item_stop) begin
+        src_full_q <= 1'b0;
+        ext_busy_q <= 1'b0;
+        wpend_q    <= 1'b0;
+      end else begin
+        if (src_load) begin
+          src_full_q <= 1'b1;
+          src_pass_q <= fetch_pass;
+        end else if (compute) begin
+          src_full_q <= 1'b0;
+        end
+
+        if (compute) begin
+          ext_busy_q  <= 1'b1;
+          lane_pass_q <= src_pass_q;
+        end else if (finish) begin
+          ext_busy_q <= 1'b0;
+        end
+
+        if (finish) begin
+          wpend_q <= 1'b1;
+          wpass_q <= lane_pass_q;
+        end else if (write_grant) begin
+          wpend_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ITEM CONTROL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= HSL_ROW_ST_IDLE;
       item_id_q     <= 16'd0;
       item_edit_q   <= 1'b0;
       q_len_q       <= {LEN_W{1'b0}};
@@ -537,53 +518,27 @@ module hsl_pea_row #(
       item_rank_q   <= 5'd0;
       item_last_q   <= 1'b0;
       buf_slot_q    <= 1'b0;
-      gap2_on_q     <= 1'b0;
       score_q       <= {SCORE_W{1'b0}};
       overflow_q    <= 1'b0;
       first_alloc_q <= 1'b0;
-      first_base_q  <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
+      first_base_q  <= {AW{1'b0}};
       item_words_q  <= {HSL_STRAIL_WORDS_W{1'b0}};
       end_pass_q    <= {HSL_STRAIL_PASS_W{1'b0}};
       end_lane_q    <= {HSL_STRAIL_LANE_W{1'b0}};
-      dir_wr_ptr_q  <= {DIR_PTR_W{1'b0}};
-      src_cached_q  <= {SOURCES{1'b0}};
-      look_src_q    <= 3'd0;
       cur_h_q       <= {QR_W{1'b0}};
       cur_hid1_q    <= {QR_W{1'b0}};
       cur_hid2_q    <= {QR_W{1'b0}};
       cur_g1_q      <= 1'b0;
       cur_g2_q      <= 1'b0;
-      cur_words_q   <= 8'd0;
-      prev_words_q  <= 8'd0;
-      cur_base_q    <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
-      pass_q        <= 8'd0;
-      wpend_q       <= 1'b0;
-      wpass_q       <= 8'd0;
-      for (i = 0; i < SOURCES; i = i + 1) begin
-        delta_q[i]   <= 9'd1;
-        src_ptr_q[i] <= {DIR_PTR_W{1'b0}};
-      end
-      wr_addr_q <= {HSL_SPAD_WORD_ADDR_W{1'b0}};
-      for (i = 0; i < ACCESSES; i = i + 1) begin
-        src_on_q[i] <= 1'b0;
-      end
-      pick_ready_q <= 1'b0;
+      cur_words_q   <= {WORDS_W{1'b0}};
+      prev_words_q  <= {WORDS_W{1'b0}};
+      cur_base_q    <= {AW{1'b0}};
+      src_on_q      <= {SOURCES{1'b0}};
     end else begin
-      pick_ready_q <= window_settled && !start_pass;
-      if (state_q == ST_IDLE) begin
-        pe_own_q <= 1'b0;
-      end else if (window_settled) begin
-        pe_own_q <= 1'b1;
-      end
-
-      if (wpend_q && spad_gnt) begin
-        wpend_q <= 1'b0;
-      end
-
       case (state_q)
 
         // ITEM START
-        ST_IDLE: begin
+        HSL_ROW_ST_IDLE: begin
           if (item_take) begin
             item_id_q     <= item[HSL_ITEM_ID_LSB+:16];
             item_edit_q   <= item[HSL_ITEM_EDIT_BIT];
@@ -596,70 +551,26 @@ module hsl_pea_row #(
             overflow_q    <= item_too_long;
             first_alloc_q <= 1'b1;
             item_words_q  <= {HSL_STRAIL_WORDS_W{1'b0}};
-            prev_words_q  <= 8'd0;
-            look_src_q    <= 3'd0;
-            src_cached_q  <= {SOURCES{1'b0}};
-            for (i = 0; i < SOURCES; i = i + 1) begin
-              src_ptr_q[i] <= dir_wr_ptr_q;
-            end
-            if (item[HSL_ITEM_EDIT_BIT]) begin
-              gap2_on_q          <= 1'b0;
-              delta_q[SRC_MIS]   <= 9'd1;
-              delta_q[SRC_OPEN1] <= 9'd1;
-              delta_q[SRC_OPEN2] <= 9'd1;
-              delta_q[SRC_GAP1]  <= 9'd1;
-              delta_q[SRC_GAP2]  <= 9'd1;
-            end else begin
-              gap2_on_q <= 1'b1;
-              delta_q[SRC_MIS] <= {1'b0, item_ctx[HSL_JD_X_LSB+:HSL_PEN_W]};
-              delta_q[SRC_OPEN1]  <= {1'b0, item_ctx[HSL_JD_O1_LSB+:HSL_PEN_W]} +
-                  {1'b0, item_ctx[HSL_JD_E1_LSB+:HSL_PEN_W]};
-              delta_q[SRC_OPEN2]  <= {1'b0, item_ctx[HSL_JD_O2_LSB+:HSL_PEN_W]} +
-                  {1'b0, item_ctx[HSL_JD_E2_LSB+:HSL_PEN_W]};
-              delta_q[SRC_GAP1] <= {1'b0, item_ctx[HSL_JD_E1_LSB+:HSL_PEN_W]};
-              delta_q[SRC_GAP2] <= {1'b0, item_ctx[HSL_JD_E2_LSB+:HSL_PEN_W]};
-            end
-            state_q <= item_too_long ? ST_END : ST_DIR_LOOK;
+            prev_words_q  <= {WORDS_W{1'b0}};
+            state_q       <= item_too_long ? HSL_ROW_ST_END : HSL_ROW_ST_LOOK;
           end
         end
 
         // LOOKBACK
-        ST_DIR_LOOK: begin
-          if (look_src_q == LOOK_DONE) begin
-            state_q <= ST_EXTENT;
-          end else if (!look_in_range) begin
-            look_src_q <= look_src_q + 3'd1;
-          end else if (!look_cached) begin
-            if (look_ptr != dir_wr_ptr_q) begin
-              state_q <= ST_DIR_WAIT;
-            end else begin
-              look_src_q <= look_src_q + 3'd1;
-            end
-          end else if ({2'b00, look_cached_score} < look_target) begin
-            src_ptr_q[look_src_q]    <= look_ptr + 1'b1;
-            src_cached_q[look_src_q] <= 1'b0;
-          end else begin
-            look_src_q <= look_src_q + 3'd1;
+        HSL_ROW_ST_LOOK: begin
+          if (look_done) begin
+            state_q <= HSL_ROW_ST_EXTENT;
           end
         end
 
-        ST_DIR_WAIT: begin
-          src_entry_q[look_src_q]  <= dir_rd_data;
-          src_cached_q[look_src_q] <= 1'b1;
-          state_q                  <= ST_DIR_LOOK;
-        end
-
         // EXTENTS
-        ST_EXTENT: begin
-          look_src_q <= 3'd0;
-          if (!new_m) begin
-            if (score_q == {SCORE_W{1'b1}}) begin
-              overflow_q <= 1'b1;
-              state_q    <= trail_needed ? ST_TRAIL : ST_END;
-            end else begin
-              score_q <= score_q + 1'b1;
-              state_q <= ST_DIR_LOOK;
-            end
+        HSL_ROW_ST_EXTENT: begin
+          if (score_stop) begin
+            overflow_q <= 1'b1;
+            state_q    <= trail_needed ? HSL_ROW_ST_TRAIL : HSL_ROW_ST_END;
+          end else if (!new_m) begin
+            score_q <= score_q + 1'b1;
+            state_q <= HSL_ROW_ST_LOOK;
           end else begin
             cur_h_q     <= new_h;
             cur_hid1_q  <= new_hid1;
@@ -667,24 +578,18 @@ module hsl_pea_row #(
             cur_g1_q    <= new_g1;
             cur_g2_q    <= new_g2;
             cur_words_q <= new_words;
-            src_on_q[0] <= new_src_on[SRC_MIS];
-            src_on_q[1] <= new_src_on[SRC_OPEN1];
-            src_on_q[2] <= new_src_on[SRC_OPEN2];
-            src_on_q[3] <= new_src_on[SRC_GAP1];
-            src_on_q[4] <= new_src_on[SRC_GAP1];
-            src_on_q[5] <= new_src_on[SRC_GAP2];
-            src_on_q[6] <= new_src_on[SRC_GAP2];
-            state_q     <= ST_ALLOC;
+            src_on_q    <= new_src_on;
+            state_q     <= HSL_ROW_ST_ALLOC;
           end
         end
 
         // WORDS OF THE SCORE
-        ST_ALLOC: begin
+        HSL_ROW_ST_ALLOC: begin
           if (alloc_done) begin
             first_alloc_q <= 1'b0;
             if (alloc_bad) begin
               overflow_q <= 1'b1;
-              state_q    <= trail_needed ? ST_TRAIL : ST_END;
+              state_q    <= trail_needed ? HSL_ROW_ST_TRAIL : HSL_ROW_ST_END;
             end else begin
               if (first_alloc_q) begin
                 first_base_q <= score_base;
@@ -694,142 +599,62 @@ module hsl_pea_row #(
               end
               prev_words_q <= cur_words_q;
               cur_base_q   <= score_base;
-              dir_wr_ptr_q <= dir_wr_ptr_q + 1'b1;
-              pass_q       <= 8'd0;
-              state_q      <= ST_FETCH;
+              state_q      <= HSL_ROW_ST_PASS;
             end
           end
         end
 
-        // SOURCE WORDS
-        ST_FETCH: begin
-          if (fetch_go && fetch_last) begin
-            state_q <= ST_COMPUTE;
-          end
-        end
-
-        // WAVEFRONT COMPUTE
-        ST_COMPUTE: begin
-          // Handled under PASS START.
-        end
-
-        // EXTEND
-        ST_EXTEND: begin
-
-          // The finished pass moves to the write buffer. The next pass of the
-          // score starts at once when its words are in, and the write takes
-          // its slot during that pass.
-          if (pass_finish) begin
-            wpend_q   <= 1'b1;
-            wpass_q   <= pass_q;
-            wr_addr_q <= cur_base_q + pass_q[HSL_SPAD_WORD_ADDR_W-1:0];
-            if (pass_overlap) begin
-              pass_q <= pass_q + 8'd1;
-            end else begin
-              state_q <= ST_WRITE;
-            end
-          end
-
-          // An overlapped write that ends the item drops the pass behind it.
-          if (wpend_q && spad_gnt && end_hit) begin
+        // PASSES OF THE SCORE
+        // The write of the pass with the end cell ends the item and drops
+        // the passes behind it. The write of the last pass ends the score.
+        HSL_ROW_ST_PASS: begin
+          if (item_stop) begin
             end_pass_q <= wpass_q;
             end_lane_q <= end_lane;
-            state_q    <= item_edit_q ? ST_END : ST_TRAIL;
-          end
-        end
-
-        // STORE THE PASS
-        ST_WRITE: begin
-          if (spad_gnt) begin
-            if (end_hit) begin
-              end_pass_q <= wpass_q;
-              end_lane_q <= end_lane;
-              state_q    <= item_edit_q ? ST_END : ST_TRAIL;
-            end else if (pass_q + 8'd1 == cur_words_q) begin
-              score_q <= score_q + 1'b1;
-              state_q <= ST_DIR_LOOK;
-            end else begin
-              // With the next pass already fetched, its compute shares this cycle.
-              pass_q  <= pass_q + 8'd1;
-              state_q <= fetch_active ? ST_FETCH : ST_COMPUTE;
-            end
+            state_q    <= item_edit_q ? HSL_ROW_ST_END : HSL_ROW_ST_TRAIL;
+          end else if (score_done) begin
+            score_q <= score_q + 1'b1;
+            state_q <= HSL_ROW_ST_LOOK;
           end
         end
 
         // ITEM TRAILER
-        ST_TRAIL: begin
-          if (spad_gnt) begin
-            state_q <= ST_END;
+        HSL_ROW_ST_TRAIL: begin
+          if (spad_req && spad_gnt) begin
+            state_q <= HSL_ROW_ST_END;
           end
         end
 
         // ITEM END
-        ST_END: begin
+        HSL_ROW_ST_END: begin
           if ((item_edit_q && ed_ready) || (!item_edit_q && end_ready)) begin
             buf_slot_q <= !buf_slot_q;
-            state_q    <= ST_IDLE;
+            state_q    <= HSL_ROW_ST_IDLE;
           end
         end
 
-        default: state_q <= ST_IDLE;
+        default: state_q <= HSL_ROW_ST_IDLE;
       endcase
-
-      // PASS START
-      if (start_pass) begin
-        state_q <= ST_EXTEND;
-      end
     end
   end
 
-  // SCRATCHPAD PORT
-  // An alignment item that holds words leaves a trailer for traceback.
-  assign trail_needed = !item_edit_q && (item_words_q != {HSL_STRAIL_WORDS_W{1'b0}});
-
-  reg     [                     HSL_SPAD_REGIONS-1:0] bank_en;
-  integer                                             g;
-
-  reg     [HSL_SPAD_REGIONS*HSL_SPAD_WORD_ADDR_W-1:0] bank_addr;
-
-  always @(*) begin
-    bank_en   = {HSL_SPAD_REGIONS{1'b0}};
-    bank_addr = {HSL_SPAD_REGIONS{wr_addr_q}};
-    if (state_q == ST_TRAIL) begin
-      bank_en[HSL_SPAD_REGION_I1] = 1'b1;
-      bank_addr[HSL_SPAD_REGION_I1*HSL_SPAD_WORD_ADDR_W+:HSL_SPAD_WORD_ADDR_W] = first_base_q;
-    end else if (wpend_q) begin
-      bank_en = item_edit_q ? 5'b00111 : 5'b11111;
-    end else begin
-      bank_en = read_en;
-      for (g = 0; g < HSL_SPAD_REGIONS; g = g + 1) begin
-        if (read_en[g]) begin
-          bank_addr[g*AW+:AW] = read_addr[g*AW+:AW];
-        end
-      end
-    end
-  end
-
-  assign spad_req = fetch_issue || wpend_q || (state_q == ST_TRAIL);
-  assign spad_we = wpend_q || (state_q == ST_TRAIL);
-  assign spad_en = bank_en;
-  assign spad_addr = bank_addr;
-  assign spad_wdata = write_words;
-
-  assign alloc_valid = (state_q == ST_ALLOC) && !item_edit_q;
+  // ALLOCATION PORT
+  assign alloc_valid = (state_q == HSL_ROW_ST_ALLOC) && !item_edit_q;
   assign alloc_first = first_alloc_q;
   assign alloc_words = cur_words_q;
 
   // OUTPUTS
-  assign item_ready = (state_q == ST_IDLE) && allow_item;
-  assign busy = (state_q != ST_IDLE);
+  assign item_ready = (state_q == HSL_ROW_ST_IDLE) && allow_item;
+  assign busy = (state_q != HSL_ROW_ST_IDLE);
 
-  assign ed_valid = (state_q == ST_END) && item_edit_q;
+  assign ed_valid = (state_q == HSL_ROW_ST_END) && item_edit_q;
   assign ed[HSL_EDR_ID_LSB+:16] = item_id_q;
   assign ed[HSL_EDR_PAIR_LSB+:12] = item_pair_q;
   assign ed[HSL_EDR_RANK_LSB+:5] = item_rank_q;
   assign ed[HSL_EDR_DIST_LSB+:16] = score_q;
   assign ed[HSL_EDR_OVERFLOW_BIT] = overflow_q;
 
-  assign end_valid = (state_q == ST_END) && !item_edit_q;
+  assign end_valid = (state_q == HSL_ROW_ST_END) && !item_edit_q;
   assign end_data[HSL_AEND_ID_LSB+:16] = item_id_q;
   assign end_data[HSL_AEND_ROW_LSB+:HSL_ROW_ID_W] = ROW_INDEX[HSL_ROW_ID_W-1:0];
   assign end_data[HSL_AEND_SCORE_LSB+:16] = score_q;

@@ -22,15 +22,16 @@ module hsl_pea_row_extent (
 );
 
   `include "hsl_pea_bank.vh"
+  `include "hsl_pea_row.vh"
 
-  localparam integer SOURCES = 5;
-  localparam integer SCORE_W = 16;
-  localparam integer QR_W = 12;  // extent as {q, r} with value 12q + r
-  localparam integer SRC_MIS = 0;
-  localparam integer SRC_OPEN1 = 1;
-  localparam integer SRC_OPEN2 = 2;
-  localparam integer SRC_GAP1 = 3;
-  localparam integer SRC_GAP2 = 4;
+  localparam integer SOURCES = HSL_ROW_SOURCES;
+  localparam integer SCORE_W = HSL_ROW_SCORE_W;
+  localparam integer QR_W = HSL_ROW_QR_W;
+  localparam integer SRC_MIS = HSL_ROW_SRC_MIS;
+  localparam integer SRC_OPEN1 = HSL_ROW_SRC_OPEN1;
+  localparam integer SRC_OPEN2 = HSL_ROW_SRC_OPEN2;
+  localparam integer SRC_GAP1 = HSL_ROW_SRC_GAP1;
+  localparam integer SRC_GAP2 = HSL_ROW_SRC_GAP2;
 
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -1,4 +1,4 @@
-// Fetch rounds of a PE row: the scratchpad reads of the source words of every pass.
+// Bank rounds of a PE row: source reads of the next pass, the write of the finished pass and registered scratchpad requests.
 module hsl_pea_row_fetch (
     clk,
     rst_n,
@@ -10,21 +10,24 @@ module hsl_pea_row_fetch (
     src_words,
     src_base,
     start,
-    next,
-    stop,
+    halt,
     cur_words,
-    allow,
+    src_load,
+    write_next,
+    write_regions,
+    write_addr,
+    trail_go,
+    trail_addr,
     spad_gnt,
-    spad_rvalid,
-    active,
-    pass,
-    issue,
-    go,
-    last,
-    pend_mask,
-    null_mask,
-    read_en,
-    read_addr,
+    spad_req,
+    spad_we,
+    spad_en,
+    spad_addr,
+    land,
+    land_read,
+    window_ready,
+    fetch_pass,
+    prologue,
     link_dq,
     link_dr,
     link_words,
@@ -32,11 +35,21 @@ module hsl_pea_row_fetch (
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_spad_word.vh"
+  `include "hsl_pea_row.vh"
 
-  localparam integer SOURCES = 5;
-  localparam integer ACCESSES = 7;
+  localparam integer SOURCES = HSL_ROW_SOURCES;
+  localparam integer ACCESSES = HSL_ROW_ACCESSES;
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer RG = HSL_SPAD_REGIONS;
+  localparam integer DQ_W = HSL_ROW_DQ_W;
+  localparam integer DR_W = HSL_ROW_DR_W;
+  localparam integer INDEX_W = HSL_ROW_INDEX_W;
+  localparam integer WORDS_W = HSL_ROW_WORDS_W;
+  localparam integer PASS_W = HSL_ROW_PASS_W;
+  localparam integer SLOT_W = HSL_ROW_SLOT_W;
+  localparam integer LINK_DQ_W = HSL_SLINK_DQ_W;
+  localparam [1:0] LAST_STEP = HSL_ROW_PROLOGUE_ROUNDS[1:0] - 2'd1;
 
   input wire clk;
   input wire rst_n;
@@ -45,227 +58,328 @@ module hsl_pea_row_fetch (
   input wire load;  // taken in every cycle of the allocation state
   input wire [SOURCES-1:0] src_match;
   input wire [SOURCES-1:0] src_enable;
-  input wire [10*SOURCES-1:0] align_dq;
-  input wire [4*SOURCES-1:0] align_dr;
-  input wire [8*SOURCES-1:0] src_words;
+  input wire [DQ_W*SOURCES-1:0] align_dq;
+  input wire [DR_W*SOURCES-1:0] align_dr;
+  input wire [WORDS_W*SOURCES-1:0] src_words;
   input wire [AW*SOURCES-1:0] src_base;
 
   // ROUND CONTROL
   input wire start;  // prologue of the first pass of a score
-  input wire next;  // a pass starts, so the next one is fetched
-  input wire stop;
-  input wire [7:0] cur_words;
-  input wire allow;
+  input wire halt;  // the item ends, so no further round starts
+  input wire [WORDS_W-1:0] cur_words;
+  input wire src_load;  // the source bank takes the pass in the windows
+  input wire write_next;  // the write bank holds or is taking a pass
+  input wire [RG-1:0] write_regions;
+  input wire [AW-1:0] write_addr;
+  input wire trail_go;
+  input wire [AW-1:0] trail_addr;
+
+  // SCRATCHPAD REQUEST
   input wire spad_gnt;
-  input wire spad_rvalid;
-  output wire active;
-  output wire [7:0] pass;
-  output wire issue;
-  output wire go;
-  output wire last;
-  output wire [ACCESSES-1:0] pend_mask;
-  output wire [ACCESSES-1:0] null_mask;  // sources that shift in a null word
-  output reg [RG-1:0] read_en;
-  output reg [RG*AW-1:0] read_addr;
+  output reg spad_req;
+  output reg spad_we;
+  output reg [RG-1:0] spad_en;
+  output reg [RG*AW-1:0] spad_addr;
+
+  // WINDOW CONTROL
+  output reg [ACCESSES-1:0] land;  // windows that shift in this cycle
+  output reg [ACCESSES-1:0] land_read;  // of those, the ones that take read data
+  output wire window_ready;
+  output reg [PASS_W-1:0] fetch_pass;
+  output reg prologue;
 
   // SOURCE LINKS
-  output wire [8*SOURCES-1:0] link_dq;
-  output wire [4*SOURCES-1:0] link_dr;
-  output wire [8*SOURCES-1:0] link_words;
+  output wire [LINK_DQ_W*SOURCES-1:0] link_dq;
+  output wire [DR_W*SOURCES-1:0] link_dr;
+  output wire [WORDS_W*SOURCES-1:0] link_words;
   output wire [AW*SOURCES-1:0] link_base;
 
-  // ACCESS MAP
-  function [2:0] access_source;
-    input [2:0] access;
-    begin
-      case (access)
-        3'd0: access_source = 3'd0;
-        3'd1: access_source = 3'd1;
-        3'd2: access_source = 3'd2;
-        3'd3, 3'd4: access_source = 3'd3;
-        default: access_source = 3'd4;
-      endcase
-    end
-  endfunction
-
-  function [2:0] access_region;
-    input [2:0] access;
-    begin
-      case (access)
-        3'd3: access_region = HSL_SPAD_REGION_I1[2:0];
-        3'd4: access_region = HSL_SPAD_REGION_D1[2:0];
-        3'd5: access_region = HSL_SPAD_REGION_I2[2:0];
-        3'd6: access_region = HSL_SPAD_REGION_D2[2:0];
-        default: access_region = HSL_SPAD_REGION_M[2:0];
-      endcase
-    end
-  endfunction
-
   // ROUND STATE
-  reg                        active_q;
-  reg         [         7:0] pass_q;
-  reg         [         1:0] slot_q;
-  reg         [         1:0] step_q;
-  reg                        prologue_q;
-  reg         [ACCESSES-1:0] pend_mask_q;
+  reg  [    SLOT_W-1:0] slot_q;
+  reg  [  ACCESSES-1:0] slot_acc_q;  // windows served by the slot in the request register
+  reg  [  ACCESSES-1:0] read_acc_q;  // of those, the ones with a read
+  reg  [           1:0] step_q;
+  reg                   pending_q;  // a round waits for its first slot
+  reg                   hold_q;  // the windows hold a pass for the source bank
+  reg                   land_last_q;
 
-  // ROUND SIGNALS
-  reg         [ACCESSES-1:0] acc_in_range;
-  reg         [ACCESSES-1:0] slot_mask;
-  wire        [ACCESSES-1:0] issue_mask;
-  wire        [         1:0] slot_next;
-  wire                       round_last;
-  integer                    a;
+  wire                  leave;
+  wire [   SOURCES-1:0] step_source;
+  wire [   SOURCES-1:0] in_range;
+  wire [AW*SOURCES-1:0] read_addr;
+
+  assign leave = !spad_req || spad_gnt;
 
   // SOURCE STATE
   // Each source keeps the index and address of its next word. Both step by
-  // one per round, because prologue step t reads word t-dq-1 and pass p reads
-  // word p-dq+1, so the scratchpad request comes straight from registers.
-  reg signed  [         9:0] dq_q         [0:SOURCES-1];
-  reg         [         3:0] dr_q         [0:SOURCES-1];
-  reg         [         7:0] words_q      [0:SOURCES-1];
-  reg         [      AW-1:0] base_q       [0:SOURCES-1];
-  reg signed  [        10:0] index_q      [0:SOURCES-1];
-  reg         [      AW-1:0] addr_q       [0:SOURCES-1];
-  reg         [ SOURCES-1:0] in_range_q;
-
-  wire signed [        10:0] start_index  [0:SOURCES-1];
-  wire signed [        10:0] next_index   [0:SOURCES-1];
-  wire signed [         9:0] source_dq    [0:SOURCES-1];
-  wire        [      AW-1:0] source_base  [0:SOURCES-1];
-  wire        [         7:0] source_words [0:SOURCES-1];
-
+  // one when its window is served, because prologue step t reads word t-dq-1
+  // and the round of pass p reads word p-dq+1. The next request is formed
+  // from the stepped values, since a source can step in the cycle its next
+  // slot is chosen.
   genvar source;
   generate
     for (source = 0; source < SOURCES; source = source + 1) begin : g_source
-      assign source_dq[source] = align_dq[source*10+:10];
-      assign source_base[source] = src_base[source*AW+:AW];
-      assign source_words[source] = src_words[source*8+:8];
-      assign start_index[source] = src_match[source] ? ~{source_dq[source][9], source_dq[source]} :
-          -11'sd1;
-      assign next_index[source] = index_q[source] + 11'sd1;
-      assign link_dq[source*8+:8] = dq_q[source][7:0];
-      assign link_dr[source*4+:4] = dr_q[source];
-      assign link_words[source*8+:8] = words_q[source];
-      assign link_base[source*AW+:AW] = base_q[source];
+      localparam integer SOURCE_ACCESS = (source == HSL_ROW_SRC_MIS) ? HSL_ROW_ACC_MIS :
+          (source == HSL_ROW_SRC_OPEN1) ? HSL_ROW_ACC_OPEN1 :
+          (source == HSL_ROW_SRC_OPEN2) ? HSL_ROW_ACC_OPEN2 :
+          (source == HSL_ROW_SRC_GAP1) ? HSL_ROW_ACC_I1 : HSL_ROW_ACC_I2;
+
+      reg         [LINK_DQ_W-1:0] dq_q;
+      reg         [     DR_W-1:0] dr_q;
+      reg         [  WORDS_W-1:0] words_q;
+      reg         [       AW-1:0] base_q;
+      reg signed  [  INDEX_W-1:0] index_q;
+      reg         [       AW-1:0] addr_q;
+      reg                         in_range_q;
+      wire signed [     DQ_W-1:0] dq;
+      wire        [  WORDS_W-1:0] words;
+      wire        [       AW-1:0] base;
+      wire signed [  INDEX_W-1:0] first_index;
+      wire signed [  INDEX_W-1:0] next_index;
+      wire                        next_in_range;
+
+      assign dq = align_dq[source*DQ_W+:DQ_W];
+      assign words = src_words[source*WORDS_W+:WORDS_W];
+      assign base = src_base[source*AW+:AW];
+      assign first_index = src_match[source] ? ~{dq[DQ_W-1], dq} : {INDEX_W{1'b1}};
+      assign next_index = index_q + 1'b1;
+      assign next_in_range = src_enable[source] && !next_index[INDEX_W-1] && (next_index < $signed(
+          {{(INDEX_W - WORDS_W) {1'b0}}, words_q}
+      ));
+      assign step_source[source] = leave && slot_acc_q[SOURCE_ACCESS];
+      assign in_range[source] = step_source[source] ? next_in_range : in_range_q;
+      assign read_addr[source*AW+:AW] = step_source[source] ? addr_q + 1'b1 : addr_q;
+
+      assign link_dq[source*LINK_DQ_W+:LINK_DQ_W] = dq_q;
+      assign link_dr[source*DR_W+:DR_W] = dr_q;
+      assign link_words[source*WORDS_W+:WORDS_W] = words_q;
+      assign link_base[source*AW+:AW] = base_q;
 
       // An absent source keeps a zero alignment so its null window is read
       // through a known lane select.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          dq_q[source]       <= 10'sd0;
-          dr_q[source]       <= 4'd0;
-          words_q[source]    <= 8'd0;
-          base_q[source]     <= {AW{1'b0}};
-          index_q[source]    <= 11'sd0;
-          addr_q[source]     <= {AW{1'b0}};
-          in_range_q[source] <= 1'b0;
+          dq_q       <= {LINK_DQ_W{1'b0}};
+          dr_q       <= {DR_W{1'b0}};
+          words_q    <= {WORDS_W{1'b0}};
+          base_q     <= {AW{1'b0}};
+          index_q    <= {INDEX_W{1'b0}};
+          addr_q     <= {AW{1'b0}};
+          in_range_q <= 1'b0;
         end else if (load) begin
-          dq_q[source] <= src_match[source] ? source_dq[source] : 10'sd0;
-          dr_q[source] <= src_match[source] ? align_dr[source*4+:4] : 4'd0;
-          words_q[source] <= source_words[source];
-          base_q[source] <= source_base[source];
-          index_q[source] <= start_index[source];
-          addr_q[source] <= source_base[source] + start_index[source][AW-1:0];
-          in_range_q[source] <= src_enable[source] && !start_index[source][10] &&
-              (start_index[source] < $signed(
-              {3'd0, source_words[source]}
+          dq_q <= src_match[source] ? dq[LINK_DQ_W-1:0] : {LINK_DQ_W{1'b0}};
+          dr_q <= src_match[source] ? align_dr[source*DR_W+:DR_W] : {DR_W{1'b0}};
+          words_q <= words;
+          base_q <= base;
+          index_q <= first_index;
+          addr_q <= base + first_index[AW-1:0];
+          in_range_q <= src_enable[source] && !first_index[INDEX_W-1] && (first_index < $signed(
+              {{(INDEX_W - WORDS_W) {1'b0}}, words}
           ));
-        end else if (go && round_last) begin
-          index_q[source] <= next_index[source];
-          addr_q[source] <= addr_q[source] + 1'b1;
-          in_range_q[source] <= src_enable[source] && !next_index[source][10] &&
-              (next_index[source] < $signed(
-              {3'd0, words_q[source]}
-          ));
+        end else if (step_source[source]) begin
+          index_q    <= next_index;
+          addr_q     <= read_addr[source*AW+:AW];
+          in_range_q <= next_in_range;
         end
       end
     end
   endgenerate
 
-  // ROUND SLOTS
-  // A round reads every source once. Slot 0 reads M at s-x and the four gap
-  // banks together, slots 1 and 2 read the two M opening sources.
+  // NEXT SLOT
+  // Reads of a round go first, then the write bank. A read slot without a
+  // word to read is passed over and its windows shift in null words with the
+  // next slot, but the M read at s-x always takes its cycle, because its
+  // landing completes the pass. A new round waits until the source bank has
+  // taken the windows, except between prologue rounds.
+  wire              load_more;
+  wire              round_go;
+  wire              open1_read;
+  wire              open2_read;
+  wire              round_start;
+  wire              round_taken;  // a round leaves the queue for its first slot
+  reg  [SLOT_W-1:0] first_slot;
+  reg  [SLOT_W-1:0] next_slot;
+
+  assign load_more = src_load && (fetch_pass + 1'b1 != cur_words);
+  assign round_go = pending_q || load_more;
+  assign open1_read = in_range[HSL_ROW_SRC_OPEN1] || in_range[HSL_ROW_SRC_GAP1] ||
+      in_range[HSL_ROW_SRC_GAP2];
+  assign open2_read = in_range[HSL_ROW_SRC_OPEN2];
+  assign round_start = (slot_q != HSL_ROW_SLOT_OPEN1) && (slot_q != HSL_ROW_SLOT_OPEN2);
 
   always @(*) begin
-    for (a = 0; a < ACCESSES; a = a + 1) begin
-      acc_in_range[a] = in_range_q[access_source(a[2:0])];
+    if (open1_read) begin
+      first_slot = HSL_ROW_SLOT_OPEN1;
+    end else begin
+      first_slot = open2_read ? HSL_ROW_SLOT_OPEN2 : HSL_ROW_SLOT_MIS;
     end
+
     case (slot_q)
-      2'd0: slot_mask = 7'b1111001;
-      2'd1: slot_mask = 7'b0000010;
-      default: slot_mask = 7'b0000100;
+      HSL_ROW_SLOT_OPEN1: next_slot = open2_read ? HSL_ROW_SLOT_OPEN2 : HSL_ROW_SLOT_MIS;
+      HSL_ROW_SLOT_OPEN2: next_slot = HSL_ROW_SLOT_MIS;
+      HSL_ROW_SLOT_MIS: begin
+        if (prologue && step_q != LAST_STEP) begin
+          next_slot = first_slot;
+        end else begin
+          next_slot = write_next ? HSL_ROW_SLOT_WRITE : HSL_ROW_SLOT_IDLE;
+        end
+      end
+      HSL_ROW_SLOT_TRAIL: next_slot = HSL_ROW_SLOT_IDLE;
+      default: begin
+        if (write_next) begin
+          next_slot = HSL_ROW_SLOT_WRITE;
+        end else begin
+          next_slot = round_go ? first_slot : HSL_ROW_SLOT_IDLE;
+        end
+      end
+    endcase
+    if (halt) begin
+      next_slot = HSL_ROW_SLOT_IDLE;
+    end
+    if (trail_go) begin
+      next_slot = HSL_ROW_SLOT_TRAIL;
+    end
+  end
+
+  // NEXT REQUEST
+  // Formed one cycle ahead, so the request leaves the row from registers.
+  localparam [ACCESSES-1:0] OPEN1_ACC = (1 << HSL_ROW_ACC_OPEN1) | (1 << HSL_ROW_ACC_I1) |
+      (1 << HSL_ROW_ACC_D1) | (1 << HSL_ROW_ACC_I2) | (1 << HSL_ROW_ACC_D2);
+  localparam [ACCESSES-1:0] OPEN2_ACC = 1 << HSL_ROW_ACC_OPEN2;
+  localparam [ACCESSES-1:0] MIS_ACC = 1 << HSL_ROW_ACC_MIS;
+
+  reg [      RG-1:0] next_en;
+  reg [   RG*AW-1:0] next_addr;
+  reg                next_we;
+  reg [ACCESSES-1:0] next_slot_acc;
+  reg [ACCESSES-1:0] next_read_acc;
+
+  always @(*) begin
+    next_en       = {RG{1'b0}};
+    next_addr     = {RG{write_addr}};
+    next_we       = 1'b0;
+    next_slot_acc = {ACCESSES{1'b0}};
+    case (next_slot)
+      HSL_ROW_SLOT_OPEN1: begin
+        next_slot_acc = OPEN1_ACC;
+        next_en[HSL_SPAD_REGION_M] = in_range[HSL_ROW_SRC_OPEN1];
+        next_en[HSL_SPAD_REGION_I1] = in_range[HSL_ROW_SRC_GAP1];
+        next_en[HSL_SPAD_REGION_D1] = in_range[HSL_ROW_SRC_GAP1];
+        next_en[HSL_SPAD_REGION_I2] = in_range[HSL_ROW_SRC_GAP2];
+        next_en[HSL_SPAD_REGION_D2] = in_range[HSL_ROW_SRC_GAP2];
+        next_addr[HSL_SPAD_REGION_M*AW+:AW] = read_addr[HSL_ROW_SRC_OPEN1*AW+:AW];
+        next_addr[HSL_SPAD_REGION_I1*AW+:AW] = read_addr[HSL_ROW_SRC_GAP1*AW+:AW];
+        next_addr[HSL_SPAD_REGION_D1*AW+:AW] = read_addr[HSL_ROW_SRC_GAP1*AW+:AW];
+        next_addr[HSL_SPAD_REGION_I2*AW+:AW] = read_addr[HSL_ROW_SRC_GAP2*AW+:AW];
+        next_addr[HSL_SPAD_REGION_D2*AW+:AW] = read_addr[HSL_ROW_SRC_GAP2*AW+:AW];
+      end
+      HSL_ROW_SLOT_OPEN2: begin
+        next_slot_acc = OPEN2_ACC | (round_start ? OPEN1_ACC : {ACCESSES{1'b0}});
+        next_en[HSL_SPAD_REGION_M] = in_range[HSL_ROW_SRC_OPEN2];
+        next_addr[HSL_SPAD_REGION_M*AW+:AW] = read_addr[HSL_ROW_SRC_OPEN2*AW+:AW];
+      end
+      HSL_ROW_SLOT_MIS: begin
+        next_slot_acc = MIS_ACC | ((slot_q == HSL_ROW_SLOT_OPEN2) ? {ACCESSES{1'b0}} : OPEN2_ACC) |
+            (round_start ? OPEN1_ACC : {ACCESSES{1'b0}});
+        next_en[HSL_SPAD_REGION_M] = in_range[HSL_ROW_SRC_MIS];
+        next_addr[HSL_SPAD_REGION_M*AW+:AW] = read_addr[HSL_ROW_SRC_MIS*AW+:AW];
+      end
+      HSL_ROW_SLOT_WRITE: begin
+        next_en = write_regions;
+        next_we = 1'b1;
+      end
+      HSL_ROW_SLOT_TRAIL: begin
+        next_en[HSL_SPAD_REGION_I1] = 1'b1;
+        next_addr[HSL_SPAD_REGION_I1*AW+:AW] = trail_addr;
+        next_we = 1'b1;
+      end
+      default: begin
+      end
     endcase
   end
 
-  assign issue_mask = (active_q && allow) ? (acc_in_range & slot_mask) : {ACCESSES{1'b0}};
-  assign issue = |issue_mask;
-  assign go = active_q && allow && (!issue || spad_gnt);
-  assign slot_next = (slot_q == 2'd0 && acc_in_range[1]) ? 2'd1 :
-      (slot_q != 2'd2 && acc_in_range[2]) ? 2'd2 : 2'd3;
-  assign round_last = (slot_next == 2'd3);
-  assign last = round_last && (!prologue_q || step_q == 2'd2);
-  assign null_mask = (go && (slot_q == 2'd0)) ? ~acc_in_range : {ACCESSES{1'b0}};
+  // Windows read in the next slot, the others of the slot shift in null words.
+  always @(*) begin
+    next_read_acc = {ACCESSES{1'b0}};
+    case (next_slot)
+      HSL_ROW_SLOT_OPEN1: begin
+        next_read_acc[HSL_ROW_ACC_OPEN1] = in_range[HSL_ROW_SRC_OPEN1];
+        next_read_acc[HSL_ROW_ACC_I1] = in_range[HSL_ROW_SRC_GAP1];
+        next_read_acc[HSL_ROW_ACC_D1] = in_range[HSL_ROW_SRC_GAP1];
+        next_read_acc[HSL_ROW_ACC_I2] = in_range[HSL_ROW_SRC_GAP2];
+        next_read_acc[HSL_ROW_ACC_D2] = in_range[HSL_ROW_SRC_GAP2];
+      end
+      HSL_ROW_SLOT_OPEN2: next_read_acc[HSL_ROW_ACC_OPEN2] = in_range[HSL_ROW_SRC_OPEN2];
+      HSL_ROW_SLOT_MIS:   next_read_acc[HSL_ROW_ACC_MIS] = in_range[HSL_ROW_SRC_MIS];
+      default: begin
+      end
+    endcase
+  end
 
-  // Read data arrives exactly one cycle after its grant.
+  // ROUND REGISTERS
+  // Read data returns exactly one cycle after its grant, so a window shifts
+  // in the cycle after its slot is left.
+  assign window_ready = hold_q || land_last_q;
+  assign round_taken = leave && ((slot_q == HSL_ROW_SLOT_IDLE) || (slot_q == HSL_ROW_SLOT_WRITE)) &&
+      ((next_slot == HSL_ROW_SLOT_OPEN1) || (next_slot == HSL_ROW_SLOT_OPEN2) ||
+       (next_slot == HSL_ROW_SLOT_MIS));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q    <= 1'b0;
-      pass_q      <= 8'd0;
-      slot_q      <= 2'd0;
+      slot_q      <= HSL_ROW_SLOT_IDLE;
+      spad_req    <= 1'b0;
+      spad_we     <= 1'b0;
+      spad_en     <= {RG{1'b0}};
+      spad_addr   <= {RG * AW{1'b0}};
+      slot_acc_q  <= {ACCESSES{1'b0}};
+      read_acc_q  <= {ACCESSES{1'b0}};
       step_q      <= 2'd0;
-      prologue_q  <= 1'b0;
-      pend_mask_q <= {ACCESSES{1'b0}};
+      prologue    <= 1'b0;
+      pending_q   <= 1'b0;
+      hold_q      <= 1'b0;
+      land        <= {ACCESSES{1'b0}};
+      land_read   <= {ACCESSES{1'b0}};
+      land_last_q <= 1'b0;
+      fetch_pass  <= {PASS_W{1'b0}};
     end else begin
-      if (spad_rvalid) begin
-        pend_mask_q <= {ACCESSES{1'b0}};
+      land        <= leave ? slot_acc_q : {ACCESSES{1'b0}};
+      land_read   <= leave ? read_acc_q : {ACCESSES{1'b0}};
+      land_last_q <= leave && (slot_q == HSL_ROW_SLOT_MIS) && !(prologue && step_q != LAST_STEP);
+      hold_q      <= !halt && window_ready && !src_load;
+
+      if (leave) begin
+        slot_q     <= next_slot;
+        spad_req   <= (next_en != {RG{1'b0}});
+        spad_we    <= next_we;
+        spad_en    <= next_en;
+        spad_addr  <= next_addr;
+        slot_acc_q <= next_slot_acc;
+        read_acc_q <= next_read_acc;
       end
-      if (go) begin
-        pend_mask_q <= issue_mask;
-        if (round_last) begin
-          slot_q <= 2'd0;
-          step_q <= step_q + 2'd1;
-        end else begin
-          slot_q <= slot_next;
+
+      if (leave && slot_q == HSL_ROW_SLOT_MIS && prologue) begin
+        step_q <= step_q + 2'd1;
+        if (step_q == LAST_STEP) begin
+          prologue <= 1'b0;
         end
-        if (last) begin
-          active_q <= 1'b0;
-        end
       end
-      if (start) begin
-        pass_q     <= 8'd0;
-        active_q   <= 1'b1;
-        slot_q     <= 2'd0;
+
+      if (src_load) begin
+        fetch_pass <= fetch_pass + 1'b1;
+      end
+
+      if (halt) begin
+        pending_q <= 1'b0;
+        prologue  <= 1'b0;
+      end else if (start) begin
+        pending_q  <= 1'b1;
+        prologue   <= 1'b1;
         step_q     <= 2'd0;
-        prologue_q <= 1'b1;
-      end
-      if (stop) begin
-        active_q <= 1'b0;
-      end
-      if (next && (pass_q + 8'd1 != cur_words)) begin
-        active_q   <= 1'b1;
-        pass_q     <= pass_q + 8'd1;
-        slot_q     <= 2'd0;
-        step_q     <= 2'd0;
-        prologue_q <= 1'b0;
+        fetch_pass <= {PASS_W{1'b0}};
+      end else begin
+        pending_q <= round_go && !round_taken;
       end
     end
   end
-
-  // BANK REQUESTS
-  always @(*) begin
-    read_en   = {RG{1'b0}};
-    read_addr = {RG * AW{1'b0}};
-    for (a = 0; a < ACCESSES; a = a + 1) begin
-      if (issue_mask[a]) begin
-        read_en[access_region(a[2:0])] = 1'b1;
-        read_addr[access_region(a[2:0])*AW+:AW] = addr_q[access_source(a[2:0])];
-      end
-    end
-  end
-
-  assign active = active_q;
-  assign pass = pass_q;
-  assign pend_mask = pend_mask_q;
 
 endmodule

@@ -21,18 +21,19 @@ module hsl_pea_row_word (
   `include "hsl_if.vh"
   `include "hsl_spad_word.vh"
   `include "hsl_pea_bank.vh"
+  `include "hsl_pea_row.vh"
 
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
   localparam integer DIAG_W = HSL_PE_DIAG_W;
   localparam integer WBUF_W = HSL_PE_WBUF_W;
-  localparam integer SOURCES = 5;
-  localparam integer SRC_MIS = 0;
-  localparam integer SRC_OPEN1 = 1;
-  localparam integer SRC_OPEN2 = 2;
-  localparam integer SRC_GAP1 = 3;
-  localparam integer SRC_GAP2 = 4;
+  localparam integer SOURCES = HSL_ROW_SOURCES;
+  localparam integer SRC_MIS = HSL_ROW_SRC_MIS;
+  localparam integer SRC_OPEN1 = HSL_ROW_SRC_OPEN1;
+  localparam integer SRC_OPEN2 = HSL_ROW_SRC_OPEN2;
+  localparam integer SRC_GAP1 = HSL_ROW_SRC_GAP1;
+  localparam integer SRC_GAP2 = HSL_ROW_SRC_GAP2;
 
   input wire [WBUF_W*PES-1:0] wbuf;
   input wire [LEN_W-1:0] q_len;
