@@ -245,17 +245,23 @@ module tb_pea_row #(
   int            last_write = 0;
   int            steady_passes = 0;
   int            steady_cycles = 0;
+  int            stolen = 0;
+  int            steady_stolen = 0;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (vif.rst_n && vif.busy) busy_cycles <= busy_cycles + 1;
+    // Cycles in which a traceback read took the row's bank slot.
+    if (vif.rst_n && spad_req && !spad_gnt) stolen <= stolen + 1;
     if (vif.rst_n && vif.m_write) begin
       passes <= passes + 1;
       last_write <= cycles;
+      stolen <= 0;
       // Pass-to-pass interval inside one score, the row's steady rate.
       if (u_row.u_row.wpass_q != 0) begin
         steady_passes <= steady_passes + 1;
         steady_cycles <= steady_cycles + (cycles - last_write);
+        steady_stolen <= steady_stolen + stolen;
       end
     end
     if (cycles > WATCHDOG && !done) begin
@@ -391,9 +397,11 @@ module tb_pea_row #(
     $display("pea_row: %0d items, %0d overflowed, %0d passes, %0.2f busy cycles per pass",
              scoreboard.checked, scoreboard.overflows, passes,
              (passes == 0) ? 0.0 : real'(busy_cycles) / real'(passes));
-    $display("pea_row: %0d passes after the first of their score, %0.2f cycles apart",
+    $display("pea_row: %0d passes after the first of their score, %0.2f cycles apart (%0.2f without the cycles taken by traceback reads), target 4",
              steady_passes,
-             (steady_passes == 0) ? 0.0 : real'(steady_cycles) / real'(steady_passes));
+             (steady_passes == 0) ? 0.0 : real'(steady_cycles) / real'(steady_passes),
+             (steady_passes == 0) ? 0.0 :
+             real'(steady_cycles - steady_stolen) / real'(steady_passes));
     if (scoreboard.errors == 0 && scoreboard.checked == ITEMS + directed_count()) $display("PASS");
     else $display("FAIL: %0d errors", scoreboard.errors);
     $finish;
