@@ -54,8 +54,8 @@ Missed targets
      - every measured interval is 2 cycles (inserts) or 3 (extract-mins) once the request waits, but the search takes one pop at a time between extract and admission, so the heap is busy for 5,040 of 9,240 cycles on the dense bin (``make test``, ``gpf_rates``).
    * - cycles between wavefront passes of one score
      - 4
-     - 5.60
-     - the rows still fetch in rounds of three slots with three extension lanes, so the last M read of a pass returns after its extension has ended. The four-slot round and the four lanes of the microarchitecture specification (PE array, Pass schedule) are not built (``make test``, ``pea_row_s1``).
+     - 4.99 (4.75 without the cycles taken by traceback reads)
+     - the bank round of four slots is built, but the extension lanes are still three lanes of four diagonals (``hsl_pea_row_ext``), so a pass holds the lane bank for its compute cycle and four compare cycles and the passes of a score follow each other every 5 cycles. The four lanes of three diagonals of the microarchitecture specification (PE array, Pass schedule) would bring the extension to the round's 4 cycles. Runs of 16 bases or more stretch a pass further, and the test's traceback model takes the row's slot in one cycle of ten (``make test``, ``pea_row_s1``).
    * - memory read rate at 120-cycle latency
      - 1 beat per cycle
      - 0.992
@@ -73,7 +73,7 @@ Features not yet built
 ----------------------
 
 - The sequence buffer of every row is still four 4,096-bit flop arrays (``rtl/pea/hsl_pea_row_sbuf.v``) read by three lanes through 2,048-position muxes, not the single-port RAM with per-lane two-chunk windows of the microarchitecture specification (PE array, Sequence buffer). It holds 65,536 of the 124,898 flops of ``pea_small`` and 262,144 of the 451,181 of ``pea_large`` (``make synth``).
-- The four-slot pass round, the four extension lanes and the registered scratchpad requests of the microarchitecture specification (PE array, Pass schedule) are not built. ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` are still formed from the fetch state in the cycle of the request.
+- The four extension lanes of three diagonals of the microarchitecture specification (PE array, Pass schedule) are not built. ``hsl_pea_row_ext`` still has three lanes of four diagonals, which holds the rate of a row at one pass per 5 cycles (see the missed targets).
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The path finder takes chains one at a time (see the chaining rate above). Decoupling it from linear chaining needs a deeper pair-gap window in ``hsl_flt_lc``.
 - The coverage, formal, pnr and model make targets are not built.
@@ -110,6 +110,6 @@ Verification limits:
 
 Code:
 
-- hsl_pea_row.v holds about 700 lines of logic and hsl_tbk_walk.v about 630, over the 600 of the house rule.
+- hsl_tbk_walk.v holds about 630 lines of logic, over the 600 of the house rule.
 - Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
