@@ -1,4 +1,4 @@
-// Bank rounds of a PE row: source reads of the next pass, the write of the finished pass and registered scratchpad requests.
+// Bank rounds and registered scratchpad requests of a PE row.
 module hsl_pea_row_fetch (
     clk,
     rst_n,
