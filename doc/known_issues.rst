@@ -42,8 +42,8 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 14 + n cycles (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 55.9% (alignment mode 54.1%, edit-distance mode 55.9%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 30,584 row-cycles. The small build reaches 76.7% (alignment 90.3%, edit distance 76.1%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - 59.8% (alignment mode 56.9%, edit-distance mode 59.8%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 35,748 row-cycles. The small build reaches 77.2% (alignment 90.5%, edit distance 76.5%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 30.9% above at β = 50
