@@ -30,8 +30,29 @@ module hsl_pea_row_chk (
     input logic         land_other,
     input logic         src_load,
     input logic         src_full,
-    input logic         compute
+    input logic         compute,
+    input logic         ext_busy,
+    input logic         item_stop,
+    input logic         look,
+    input logic         load_more,
+    input logic [  2:0] slot,
+    input logic [  6:0] land,
+    input logic         first_load,
+    input logic         own,
+    input logic         pe_extend,
+    input logic [ 11:0] pe_fix,
+    input logic [191:0] pe_fix_offset,
+    input logic [191:0] pe_lane_m,
+    input logic [1127:0] pe_wbuf
 );
+
+  localparam logic [2:0] SLOT_OPEN1 = 3'd1;
+  localparam logic [2:0] SLOT_OPEN2 = 3'd2;
+  localparam logic [2:0] SLOT_MIS = 3'd3;
+  localparam logic [2:0] SLOT_WRITE = 3'd4;
+
+  logic stolen;
+  assign stolen = spad_req && !spad_gnt;
 
   // SCRATCHPAD PORT
   a_spad_hold :
@@ -100,9 +121,82 @@ module hsl_pea_row_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       spad_req && spad_we && spad_en != 5'b00010 |-> wpend);
 
+  // A prologue read, the directory lookup and the end of an item find no
+  // pass in the source, lane or write bank.
   a_prologue_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spad_req && !spad_we && prologue |-> !wpend);
+      spad_req && !spad_we && prologue |-> !wpend && !ext_busy && !src_full);
+
+  a_look_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) look |-> !wpend && !ext_busy && !src_full);
+
+  a_end_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ed_valid || end_valid |-> !wpend && !ext_busy && !src_full);
+
+  // A pass in the write bank is written by the third cycle after its move,
+  // plus one for each cycle from the move on that a traceback read takes
+  // from the row. The count holds the cycles since the move that were not taken.
+  logic [3:0] write_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_wait <= '0;
+    else if (pass_finish) write_wait <= stolen ? 4'd0 : 4'd1;
+    else if (wpend && !stolen && write_wait != 4'hf) write_wait <= write_wait + 1'b1;
+  end
+
+  a_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wpend |-> write_wait <= 4'd3);
+
+  // The lane bank takes a compute only when its pass moves out in the same
+  // cycle, and the runs landing in that cycle belong to the moving pass.
+  a_lane_free :
+  assert property (@(posedge clk) disable iff (!rst_n) compute |-> !ext_busy || pass_finish);
+
+  a_runs_move :
+  assert property (@(posedge clk) disable iff (!rst_n) compute && |pe_fix |-> pass_finish);
+
+  for (genvar pe = 0; pe < 12; pe++) begin : g_move
+    a_move_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pass_finish |=> pe_wbuf[pe*94+:16] ==
+        $past(pe_fix[pe] ? pe_fix_offset[pe*16+:16] : pe_lane_m[pe*16+:16]));
+  end
+
+  // The first read of a round follows the source bank load, unless a write goes first.
+  a_round_follows_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      src_load && load_more && !item_stop |=>
+      slot == SLOT_OPEN1 || slot == SLOT_OPEN2 || slot == SLOT_MIS || slot == SLOT_WRITE);
+
+  // Every window shifts once per pass, and three times before the first pass of a score.
+  for (genvar access = 0; access < 7; access++) begin : g_window
+    logic [1:0] shifts;
+    logic [2:0] total;
+
+    assign total = shifts + land[access];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) shifts <= '0;
+      else if ($rose(prologue) || src_load) shifts <= '0;
+      else if (land[access] && shifts != 2'd3) shifts <= shifts + 1'b1;
+    end
+
+    a_window_shifts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        src_load |-> total == (first_load ? 3'd3 : 3'd1));
+  end
+
+  c_load_landing :
+  cover property (@(posedge clk) disable iff (!rst_n) src_load && land[0]);
+
+  c_load_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) src_load && !land[0]);
+
+  // The row writes no PE bank that it does not own.
+  a_extend_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pe_extend || compute || src_load || pass_finish |-> own);
 
   a_source_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) src_load |-> !src_full);
@@ -162,7 +256,20 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
     .land_other   (|land_read[HSL_ROW_ACCESSES-1:1]),
     .src_load     (src_load),
     .src_full     (src_full_q),
-    .compute      (compute)
+    .compute      (compute),
+    .ext_busy     (ext_busy_q),
+    .item_stop    (item_stop),
+    .look         (state_q == HSL_ROW_ST_LOOK),
+    .load_more    (fetch_pass + 1'b1 != cur_words_q),
+    .slot         (fetch_slot),
+    .land         (land),
+    .first_load   (fetch_pass == '0),
+    .own          (pe_own_q),
+    .pe_extend    (pe_extend),
+    .pe_fix       (pe_fix),
+    .pe_fix_offset(pe_fix_offset),
+    .pe_lane_m    (pe_lane_m),
+    .pe_wbuf      (pe_wbuf)
 );
 
 // Bank ownership of one PE.

@@ -330,6 +330,7 @@ module hsl_pea_row #(
   // Read by the row checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                              prologue;
+  wire [        HSL_ROW_SLOT_W-1:0] fetch_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar source;
@@ -370,6 +371,7 @@ module hsl_pea_row #(
       .window_ready (window_ready),
       .fetch_pass   (fetch_pass),
       .prologue     (prologue),
+      .slot         (fetch_slot),
       .link_dq      (link_dq),
       .link_dr      (link_dr),
       .link_words   (link_words),

@@ -28,6 +28,7 @@ module hsl_pea_row_fetch (
     window_ready,
     fetch_pass,
     prologue,
+    slot,
     link_dq,
     link_dr,
     link_words,
@@ -87,6 +88,7 @@ module hsl_pea_row_fetch (
   output wire window_ready;
   output reg [PASS_W-1:0] fetch_pass;
   output reg prologue;
+  output wire [HSL_ROW_SLOT_W-1:0] slot;
 
   // SOURCE LINKS
   output wire [LINK_DQ_W*SOURCES-1:0] link_dq;
@@ -320,6 +322,7 @@ module hsl_pea_row_fetch (
   // Read data returns exactly one cycle after its grant, so a window shifts
   // in the cycle after its slot is left.
   assign window_ready = hold_q || land_last_q;
+  assign slot = slot_q;
   assign round_taken = leave && ((slot_q == HSL_ROW_SLOT_IDLE) || (slot_q == HSL_ROW_SLOT_WRITE)) &&
       ((next_slot == HSL_ROW_SLOT_OPEN1) || (next_slot == HSL_ROW_SLOT_OPEN2) ||
        (next_slot == HSL_ROW_SLOT_MIS));
