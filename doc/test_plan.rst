@@ -59,6 +59,8 @@ Directed tests
      - a listed bubble of a 12-base allele and a zero-length allele. The read takes the zero-length allele with an empty bridge item, then with one substituted base on each side of it, then the 12-base allele, and last the zero-length allele of the same bubble left out of the table, so that the search finds it.
    * - ``pea_row_path_end``
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
+   * - ``pea_row_steal``
+     - the random items of ``pea_row_s1`` on one row, with a burst of up to three traceback reads started in one of the five cycles after each compute, so that each cycle of the pass round and the first of the next loses its bank slot in turn (review cases RR-1 and RR-2). Scores against the Gotoh DP and the Levenshtein distance.
    * - ``pea_group``
      - group operations on one row of the PE array: twelve loaded predecessors scored against one anchor with the window left alone, valid flags and transition scores against equation 1 of the chaining reference.
    * - ``top_heap_overflow``

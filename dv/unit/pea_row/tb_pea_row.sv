@@ -138,7 +138,8 @@ class row_scoreboard;
 endclass
 
 module tb_pea_row #(
-    parameter int PATH_END = 0
+    parameter int PATH_END = 0,
+    parameter int STEAL = 0
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -270,8 +271,28 @@ module tb_pea_row #(
     end
   end
 
+  // TRACEBACK READS
+  // With STEAL set, each compute of the row starts a burst of up to three
+  // traceback reads in one of the five cycles after it, so every cycle of a
+  // round and the first of the next one lose their slot in turn.
+  int since_compute = 0;
+  int burst_at = 0;
+  int burst_len = 0;
+
+  function automatic bit steal_now();
+    if (!STEAL) return ($urandom_range(0, 9) == 0);
+    return (since_compute >= burst_at) && (since_compute < burst_at + burst_len);
+  endfunction
+
   // Results, ring frees and traceback-priority stalls.
   always @(posedge clk) begin
+    if (STEAL && u_row.row_compute) begin
+      since_compute = 1;
+      burst_at      = $urandom_range(1, 5);
+      burst_len     = $urandom_range(0, 3);
+    end else begin
+      since_compute = since_compute + 1;
+    end
     if (vif.rst_n && scoreboard != null) begin
       vif.free_valid <= 1'b0;
       if (vif.alloc_valid && vif.alloc_ready && !vif.alloc_overflow) begin
@@ -286,7 +307,7 @@ module tb_pea_row #(
       end
       vif.ed_ready   <= ($urandom_range(0, 3) != 0);
       vif.end_ready  <= ($urandom_range(0, 3) != 0);
-      vif.tbk_req    <= ($urandom_range(0, 9) == 0);
+      vif.tbk_req    <= steal_now();
       vif.tbk_region <= $urandom_range(0, 4);
       vif.tbk_addr   <= $urandom_range(0, 127);
     end
