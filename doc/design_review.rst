@@ -243,3 +243,63 @@ The change of linear chaining to the exact maximum over the lookback, with the r
      - low
      - The fields are defined in ``rtl/include/hsl_if.vh`` and the state table is part of the far store.
      - ``flt_s1``, ``flt_s2``, ``pea_chain_small``, ``pea_chain_large``
+
+Pass round
+----------
+
+The round of four bank slots of a PE row and its registered scratchpad requests were reviewed in the same way, from the requirements and the proposed text of the microarchitecture specification (PE array, Pass schedule), tracing steady and stretched rounds, traceback reads in each slot, the last passes of a score, edit-distance rounds and the end of an item. The reviewers traced the text only. The rules that came out of it are the list in Pass schedule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR-1
+     - The text wrote a pass only in the write slot of a round, so the second-to-last pass of a score, which moves with the compute of the last pass, had no slot left and was lost or hung the row.
+     - high
+     - A pass in the write bank is written in the first cycle after its move that no read of a round begun by then uses, within 3 cycles plus the traceback reads from the move on. The RTL already wrote it ahead of any later round.
+     - ``pea_row_s1``, ``pea_row_s2``, ``pea_row_steal``, ``pea_mode_small``, assertion ``a_write_bound`` in ``hsl_pea_chk``
+   * - RR-2
+     - The move into the write bank had no condition, so with traceback reads in cycles 3 and 4 a pass could move over the pass still waiting for its write.
+     - high
+     - A finished pass moves only into an empty write bank, and no pass is computed before the one ahead of it has moved.
+     - ``pea_row_steal`` (bursts of up to three traceback reads started in each cycle of the round), assertions ``a_wbuf_free`` and ``a_lane_free``
+   * - RR-3
+     - The edge at which a run lands was open, so the last diagonals of a pass could miss their runs in the write bank, or the lane bank could have two writers.
+     - medium
+     - The run is written at the end of the cycle after its compare. In the move cycle the write bank takes the lane bank with the runs of that cycle, and the lane bank takes only the compute.
+     - ``pea_row_s1``, ``pea_row_path_end``, assertions ``a_runs_move`` and ``a_move_run`` (the moved M offset of every PE equals the lane value plus its landing run)
+   * - RR-4
+     - With passed-over slots a word could land in the window of the slot the fixed table gives its cycle, a null shift could come a word late for the load, and absent gap sources could take read data.
+     - high
+     - Each read carries a registered tag of the windows it fills. Null shifts of a passed-over slot land with the next slot and are read through by the load. An issued slot enables only regions with a word. No landing is steered by the slot counter.
+     - ``pea_row_s1``, ``pea_row_steal``, ``pea_mode_small``, assertions ``a_window_shifts`` (once per pass, three times per prologue), ``a_read_lands`` and ``a_load_settled``. The mutant that steers landings by the slot counter was not drawn.
+   * - RR-5
+     - The hazard paragraph still wrote the last pass in the cycle after its extension, and the assertion guarded prologue reads on the write bank alone.
+     - medium
+     - The paragraph is reworded, and the assertions cover the source, lane and write banks for prologue reads, the lookup and the end of an item.
+     - assertions ``a_prologue_read``, ``a_look_empty`` and ``a_end_empty``, ``pea_row_s1`` (edit-distance scores of one pass). The mutant that starts the lookup a cycle early was not drawn.
+   * - RR-6
+     - The start of a round had no cycle that an assertion could check.
+     - low
+     - The first slot of a round is issued in the cycle after the source bank load, later only by a write that goes first or by traceback reads, and the first prologue round two cycles after the directory write.
+     - assertion ``a_round_follows_load``
+   * - RR-7
+     - The deferred load of the source bank had no cycle, and the s−x rule would be stated twice.
+     - low
+     - A deferred load takes place in the cycle after the compute of the held pass, with the M word from its window. The rule is stated once, under Loads.
+     - assertion ``a_source_bank_free``, cover points ``c_load_landing`` and ``c_load_deferred``
+   * - RR-8
+     - Nothing said what the end of an item or an abort does with a pending write, a loaded source bank, queued rounds or runs in flight.
+     - medium
+     - The write that ends an item clears the banks and the queued round, and a row has no abort of its own. A source bank loaded in that cycle once survived into the next item in the RTL and wrote a stale pass. It was found while building the round and fixed before the round was committed.
+     - ``pea_row_s1`` (pass count against the three-slot rows), assertions ``a_write_pending`` and ``a_extend_owned``, ``top_abort_small``
+   * - RR-9
+     - The rate figures came from a copy with the flop sequence buffer, and the round formula was stated as exact.
+     - medium
+     - The figures in ``doc/known_issues.rst`` are measured on the committed design, with three extension lanes of four diagonals and the flop sequence buffer. The round length with refills belongs to the change of the sequence buffer and is stated there.
+     - ``pea_row_s1``, ``perf_rows_small``. The figures with the RAM sequence buffer and four lanes are not measured yet (``doc/known_issues.rst``).

@@ -347,9 +347,9 @@ The specification's budget is 4 cycles between passes of one score. The M region
      - scratchpad
      - extension
    * - 0
-     - compute pass p into the lane bank
+     - compute pass p into the lane bank, pass p − 1 moves to the write bank
      - read M at s−o1−e1 and the four gap words of pass p + 1
-     - 
+     - runs of the third diagonals of pass p − 1 land
    * - 1
      - 
      - read M at s−o2−e2 of pass p + 1
@@ -361,11 +361,20 @@ The specification's budget is 4 cycles between passes of one score. The M region
    * - 3
      - load the source bank of pass p + 1
      - write pass p − 1 from the write bank (all five regions)
-     - third diagonal, pass p moves to the write bank
+     - third diagonal
 
 The twelve diagonals of a pass are split over the four lanes, three each, so the extension of a pass takes three cycles when no diagonal runs 16 bases or more. A diagonal that continues takes one more cycle per 16 bases, and the round stretches by the cycles that the slowest lane needs beyond three. The last M read (at s−x) goes straight into the source bank, because its pick is a lane select with no maximum behind it. A traceback read of the row takes the bank slot of its cycle and delays the round by one cycle. The first pass of a score still pays for the directory lookup and a three-round prologue, and is outside the budget. The row test reports passes after the first of their score.
 
-A read never meets a word that is still in the write bank. Within a score every source is an older score (x, e1 and e2 are at least 1), so the reads of a round never address the pass being written. The last pass of a score is written in the cycle after its extension ends, before the directory lookup of the next score, and the prologue of the next score issues no read while the write bank holds a pass. The last pass of an item is written before the trailer, and the row raises its end only after both writes have been granted. A row is therefore never idle with a pass in its write bank, and the chaining control cannot take PEs whose write bank still holds one. ``hsl_pea_chk`` asserts that no prologue read is issued while the write bank holds a pass.
+The round follows these rules.
+
+* Moves. The extension writes the run of a diagonal into the lane bank at the end of the cycle after its compare. A finished pass moves to the write bank in the first cycle after the last compare of all four lanes in which the write bank is empty. In that cycle the write bank takes the lane bank with the runs of that cycle added, and the lane bank takes only the compute of the next pass. A pass is never computed before the pass ahead of it has moved.
+* Writes. A pass in the write bank is written in the first cycle after its move that is not used by a read of a round begun in or before the move cycle. A round that would begin after the move waits until the write is granted. The write is therefore granted at most 3 cycles after the move, plus one cycle for each cycle from the move on in which a traceback read takes the row's slot. The last two passes of a score are written without a round of their own.
+* Read slots. Each read carries a registered tag of the windows it fills, and only those windows take its word. An issued slot enables only the regions whose sources have a word, and the window of a source without a word shifts in a null word in the cycle after its slot. A read slot in which no source has a word is passed over, and its windows shift their null words with the next slot of the round. The M read at s−x always takes its cycle, because its landing completes the pass. A slot with no word to read issues no request, so a traceback read in its cycle costs nothing.
+* Loads. The source bank takes the next pass in the cycle its M word at s−x lands. If the bank still holds a pass that is not yet computed, it takes the next pass in the cycle after that compute, with the M word from its window. The word enters its window in both cases.
+* Round start. The first slot of a round is issued in the cycle after the source bank takes the previous pass, and later only by a write that goes first or by traceback reads. The rounds of the prologue follow each other with no load between them. The first prologue round of a score is issued two cycles after the score's directory entry is written, because the source address registers are loaded in that cycle and the request is formed from them in the next.
+* Item end. The write of the pass that holds the end cell ends the item. It clears the source, lane and write banks and the queued round, and the request formed in that cycle is the trailer of an alignment item (none for edit distance). No read is in flight after that write, and runs still in flight reach no PE because the row no longer asserts the extension. A row has no abort of its own, so an item of an ended tile runs to its end and ``hsl_tbk`` releases it.
+
+A read never meets a word that is still in the write bank. Within a score every source is an older score (x, e1 and e2 are at least 1), so the reads of a round never address the pass being written. The last pass of a score is written at the earliest two cycles after its last compare, and the directory lookup of the next score starts only once that write is granted. The last pass of an item is written before the trailer, and the row raises its end only after both writes have been granted. ``hsl_pea_chk`` asserts that no prologue read is issued, no lookup runs and no end is raised while the source, lane or write bank of the row holds a pass, and that a pass in the write bank is written within the bound above. The chaining control therefore cannot take PEs whose write bank still holds a pass.
 
 Every scratchpad request of a row comes from registers. The round's slot counter and the source addresses are set one cycle ahead, so ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` leave the array through flops, and the grant is seen in the cycle of the request.
 
