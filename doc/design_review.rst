@@ -277,12 +277,12 @@ The round of four bank slots of a PE row and its registered scratchpad requests 
      - With passed-over slots a word could land in the window of the slot the fixed table gives its cycle, a null shift could come a word late for the load, and absent gap sources could take read data.
      - high
      - Each read carries a registered tag of the windows it fills. Null shifts of a passed-over slot land with the next slot and are read through by the load. An issued slot enables only regions with a word. No landing is steered by the slot counter.
-     - ``pea_row_s1``, ``pea_row_steal``, ``pea_mode_small``, assertions ``a_window_shifts`` (once per pass, three times per prologue), ``a_read_lands`` and ``a_load_settled``. The mutant that steers landings by the slot counter was not drawn.
+     - ``pea_row_s1``, ``pea_row_steal``, ``pea_mode_small``, assertions ``a_window_shifts`` (once per pass, three times per prologue), ``a_read_lands`` and ``a_load_settled``. A trial fault applied to a copy, in which every window of a slot takes the read data, hangs ``pea_row_s1``. It is not a row of the mutant table.
    * - RR-5
      - The hazard paragraph still wrote the last pass in the cycle after its extension, and the assertion guarded prologue reads on the write bank alone.
      - medium
      - The paragraph is reworded, and the assertions cover the source, lane and write banks for prologue reads, the lookup and the end of an item.
-     - assertions ``a_prologue_read``, ``a_look_empty`` and ``a_end_empty``, ``pea_row_s1`` (edit-distance scores of one pass). The mutant that starts the lookup a cycle early was not drawn.
+     - assertions ``a_prologue_read``, ``a_look_empty`` and ``a_end_empty``, ``pea_row_s1`` (edit-distance scores of one pass). A trial fault applied to a copy, which starts the lookup while the last pass still waits for its write, fails ``pea_row_s1`` on its scores. It is not a row of the mutant table.
    * - RR-6
      - The start of a round had no cycle that an assertion could check.
      - low
