@@ -262,7 +262,7 @@ The round of four bank slots of a PE row and its registered scratchpad requests 
      - The text wrote a pass only in the write slot of a round, so the second-to-last pass of a score, which moves with the compute of the last pass, had no slot left and was lost or hung the row.
      - high
      - A pass in the write bank is written in the first cycle after its move that no read of a round begun by then uses, within 3 cycles plus the traceback reads from the move on. The RTL already wrote it ahead of any later round.
-     - ``pea_row_s1``, ``pea_row_s2``, ``pea_row_steal``, ``pea_mode_small``, assertion ``a_write_bound`` in ``hsl_pea_chk``
+     - ``pea_row_s1``, ``pea_row_s2``, ``pea_row_steal`` (each fails unless a second-to-last pass of a score of two or three passes runs past the shortest extension, 160 times at seed 1), ``pea_mode_small``, assertion ``a_write_bound`` in ``hsl_pea_chk``
    * - RR-2
      - The move into the write bank had no condition, so with traceback reads in cycles 3 and 4 a pass could move over the pass still waiting for its write.
      - high

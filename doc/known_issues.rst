@@ -102,7 +102,7 @@ Verification limits:
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
-- The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. Directed items with scores of one, two and three passes and a long run on the second-to-last pass were asked for by the review of the round (RR-1) and are not written.
+- The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The review of the round asked for directed items with scores of one, two and three passes and a long run on the second-to-last pass in both modes (RR-1). They are not written. The random items reach the case, which the row test counts and requires, but the count does not tell the two modes apart.
 - The cycles between passes of one score and the row utilization are not yet measured with the single-port sequence buffer and four extension lanes, which another change brings (review finding RR-9).
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.

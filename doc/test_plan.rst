@@ -60,7 +60,7 @@ Directed tests
    * - ``pea_row_path_end``
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``pea_row_steal``
-     - the random items of ``pea_row_s1`` on one row, with a burst of up to three traceback reads started in one of the five cycles after each compute, so that each cycle of the pass round and the first of the next loses its bank slot in turn (review cases RR-1 and RR-2). Scores against the Gotoh DP and the Levenshtein distance.
+     - the random items of ``pea_row_s1`` on one row, with a burst of up to three traceback reads started in one of the five cycles after each compute, so that each cycle of the pass round and the first of the next loses its bank slot in turn (review cases RR-1 and RR-2). Scores against the Gotoh DP and the Levenshtein distance. Like every ``pea_row`` test it fails unless a second-to-last pass of a score of two or three passes has a run past the shortest extension.
    * - ``pea_group``
      - group operations on one row of the PE array: twelve loaded predecessors scored against one anchor with the window left alone, valid flags and transition scores against equation 1 of the chaining reference.
    * - ``top_heap_overflow``

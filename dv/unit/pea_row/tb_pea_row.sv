@@ -284,6 +284,15 @@ module tb_pea_row #(
     return (since_compute >= burst_at) && (since_compute < burst_at + burst_len);
   endfunction
 
+  // SECOND-TO-LAST PASSES
+  // Counts the passes that end a score but one, in scores of two or three
+  // passes, whose extension ran past the shortest one seen, so a long run
+  // met the write of the pass before the last (review case RR-1).
+  int extend_cycles = 0;
+  int shortest_extend = 1000;
+  int late_long_runs = 0;
+  bit extending = 0;
+
   // Results, ring frees and traceback-priority stalls.
   always @(posedge clk) begin
     if (STEAL && u_row.row_compute) begin
@@ -423,8 +432,30 @@ module tb_pea_row #(
              (steady_passes == 0) ? 0.0 : real'(steady_cycles) / real'(steady_passes),
              (steady_passes == 0) ? 0.0 :
              real'(steady_cycles - steady_stolen) / real'(steady_passes));
+    $display("pea_row: %0d second-to-last passes of scores of two or three passes extended for more than %0d cycles",
+             late_long_runs, shortest_extend);
+    if (late_long_runs == 0) $display("FAIL: no long run on a second-to-last pass");
     if (scoreboard.errors == 0 && scoreboard.checked == ITEMS + directed_count()) $display("PASS");
     else $display("FAIL: %0d errors", scoreboard.errors);
     $finish;
   end
+  // Placed last so that the random streams of the blocks above keep their seeds.
+  always @(posedge clk) begin
+    if (extending) begin
+      extend_cycles++;
+      if (u_row.u_row.ext_done) begin
+        extending = 0;
+        if (extend_cycles < shortest_extend) shortest_extend = extend_cycles;
+        if (u_row.u_row.ext_busy_q && extend_cycles > shortest_extend &&
+            u_row.u_row.cur_words_q inside {2, 3} &&
+            u_row.u_row.lane_pass_q + 2 == u_row.u_row.cur_words_q)
+          late_long_runs++;
+      end
+    end
+    if (vif.rst_n && u_row.row_compute) begin
+      extending     = 1;
+      extend_cycles = 0;
+    end
+  end
+
 endmodule
