@@ -42,8 +42,8 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact. The ``perf_lc`` figures were measured before the rescan took its pick cycle and were not measured again.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 55.9% (alignment mode 54.1%, edit-distance mode 55.9%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 30,584 row-cycles. The small build reaches 76.7% (alignment 90.3%, edit distance 76.1%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - 59.8% (alignment mode 56.9%, edit-distance mode 59.8%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 35,748 row-cycles. The small build reaches 77.2% (alignment 90.5%, edit distance 76.5%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 30.9% above at β = 50
@@ -54,8 +54,8 @@ Missed targets
      - every measured interval is 2 cycles (inserts) or 3 (extract-mins) once the request waits, but the search takes one pop at a time between extract and admission, so the heap is busy for 5,040 of 9,240 cycles on the dense bin (``make test``, ``gpf_rates``).
    * - cycles between wavefront passes of one score
      - 4
-     - 5.60
-     - the rows still fetch in rounds of three slots with three extension lanes, so the last M read of a pass returns after its extension has ended. The four-slot round and the four lanes of the microarchitecture specification (PE array, Pass schedule) are not built (``make test``, ``pea_row_s1``).
+     - 4.99 (4.75 without the cycles taken by traceback reads)
+     - the bank round of four slots is built, but the extension lanes are still three lanes of four diagonals (``hsl_pea_row_ext``), so a pass holds the lane bank for its compute cycle and four compare cycles and the passes of a score follow each other every 5 cycles. The four lanes of three diagonals of the microarchitecture specification (PE array, Pass schedule) would bring the extension to the round's 4 cycles. Runs of 16 bases or more stretch a pass further, and the test's traceback model takes the row's slot in one cycle of ten (``make test``, ``pea_row_s1``).
    * - memory read rate at 120-cycle latency
      - 1 beat per cycle
      - 0.992
@@ -73,7 +73,7 @@ Features not yet built
 ----------------------
 
 - The sequence buffer of every row is still four 4,096-bit flop arrays (``rtl/pea/hsl_pea_row_sbuf.v``) read by three lanes through 2,048-position muxes, not the single-port RAM with per-lane two-chunk windows of the microarchitecture specification (PE array, Sequence buffer). It holds 65,536 of the 124,898 flops of ``pea_small`` and 262,144 of the 451,181 of ``pea_large`` (``make synth``).
-- The four-slot pass round, the four extension lanes and the registered scratchpad requests of the microarchitecture specification (PE array, Pass schedule) are not built. ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` are still formed from the fetch state in the cycle of the request.
+- The four extension lanes of three diagonals of the microarchitecture specification (PE array, Pass schedule) are not built. ``hsl_pea_row_ext`` still has three lanes of four diagonals, which holds the rate of a row at one pass per 5 cycles (see the missed targets).
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The path finder takes chains one at a time (see the chaining rate above). Decoupling it from linear chaining needs a deeper pair-gap window in ``hsl_flt_lc``.
 - The coverage, formal, pnr and model make targets are not built.
@@ -104,6 +104,8 @@ Verification limits:
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
+- The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The review of the round asked for directed items with scores of one, two and three passes and a long run on the second-to-last pass in both modes (RR-1). They are not written. The random items reach the case, which the row test counts and requires, but the count does not tell the two modes apart.
+- The cycles between passes of one score and the row utilization are not yet measured with the single-port sequence buffer and four extension lanes, which another change brings (review finding RR-9).
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - No top-level test gives a tile anchors out of order (status BAD_ANCHORS), because the reference model does not predict that status. The filter's unit test covers it (``flt_s1``).
@@ -120,6 +122,5 @@ Counters:
 
 Code:
 
-- hsl_pea_row.v holds about 700 lines of logic and hsl_tbk_walk.v about 630, over the 600 of the house rule.
 - Port widths of the row controllers of hsl_pea (``hsl_pea_row*.v``) are still literal numbers rather than the named widths of ``rtl/include``, and so are the chain, pair, item and penalty count ports of ``hsl_flt_align.v``, ``hsl_flt_edit.v``, ``hsl_flt_lc.v`` and ``hsl_flt_runs.v`` and the chain index ports of ``hsl_gpf_rec.v``, which wait for the names of those counts.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.

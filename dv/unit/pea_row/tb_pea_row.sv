@@ -138,7 +138,8 @@ class row_scoreboard;
 endclass
 
 module tb_pea_row #(
-    parameter int PATH_END = 0
+    parameter int PATH_END = 0,
+    parameter int STEAL = 0
 );
   timeunit 1ns; timeprecision 1ps;
 
@@ -245,17 +246,23 @@ module tb_pea_row #(
   int            last_write = 0;
   int            steady_passes = 0;
   int            steady_cycles = 0;
+  int            stolen = 0;
+  int            steady_stolen = 0;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (vif.rst_n && vif.busy) busy_cycles <= busy_cycles + 1;
+    // Cycles in which a traceback read took the row's bank slot.
+    if (vif.rst_n && spad_req && !spad_gnt) stolen <= stolen + 1;
     if (vif.rst_n && vif.m_write) begin
       passes <= passes + 1;
       last_write <= cycles;
+      stolen <= 0;
       // Pass-to-pass interval inside one score, the row's steady rate.
       if (u_row.u_row.wpass_q != 0) begin
         steady_passes <= steady_passes + 1;
         steady_cycles <= steady_cycles + (cycles - last_write);
+        steady_stolen <= steady_stolen + stolen;
       end
     end
     if (cycles > WATCHDOG && !done) begin
@@ -264,8 +271,37 @@ module tb_pea_row #(
     end
   end
 
+  // TRACEBACK READS
+  // With STEAL set, each compute of the row starts a burst of up to three
+  // traceback reads in one of the five cycles after it, so every cycle of a
+  // round and the first of the next one lose their slot in turn.
+  int since_compute = 0;
+  int burst_at = 0;
+  int burst_len = 0;
+
+  function automatic bit steal_now();
+    if (!STEAL) return ($urandom_range(0, 9) == 0);
+    return (since_compute >= burst_at) && (since_compute < burst_at + burst_len);
+  endfunction
+
+  // SECOND-TO-LAST PASSES
+  // Counts the passes that end a score but one, in scores of two or three
+  // passes, whose extension ran past the shortest one seen, so a long run
+  // met the write of the pass before the last (review case RR-1).
+  int extend_cycles = 0;
+  int shortest_extend = 1000;
+  int late_long_runs = 0;
+  bit extending = 0;
+
   // Results, ring frees and traceback-priority stalls.
   always @(posedge clk) begin
+    if (STEAL && u_row.row_compute) begin
+      since_compute = 1;
+      burst_at      = $urandom_range(1, 5);
+      burst_len     = $urandom_range(0, 3);
+    end else begin
+      since_compute = since_compute + 1;
+    end
     if (vif.rst_n && scoreboard != null) begin
       vif.free_valid <= 1'b0;
       if (vif.alloc_valid && vif.alloc_ready && !vif.alloc_overflow) begin
@@ -280,7 +316,7 @@ module tb_pea_row #(
       end
       vif.ed_ready   <= ($urandom_range(0, 3) != 0);
       vif.end_ready  <= ($urandom_range(0, 3) != 0);
-      vif.tbk_req    <= ($urandom_range(0, 9) == 0);
+      vif.tbk_req    <= steal_now();
       vif.tbk_region <= $urandom_range(0, 4);
       vif.tbk_addr   <= $urandom_range(0, 127);
     end
@@ -391,11 +427,35 @@ module tb_pea_row #(
     $display("pea_row: %0d items, %0d overflowed, %0d passes, %0.2f busy cycles per pass",
              scoreboard.checked, scoreboard.overflows, passes,
              (passes == 0) ? 0.0 : real'(busy_cycles) / real'(passes));
-    $display("pea_row: %0d passes after the first of their score, %0.2f cycles apart",
+    $display("pea_row: %0d passes after the first of their score, %0.2f cycles apart (%0.2f without the cycles taken by traceback reads), target 4",
              steady_passes,
-             (steady_passes == 0) ? 0.0 : real'(steady_cycles) / real'(steady_passes));
+             (steady_passes == 0) ? 0.0 : real'(steady_cycles) / real'(steady_passes),
+             (steady_passes == 0) ? 0.0 :
+             real'(steady_cycles - steady_stolen) / real'(steady_passes));
+    $display("pea_row: %0d second-to-last passes of scores of two or three passes extended for more than %0d cycles",
+             late_long_runs, shortest_extend);
+    if (late_long_runs == 0) $display("FAIL: no long run on a second-to-last pass");
     if (scoreboard.errors == 0 && scoreboard.checked == ITEMS + directed_count()) $display("PASS");
     else $display("FAIL: %0d errors", scoreboard.errors);
     $finish;
   end
+  // Placed last so that the random streams of the blocks above keep their seeds.
+  always @(posedge clk) begin
+    if (extending) begin
+      extend_cycles++;
+      if (u_row.u_row.ext_done) begin
+        extending = 0;
+        if (extend_cycles < shortest_extend) shortest_extend = extend_cycles;
+        if (u_row.u_row.ext_busy_q && extend_cycles > shortest_extend &&
+            u_row.u_row.cur_words_q inside {2, 3} &&
+            u_row.u_row.lane_pass_q + 2 == u_row.u_row.cur_words_q)
+          late_long_runs++;
+      end
+    end
+    if (vif.rst_n && u_row.row_compute) begin
+      extending     = 1;
+      extend_cycles = 0;
+    end
+  end
+
 endmodule
