@@ -513,6 +513,7 @@ module hsl_pea_row #(
       .sbuf_addr (sbuf_addr),
       .sbuf_data (sbuf_data),
       .read_slot (buf_slot_q),
+      .take      (item_take),
       .q_len     (q_len_q),
       .p_len     (p_len_q),
       .start     (start_pass),

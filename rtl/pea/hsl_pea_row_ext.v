@@ -8,6 +8,7 @@ module hsl_pea_row_ext (
     sbuf_addr,
     sbuf_data,
     read_slot,
+    take,
     q_len,
     p_len,
     start,
@@ -22,14 +23,19 @@ module hsl_pea_row_ext (
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
   `include "hsl_pea_bank.vh"
+  `include "hsl_pea_sbuf.vh"
 
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
   localparam integer POS_W = HSL_PE_POS_W;
-  localparam integer EXT_LANES = 3;
+  localparam integer SPOS_W = HSL_SBUF_POS_W;
+  localparam integer CMP_W = HSL_EXT_BITS;
+  localparam integer RUN_W = HSL_EXT_RUN_W;
+  localparam integer EXT_LANES = 4;
   localparam integer DIAGS_PER_LANE = PES / EXT_LANES;
-  localparam [2:0] LANE_DIAGS = 3'd4;
+  localparam [1:0] LANE_DIAGS = DIAGS_PER_LANE[1:0];
+  localparam [RUN_W-1:0] FULL_RUN = HSL_EXT_BASES[RUN_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -38,9 +44,10 @@ module hsl_pea_row_ext (
   input wire sbuf_we;
   input wire sbuf_path;
   input wire sbuf_slot;
-  input wire [3:0] sbuf_addr;
+  input wire [HSL_SBUF_ADDR_W-1:0] sbuf_addr;
   input wire [HSL_DATA_W-1:0] sbuf_data;
   input wire read_slot;
+  input wire take;  // the row takes an item, so the lane windows load word 0
 
   // PASS
   input wire [LEN_W-1:0] q_len;
@@ -54,7 +61,7 @@ module hsl_pea_row_ext (
   output wire [OFF_W*PES-1:0] fix_offset;
 
   // LANE STATE
-  reg         [          2:0] ext_count_q     [0:EXT_LANES-1];
+  reg         [          1:0] ext_count_q     [0:EXT_LANES-1];
   reg         [      PES-1:0] ext_sel_q;
   reg                         ext_first_q;
   reg signed  [    OFF_W-1:0] ext_h_q         [0:EXT_LANES-1];
@@ -64,7 +71,7 @@ module hsl_pea_row_ext (
   reg         [EXT_LANES-1:0] fix_valid_q;
   reg         [      PES-1:0] fix_sel_q;
   reg signed  [    OFF_W-1:0] fix_h_q         [0:EXT_LANES-1];
-  reg         [          4:0] fix_run_q       [0:EXT_LANES-1];
+  reg         [    RUN_W-1:0] fix_run_q       [0:EXT_LANES-1];
   integer                     i;
 
   wire signed [    OFF_W-1:0] lane_m_of       [      0:PES-1];
@@ -79,39 +86,45 @@ module hsl_pea_row_ext (
   endgenerate
 
   // EXTEND LANES
-  wire [   EXT_LANES*11-1:0] ext_path_pos;
-  wire [   EXT_LANES*11-1:0] ext_query_pos;
-  wire [   EXT_LANES*32-1:0] ext_path_bases;
-  wire [   EXT_LANES*32-1:0] ext_query_bases;
-  wire [      EXT_LANES-1:0] ext_active;
-  wire [      EXT_LANES-1:0] ext_skip;
-  wire [      EXT_LANES-1:0] ext_move;
-  wire [    EXT_LANES*5-1:0] ext_run;
-  wire [EXT_LANES*OFF_W-1:0] ext_h;
-  wire [EXT_LANES*OFF_W-1:0] ext_next_h;
-  wire [EXT_LANES*POS_W-1:0] ext_next_v;
-  wire [EXT_LANES*POS_W-1:0] ext_next_path_left;
-  wire [EXT_LANES*POS_W-1:0] ext_next_query_left;
-  wire [EXT_LANES*OFF_W-1:0] ext_step_h;
-  wire [EXT_LANES*POS_W-1:0] ext_step_v;
-  wire [EXT_LANES*POS_W-1:0] ext_step_path_left;
-  wire [EXT_LANES*POS_W-1:0] ext_step_query_left;
+  wire [EXT_LANES*SPOS_W-1:0] ext_path_pos;
+  wire [EXT_LANES*SPOS_W-1:0] ext_query_pos;
+  wire [ EXT_LANES*CMP_W-1:0] ext_path_bases;
+  wire [ EXT_LANES*CMP_W-1:0] ext_query_bases;
+  wire [       EXT_LANES-1:0] ext_active;
+  wire [       EXT_LANES-1:0] ext_skip;
+  wire [       EXT_LANES-1:0] ext_want;
+  wire [       EXT_LANES-1:0] ext_ready;
+  wire [       EXT_LANES-1:0] ext_stall;
+  wire [       EXT_LANES-1:0] ext_move;
+  wire [ EXT_LANES*RUN_W-1:0] ext_run;
+  wire [ EXT_LANES*OFF_W-1:0] ext_h;
+  wire [ EXT_LANES*POS_W-1:0] ext_v;
+  wire [ EXT_LANES*POS_W-1:0] ext_path_left;
+  wire [ EXT_LANES*POS_W-1:0] ext_query_left;
+  wire [ EXT_LANES*OFF_W-1:0] ext_next_h;
+  wire [ EXT_LANES*POS_W-1:0] ext_next_v;
+  wire [ EXT_LANES*POS_W-1:0] ext_next_path_left;
+  wire [ EXT_LANES*POS_W-1:0] ext_next_query_left;
+  wire [ EXT_LANES*OFF_W-1:0] ext_step_h;
+  wire [ EXT_LANES*POS_W-1:0] ext_step_v;
+  wire [ EXT_LANES*POS_W-1:0] ext_step_path_left;
+  wire [ EXT_LANES*POS_W-1:0] ext_step_query_left;
 
   genvar lane;
   generate
     for (lane = 0; lane < EXT_LANES; lane = lane + 1) begin : g_ext
       localparam integer LANE_FIRST_INT = lane * DIAGS_PER_LANE;
 
-      wire signed [OFF_W-1:0] h;
-      wire signed [POS_W-1:0] v;
-      wire signed [POS_W-1:0] path_left;
-      wire signed [POS_W-1:0] query_left;
-      wire        [     15:0] equal;
-      reg         [      4:0] run;
-      reg signed  [OFF_W-1:0] next_h;
-      reg signed  [POS_W-1:0] next_v;
-      integer                 b;
-      integer                 d;
+      wire signed [        OFF_W-1:0] h;
+      wire signed [        POS_W-1:0] v;
+      wire signed [        POS_W-1:0] path_left;
+      wire signed [        POS_W-1:0] query_left;
+      wire        [HSL_EXT_BASES-1:0] equal;
+      reg         [        RUN_W-1:0] run;
+      reg signed  [        OFF_W-1:0] next_h;
+      reg signed  [        POS_W-1:0] next_v;
+      integer                         b;
+      integer                         d;
 
       // The first compare of a pass reads its lane registers directly.
       assign h = ext_first_q ? lane_m_of[LANE_FIRST_INT] : ext_h_q[lane];
@@ -121,23 +134,27 @@ module hsl_pea_row_ext (
       ) - {{2{h[OFF_W-1]}}, h} : ext_path_left_q[lane];
       assign query_left = ext_first_q ? $signed({6'd0, q_len}) - v : ext_query_left_q[lane];
 
-      assign ext_active[lane] = (ext_count_q[lane] < LANE_DIAGS);
+      // A lane whose window does not hold both positions waits for its refill.
+      assign ext_active[lane] = (ext_count_q[lane] != LANE_DIAGS);
       assign ext_skip[lane] = (h < 0) || (path_left <= 0) || (query_left <= 0);
-      assign ext_move[lane] = ext_active[lane] && (ext_skip[lane] || run != 5'd16);
-      assign ext_path_pos[lane*11+:11] = h[10:0];
-      assign ext_query_pos[lane*11+:11] = v[10:0];
+      assign ext_want[lane] = extending && ext_active[lane] && !ext_skip[lane];
+      assign ext_stall[lane] = !ext_skip[lane] && !ext_ready[lane];
+      assign ext_move[lane] = ext_active[lane] && !ext_stall[lane] && (ext_skip[lane] || run != FULL_RUN);
+      assign ext_path_pos[lane*SPOS_W+:SPOS_W] = h[SPOS_W-1:0];
+      assign ext_query_pos[lane*SPOS_W+:SPOS_W] = v[SPOS_W-1:0];
 
-      for (genvar base = 0; base < 16; base = base + 1) begin : g_cmp
-        assign equal[base] = (ext_path_bases[lane*32+base*2+:2] == ext_query_bases[lane*32+base*2+:2]) &&
+      for (genvar base = 0; base < HSL_EXT_BASES; base = base + 1) begin : g_cmp
+        assign equal[base] = (ext_path_bases[lane*CMP_W+base*HSL_SBUF_BASE_W+:HSL_SBUF_BASE_W] ==
+            ext_query_bases[lane*CMP_W+base*HSL_SBUF_BASE_W+:HSL_SBUF_BASE_W]) &&
             (path_left > base) && (query_left > base);
       end
 
       // Leading run of equal bases.
       always @(*) begin
-        run = 5'd16;
-        for (b = 15; b >= 0; b = b - 1) begin
+        run = FULL_RUN;
+        for (b = HSL_EXT_BASES - 1; b >= 0; b = b - 1) begin
           if (!equal[b]) begin
-            run = b[4:0];
+            run = b[RUN_W-1:0];
           end
         end
       end
@@ -152,8 +169,11 @@ module hsl_pea_row_ext (
         end
       end
 
-      assign ext_run[lane*5+:5] = ext_skip[lane] ? 5'd0 : run;
+      assign ext_run[lane*RUN_W+:RUN_W] = ext_skip[lane] ? {RUN_W{1'b0}} : run;
       assign ext_h[lane*OFF_W+:OFF_W] = h;
+      assign ext_v[lane*POS_W+:POS_W] = v;
+      assign ext_path_left[lane*POS_W+:POS_W] = path_left;
+      assign ext_query_left[lane*POS_W+:POS_W] = query_left;
       assign ext_next_h[lane*OFF_W+:OFF_W] = next_h;
       assign ext_next_v[lane*POS_W+:POS_W] = next_v;
       assign ext_next_path_left[lane*POS_W+:POS_W] = $signed(
@@ -171,14 +191,20 @@ module hsl_pea_row_ext (
       .LANES(EXT_LANES)
   ) u_sbuf (
       .clk        (clk),
+      .rst_n      (rst_n),
       .sbuf_we    (sbuf_we),
       .sbuf_path  (sbuf_path),
       .sbuf_slot  (sbuf_slot),
       .sbuf_addr  (sbuf_addr),
       .sbuf_data  (sbuf_data),
       .read_slot  (read_slot),
+      .take       (take),
+      .q_len      (q_len),
+      .p_len      (p_len),
+      .want       (ext_want),
       .path_pos   (ext_path_pos),
       .query_pos  (ext_query_pos),
+      .ready      (ext_ready),
       .path_bases (ext_path_bases),
       .query_bases(ext_query_bases)
   );
@@ -195,15 +221,22 @@ module hsl_pea_row_ext (
   endgenerate
 
   // EXTEND REGISTERS
+  // A stalled lane holds its position, which on the first compare of a pass
+  // is still the lane bank's.
   always @(posedge clk) begin
     for (i = 0; i < EXT_LANES; i = i + 1) begin
       fix_h_q[i]   <= ext_h[i*OFF_W+:OFF_W];
-      fix_run_q[i] <= ext_run[i*5+:5];
+      fix_run_q[i] <= ext_run[i*RUN_W+:RUN_W];
       if (ext_move[i]) begin
         ext_h_q[i]          <= ext_next_h[i*OFF_W+:OFF_W];
         ext_v_q[i]          <= ext_next_v[i*POS_W+:POS_W];
         ext_path_left_q[i]  <= ext_next_path_left[i*POS_W+:POS_W];
         ext_query_left_q[i] <= ext_next_query_left[i*POS_W+:POS_W];
+      end else if (ext_stall[i]) begin
+        ext_h_q[i]          <= ext_h[i*OFF_W+:OFF_W];
+        ext_v_q[i]          <= ext_v[i*POS_W+:POS_W];
+        ext_path_left_q[i]  <= ext_path_left[i*POS_W+:POS_W];
+        ext_query_left_q[i] <= ext_query_left[i*POS_W+:POS_W];
       end else begin
         ext_h_q[i]          <= ext_step_h[i*OFF_W+:OFF_W];
         ext_v_q[i]          <= ext_step_v[i*POS_W+:POS_W];
@@ -218,7 +251,7 @@ module hsl_pea_row_ext (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < EXT_LANES; i = i + 1) begin
-        ext_count_q[i] <= 3'd0;
+        ext_count_q[i] <= 2'd0;
       end
       ext_sel_q   <= {PES{1'b0}};
       ext_first_q <= 1'b0;
@@ -230,10 +263,10 @@ module hsl_pea_row_ext (
       fix_sel_q   <= ext_sel_q;
       for (i = 0; i < EXT_LANES; i = i + 1) begin
         if (start) begin
-          ext_count_q[i] <= 3'd0;
+          ext_count_q[i] <= 2'd0;
           ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {{(DIAGS_PER_LANE - 1) {1'b0}}, 1'b1};
         end else if (extending && ext_move[i]) begin
-          ext_count_q[i] <= ext_count_q[i] + 3'd1;
+          ext_count_q[i] <= ext_count_q[i] + 2'd1;
           ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE] <= {
             ext_sel_q[i*DIAGS_PER_LANE+:DIAGS_PER_LANE-1], 1'b0
           };
