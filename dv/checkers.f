@@ -20,3 +20,4 @@ dv/checkers/hsl_spad_chk.sv
 dv/checkers/hsl_tbk_chk.sv
 dv/checkers/hsl_tbk_walk_chk.sv
 dv/checkers/hsl_seq_feed_lane_chk.sv
+dv/checkers/hsl_pea_row_sbuf_chk.sv
