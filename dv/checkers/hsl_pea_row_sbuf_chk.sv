@@ -72,12 +72,16 @@ module hsl_pea_row_sbuf_chk #(
     int lower;
     int target;
     int reads;
+    bit covered;
 
     always_comb begin
       position = (side % 2) ? int'(path_pos[(side/2)*11+:11]) : int'(query_pos[(side/2)*11+:11]);
       length = (side % 2) ? int'(p_len) : int'(q_len);
       lower = int'(chunk_q[side]);
       target = position / 64;
+      // The upper chunk serves any start when the side ends before the chunk after it.
+      covered = position >= lower * 64 &&
+          (position <= lower * 64 + 112 || (position < lower * 64 + 128 && (lower + 2) * 64 >= length));
       // Step: one read of the next chunk. Jump: the word of the lower chunk,
       // and the next word when the pair straddles two words.
       if (target == lower + 1) reads = ((target + 1) * 64 < length) ? 1 : 0;
@@ -92,12 +96,10 @@ module hsl_pea_row_sbuf_chk #(
         int'(upper_q[side]) == int'(chunk_q[side]) + 1);
 
     a_served_in_window :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        want[side/2] && ready[side/2] |-> position >= lower * 64 && position <= lower * 64 + 112);
+    assert property (@(posedge clk) disable iff (!rst_n) want[side/2] && ready[side/2] |-> covered);
 
     a_miss_fills :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        side_fill[side] |-> position < lower * 64 || position > lower * 64 + 112);
+    assert property (@(posedge clk) disable iff (!rst_n) side_fill[side] |-> !covered);
 
     // The reads a miss leaves pending, with the one issued in its own cycle.
     logic fill_q;

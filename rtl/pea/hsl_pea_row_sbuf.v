@@ -107,21 +107,32 @@ module hsl_pea_row_sbuf #(
       wire [      CHUNK_W:0] pos_next;
       wire                   in_lower;
       wire                   in_upper;
+      wire [    CHUNK_W+1:0] past_upper;
+      wire                   upper_last;
       wire [   OFFSET_W-1:0] offset;
+      wire                   ret_lane;
+      wire                   ret_load;
       wire [WIN_W+CMP_W-1:0] window_ext;
       reg  [      WIN_W-1:0] window_q;
+      reg  [      WIN_W-1:0] window_new;
 
       assign pos = IS_PATH ? path_pos[LANE*POS_W+:POS_W] : query_pos[LANE*POS_W+:POS_W];
       assign len = IS_PATH ? p_len : q_len;
       assign pos_chunk = pos[POS_W-1:CHUNK_POS_W];
       assign pos_next = {1'b0, pos_chunk} + 1'b1;
 
-      // A compare at x is served for 64c <= x <= 64c + 112.
+      // A compare at x is served for 64c <= x <= 64c + 112, or anywhere in
+      // the upper chunk when the side ends before the chunk after it.
+      assign past_upper = {1'b0, upper_q[side]} + 1'b1;
+      assign upper_last = ({past_upper, {CHUNK_POS_W{1'b0}}} >= {1'b0, len});
       assign in_lower = (pos_chunk == chunk_q[side]);
       assign in_upper = ({1'b0, pos_chunk} == upper_q[side]) &&
-          (pos[CHUNK_POS_W-1:0] <= UPPER_LAST);
-      assign side_busy[side] = need_lower_q[side] || need_upper_q[side] || wait_q[side] ||
-          load_wait_q[IS_PATH];
+          ((pos[CHUNK_POS_W-1:0] <= UPPER_LAST) || upper_last);
+      // The word of the last read is compared in the cycle it returns.
+      assign ret_lane = ret_valid_q && !ret_load_q && (ret_side_q == SIDE_INDEX);
+      assign ret_load = ret_valid_q && ret_load_q && (ret_side_q[0] == IS_PATH);
+      assign side_busy[side] = need_lower_q[side] || need_upper_q[side] ||
+          (wait_q[side] && !ret_lane) || (load_wait_q[IS_PATH] && !ret_load);
       assign side_served[side] = (in_lower || in_upper) && !side_busy[side];
       assign side_fill[side] = want[LANE] && !side_busy[side] && !(in_lower || in_upper);
       assign side_step[side] = ({1'b0, pos_chunk} == upper_q[side]);
@@ -131,26 +142,31 @@ module hsl_pea_row_sbuf #(
           pos_chunk[CHUNK_W-1:1];
 
       assign offset = {!in_lower, pos[CHUNK_POS_W-1:0]};
-      assign window_ext = {{CMP_W{1'b0}}, window_q};
+      assign window_ext = {{CMP_W{1'b0}}, window_new};
       assign side_bases[side*CMP_W+:CMP_W] = window_ext[{1'b0, offset, 1'b0}+:CMP_W];
 
       // Window data
+      always @(*) begin
+        window_new = window_q;
+        if (ret_load) begin
+          window_new = ram_rdata;
+        end else if (ret_lane) begin
+          if (ret_upper_q) begin
+            window_new[WIN_W-1:HALF] = upper_q[side][0] ? ram_rdata[WIN_W-1:HALF] :
+                ram_rdata[HALF-1:0];
+          end else if (chunk_q[side][0]) begin
+            window_new[HALF-1:0] = ram_rdata[WIN_W-1:HALF];
+          end else begin
+            window_new = ram_rdata;
+          end
+        end
+      end
+
       always @(posedge clk) begin
         if (side_fill[side] && side_step[side]) begin
           window_q[HALF-1:0] <= window_q[WIN_W-1:HALF];
-        end
-        if (ret_valid_q && ret_load_q && (ret_side_q[0] == IS_PATH)) begin
-          window_q <= ram_rdata;
-        end
-        if (ret_valid_q && !ret_load_q && (ret_side_q == SIDE_INDEX)) begin
-          if (ret_upper_q) begin
-            window_q[WIN_W-1:HALF] <= upper_q[side][0] ? ram_rdata[WIN_W-1:HALF] :
-                ram_rdata[HALF-1:0];
-          end else if (chunk_q[side][0]) begin
-            window_q[HALF-1:0] <= ram_rdata[WIN_W-1:HALF];
-          end else begin
-            window_q <= ram_rdata;
-          end
+        end else begin
+          window_q <= window_new;
         end
       end
     end

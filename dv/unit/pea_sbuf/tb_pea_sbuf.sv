@@ -136,7 +136,7 @@ module tb_pea_sbuf #(
     int target;
     int reads;
     lower = model_chunk[lane][side];
-    if (x >= 64 * lower && x <= 64 * lower + 112) return 0;
+    if (x >= 64 * lower && (x <= 64 * lower + 112 || (lower + 2) * 64 >= length)) return 0;
     target = x / 64;
     if (target == lower + 1) begin
       reads = ((target + 1) * 64 < length) ? 1 : 0;
