@@ -36,6 +36,7 @@ module hsl_pea_row_ext (
   localparam integer DIAGS_PER_LANE = PES / EXT_LANES;
   localparam [1:0] LANE_DIAGS = DIAGS_PER_LANE[1:0];
   localparam [RUN_W-1:0] FULL_RUN = HSL_EXT_BASES[RUN_W-1:0];
+  localparam signed [POS_W-1:0] LAST_LEFT = HSL_EXT_BASES[POS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -139,7 +140,10 @@ module hsl_pea_row_ext (
       assign ext_skip[lane] = (h < 0) || (path_left <= 0) || (query_left <= 0);
       assign ext_want[lane] = extending && ext_active[lane] && !ext_skip[lane];
       assign ext_stall[lane] = !ext_skip[lane] && !ext_ready[lane];
-      assign ext_move[lane] = ext_active[lane] && !ext_stall[lane] && (ext_skip[lane] || run != FULL_RUN);
+      // A run that reaches the end of a side ends with its compare, so no
+      // compare is issued at a side's length.
+      assign ext_move[lane] = ext_active[lane] && !ext_stall[lane] &&
+          (ext_skip[lane] || run != FULL_RUN || path_left <= LAST_LEFT || query_left <= LAST_LEFT);
       assign ext_path_pos[lane*SPOS_W+:SPOS_W] = h[SPOS_W-1:0];
       assign ext_query_pos[lane*SPOS_W+:SPOS_W] = v[SPOS_W-1:0];
 

@@ -245,7 +245,8 @@ module hsl_pea_row_sbuf #(
       need_upper_q <= {SIDES{1'b0}};
       wait_q       <= {SIDES{1'b0}};
       load_pend_q  <= 2'b00;
-      load_wait_q  <= 2'b00;
+      // No window is valid until the first item's loads return.
+      load_wait_q  <= 2'b11;
       turn_q       <= {SIDE_W{1'b0}};
       ret_valid_q  <= 1'b0;
       ret_load_q   <= 1'b0;
