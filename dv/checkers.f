@@ -21,3 +21,4 @@ dv/checkers/hsl_tbk_chk.sv
 dv/checkers/hsl_tbk_walk_chk.sv
 dv/checkers/hsl_seq_feed_lane_chk.sv
 dv/checkers/hsl_pea_row_sbuf_chk.sv
+dv/checkers/hsl_pea_row_ext_chk.sv

@@ -22,11 +22,17 @@ module hsl_pea_row_sbuf_chk #(
     input logic [ 2*LANES-1:0] need_upper_q,
     input logic [ 2*LANES-1:0] wait_q,
     input logic [ 2*LANES-1:0] side_fill,
-    input logic [         1:0] load_pend_q
+    input logic [         1:0] load_pend_q,
+    input logic [         1:0] load_wait_q,
+    input logic                ret_valid_q,
+    input logic                ret_load_q,
+    input logic [         2:0] ret_side_q,
+    input logic [ 2*LANES-1:0] side_req,
+    input logic [         2:0] turn_q
 );
 
   localparam int SIDES = 2 * LANES;
-  localparam int REFILL_BOUND = 64;  // longest feeder burst into one slot, with margin
+  localparam int GRANT_BOUND = 39;  // one item of feeder writes and the seven other sides
 
   // READ PORT
   a_write_first :
@@ -53,17 +59,18 @@ module hsl_pea_row_sbuf_chk #(
   a_read_inside :
   assert property (@(posedge clk) disable iff (!rst_n) read_lane |-> read_chunk * 64 < read_len);
 
-  // Refills are served within a bounded wait.
-  int waited;
+  // Lane reads go to the first asking side from the round-robin pointer.
+  int first_side;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) waited <= 0;
-    else if ((need_lower_q | need_upper_q) == '0 || read_lane) waited <= 0;
-    else waited <= waited + 1;
+  always_comb begin
+    first_side = -1;
+    for (int offset = SIDES - 1; offset >= 0; offset--) begin
+      if (side_req[(int'(turn_q)+offset)%SIDES]) first_side = (int'(turn_q) + offset) % SIDES;
+    end
   end
 
-  a_refill_served :
-  assert property (@(posedge clk) disable iff (!rst_n) waited < REFILL_BOUND);
+  a_grant_order :
+  assert property (@(posedge clk) disable iff (!rst_n) read_lane |-> int'(pick_side) == first_side);
 
   // WINDOWS
   for (genvar side = 0; side < SIDES; side++) begin : g_side
@@ -90,6 +97,24 @@ module hsl_pea_row_sbuf_chk #(
     end
 
     assign first_chunk[side*6+:6] = 6'((target == lower + 1) ? target + 1 : target);
+
+    // Every request is granted within the bound.
+    int waited;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) waited <= 0;
+      else if (!side_req[side] || (read_lane && int'(pick_side) == side)) waited <= 0;
+      else waited <= waited + 1;
+    end
+
+    a_grant_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waited <= GRANT_BOUND);
+
+    // No compare is served before the side's word 0 of the item is in.
+    a_valid_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        want[side/2] && ready[side/2] |->
+        !load_wait_q[side%2] || (ret_valid_q && ret_load_q && int'(ret_side_q[0]) == side % 2));
 
     a_upper_follows :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,5 +169,11 @@ bind hsl_pea_row_sbuf hsl_pea_row_sbuf_chk #(
     .need_upper_q(need_upper_q),
     .wait_q      (wait_q),
     .side_fill   (side_fill),
-    .load_pend_q (load_pend_q)
+    .load_pend_q (load_pend_q),
+    .load_wait_q (load_wait_q),
+    .ret_valid_q (ret_valid_q),
+    .ret_load_q  (ret_load_q),
+    .ret_side_q  (ret_side_q),
+    .side_req    (side_req),
+    .turn_q      (turn_q)
 );
