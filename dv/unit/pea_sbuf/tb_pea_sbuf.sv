@@ -11,6 +11,7 @@ class sbuf_pass;
   int fills;  // windows that miss, with or without a read
   int steps;  // compare cycles of the slowest lane without waits
   bit first;  // first pass after a take
+  bit abandon;  // the row drops the pass in its second cycle
   int slot;
 endclass
 
@@ -99,6 +100,8 @@ module tb_pea_sbuf #(
   int         same_cycle_takes = 0;
   int         writes_in_pass = 0;
   int         long_runs = 0;
+  int         passes_dropped = 0;
+  int         reset_items = 0;
   bit         finished = 0;
 
   always @(posedge clk) begin
@@ -181,6 +184,7 @@ module tb_pea_sbuf #(
           ))
           run++;
           if (run < 16) break;
+          if (item_p_len[p.slot] - h <= 16 || item_q_len[p.slot] - v <= 16) break;
           h += 16;
           v += 16;
           long_runs++;
@@ -193,6 +197,55 @@ module tb_pea_sbuf #(
   endfunction
 
   // ITEMS
+  // Directed items first: an empty side right after reset, two short items
+  // with a full item written into the freed slot from the take, then
+  // identical sides ending on and around chunk and word boundaries, and an
+  // item whose last pass the row drops.
+  localparam int DIRECTED = 18;
+  localparam int DIRECTED_Q[DIRECTED] = '{
+      100,
+      0,
+      100,
+      100,
+      2048,
+      1,
+      16,
+      63,
+      64,
+      112,
+      113,
+      127,
+      128,
+      129,
+      1,
+      2048,
+      0,
+      700
+  };
+  localparam int DIRECTED_P[DIRECTED] = '{
+      0,
+      100,
+      100,
+      100,
+      2048,
+      1,
+      16,
+      63,
+      64,
+      112,
+      113,
+      127,
+      128,
+      129,
+      2048,
+      1,
+      0,
+      700
+  };
+  localparam bit DIRECTED_SAME[DIRECTED] = '{0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0};
+  localparam int BURST_ITEM = 4;  // written in one burst from the take of item 3
+  localparam int DROP_ITEM = 17;
+
   int item_shift[2];
 
   function automatic int pick_length();
@@ -211,7 +264,7 @@ module tb_pea_sbuf #(
 
   // The query copies the path at a shift with a few substitutions, so some
   // diagonals run for hundreds of bases.
-  function automatic void make_item(int slot);
+  function automatic void make_item(int slot, int n);
     int shift;
     int rate;
     item_p_len[slot] = pick_length();
@@ -220,8 +273,16 @@ module tb_pea_sbuf #(
     if (item_q_len[slot] < 0) item_q_len[slot] = 0;
     if (item_q_len[slot] > MAX_BASES) item_q_len[slot] = MAX_BASES;
     shift = $urandom_range(0, 60) - 30;
+    rate  = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 40);
+    if (n < DIRECTED) begin
+      item_q_len[slot] = DIRECTED_Q[n];
+      item_p_len[slot] = DIRECTED_P[n];
+      if (DIRECTED_SAME[n]) begin
+        shift = 0;
+        rate  = 0;
+      end
+    end
     item_shift[slot] = shift;
-    rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 40);
     for (int i = 0; i < item_p_len[slot]; i++) slot_bases[slot][1][i] = 2'($urandom_range(0, 3));
     for (int i = 0; i < item_q_len[slot]; i++) begin
       if (i + shift >= 0 && i + shift < item_p_len[slot] && $urandom_range(0, 999) >= rate)
@@ -250,7 +311,7 @@ module tb_pea_sbuf #(
     return data;
   endfunction
 
-  task automatic feed_item(int slot, bit hold_last);
+  task automatic feed_item(int slot, bit hold_last, bit force_burst);
     int words[2];
     int total;
     int written;
@@ -259,7 +320,7 @@ module tb_pea_sbuf #(
     words[1] = (item_p_len[slot] + 127) / 128;
     total = words[0] + words[1];
     written = 0;
-    burst = ($urandom_range(0, 2) == 0);
+    burst = force_burst || ($urandom_range(0, 2) == 0);
     for (int side = 0; side < 2; side++) begin
       for (int w = 0; w < words[side]; w++) begin
         written++;
@@ -288,7 +349,7 @@ module tb_pea_sbuf #(
   // The main thread queues passes. The pass sequencer starts them as the row
   // would: straight from the done cycle of the previous pass, or after a
   // few cycles with or without the extend state.
-  sbuf_pass pending              [$];
+  sbuf_pass pending                                                                           [$];
   sbuf_pass current;
   bit       running = 0;
   bit       overlap_q = 0;
@@ -298,6 +359,7 @@ module tb_pea_sbuf #(
   int       reads_in_pass = 0;
   int       reads_since_take = 0;
   int       item_slot = 0;
+  bit       stale = 1;  // reads of a dropped pass or from before a reset, until the next take
 
   assign start = start_q || (running && overlap_q && done && extending && next_ready_q);
 
@@ -336,7 +398,7 @@ module tb_pea_sbuf #(
       next_ready_q <= (pending.size() > (start ? 1 : 0));
 
       // Reads: two word-0 loads after every take, then lane reads.
-      if (ram_read) begin
+      if (ram_read && !stale) begin
         if (ram_addr[5] != item_slot[0]) begin
           $display("FAIL: read of slot %0d while the item is in slot %0d", ram_addr[5], item_slot);
           errors++;
@@ -351,7 +413,11 @@ module tb_pea_sbuf #(
         end
         reads_since_take = reads_since_take + 1;
       end
-      if (take) reads_since_take = 0;
+      if (take) begin
+        reads_since_take = 0;
+        reads_in_pass = 0;
+        stale = 0;
+      end
       if (sbuf_we && running) writes_in_pass++;
 
       // Extended offsets land in the lane banks.
@@ -368,7 +434,12 @@ module tb_pea_sbuf #(
         end
       end
 
-      if (running && done && extending && !start) begin
+      if (running && current.abandon && cycles - start_cycle >= 1) begin
+        running   <= 1'b0;
+        extending <= 1'b0;
+        stale = 1;
+        passes_dropped++;
+      end else if (running && done && extending && !start) begin
         check_pass(current, cycles);
         running <= 1'b0;
         reads_in_pass = 0;
@@ -456,15 +527,77 @@ module tb_pea_sbuf #(
       anchor = $urandom_range(0, MAX_BASES);
       for (int d = lane * DIAGS; d < lane * DIAGS + DIAGS; d++) place_diagonal(p, d, mode, anchor);
     end
+    if (first) begin
+      p.h[0] = 0;
+      p.v[0] = 0;
+    end
     model_pass(p);
     return p;
   endfunction
 
-  // TEST
-  initial begin
+  // Takes item n from its slot, queues the next item for the feeder and
+  // runs the passes. The take follows the previous cycle's edge, so after a
+  // reset it comes in the first cycle.
+  task automatic run_item(int n, int slot, bit more);
     sbuf_pass p;
     int passes;
+    item_slot = slot;
+    while (feed_busy) @(posedge clk);
+    if (n != DIRECTED + ITEMS) @(posedge clk);
+    take      <= 1'b1;
+    read_slot <= item_slot[0];
+    if (feed_held) begin
+      sbuf_we   <= 1'b1;
+      sbuf_path <= held_path;
+      sbuf_slot <= item_slot[0];
+      sbuf_addr <= held_addr;
+      sbuf_data <= held_data;
+      feed_held = 0;
+      same_cycle_takes++;
+    end
+    @(posedge clk);
+    take    <= 1'b0;
+    sbuf_we <= 1'b0;
+    q_len   <= 12'(item_q_len[item_slot]);
+    p_len   <= 12'(item_p_len[item_slot]);
+    for (int lane = 0; lane < LANES; lane++) begin
+      model_chunk[lane][0] = 0;
+      model_chunk[lane][1] = 0;
+    end
+    sweep = 0;
 
+    // The next item goes into the other slot while this one extends. The
+    // item after the random ones holds back its last word for the reset case.
+    if (more) begin
+      make_item(1 - item_slot, n + 1);
+      feed_busy = 1;
+      fork
+        feed_item(1 - item_slot, (n + 1 == DIRECTED + ITEMS) || ($urandom_range(0, 2) == 0),
+                  n + 1 == BURST_ITEM);
+      join_none
+    end
+
+    if (n + 1 != BURST_ITEM) repeat ($urandom_range(0, 6)) @(posedge clk);
+    passes = $urandom_range(8, 40);
+    for (int k = 0; k < passes; k++) begin
+      p = make_pass(item_slot, k == 0);
+      p.abandon = (n == DROP_ITEM) && (k == passes - 1);
+      pending.push_back(p);
+      while (pending.size() > 1) @(posedge clk);
+    end
+    while (pending.size() != 0 || running || start_q) @(posedge clk);
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+  endtask
+
+  // A pass of jumps on the last random item, for the reset to cut into.
+  task automatic make_reset_pass(int n);
+    sbuf_pass p;
+    p = make_pass(n % 2, 1'b0);
+    pending.push_back(p);
+  endtask
+
+  // TEST
+  initial begin
     rst_n      = 1'b0;
     sbuf_we    = 1'b0;
     sbuf_path  = 1'b0;
@@ -487,70 +620,49 @@ module tb_pea_sbuf #(
     repeat (2) @(posedge clk);
 
     // The first item is written before anything runs.
-    make_item(0);
+    make_item(0, 0);
     feed_busy = 1;
-    feed_item(0, 1'b0);
+    feed_item(0, 1'b0, 1'b0);
 
-    for (int n = 0; n < ITEMS; n++) begin
-      item_slot = n % 2;
-
-      // Take the item, at times in the cycle of its last word.
-      while (feed_busy) @(posedge clk);
-      @(posedge clk);
-      take      <= 1'b1;
-      read_slot <= item_slot[0];
-      if (feed_held) begin
-        sbuf_we   <= 1'b1;
-        sbuf_path <= held_path;
-        sbuf_slot <= item_slot[0];
-        sbuf_addr <= held_addr;
-        sbuf_data <= held_data;
-        feed_held = 0;
-        same_cycle_takes++;
-      end
-      @(posedge clk);
-      take    <= 1'b0;
-      sbuf_we <= 1'b0;
-      q_len   <= 12'(item_q_len[item_slot]);
-      p_len   <= 12'(item_p_len[item_slot]);
-      for (int lane = 0; lane < LANES; lane++) begin
-        model_chunk[lane][0] = 0;
-        model_chunk[lane][1] = 0;
-      end
-      sweep = 0;
-
-      // The next item goes into the other slot while this one extends.
-      if (n + 1 < ITEMS) begin
-        make_item(1 - item_slot);
-        feed_busy = 1;
-        fork
-          feed_item(1 - item_slot, $urandom_range(0, 2) == 0);
-        join_none
-      end
-
-      repeat ($urandom_range(0, 6)) @(posedge clk);
-      passes = $urandom_range(8, 40);
-      for (int k = 0; k < passes; k++) begin
-        p = make_pass(item_slot, k == 0);
-        pending.push_back(p);
-        while (pending.size() > 1) @(posedge clk);
-      end
-      while (pending.size() != 0 || running || start_q) @(posedge clk);
-      repeat ($urandom_range(0, 3)) @(posedge clk);
+    for (int n = 0; n < DIRECTED + ITEMS; n++) begin
+      run_item(n, n % 2, 1'b1);
     end
+
+    // RESET IN A REFILL
+    // The row is reset while a lane waits for a read, with the next item in
+    // the other slot but for its last word, which is written in the first
+    // cycle after reset together with the take.
+    while (feed_busy) @(posedge clk);
+    if (!feed_held) begin
+      $display("FAIL: the item for the reset case was not held back");
+      errors++;
+    end
+    make_reset_pass(DIRECTED + ITEMS - 1);
+    while (!running) @(posedge clk);
+    while ((u_dut.u_sbuf.need_lower_q | u_dut.u_sbuf.need_upper_q | u_dut.u_sbuf.wait_q) == '0 &&
+           running)
+    @(posedge clk);
+    rst_n <= 1'b0;
+    pending.delete();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_items++;
+    run_item(DIRECTED + ITEMS, (DIRECTED + ITEMS) % 2, 1'b0);
 
     repeat (10) @(posedge clk);
     finished = 1;
     $display(
         "pea_sbuf: %0d items, %0d passes, %0d timed exactly, %0d window misses, %0d lane reads",
-        ITEMS, passes_checked, passes_timed, model_fills, model_reads);
+        DIRECTED + ITEMS + 1, passes_checked, passes_timed, model_fills, model_reads);
     $display(
         "pea_sbuf: %0d steps, %0d two-word jumps, %0d misses at a side's end, %0d 16-base runs",
         steps_seen, jumps_two, end_reads, long_runs);
     $display("pea_sbuf: %0d takes in the cycle of the last word, %0d feeder writes during passes",
              same_cycle_takes, writes_in_pass);
+    $display("pea_sbuf: %0d passes dropped by the row, %0d items taken right after a reset",
+             passes_dropped, reset_items);
     if (errors == 0 && passes_checked > 0 && jumps_two > 0 && steps_seen > 0 && end_reads > 0 &&
-        same_cycle_takes > 0 && writes_in_pass > 0)
+        same_cycle_takes > 1 && writes_in_pass > 0 && passes_dropped == 1 && reset_items == 1)
       $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
