@@ -243,3 +243,53 @@ The change of linear chaining to the exact maximum over the lookback, with the r
      - low
      - The fields are defined in ``rtl/include/hsl_if.vh`` and the state table is part of the far store.
      - ``flt_s1``, ``flt_s2``, ``pea_chain_small``, ``pea_chain_large``
+
+Sequence buffer
+---------------
+
+The change of the row's sequence buffer to one single-port RAM read through two-chunk lane windows, with four extension lanes of three diagonals, was reviewed in the same way, from the requirements and the changed Sequence buffer and Pass schedule subsections of the microarchitecture specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SB-1
+     - The word-0 loads of a new item rank below the feeder, which can write a whole item into the freed slot from the take, so the first compares could use the previous item's bases.
+     - high
+     - Every window side becomes invalid at the take and valid with its load, and a compare waits for both sides of its lane (at most 34 cycles). ``hsl_pea_row_sbuf_chk`` asserts that no compare is served from a side that is not valid.
+     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (two 100-base items, then a 2,048-base item written in one burst from the take, with the first pass started at once)
+   * - SB-2
+     - Compares at the end of a side were not defined. A run that matched up to the end issued one more compare at the side's length, a step with no read was listed that cannot occur, and the cycles of a run could not be predicted.
+     - high
+     - A run ends with the compare that reaches either side's end, and a diagonal with a null or past-the-end start spends one cycle with no compare or request. The compare cycles of a run are given, the chunk index is 5 bits, and the case of a step with no read is dropped.
+     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (identical sides of 0, 1, 16, 63, 64, 112, 113, 127, 128, 129 and 2,048 bases and of 2,048 and 1, exact cycles of every pass without a miss, reads of every item against the rule)
+   * - SB-3
+     - The order of the read port was given twice and incompletely, so no bound on a side's wait could be stated or checked.
+     - medium
+     - One order: feeder write, item loads, then side requests in round-robin order from lane 0 query, a new miss with no precedence, each read of a jump a request of its own. A request is granted within 39 cycles. ``hsl_pea_row_sbuf_chk`` asserts the grant order and the bound.
+     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (feeder bursts during passes)
+   * - SB-4
+     - The 4-cycle claim left out long runs and traceback reads, and the lane mapping was not given.
+     - medium
+     - The round length is given as ``max(4, 1 + L) + T`` with the condition for 4 cycles, and lane j takes PEs 3j to 3j + 2 in order.
+     - ``pea_sbuf_s1`` (exact lane cycles of every pass without a miss). The row test does not yet check the round formula (``doc/known_issues.rst``).
+   * - SB-5
+     - The four lanes usually miss together and read the same words, up to four times per boundary crossing, so long items run well below the budget.
+     - medium
+     - Not taken: merging requests, a downward step and reading ahead are not built. The measured stretch is listed in ``doc/known_issues.rst``.
+     - ``pea_row_s1`` (cycles between passes)
+   * - SB-6
+     - A pending side request of an item that ended early could be granted after the next item's loads and put old bases into a new window, and reset values were not given.
+     - high
+     - At a take every pending request is dropped, and a word granted before it is discarded because the load overwrites every window. Reset leaves no valid window, no request and the pointer at lane 0 query.
+     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (a pass dropped in its second cycle before the next take, and a reset while a lane waits for a read, with a take and a feeder write in the first cycle after it)
+   * - SB-7
+     - An empty side loads a word that was never written, which is unknown in simulation after reset.
+     - low
+     - Bases at or past a side's end are masked before the run is formed. ``hsl_pea_row_ext_chk`` asserts that no extended offset is unknown.
+     - ``pea_sbuf_s1`` and ``pea_sbuf_s2`` (first item after reset with an empty path side, then one with an empty query side, in the four-state simulator)

@@ -54,16 +54,16 @@ Missed targets
      - every measured interval is 2 cycles (inserts) or 3 (extract-mins) once the request waits, but the search takes one pop at a time between extract and admission, so the heap is busy for 5,040 of 9,240 cycles on the dense bin (``make test``, ``gpf_rates``).
    * - cycles between wavefront passes of one score
      - 4
-     - 5.60
-     - the rows still fetch in rounds of three slots with three extension lanes, so the last M read of a pass returns after its extension has ended. The four-slot round and the four lanes of the microarchitecture specification (PE array, Pass schedule) are not built (``make test``, ``pea_row_s1``).
+     - 7.91 on random items, 4.99 on bubble-dense tiles
+     - the rows still fetch in rounds of three slots, so the last M read of a pass returns after its extension has ended, and the four-slot round of the microarchitecture specification (PE array, Pass schedule) is not built. On the random items of ``pea_row_s1`` (up to 700 bases, up to 12% substitutions and 6% indels) the lane windows of the sequence buffer also miss often (see the sequence buffer under known weaknesses). With the flop buffer and three lanes of four diagonals the same test gave 5.60 (``make test``, ``pea_row_s1``). The second figure is the mean over the rows of ``perf_rows_small``, read by a probe bound to the rows for one run (5.47 to 5.34 before the change), because that test does not report it.
    * - memory read rate at 120-cycle latency
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - -132 ps (small), -213 ps (large)
-     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal). The wavefront compute of a PE misses by 53 ps (small) and 20 ps (large). The extension loop through the 2,048-position read mux of the flop sequence buffer misses by 331 ps and 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
+     - +25 ps (small), -213 ps (large)
+     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal), then the flop sequence buffer was replaced by the RAM with lane windows. ``pea_small`` now meets 575 MHz by the layout estimate, and its latest paths are in the chaining fold. ``pea_large`` has not been run since the RAM buffer. Before it, the wavefront compute of a PE missed by 20 ps and the extension loop through the flop buffer's 2,048-position read mux by 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - -80 ps (``top_small``), ``top_large`` not run
@@ -72,8 +72,7 @@ Missed targets
 Features not yet built
 ----------------------
 
-- The sequence buffer of every row is still four 4,096-bit flop arrays (``rtl/pea/hsl_pea_row_sbuf.v``) read by three lanes through 2,048-position muxes, not the single-port RAM with per-lane two-chunk windows of the microarchitecture specification (PE array, Sequence buffer). It holds 65,536 of the 124,898 flops of ``pea_small`` and 262,144 of the 451,181 of ``pea_large`` (``make synth``).
-- The four-slot pass round, the four extension lanes and the registered scratchpad requests of the microarchitecture specification (PE array, Pass schedule) are not built. ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` are still formed from the fetch state in the cycle of the request.
+- The four-slot pass round and the registered scratchpad requests of the microarchitecture specification (PE array, Pass schedule) are not built. ``pea_spad_req``, ``pea_spad_en``, ``pea_spad_addr`` and ``pea_spad_we`` are still formed from the fetch state in the cycle of the request.
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The path finder takes chains one at a time (see the chaining rate above). Decoupling it from linear chaining needs a deeper pair-gap window in ``hsl_flt_lc``.
 - The coverage, formal, pnr and model make targets are not built.
@@ -90,11 +89,15 @@ Timing not yet closed or not measured:
 
 Throughput limits:
 
+- A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,731 misses in 27,898 passes. 55,233 of them were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most the 10,485 misses for 2,048 more flops per row. On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss. The lanes also read the same words when they cross a chunk boundary together, because requests for one word are not merged, and a move down a side is always a jump (design review SB-5).
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
 - Edit-distance items leave ``hsl_flt_edit`` at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 
 Verification limits:
+
+- The row test reports the mean interval between passes but does not check each round against the length that the microarchitecture specification gives (PE array, Pass schedule). ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
+- ``pea_row`` and ``pea_mode`` name their bound checkers one by one and do not bind ``hsl_pea_row_sbuf_chk`` or ``hsl_pea_row_ext_chk``. The top-level tests and ``pea_sbuf`` do.
 
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - The row busy, heap and stall counters are checked at the end of ``top_random_volume`` only against bounds (at most the cycle counter, a heap maximum of at most 256, heap-full cycles only with a full heap, counters of absent rows at 0), because the testbench sees no row, heap or stall event at the ports. The byte, tile, job and anchor counters are compared exactly.

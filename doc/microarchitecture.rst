@@ -327,11 +327,15 @@ In alignment mode PE p of a row holds diagonal ``12·pass − H + p`` of the cur
 Sequence buffer
 ~~~~~~~~~~~~~~~
 
-Each row keeps its two sequence slots in one single-port RAM of 64 words of 256 bits (``hsl_ram_1p``, one ``fakeram7_64x256`` macro). The word address is the slot, the side and the word of the feeder's write, so the feeder port is unchanged: it has no ready, and a write in the same cycle as a row read goes first and the read is issued in the next cycle. A slot holds the whole item, up to 2,048 bases per side, so no item is streamed.
+Each row keeps its two sequence slots in one single-port RAM of 64 words of 256 bits (``hsl_ram_1p``, one ``fakeram7_64x256`` macro). The word address is the slot, the side and the word of the feeder's write, so the feeder port is unchanged and has no ready. A slot holds the whole item, up to 2,048 bases per side, so no item is streamed.
 
-Four extension lanes read the RAM through windows of their own. A lane window holds two consecutive 64-base chunks per side (128 bases), with the index of the lower chunk. A compare of 16 bases at position x is served from the window when ``64c <= x <= 64c + 112`` for its lower chunk c. Otherwise the lane stops and asks for chunk ``floor(x/64)`` and the next one. When the new lower chunk is the old upper one, the upper chunk moves down and one chunk is read. A word holds two chunks, so a jump needs one read when both chunks lie in one word and two otherwise. The row serves one read per cycle to the eight lane sides in round-robin order, and a read returns its word in the next cycle. Chunks past the end of a side are not read, because the compare already masks bases past the end.
+Four extension lanes read the RAM through windows of their own. Lane j takes PEs 3j, 3j + 1 and 3j + 2 of the row, in that order. A lane window holds two consecutive 64-base chunks per side (128 bases, so 512 bits per lane), with the 5-bit index of the lower chunk (chunks 0 to 31). A compare of 16 bases at position x is served from the window when ``64c <= x <= 64c + 112`` for its lower chunk c, or when x lies in the upper chunk and the side ends before chunk c + 2. Otherwise the side misses and the lane stops. The side then asks for chunk ``floor(x/64)`` and the next one. When the new lower chunk is the old upper one, the upper chunk moves down and one chunk is read (a step). Otherwise both chunks are read (a jump), which takes one read when both lie in one word and two otherwise. Chunks past the end of a side are not read. Bases at or past the end of a side are masked before the run is formed, so a base that was never written cannot reach a result.
 
-When a row takes an item it reads word 0 of both sides (bases 0 to 127) and writes it into every lane window at once. This takes two reads during the directory lookup of score 0, so an item of up to 128 bases per side never refills.
+A diagonal is extended in compares of 16 bases. Its run ends at the first mismatch or with the compare that reaches the end of either side, so no compare is issued at a position equal to a side's length. A diagonal whose M offset is null (negative), or whose start lies at or past the end of either side, spends one extension cycle with no compare and no request. A run of r bases therefore takes ``floor(r/16) + 1`` compare cycles when it ends at a mismatch and ``max(1, ceil(r/16))`` when it ends at a side's end.
+
+The RAM serves one access per cycle in a fixed order: the feeder's write, then the two word-0 loads of a new item, then the side requests in round-robin order (lane 0 query, lane 0 path, lane 1 query, and so on to lane 3 path). The pointer is at lane 0 query after reset and moves to the side after each granted side. A side asks in the cycle of its miss and joins the round-robin in that cycle with no precedence, and each read of a two-word jump is a request of its own. The feeder writes at most one item (32 words) into a row between two takes, so a side request is granted within 39 cycles. A read returns its word in the next cycle, and the compare of that cycle takes the word directly while it is written into the window. A lane stops for the reads of both its sides and for their waits, so a miss costs one cycle per read while the port is free.
+
+When a row takes an item, every pending side request is dropped and every window side becomes invalid. The row reads word 0 of both sides (bases 0 to 127) and writes each into the windows of its side at once, which makes them valid. A compare waits until both sides of its lane are valid, at most 34 cycles after the take (32 feeder writes and the two loads). The two loads take place during the directory lookup of score 0, so an item of up to 128 bases per side never misses. A request left from the item before, or from a pass that the row dropped at its end, can still be granted before the take, and its word is discarded because the load overwrites every window. After reset no window side is valid, no request is pending and the pointer is at lane 0 query. The RAM keeps its contents, and a word is used only after the feeder has written it, apart from masked bases past the end of a side.
 
 Pass schedule
 ~~~~~~~~~~~~~
@@ -363,7 +367,7 @@ The specification's budget is 4 cycles between passes of one score. The M region
      - write pass p − 1 from the write bank (all five regions)
      - third diagonal, pass p moves to the write bank
 
-The twelve diagonals of a pass are split over the four lanes, three each, so the extension of a pass takes three cycles when no diagonal runs 16 bases or more. A diagonal that continues takes one more cycle per 16 bases, and the round stretches by the cycles that the slowest lane needs beyond three. The last M read (at s−x) goes straight into the source bank, because its pick is a lane select with no maximum behind it. A traceback read of the row takes the bank slot of its cycle and delays the round by one cycle. The first pass of a score still pays for the directory lookup and a three-round prologue, and is outside the budget. The row test reports passes after the first of their score.
+The twelve diagonals of a pass are split over the four lanes, three each, as given under Sequence buffer. A pass after the first of its score takes 4 cycles when every diagonal ends in its first compare, no side misses and no traceback read falls in its round. In general its round takes ``max(4, 1 + L) + T`` cycles. L is the largest, over the lanes, of the lane's compare cycles plus its stop cycles, and T counts the traceback reads granted in one of the four slot cycles. A traceback read in a cycle in which the round only waits for a lane costs nothing. The start positions of a pass are in the lane bank only after its compute cycle, so the refill for a lane's first diagonal cannot begin before the first extension cycle. The last M read (at s−x) goes straight into the source bank, because its pick is a lane select with no maximum behind it. The first pass of a score still pays for the directory lookup and a three-round prologue, and is outside the budget. The row test reports passes after the first of their score.
 
 A read never meets a word that is still in the write bank. Within a score every source is an older score (x, e1 and e2 are at least 1), so the reads of a round never address the pass being written. The last pass of a score is written in the cycle after its extension ends, before the directory lookup of the next score, and the prologue of the next score issues no read while the write bank holds a pass. The last pass of an item is written before the trailer, and the row raises its end only after both writes have been granted. A row is therefore never idle with a pass in its write bank, and the chaining control cannot take PEs whose write bank still holds one. ``hsl_pea_chk`` asserts that no prologue read is issued while the write bank holds a pass.
 
