@@ -43,7 +43,7 @@ Missed targets
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 55.9% (alignment mode 54.1%, edit-distance mode 55.9%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 30,584 row-cycles. The small build reaches 76.7% (alignment 90.3%, edit distance 76.1%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 30,584 row-cycles. The small build reaches 76.9% (alignment 89.9%, edit distance 76.3%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 30.9% above at β = 50
@@ -62,8 +62,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - +25 ps (small), -213 ps (large)
-     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal), then the flop sequence buffer was replaced by the RAM with lane windows. ``pea_small`` now meets 575 MHz by the layout estimate, and its latest paths are in the chaining fold. ``pea_large`` has not been run since the RAM buffer. Before it, the wavefront compute of a PE missed by 20 ps and the extension loop through the flop buffer's 2,048-position read mux by 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
+     - -32 ps (small), -213 ps (large)
+     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal), then the flop sequence buffer was replaced by the RAM with lane windows. The latest paths of ``pea_small`` by the layout estimate now run from the chaining fold to ``pea_rmq_upd_key``, and the extension lanes are not among them. ``pea_large`` has not been run since the RAM buffer. Before it, the wavefront compute of a PE missed by 20 ps and the extension loop through the flop buffer's 2,048-position read mux by 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - -80 ps (``top_small``), ``top_large`` not run
