@@ -78,8 +78,11 @@ module hsl_pea_row_sbuf #(
   reg ret_load_q;
   reg ret_upper_q;
   reg [SIDE_W-1:0] ret_side_q;
+  reg [WORD_W-1:0] ret_word_q;
 
   wire [SIDES-1:0] side_busy;
+  wire [SIDES-1:0] side_take_lower;
+  wire [SIDES-1:0] side_take_upper;
   wire [SIDES-1:0] side_served;
   wire [SIDES-1:0] side_fill;
   wire [SIDES-1:0] side_step;
@@ -111,7 +114,10 @@ module hsl_pea_row_sbuf #(
       wire                   upper_last;
       wire [   OFFSET_W-1:0] offset;
       wire                   ret_lane;
+      wire                   ret_side;
       wire                   ret_load;
+      wire                   place_lower;
+      wire                   place_upper;
       wire [WIN_W+CMP_W-1:0] window_ext;
       reg  [      WIN_W-1:0] window_q;
       reg  [      WIN_W-1:0] window_new;
@@ -128,11 +134,20 @@ module hsl_pea_row_sbuf #(
       assign in_lower = (pos_chunk == chunk_q[side]);
       assign in_upper = ({1'b0, pos_chunk} == upper_q[side]) &&
           ((pos[CHUNK_POS_W-1:0] <= UPPER_LAST) || upper_last);
-      // The word of the last read is compared in the cycle it returns.
+      // A returning word also serves every side of its kind that waits for
+      // it, and it is compared in the cycle it returns.
       assign ret_lane = ret_valid_q && !ret_load_q && (ret_side_q == SIDE_INDEX);
+      assign ret_side = ret_valid_q && !ret_load_q && (ret_side_q[0] == IS_PATH);
       assign ret_load = ret_valid_q && ret_load_q && (ret_side_q[0] == IS_PATH);
-      assign side_busy[side] = need_lower_q[side] || need_upper_q[side] ||
-          (wait_q[side] && !ret_lane) || (load_wait_q[IS_PATH] && !ret_load);
+      assign side_take_lower[side] = ret_side && need_lower_q[side] &&
+          (chunk_q[side][CHUNK_W-1:1] == ret_word_q);
+      assign side_take_upper[side] = ret_side && need_upper_q[side] &&
+          (upper_q[side][CHUNK_W-1:1] == ret_word_q);
+      assign place_lower = (ret_lane && !ret_upper_q) || side_take_lower[side];
+      assign place_upper = (ret_lane && ret_upper_q) || side_take_upper[side];
+      assign side_busy[side] = (need_lower_q[side] && !side_take_lower[side]) ||
+          (need_upper_q[side] && !side_take_upper[side]) || (wait_q[side] && !ret_lane) ||
+          (load_wait_q[IS_PATH] && !ret_load);
       assign side_served[side] = (in_lower || in_upper) && !side_busy[side];
       assign side_fill[side] = want[LANE] && !side_busy[side] && !(in_lower || in_upper);
       assign side_step[side] = ({1'b0, pos_chunk} == upper_q[side]);
@@ -150,15 +165,15 @@ module hsl_pea_row_sbuf #(
         window_new = window_q;
         if (ret_load) begin
           window_new = ram_rdata;
-        end else if (ret_lane) begin
-          if (ret_upper_q) begin
-            window_new[WIN_W-1:HALF] = upper_q[side][0] ? ram_rdata[WIN_W-1:HALF] :
-                ram_rdata[HALF-1:0];
-          end else if (chunk_q[side][0]) begin
+        end else if (place_lower) begin
+          if (chunk_q[side][0]) begin
             window_new[HALF-1:0] = ram_rdata[WIN_W-1:HALF];
           end else begin
             window_new = ram_rdata;
           end
+        end else if (place_upper) begin
+          window_new[WIN_W-1:HALF] = upper_q[side][0] ? ram_rdata[WIN_W-1:HALF] :
+              ram_rdata[HALF-1:0];
         end
       end
 
@@ -196,7 +211,12 @@ module hsl_pea_row_sbuf #(
   wire                           read_path;
   wire [HSL_SBUF_RAM_ADDR_W-1:0] ram_addr;
 
-  assign side_req = need_lower_q | need_upper_q | (side_fill & (~side_step | side_upper_on));
+  wire [              SIDES-1:0] need_lower;
+  wire [              SIDES-1:0] need_upper;
+
+  assign need_lower = need_lower_q & ~side_take_lower;
+  assign need_upper = need_upper_q & ~side_take_upper;
+  assign side_req   = need_lower | need_upper | (side_fill & (~side_step | side_upper_on));
 
   always @(*) begin
     pick_valid = 1'b0;
@@ -215,7 +235,7 @@ module hsl_pea_row_sbuf #(
   assign read_lane = !sbuf_we && (load_pend_q == 2'b00) && pick_valid;
   assign read_load_path = !load_pend_q[0];
   assign pick_fill = side_fill[pick_side];
-  assign pick_lower = pick_fill ? !side_step[pick_side] : need_lower_q[pick_side];
+  assign pick_lower = pick_fill ? !side_step[pick_side] : need_lower[pick_side];
   assign pick_word = pick_fill ? side_fill_word[pick_side*WORD_W+:WORD_W] :
       pick_lower ? chunk_q[pick_side][CHUNK_W-1:1] : upper_q[pick_side][CHUNK_W-1:1];
   assign read_word = read_load ? {WORD_W{1'b0}} : pick_word;
@@ -252,13 +272,17 @@ module hsl_pea_row_sbuf #(
       ret_load_q   <= 1'b0;
       ret_upper_q  <= 1'b0;
       ret_side_q   <= {SIDE_W{1'b0}};
+      ret_word_q   <= {WORD_W{1'b0}};
     end else begin
 
       // Read return
-      ret_valid_q <= read_load || read_lane;
-      ret_load_q  <= read_load;
-      ret_upper_q <= !pick_lower;
-      ret_side_q  <= read_load ? {{(SIDE_W - 1) {1'b0}}, read_load_path} : pick_side;
+      ret_valid_q  <= read_load || read_lane;
+      ret_load_q   <= read_load;
+      ret_upper_q  <= !pick_lower;
+      ret_side_q   <= read_load ? {{(SIDE_W - 1) {1'b0}}, read_load_path} : pick_side;
+      ret_word_q   <= read_word;
+      need_lower_q <= need_lower_q & ~side_take_lower;
+      need_upper_q <= need_upper_q & ~side_take_upper;
       if (ret_valid_q && ret_load_q) begin
         load_wait_q[ret_side_q[0]] <= 1'b0;
       end

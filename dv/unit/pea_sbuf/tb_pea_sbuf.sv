@@ -101,6 +101,7 @@ module tb_pea_sbuf #(
   int         writes_in_pass = 0;
   int         long_runs = 0;
   int         passes_dropped = 0;
+  int         design_reads = 0;
   int         reset_items = 0;
   bit         finished = 0;
 
@@ -372,11 +373,14 @@ module tb_pea_sbuf #(
         errors++;
       end
     end
-    if (reads_in_pass != p.lane_reads) begin
-      $display("FAIL: pass %0d made %0d lane reads, the window rule gives %0d", passes_checked,
-               reads_in_pass, p.lane_reads);
+    // A word that several sides wait for is read once, so a pass can need
+    // fewer reads than its lanes would alone, never more.
+    if (reads_in_pass > p.lane_reads) begin
+      $display("FAIL: pass %0d made %0d lane reads, the window rule gives at most %0d",
+               passes_checked, reads_in_pass, p.lane_reads);
       errors++;
     end
+    design_reads += reads_in_pass;
     // Without a miss the slowest lane sets the length of the pass exactly.
     if (done_cycle - p.steps - 1 < start_cycle ||
         (p.fills == 0 && !p.first && done_cycle - start_cycle != p.steps + 1)) begin
@@ -661,6 +665,8 @@ module tb_pea_sbuf #(
              same_cycle_takes, writes_in_pass);
     $display("pea_sbuf: %0d passes dropped by the row, %0d items taken right after a reset",
              passes_dropped, reset_items);
+    $display("pea_sbuf: %0d lane reads made in checked passes, the lanes alone would make %0d",
+             design_reads, model_reads);
     if (errors == 0 && passes_checked > 0 && jumps_two > 0 && steps_seen > 0 && end_reads > 0 &&
         same_cycle_takes > 1 && writes_in_pass > 0 && passes_dropped == 1 && reset_items == 1)
       $display("PASS");
