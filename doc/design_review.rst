@@ -267,7 +267,7 @@ The change of the row's sequence buffer to one single-port RAM read through two-
      - Compares at the end of a side were not defined. A run that matched up to the end issued one more compare at the side's length, a step with no read was listed that cannot occur, and the cycles of a run could not be predicted.
      - high
      - A run ends with the compare that reaches either side's end, and a diagonal with a null or past-the-end start spends one cycle with no compare or request. The compare cycles of a run are given, the chunk index is 5 bits, and the case of a step with no read is dropped.
-     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (identical sides of 0, 1, 16, 63, 64, 112, 113, 127, 128, 129 and 2,048 bases and of 2,048 and 1, exact cycles of every pass without a miss, reads of every item against the rule)
+     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (identical sides of 0, 1, 16, 63, 64, 112, 113, 127, 128, 129 and 2,048 bases and of 2,048 and 1, exact cycles of every pass without a miss, reads of every pass at most the rule)
    * - SB-3
      - The order of the read port was given twice and incompletely, so no bound on a side's wait could be stated or checked.
      - medium
@@ -281,8 +281,8 @@ The change of the row's sequence buffer to one single-port RAM read through two-
    * - SB-5
      - The four lanes usually miss together and read the same words, up to four times per boundary crossing, so long items run well below the budget.
      - medium
-     - Not taken: merging requests, a downward step and reading ahead are not built. The measured stretch is listed in ``doc/known_issues.rst``.
-     - ``pea_row_s1`` (cycles between passes)
+     - A returning word serves every side of its kind that asks for it, and those sides drop their requests. A downward step and reading ahead are not built, and the remaining stretch is listed in ``doc/known_issues.rst``.
+     - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl`` (no pass makes more reads than its lanes alone, merged reads counted), ``pea_row_s1`` (cycles between passes)
    * - SB-6
      - A pending side request of an item that ended early could be granted after the next item's loads and put old bases into a new window, and reset values were not given.
      - high

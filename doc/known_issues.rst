@@ -43,7 +43,7 @@ Missed targets
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 55.9% (alignment mode 54.1%, edit-distance mode 55.9%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 30,584 row-cycles. The small build reaches 76.9% (alignment 89.9%, edit distance 76.3%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 98% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 30,584 row-cycles. The small build reaches 76.8% (alignment 89.9%, edit distance 76.2%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 30.9% above at β = 50
@@ -54,16 +54,16 @@ Missed targets
      - every measured interval is 2 cycles (inserts) or 3 (extract-mins) once the request waits, but the search takes one pop at a time between extract and admission, so the heap is busy for 5,040 of 9,240 cycles on the dense bin (``make test``, ``gpf_rates``).
    * - cycles between wavefront passes of one score
      - 4
-     - 7.91 on random items, 4.99 on bubble-dense tiles
-     - the rows still fetch in rounds of three slots, so the last M read of a pass returns after its extension has ended, and the four-slot round of the microarchitecture specification (PE array, Pass schedule) is not built. On the random items of ``pea_row_s1`` (up to 700 bases, up to 12% substitutions and 6% indels) the lane windows of the sequence buffer also miss often (see the sequence buffer under known weaknesses). With the flop buffer and three lanes of four diagonals the same test gave 5.60 (``make test``, ``pea_row_s1``). The second figure is the mean over the rows of ``perf_rows_small``, read by a probe bound to the rows for one run (5.47 to 5.34 before the change), because that test does not report it.
+     - 6.41 on random items, 4.97 on bubble-dense tiles
+     - the rows still fetch in rounds of three slots, so the last M read of a pass returns after its extension has ended, and the four-slot round of the microarchitecture specification (PE array, Pass schedule) is not built. On the random items of ``pea_row_s1`` (up to 700 bases, up to 12% substitutions and 6% indels) the lane windows of the sequence buffer also miss often (see the sequence buffer under known weaknesses). With the flop buffer and three lanes of four diagonals the same test gave 5.60 (``make test``, ``pea_row_s1``). The second figure is the mean over the rows of ``perf_rows_small``, read by a probe bound to the rows for one run (5.34 to 5.47 before the change), because that test does not report it.
    * - memory read rate at 120-cycle latency
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - -32 ps (small), -213 ps (large)
-     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal), then the flop sequence buffer was replaced by the RAM with lane windows. The latest paths of ``pea_small`` by the layout estimate now run from the chaining fold to ``pea_rmq_upd_key``, and the extension lanes are not among them. ``pea_large`` has not been run since the RAM buffer. Before it, the wavefront compute of a PE missed by 20 ps and the extension loop through the flop buffer's 2,048-position read mux by 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
+     - +27 ps (small), -213 ps (large)
+     - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal), then the flop sequence buffer was replaced by the RAM with lane windows. ``pea_small`` now meets 575 MHz by the layout estimate, its latest paths run through the chaining arithmetic of the PEs, and the extension lanes are not among them. ``pea_large`` has not been run since the RAM buffer. Before it, the wavefront compute of a PE missed by 20 ps and the extension loop through the flop buffer's 2,048-position read mux by 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - -80 ps (``top_small``), ``top_large`` not run
@@ -89,7 +89,7 @@ Timing not yet closed or not measured:
 
 Throughput limits:
 
-- A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,731 misses in 27,898 passes. 55,233 of them were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most the 10,485 misses for 2,048 more flops per row. On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss. The lanes also read the same words when they cross a chunk boundary together, because requests for one word are not merged, and a move down a side is always a jump (design review SB-5).
+- A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
 - Edit-distance items leave ``hsl_flt_edit`` at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.

@@ -333,7 +333,7 @@ Four extension lanes read the RAM through windows of their own. Lane j takes PEs
 
 A diagonal is extended in compares of 16 bases. Its run ends at the first mismatch or with the compare that reaches the end of either side, so no compare is issued at a position equal to a side's length. A diagonal whose M offset is null (negative), or whose start lies at or past the end of either side, spends one extension cycle with no compare and no request. A run of r bases therefore takes ``floor(r/16) + 1`` compare cycles when it ends at a mismatch and ``max(1, ceil(r/16))`` when it ends at a side's end.
 
-The RAM serves one access per cycle in a fixed order: the feeder's write, then the two word-0 loads of a new item, then the side requests in round-robin order (lane 0 query, lane 0 path, lane 1 query, and so on to lane 3 path). The pointer is at lane 0 query after reset and moves to the side after each granted side. A side asks in the cycle of its miss and joins the round-robin in that cycle with no precedence, and each read of a two-word jump is a request of its own. The feeder writes at most one item (32 words) into a row between two takes, so a side request is granted within 39 cycles. A read returns its word in the next cycle, and the compare of that cycle takes the word directly while it is written into the window. A lane stops for the reads of both its sides and for their waits, so a miss costs one cycle per read while the port is free.
+The RAM serves one access per cycle in a fixed order: the feeder's write, then the two word-0 loads of a new item, then the side requests in round-robin order (lane 0 query, lane 0 path, lane 1 query, and so on to lane 3 path). The pointer is at lane 0 query after reset and moves to the side after each granted side. A side asks in the cycle of its miss and joins the round-robin in that cycle with no precedence, and each read of a two-word jump is a request of its own. The feeder writes at most one item (32 words) into a row between two takes, so a side request is granted within 39 cycles. A read returns its word in the next cycle. Every side of the same kind (query or path) that still asks for that word takes it as well and drops its request, so lanes that cross a chunk boundary together read the word once. The compare of the return cycle takes the word directly while it is written into the window. A lane stops for the reads of both its sides and for their waits, so a miss costs one cycle per read while the port is free, and a miss never needs more reads than the rule above gives.
 
 When a row takes an item, every pending side request is dropped and every window side becomes invalid. The row reads word 0 of both sides (bases 0 to 127) and writes each into the windows of its side at once, which makes them valid. A compare waits until both sides of its lane are valid, at most 34 cycles after the take (32 feeder writes and the two loads). The two loads take place during the directory lookup of score 0, so an item of up to 128 bases per side never misses. A request left from the item before, or from a pass that the row dropped at its end, can still be granted before the take, and its word is discarded because the load overwrites every window. After reset no window side is valid, no request is pending and the pointer is at lane 0 query. The RAM keeps its contents, and a word is used only after the feeder has written it, apart from masked bases past the end of a side.
 
