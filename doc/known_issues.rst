@@ -54,8 +54,8 @@ Missed targets
      - every measured interval is 2 cycles (inserts) or 3 (extract-mins) once the request waits, but the search takes one pop at a time between extract and admission, so the heap is busy for 5,040 of 9,240 cycles on the dense bin (``make test``, ``gpf_rates``).
    * - cycles between wavefront passes of one score
      - 4
-     - 4.99 (4.75 without the cycles taken by traceback reads)
-     - the bank round of four slots is built, but the extension lanes are still three lanes of four diagonals (``hsl_pea_row_ext``), so a pass holds the lane bank for its compute cycle and four compare cycles and the passes of a score follow each other every 5 cycles. The four lanes of three diagonals of the microarchitecture specification (PE array, Pass schedule) would bring the extension to the round's 4 cycles. Runs of 16 bases or more stretch a pass further, and the test's traceback model takes the row's slot in one cycle of ten (``make test``, ``pea_row_s1``).
+     - 6.41 on random items, 4.97 on bubble-dense tiles
+     - the rows still fetch in rounds of three slots, so the last M read of a pass returns after its extension has ended, and the four-slot round of the microarchitecture specification (PE array, Pass schedule) is not built. On the random items of ``pea_row_s1`` (up to 700 bases, up to 12% substitutions and 6% indels) the lane windows of the sequence buffer also miss often (see the sequence buffer under known weaknesses). With the flop buffer and three lanes of four diagonals the same test gave 5.60 (``make test``, ``pea_row_s1``). The second figure is the mean over the rows of ``perf_rows_small``, read by a probe bound to the rows for one run (5.34 to 5.47 before the change), because that test does not report it.
    * - memory read rate at 120-cycle latency
      - 1 beat per cycle
      - 0.992
@@ -72,8 +72,6 @@ Missed targets
 Features not yet built
 ----------------------
 
-- The sequence buffer of every row is still four 4,096-bit flop arrays (``rtl/pea/hsl_pea_row_sbuf.v``) read by three lanes through 2,048-position muxes, not the single-port RAM with per-lane two-chunk windows of the microarchitecture specification (PE array, Sequence buffer). It holds 65,536 of the 124,898 flops of ``pea_small`` and 262,144 of the 451,181 of ``pea_large`` (``make synth``).
-- The four extension lanes of three diagonals of the microarchitecture specification (PE array, Pass schedule) are not built. ``hsl_pea_row_ext`` still has three lanes of four diagonals, which holds the rate of a row at one pass per 5 cycles (see the missed targets).
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The path finder takes chains one at a time (see the chaining rate above). Decoupling it from linear chaining needs a deeper pair-gap window in ``hsl_flt_lc``.
 - The coverage, formal, pnr and model make targets are not built.
@@ -90,11 +88,15 @@ Timing not yet closed or not measured:
 
 Throughput limits:
 
+- A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
 - Edit-distance items leave ``hsl_flt_edit`` at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 
 Verification limits:
+
+- The row test reports the mean interval between passes but does not check each round against the length that the microarchitecture specification gives (PE array, Pass schedule). ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
+- ``pea_row`` and ``pea_mode`` name their bound checkers one by one and do not bind ``hsl_pea_row_sbuf_chk`` or ``hsl_pea_row_ext_chk``. The top-level tests and ``pea_sbuf`` do.
 
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counters 41, 43 and 44 are held to their rules only in ``counters_exact``, until the failures above are mended. Counter 44 (mode dependency stall) is checked there only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
