@@ -42,8 +42,8 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact. The ``perf_lc`` figures were measured before the rescan took its pick cycle and were not measured again.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 59.8% (alignment mode 56.9%, edit-distance mode 59.8%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 35,748 row-cycles. The small build reaches 77.2% (alignment 90.5%, edit distance 76.5%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - 56.7% (alignment mode 46.9%, edit-distance mode 56.9%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 22,318 row-cycles. The small build reaches 77.4% (``perf_rows_small``). With the round of four slots alone (three lanes and the flop buffer) the large build reached 59.8%. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 30.9% above at β = 50
@@ -54,8 +54,8 @@ Missed targets
      - every measured interval is 2 cycles (inserts) or 3 (extract-mins) once the request waits, but the search takes one pop at a time between extract and admission, so the heap is busy for 5,040 of 9,240 cycles on the dense bin (``make test``, ``gpf_rates``).
    * - cycles between wavefront passes of one score
      - 4
-     - 6.41 on random items, 4.97 on bubble-dense tiles
-     - the rows still fetch in rounds of three slots, so the last M read of a pass returns after its extension has ended, and the four-slot round of the microarchitecture specification (PE array, Pass schedule) is not built. On the random items of ``pea_row_s1`` (up to 700 bases, up to 12% substitutions and 6% indels) the lane windows of the sequence buffer also miss often (see the sequence buffer under known weaknesses). With the flop buffer and three lanes of four diagonals the same test gave 5.60 (``make test``, ``pea_row_s1``). The second figure is the mean over the rows of ``perf_rows_small``, read by a probe bound to the rows for one run (5.34 to 5.47 before the change), because that test does not report it.
+     - 5.78 (5.55 without the cycles taken by traceback reads)
+     - the four-slot round, the four extension lanes and the single-port sequence buffer with lane windows are built. On the random items of ``pea_row_s1`` (up to 700 bases, up to 12% substitutions and 6% indels) long runs stretch the extension beyond three cycles, and the lane windows miss often, because the first diagonal of a lane often lies in another chunk than the one the previous pass left in its window, and each miss stops the lane for its reads (``make test``, ``pea_row_s1``). With the flop buffer and three lanes of four diagonals the same test gave 5.60, and the round with three lanes and the flop buffer 4.99. On the tiles of ``perf_rows_small`` the mean was 4.97, read once by a probe bound to the rows that is not committed, because that test does not report it.
    * - memory read rate at 120-cycle latency
      - 1 beat per cycle
      - 0.992
