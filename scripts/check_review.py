@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 # Usage: check_review.py [TEST_LIST]
 # Fails when a row of the review record or a test of the test plan names a test that
-# dv/tests.list does not hold, or when a review row names no test at all.
+# dv/tests.list does not hold, or when a review row names no test at all. A review row
+# may also name a bound checker, one of its assertion or cover labels, or make TARGET.
 import pathlib
 import re
 import sys
@@ -33,6 +34,21 @@ def make_targets():
         if match:
             targets.update(match.group(1).split())
     return targets
+
+
+def assertion_labels():
+    """Labels of the concurrent assertions and cover points of the bound checkers."""
+    labels = set()
+    for path in CHECKERS.glob("*.sv"):
+        lines = path.read_text().splitlines()
+        for number, line in enumerate(lines):
+            match = re.match(r"^\s*(\w+)\s*:\s*(.*)$", line)
+            if not match:
+                continue
+            rest = match.group(2) or (lines[number + 1] if number + 1 < len(lines) else "")
+            if re.match(r"\s*(assert|cover|assume)\b", rest):
+                labels.add(match.group(1))
+    return labels
 
 
 def list_tables(path):
@@ -77,7 +93,7 @@ def main():
     test_list = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "dv/tests.list")
     names, tops = read_tests(test_list)
     targets = make_targets()
-    checkers = {path.stem for path in CHECKERS.glob("*.sv")}
+    checkers = {path.stem for path in CHECKERS.glob("*.sv")} | assertion_labels()
     errors = []
 
     # A test plan name may stand for its rows on both builds.
