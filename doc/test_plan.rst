@@ -202,7 +202,7 @@ Review cases
    * - DR-10
      - ``perf_rows`` on the large build
    * - DR-11
-     - ``perf_rows`` (path-finder wait reported separately)
+     - ``perf_rows`` (path-finder wait reported separately), ``seq_small_s1`` and the top-level tests (no EDIT while a path finder command is unanswered, asserted in ``hsl_seq_order_chk``)
    * - DR-12
      - ``perf_traffic``
    * - DR-13
@@ -223,3 +223,5 @@ Review cases
      - ``top_abort`` (abort in each phase, then a job naming the same image)
    * - traceback rate
      - ``perf_rows`` (traceback wait) and ``top_many_items``
+   * - chain stream after an IR overflow (PF-1)
+     - ``top_chain_overflow``, ``gpf_limits``
