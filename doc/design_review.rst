@@ -287,12 +287,12 @@ The round of four bank slots of a PE row and its registered scratchpad requests 
      - The start of a round had no cycle that an assertion could check.
      - low
      - The first slot of a round is issued in the cycle after the source bank load, later only by a write that goes first or by traceback reads, and the first prologue round two cycles after the directory write.
-     - assertion ``a_round_follows_load``
+     - ``pea_row_s1``, ``pea_row_steal``, assertion ``a_round_follows_load`` of ``hsl_pea_chk``
    * - RR-7
      - The deferred load of the source bank had no cycle, and the s−x rule would be stated twice.
      - low
      - A deferred load takes place in the cycle after the compute of the held pass, with the M word from its window. The rule is stated once, under Loads.
-     - assertion ``a_source_bank_free``, cover points ``c_load_landing`` and ``c_load_deferred``
+     - ``pea_row_s1``, ``pea_row_steal``, assertion ``a_source_bank_free``, cover points ``c_load_landing`` and ``c_load_deferred``
    * - RR-8
      - Nothing said what the end of an item or an abort does with a pending write, a loaded source bank, queued rounds or runs in flight.
      - medium

@@ -61,7 +61,7 @@ Directed tests
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``pea_row_steal``
      - the random items of ``pea_row_s1`` on one row, with a burst of up to three traceback reads started in one of the five cycles after each compute, so that each cycle of the pass round and the first of the next loses its bank slot in turn (review cases RR-1 and RR-2). Scores against the Gotoh DP and the Levenshtein distance. Like every ``pea_row`` test it fails unless a second-to-last pass of a score of two or three passes has a run past the shortest extension.
-   * - ``pea_sbuf``
+   * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
    * - ``pea_group``
      - group operations on one row of the PE array: twelve loaded predecessors scored against one anchor with the window left alone, valid flags and transition scores against equation 1 of the chaining reference.
