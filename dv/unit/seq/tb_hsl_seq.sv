@@ -91,6 +91,8 @@ interface hsl_seq_if #(
   logic            seq_flt_tile_ready;
   logic [    69:0] flt_seq_tile;
   logic [     5:0] seq_prf_stall;
+  logic            seq_prf_issue;
+  logic [     1:0] seq_prf_issue_mode;
   logic            seq_prf_tile_done;
 endinterface
 
@@ -283,6 +285,8 @@ module tb_hsl_seq #(
       .seq_flt_tile_ready    (vif.seq_flt_tile_ready),
       .flt_seq_tile          (vif.flt_seq_tile),
       .seq_prf_stall         (vif.seq_prf_stall),
+      .seq_prf_issue         (vif.seq_prf_issue),
+      .seq_prf_issue_mode    (vif.seq_prf_issue_mode),
       .seq_prf_tile_done     (vif.seq_prf_tile_done)
   );
 
@@ -1323,7 +1327,7 @@ module tb_hsl_seq #(
   task automatic check_quiet(string when);
     logic [ROWS-1:0] item_valid = vif.seq_pea_item_valid;
     logic [ROWS-1:0] sbuf_we = vif.seq_pea_sbuf_we;
-    logic [18:0] events = {
+    logic [19:0] events = {
       vif.seq_cmd_tile_valid,
       vif.seq_cmd_job_valid,
       vif.seq_dma_td_req_valid,
@@ -1337,6 +1341,7 @@ module tb_hsl_seq #(
       vif.seq_tbk_cmd_valid,
       vif.seq_gpf_swap,
       vif.seq_prf_stall,
+      vif.seq_prf_issue,
       vif.seq_prf_tile_done
     };
     logic [8:0] readies = {
