@@ -214,7 +214,7 @@ Synthesis reports reads that can go past the end of an array. There, simulation 
 - ``rtl/flt/hsl_flt.v``: ``cmd_job_ctx``.
 - ``rtl/spad/hsl_spad.v``: ``row_tbk_rdata`` in the small build.
 
-``rtl/pea/hsl_pea_pe.v`` also reads ``p_len`` and ``q_len`` inside a function instead of through its arguments. The full messages are in ``build/synth/<run>/synth.log``.
+In ``rtl/pea/hsl_pea_pe.v`` the bound test of a wavefront candidate reads the source bank, which the 16 PEs of the rescan lane never load, so synthesis warns that an unknown value there may be decided either way. Those PEs never compute a wavefront, so the choice has no effect. The full messages are in ``build/synth/<run>/synth.log``.
 
 Retiming of the PE array
 ------------------------
