@@ -66,8 +66,8 @@ Missed targets
      - two attempts made (a copy of the bank owner in every PE, and query bounds tested against the diagonal). The wavefront compute of a PE misses by 53 ps (small) and 20 ps (large). The extension loop through the 2,048-position read mux of the flop sequence buffer misses by 331 ps and 643 ps with ideal clocks (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
-     - -80 ps (``top_small``), ``top_large`` not run
-     - the graph chaining fold of ``hsl_pea_chain`` (``make synth SYNTH_ONLY=top_small``). That run was made before the shared PE array, the traceback walkers and the rescan lane were merged, and neither whole build has been synthesized since.
+     - -100 ps (``top_small``), -150 ps (``top_large``)
+     - every latest register-to-register path of the estimate is in ``hsl_pea``: a row's query length into the PE lanes, the graph chaining fold and the extension loop (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, with ``SYNTH_MEMORY_LIMIT=8192``, see below). Paths at the top outside ``hsl_pea`` were changed in the RTL (synthesis specification, Whole builds).
 
 Features not yet built
 ----------------------
@@ -85,8 +85,13 @@ Timing not yet closed or not measured:
 
 - The chaining datapath with its rescan lane meets 575 MHz only by the layout estimate (+5 ps ``chain_small``, +4 ps ``chain_large``). With ideal clocks the same runs miss by 1,456 and 1,640 ps, because the unbuffered row address fans out to the 64 register-file macros of the far store (``make synth``).
 - ``gpf_small`` misses by 4 ps by the layout estimate on the record header into ``glb_wdata``, and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps in the large (``make synth``, runs ``gpf_small`` and ``gpf_large``).
-- Under ideal clocks these endpoints of ``top_small`` miss by more than 150 ps and must be checked after layout: the scratchpad bank addresses from the traceback walker (-310 ps, before the walkers registered their requests), the scheduler's input skid from the filter's item walk (-255 ps), hsl_dma's burst queue from the head slot that a freed slot is taken again through (-173 ps) and the filter's graph chaining queue from the path finder (-167 ps) (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``).
-- The filter's alignment items are formed from its walk registers with a subtraction and a saturation in the cycle they are offered, and go straight into the scheduler's input skid (-279 ps with ideal clocks in ``top_small``).
+- Synthesis of either whole build, and of ``rmq_small`` and ``rmq_large``, stops in ``hsl_rmq``: level 4 of the range tree is a 64 by 74-bit flop memory (4,736 bits), over the 4,096-bit limit of a flop memory. The whole-build figures were measured with ``SYNTH_MEMORY_LIMIT=8192``.
+- Under ideal clocks these endpoints outside ``hsl_pea`` miss in ``top_small`` after the top-level fixes and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``):
+
+  - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps).
+  - the traceback walker's pick of the M candidate (-179 ps, two attempts made), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps).
+  - ``hsl_flt_lc``'s ``window_q_end_q`` from the tile context (-362 ps), the heap's level 7 read (-227 ps), the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
+  - in ``top_large`` before the fixes, the filter's port registers from a grant of the buffer (-172 ps), through the grant's fan-out to their 272 enables.
 
 Throughput limits:
 
@@ -110,6 +115,6 @@ Verification limits:
 
 Code:
 
-- hsl_pea_row.v holds about 700 lines of logic and hsl_tbk_walk.v about 630, over the 600 of the house rule.
-- Port widths of hsl_gpf, hsl_pea, hsl_rmq, hsl_tbk, the sequencer's feeder and scheduler, and the filter files other than ``hsl_flt_port.v`` and ``hsl_flt_wb.v`` are still literal numbers rather than the named widths of ``rtl/include``.
+- hsl_pea_row.v holds about 700 lines of logic, over the 600 of the house rule.
+- Port widths of hsl_gpf, hsl_pea, hsl_rmq, the sequencer's feeder, and the filter files other than ``hsl_flt_port.v``, ``hsl_flt_wb.v``, ``hsl_flt_gc.v`` and ``hsl_flt_align_items.v`` are still literal numbers rather than the named widths of ``rtl/include``.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.

@@ -102,42 +102,76 @@ Combinational paths from an input to an output were found in ``hsl_spad`` (``pea
 Whole builds
 ------------
 
-``top_small`` was first run after ``rtl/top/hsl_top.v`` had been brought in line with the unit ports, and again after the top-level fixes below (``make synth SYNTH_ONLY=top_small``, 483 s on 4 threads).
+Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. The range tree holds its level 4 in flops as a 64 by 74-bit memory (4,736 bits), over the 4,096-bit limit of a flop memory, so synthesis stops in ``hsl_rmq`` unless the limit is raised. The runs below were made with ``SYNTH_MEMORY_LIMIT=8192``. The unit runs ``rmq_small`` and ``rmq_large`` build the same array and were not run again. The fix belongs in ``hsl_rmq`` (Known issues, Known weaknesses). On 3 threads of a shared machine a run of ``top_small`` took 704 to 1,506 s and one of ``top_large`` 1,891 to 2,554 s.
 
-=========  ===================  =========  =========  ======  ==========  ==========  =====
-Run        RTL                  Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
-=========  ===================  =========  =========  ======  ==========  ==========  =====
-top_small  first run            1,020,892  188,748    224     319,590     -342        56
-top_small  after the fixes      997,620    200,271    234     320,538     -80         28
-=========  ===================  =========  =========  ======  ==========  ==========  =====
+=========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
+Run        RTL                             Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)
+=========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
+top_small  before the top-level fixes      1,129,557  217,998    466     354,727     -130        38     -1,642
+top_small  first fixes                     1,133,775  218,730    466     355,027     -144        41     -1,471
+top_small  second fixes                    1,136,158  218,864    466     355,287     -100        42     -1,519
+top_large  before the top-level fixes      3,179,401  570,829    697     1,093,537   -218        42     -1,568
+top_large  second fixes                    3,190,722  571,798    697     1,094,665   -150        39     -1,658
+=========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
 
-The four latest register-to-register paths of the estimate are all in the graph chaining fold of ``hsl_pea_chain`` (``u_pea.u_chain.u_fold.final_q`` into ``fold_q``, 28 cells, -78 to -80 ps). The estimate names only the latest paths of each kind, so every other register-to-register path is known to be no worse than -78 ps, but not known to meet. The latest path from an input (``m_axi_rid`` into ``u_dma.u_rd.arrived_q``) has +704 ps, and the latest path to an output (the synchronized reset into ``s_axil_wready``) has +308 ps. ``top_large`` was not run.
+The slack is the one of the layout estimate. Ideal is the worst endpoint with ideal clocks and unbuffered nets, which in every run is a read address of the rescan store's register-file macros in ``hsl_pea_chain_rescan``, driven by one register to 64 macros. Runs of the same RTL differ by a few tens of picoseconds, because synthesis stops trading area for time at a different point, so changes below about 30 ps are not told apart.
 
-A whole-build run also lists the ten worst endpoints of each unit under ideal clocks in ``build/synth/top_small/unit_*.rpt``. These figures are pessimistic on wide fan-out (the range tree's key register reads -1,073 ps there and meets in the estimate), so they are kept as a list of paths to watch after layout.
+The latest register-to-register paths of the estimate lie in ``hsl_pea`` in every run. After the second fixes they are:
 
-==========  ==========  ==================================================================================
-Unit        Ideal (ps)  Worst endpoint and its start
-==========  ==========  ==================================================================================
-hsl_cmd     -87         ``u_jobs.g_slot[0].bytes_q`` from itself (the record byte sum)
-hsl_dma     -173        ``u_rd.u_burst_fifo.out_data_q`` from ``u_rd.head_slot_q`` (a freed slot taken again)
-hsl_flt     -167        ``u_gc.u_pending`` count from ``u_gpf.u_rec.state_q``
-hsl_glb     +324        ``rbank_q`` from ``u_gpf.u_rec.state_q``
-hsl_gpf     -21         ``u_search.u_relax.batch_key_q`` from ``u_search.target_q``
-hsl_pea     -378        ``g_row[2].u_row.ext_v_q`` from ``ext_first_q``
-hsl_prf     -109        ``high_q`` of a counter from itself (the 48-bit upper part)
-hsl_rmq     -1,073      ``upd_key_q[2]`` from ``upd_key_q[1]`` (fan-out)
-hsl_seq     -255        ``u_sched.u_in_skid`` from ``u_flt.u_align.u_items.state_q``
-hsl_spad    -310        macro address of a region bank from ``u_tbk.g_walk[0].u_walk.wk_issue_q``
-hsl_tbk     -57         ``g_walk[0].u_walk.cost_q`` from ``wk_q_len_q``
-==========  ==========  ==================================================================================
+=========  ==========  =====  ===================================================  ==============================================================
+Run        Slack (ps)  Depth  Start                                                End
+=========  ==========  =====  ===================================================  ==============================================================
+top_small  -100        39     ``u_pea.g_row[1].u_row.q_len_q``                     ``u_pea.u_array.g_row[1].g_pe[6].u_pe.lane_q``
+top_small  -96         42     ``u_pea.g_row[2].u_row.q_len_q``                     ``u_pea.u_array.g_row[2].g_pe[9].u_pe.lane_q``
+top_small  -92         30     ``u_pea.u_chain.u_fold.final_q``                     ``u_pea.u_chain.u_fold.fold_q``
+top_large  -100        39     ``u_pea.g_row[0].u_row.q_len_q``                     ``u_pea.u_array.g_row[0].g_pe[8].u_pe.lane_q``
+top_large  -81         38     ``u_pea.g_row[11].u_row.q_len_q``                    ``u_pea.u_array.g_row[11].g_pe[5].u_pe.lane_q``
+=========  ==========  =====  ===================================================  ==============================================================
 
-Three paths were fixed in the RTL before the second run.
+The slack of ``top_large`` (-150 ps) is set by a path that synthesis times with longer wires, the extension loop of a row (``u_row.u_ext.ext_first_q`` into ``ext_v_q``). It named the same loop in ``top_small`` after the first fixes. Before the fixes the latest paths of ``top_large`` were the graph chaining fold into the rescan lane's state (``u_chain.u_fold.final_q`` into ``u_chain.u_rescan.state_q``, -166 ps, 37 cells) and the rows' query length into the PE lanes (-154 ps). Before the fixes the estimate of ``top_small`` also named ``u_flt.tctx_q`` into ``u_flt.u_runs.trail_q`` (-130 ps, 38 cells, a 32-bit subtraction of the trailing soft clip in the cycle that loads it). The latest path from an input (``m_axi_rid`` into ``u_dma.u_rd.arrived_q``) has +498 ps and the latest path to an output (the synchronized reset into ``s_axil_wready``) +149 ps in ``top_small``.
 
-- ``hsl_dma``: an R beat that frees a reorder slot lets the next burst take it in the same cycle. The burst is now written into the burst table one cycle later, so the R channel no longer drives the write enables of the whole table. ``dma_large`` went from -118 to -10 ps under ideal clocks (+63 ps in the estimate), and the read rate stays at 0.992 beats per cycle (``make test``, ``dma_all_s1``).
-- ``hsl_spad``: each ring keeps its free word count and the free words of the current item in registers, so an allocation request reaches ``spad_pea_alloc_ready`` through one compare each instead of two adds and two compares. In ``spad_small`` that path now takes 370 ps and has +280 ps of the input-to-output budget (``make synth SYNTH_ONLY=spad_small``, slack of the run +57 ps).
-- ``hsl_flt_port``: the winner of the filter's port arbiter is registered before the bank arbiter, so the two arbiters no longer fall in one cycle. A filter client now sees its grant one cycle after its request at the earliest (microarchitecture specification, Global buffer addressing).
+Unit endpoints
+~~~~~~~~~~~~~~
 
-The global buffer's read mux after the macro output does not appear among the ten worst endpoints of any unit. The paths into ``hsl_spad``, ``hsl_seq`` and ``hsl_flt`` above start in traceback, the filter's item walk and the path finder, and are cut best at their source. The freed-slot path of ``hsl_dma`` could be cut only by allocating a freed slot one cycle later, which would lower the read rate at full occupancy.
+A whole-build run also writes the ten worst endpoints of each unit with ideal clocks (``build/synth/<run>/unit_*.rpt``). These figures are pessimistic on wide fan-out, so they are a list of paths to watch after layout rather than a pass or fail. The table gives the worst endpoint of each unit in ``top_small`` before the fixes and after the second fixes.
+
+==========  ==========  ==========  ==============================================================================================
+Unit        Before      After       Worst endpoint after the second fixes, and its start
+==========  ==========  ==========  ==============================================================================================
+hsl_cmd     -157        +50         ``u_regs.prf_hi_latch_q`` from ``u_prf.read_high_q``
+hsl_dma     -240        -242        ``u_rd.u_ar_skid`` data from the ``m_axi_rid`` input (a freed slot taken again)
+hsl_flt     -257        -362        ``u_lc.window_q_end_q`` from ``tctx_q``
+hsl_glb     +249        +201        a bank's write data from ``u_gpf.u_rec.vertices_q``
+hsl_gpf     -170        -227        the heap's level 7 read data from ``stage_node_q`` of level 6
+hsl_pea     -1,642      -1,519      the rescan store's macro read address from ``u_chain.u_rescan``
+hsl_prf     -252        -224        ``high_q`` of a 48-bit counter from its carry
+hsl_rmq     -1,083      -1,061      ``upd_key_q[2]`` from ``upd_key_q[1]`` (fan-out)
+hsl_seq     -192        -147        ``u_jobs.fetch_addr_q`` from ``u_jobs.u_td_queue.count_q``
+hsl_spad    -155        +32         ``g_row[3].u_ring.free_q`` from the row's ``cur_words_q``
+hsl_tbk     -249        -179        ``g_walk[0].u_walk.wk_value_q`` from ``rd_value_q[0]`` (the M candidate pick)
+==========  ==========  ==========  ==============================================================================================
+
+In ``top_large`` after the second fixes the worst endpoints that differ most from ``top_small`` are the burst queue of ``hsl_dma`` from ``u_rd.head_slot_q`` (-418 ps, the same freed-slot path as below), a walker's run stack from its state (-268 ps, the push of a run), row 0's scratchpad ring (-122 ps, the other rows within 24 ps) and the path finder's path record read from ``u_seq.u_exec.state_q`` (-330 ps).
+
+The paths at the top that start or end outside ``hsl_pea`` were changed in the RTL as follows. Each change keeps the handshakes and the unit tests, and the figures are from ``make synth SYNTH_ONLY=top_small`` with ideal clocks.
+
+- Traceback's gap penalties were selected from the job context by the tile's slot in the cycle of the walker's overflow multiply (``cost_q``, -249 ps). They are now registered in ``hsl_tbk``, two cycles after ALIGN and a cycle before a walker can use them.
+- The scratchpad ring updated its free word count after the item limit compare, the take and two adds, behind the row's request (``free_q``, -155 ps). Both outcomes of the counts are now formed beside the compares. The ring meets with ideal clocks (+32 ps).
+- Graph chaining results waited for the grant of the filter's port, so the path finder's buffer requests reached the filter's pending store through the bank arbiter (``u_gc.u_pending``, -168 ps, -184 ps in ``top_large``). Results now pass a two-entry skid buffer before their chain word is written. The pending store is no longer among the ten worst endpoints of ``hsl_flt``.
+- Alignment items were formed with a subtraction and a saturation in the cycle that loaded the scheduler's input skid (-279 ps in an earlier run, -255 ps from the item walk's state). They now leave the filter through a skid buffer, after a state that registers the differences (-160 ps into that buffer after the first fixes). Neither the buffer nor the scheduler's skid is among the ten worst endpoints of ``hsl_flt`` or ``hsl_seq`` after the second fixes, but those lists are filled by one register at -362 ps and -147 ps, so the figure of the items is not known.
+- The traceback walker picked the largest of five M candidates and then subtracted it for the match run in one cycle (``best_q`` -180 ps, the run stack -229 ps in ``top_large``). The first four candidates are now registered a cycle before the fifth returns, and the match length is registered with ``best_q``. The walker's pick of the candidate that equals the maximum still misses by 179 ps (two attempts made).
+- The scratchpad bank addresses from the walkers (-310 ps in an earlier run) meet since the walkers register their requests. The walker's own request register ``spad_addr_q`` misses by 141 ps.
+
+Two paths were left as they are.
+
+- ``hsl_dma``: an R beat that frees the head slot lets the next burst take it in the same cycle, so the ``m_axi_rid`` input reaches the burst queue and the AR skid through the slot compare and the drain. The estimate gives every input path at least +498 ps, so the ideal figure comes from the unbuffered fan-out of ``m_axi_rid``. Taking a freed slot one cycle later would lower the read rate at full occupancy.
+- The filter's port registers its winner on a grant of the buffer, so the grant fans out to the 272 enables of ``glb_addr`` and ``glb_wdata`` (-172 ps from ``u_gpf.u_rec.state_q`` in ``top_large``). Any request register that advances on the grant has this fan-out, which the layout buffers.
+
+Three earlier changes at the top, made when ``top_small`` first ran (-342 ps, then -80 ps by the estimate, before the shared PE array was merged), stay in the RTL.
+
+- ``hsl_dma`` writes an allocated burst into its burst table one cycle later, so the R beat that frees a slot does not drive the write enables of the whole table. The read rate stays at 0.992 beats per cycle (``make test``, ``dma_all_s1``).
+- Each scratchpad ring keeps its free word count and the free words of the current item in registers, so an allocation request reaches ``spad_pea_alloc_ready`` through one compare each.
+- ``hsl_flt_port`` registers the winner of the filter's arbiter before the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest (microarchitecture specification, Global buffer addressing).
 
 Shared PE array
 ---------------
