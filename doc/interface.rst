@@ -197,7 +197,7 @@ All registers are 32 bits. One read and one write are served at a time. A read r
 
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It is driven from a flop, so it follows a change one cycle later. IRQ_STATUS.COMPLETION is set when the B response of a completion entry write arrives. If that happens in the same cycle as a write of 1 to the bit, the bit stays set.
 
-Counter events are registered before they count, so a counter lags its event by one cycle (a memory beat by three). An event in the same cycle as a clear is dropped, and the cycle counter runs from the first edge after reset. Exact values are read when the block is idle, for example after the last completion's interrupt. Counter indices that the table does not list read as 0, and so do the per-row counters of rows that the build does not have.
+Counter events are registered before they count, so a counter lags its event by one cycle (a memory beat by three, a ring wait by two). An event in the same cycle as a clear is dropped, and the cycle counter runs from the first edge after reset. Exact values are read when the block is idle, for example after the last completion's interrupt. Counter indices that the table does not list read as 0, and so do the per-row counters of rows that the build does not have.
 
 .. list-table:: Performance counters (64 bits, index n)
    :header-rows: 1
@@ -223,7 +223,7 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 40
      - cycles in which the array has finished a tile's linear chaining and the path finder has not
    * - 41
-     - cycles in which at least one row has its next item loaded but can neither start it nor is busy, because its scratchpad ring is full
+     - cycles in which at least one row waits for the first scratchpad allocation of its item, because its ring has fewer free words than the row asks for (a request past the item's limit is an overflow and does not count)
    * - 42
      - cycles in which at least one global buffer port requests without a grant
    * - 43
