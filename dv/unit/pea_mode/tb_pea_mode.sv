@@ -233,7 +233,8 @@ module tb_pea_mode #(
       .spad_tbk_rdata      (tbk_rdata),
       .tbk_spad_free_valid (free_valid),
       .tbk_spad_free_row   (free_row),
-      .tbk_spad_free_words (free_words)
+      .tbk_spad_free_words (free_words),
+      .spad_prf_ring_wait  ()
   );
 
   // STATE OF THE TEST

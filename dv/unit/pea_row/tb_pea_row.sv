@@ -228,7 +228,8 @@ module tb_pea_row #(
       .spad_tbk_rdata      (tbk_rdata),
       .tbk_spad_free_valid (vif.free_valid),
       .tbk_spad_free_row   (4'd0),
-      .tbk_spad_free_words (vif.free_words)
+      .tbk_spad_free_words (vif.free_words),
+      .spad_prf_ring_wait  ()
   );
 
   assign vif.m_write = spad_req && spad_we && spad_gnt && spad_en[0];

@@ -386,7 +386,8 @@ module tb_tbk #(
       .spad_tbk_rdata      (tbk_rdata),
       .tbk_spad_free_valid (free_valid),
       .tbk_spad_free_row   (free_row),
-      .tbk_spad_free_words (free_words)
+      .tbk_spad_free_words (free_words),
+      .spad_prf_ring_wait  ()
   );
 
   // TRACEBACK
