@@ -223,7 +223,7 @@ Counter events are registered before they count, so a counter lags its event by 
    * - 40
      - cycles in which the array has finished a tile's linear chaining and the path finder has not
    * - 41
-     - cycles in which at least one row waits for the first scratchpad allocation of its item, because its ring has fewer free words than the row asks for (a request past the item's limit is an overflow and does not count)
+     - cycles in which at least one row has its next item loaded but can neither start it nor is busy, because its scratchpad ring is full
    * - 42
      - cycles in which at least one global buffer port requests without a grant
    * - 43
