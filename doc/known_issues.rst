@@ -128,5 +128,4 @@ Counters:
 
 Code:
 
-- Port widths of the row controllers of hsl_pea (``hsl_pea_row*.v``) are still literal numbers rather than the named widths of ``rtl/include``, and so are the chain, pair, item and penalty count ports of ``hsl_flt_align.v``, ``hsl_flt_edit.v``, ``hsl_flt_lc.v`` and ``hsl_flt_runs.v`` and the chain index ports of ``hsl_gpf_rec.v``, which wait for the names of those counts.
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.

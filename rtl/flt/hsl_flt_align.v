@@ -57,9 +57,9 @@ module hsl_flt_align (
 
   // TILE
   input wire start;
-  input wire [12:0] chain_count;
+  input wire [HSL_CHAIN_CNT_W-1:0] chain_count;
   input wire [HSL_SCORE_W-1:0] best_score;
-  input wire [11:0] best_index;
+  input wire [HSL_CHAIN_IDX_W-1:0] best_index;
   input wire second_valid;
   input wire [HSL_SCORE_W-1:0] second_in;
   input wire [HSL_GLB_ADDR_W-1:0] link_base;
@@ -82,7 +82,7 @@ module hsl_flt_align (
   output reg [HSL_OFFSET_W-1:0] ref_end;
   output reg [HSL_RH_COUNT_W-1:0] path_count;
   output reg [HSL_RH_CHAIN_COUNT_W-1:0] best_chains;
-  output wire [15:0] item_count;
+  output wire [HSL_ITEM_ID_W-1:0] item_count;
   output reg [HSL_GLB_ADDR_W-1:0] area_base;
   output reg path_overflow;
 
@@ -92,7 +92,7 @@ module hsl_flt_align (
   output wire [HSL_DATA_W-1:0] runs_word;
   output wire [HSL_REC_FILL_W-1:0] runs_fill;
   input wire runs_done;
-  input wire [15:0] penalty_count;
+  input wire [HSL_ITEM_ID_W-1:0] penalty_count;
 
   // ITEMS
   output wire item_valid;

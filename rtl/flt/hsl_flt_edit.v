@@ -40,7 +40,7 @@ module hsl_flt_edit #(
 
   // TILE
   input wire start;
-  input wire [15:0] pair_count;
+  input wire [HSL_PAIR_CNT_W-1:0] pair_count;
   input wire [HSL_GLB_ADDR_W-1:0] region_top;
   input wire pairs_written;
   input wire [HSL_SLOT_W-1:0] slot;

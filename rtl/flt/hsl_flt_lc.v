@@ -58,8 +58,8 @@ module hsl_flt_lc (
   input wire [HSL_GLB_ADDR_W-1:0] region_top;
   input wire [HSL_JD_MIN_SCORE_W-1:0] min_score;
   output wire done;
-  output reg [12:0] chain_count;
-  output reg [15:0] pair_count;
+  output reg [HSL_CHAIN_CNT_W-1:0] chain_count;
+  output reg [HSL_PAIR_CNT_W-1:0] pair_count;
   output reg path_truncated;
   output wire overflow;
   output wire order_error;

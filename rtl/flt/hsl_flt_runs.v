@@ -49,7 +49,7 @@ module hsl_flt_runs (
   output wire done;
   output reg [HSL_RH_COUNT_W-1:0] run_count;
   output reg [HSL_RH_PENALTY_W-1:0] penalty;
-  output reg [15:0] penalty_count;
+  output reg [HSL_ITEM_ID_W-1:0] penalty_count;
   output reg item_overflow;
   output reg area_overflow;
 

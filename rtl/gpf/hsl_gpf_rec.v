@@ -33,6 +33,7 @@ module hsl_gpf_rec (
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_flt_ir.vh"
 
   input wire clk;
   input wire rst_n;
@@ -51,8 +52,8 @@ module hsl_gpf_rec (
   input wire [HSL_OFFSET_W-1:0] r_end_a;
   input wire [HSL_OFFSET_W-1:0] r_start_b;
   input wire [HSL_RANK_W-1:0] rank;
-  input wire [11:0] chain_a;
-  input wire [11:0] chain_b;
+  input wire [HSL_CHAIN_IDX_W-1:0] chain_a;
+  input wire [HSL_CHAIN_IDX_W-1:0] chain_b;
   input wire truncated;
   output wire busy;
   output wire done;

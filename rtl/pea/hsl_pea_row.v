@@ -70,7 +70,7 @@ module hsl_pea_row #(
   input wire sbuf_we;
   input wire sbuf_path;
   input wire sbuf_slot;
-  input wire [3:0] sbuf_addr;
+  input wire [HSL_SBUF_ADDR_W-1:0] sbuf_addr;
   input wire [HSL_DATA_W-1:0] sbuf_data;
   output wire busy;
 
@@ -91,7 +91,7 @@ module hsl_pea_row #(
   /* verilator lint_on UNUSEDSIGNAL */
   output wire alloc_valid;
   output wire alloc_first;
-  output wire [7:0] alloc_words;
+  output wire [HSL_SPAD_ALLOC_W-1:0] alloc_words;
   input wire alloc_ready;
   input wire alloc_overflow;
   input wire [HSL_SPAD_WORD_ADDR_W-1:0] alloc_base;

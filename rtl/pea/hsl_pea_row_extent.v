@@ -21,6 +21,7 @@ module hsl_pea_row_extent (
     cur_h_value
 );
 
+  `include "hsl_defs.vh"
   `include "hsl_pea_bank.vh"
   `include "hsl_pea_row.vh"
 
@@ -50,7 +51,7 @@ module hsl_pea_row_extent (
   output wire [QR_W-1:0] new_hid2;
   output wire new_m;
   output wire [QR_W-1:0] new_h;
-  output wire [7:0] new_words;
+  output wire [HSL_SPAD_ALLOC_W-1:0] new_words;
   output wire [10*SOURCES-1:0] align_dq;
   output wire [4*SOURCES-1:0] align_dr;
   output wire [8*SOURCES-1:0] start_words;
