@@ -66,8 +66,8 @@ Missed targets
      - the latest path of ``pea_large`` is the extension loop of a row through the 2,048-position read mux of the flop sequence buffer, which the sequence buffer in RAM of the specification removes. The latest path of ``pea_small`` starts at the copy of the bank owner that selects the operands of a PE's shared subtractors (``sub_chain_sel`` into the lane bank). The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner), so this path is left as it is. Behind these, the far window's leaf sums from the newest final score miss by 109 ps (small) and 88 ps (large), and ``pea_rmq_upd_key`` misses its output budget by 88 ps and 80 ps (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
-     - -100 ps (``top_small``), -150 ps (``top_large``)
-     - every latest register-to-register path of the estimate is in ``hsl_pea``: a row's query length into the PE lanes, the graph chaining fold and the extension loop (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, with ``SYNTH_MEMORY_LIMIT=8192``, see below). Paths at the top outside ``hsl_pea`` were changed in the RTL (synthesis specification, Whole builds).
+     - +21 ps (``top_small``), -150 ps (``top_large``)
+     - ``top_small`` meets by the layout estimate once the rebuilt PE rows are merged. ``top_large`` was synthesized only before that merge, when every latest register-to-register path of the estimate was in ``hsl_pea`` (a row's query length into the PE lanes and the extension loop). Both runs need ``SYNTH_MEMORY_LIMIT=8192`` (see below), and both builds miss with ideal clocks, by 1,018 ps and 1,658 ps on the rescan store's macro addresses (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
 
 Features not yet built
 ----------------------
@@ -83,7 +83,7 @@ Timing not yet closed or not measured:
 
 - The chaining datapath with its rescan lane meets 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``). With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
 - ``gpf_small`` misses by 4 ps by the layout estimate on the record header into ``glb_wdata``, and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps in the large (``make synth``, runs ``gpf_small`` and ``gpf_large``).
-- Under ideal clocks these endpoints outside ``hsl_pea`` miss in ``top_small`` after the top-level fixes and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``):
+- Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
 
   - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps).
   - the traceback walker's pick of the M candidate (-179 ps, two attempts made), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps).
