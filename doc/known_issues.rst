@@ -66,8 +66,8 @@ Missed targets
      - the latest path of ``pea_large`` is the extension loop of a row through the 2,048-position read mux of the flop sequence buffer, which the sequence buffer in RAM of the specification removes. The latest path of ``pea_small`` starts at the copy of the bank owner that selects the operands of a PE's shared subtractors (``sub_chain_sel`` into the lane bank). The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner), so this path is left as it is. Behind these, the far window's leaf sums from the newest final score miss by 109 ps (small) and 88 ps (large), and ``pea_rmq_upd_key`` misses its output budget by 88 ps and 80 ps (``make synth``, runs ``pea_small`` and ``pea_large``).
    * - 575 MHz for the whole builds
      - 0 ps slack
-     - +21 ps (``top_small``), -150 ps (``top_large``)
-     - ``top_small`` meets by the layout estimate once the rebuilt PE rows are merged. ``top_large`` was synthesized only before that merge, when every latest register-to-register path of the estimate was in ``hsl_pea`` (a row's query length into the PE lanes and the extension loop). Both runs need ``SYNTH_MEMORY_LIMIT=8192`` (see below), and both builds miss with ideal clocks, by 1,018 ps and 1,658 ps on the rescan store's macro addresses (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
+     - +21 ps (``top_small``), -2 ps (``top_large``)
+     - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. Both runs need ``SYNTH_MEMORY_LIMIT=8192`` (see below), and both builds miss with ideal clocks, by 1,018 ps and 1,085 ps on the rescan store's macro addresses (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
 
 Features not yet built
 ----------------------
