@@ -62,8 +62,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - -126 ps (small), -257 ps (large)
-     - the latest path of ``pea_large`` is the extension loop of a row through the 2,048-position read mux of the flop sequence buffer, which the sequence buffer in RAM of the specification removes. The latest path of ``pea_small`` starts at the copy of the bank owner that selects the operands of a PE's shared subtractors (``sub_chain_sel`` into the lane bank). The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner), so this path is left as it is. Behind these, the far window's leaf sums from the newest final score miss by 109 ps (small) and 88 ps (large), and ``pea_rmq_upd_key`` misses its output budget by 88 ps and 80 ps (``make synth``, runs ``pea_small`` and ``pea_large``).
+     - +27 ps (small), -205 ps (large)
+     - the small build meets the clock by the layout estimate. The latest path of ``pea_large`` runs from ``ext_first_q`` of a row's extension lanes to the address of its sequence buffer RAM. Behind it, the near fold of the chaining control misses by 113 ps from the newest final score in ``final_q``, and ``pea_rmq_upd_key`` misses its 500 ps output budget by 75 ps (``make synth``, runs ``pea_small`` and ``pea_large``). With ideal clocks the PEs' lane banks miss by up to 346 ps from the copies of the bank owner that select the operands of the shared subtractors and comparators. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - -100 ps (``top_small``), -150 ps (``top_large``)

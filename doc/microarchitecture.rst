@@ -238,7 +238,7 @@ The registers of a PE are shared between the modes as well. They fall in three b
 
 A PE therefore holds 376 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
 
-Synthesis of the unit maps each PE to 311 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,928 flops in the small build, in a unit of 795,231 cells and 145,919 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,712 flops, in a unit of 2,655,410 cells and 472,503 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 173,950 cells and 18,048 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
+Synthesis of the unit maps each PE to 311 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,928 flops in the small build, in a unit of 550,942 cells and 89,639 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,712 flops, in a unit of 1,681,172 cells and 247,366 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 173,950 cells and 18,048 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~

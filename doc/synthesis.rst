@@ -43,8 +43,8 @@ seq_small    ROWS=4, GLB_ROW_W=8       49,795     11,204     0       7,247      
 seq_large    ROWS=16, GLB_ROW_W=10     64,927     14,856     0       9,448       10          34
 rmq_small    WINDOW=48                 26,732     6,908      136     18,229      21          20
 rmq_large    WINDOW=192                26,662     6,908      136     18,231      15          20
-pea_small    ROWS=4                    795,231    145,919    136     122,129     -126        26
-pea_large    ROWS=16                   2,655,410  472,503    148     382,883     -257        29
+pea_small    ROWS=4                    550,942    89,639     140     92,901      27          39
+pea_large    ROWS=16                   1,681,172  247,366    164     266,241     -205        30
 spad_small   ROWS=4                    8,661      135        40      61,775      60          25
 spad_large   ROWS=16                   34,212     533        160     247,158     8           24
 gpf_small    ROWS=4                    80,425     20,786     4       22,867      16          35
@@ -60,34 +60,30 @@ chain_large  ROWS=16                   272,586    68,917     132     52,680     
 array_small  ROWS=4                    173,950    18,048     0       22,024      5           35
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The pea, chain and array rows were measured again on the RTL of the PE and rescan changes below (Retiming of the PE array), with ``make synth SYNTH_ONLY=<run>`` on 2 threads (3 for ``pea_large``, which took 1,083 s with a time limit raised for it). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The chain and array rows were measured again on the RTL of the PE and rescan changes below (Retiming of the PE array), with ``make synth SYNTH_ONLY=<run>`` on 2 threads. The pea rows were measured on the same PE and chaining RTL with the rows' sequence buffer in RAM, four extension lanes and the four-slot round (``make synth SYNTH_ONLY="pea_small pea_large"`` on 3 threads, 222 s and 551 s). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
-The longest run was ``pea_large`` at 392 s. All runs together took 11 minutes on 8 threads.
+In the full run the longest was ``pea_large`` at 392 s, and all runs together took 11 minutes on 8 threads.
 
 Failing paths
 -------------
 
-Among the unit runs, only ``hsl_pea`` misses the clock. The latest path of each run, as synthesis reports it for the whole unit, and the latest paths of the layout estimate are listed below (``make synth``, runs ``pea_small`` and ``pea_large``).
+Among the unit runs, only ``pea_large`` misses the clock. ``pea_small`` meets it with 27 ps to spare, and its latest path runs from a row's copy of gamma into the stage 3 multiply of a PE (30 cells). The latest path of ``pea_large``, as synthesis reports it for the whole unit, and the latest paths of its layout estimate are listed below (``make synth``, run ``pea_large``).
 
-=========  ==========  =====  ================================================================  ===============================================
+=========  ==========  =====  ================================================================  ==================================================
 Run        Slack (ps)  Depth  Start                                                             End
-=========  ==========  =====  ================================================================  ===============================================
-pea_large  -257               ``g_row[3].u_row.u_ext.ext_first_q``                              ``g_row[3].u_row.u_ext.ext_v_q[2]``
-pea_large  -88         29     ``u_chain.u_fold.final_q[0]``                                     ``u_chain.u_fold.u_far.leaf_score_q[0]``
-pea_large  -80         13     ``u_chain.u_fold.final_q[5]``                                     ``pea_rmq_upd_key[56]`` (output)
-pea_small  -126               ``u_array.g_row[3].g_pe[11].u_pe.sub_chain_sel``                  ``u_array.g_row[3].g_pe[11].u_pe.lane_q[0]``
-pea_small  -109        26     ``u_chain.u_fold.final_q[0]``                                     ``u_chain.u_fold.u_far.leaf_score_q[19]``
-pea_small  -88         13     ``u_chain.u_fold.final_q[5]``                                     ``pea_rmq_upd_key[47]`` (output)
-=========  ==========  =====  ================================================================  ===============================================
+=========  ==========  =====  ================================================================  ==================================================
+pea_large  -205               ``g_row[13].u_row.u_ext.ext_first_q``                             address of the row's sequence buffer macro
+pea_large  -113        30     ``u_chain.u_fold.final_q[0]``                                     ``u_chain.u_fold.fold_q[11]``
+pea_large  -75         13     ``u_chain.u_fold.final_q[4]``                                     ``pea_rmq_upd_key[38]`` (output)
+=========  ==========  =====  ================================================================  ==================================================
 
 The paths have separate causes.
 
-- Wavefront extension in ``rtl/pea/hsl_pea_row_ext.v``. The extension loop reads the flop sequence buffer through its 2,048-position muxes. The sequence buffer in RAM of the microarchitecture specification (PE array, Sequence buffer) removes that mux.
-- Shared subtractors of the PE. ``sub_chain_sel``, the copy of the bank owner that selects the operands of the five subtractors, drives about 200 operand selects ahead of the arithmetic. After two attempts (raw compares beside the bounds, and three copies of the bank owner) this path is left as it is. Selecting the results of separate subtractors instead of their operands would take the select off the path, but the subtractors would no longer be shared.
-- Far window of the chaining fold in ``rtl/pea/hsl_pea_chain_fold.v`` and ``rtl/pea/hsl_pea_chain_far.v``. The newest final score in ``final_q`` is a predecessor score of the far window, and its sum with a PE score and the saturation of that sum fall in the next cycle.
+- Sequence buffer reads in ``rtl/pea/hsl_pea_row_ext.v``. The extension lanes form the read address of the row's sequence buffer RAM from ``ext_first_q`` in the cycle of the read.
+- Near fold of the chaining control in ``rtl/pea/hsl_pea_chain_fold.v``. The newest final score in ``final_q`` is a predecessor score of the next anchors, and its sum with a PE score and the compare with the fold fall in the next cycle. In earlier runs the same start reached the leaf sums of the far window (``u_fold.u_far.leaf_score_q``) by up to 109 ps late.
 - Range query keys in ``rtl/pea/hsl_pea_chain_rescan.v``. ``pea_rmq_upd_key`` is formed from ``final_q`` by a subtraction and a clamp in the cycle it leaves the unit, and 13 cells do not fit the 500 ps output budget of a unit port. At the top level the path ends in the first register of ``hsl_rmq``.
 
-The size of ``hsl_pea`` also needs attention. At 2.66 million cells and 473,000 flops in the large build, 262,144 of them in the flop sequence buffers, it holds most of the cells of all large-build units together.
+With ideal clocks the latest endpoints of the PE array are the lane banks of the PEs, reached from the copies of the bank owner that select the operands of the shared subtractors and comparators (-346 ps in ``pea_small``). Synthesis builds those subtractors as ripple adders where the estimate leaves room, and the selects drive about 200 operand muxes each.
 
 Close paths
 -----------
@@ -181,7 +177,7 @@ Three earlier changes at the top, made when ``top_small`` first ran (-342 ps, th
 Shared PE array
 ---------------
 
-After the change to one PE array for the three modes (microarchitecture specification, PE array), ``hsl_pea`` was synthesized again with ``make synth SYNTH_ONLY=pea_small`` and ``make synth SYNTH_ONLY=pea_large``. The first rows below were measured before the rescan lane was merged, and the last two on the RTL of the PE and rescan changes (Retiming of the PE array), as in the unit table above. The flop counts of the array and of the sequence buffers are counted by instance name in the netlist, because the flattened netlist does not keep the array's other cells apart.
+After the change to one PE array for the three modes (microarchitecture specification, PE array), ``hsl_pea`` was synthesized again with ``make synth SYNTH_ONLY=pea_small`` and ``make synth SYNTH_ONLY=pea_large``. The first rows below were measured before the rescan lane was merged, and the last four on the RTL of the PE and rescan changes (Retiming of the PE array), first with the flop sequence buffer and then with the rows' sequence buffer in RAM, as in the unit table above. The flop counts of the array and of the sequence buffers (with the RAM, the flops of the lane windows) are counted by instance name in the netlist, because the flattened netlist does not keep the array's other cells apart.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +231,20 @@ After the change to one PE array for the three modes (microarchitecture specific
      - 262,144
      - -257 ps
      - 29
+   * - ``pea_small`` with the rows' sequence buffer in RAM
+     - 550,942
+     - 89,639
+     - 14,928
+     - 8,688
+     - +27 ps
+     - 39
+   * - ``pea_large`` with the rows' sequence buffer in RAM
+     - 1,681,172
+     - 247,366
+     - 59,712
+     - 34,720
+     - -205 ps
+     - 30
 
 ``pea_large`` took 881 s on 6 threads, close to the 15-minute limit of one run, and a first attempt on 4 threads was stopped by that limit. Each PE of the array maps to 311 flops in both builds, the 376 register bits of the specification less the group bank, which the chaining control leaves idle so that synthesis removes it. The 16 PEs of the rescan lane map to 310 flops each (4,960 in all), and ``array_small``, which keeps the group bank at its ports, holds 376 per PE (18,048). The worst paths are listed with the missed target in ``doc/known_issues.rst``.
 
@@ -284,12 +294,12 @@ The misses above were fixed in the RTL, not by relaxing the clock. Each figure b
      - as above (estimate +4 ps before, 0 ps after)
    * - ``pea_small`` (``hsl_pea``, ROWS=4)
      - -132 ps
-     - -126 ps
+     - -126 ps, and +27 ps with the rows' sequence buffer in RAM
      - the maxima of a PE decided from raw compares beside the bounds, three copies of the bank owner in each PE, and the rescan changes above. The first figure was measured before the rescan lane was merged.
    * - ``pea_large`` (``hsl_pea``, ROWS=16)
      - -213 ps
-     - -257 ps
-     - as above. The latest path after the change is the extension loop of a row.
+     - -257 ps, and -205 ps with the rows' sequence buffer in RAM
+     - as above. The latest path after the change is in the extension lanes of a row.
 
 The row change costs rate: passes of one score are 5.60 cycles apart instead of 4.61 (``make test``, ``pea_row_s1``). The whole builds were not synthesized again.
 
