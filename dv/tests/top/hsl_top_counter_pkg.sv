@@ -13,12 +13,7 @@ package hsl_top_counter_pkg;
   localparam int PRF_GLB_WAIT = 42;
   localparam int PRF_LOAD_WAIT = 43;
   localparam int PRF_MODE_WAIT = 44;
-  localparam int PRF_CYCLES = 35;
   localparam int PRF_CQ_FULL = 45;
-
-  // Counters 41, 43 and 44 are compared by their rules only in the counters_exact rows,
-  // which set this, and are otherwise held to the cycle counter as before.
-  bit exact_stalls;
 
   // Heap counters alone, for a test whose other counters are not in question.
   task automatic check_heap_counters(hsl_tb_env env, string name);
@@ -43,7 +38,6 @@ package hsl_top_counter_pkg;
     longint value;
     longint expected;
     longint gaps = 0;
-    longint cycles;
     env.wait_cycles(20);
     hsl_tb_log::equal(hsl_tb_prf_pkg::end_errors, 0, {
                       name, ": done without a command at the sequencer"});
@@ -72,11 +66,8 @@ package hsl_top_counter_pkg;
     // stalls
     read_counter(env, PRF_GPF_WAIT, value);
     hsl_tb_log::equal(value, hsl_tb_prf_pkg::gpf_wait, {name, ": path-finder wait cycles"});
-    read_counter(env, PRF_CYCLES, cycles);
     read_counter(env, PRF_SPAD_WAIT, value);
-    if (exact_stalls)
-      hsl_tb_log::equal(value, hsl_tb_prf_pkg::spad_wait, {name, ": scratchpad ring wait cycles"});
-    else hsl_tb_log::check(value <= cycles, $sformatf("%s: stall counter 41 is %0d", name, value));
+    hsl_tb_log::equal(value, hsl_tb_prf_pkg::spad_wait, {name, ": scratchpad ring wait cycles"});
     if (value != hsl_tb_prf_pkg::spad_wait)
       $display(
           "%s: counter 41 is %0d, probe %0d, %0d cycles with any allocation waiting",
@@ -88,9 +79,7 @@ package hsl_top_counter_pkg;
     read_counter(env, PRF_GLB_WAIT, value);
     hsl_tb_log::equal(value, hsl_tb_prf_pkg::glb_wait, {name, ": buffer grant wait cycles"});
     read_counter(env, PRF_LOAD_WAIT, value);
-    if (exact_stalls)
-      hsl_tb_log::equal(value, hsl_tb_prf_pkg::load_wait, {name, ": load wait cycles"});
-    else hsl_tb_log::check(value <= cycles, $sformatf("%s: stall counter 43 is %0d", name, value));
+    hsl_tb_log::equal(value, hsl_tb_prf_pkg::load_wait, {name, ": load wait cycles"});
     if (value != hsl_tb_prf_pkg::load_wait) begin
       $display("%s: counter 43 is %0d, probe %0d, %0d without the handshake cycles", name, value,
                hsl_tb_prf_pkg::load_wait, hsl_tb_prf_pkg::load_wait_open);
@@ -101,7 +90,7 @@ package hsl_top_counter_pkg;
       if (n >= hsl_tb_prf_pkg::gap_base) gaps += hsl_tb_mode_pkg::gaps[n];
     read_counter(env, PRF_MODE_WAIT, value);
     hsl_tb_log::check(
-        value <= (exact_stalls ? gaps : cycles), $sformatf(
+        value <= gaps, $sformatf(
         "%s: %0d mode dependency cycles in mode switch gaps of %0d cycles", name, value, gaps));
     read_counter(env, PRF_CQ_FULL, value);
     if (hsl_tb_prf_pkg::cq_full == 0)
