@@ -18,8 +18,6 @@ Failing tests
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_traffic_large``
      - missed traffic target (below). Every record of the test equals the model.
-   * - ``counters_exact_large``, ``counters_exact_small``
-     - three stall counters break the rules of the counter table (interface specification, Registers), which these rows alone hold them to. The other tests hold counters 41, 43 and 44 to the cycle counter only. Counter 43 counts one cycle more per tile than the probe, because the sequencer's load stall stays high in the cycle after the last load done. Counter 44 counts cycles outside every mode switch gap (509,455 against 128,352 gap cycles in ``perf_mode_small``), because the sequencer's mode stall is also high while the old mode still issues. Counter 41 stays 0 where the probe sees rows wait for the first allocation of an item (4 cycles in ``top_random_volume_small_s1``, 2 in ``top_random_volume_large_s1``). Every row busy, heap, path-finder and buffer counter equals its probe in every test that checks it.
 
 Missed targets
 --------------
@@ -103,7 +101,7 @@ Verification limits:
 - ``pea_row`` and ``pea_mode`` name their bound checkers one by one and do not bind ``hsl_pea_row_sbuf_chk`` or ``hsl_pea_row_ext_chk``. The top-level tests and ``pea_sbuf`` do.
 
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
-- Counters 41, 43 and 44 are held to their rules only in ``counters_exact``, until the failures above are mended. Counter 44 (mode dependency stall) is checked there only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
+- Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
 - ``top_random_errors`` still checks the row busy, heap and stall counters against bounds only.
 - Counters 37 to 39 (cycles per array mode) are held only to the cycle counter. The mode returns to idle once no tile is in Execute, which is decided inside ``hsl_seq``, and the only port that carries the mode is the sequencer's own mode output, so no independent count is made.
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes, not at the block's ports.

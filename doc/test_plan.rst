@@ -137,8 +137,6 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - five random jobs on two seeds per build, each with an error response on one request of its own class: a query, an anchor array, a tile descriptor, a record body and the job's bin image. Records, completions and the counters are checked. Errors on the rings are in ``top_fatal``.
    * - ``top_random_volume``
      - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end. The byte, tile, job and anchor counters are compared with the memory monitor and the testbench's counts, and the row busy, heap and stall counters with the probes (Counter checks below).
-   * - ``counters_exact``
-     - the stimulus of ``top_random_volume`` at seed 1, with counters 41, 43 and 44 held to the rules of the counter table (Counter checks below)
    * - ``top_kpaths``
      - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``gpf_paths``
@@ -184,7 +182,7 @@ At the end of ``top_random_volume``, ``perf_lc``, ``perf_rows``, ``perf_traffic`
 * buffer wait: request and grant of the seven ports of ``hsl_glb``,
 * load wait: the load requests and their done handshakes between ``hsl_seq`` and ``hsl_dma``.
 
-Counters 16 to 34, 40 and 42 must equal the probes. Counters 41 and 43 must equal them in ``counters_exact``, which runs the stimulus of ``top_random_volume`` (seed 1), and are held to the cycle counter elsewhere. Counter 44 has no event at a unit port, so ``counters_exact`` holds it to the sum of the mode switch gaps that ``hsl_tb_mode_probe`` records since the last clear, and the other tests to the cycle counter. Counter 45 must be 0 while the completion ring never fills, which the probe on ``hsl_cmd`` follows from the register writes and completion writes. When the ring fills (``top_cq_full``), the cycle in which an entry turns ready is decided inside ``hsl_cmd``, so counter 45 is held to the cycles with the ring full plus one cycle per CQ_HEAD write, which the ordering rules allow to use the old head.
+Counters 16 to 34 and 40 to 43 must equal the probes. Counter 44 has no event at a unit port, so it is held to the sum of the mode switch gaps that ``hsl_tb_mode_probe`` records since the last clear. Counter 45 must be 0 while the completion ring never fills, which the probe on ``hsl_cmd`` follows from the register writes and completion writes. When the ring fills (``top_cq_full``), the cycle in which an entry turns ready is decided inside ``hsl_cmd``, so counter 45 is held to the cycles with the ring full plus one cycle per CQ_HEAD write, which the ordering rules allow to use the old head.
 
 Cover points
 ------------
