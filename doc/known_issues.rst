@@ -98,8 +98,6 @@ Throughput limits:
 Verification limits:
 
 - The row test reports the mean interval between passes but does not check each round against the length that the microarchitecture specification gives (PE array, Pass schedule). ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
-- ``pea_row`` and ``pea_mode`` name their bound checkers one by one and do not bind ``hsl_pea_row_sbuf_chk`` or ``hsl_pea_row_ext_chk``. The top-level tests and ``pea_sbuf`` do.
-
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
 - ``top_random_errors`` still checks the row busy, heap and stall counters against bounds only.
@@ -109,20 +107,15 @@ Verification limits:
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The review of the round asked for directed items with scores of one, two and three passes and a long run on the second-to-last pass in both modes (RR-1). They are not written. The random items reach the case, which the row test counts and requires, but the count does not tell the two modes apart.
-- The cycles between passes of one score and the row utilization are not yet measured with the single-port sequence buffer and four extension lanes, which another change brings (review finding RR-9).
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
-- No top-level test gives a tile anchors out of order (status BAD_ANCHORS), because the reference model does not predict that status. The filter's unit test covers it (``flt_s1``).
+- No top-level test gives a tile anchors out of order (status BAD_ANCHORS). The reference model predicts that status, but no directed test uses it yet. The filter's unit test covers it (``flt_s1``).
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
 - ``make test`` now holds 182 rows. With 176 of them the whole CI run (lint, test, elab and the 30 mutants) took 23 minutes on eight cores, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
-
-Counters:
-
-- Counter 41 (scratchpad ring wait) read 0 in ``top_random_volume_small_s1`` where a probe at the rows' allocation ports counted 4 waiting cycles. Its bit is formed in the scheduler from rows that hold an item and are neither busy nor ready, and the cause is not yet confirmed.
 
 Code:
 

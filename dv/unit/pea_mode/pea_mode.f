@@ -21,6 +21,8 @@ dv/checkers/hsl_arb_age_chk.sv
 dv/checkers/hsl_rmq_chk.sv
 dv/checkers/hsl_pea_chain_chk.sv
 dv/checkers/hsl_pea_chk.sv
+dv/checkers/hsl_pea_row_sbuf_chk.sv
+dv/checkers/hsl_pea_row_ext_chk.sv
 dv/checkers/hsl_pea_owner_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/unit/pea_mode/tb_pea_mode.sv

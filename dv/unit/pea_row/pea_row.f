@@ -7,6 +7,8 @@ rtl/common/hsl_ram_1r1w.v
 -f rtl/pea/pea_row.f
 -f rtl/spad/spad.f
 dv/checkers/hsl_pea_chk.sv
+dv/checkers/hsl_pea_row_sbuf_chk.sv
+dv/checkers/hsl_pea_row_ext_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/unit/pea_row/pea_row_unit.sv
 dv/unit/pea_row/tb_pea_row.sv
