@@ -65,7 +65,7 @@ Missed targets
    * - 575 MHz for the whole builds
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
-     - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. Both runs need ``SYNTH_MEMORY_LIMIT=8192`` (see below), and both builds miss with ideal clocks, by 1,018 ps and 1,085 ps on the rescan store's macro addresses (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
+     - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. ``top_small`` was repeated on the final RTL with the same figures. Both builds miss with ideal clocks, by 1,018 ps (the range tree's update key in the repeat of ``top_small``) and 1,085 ps (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
 
 Features not yet built
 ----------------------

@@ -103,7 +103,7 @@ Combinational paths from an input to an output were found in ``hsl_spad`` (``pea
 Whole builds
 ------------
 
-Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. The range tree holds its level 4 in flops as a 64 by 74-bit memory (4,736 bits), over the 4,096-bit limit of a flop memory, so synthesis stops in ``hsl_rmq`` unless the limit is raised. The runs below were made with ``SYNTH_MEMORY_LIMIT=8192``. The unit runs ``rmq_small`` and ``rmq_large`` build the same array and were not run again. The fix belongs in ``hsl_rmq`` (Known issues, Known weaknesses). On 3 threads of a shared machine a run of ``top_small`` took 278 to 1,506 s and one of ``top_large`` 788 to 2,554 s.
+Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. Until the range tree moved its level 4 behind the RAM wrapper, that level was a 64 by 74-bit flop memory (4,736 bits), over the 4,096-bit limit of a flop memory, so the runs in the table were made with ``SYNTH_MEMORY_LIMIT=8192``. The last ``top_small`` row was repeated on the final RTL without that setting and gave the same figures. The same repeat of ``top_large`` passed the memory check but was stopped by the 900 s limit of a run during mapping, on a shared machine. On 3 threads of a shared machine a run of ``top_small`` took 278 to 1,506 s and one of ``top_large`` 788 to 2,554 s, so ``top_large`` needs ``SYNTH_TIMEOUT`` raised.
 
 =========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
 Run        RTL                             Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)
@@ -118,7 +118,7 @@ top_small  merged with the rebuilt rows    876,382    158,854    478     324,420
 top_large  merged with the rebuilt rows    2,186,910  343,111    721     975,135     -2          32     -1,085
 =========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
 
-The slack is the one of the layout estimate. Ideal is the worst endpoint with ideal clocks and unbuffered nets, which in every run is a read address of the rescan store's register-file macros in ``hsl_pea_chain_rescan``, driven by one register to 64 macros. Runs of the same RTL differ by a few tens of picoseconds, because synthesis stops trading area for time at a different point, so changes below about 30 ps are not told apart.
+The slack is the one of the layout estimate. Ideal is the worst endpoint with ideal clocks and unbuffered nets. Before the merge it was a read address of the rescan store's register-file macros in ``hsl_pea_chain_rescan``, driven by one register to 64 macros. In the repeat of the merged ``top_small`` it is the range tree's update key from its first pipeline register into its second (``u_rmq.upd_key_q[1]`` into ``upd_key_q[2]``), whose fan-out the estimate buffers. Runs of the same RTL differ by a few tens of picoseconds, because synthesis stops trading area for time at a different point, so changes below about 30 ps are not told apart.
 
 The last row is the branch merged with the rebuilt PE rows (four-slot round, four extension lanes and the windowed sequence buffer). It meets 575 MHz by the estimate with 21 ps to spare. Its latest paths are a PE's source register into its wavefront buffer (+21 ps, 36 cells), ``hsl_cmd_jobs``'s ``tile_q`` into a slot's ``bytes_q`` (+29 ps) and the chaining gamma into the rescan lane's PEs (+32 ps), and the latest path from an input (``m_axi_rid`` into ``hsl_dma``'s burst queue) has +231 ps. The merged ``top_large`` misses by 2 ps, on a PE of the rescan lane (``u_chain.u_rescan.g_slot[5].u_pe.sub_chain_sel`` into ``wbuf_q``, 32 cells), which is within the spread between runs.
 
