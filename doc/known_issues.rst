@@ -32,20 +32,20 @@ Missed targets
      - cause and make target
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.216 (large), 0.218 (small)
+     - 0.232 (large), 0.208 (small)
      - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only when the pairs of the one before are answered, because ``hsl_flt_lc`` keeps the query ends of the last 16 chains only. A 256-entry chain queue in the path finder raised the small build to 0.259 but overran that window and broke the best graph chain, so it was taken out. Counter 37 also counts the graph chaining pass, so the figure is a lower bound of the rate of the rule. The same tiles run at 1.000 in the chaining unit test, which has no path finder.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.872 (large), 0.021 (small) on the repeat tile of ``perf_lc``, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact. The ``perf_lc`` figures were measured before the rescan took its pick cycle and were not measured again.
+     - 0.870 (large), 0.021 (small) on the repeat tile of ``perf_lc``, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 56.7% (alignment mode 46.9%, edit-distance mode 56.9%)
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 22,318 row-cycles. The small build reaches 77.4% (``perf_rows_small``). With the round of four slots alone (three lanes and the flop buffer) the large build reached 59.8%. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
-     - 22.1% above at β = 10, 30.9% above at β = 50
-     - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 8.1%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases).
+     - 22.1% above at β = 10, 31.3% above at β = 50
+     - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.9%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases).
    * - extract-min rate of the path finder during a search
      - one per 3 cycles at 192 or more entries
      - one per 9 cycles
