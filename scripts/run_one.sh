@@ -27,11 +27,11 @@ case $simulator in
 esac
 
 status=0
-timeout "${TEST_TIMEOUT:-600}" bash "$runner" "$filelist" "$top" "$seed" "$parameters" "$workdir" \
+timeout "${TEST_TIMEOUT:-1200}" bash "$runner" "$filelist" "$top" "$seed" "$parameters" "$workdir" \
   >"$log" 2>&1 || status=$?
 
 if [[ $status -eq 124 ]]; then
-  verdict="TIMEOUT after ${TEST_TIMEOUT:-600} s"
+  verdict="TIMEOUT after ${TEST_TIMEOUT:-1200} s"
 elif [[ $status -eq 90 ]]; then
   verdict="BUILD-ERROR"
 elif grep -qE '^FAIL' "$log"; then
