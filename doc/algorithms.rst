@@ -250,7 +250,7 @@ A request that the search presents late is not measured. The share of accepted r
 Bubble table
 ~~~~~~~~~~~~
 
-The bin image lists bubbles by entry vertex, exit vertex, first PE row and alternative paths. An alternative path is the list of its interior vertices, and it may be empty (a zero-length allele, an edge from entry to exit). A bubble has 1 to 32 paths, at most 254 interior vertices each, and no two bubbles have the same entry and exit. For a pair whose ``v_a`` is the entry and ``v_b`` the exit of a listed bubble, the pair's paths are all of the bubble's listed paths in table order (rank = position in the list), instead of the k shortest. Their distances follow the graph distance above. No threshold is applied and no truncation flag is set. The paths are verified in waves of R rows, starting at the bubble's first row. Every other pair uses the shortest-k search.
+The bin image lists bubbles by entry vertex, exit vertex, first PE row and alternative paths. An alternative path is the list of its interior vertices, and it may be empty (a zero-length allele, an edge from entry to exit). A bubble has 1 to 32 paths, at most 254 interior vertices each, and no two bubbles have the same entry and exit. For a pair whose ``v_a`` is the entry and ``v_b`` the exit of a listed bubble, the pair's paths are all of the bubble's listed paths in table order (rank = position in the list), instead of the k shortest. Their distances follow the graph distance above. No threshold is applied and no truncation flag is set. The paths are verified in waves of R rows. The bubble's first row is where its paths start: each path is offered to its row of the block first, and a path whose row is taken runs on the first row that turns idle (microarchitecture specification, Rows and items). The row a path runs on changes no result. Every other pair uses the shortest-k search.
 
 Bridge selection
 ~~~~~~~~~~~~~~~~
@@ -434,7 +434,7 @@ Fused traffic. Equation 5 of the reference paper (Section III-A) is evaluated ov
    * - mode switch 3 cycles
      - cycles from the last issue in the old mode to the first issue in the new mode, less the cycles of data-dependency stalls, which are counted separately.
 
-Traceback rate. Traceback must keep up with R rows at 75% utilization. It has one walker per four rows (four in the large build, one in the small) and an in-order merger that takes at least two CIGAR runs per cycle.
+Traceback rate. Traceback must keep up with R rows at 75% utilization. It has one walker per four rows (four in the large build, one in the small), any free walker takes the end of any row, and an in-order merger takes at least two CIGAR runs per cycle.
 
 Directed walkthrough cases
 --------------------------
@@ -454,7 +454,7 @@ Eight-unit partition. The partition of Fig. 4 of the reference paper (Section II
 
 One read per bin is taken along the second allele of each bubble with one substitution in the first vertex. There is one anchor on every vertex of at least 3 bp, covering the part of the vertex that the read matches exactly. The test checks the record path against the haplotype and every record field against the model.
 
-Three-path bubble. The bubble of Fig. 6 of the reference paper (Section IV-E) has entry S0, three alternative paths S1, S2 and S3 over interior vertices V1 to V8, and a sink. We number S0 as vertex 0, V1 to V8 as vertices 1 to 8 and the sink as vertex 9, and use these lengths: S0 40 bp, V1 and V2 25 bp, V3 to V5 20 bp, V6 to V8 60 bp, sink 40 bp. S1 is V1, V2, S2 is V3 to V5 and S3 is V6 to V8. The bubble's first row is 0, so S1, S2 and S3 go to rows 0, 1 and 2, and S1 and S2 finish first.
+Three-path bubble. The bubble of Fig. 6 of the reference paper (Section IV-E) has entry S0, three alternative paths S1, S2 and S3 over interior vertices V1 to V8, and a sink. We number S0 as vertex 0, V1 to V8 as vertices 1 to 8 and the sink as vertex 9, and use these lengths: S0 40 bp, V1 and V2 25 bp, V3 to V5 20 bp, V6 to V8 60 bp, sink 40 bp. S1 is V1, V2, S2 is V3 to V5 and S3 is V6 to V8. The bubble's first row is 0 and every row is idle when its paths arrive, so S1, S2 and S3 start on rows 0, 1 and 2, and S1 and S2 finish first.
 
 A sequential region follows the sink: vertices 10, 13 and 16 of 50 bp with two single-base diamonds between them (11 and 12, then 14 and 15), which the bubble table does not list. The read follows S3, the first diamond allele and the second, with a substitution every 5 bases inside V6 to V8 so that no anchor falls there. Anchors lie on S0, the sink and vertices 10, 13 and 16 only, and K_gc is 4. The pairs (10, 13) and (13, 16) then get two paths each from the shortest-k search, and their edit-distance items are sequential items.
 

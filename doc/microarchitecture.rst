@@ -149,9 +149,30 @@ A tile that never runs (a header-only record) has no use for the topology base o
 Rows and items
 --------------
 
-Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. An edit-distance item of a bubble goes to a row of the bubble's block (``first_row`` and ``rows`` of the item), and a sequential item goes to any idle row.
+Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. A row is idle when it holds no item and none is placed on it, and its second slot is free when no item is placed on it beyond the one it runs.
 
-The scheduler gives every row its own queue of two bubble paths, and every other item waits in one shared queue of R items. A path that waits for its row therefore holds back neither the paths of other rows nor the other items. In one cycle every row whose second slot is free takes the path at the head of its queue, and one other item is placed on a row with no path queued, on an idle row first and otherwise on the second slot of a busy row. The filter's items enter in order, so a path whose row queue is full stops the intake until that row takes its next path. The block of a bubble is ``rows = min(paths, R)`` rows from its first row, wrapping past row R−1 to row 0, so every wave of paths uses R rows. The paths of a bubble arrive in rank order, so the scheduler finds a path's row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``. Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
+The block of a bubble is where its paths start, not where they must run. The block is ``rows = min(paths, R)`` rows from the bubble's first row, wrapping past row R−1 to row 0. The paths of a bubble arrive in rank order, so the scheduler finds a path's block row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``.
+
+The scheduler gives every row its own queue of two bubble paths, and every other item waits in one shared queue of R items. In one cycle these placements are made:
+
+* Every row whose second slot is free takes the path at the head of its own queue. The paths of a wave that find their rows free therefore start together.
+* One item of the shared queue goes to a row with no path queued, to an idle row first and otherwise to the second slot of a busy row.
+* In a cycle in which the shared queue places nothing on an idle row, the lowest idle row with no path queued takes one waiting path. A waiting path is the head of the queue of a row whose second slot is taken, and the lowest such row gives it up.
+
+A path that finds its block row's second slot taken therefore goes to the first row that turns idle, its own row included. While paths wait at the heads of queues, idle rows take them one per cycle, so a row stays idle only behind another idle row that takes a path in that cycle. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
+
+The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter selects the bridge from these fields alone, and the row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
+
+The query gap of a bubble is written once to every row that waits for the same query range in the same sequence slot with the same job slot and parity (a multicast). The paths of a wave that start together are placed in one cycle and share one query feed. A path that runs off its block is placed in a cycle of its own, usually into another slot, and gets its own feed. Path bases are written to one row at a time.
+
+Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
+
+Edit-distance items
+~~~~~~~~~~~~~~~~~~~
+
+``hsl_flt_edit`` reads each pair word of the pair list, and for a pair with more than one path it follows the pair's path records through their next fields. The record header gives the path distance and rank. Each read goes through the filter's shared port 6 and follows the read before it, because the next record's address is in the word just read, so a record takes at least three cycles.
+
+We therefore read ahead. The reader forms each item as soon as its record header returns and puts it into an item buffer of R entries, from which the items leave at one per cycle while the scheduler takes them. The reader keeps running while the buffer has room, so the records that a wave needs are read during the wave before it. The buffer keeps the filter's item order, and items never wait on port 6 once they are in it. EDIT is answered when the reader has reached the last pair, the buffer is empty and every item has its result.
 
 PE array
 --------
@@ -498,9 +519,18 @@ When an item ends, the row writes the trailer over the I1 word of score 0 before
 Item order
 ~~~~~~~~~~
 
-Traceback has one walker per group of four rows (rows 4w to 4w+3 go to walker w), so the large build has four walkers and the small build one. Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the next expected ID (0 at ALIGN) is always at the head of one queue. The dispatcher compares only the heads and hands that item to the walker of its row, one item per cycle, as soon as the walker is free. Walkers therefore get their items in item order and walk items of different groups at the same time.
+Traceback has one walker per four rows, so the large build has four walkers and the small build one. Every walker reads every row. Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the head of a row's queue is its oldest untraced end. The dispatcher looks only at the heads and hands one end per cycle to the lowest free walker. A head may go when both of these hold:
 
-A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. This cannot deadlock: the oldest untraced item is on a row whose earlier items are all freed, so its queue is empty when it ends, and it goes to its walker once that walker's earlier item has left for the merger.
+* no walker holds an item of its row, from the dispatch of that item to the cycle in which the walker frees its words (so walkers never meet on a row, and a row's items are walked and freed in ring order),
+* it is the item that the merger expects next, or at least two walkers are free.
+
+Among the heads that may go, the one the merger expects goes first, and otherwise the lowest row. A row's end therefore waits only while every walker is busy, while another walker walks an item of the same row, or, for an end that is not the next in item order, while a single walker is free. That last walker is kept for the next item, because a walker that has finished an item holds its runs until the merger takes them.
+
+This cannot deadlock. At most W − 1 walkers ever hold items other than the one the merger expects, because a later item takes a walker only while two are free. The expected item, once it ends, is at the head of its row's queue (its row's earlier items are merged and freed), no walker holds an item of its row, and a walker is free for it. When it is merged its walker frees, and the next item finds the same conditions. The item that the merger expects is the ID of the item it takes or waits for (0 at ALIGN). Whether the walkers keep up with R rows at 75% utilization, as the traceback budget of the algorithm specification asks, is measured by the traceback wait of ``perf_rows``.
+
+A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. The merger takes the items in item order from whichever walker holds them (see Walk).
+
+``hsl_tbk`` keeps its own copy of each row's ring tail, which is where the next item of that row starts, and hands it to the walker with the end. The copy moves on by the item's word count when the walker frees the item, which is before the next end of that row can be dispatched.
 
 Walk
 ~~~~
@@ -515,14 +545,14 @@ An M step takes 10 or 11 cycles and a gap step 6. Traceback reads take priority 
 
 Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
 
-The merger takes the items in item order, two runs per cycle. It looks at the item at the head of every walker's stack and takes from the one that holds the next ID. Two runs of one stack word never have the same operation, so only the first run of a word can join the run held from the item before. The merger joins runs of one operation across item boundaries, holds the last run until the next item shows whether it continues, and sends up to two runs per transfer to ``hsl_flt``. The run that ends the last item carries ``TILE_END`` and always leaves alone. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last word.
+The merger takes the items in item order, two runs per cycle. It looks at the item at the head of every walker's stack and takes from the one that holds the next ID. Walkers may hold items in any order, so the ID, not the walker, decides, and two walkers never hold the same ID. Two runs of one stack word never have the same operation, so only the first run of a word can join the run held from the item before. The merger joins runs of one operation across item boundaries, holds the last run until the next item shows whether it continues, and sends up to two runs per transfer to ``hsl_flt``. The run that ends the last item carries ``TILE_END`` and always leaves alone. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last word.
 
 Overflow and release
 ~~~~~~~~~~~~~~~~~~~~
 
 An overflowed item gives one I run of its query length and one D run of its path length (zero-length runs are left out) and the penalty ``gap(q_len) + gap(p_len)``. The penalty field has 16 bits, so a larger value is sent as 65,535. Its words, if any, are freed like those of any other item.
 
-RELEASE can arrive while ALIGN is still open. Traceback then drops every run and penalty still in flight and empties every stack, and the dispatcher hands every queued end to its walker in any order, which frees it without a walk. It answers RELEASE once no row is busy, every end queue is empty and every walker is idle. The next ALIGN starts again at item 0.
+RELEASE can arrive while ALIGN is still open. Traceback then drops every run and penalty still in flight and empties every stack, and the dispatcher hands every queued end to a free walker in any order, which frees it without a walk. The rule that no two walkers hold items of one row still holds, so a row's items are freed in ring order. The rule of the expected item does not apply, because nothing is merged. It answers RELEASE once no row is busy, every end queue is empty and every walker is idle. The next ALIGN starts again at item 0.
 
 A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
 
@@ -550,7 +580,7 @@ Ports
      - row busy flags (``pea_seq_row_busy``), used only to finish RELEASE
    * - ``tbk_spad_*``
      - W per field
-     - one read per cycle per walker to a row of its group and any region, one free per item
+     - one read per cycle per walker to any row and any region, one free per item
    * - ``tbk_flt_run``
      - 2 × ``HSL_CRUN_W``
      - up to two CIGAR runs per transfer to ``hsl_flt``, the first in the low half. A second run of length 0 is absent.
@@ -563,4 +593,4 @@ W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its reco
 Row bank port
 ~~~~~~~~~~~~~
 
-Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. Each walker has its own read port and reaches only the rows of its group, so walkers never meet on a row. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
+Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. Each walker has its own read port and reaches every row. The dispatch rule keeps two walkers off one row, so a row sees at most one traceback read per cycle and needs no arbiter between walkers. ``hsl_spad`` returns a walker's data from the row of its registered request. The scratchpad's checker asserts that no two walker requests or frees name the same row in one cycle. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
