@@ -97,7 +97,7 @@ Throughput limits:
 
 Verification limits:
 
-- The row test reports the mean interval between passes but does not check each round against the length that the microarchitecture specification gives (PE array, Pass schedule). ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
+- The length of each round is checked against the microarchitecture specification (PE array, Pass schedule) only on the directed items of ``pea_row_round``, which never miss in the sequence buffer and see no traceback read. On the random items of ``pea_row_s1`` the row test reports the mean interval between passes only. ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
 - ``top_random_errors`` still checks the row busy, heap and stall counters against bounds only.
@@ -106,7 +106,7 @@ Verification limits:
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
-- The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The review of the round asked for directed items with scores of one, two and three passes and a long run on the second-to-last pass in both modes (RR-1). They are not written. The random items reach the case, which the row test counts and requires, but the count does not tell the two modes apart.
+- The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The directed items of review case RR-1 (scores of one, two and three passes and a long run on the second-to-last pass, in both modes) are in ``pea_row_round``, which holds each of their 170 checked rounds to its specified length (``make test``, ``pea_row_round``, seed 1). Rounds with traceback reads or sequence-buffer misses are not held to a length.
 - The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - No top-level test gives a tile anchors out of order (status BAD_ANCHORS). The reference model predicts that status, but no directed test uses it yet. The filter's unit test covers it (``flt_s1``).

@@ -60,7 +60,9 @@ Directed tests
    * - ``pea_row_path_end``
      - alignment and edit-distance items on one row in which one side ends inside a 16-base compare and the other runs on with base A, the value that the fill past the written bases reads as. Scores against the Gotoh DP and the Levenshtein distance.
    * - ``pea_row_steal``
-     - the random items of ``pea_row_s1`` on one row, with a burst of up to three traceback reads started in one of the five cycles after each compute, so that each cycle of the pass round and the first of the next loses its bank slot in turn (review cases RR-1 and RR-2). Scores against the Gotoh DP and the Levenshtein distance. Like every ``pea_row`` test it fails unless a second-to-last pass of a score of two or three passes has a run past the shortest extension.
+     - the random items of ``pea_row_s1`` on one row, with a burst of up to three traceback reads started in one of the five cycles after each compute, so that each cycle of the pass round and the first of the next loses its bank slot in turn (review cases RR-1 and RR-2). Scores against the Gotoh DP and the Levenshtein distance. Like every random ``pea_row`` test it fails unless a second-to-last pass of a score of two or three passes has a run past the shortest extension.
+   * - ``pea_row_round``
+     - twelve directed items on one row, six per mode, of 120 bases with a substitution every 4 to 10 bases and one match of 24 to 72 bases, with no traceback read (review case RR-1). Their scores take one, two, three and more passes, and the long match lies on the main diagonal, which is the second-to-last pass of a score of two or three passes. A wavefront model in the testbench, written from the extent rules of the algorithm specification, gives the offsets and runs of every pass, and the cycles from each compute to the next compute of the same score must equal ``max(4, 1 + L)`` of the microarchitecture specification (Pass schedule). The pass after the one that holds the end cell is computed and dropped, and its round is not checked. The test fails unless each mode has checked rounds in scores of two and of three passes and a round longer than 4 on a second-to-last pass.
    * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
    * - ``pea_group``

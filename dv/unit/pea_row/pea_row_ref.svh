@@ -261,3 +261,201 @@ class row_expect;
   int q_len;
   int p_len;
 endclass
+
+// Wavefront offsets of one item and the round length of every pass, from the
+// extent rules of the algorithm specification and the round rule of the
+// microarchitecture specification (Pass schedule), for items that never miss
+// in the sequence buffer and see no traceback read.
+class row_rounds;
+  localparam int NULL = -(1 << 20);
+  localparam int SPAN = 300;  // diagonals -SPAN to SPAN
+
+  int round[$];  // expected cycles to the next compute, 0 when the score ends
+  int pass_of[$];  // pass index in its score
+  int passes_of[$];  // passes of that score
+  int lane_cycles[$];  // largest lane's compare cycles
+  int final_score;
+
+  static function int run_cycles(int run, bit at_end);
+    if (at_end) return (run == 0) ? 1 : (run + 15) / 16;
+    return run / 16 + 1;
+  endfunction
+
+  function void build(byte unsigned query[$], byte unsigned path[$], penalties pen, bit edit);
+    int n;
+    int m;
+    int x;
+    int oe[2];
+    int e[2];
+    int gaps;
+    int k_end;
+    bit done;
+    int lo[5][$];
+    int hi[5][$];
+    bit on[5][$];
+    int off[5][$][];
+
+    n = query.size();
+    m = path.size();
+    x = edit ? 1 : pen.x;
+    oe[0] = edit ? 1 : pen.o1 + pen.e1;
+    e[0] = edit ? 1 : pen.e1;
+    oe[1] = pen.o2 + pen.e2;
+    e[1] = pen.e2;
+    gaps = edit ? 1 : 2;
+    k_end = m - n;
+    done = 0;
+    round.delete();
+    pass_of.delete();
+    passes_of.delete();
+    lane_cycles.delete();
+
+    for (int s = 0; !done; s++) begin
+      int l;
+      int h;
+      bit any;
+      int words;
+      int cycles[$];
+      for (int c = 0; c < 5; c++) begin
+        lo[c].push_back(0);
+        hi[c].push_back(0);
+        on[c].push_back(0);
+        begin
+          int fresh[];
+          fresh = new[2 * SPAN + 1];
+          foreach (fresh[k]) fresh[k] = NULL;
+          off[c].push_back(fresh);
+        end
+      end
+
+      // Gap components
+      for (int g = 0; g < gaps; g++) begin
+        int open_s;
+        int ext_s;
+        open_s = s - oe[g];
+        ext_s  = s - e[g];
+        for (int d = 0; d < 2; d++) begin
+          int c;
+          int shift;
+          c = 1 + 2 * g + d;
+          shift = d ? 1 : -1;
+          any = 0;
+          l = 0;
+          h = 0;
+          if (open_s >= 0 && on[0][open_s]) begin
+            l = lo[0][open_s];
+            h = hi[0][open_s];
+            any = 1;
+          end
+          if (ext_s >= 0 && on[c][ext_s]) begin
+            l = any ? row_model::min2(l, lo[c][ext_s]) : lo[c][ext_s];
+            h = any ? row_model::max2(h, hi[c][ext_s]) : hi[c][ext_s];
+            any = 1;
+          end
+          on[c][s] = any;
+          lo[c][s] = l + shift;
+          hi[c][s] = h + shift;
+          if (any) begin
+            for (int k = lo[c][s]; k <= hi[c][s]; k++) begin
+              int best;
+              best = NULL;
+              if (open_s >= 0 && on[0][open_s] && k - shift >= lo[0][open_s] &&
+                  k - shift <= hi[0][open_s])
+                best = row_model::max2(best, off[0][open_s][k-shift+SPAN]);
+              if (ext_s >= 0 && on[c][ext_s] && k - shift >= lo[c][ext_s] &&
+                  k - shift <= hi[c][ext_s])
+                best = row_model::max2(best, off[c][ext_s][k-shift+SPAN]);
+              if (best != NULL && d) best = best + 1;
+              if (best < 0 || best > m || best - k < 0 || best - k > n) best = NULL;
+              off[c][s][k+SPAN] = best;
+            end
+          end
+        end
+      end
+
+      // M: union of the sources, best candidate, then the run
+      any = 0;
+      l = 0;
+      h = 0;
+      if (s == 0) begin
+        any = 1;
+      end else begin
+        if (s - x >= 0 && on[0][s-x]) begin
+          l = lo[0][s-x];
+          h = hi[0][s-x];
+          any = 1;
+        end
+        for (int c = 1; c < 5; c++) begin
+          if (on[c][s]) begin
+            l = any ? row_model::min2(l, lo[c][s]) : lo[c][s];
+            h = any ? row_model::max2(h, hi[c][s]) : hi[c][s];
+            any = 1;
+          end
+        end
+      end
+      on[0][s] = any;
+      lo[0][s] = l;
+      hi[0][s] = h;
+      if (!any) continue;
+
+      words = (h - l + 1 + 11) / 12;
+      for (int k = l; k <= h; k++) begin
+        int best;
+        int run;
+        int q;
+        if (s == 0) begin
+          best = 0;
+        end else begin
+          best = NULL;
+          if (s - x >= 0 && on[0][s-x] && k >= lo[0][s-x] && k <= hi[0][s-x] &&
+              off[0][s-x][k+SPAN] != NULL) begin
+            best = off[0][s-x][k+SPAN] + 1;
+            if (best > m || best - k < 0 || best - k > n) best = NULL;
+          end
+          for (int c = 1; c < 5; c++) begin
+            if (on[c][s] && k >= lo[c][s] && k <= hi[c][s])
+              best = row_model::max2(best, off[c][s][k+SPAN]);
+          end
+        end
+        run = 0;
+        if (best != NULL) begin
+          q = best - k;
+          while (q + run < n && best + run < m && query[q+run] == path[best+run]) run++;
+        end
+        cycles.push_back((best == NULL) ? 1 :
+                         run_cycles(run, !(q + run < n && best + run < m)));
+        off[0][s][k+SPAN] = (best == NULL) ? NULL : best + run;
+      end
+
+      // Passes up to the one that holds the end cell
+      for (int p = 0; p < words; p++) begin
+        int worst;
+        bit last;
+        worst = 0;
+        for (int lane = 0; lane < 4; lane++) begin
+          int sum;
+          sum = 0;
+          for (int i = 0; i < 3; i++) begin
+            int at;
+            at = 12 * p + 3 * lane + i;
+            sum += (at < cycles.size()) ? cycles[at] : 1;
+          end
+          worst = row_model::max2(worst, sum);
+        end
+        // The pass after the one that holds the end cell is computed before
+        // the end pass is written, and then dropped.
+        last = (p == words - 1) || done;
+        if (!done && k_end >= l && k_end <= h && (k_end - l) / 12 == p &&
+            off[0][s][k_end+SPAN] == m)
+          done = 1;
+        round.push_back(last ? 0 : row_model::max2(4, 1 + worst));
+        pass_of.push_back(p);
+        passes_of.push_back(words);
+        lane_cycles.push_back(worst);
+        if (last && done) break;
+      end
+      if (done) final_score = s;
+      if (s > 2000) done = 1;
+    end
+  endfunction
+endclass

@@ -139,11 +139,12 @@ endclass
 
 module tb_pea_row #(
     parameter int PATH_END = 0,
-    parameter int STEAL = 0
+    parameter int STEAL = 0,
+    parameter int ROUND = 0
 );
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int ITEMS = PATH_END ? 40 : 120;
+  localparam int ITEMS = ROUND ? 0 : PATH_END ? 40 : 120;
   localparam int WATCHDOG = 4000000;
 
   logic clk = 1'b0;
@@ -281,6 +282,7 @@ module tb_pea_row #(
   int burst_len = 0;
 
   function automatic bit steal_now();
+    if (ROUND) return 1'b0;
     if (!STEAL) return ($urandom_range(0, 9) == 0);
     return (since_compute >= burst_at) && (since_compute < burst_at + burst_len);
   endfunction
@@ -330,8 +332,76 @@ module tb_pea_row #(
   localparam int END_LENGTHS[8] = '{17, 20, 31, 33, 47, 100, 130, 200};
   localparam int END_TAILS[4] = '{1, 5, 14, 30};
 
+  localparam int ROUND_ITEMS = 12;
+
   function automatic int directed_count();
-    return PATH_END ? 2 * 8 * 4 : 0;
+    return ROUND ? ROUND_ITEMS : PATH_END ? 2 * 8 * 4 : 0;
+  endfunction
+
+  // ROUND ITEMS
+  // Substitutions every few bases with one long match, in both modes. The
+  // scores grow through one, two and three passes, and the long match lies
+  // on the main diagonal, which is in the second-to-last pass of a score of
+  // two or three passes (review case RR-1). Sides stay within 128 bases, so
+  // no lane misses, and no traceback read is made. Job slot 1 has random
+  // penalties, so it is left out.
+
+  function automatic void round_item(row_item item, int n);
+    int spacing;
+    int run;
+    int run_at;
+    item.edit = n[0];
+    item.slot = 2 * ((n / 2) % 2);
+    spacing = item.edit ? 4 + (n / 2) % 3 : 8 + 2 * ((n / 2) % 3);
+    run = 24 + 16 * ((n / 2) % 4);
+    run_at = (n % 4 < 2) ? 8 : 120 - run - 4;
+    item.path.delete();
+    item.query.delete();
+    for (int i = 0; i < 120; i++) item.path.push_back($urandom_range(0, 3));
+    for (int i = 0; i < 120; i++) begin
+      bit in_run;
+      in_run = (i >= run_at) && (i < run_at + run);
+      if (!in_run && (i % spacing == spacing - 1)) item.query.push_back((item.path[i] + 1) % 4);
+      else item.query.push_back(item.path[i]);
+    end
+  endfunction
+
+  // ROUND CHECK
+  // Each compute is matched with the model's pass list of the item, and the
+  // cycles to the next compute of the same score must equal the round length.
+  row_rounds rounds;
+  int compute_at[$];
+  int round_checks[2][3];  // per mode, scores of 2, 3 and more passes
+  int round_long_second_last[2];
+  int round_errors = 0;
+
+  always @(posedge clk) begin
+    if (ROUND && vif.rst_n && u_row.row_compute) compute_at.push_back(cycles);
+  end
+
+  function automatic void check_rounds(int id, bit edit);
+    if (compute_at.size() != rounds.round.size()) begin
+      $display("FAIL: item %0d computed %0d passes, the model gives %0d", id, compute_at.size(),
+               rounds.round.size());
+      round_errors++;
+      return;
+    end
+    for (int i = 0; i + 1 < compute_at.size(); i++) begin
+      int seen;
+      int bucket;
+      if (rounds.round[i] == 0) continue;
+      seen = compute_at[i+1] - compute_at[i];
+      bucket = (rounds.passes_of[i] > 3) ? 2 : rounds.passes_of[i] - 2;
+      round_checks[edit][bucket]++;
+      if (rounds.pass_of[i] == rounds.passes_of[i] - 2 && rounds.round[i] > 4 && bucket < 2)
+        round_long_second_last[edit]++;
+      if (seen != rounds.round[i]) begin
+        $display("FAIL: item %0d pass %0d of %0d round %0d cycles, expected %0d (largest lane %0d)",
+                 id, rounds.pass_of[i], rounds.passes_of[i], seen, rounds.round[i],
+                 rounds.lane_cycles[i]);
+        round_errors++;
+      end
+    end
   endfunction
 
   function automatic void path_end_item(row_item item, int n);
@@ -400,7 +470,9 @@ module tb_pea_row #(
 
     item = new();
     for (int n = 0; n < ITEMS + directed_count(); n++) begin
-      if (n < directed_count()) begin
+      if (ROUND) begin
+        round_item(item, n);
+      end else if (n < directed_count()) begin
         path_end_item(item, n);
       end else if (!item.randomize()) begin
         $display("FAIL: randomize");
@@ -419,7 +491,22 @@ module tb_pea_row #(
         e.overflow = (row_model::max_region_words(pens[item.slot], e.score) > 128);
       end
       scoreboard.expected.push_back(e);
+      if (ROUND) begin
+        rounds = new();
+        rounds.build(item.query, item.path, pens[item.slot], item.edit);
+        if (rounds.final_score != e.score) begin
+          $display("FAIL: item %0d round model ends at score %0d, the DP gives %0d", n,
+                   rounds.final_score, e.score);
+          round_errors++;
+        end
+        compute_at.delete();
+      end
       driver.send(item, n[0]);
+      if (ROUND) begin
+        while (scoreboard.expected.size() != 0) @(posedge clk);
+        repeat (4) @(posedge clk);
+        check_rounds(n, item.edit);
+      end
     end
 
     while (scoreboard.expected.size() != 0) @(posedge clk);
@@ -435,7 +522,19 @@ module tb_pea_row #(
              real'(steady_cycles - steady_stolen) / real'(steady_passes));
     $display("pea_row: %0d second-to-last passes of scores of two or three passes extended for more than %0d cycles",
              late_long_runs, shortest_extend);
-    if (late_long_runs == 0) $display("FAIL: no long run on a second-to-last pass");
+    if (ROUND) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        $display("pea_row: %s rounds checked in scores of 2, 3 and more passes: %0d, %0d, %0d, long runs on a second-to-last pass %0d",
+                 mode ? "edit-distance" : "alignment", round_checks[mode][0], round_checks[mode][1],
+                 round_checks[mode][2], round_long_second_last[mode]);
+        if (round_checks[mode][0] == 0 || round_checks[mode][1] == 0 ||
+            round_long_second_last[mode] == 0)
+          $display("FAIL: %s rounds miss a case", mode ? "edit-distance" : "alignment");
+      end
+      if (round_errors != 0) scoreboard.errors += round_errors;
+    end else if (late_long_runs == 0) begin
+      $display("FAIL: no long run on a second-to-last pass");
+    end
     if (scoreboard.errors == 0 && scoreboard.checked == ITEMS + directed_count()) $display("PASS");
     else $display("FAIL: %0d errors", scoreboard.errors);
     $finish;
