@@ -454,8 +454,8 @@ Eight-unit partition. The partition of Fig. 4 of the reference paper (Section II
 
 One read per bin is taken along the second allele of each bubble with one substitution in the first vertex. There is one anchor on every vertex of at least 3 bp, covering the part of the vertex that the read matches exactly. The test checks the record path against the haplotype and every record field against the model.
 
-Three-path bubble. The bubble of Fig. 6 of the reference paper (Section IV-E) has entry S0, three alternative paths S1, S2 and S3 over interior vertices V1 to V8, and a sink. We number S0 as vertex 0, V1 to V8 as vertices 1 to 8 and the sink as vertex 9, and use these lengths: S0 40 bp, V1 and V2 25 bp, V3 to V5 20 bp, V6 to V8 60 bp, sink 40 bp. S1 is V1, V2, S2 is V3 to V5 and S3 is V6 to V8. The bubble's first row is 0 and every row is idle when its paths arrive, so S1, S2 and S3 start on rows 0, 1 and 2, and S1 and S2 finish first.
+Three-path bubble. The bubble of Fig. 6 of the reference paper (Section IV-E) has entry S0, three alternative paths S1, S2 and S3 over interior vertices V1 to V8, and a sink. We number S0 as vertex 0, V1 to V8 as vertices 1 to 8 and the sink as vertex 9, and use these lengths: S0 40 bp, V1 and V2 25 bp, V3 to V5 20 bp, V6 to V8 60 bp, sink 40 bp. S1 is V1, V2, S2 is V3 to V5 and S3 is V6 to V8. The bubble's first row is 0 and every row is idle when its paths arrive, so S1, S2 and S3 start on rows 0, 1 and 2.
 
 A sequential region follows the sink: vertices 10, 13 and 16 of 50 bp with two single-base diamonds between them (11 and 12, then 14 and 15), which the bubble table does not list. The read follows S3, the first diamond allele and the second, with a substitution every 5 bases inside V6 to V8 so that no anchor falls there. Anchors lie on S0, the sink and vertices 10, 13 and 16 only, and K_gc is 4. The pairs (10, 13) and (13, 16) then get two paths each from the shortest-k search, and their edit-distance items are sequential items.
 
-The test checks that the three paths of the bubble run on rows 0 to 2, that the sequential items are placed on rows 0 and 1 while row 2 still works on S3, that S3 is the bridge of the pair (S0, sink), and that the record matches the model.
+The test checks that the three paths of the bubble start on rows 0 to 2, that S3 is the bridge of the pair (S0, sink), and that the record matches the model. The read follows S3, so S1 and S2 have edit distances above 100 and S3 finishes first. Which rows take the sequential items then follows from the placement rules of the microarchitecture specification (Rows and items) and the build: in the large build rows 3 to 15 are idle and take them, and in the small build row 3 and, once it is busy, the second slots of busy rows, from which an idle row takes them over.

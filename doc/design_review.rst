@@ -262,7 +262,7 @@ The round of four bank slots of a PE row and its registered scratchpad requests 
      - The text wrote a pass only in the write slot of a round, so the second-to-last pass of a score, which moves with the compute of the last pass, had no slot left and was lost or hung the row.
      - high
      - A pass in the write bank is written in the first cycle after its move that no read of a round begun by then uses, within 3 cycles plus the traceback reads from the move on. The RTL already wrote it ahead of any later round.
-     - ``pea_row_s1``, ``pea_row_s2``, ``pea_row_steal`` (each fails unless a second-to-last pass of a score of two or three passes runs past the shortest extension, 160 times at seed 1), ``pea_mode_small``, assertion ``a_write_bound`` in ``hsl_pea_chk``
+     - ``pea_row_s1``, ``pea_row_s2``, ``pea_row_steal`` (each fails unless a second-to-last pass of a score of two or three passes runs past the shortest extension, 160 times at seed 1), ``pea_mode_small``, assertion ``a_write_bound`` in ``hsl_pea_chk``, ``pea_row_round`` (directed scores of one, two and three passes with a long run on the second-to-last pass, both modes, every round held to its length)
    * - RR-2
      - The move into the write bank had no condition, so with traceback reads in cycles 3 and 4 a pass could move over the pass still waiting for its write.
      - high
@@ -353,3 +353,50 @@ The change of the row's sequence buffer to one single-port RAM read through two-
      - low
      - Bases at or past a side's end are masked before the run is formed. ``hsl_pea_row_ext_chk`` asserts that no extended offset is unknown.
      - ``pea_sbuf_s1`` and ``pea_sbuf_s2`` (first item after reset with an empty path side, then one with an empty query side, in the four-state simulator)
+
+Row placement and traceback dispatch
+------------------------------------
+
+The change that lets a bubble path run off its block, hands a row's alignment end to any free walker and reads the path records of edit-distance items ahead was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Rows and items, Edit-distance items, Traceback; algorithms: Bubble table, Traceback rate, Three-path bubble; interface: Bubble entry). The reviewer looked for faults where a path placed off its block, the feeder's multicast, the traceback dispatch and the merger's item order meet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RP-1
+     - The multicast group was not defined. Paths reach their rows a few cycles apart, so a row that joined a query feed already under way would keep the previous item's bases in the words written before it joined, and its edit distance would be wrong with no flag.
+     - high
+     - The group is fixed when the feeder issues the query feed: every row with an item placed and not yet fed with the same query range, job slot, parity and fill slot. A row placed later gets its own full feed. The scheduler already latched the group this way, so the RTL is unchanged.
+     - ``seq_small_s1``, ``seq_small_s2``, ``seq_large_s1`` (every base of both sides of every item is compared with host memory in the slot the row reads when it takes the item, and the test fails without a multicast write)
+   * - RP-2
+     - An item placed in the second slot of a busy row waits for that row even when other rows turn idle: the second wave of a 32-path bubble behind one long allele, or sequential items behind S1 and S2 in the small build's three-path case.
+     - medium
+     - An idle row with no path queued takes over an item waiting in the second slot of a busy row when no feed of that item is in flight, after the shared queue and the waiting paths. The row table entry moves and the new row gets its own feed.
+     - ``seq_small_s1``, ``seq_large_s1`` (count of paths run off their block row, and the slot contents of every taken item), ``perf_rows_large``, ``perf_rows_small``
+   * - RP-3
+     - The three-path walkthrough said that S1 and S2 finish first and that the sequential items go to rows 0 and 1. The read follows S3, so S3 has the smallest edit distance and finishes first, and idle rows take the sequential items.
+     - medium
+     - The walkthrough checks that the paths start on rows 0 to 2 and derives the rows of the sequential items from the placement rules and the build.
+     - ``top_three_path_large``, ``top_three_path_small`` (records against the model; the row probes belong to the walkthrough checks of the testbench)
+   * - RP-4
+     - On tiles dense in SNP bubbles the read-ahead cannot keep R rows busy, because the record chase takes at least three cycles per record on port 6 and a short edit-distance item runs only 30 to 40 cycles.
+     - medium
+     - The request for the next record leaves in the cycle its predecessor's data returns, so a record takes two cycles. Reading the record chains of several pairs at once was not built, because items must leave in rank order for the block rows. The remaining limit is measured, not fixed.
+     - ``flt_s1``, ``flt_stress_s4`` (items and bridges against the model), ``perf_rows_large`` (edit-distance mode utilization reported alone)
+   * - RP-5
+     - A first row of R or more (an image laid out for the large build run on the small one) named a row that does not exist under the incremental rule, and EDIT would wait for ever.
+     - medium
+     - The first row is taken modulo R, its low log2 R bits, in the interface and microarchitecture specifications. The scheduler already kept only those bits of the sum.
+     - ``seq_small_s1``, ``seq_small_s2`` (bubble first rows drawn from 0 to 15 on four rows)
+   * - RP-6
+     - The text said the filter picks the bridge from the ID, pair field and rank alone, which hold no path distance, so the bridge rule could not be applied.
+     - low
+     - The filter reads the path distance from the record that the pair field names. The RTL already did.
+     - ``flt_s1``, ``top_three_path_large``
+
+Cases worked and judged not to be faults: any-walker dispatch with three walkers holding later items while the expected item still runs (the fourth walker is kept for it), two walkers on one row (a row is held from dispatch through the cycle of its free, so the next walker finds the updated tail), two rows ending in one cycle, an abort or RELEASE while paths run off their block (edit-distance items are never traced and an EDIT runs to its end), a zero-length allele, a wave wider than R, result arrival in any order (the bridge order ends on the unique rank), and two results of one pair back to back (the result updates are serialized). The 16-to-1 select of the read words of every walker is a timing risk that needs synthesis to show.

@@ -510,7 +510,7 @@ A vertex's out-edges are consecutive and in the order the search expands them.
    * - 39:32
      - number of alternative paths, 1 to 32
    * - 47:40
-     - first PE row of the bubble's block, where its paths start
+     - first PE row of the bubble's block, where its paths start, taken modulo the number of rows
    * - 95:64
      - offset of the bubble's first path in the path list area
 

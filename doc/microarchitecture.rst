@@ -151,26 +151,28 @@ Rows and items
 
 Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. A row is idle when it holds no item and none is placed on it, and its second slot is free when no item is placed on it beyond the one it runs.
 
-The block of a bubble is where its paths start, not where they must run. The block is ``rows = min(paths, R)`` rows from the bubble's first row, wrapping past row R−1 to row 0. The paths of a bubble arrive in rank order, so the scheduler finds a path's block row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``.
+The block of a bubble is where its paths start, not where they must run. The block is ``rows = min(paths, R)`` rows from the bubble's first row, wrapping past row R−1 to row 0. The first row is taken modulo R (its low log2 R bits, because R is a power of two), so every value of the field names a row. The paths of a bubble arrive in rank order, so the scheduler finds a path's block row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``.
 
 The scheduler gives every row its own queue of two bubble paths, and every other item waits in one shared queue of R items. In one cycle these placements are made:
 
-* Every row whose second slot is free takes the path at the head of its own queue. The paths of a wave that find their rows free therefore start together.
+* Every row whose second slot is free takes the path at the head of its own queue.
 * One item of the shared queue goes to a row with no path queued, to an idle row first and otherwise to the second slot of a busy row.
-* In a cycle in which the shared queue places nothing on an idle row, the lowest idle row with no path queued takes one waiting path. A waiting path is the head of the queue of a row whose second slot is taken, and the lowest such row gives it up.
+* In a cycle in which the shared queue places nothing on an idle row, the lowest idle row with no path queued takes over one waiting item. A waiting path comes first: the head of the queue of a row whose second slot is taken, from the lowest such row. Otherwise it takes the item placed in the second slot of a busy row (from the lowest such row), provided no feed of that item is in flight.
 
-A path that finds its block row's second slot taken therefore goes to the first row that turns idle, its own row included. While paths wait at the heads of queues, idle rows take them one per cycle, so a row stays idle only behind another idle row that takes a path in that cycle. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
+An item that is taken over moves its row table entry to the new row, and the old row's second slot is free again. The new row gets its own full feed. Bases already written into the old slot stay there until the next item placed on that row overwrites them, which is harmless because a row reads only the slot of the item it takes.
 
-The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter selects the bridge from these fields alone, and the row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
+A waiting item therefore goes to the first row that turns idle, its own row included, whether it is a path at the head of a queue or an item in the second slot of a busy row. Idle rows take waiting items one per cycle, so a row stays idle only behind another idle row that takes an item in that cycle, or while every waiting item in a second slot still has a feed in flight. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
 
-The query gap of a bubble is written once to every row that waits for the same query range in the same sequence slot with the same job slot and parity (a multicast). The paths of a wave that start together are placed in one cycle and share one query feed. A path that runs off its block is placed in a cycle of its own, usually into another slot, and gets its own feed. Path bases are written to one row at a time.
+The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter reads the path distance from the path record that the pair field names and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
+
+The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to one row at a time.
 
 Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
 Edit-distance items
 ~~~~~~~~~~~~~~~~~~~
 
-``hsl_flt_edit`` reads each pair word of the pair list, and for a pair with more than one path it follows the pair's path records through their next fields. The record header gives the path distance and rank. Each read goes through the filter's shared port 6 and follows the read before it, because the next record's address is in the word just read, so a record takes at least three cycles.
+``hsl_flt_edit`` reads each pair word of the pair list, and for a pair with more than one path it follows the pair's path records through their next fields. The record header gives the path distance and rank. Each read goes through the filter's shared port 6 and follows the read before it, because the next record's address is in the word just read. The request for the next record therefore leaves in the cycle that the record's data returns, with the address taken from that data, so a record takes at least two cycles.
 
 We therefore read ahead. The reader forms each item as soon as its record header returns and puts it into an item buffer of R entries, from which the items leave at one per cycle while the scheduler takes them. The reader keeps running while the buffer has room, so the records that a wave needs are read during the wave before it. The buffer keeps the filter's item order, and items never wait on port 6 once they are in it. EDIT is answered when the reader has reached the last pair, the buffer is empty and every item has its result.
 
