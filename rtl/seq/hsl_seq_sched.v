@@ -149,10 +149,12 @@ module hsl_seq_sched #(
 
   // READY QUEUES
   // Every row has its own short queue of bubble paths, and every other item
-  // waits in one shared queue and takes any row, so a path that waits for its
-  // row holds back neither the paths of other rows nor the other items.
+  // waits in one shared queue and takes any row. A path starts on its block
+  // row but may be taken over by an idle row.
   wire [ROWS-1:0] fixed_valid;
   wire [ROWS-1:0] fixed_place;
+  reg [ROW_W-1:0] steal_row;
+  wire steal_fire;
   wire [ROWS-1:0] fixed_room;
   wire [HSL_ITEM_W-1:0] fixed_item[0:ROWS-1];
   wire open_valid;
@@ -174,7 +176,7 @@ module hsl_seq_sched #(
           .in_ready (fixed_room[r]),
           .in_data  (in_item),
           .out_valid(fixed_valid[r]),
-          .out_ready(fixed_place[r]),
+          .out_ready(fixed_place[r] || (steal_fire && (steal_row == r))),
           .out_data (fixed_item[r]),
           .count    ()
       );
@@ -368,14 +370,72 @@ module hsl_seq_sched #(
   assign seq_pea_item_valid = offer_q;
   assign seq_pea_item = offer_item_q;
 
+  // TAKE-OVER
+  // When the shared queue places nothing on an idle row, the lowest idle row
+  // takes over a path waiting behind a taken second slot, or else an
+  // edit-distance item waiting in the second slot of a busy row. An item
+  // whose feed is in flight, or starts in this cycle, stays, because the
+  // feeder still writes into the old row's slot. An alignment item stays as
+  // well, because traceback needs every row's ends in item order, and the
+  // idle row may already have ended a later item.
+  wire [ROWS-1:0] steal_from;
+  wire [ROWS-1:0] move_from;
+  wire [ROWS-1:0] feed_start;
+  wire [ROWS-1:0] row_edit;
+  reg [ROW_W-1:0] move_row;
+  reg steal_any;
+  reg move_any;
+  wire take_free;
+  wire move_fire;
+  wire [HSL_ITEM_W-1:0] take_item;
+
+  assign steal_from = fixed_valid & ~open_rows;
+  assign feed_start = (query_fire ? query_group : {ROWS{1'b0}}) |
+      (path_fire ? path_onehot : {ROWS{1'b0}});
+  assign move_from = pend_q & row_edit & pea_seq_row_busy & ~pea_seq_item_ready & ~offer_q &
+      ~query_busy_q & ~path_busy_q & ~feed_start;
+
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_edit
+      assign row_edit[r] = row_item_q[r][HSL_ITEM_EDIT_BIT];
+    end
+  endgenerate
+
+  always @(*) begin
+    steal_row = {ROW_W{1'b0}};
+    move_row  = {ROW_W{1'b0}};
+    steal_any = 1'b0;
+    move_any  = 1'b0;
+    for (i = ROWS - 1; i >= 0; i = i - 1) begin
+      if (steal_from[i]) begin
+        steal_row = i[ROW_W-1:0];
+        steal_any = 1'b1;
+      end
+      if (move_from[i]) begin
+        move_row = i[ROW_W-1:0];
+        move_any = 1'b1;
+      end
+    end
+  end
+
+  assign take_free  = (open_idle != {ROWS{1'b0}}) && !open_place;
+  assign steal_fire = take_free && steal_any;
+  assign move_fire  = take_free && !steal_any && move_any;
+  assign take_item  = steal_any ? fixed_item[steal_row] : row_item_q[move_row];
+
   // ROW STATE UPDATE
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : g_row
       wire placed_here;
       wire picked_here;
 
-      assign placed_here = fixed_place[r] || (open_place && (open_pick == r));
+      wire taken_here;
+      wire moved_away;
+
+      assign taken_here  = (steal_fire || move_fire) && (idle_pick == r);
+      assign placed_here = fixed_place[r] || (open_place && (open_pick == r)) || taken_here;
       assign picked_here = pick_fire && (offer_pick == r);
+      assign moved_away  = move_fire && (move_row == r);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -393,6 +453,10 @@ module hsl_seq_sched #(
           end else if (picked_here) begin
             pend_q[r]      <= 1'b0;
             fill_slot_q[r] <= !fill_slot_q[r];
+          end else if (moved_away) begin
+            pend_q[r]       <= 1'b0;
+            query_need_q[r] <= 1'b0;
+            path_need_q[r]  <= 1'b0;
           end
 
           if (query_fire && query_group[r]) begin
@@ -415,7 +479,7 @@ module hsl_seq_sched #(
 
       always @(posedge clk) begin
         if (placed_here) begin
-          row_item_q[r] <= fixed_place[r] ? fixed_item[r] : open_item;
+          row_item_q[r] <= fixed_place[r] ? fixed_item[r] : taken_here ? take_item : open_item;
         end
       end
     end

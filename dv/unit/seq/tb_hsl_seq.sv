@@ -578,6 +578,7 @@ module tb_hsl_seq #(
   int multicast_seen = 0;
   int overtakes = 0;  // sequential items handed over while an older bubble path waited
   int placed_past_bubble = 0;  // placements made while a bubble path waited for its row
+  int off_block = 0;  // bubble paths taken by a row outside their block row
   int query_back_to_back = 0;  // query reads granted in two cycles in a row
   int path_back_to_back = 0;
   int lane_overlap = 0;  // cycles a lane works on an item while an earlier one's words wait
@@ -748,7 +749,8 @@ module tb_hsl_seq #(
       e.id   = next_item_id++;
       e.edit = edit;
       if (edit && k < 8) begin
-        e.first_row = (ROWS > 1) ? 1 : 0;
+        // Any value of the field names a row, taken modulo R.
+        e.first_row = $urandom_range(15, 0);
         e.rows = (ROWS > 2) ? 3 : 1;
         e.rank = k;
         q_start = bubble_q_start;
@@ -1131,9 +1133,9 @@ module tb_hsl_seq #(
         end
       end
     end
+    // A path may run off its block row once that row's second slot is taken.
     if (e.edit && e.rows != 0 && r != (e.first_row + (e.rank % e.rows)) % ROWS) begin
-      $display("FAIL: bubble item %0d rank %0d on row %0d", id, e.rank, r);
-      errors++;
+      off_block++;
     end
     if (vif.seq_pea_mode != (e.edit ? 2'd2 : 2'd1)) begin
       $display("FAIL: item %0d handed over in mode %0d", id, vif.seq_pea_mode);
@@ -1807,9 +1809,17 @@ module tb_hsl_seq #(
       $display("FAIL: the feeder never read on consecutive cycles or never overlapped two items");
       errors++;
     end
-    if (overtakes == 0 || placed_past_bubble == 0) begin
+    // With 16 rows an idle row takes a waiting path over at once, so no
+    // placement passes a waiting path there and only the hand-over count is
+    // required.
+    if (overtakes == 0 || (placed_past_bubble == 0 && ROWS <= 4)) begin
       $display("FAIL: no sequential item passed a waiting bubble path (%0d handed, %0d placed)",
                overtakes, placed_past_bubble);
+      errors++;
+    end
+    $display("placement: %0d bubble paths ran off their block row", off_block);
+    if (off_block == 0) begin
+      $display("FAIL: no bubble path ran off its block row");
       errors++;
     end
     if (switch_exact < 10 || items_checked < 50 || multicast_seen == 0) begin
