@@ -93,7 +93,15 @@ module hsl_spad_chk #(
 );
 
   // TRACEBACK PORTS
-  // Walker w reaches only rows 4w to 4w+3.
+  // Any walker reaches any row, but never two walkers one row in a cycle.
+  function automatic bit tbk_on_row(logic [WALKERS-1:0] req, logic [4*WALKERS-1:0] row_ids,
+                                    int row);
+    for (int w = 0; w < WALKERS; w++) begin
+      if (req[w] && row_ids[w*4+:4] == row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   for (genvar w = 0; w < WALKERS; w++) begin : g_walker
     a_tbk_latency :
     assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req[w] |=> spad_tbk_rvalid[w]);
@@ -104,24 +112,33 @@ module hsl_spad_chk #(
 
     a_tbk_row :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tbk_spad_req[w] |-> tbk_spad_row[w*4+:4] < ROWS && tbk_spad_row[w*4+:4] / 4 == w);
+        tbk_spad_req[w] |-> tbk_spad_row[w*4+:4] < ROWS);
 
     a_free_row :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tbk_spad_free_valid[w] |-> tbk_spad_free_row[w*4+:4] < ROWS &&
-        tbk_spad_free_row[w*4+:4] / 4 == w);
+        tbk_spad_free_valid[w] |-> tbk_spad_free_row[w*4+:4] < ROWS);
+
+    for (genvar other = w + 1; other < WALKERS; other++) begin : g_other
+      a_walkers_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tbk_spad_req[w] && tbk_spad_req[other] |->
+          tbk_spad_row[w*4+:4] != tbk_spad_row[other*4+:4]);
+
+      a_frees_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tbk_spad_free_valid[w] && tbk_spad_free_valid[other] |->
+          tbk_spad_free_row[w*4+:4] != tbk_spad_free_row[other*4+:4]);
+    end
   end
 
   // ROW SCHEDULE
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     a_traceback_first :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        tbk_spad_req[row/4] && tbk_spad_row[(row/4)*4+:4] == row |-> !spad_pea_gnt[row]);
+    assert property (@(posedge clk) disable iff (!rst_n) tbk_on_row(tbk_spad_req, tbk_spad_row, row) |-> !spad_pea_gnt[row]);
 
     a_row_served :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pea_spad_req[row] && !(tbk_spad_req[row/4] && tbk_spad_row[(row/4)*4+:4] == row) |->
-        spad_pea_gnt[row]);
+        pea_spad_req[row] && !tbk_on_row(tbk_spad_req, tbk_spad_row, row) |-> spad_pea_gnt[row]);
 
     a_gnt_needs_req :
     assert property (@(posedge clk) disable iff (!rst_n) spad_pea_gnt[row] |-> pea_spad_req[row]);

@@ -72,24 +72,6 @@ module hsl_tbk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tbk_seq_done_valid && !seq_tbk_done_ready |=> tbk_seq_done_valid);
 
-  // ITEM ORDER
-  // Inside an alignment command the items are taken as 0, 1, 2, ...
-  logic [15:0] next_id_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_id_q <= 16'd0;
-    end else if (seq_tbk_cmd_valid && tbk_seq_cmd_ready && seq_xcmd[2:0] == OP_ALIGN) begin
-      next_id_q <= 16'd0;
-    end else if (item_take && !release_q) begin
-      next_id_q <= next_id_q + 16'd1;
-    end
-  end
-
-  a_item_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      item_take && !release_q |-> pick_end[15:0] == next_id_q);
-
   // Penalties leave in item order from 0 after each ALIGN.
   logic [15:0] next_pen_q;
 
@@ -106,6 +88,12 @@ module hsl_tbk_chk #(
   a_pen_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       tbk_flt_pen_valid |-> tbk_flt_pen[15:0] == next_pen_q);
+
+  // ITEM DISPATCH
+  // Walkers take items in any order, but never one that has been merged.
+  a_item_not_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_take && !release_q |-> pick_end[15:0] >= next_pen_q);
 
   a_take_only_open :
   assert property (@(posedge clk) disable iff (!rst_n) item_take |-> align_open_q || release_q);

@@ -79,10 +79,9 @@ module hsl_spad #(
   localparam integer REGIONS = HSL_SPAD_REGIONS;
   localparam integer RING = HSL_SPAD_REGION_WORDS;
 
-  localparam integer GROUP = HSL_TBK_GROUP_ROWS;
-  localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
+  localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  wire [DW-1:0] row_tbk_rdata[0:WALKERS*GROUP-1];
+  wire [DW-1:0] row_tbk_rdata[0:ROWS-1];
 
   genvar row;
   genvar region;
@@ -90,20 +89,44 @@ module hsl_spad #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [HSL_ROW_ID_W-1:0] ROW_ID = row;
-      localparam integer WALKER = row / GROUP;
-      localparam integer ROW_AT = WALKER * HSL_ROW_ID_W;
-      localparam integer REGION_AT = WALKER * HSL_SPAD_REGION_SEL_W;
-      localparam integer ADDR_AT = WALKER * AW;
+
+      // WALKER OF THIS ROW
+      // Traceback keeps two walkers off one row, so at most one walker reads
+      // or frees this row in a cycle and its fields are OR-ed together.
+      reg                                 tbk_hit;
+      reg     [HSL_SPAD_REGION_SEL_W-1:0] tbk_region;
+      reg     [                   AW-1:0] tbk_addr;
+      reg                                 free_hit;
+      reg     [     HSL_SPAD_ALLOC_W-1:0] free_count;
+      integer                             w;
+
+      always @(*) begin
+        tbk_hit    = 1'b0;
+        tbk_region = {HSL_SPAD_REGION_SEL_W{1'b0}};
+        tbk_addr   = {AW{1'b0}};
+        free_hit   = 1'b0;
+        free_count = {HSL_SPAD_ALLOC_W{1'b0}};
+        for (w = 0; w < WALKERS; w = w + 1) begin
+          if (tbk_spad_req[w] && (tbk_spad_row[w*HSL_ROW_ID_W+:HSL_ROW_ID_W] == ROW_ID)) begin
+            tbk_hit = 1'b1;
+            tbk_region = tbk_region | tbk_spad_region[w*HSL_SPAD_REGION_SEL_W+:HSL_SPAD_REGION_SEL_W];
+            tbk_addr = tbk_addr | tbk_spad_addr[w*AW+:AW];
+          end
+          if (tbk_spad_free_valid[w] &&
+              (tbk_spad_free_row[w*HSL_ROW_ID_W+:HSL_ROW_ID_W] == ROW_ID)) begin
+            free_hit   = 1'b1;
+            free_count = free_count | tbk_spad_free_words[w*HSL_SPAD_FREE_W+:HSL_SPAD_ALLOC_W];
+          end
+        end
+      end
 
       // BANK SCHEDULE
       // A traceback read of this row takes the cycle and the row waits.
-      wire          tbk_hit;
       wire          row_gnt;
       reg           row_rvalid_q;
       reg  [   2:0] tbk_region_q;
       wire [DW-1:0] bank_rdata   [0:REGIONS-1];
 
-      assign tbk_hit = tbk_spad_req[WALKER] && (tbk_spad_row[ROW_AT+:HSL_ROW_ID_W] == ROW_ID);
       assign row_gnt = pea_spad_req[row] && !tbk_hit;
       assign spad_pea_gnt[row] = row_gnt;
 
@@ -113,10 +136,9 @@ module hsl_spad #(
         wire          bank_we;
         wire [AW-1:0] bank_addr;
 
-        assign bank_en   = tbk_hit ? (tbk_spad_region[REGION_AT+:HSL_SPAD_REGION_SEL_W] == region) :
-            (row_gnt && pea_spad_en[PORT]);
-        assign bank_we = !tbk_hit && pea_spad_we[row];
-        assign bank_addr = tbk_hit ? tbk_spad_addr[ADDR_AT+:AW] : pea_spad_addr[PORT*AW+:AW];
+        assign bank_en   = tbk_hit ? (tbk_region == region) : (row_gnt && pea_spad_en[PORT]);
+        assign bank_we   = !tbk_hit && pea_spad_we[row];
+        assign bank_addr = tbk_hit ? tbk_addr : pea_spad_addr[PORT*AW+:AW];
 
         hsl_ram_1p #(
             .WIDTH(DW),
@@ -140,7 +162,7 @@ module hsl_spad #(
         end else begin
           row_rvalid_q <= row_gnt && !pea_spad_we[row];
           if (tbk_hit) begin
-            tbk_region_q <= tbk_spad_region[REGION_AT+:HSL_SPAD_REGION_SEL_W];
+            tbk_region_q <= tbk_region;
           end
         end
       end
@@ -171,42 +193,30 @@ module hsl_spad #(
           .alloc_ready(spad_pea_alloc_ready[row]),
           .alloc_overflow(spad_pea_overflow[row]),
           .alloc_base(spad_pea_alloc_base[row*AW+:AW]),
-          .free_valid    (tbk_spad_free_valid[WALKER] &&
-                          (tbk_spad_free_row[ROW_AT+:HSL_ROW_ID_W] == ROW_ID)),
-          .free_words(tbk_spad_free_words[WALKER*HSL_SPAD_FREE_W+:HSL_SPAD_ALLOC_W])
+          .free_valid(free_hit),
+          .free_words(free_count)
       );
-    end
-
-    // Rows past the array in the last group read zeros.
-    for (row = ROWS; row < WALKERS * GROUP; row = row + 1) begin : g_pad
-      assign row_tbk_rdata[row] = {DW{1'b0}};
     end
 
     // TRACEBACK READ DATA
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walker
-      reg                   rvalid_q;
-      reg [GROUP_SEL_W-1:0] row_q;
+      reg                 rvalid_q;
+      reg [ROW_SEL_W-1:0] row_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rvalid_q <= 1'b0;
-          row_q    <= {GROUP_SEL_W{1'b0}};
+          row_q    <= {ROW_SEL_W{1'b0}};
         end else begin
           rvalid_q <= tbk_spad_req[walker];
           if (tbk_spad_req[walker]) begin
-            row_q <= tbk_spad_row[walker*HSL_ROW_ID_W+:GROUP_SEL_W];
+            row_q <= tbk_spad_row[walker*HSL_ROW_ID_W+:ROW_SEL_W];
           end
         end
       end
 
-      wire [DW-1:0] group_rdata[0:GROUP-1];
-
-      for (row = 0; row < GROUP; row = row + 1) begin : g_group_row
-        assign group_rdata[row] = row_tbk_rdata[walker*GROUP+row];
-      end
-
       assign spad_tbk_rvalid[walker] = rvalid_q;
-      assign spad_tbk_rdata[walker*DW+:DW] = group_rdata[row_q];
+      assign spad_tbk_rdata[walker*DW+:DW] = row_tbk_rdata[row_q];
     end
   endgenerate
 

@@ -1,4 +1,4 @@
-// Traceback: one walker per group of rows, fed and merged in item order.
+// Traceback: walkers that take the end of any row, merged in item order.
 module hsl_tbk #(
     parameter integer ROWS    = 16,
     parameter integer WALKERS = (ROWS + 3) / 4
@@ -79,7 +79,8 @@ module hsl_tbk #(
 
   localparam integer ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;  // row select bits of this build
   localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
-  localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
+  localparam integer WALK_SEL_W = (WALKERS > 1) ? $clog2(WALKERS) : 1;
+  localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer RUN_ENTRY_W = 2 * (HSL_CIGAR_OP_W + HSL_ITEM_LEN_W) + 1;
   localparam integer END_DEPTH = 4;
   localparam integer END_COUNT_W = $clog2(END_DEPTH + 1);
@@ -90,7 +91,6 @@ module hsl_tbk #(
   reg                         align_open_q;
   reg                         release_q;
   reg     [   HSL_SLOT_W-1:0] job_slot_q;
-  reg     [             15:0] expected_id_q;
   reg                         done_align_q;
   reg                         done_release_q;
 
@@ -130,7 +130,7 @@ module hsl_tbk #(
 
   // ROW END QUEUES
   // Rows end out of order and each row's ends arrive in item order, so the
-  // next item is always at the head of one queue.
+  // head of a queue is that row's oldest untraced end.
   wire [           ROWS-1:0] head_valid;
   wire [HSL_AEND_W*ROWS-1:0] head_data;
   reg  [           ROWS-1:0] slot_hit;
@@ -141,6 +141,12 @@ module hsl_tbk #(
   wire [        WALKERS-1:0] walk_pick;
   wire                       pick_walker_ready;
   wire                       item_take;
+  wire [  HSL_ITEM_ID_W-1:0] merge_next_id;
+  wire [           ROWS-1:0] row_held;
+  reg  [           ROWS-1:0] head_next;
+  reg  [     WALK_SEL_W-1:0] walk_free_pick;
+  reg  [     WALK_SEL_W+1:0] walk_free_count;
+  wire                       walk_spare;
 
   genvar row;
   generate
@@ -168,12 +174,29 @@ module hsl_tbk #(
   endgenerate
 
   // ITEM DISPATCH
-  // Items go to the walker of their row in item order, one per cycle. In
-  // RELEASE every queued end is taken in any order and freed without a walk.
+  // Any free walker takes the end of any row that no walker holds. The end
+  // the merger waits for goes first. Any other end needs two free walkers,
+  // so one walker stays for the next item while finished walkers hold their
+  // runs for the merger. In RELEASE every queued end goes in any order and is
+  // freed without a walk.
+  always @(*) begin
+    walk_free_pick  = {WALK_SEL_W{1'b0}};
+    walk_free_count = {(WALK_SEL_W + 2) {1'b0}};
+    for (i = WALKERS - 1; i >= 0; i = i - 1) begin
+      if (walk_in_ready[i]) begin
+        walk_free_pick  = i[WALK_SEL_W-1:0];
+        walk_free_count = walk_free_count + 1'b1;
+      end
+    end
+  end
+
+  assign walk_spare = (walk_free_count > 1);
+
   always @(*) begin
     for (i = 0; i < ROWS; i = i + 1) begin
-      slot_hit[i] = head_valid[i] &&
-          (release_q || (head_data[i*HSL_AEND_W+HSL_AEND_ID_LSB+:16] == expected_id_q));
+      head_next[i] = head_valid[i] && !row_held[i] &&
+          (head_data[i*HSL_AEND_W+HSL_AEND_ID_LSB+:HSL_ITEM_ID_W] == merge_next_id);
+      slot_hit[i] = head_valid[i] && !row_held[i] && (release_q || walk_spare);
     end
     pick_row = {ROW_SEL_W{1'b0}};
     pick_any = 1'b0;
@@ -183,15 +206,43 @@ module hsl_tbk #(
         pick_any = 1'b1;
       end
     end
+    if (!release_q) begin
+      for (i = ROWS - 1; i >= 0; i = i - 1) begin
+        if (head_next[i]) begin
+          pick_row = i[ROW_SEL_W-1:0];
+          pick_any = 1'b1;
+        end
+      end
+    end
   end
 
-  // Walker w serves rows GROUP*w to GROUP*w+GROUP-1.
-  wire [ROW_SEL_W+GROUP_SEL_W-1:0] pick_group;
-
-  assign pick_group = {{GROUP_SEL_W{1'b0}}, pick_row} >> GROUP_SEL_W;
   assign pick_end = head_data[pick_row*HSL_AEND_W+:HSL_AEND_W];
-  assign pick_walker_ready = |(walk_in_ready & walk_pick);
+  assign pick_walker_ready = (walk_in_ready != {WALKERS{1'b0}});
   assign item_take = pick_any && pick_walker_ready && (align_open_q || release_q);
+
+  // RING TAILS
+  // The walker of a row's item frees its words before the row's next end can
+  // be dispatched, so the copy of the tail is current at every dispatch.
+  reg [AW-1:0] tail_q[0:ROWS-1];
+  wire [AW-1:0] pick_tail;
+
+  assign pick_tail = tail_q[pick_row];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < ROWS; i = i + 1) begin
+        tail_q[i] <= {AW{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < WALKERS; i = i + 1) begin
+        if (tbk_spad_free_valid[i]) begin
+          tail_q[tbk_spad_free_row[i*HSL_ROW_ID_W+:ROW_SEL_W]] <=
+              tail_q[tbk_spad_free_row[i*HSL_ROW_ID_W+:ROW_SEL_W]] +
+              tbk_spad_free_words[i*HSL_SPAD_FREE_W+:AW];
+        end
+      end
+    end
+  end
 
   // WALKERS
   wire [              WALKERS-1:0] walk_idle;
@@ -201,13 +252,14 @@ module hsl_tbk #(
   wire [WALKERS*HSL_ITEM_ID_W-1:0] walk_out_item;
   wire [              WALKERS-1:0] walk_out_last;
   wire [   WALKERS*HSL_IPEN_W-1:0] walk_out_pen;
+  wire [              WALKERS-1:0] walk_hold;
 
   genvar walker;
   generate
     for (walker = 0; walker < WALKERS; walker = walker + 1) begin : g_walk
       wire take_here;
 
-      assign walk_pick[walker] = (pick_group == walker);
+      assign walk_pick[walker] = (walk_free_pick == walker);
       assign take_here = item_take && walk_pick[walker];
 
       hsl_tbk_walk u_walk (
@@ -220,9 +272,11 @@ module hsl_tbk #(
           .in_valid   (take_here),
           .in_ready   (walk_in_ready[walker]),
           .in_end     (pick_end),
+          .in_tail    (pick_tail),
           .in_release (release_q),
           .discard    (release_q),
           .idle       (walk_idle[walker]),
+          .hold       (walk_hold[walker]),
           .spad_req   (tbk_spad_req[walker]),
           .spad_row   (tbk_spad_row[walker*HSL_ROW_ID_W+:HSL_ROW_ID_W]),
           .spad_region(tbk_spad_region[walker*HSL_SPAD_REGION_SEL_W+:HSL_SPAD_REGION_SEL_W]),
@@ -244,6 +298,24 @@ module hsl_tbk #(
 
   assign walkers_idle = (walk_idle == {WALKERS{1'b1}});
 
+  // A walker holds its row from the take to the free of the item's words.
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_held
+      reg held;
+
+      always @(*) begin
+        held = 1'b0;
+        for (i = 0; i < WALKERS; i = i + 1) begin
+          if (walk_hold[i] && (tbk_spad_row[i*HSL_ROW_ID_W+:ROW_SEL_W] == row)) begin
+            held = 1'b1;
+          end
+        end
+      end
+
+      assign row_held[row] = held;
+    end
+  endgenerate
+
   // MERGER
   hsl_tbk_merge #(
       .WALKERS(WALKERS)
@@ -259,6 +331,7 @@ module hsl_tbk #(
       .in_last  (walk_out_last),
       .in_pen   (walk_out_pen),
       .tile_end (merge_tile_end),
+      .next_id  (merge_next_id),
       .run_valid(tbk_flt_run_valid),
       .run_ready(flt_tbk_run_ready),
       .run      (tbk_flt_run),
@@ -277,7 +350,6 @@ module hsl_tbk #(
       align_open_q   <= 1'b0;
       release_q      <= 1'b0;
       job_slot_q     <= {HSL_SLOT_W{1'b0}};
-      expected_id_q  <= 16'd0;
       done_align_q   <= 1'b0;
       done_release_q <= 1'b0;
     end else begin
@@ -306,12 +378,6 @@ module hsl_tbk #(
         end
       end
 
-      // The count starts again after the tile's last item and after a
-      // release, so it is 0 whenever ALIGN arrives.
-      if (item_take && !release_q) begin
-        expected_id_q <= pick_end[HSL_AEND_LAST_BIT] ? 16'd0 : expected_id_q + 16'd1;
-      end
-
       if (merge_tile_end && align_open_q && !release_q) begin
         align_open_q <= 1'b0;
       end
@@ -319,7 +385,6 @@ module hsl_tbk #(
       if (release_done) begin
         release_q      <= 1'b0;
         done_release_q <= 1'b1;
-        expected_id_q  <= 16'd0;
       end
     end
   end

@@ -13,6 +13,7 @@ module hsl_tbk_merge #(
     in_last,
     in_pen,
     tile_end,
+    next_id,
     run_valid,
     run_ready,
     run,
@@ -47,6 +48,7 @@ module hsl_tbk_merge #(
   input wire [WALKERS-1:0] in_last;
   input wire [WALKERS*HSL_IPEN_W-1:0] in_pen;
   output wire tile_end;
+  output wire [HSL_ITEM_ID_W-1:0] next_id;  // the item the merger takes or waits for
 
   // CIGAR RUNS, TWO A TRANSFER, AND ITEM PENALTIES
   output wire run_valid;
@@ -57,8 +59,8 @@ module hsl_tbk_merge #(
   output wire [HSL_IPEN_W-1:0] pen;
 
   // ITEM SELECT
-  // The next item is held by exactly one walker, because walkers get their
-  // items in item order and hand them over one at a time.
+  // The next item is held by at most one walker. Walkers hold items in any
+  // order, so the ID alone picks the walker.
   reg     [HSL_ITEM_ID_W-1:0] next_id_q;
   reg     [      WALKERS-1:0] hit;
   reg     [       PICK_W-1:0] pick;
@@ -243,5 +245,6 @@ module hsl_tbk_merge #(
   assign pen_valid = pen_valid_q && !discard;
   assign pen = pen_q;
   assign tile_end = flush_fire;
+  assign next_id = next_id_q;
 
 endmodule

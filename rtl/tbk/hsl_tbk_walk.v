@@ -1,4 +1,4 @@
-// Traceback walker: walks the items of its own group of rows back through the scratchpad.
+// Traceback walker: walks one item of any row back through the scratchpad.
 module hsl_tbk_walk (
     clk,
     rst_n,
@@ -9,9 +9,11 @@ module hsl_tbk_walk (
     in_valid,
     in_ready,
     in_end,
+    in_tail,
     in_release,
     discard,
     idle,
+    hold,
     spad_req,
     spad_row,
     spad_region,
@@ -43,13 +45,15 @@ module hsl_tbk_walk (
   input wire [HSL_PEN_W-1:0] pen_o2;
   input wire [HSL_PEN_W-1:0] pen_e2;
 
-  // ITEMS IN ITEM ORDER
+  // ITEMS
   input wire in_valid;
   output wire in_ready;
   input wire [HSL_AEND_W-1:0] in_end;
+  input wire [HSL_SPAD_WORD_ADDR_W-1:0] in_tail;  // ring tail of the item's row
   input wire in_release;
   input wire discard;
   output wire idle;
+  output wire hold;  // an item's row, from the take to the free
 
   // SCRATCHPAD
   output wire spad_req;
@@ -70,8 +74,6 @@ module hsl_tbk_walk (
   output wire out_last;
   output wire [HSL_IPEN_W-1:0] out_pen;
 
-  localparam integer GROUP = HSL_TBK_GROUP_ROWS;
-  localparam integer GROUP_SEL_W = $clog2(HSL_TBK_GROUP_ROWS);
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
@@ -85,7 +87,6 @@ module hsl_tbk_walk (
   localparam integer ID_W = HSL_ITEM_ID_W;
   localparam integer SCORE_W = HSL_AEND_OVERFLOW_BIT - HSL_AEND_SCORE_LSB;
   localparam integer PEN_W = HSL_IPEN_OVERFLOW_BIT - HSL_IPEN_PENALTY_LSB;
-  localparam integer COST_W = LEN_W + HSL_PEN_W + 1;
   localparam integer LAST_M = READS - 1;
   localparam [SEL_W-1:0] LAST_M_READ = LAST_M[SEL_W-1:0];
   localparam [SEL_W-1:0] LAST_GAP_READ = 1;  // a gap reads its extension and its opening
@@ -123,8 +124,6 @@ module hsl_tbk_walk (
   localparam [4:0] WK_END_WAIT = 5'd21;
   localparam [4:0] WK_WAIT_LAST = 5'd22;
 
-  integer                       i;
-
   // WALKER
   reg        [             4:0] wk_state_q;
   reg        [HSL_ROW_ID_W-1:0] wk_row_q;
@@ -161,10 +160,8 @@ module hsl_tbk_walk (
 
   reg signed [         OFF_W:0] best_q;
   reg signed [         OFF_W:0] front_q;
-  reg        [      COST_W-1:0] cost_q           [      0:3];
-  reg        [      COST_W-1:0] gap_q            [      0:1];
 
-  reg        [          AW-1:0] tail_q           [0:GROUP-1];
+  reg        [          AW-1:0] wk_tail_q;
 
   wire                          item_take;
   wire                          runs_idle;
@@ -215,7 +212,7 @@ module hsl_tbk_walk (
       WK_TRAIL: begin
         spad_req_now    = 1'b1;
         spad_region_now = HSL_SPAD_REGION_I1[REGION_W-1:0];
-        spad_addr_now   = tail_q[wk_row_q[GROUP_SEL_W-1:0]];
+        spad_addr_now   = wk_tail_q;
       end
       WK_END_READ: begin
         spad_req_now = 1'b1;
@@ -275,46 +272,36 @@ module hsl_tbk_walk (
     end
   end
 
-  // M CANDIDATES
-  // A candidate past the matrix edge is larger than the cell itself, so
-  // keeping only candidates at or below the cell value drops it. Reads 0 to 3
-  // are back one cycle before the last, so their largest candidate is
-  // registered (front_q) and only read 4 meets it in the cycle of the pick.
-  reg signed [  OFF_W:0] cand      [0:READS-1];
-  reg        [READS-1:0] cand_on;
-  reg signed [  OFF_W:0] max_low;
-  reg signed [  OFF_W:0] max_high;
-  reg signed [  OFF_W:0] max_front;
-  reg signed [  OFF_W:0] max_all;
-  reg        [READS-1:0] cand_pick;
+  // CANDIDATES
+  wire signed [        OFF_W:0] max_front;
+  wire signed [        OFF_W:0] max_all;
+  wire        [      READS-1:0] cand_pick;
+  wire signed [        OFF_W:0] gap_target;
+  wire                          gap_ext;
+  wire                          gap_open;
+  wire        [READS*OFF_W-1:0] rd_values;
 
-  always @(*) begin
-    for (i = 0; i < READS; i = i + 1) begin
-      cand[i] = {rd_value_q[i][OFF_W-1], rd_value_q[i]} + ((i == 0) ? 17'sd1 : 17'sd0);
-      cand_on[i] = rd_ok_q[i] && !rd_value_q[i][OFF_W-1] && (cand[i] <= wk_value_q);
+  genvar read;
+  generate
+    for (read = 0; read < READS; read = read + 1) begin : g_read
+      assign rd_values[read*OFF_W+:OFF_W] = rd_value_q[read];
     end
-    max_low = cand_on[0] ? cand[0] : -17'sd1;
-    if (cand_on[1] && cand[1] > max_low) max_low = cand[1];
-    max_high = cand_on[2] ? cand[2] : -17'sd1;
-    if (cand_on[3] && cand[3] > max_high) max_high = cand[3];
-    max_front = (max_high > max_low) ? max_high : max_low;
-    max_all   = (cand_on[4] && cand[4] > front_q) ? cand[4] : front_q;
-    cand_pick = {READS{1'b0}};
-    for (i = READS - 1; i >= 0; i = i - 1) begin
-      if (cand_on[i] && cand[i] == best_q) begin
-        cand_pick = {{(READS - 1) {1'b0}}, 1'b1} << i;
-      end
-    end
-  end
+  endgenerate
 
-  // GAP CANDIDATES
-  wire signed [OFF_W:0] gap_target;
-  wire                  gap_ext;
-  wire                  gap_open;
-
-  assign gap_target = wk_gap_is_delete ? (wk_value_q - 17'sd1) : wk_value_q;
-  assign gap_ext = rd_ok_q[0] && ({rd_value_q[0][OFF_W-1], rd_value_q[0]} == gap_target);
-  assign gap_open = rd_ok_q[1] && ({rd_value_q[1][OFF_W-1], rd_value_q[1]} == gap_target);
+  hsl_tbk_pick u_pick (
+      .rd_ok        (rd_ok_q),
+      .rd_value     (rd_values),
+      .cell_value   (wk_value_q),
+      .front        (front_q),
+      .best         (best_q),
+      .gap_is_delete(wk_gap_is_delete),
+      .max_front    (max_front),
+      .max_all      (max_all),
+      .cand_pick    (cand_pick),
+      .gap_target   (gap_target),
+      .gap_ext      (gap_ext),
+      .gap_open     (gap_open)
+  );
 
   // PUSHES
   reg                      push_valid;
@@ -361,11 +348,30 @@ module hsl_tbk_walk (
     endcase
   end
 
+  // OVERFLOW PENALTY
+  wire [PEN_W-1:0] ovf_penalty;
+
+  hsl_tbk_ovf u_ovf (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step_mul(wk_state_q == WK_OVF_MUL),
+      .step_add(wk_state_q == WK_OVF_ADD),
+      .step_min(wk_state_q == WK_OVF_MIN),
+      .q_len   (wk_q_len_q),
+      .p_len   (wk_p_len_q),
+      .pen_o1  (pen_o1),
+      .pen_e1  (pen_e1),
+      .pen_o2  (pen_o2),
+      .pen_e2  (pen_e2),
+      .penalty (ovf_penalty)
+  );
+
   // WALKER CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_state_q      <= WK_IDLE;
       wk_row_q        <= {HSL_ROW_ID_W{1'b0}};
+      wk_tail_q       <= {AW{1'b0}};
       wk_id_q         <= {ID_W{1'b0}};
       wk_last_q       <= 1'b0;
       wk_overflow_q   <= 1'b0;
@@ -393,11 +399,6 @@ module hsl_tbk_walk (
       best_q          <= {(OFF_W + 1) {1'b0}};
       front_q         <= {(OFF_W + 1) {1'b0}};
       match_len_q     <= {LEN_W{1'b0}};
-      for (i = 0; i < 4; i = i + 1) begin
-        cost_q[i] <= {COST_W{1'b0}};
-      end
-      gap_q[0] <= {COST_W{1'b0}};
-      gap_q[1] <= {COST_W{1'b0}};
     end else begin
       rd_sent_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
       rd_sent_index_q <= wk_issue_q;
@@ -412,6 +413,7 @@ module hsl_tbk_walk (
         WK_IDLE: begin
           if (item_take) begin
             wk_row_q      <= in_end[HSL_AEND_ROW_LSB+:HSL_ROW_ID_W];
+            wk_tail_q     <= in_tail;
             wk_id_q       <= in_end[HSL_AEND_ID_LSB+:ID_W];
             wk_last_q     <= in_end[HSL_AEND_LAST_BIT];
             wk_overflow_q <= in_end[HSL_AEND_OVERFLOW_BIT];
@@ -566,46 +568,20 @@ module hsl_tbk_walk (
         end
 
         WK_OVF_MUL: begin
-          cost_q[0] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_q_len_q} * {{LEN_W{1'b0}}, pen_e1}
-          };
-          cost_q[1] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_q_len_q} * {{LEN_W{1'b0}}, pen_e2}
-          };
-          cost_q[2] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_p_len_q} * {{LEN_W{1'b0}}, pen_e1}
-          };
-          cost_q[3] <= {
-            {(COST_W - LEN_W - HSL_PEN_W) {1'b0}},
-            {{HSL_PEN_W{1'b0}}, wk_p_len_q} * {{LEN_W{1'b0}}, pen_e2}
-          };
           wk_state_q <= WK_OVF_ADD;
         end
 
         WK_OVF_ADD: begin
-          cost_q[0]  <= cost_q[0] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
-          cost_q[1]  <= cost_q[1] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
-          cost_q[2]  <= cost_q[2] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
-          cost_q[3]  <= cost_q[3] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
           wk_state_q <= WK_OVF_MIN;
         end
 
         WK_OVF_MIN: begin
-          gap_q[0] <= (wk_q_len_q == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
-              (cost_q[0] < cost_q[1]) ? cost_q[0] : cost_q[1];
-          gap_q[1] <= (wk_p_len_q == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
-              (cost_q[2] < cost_q[3]) ? cost_q[2] : cost_q[3];
           wk_state_q <= WK_OVF_SUM;
         end
 
-        // The item penalty field is 16 bits wide, so a larger cost saturates.
         WK_OVF_SUM: begin
-          wk_penalty_q <= ((gap_q[0] + gap_q[1]) > {{(COST_W - PEN_W) {1'b0}}, {PEN_W{1'b1}}}) ?
-              {PEN_W{1'b1}} : (gap_q[0][PEN_W-1:0] + gap_q[1][PEN_W-1:0]);
-          wk_state_q <= WK_FREE;
+          wk_penalty_q <= ovf_penalty;
+          wk_state_q   <= WK_FREE;
         end
 
         // WORDS BACK TO THE RING
@@ -627,22 +603,11 @@ module hsl_tbk_walk (
     end
   end
 
-  // RING TAILS
-  // The walker frees each row's items in ring order, so it keeps its own
-  // copy of every ring tail of its group to find an item's trailer.
+  // WORDS FREED
+  // hsl_tbk moves its copy of the row's ring tail by the same count.
   assign free_valid = (wk_state_q == WK_FREE) && (wk_words_q != {WORDS_W{1'b0}});
   assign free_row   = wk_row_q;
   assign free_words = {{(HSL_SPAD_FREE_W - WORDS_W) {1'b0}}, wk_words_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < GROUP; i = i + 1) begin
-        tail_q[i] <= {AW{1'b0}};
-      end
-    end else if (free_valid) begin
-      tail_q[wk_row_q[GROUP_SEL_W-1:0]] <= tail_q[wk_row_q[GROUP_SEL_W-1:0]] + wk_words_q[AW-1:0];
-    end
-  end
 
   // RUN STACK
   hsl_tbk_runs u_runs (
@@ -666,5 +631,6 @@ module hsl_tbk_walk (
   );
 
   assign idle = (wk_state_q == WK_IDLE) && runs_idle;
+  assign hold = (wk_state_q != WK_IDLE) && (wk_state_q != WK_HAND);
 
 endmodule

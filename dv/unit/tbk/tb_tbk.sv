@@ -435,6 +435,9 @@ module tb_tbk #(
   int          pair_transfers = 0;
   int          walker_cycles = 0;
   int          parallel_cycles = 0;
+  int          double_end_cycles = 0;  // cycles in which two or more rows hand over an end
+  int          early_takes = 0;
+  int          multi_head_cycles = 0;  // cycles in which ends of two or more rows wait at once
   bit          finished = 0;
   int          last_progress = 0;
 
@@ -457,6 +460,12 @@ module tb_tbk #(
       if (!u_tbk.walkers_idle) walk_cycles++;
       for (int w = 0; w < WALKERS; w++) if (!u_tbk.walk_idle[w]) walker_cycles++;
       if ($countones(~u_tbk.walk_idle) > 1) parallel_cycles++;
+      if ($countones(end_valid & end_ready) > 1) double_end_cycles++;
+      if ($countones(u_tbk.head_valid) > 1) multi_head_cycles++;
+      // A walker that takes an item other than the one the merger waits for.
+      if (u_tbk.item_take && !u_tbk.release_q &&
+          u_tbk.pick_end[15:0] != u_tbk.merge_next_id)
+        early_takes++;
       vif.run_ready <= ($urandom_range(0, 4) != 0);
       vif.pen_ready <= ($urandom_range(0, 4) != 0);
     end
@@ -661,6 +670,16 @@ module tb_tbk #(
     $display("tbk: several walkers busy in %0d cycles, rows waited %0d row-cycles on traceback",
              parallel_cycles, end_wait_cycles);
     $display("tbk: %0d transfers carried two runs", pair_transfers);
+    $display("tbk: %0d cycles with ends of two or more rows, %0d with ends of two or more rows queued, %0d items taken ahead of the merger",
+             double_end_cycles, multi_head_cycles, early_takes);
+    if (ROWS > 1 && multi_head_cycles == 0) begin
+      $display("FAIL: ends of two rows never waited at once");
+      errors++;
+    end
+    if (WALKERS > 1 && early_takes == 0) begin
+      $display("FAIL: no walker took an item ahead of the merger");
+      errors++;
+    end
     if (pair_transfers == 0) begin
       $display("FAIL: the merger never sent two runs in one transfer");
       errors++;

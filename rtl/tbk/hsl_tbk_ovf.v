@@ -1,0 +1,88 @@
+// Penalty of an overflowed item, gap(q_len) + gap(p_len), over three steps.
+module hsl_tbk_ovf (
+    clk,
+    rst_n,
+    step_mul,
+    step_add,
+    step_min,
+    q_len,
+    p_len,
+    pen_o1,
+    pen_e1,
+    pen_o2,
+    pen_e2,
+    penalty
+);
+
+  `include "hsl_defs.vh"
+  `include "hsl_if.vh"
+
+  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer PEN_W = HSL_IPEN_OVERFLOW_BIT - HSL_IPEN_PENALTY_LSB;
+  localparam integer COST_W = LEN_W + HSL_PEN_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // STEPS, ONE CYCLE EACH IN THIS ORDER
+  input wire step_mul;
+  input wire step_add;
+  input wire step_min;
+
+  // ITEM AND PENALTIES
+  input wire [LEN_W-1:0] q_len;
+  input wire [LEN_W-1:0] p_len;
+  input wire [HSL_PEN_W-1:0] pen_o1;
+  input wire [HSL_PEN_W-1:0] pen_e1;
+  input wire [HSL_PEN_W-1:0] pen_o2;
+  input wire [HSL_PEN_W-1:0] pen_e2;
+  output wire [PEN_W-1:0] penalty;  // valid in the cycle after step_min
+
+  reg     [COST_W-1:0] cost_q[0:3];  // o1/e1 and o2/e2 for the query, then the path
+  reg     [COST_W-1:0] gap_q [0:1];
+  integer              i;
+
+  function [COST_W-1:0] times;
+    input [LEN_W-1:0] length;
+    input [HSL_PEN_W-1:0] extend;
+    begin
+      times = {
+        {(COST_W - LEN_W - HSL_PEN_W) {1'b0}}, {{HSL_PEN_W{1'b0}}, length} * {{LEN_W{1'b0}}, extend}
+      };
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        cost_q[i] <= {COST_W{1'b0}};
+      end
+      gap_q[0] <= {COST_W{1'b0}};
+      gap_q[1] <= {COST_W{1'b0}};
+    end else begin
+      if (step_mul) begin
+        cost_q[0] <= times(q_len, pen_e1);
+        cost_q[1] <= times(q_len, pen_e2);
+        cost_q[2] <= times(p_len, pen_e1);
+        cost_q[3] <= times(p_len, pen_e2);
+      end
+      if (step_add) begin
+        cost_q[0] <= cost_q[0] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
+        cost_q[1] <= cost_q[1] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
+        cost_q[2] <= cost_q[2] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
+        cost_q[3] <= cost_q[3] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
+      end
+      if (step_min) begin
+        gap_q[0] <= (q_len == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
+            (cost_q[0] < cost_q[1]) ? cost_q[0] : cost_q[1];
+        gap_q[1] <= (p_len == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
+            (cost_q[2] < cost_q[3]) ? cost_q[2] : cost_q[3];
+      end
+    end
+  end
+
+  // The item penalty field is 16 bits wide, so a larger cost saturates.
+  assign penalty = ((gap_q[0] + gap_q[1]) > {{(COST_W - PEN_W) {1'b0}}, {PEN_W{1'b1}}}) ?
+      {PEN_W{1'b1}} : (gap_q[0][PEN_W-1:0] + gap_q[1][PEN_W-1:0]);
+
+endmodule
