@@ -102,6 +102,13 @@ module hsl_flt_edit #(
   wire [           3:0] pair_first_row;
   wire                  pair_bubble;
   wire [           4:0] block_rows;
+  wire                  buffer_room;
+  wire                  buffer_push;
+  wire                  path_end;
+  wire [HSL_DIST_W-1:0] record_dist;
+  wire [           4:0] record_rank;
+  wire [        GA-1:0] record_next;
+  wire [HSL_ITEM_W-1:0] buffer_item;
 
   assign pair_paths = pair_word_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
   assign pair_first = pair_word_q[HSL_FLT_PW_REC_ADDR_LSB+:GA];
@@ -129,6 +136,15 @@ module hsl_flt_edit #(
       done_q        <= 1'b0;
     end else begin
       done_q <= 1'b0;
+      if (buffer_push) begin
+        items_q  <= items_q + 16'd1;
+        path_q   <= path_q + 6'd1;
+        record_q <= record_next;
+        if (path_end) begin
+          pair_q <= pair_q + 16'd1;
+        end
+      end
+
       case (em_state_q)
         EM_IDLE: begin
           if (start) begin
@@ -174,18 +190,13 @@ module hsl_flt_edit #(
             record_next_q <= glb_rdata[HSL_PREC_NEXT_LSB+:GA];
             em_state_q    <= EM_ITEM;
           end
+          if (buffer_push) begin
+            em_state_q <= path_end ? EM_PAIR : EM_RECORD;
+          end
         end
         EM_ITEM: begin
-          if (item_ready) begin
-            items_q  <= items_q + 16'd1;
-            path_q   <= path_q + 6'd1;
-            record_q <= record_next_q;
-            if (path_q + 6'd1 == pair_paths) begin
-              pair_q     <= pair_q + 16'd1;
-              em_state_q <= EM_PAIR;
-            end else begin
-              em_state_q <= EM_RECORD;
-            end
+          if (buffer_push) begin
+            em_state_q <= path_end ? EM_PAIR : EM_RECORD;
           end
         end
         default: begin
@@ -198,10 +209,45 @@ module hsl_flt_edit #(
     end
   end
 
-  assign emit_req  = ((em_state_q == EM_PAIR) && (pair_q != pair_count)) ||
-      (em_state_q == EM_RECORD);
-  assign emit_addr = (em_state_q == EM_PAIR) ? region_top - 16'd1 - pair_q : record_q;
+  // The next record is asked for in the cycle its address returns, so a
+  // record takes two cycles. The filter's port registers a request before
+  // it grants it, so this request cannot be granted in its first cycle.
+  assign emit_req = ((em_state_q == EM_PAIR) && (pair_q != pair_count)) ||
+      (em_state_q == EM_RECORD) || (buffer_push && (em_state_q == EM_RECORD_WAIT) && !path_end);
+  assign emit_addr = (em_state_q == EM_PAIR) ? region_top - 16'd1 - pair_q :
+      (em_state_q == EM_RECORD_WAIT) ? record_next : record_q;
   assign done = done_q;
+
+  // ITEM BUFFER
+  // Items are formed as their record returns and wait here, so the records
+  // of a wave are read while the rows still run the wave before it.
+
+  assign record_dist = (em_state_q == EM_RECORD_WAIT) ? glb_rdata[HSL_PREC_DIST_LSB+:HSL_DIST_W] :
+      record_dist_q;
+  assign record_rank = (em_state_q == EM_RECORD_WAIT) ? glb_rdata[HSL_PREC_RANK_LSB+:5] :
+      record_rank_q;
+  assign record_next = (em_state_q == EM_RECORD_WAIT) ? glb_rdata[HSL_PREC_NEXT_LSB+:GA] :
+      record_next_q;
+  assign buffer_push = buffer_room &&
+      (((em_state_q == EM_RECORD_WAIT) && emit_rvalid) || (em_state_q == EM_ITEM));
+  assign path_end = (path_q + 6'd1 == pair_paths);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsl_fifo #(
+      .WIDTH(HSL_ITEM_W),
+      .DEPTH(ROWS)
+  ) u_items (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (buffer_push),
+      .in_ready (buffer_room),
+      .in_data  (buffer_item),
+      .out_valid(item_valid),
+      .out_ready(item_ready),
+      .out_data (item),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ITEM
   wire [LEN_W-1:0] query_len;
@@ -213,28 +259,27 @@ module hsl_flt_edit #(
 
   assign query_len = (pair_gap > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       pair_gap[LEN_W-1:0];
-  assign path_len = (record_dist_q > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      record_dist_q[LEN_W-1:0];
+  assign path_len = (record_dist > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
+      record_dist[LEN_W-1:0];
   assign path_offset = record_q - pair_first;
 
   // The pair field names the path by its word offset in the pair's record
   // list, so a result finds its record without walking the list.
-  assign item[HSL_ITEM_ID_LSB+:16] = pair_q;
-  assign item[HSL_ITEM_EDIT_BIT] = 1'b1;
-  assign item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = pair_q_end_a;
-  assign item[HSL_ITEM_Q_LEN_LSB+:LEN_W] = query_len;
-  assign item[HSL_ITEM_P_LEN_LSB+:LEN_W] = path_len;
-  assign item[HSL_ITEM_PATH_ADDR_LSB+:GA] = record_q;
-  assign item[HSL_ITEM_USE_PATH_BIT] = 1'b1;
-  assign item[HSL_ITEM_REF_BASE_LSB+:24] = 24'd0;
-  assign item[HSL_ITEM_FIRST_ROW_LSB+:4] = pair_first_row;
-  assign item[HSL_ITEM_ROWS_LSB+:5] = block_rows;
-  assign item[HSL_ITEM_RANK_LSB+:5] = record_rank_q;
-  assign item[HSL_ITEM_PAIR_LSB+:12] = path_offset[11:0];
-  assign item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
-  assign item[HSL_ITEM_PARITY_BIT] = parity;
-  assign item[HSL_ITEM_LAST_BIT] = 1'b0;
-  assign item_valid = (em_state_q == EM_ITEM);
+  assign buffer_item[HSL_ITEM_ID_LSB+:16] = pair_q;
+  assign buffer_item[HSL_ITEM_EDIT_BIT] = 1'b1;
+  assign buffer_item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = pair_q_end_a;
+  assign buffer_item[HSL_ITEM_Q_LEN_LSB+:LEN_W] = query_len;
+  assign buffer_item[HSL_ITEM_P_LEN_LSB+:LEN_W] = path_len;
+  assign buffer_item[HSL_ITEM_PATH_ADDR_LSB+:GA] = record_q;
+  assign buffer_item[HSL_ITEM_USE_PATH_BIT] = 1'b1;
+  assign buffer_item[HSL_ITEM_REF_BASE_LSB+:24] = 24'd0;
+  assign buffer_item[HSL_ITEM_FIRST_ROW_LSB+:4] = pair_first_row;
+  assign buffer_item[HSL_ITEM_ROWS_LSB+:5] = block_rows;
+  assign buffer_item[HSL_ITEM_RANK_LSB+:5] = record_rank;
+  assign buffer_item[HSL_ITEM_PAIR_LSB+:12] = path_offset[11:0];
+  assign buffer_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
+  assign buffer_item[HSL_ITEM_PARITY_BIT] = parity;
+  assign buffer_item[HSL_ITEM_LAST_BIT] = 1'b0;
 
   // RESULT STATES
   localparam [2:0] RS_IDLE = 3'd0;
