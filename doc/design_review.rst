@@ -398,5 +398,10 @@ The change that lets a bubble path run off its block, hands a row's alignment en
      - low
      - The filter reads the path distance from the record that the pair field names. The RTL already did.
      - ``flt_s1``, ``top_three_path_large``
+   * - RP-7
+     - Found by ``perf_rows_small`` on the first RTL, not by the review. An idle row took over alignment item 7 from the second slot of a busy row after it had ended item 9, so its ends reached traceback as 9 then 7. With one walker the merger waited for item 7 behind item 9 in that row's end queue, and the tile hung.
+     - high
+     - Only edit-distance items are taken over from a second slot. Alignment items keep their row, so every row's ends stay in item order, which the dispatch rule and its deadlock argument need.
+     - ``perf_rows_small``, ``top_many_items_small``, ``top_mode_mix_small``
 
 Cases worked and judged not to be faults: any-walker dispatch with three walkers holding later items while the expected item still runs (the fourth walker is kept for it), two walkers on one row (a row is held from dispatch through the cycle of its free, so the next walker finds the updated tail), two rows ending in one cycle, an abort or RELEASE while paths run off their block (edit-distance items are never traced and an EDIT runs to its end), a zero-length allele, a wave wider than R, result arrival in any order (the bridge order ends on the unique rank), and two results of one pair back to back (the result updates are serialized). The 16-to-1 select of the read words of every walker is a timing risk that needs synthesis to show.

@@ -40,8 +40,8 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 56.7% (alignment mode 46.9%, edit-distance mode 56.9%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 22,318 row-cycles. The small build reaches 77.4% (``perf_rows_small``). With the round of four slots alone (three lanes and the flop buffer) the large build reached 59.8%. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths now run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. Rows hold an end that traceback does not take for 35,767 row-cycles (22,318 before). A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 31.3% above at β = 50
@@ -79,6 +79,8 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
+- The traceback read of every walker now selects its word from any of R rows (a 16-to-1 select of 256-bit words in the large build), and the filter's request for the next path record is formed from the buffer's read data in the cycle it returns. Neither path has been through synthesis.
+
 - The chaining datapath with its rescan lane meets 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``). With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
 - ``gpf_small`` misses by 4 ps by the layout estimate on the record header into ``glb_wdata``, and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps in the large (``make synth``, runs ``gpf_small`` and ``gpf_large``).
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
@@ -92,7 +94,8 @@ Throughput limits:
 
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- Edit-distance items leave ``hsl_flt_edit`` at most one per three cycles, because each needs a read of its path record through the filter's shared buffer port.
+- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only 30 to 40 cycles, this chase can still keep rows waiting. No such tile is in the suite.
+- An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 
 Verification limits:
@@ -107,7 +110,8 @@ Verification limits:
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
 - The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The directed items of review case RR-1 (scores of one, two and three passes and a long run on the second-to-last pass, in both modes) are in ``pea_row_round``, which holds each of their 170 checked rounds to its specified length (``make test``, ``pea_row_round``, seed 1). Rounds with traceback reads or sequence-buffer misses are not held to a length.
-- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
+- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only. The sequencer's unit test checks the bases of every item in the slot of the row that takes it and requires paths that run off their block row, but it does not check that each take-over chose the row the placement rules give.
+- ``seq_large_s1`` no longer requires a sequential item to be placed while a bubble path waits for its row, because with 16 rows an idle row takes the waiting path over at once. The small build's tests still require it.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - No top-level test gives a tile anchors out of order (status BAD_ANCHORS). The reference model predicts that status, but no directed test uses it yet. The filter's unit test covers it (``flt_s1``).
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.

@@ -157,11 +157,11 @@ The scheduler gives every row its own queue of two bubble paths, and every other
 
 * Every row whose second slot is free takes the path at the head of its own queue.
 * One item of the shared queue goes to a row with no path queued, to an idle row first and otherwise to the second slot of a busy row.
-* In a cycle in which the shared queue places nothing on an idle row, the lowest idle row with no path queued takes over one waiting item. A waiting path comes first: the head of the queue of a row whose second slot is taken, from the lowest such row. Otherwise it takes the item placed in the second slot of a busy row (from the lowest such row), provided no feed of that item is in flight.
+* In a cycle in which the shared queue places nothing on an idle row, the lowest idle row with no path queued takes over one waiting item. A waiting path comes first: the head of the queue of a row whose second slot is taken, from the lowest such row. Otherwise it takes the edit-distance item placed in the second slot of a busy row (from the lowest such row), provided no feed of that item is in flight. An alignment item is never taken over, because traceback needs the ends of every row in item order, and the idle row may already have ended a later item.
 
 An item that is taken over moves its row table entry to the new row, and the old row's second slot is free again. The new row gets its own full feed. Bases already written into the old slot stay there until the next item placed on that row overwrites them, which is harmless because a row reads only the slot of the item it takes.
 
-A waiting item therefore goes to the first row that turns idle, its own row included, whether it is a path at the head of a queue or an item in the second slot of a busy row. Idle rows take waiting items one per cycle, so a row stays idle only behind another idle row that takes an item in that cycle, or while every waiting item in a second slot still has a feed in flight. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
+A waiting edit-distance item therefore goes to the first row that turns idle, its own row included, whether it is a path at the head of a queue or an item in the second slot of a busy row. Idle rows take waiting items one per cycle, so a row stays idle only behind another idle row that takes an item in that cycle, or while every waiting item in a second slot still has a feed in flight. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
 
 The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter reads the path distance from the path record that the pair field names and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
 
@@ -590,7 +590,7 @@ Ports
      - ``HSL_IPEN_W``
      - item penalties to ``hsl_flt``
 
-W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its record word in one cycle, and a run that finds the word full opens the next one. The unit test reports the walkers' busy share, the cycles in which several walkers work at once, the transfers that carried two runs and the row-cycles spent waiting on a full end queue (``tbk_large_s1`` for four walkers).
+W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its record word in one cycle, and a run that finds the word full opens the next one. The unit test reports the walkers' busy share, the cycles in which several walkers work at once, the transfers that carried two runs, the row-cycles spent waiting on a full end queue, the cycles in which two or more rows hand over an end and the items taken ahead of the merger (``tbk_large_s1`` for four walkers). It fails if the ends of two rows never wait at once or, with several walkers, if no item is taken ahead of the merger.
 
 Row bank port
 ~~~~~~~~~~~~~
