@@ -456,6 +456,6 @@ One read per bin is taken along the second allele of each bubble with one substi
 
 Three-path bubble. The bubble of Fig. 6 of the reference paper (Section IV-E) has entry S0, three alternative paths S1, S2 and S3 over interior vertices V1 to V8, and a sink. We number S0 as vertex 0, V1 to V8 as vertices 1 to 8 and the sink as vertex 9, and use these lengths: S0 40 bp, V1 and V2 25 bp, V3 to V5 20 bp, V6 to V8 60 bp, sink 40 bp. S1 is V1, V2, S2 is V3 to V5 and S3 is V6 to V8. The bubble's first row is 0 and every row is idle when its paths arrive, so S1, S2 and S3 start on rows 0, 1 and 2.
 
-A sequential region follows the sink: vertices 10, 13 and 16 of 50 bp with two single-base diamonds between them (11 and 12, then 14 and 15), which the bubble table does not list. The read follows S3, the first diamond allele and the second, with a substitution every 5 bases inside V6 to V8 so that no anchor falls there. Anchors lie on S0, the sink and vertices 10, 13 and 16 only, and K_gc is 4. The pairs (10, 13) and (13, 16) then get two paths each from the shortest-k search, and their edit-distance items are sequential items.
+A sequential region follows the sink: vertices 10, 13 and 16 of 50 bp with two single-base diamonds between them (11 and 12, then 14 and 15), which the bubble table does not list. The read follows S1, the first diamond allele and the second, with a substitution every 5 bases inside V1 and V2 so that no anchor falls there. Anchors lie on S0, the sink and vertices 10, 13 and 16 only, and K_gc is 4. The pairs (10, 13) and (13, 16) then get two paths each from the shortest-k search, and their edit-distance items are sequential items.
 
-The test checks that the three paths of the bubble start on rows 0 to 2, that S3 is the bridge of the pair (S0, sink), and that the record matches the model. The read follows S3, so S1 and S2 have edit distances above 100 and S3 finishes first. Which rows take the sequential items then follows from the placement rules of the microarchitecture specification (Rows and items) and the build: in the large build rows 3 to 15 are idle and take them, and in the small build row 3 and, once it is busy, the second slots of busy rows, from which an idle row takes them over.
+The test checks that the three paths of the bubble start on rows 0, 1 and 2, that S1 and S2 end before S3, the longest allele, that S1 is the bridge of the pair (S0, sink), and that the record matches the model. The first sequential item goes to an idle row outside rows 0 to 2 (row 3 in the small build, one of rows 3 to 15 in the large build), and no sequential item starts on row 2 while it holds S3. Which rows take the other sequential items follows from the placement rules of the microarchitecture specification (Rows and items) and the run lengths, because in the small build they wait in the second slots of busy rows, from which a row that turns idle takes them over.
