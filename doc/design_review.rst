@@ -357,7 +357,7 @@ The change of the row's sequence buffer to one single-port RAM read through two-
 Row placement and traceback dispatch
 ------------------------------------
 
-The change that lets a bubble path run off its block, hands a row's alignment end to any free walker and reads the path records of edit-distance items ahead was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Rows and items, Edit-distance items, Traceback; algorithms: Bubble table, Traceback rate, Three-path bubble; interface: Bubble entry). The reviewer looked for faults where a path placed off its block, the feeder's multicast, the traceback dispatch and the merger's item order meet.
+The change that lets a bubble path run off its block, hands a row's alignment end to any free walker and reads the path records of edit-distance items ahead was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Rows and items, Edit-distance items, Traceback; algorithms: Bubble table, Traceback rate, Three-path bubble; interface: Bubble entry). The review looked for faults where a path placed off its block, the feeder's multicast, the traceback dispatch and the merger's item order meet.
 
 .. list-table::
    :header-rows: 1
