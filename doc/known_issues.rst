@@ -16,7 +16,7 @@ Failing tests
      - missed chaining rate (below). Every record of the test equals the model.
    * - ``perf_rows_large``
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
-   * - ``perf_traffic_large``
+   * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
 
 Missed targets
@@ -44,8 +44,8 @@ Missed targets
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 22,318 row-cycles. The small build reaches 77.4% (``perf_rows_small``). With the round of four slots alone (three lanes and the flop buffer) the large build reached 59.8%. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
-     - 22.1% above at β = 10, 31.3% above at β = 50
-     - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.9%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases).
+     - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
+     - the packed query is outside equation 5 (review finding DR-12) and alone comes to 21.7%, 25.9%, 22.0% and 24.3% of D_eq. With the query counted the excess is 0.4%, 1.7%, 0.8% and 3.2%. That rest is 512, 2,080, 480 and 2,096 B: the 32 B tile descriptor per read, the 64 B job descriptor, the 32 B completion and the second half of the last anchor beat of each array with an odd anchor count, plus 32 B of record in the small β = 50 run, where the design chose another optimal alignment with more runs. The format needs each of these, because every structure is 32 B aligned and the port moves whole 32 B beats, so no format change removes them. The anchor, image, record and query classes otherwise equal their terms to the byte (``make test``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``).
    * - extract-min rate of the path finder during a search
      - one per 3 cycles at 192 or more entries
      - one per 9 cycles

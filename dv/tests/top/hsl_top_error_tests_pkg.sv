@@ -1339,53 +1339,128 @@ package hsl_top_error_tests_pkg;
   // MEASUREMENTS AND VOLUME
   // ==========================================================================
 
-  // Bytes on the memory port against equation 5 for one job of beta reads on one bin.
+  // Bytes on the memory port against equation 5 for one job of beta long reads on
+  // one bin, with the bytes of every request class set beside the term they belong to.
   class perf_traffic extends hsl_tb_test;
-    function new();
+    int beta;
+    int read_length;
+
+    function new(int beta, int read_length);
       super.new("perf_traffic");
-      watchdog_cycles = 6_000_000;
+      this.beta = beta;
+      this.read_length = read_length;
+      watchdog_cycles = 40 * longint'(beta) * read_length + 1_000_000;
     endfunction
 
-    task measure(hsl_tb_env env, int beta, ref hsl_tb_job jobs[$]);
-      hsl_tb_bin_knobs knobs = new();
+    // Shortest source-to-sink sequence of a generated bin. Vertex IDs are topological.
+    static function longint shortest_haplotype(hsl_bin_graph graph);
+      longint distance[$];
+      longint shortest = -1;
+      foreach (graph.vertices[v]) distance.push_back(-1);
+      distance[0] = graph.length(0);
+      foreach (graph.vertices[v]) begin
+        if (distance[v] < 0) continue;
+        if (graph.vertices[v].edges.size() == 0 && (shortest < 0 || distance[v] < shortest))
+          shortest = distance[v];
+        foreach (graph.vertices[v].edges[e]) begin
+          int successor = graph.vertices[v].edges[e];
+          longint through = distance[v] + graph.length(successor);
+          if (distance[successor] < 0 || through < distance[successor])
+            distance[successor] = through;
+        end
+      end
+      return shortest;
+    endfunction
+
+    // A bin whose every haplotype holds a whole read, so no read is cut short.
+    function hsl_bin_graph long_bin(hsl_tb_env env, hsl_tb_bin_knobs knobs, int read_length);
       hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      hsl_bin_graph graph;
+      knobs.bubbles = read_length / 60 + 1;
+      forever begin
+        graph = graph_gen.build(knobs);
+        if (shortest_haplotype(graph) >= read_length) return graph;
+        knobs.bubbles += knobs.bubbles / 8 + 1;
+      end
+    endfunction
+
+    task measure(hsl_tb_env env, int beta, int read_length, ref hsl_tb_job jobs[$]);
+      hsl_tb_bin_knobs knobs = new();
       hsl_tb_job_knobs job_knobs = new();
       hsl_job_params params = env.default_params();
       hsl_tb_job job;
       hsl_tile tiles[$];
       hsl_record records[$];
       hsl_traffic traffic;
-      longint measured = 0;
       longint earlier[10];
+      longint moved[10];
+      longint measured = 0;
+      longint bases = 0;
+      longint anchors = 0;
+      longint start_cycle;
       real excess;
       real excess_query;
       string where = $sformatf("%s beta %0d", name, beta);
       if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
       if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
-      knobs.bubbles = 20;
       job_knobs.apply(params);
-      job = reads_job(env, params, graph_gen.build(knobs), beta, 200, 400);
-      jobs.push_back(job);
-      for (int n = 1; n < 10; n++) earlier[n] = env.monitor.total(n);
-      env.submit('{job});
-      env.collect('{job}, where, 5_000_000);
-      for (int n = 1; n < 10; n++) measured += env.monitor.total(n) - earlier[n];
 
-      // the equation from the model, independent of the design
+      // Few graph-chaining predecessors and paths per search, so that the path
+      // records of a long read fit the IR half, which the split makes large.
+      if (params.kgc > 2) params.kgc = 2;
+      if (params.k > 2) params.k = 2;
+      job = reads_job(env, params, long_bin(env, knobs, read_length), beta, read_length,
+                      read_length);
+      set_split(job, 1, 12, 1, 2);
+
+      // the equation from the workload and the model, independent of the design
       foreach (job.tiles[t]) begin
         hsl_model model = new(job.params, job.graph);
+        hsl_record record = model.map_tile(job.tiles[t]);
+        int units = int'(record.bytes() / 32);
+        hsl_tb_log::check(record.path.size() > 0 && record.cigar.size() > 0, $sformatf(
+                          "%s: the model maps read %0d to a path and CIGAR", where, t));
         tiles.push_back(job.tiles[t]);
-        records.push_back(model.map_tile(job.tiles[t]));
+        records.push_back(record);
+        job.record_capacity.push_back(units + units / 4 + 8);
+        bases += job.tiles[t].query.size();
+        anchors += job.tiles[t].anchors.size();
       end
       traffic = hsl_model::traffic(tiles, records, job.graph.image_bytes());
+      jobs.push_back(job);
+      for (int n = 0; n < 10; n++) earlier[n] = env.monitor.total(n);
+      start_cycle = env.ctrl.cycle;
+      env.submit('{job});
+      env.collect('{job}, where, 40 * longint'(beta) * read_length + 1_000_000);
+      for (int n = 0; n < 10; n++) begin
+        moved[n] = env.monitor.total(n) - earlier[n];
+        measured += moved[n];
+      end
+
       excess = traffic.excess(measured);
       excess_query = traffic.excess_with_query(measured);
-      $display("%s: anchors %0d B, topology %0d B, records %0d B, D_eq %0d B", where,
-               traffic.anchor_bytes, traffic.topology_bytes, traffic.record_bytes,
-               traffic.equation());
-      $display("%s: query %0d B, measured %0d B", where, traffic.query_bytes, measured);
-      $display("%s: excess %0.2f%% against the equation, %0.2f%% with the query counted", where,
-               100.0 * excess, 100.0 * excess_query);
+
+      $display("%s: %0d reads of %0d bases (%0d query bases), %0d anchors (one per %0.1f bases)",
+               where, beta, read_length, bases, anchors, real'(bases) / real'(anchors));
+      $display("%s: bin of %0d vertices and %0d bubbles, image %0d B, %0d cycles", where,
+               job.graph.vertices.size(), knobs.bubbles, job.graph.image_bytes(),
+               env.ctrl.cycle - start_cycle);
+      $display("%s: N_a S_a %0d B, class ANCHOR %0d B", where, traffic.anchor_bytes, moved[3]);
+      $display("%s: alpha N_p S_tau %0d B, class TOPOLOGY %0d B", where, traffic.topology_bytes,
+               moved[5]);
+      $display("%s: N_g S_o %0d B, class RECORD %0d B", where, traffic.record_bytes, moved[6]);
+      $display("%s: D_eq %0d B, these three classes %0d B", where, traffic.equation(), moved[3]
+               + moved[5] + moved[6]);
+      $display("%s: Q %0d B outside equation 5, class QUERY %0d B", where, traffic.query_bytes,
+               moved[4]);
+      $display("%s: outside equation 5, class JOB_DESC %0d B, TILE_DESC %0d B, COMPLETION %0d B",
+               where, moved[1], moved[2], moved[7]);
+      $display("%s: outside every class %0d B, classes CHECK and COMPUTE %0d B", where, moved[0],
+               moved[8] + moved[9]);
+      $display("%s: M %0d B, D_eq %0d B, D_eq + Q %0d B", where, measured, traffic.equation(),
+               traffic.equation() + traffic.query_bytes);
+      $display("%s: excess %0.2f%% against equation 5 as written, %0.2f%% with the query counted",
+               where, 100.0 * excess, 100.0 * excess_query);
       hsl_tb_log::check(excess <= 0.05 && excess >= -0.05, $sformatf(
                         "%s: measured bytes %0.2f%% from equation 5, target 5%%", where,
                         100.0 * excess));
@@ -1400,9 +1475,8 @@ package hsl_top_error_tests_pkg;
       env.setup(2'b00);
       env.regs.write_ok(REG_PRF_CTRL, 1);
       env.monitor.clear_counts();
-      measure(env, 10, jobs);
-      measure(env, 50, jobs);
-      check_all_counters(env, 60, 2, anchors_of(jobs), name);
+      measure(env, beta, read_length, jobs);
+      check_all_counters(env, beta, 1, anchors_of(jobs), name);
       check_event_counters(env, name);
     endtask
   endclass

@@ -26,7 +26,20 @@ endmodule
 `HSL_TOP_ERROR_TEST(top_desc_checks)
 `HSL_TOP_ERROR_TEST(top_spad_overflow)
 `HSL_TOP_ERROR_TEST(top_reset_phases)
-`HSL_TOP_ERROR_TEST(perf_traffic)
+
+// The traffic test takes its batch size and read length from the test list.
+module perf_traffic #(
+    parameter int LARGE = 1,
+    parameter int BETA = 10,
+    parameter int READ_LENGTH = 10_000
+);
+  tb_top #(.LARGE(LARGE)) tb ();
+  initial begin
+    automatic hsl_top_error_tests_pkg::perf_traffic test = new(BETA, READ_LENGTH);
+    tb.run_test(test);
+  end
+endmodule
+
 `HSL_TOP_ERROR_TEST(top_random_volume)
 `HSL_TOP_ERROR_TEST(perf_mode)
 `HSL_TOP_ERROR_TEST(top_first_error)
