@@ -16,7 +16,7 @@ Failing tests
      - missed chaining rate (below). Every record of the test equals the model.
    * - ``perf_rows_large``
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
-   * - ``perf_traffic_large``
+   * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
 
 Missed targets
@@ -44,8 +44,8 @@ Missed targets
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths now run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. Rows hold an end that traceback does not take for 35,767 row-cycles (22,318 before). A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
    * - AXI bytes against equation 5 as written
      - within 5%
-     - 22.1% above at β = 10, 31.3% above at β = 50
-     - the packed query (11 to 17% of the bytes) is outside equation 5 (review finding DR-12). With the query counted the excess is 7.2% and 7.9%, made of the 32 B tile descriptor per read, the job descriptor and completion, and anchor arrays padded to 32 B (``make test``, ``perf_traffic_large``, reads of 200 to 400 bases).
+     - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
+     - the packed query is outside equation 5 (review finding DR-12) and alone comes to 21.7%, 25.9%, 22.0% and 24.3% of D_eq. With the query counted the excess is 0.4%, 1.7%, 0.8% and 3.2%. That rest is 512, 2,080, 480 and 2,096 B: the 32 B tile descriptor per read, the 64 B job descriptor, the 32 B completion and the second half of the last anchor beat of each array with an odd anchor count, plus 32 B of record in the small β = 50 run, where the design chose another optimal alignment with more runs. The format needs each of these, because every structure is 32 B aligned and the port moves whole 32 B beats, so no format change removes them. The anchor, image, record and query classes otherwise equal their terms to the byte (``make test``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``).
    * - extract-min rate of the path finder during a search
      - one per 3 cycles at 192 or more entries
      - one per 9 cycles
@@ -118,6 +118,7 @@ Verification limits:
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
+- The heap checker's ``a_req_hold`` failed about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW (split of 4, 4, 2 and 6 banks, K_gc and k as drawn). The ten header-only records equal the model. The ``perf_traffic`` rows cap K_gc and k and give the IR half twelve banks, so they do not reach it, and no committed test runs that stimulus.
 - The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_one.sh``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
 - ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
