@@ -4,7 +4,8 @@
   synth_report.py unit NAME TOP PARAMETERS DIR   writes DIR/summary.json
   synth_report.py table OUT.rst DIR...           collects the summaries
 
-Either mode exits 1 when a report is missing or does not parse.
+Either mode exits 1 when a report is missing or does not parse. The table
+mode also exits 1 when a run misses the clock by the layout estimate.
 """
 
 import json
@@ -182,10 +183,13 @@ def table(out, directories):
         text.append("")
     for directory in missing:
         text.append(f"{directory}: no summary, the run failed")
+    late = [summary for summary in summaries if summary["slack"] < 0]
+    for summary in late:
+        text.append(f"{summary['name']}: negative slack {summary['slack']:.0f} ps")
 
     Path(out).write_text("\n".join(text) + "\n")
     print("\n".join(text))
-    return 1 if missing else 0
+    return 1 if missing or late else 0
 
 
 def main(argv):
