@@ -427,6 +427,8 @@ Performance counters
 
 Events go to ``hsl_prf`` as single-cycle pulses or levels. ``hsl_cmd`` reads counter n by placing n on ``cmd_prf_index``. ``prf_cmd_value`` is valid the next cycle.
 
+The stall bits of counters 40 to 45 come from ``hsl_seq`` (``seq_prf_stall``), except for three events that other units see. The scratchpad reports the ring wait of counter 41 on ``spad_prf_ring_wait``, the global buffer its ungranted requests on ``glb_prf_conflict`` and ``hsl_cmd`` a full completion ring on ``cmd_prf_cq_full``. ``hsl_prf`` ORs each of them into its bit of the stall vector before the event register, and ``hsl_seq`` holds the ring wait and completion ring bits at 0.
+
 The mode-switch stall bit of ``hsl_seq`` is high in every drained cycle of the array with work in flight and no request, also between two issues in the same mode. ``hsl_seq`` therefore also reports each array issue and its mode (``seq_prf_issue`` and ``seq_prf_issue_mode``). ``hsl_prf`` sums the bit over the cycles since the last issue and adds the sum to counter 44 at the next issue only when the mode has changed. The bit itself is left as it is, because the mode-switch figure of the sequencer's test takes the stall cycles of each gap from it.
 
 IR half layout

@@ -20,6 +20,7 @@ module hsl_prf #(
     pea_prf_mode,
     gpf_prf_heap_occ,
     gpf_prf_heap_full,
+    spad_prf_ring_wait,
     seq_prf_stall,
     seq_prf_issue,
     seq_prf_issue_mode,
@@ -48,6 +49,7 @@ module hsl_prf #(
   input wire [HSL_MODE_W-1:0] pea_prf_mode;
   input wire [HSL_HEAP_OCC_W-1:0] gpf_prf_heap_occ;
   input wire gpf_prf_heap_full;
+  input wire spad_prf_ring_wait;
   input wire [HSL_PRF_STALLS-1:0] seq_prf_stall;
   input wire seq_prf_issue;
   input wire [HSL_MODE_W-1:0] seq_prf_issue_mode;
@@ -57,6 +59,7 @@ module hsl_prf #(
   localparam integer INC_W = HSL_PEV_W;
   localparam integer OCC_W = HSL_HEAP_OCC_W;
   localparam integer STALLS = HSL_PRF_STALLS;
+  localparam integer STALL_RING_BIT = HSL_PRF_STALL_SPAD_FULL - HSL_PRF_STALL_BASE;
   localparam integer STALL_GLB_BIT = HSL_PRF_STALL_GLB - HSL_PRF_STALL_BASE;
   localparam integer STALL_CQ_BIT = HSL_PRF_STALL_CQ_FULL - HSL_PRF_STALL_BASE;
   localparam integer STALL_MODE_BIT = HSL_PRF_STALL_MODE - HSL_PRF_STALL_BASE;
@@ -112,9 +115,10 @@ module hsl_prf #(
       mode_q                 <= pea_prf_mode;
       heap_occ_q             <= gpf_prf_heap_occ;
       heap_full_q            <= gpf_prf_heap_full;
-      stall_q                <= seq_prf_stall;
-      stall_q[STALL_GLB_BIT] <= seq_prf_stall[STALL_GLB_BIT] || glb_prf_conflict;
-      stall_q[STALL_CQ_BIT]  <= seq_prf_stall[STALL_CQ_BIT] || cmd_prf_cq_full;
+      stall_q                 <= seq_prf_stall;
+      stall_q[STALL_RING_BIT] <= seq_prf_stall[STALL_RING_BIT] || spad_prf_ring_wait;
+      stall_q[STALL_GLB_BIT]  <= seq_prf_stall[STALL_GLB_BIT] || glb_prf_conflict;
+      stall_q[STALL_CQ_BIT]   <= seq_prf_stall[STALL_CQ_BIT] || cmd_prf_cq_full;
       tile_done_q            <= seq_prf_tile_done;
       issue_q                <= seq_prf_issue;
       issue_mode_q           <= seq_prf_issue_mode;

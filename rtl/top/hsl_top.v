@@ -333,7 +333,6 @@ module hsl_top #(
   wire [                                HSL_MODE_W-1:0] seq_prf_issue_mode;
   wire                                                  seq_prf_tile_done;
   wire                                                  spad_prf_ring_wait;
-  wire [                            HSL_PRF_STALLS-1:0] prf_stall;
 
   // COMMAND, REGISTERS AND RINGS
   hsl_cmd #(
@@ -843,10 +842,6 @@ module hsl_top #(
       .dma_wr_done          (dma_wr_done)
   );
 
-  // The ring wait is seen by the scratchpad, and every other stall by the sequencer.
-  assign prf_stall = seq_prf_stall |
-      ({{(HSL_PRF_STALLS - 1) {1'b0}}, spad_prf_ring_wait} << (HSL_PRF_STALL_SPAD_FULL - HSL_PRF_STALL_BASE));
-
   // PERFORMANCE COUNTERS
   hsl_prf #(
       .ROWS(ROWS)
@@ -869,7 +864,8 @@ module hsl_top #(
       .pea_prf_mode      (pea_prf_mode),
       .gpf_prf_heap_occ  (gpf_prf_heap_occ),
       .gpf_prf_heap_full (gpf_prf_heap_full),
-      .seq_prf_stall     (prf_stall),
+      .spad_prf_ring_wait(spad_prf_ring_wait),
+      .seq_prf_stall     (seq_prf_stall),
       .seq_prf_issue     (seq_prf_issue),
       .seq_prf_issue_mode(seq_prf_issue_mode),
       .seq_prf_tile_done (seq_prf_tile_done)

@@ -27,6 +27,7 @@ class prf_model #(
     bit [1:0]  mode;
     bit [8:0]  heap_occ;
     bit        heap_full;
+    bit        ring_wait;
     bit [5:0]  stall;
     bit        issue;
     bit [1:0]  issue_mode;
@@ -91,7 +92,9 @@ class prf_model #(
     if (ev.mode == MODE_EDIT) count[39]++;
     for (int s = 0; s < 6; s++) begin
       if (s == 4) continue;
-      if (ev.stall[s] || (s == 2 && ev.conflict) || (s == 5 && ev.cq_full)) count[40+s]++;
+      if (ev.stall[s] || (s == 1 && ev.ring_wait) || (s == 2 && ev.conflict) ||
+          (s == 5 && ev.cq_full))
+        count[40+s]++;
     end
     if (ev.issue && issue_seen && ev.issue_mode != issue_last) count[44] += mode_wait;
     track_issues(ev);
@@ -141,6 +144,7 @@ module tb_hsl_prf #(
   logic [     1:0] mode;
   logic [     8:0] heap_occ;
   logic            heap_full;
+  logic            ring_wait;
   logic [     5:0] stall;
   logic            issue;
   logic [     1:0] issue_mode;
@@ -169,6 +173,7 @@ module tb_hsl_prf #(
       .pea_prf_mode     (mode),
       .gpf_prf_heap_occ (heap_occ),
       .gpf_prf_heap_full(heap_full),
+      .spad_prf_ring_wait(ring_wait),
       .seq_prf_stall     (stall),
       .seq_prf_issue     (issue),
       .seq_prf_issue_mode(issue_mode),
@@ -212,6 +217,7 @@ module tb_hsl_prf #(
     ev.mode = mode;
     ev.heap_occ = heap_occ;
     ev.heap_full = heap_full;
+    ev.ring_wait = ring_wait;
     ev.stall = stall;
     ev.issue = issue;
     ev.issue_mode = issue_mode;
@@ -240,6 +246,7 @@ module tb_hsl_prf #(
     heap_occ = pick(pct) ? 9'($urandom_range(256)) : 9'd0;
     if (pick(5)) heap_occ = 9'($urandom_range(511));
     heap_full = pick(pct / 3);
+    ring_wait = pick(pct / 2);
     stall = 6'($urandom);
     if (!pick(pct)) stall = '0;
     // issues come in runs of one mode, with a switch now and then
