@@ -153,15 +153,20 @@ module hsl_gpf_rec (
   };
 
   // HEADER
+  // The next record's address is summed a cycle after the request is taken,
+  // so the sum does not sit in front of the buffer write data. The header
+  // is written at least four cycles later.
   wire [255:0] header;
-  wire [ 15:0] next_record;
+  reg  [ 15:0] next_record_q;
 
-  assign next_record = record_addr_q + 16'd1 + {9'd0, vertices_q[8:2]} +
-      {15'd0, (vertices_q[1:0] != 2'd0)};
+  always @(posedge clk) begin
+    next_record_q <= record_addr_q + 16'd1 + {9'd0, vertices_q[8:2]} +
+        {15'd0, (vertices_q[1:0] != 2'd0)};
+  end
 
   assign header = {
     {(256 - HSL_PREC_NEXT_LSB - 16) {1'b0}},
-    next_record,
+    next_record_q,
     truncated_q,
     chain_a_q,
     chain_b_q,
