@@ -64,6 +64,16 @@ module hsl_rmq #(
   reg  [    KEY_W-1:0] upd_key_q                               [0:LEVELS-1];
   reg  [    KEY_W-1:0] hold_q                                  [0:LEVELS-2];
 
+  // Copies of the key for the write ports of the two RAMs of a level. Each
+  // RAM spans several macros, and the key register also drives the maximum
+  // of the next level, so one register would carry every macro pin. The
+  // copies load on other enables than the key register, because synthesis
+  // joins registers that load the same value. The left copy loads every
+  // cycle and the right one only when the update is not cleared. Both hold
+  // the key whenever the level writes.
+  reg  [    KEY_W-1:0] wr_left_key_q                           [0:RAM_LEVELS-1];
+  reg  [    KEY_W-1:0] wr_right_key_q                          [0:RAM_LEVELS-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid_q[0] <= 1'b0;
@@ -76,6 +86,10 @@ module hsl_rmq #(
     if (upd_valid) begin
       upd_pos_q[0] <= upd_index[POS_W-1:0];
       upd_key_q[0] <= upd_key;
+    end
+    wr_left_key_q[0] <= upd_key;
+    if (upd_valid && !clear) begin
+      wr_right_key_q[0] <= upd_key;
     end
   end
 
@@ -105,6 +119,15 @@ module hsl_rmq #(
           upd_key_q[level+1] <= parent_key;
           if (node_done) begin
             hold_q[level] <= upd_key_q[level];
+          end
+        end
+      end
+
+      if (level + 1 < RAM_LEVELS) begin : g_write_copy
+        always @(posedge clk) begin
+          wr_left_key_q[level+1] <= parent_key;
+          if (upd_valid_q[level] && !clear) begin
+            wr_right_key_q[level+1] <= parent_key;
           end
         end
       end
@@ -197,7 +220,7 @@ module hsl_rmq #(
             .rd_data(left_key),
             .wr_en  (upd_valid_q[level]),
             .wr_addr(write_node),
-            .wr_data(upd_key_q[level])
+            .wr_data(wr_left_key_q[level])
         );
 
         hsl_ram_1r1w #(
@@ -210,7 +233,7 @@ module hsl_rmq #(
             .rd_data(right_key),
             .wr_en  (upd_valid_q[level]),
             .wr_addr(write_node),
-            .wr_data(upd_key_q[level])
+            .wr_data(wr_right_key_q[level])
         );
       end else begin : g_flops
         reg [KEY_W-1:0] node_q      [0:NODES-1];
