@@ -377,3 +377,33 @@ bind hsl_seq hsl_seq_chk #(
     .seq_gpf_swap          (seq_gpf_swap),
     .topo_ready            (topo_ready)
 );
+
+// The reservation register of the tile descriptor fetch against the queue
+// count and the beats still requested.
+module hsl_seq_jobs_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] queue_count,
+    input logic [3:0] beats_out_q,
+    input logic [4:0] reserved_q,
+    input logic [3:0] queue_free_q
+);
+
+  a_reserved_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved_q == 5'(queue_count) + 5'(beats_out_q));
+
+  a_free_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_free_q == ((reserved_q >= 5'd8) ? 4'd0 : 4'(5'd8 - reserved_q)));
+
+endmodule
+
+bind hsl_seq_jobs hsl_seq_jobs_chk u_hsl_seq_jobs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .queue_count (queue_count),
+    .beats_out_q (beats_out_q),
+    .reserved_q  (reserved_q),
+    .queue_free_q(queue_free_q)
+);

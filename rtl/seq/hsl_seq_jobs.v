@@ -227,9 +227,14 @@ module hsl_seq_jobs (
 
   wire                      pick_valid;
   wire [    HSL_SLOT_W-1:0] pick_slot;
+  // Read by the jobs checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ QUEUE_COUNT_W-1:0] queue_count;
-  wire [               4:0] queue_reserved;
-  wire [               3:0] queue_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [               4:0] reserved_q;  // queue entries plus beats requested
+  reg  [               3:0] queue_free_q;
+  wire [               4:0] reserved_next;
+  wire                      queue_pop;
   wire [               3:0] request_tiles;
   wire                      request_fire;
   wire                      req_fifo_in_ready;
@@ -246,15 +251,30 @@ module hsl_seq_jobs (
   assign pick_slot = ((order_count_q > 2'd0) && !fetch_done_pad[order_q[0]]) ? order_q[0] :
       ((order_count_q > 2'd1) && !fetch_done_pad[order_q[1]]) ? order_q[1] : order_q[2];
 
-  assign queue_reserved = {1'b0, queue_count} + {1'b0, beats_out_q};
-  assign queue_free = (queue_reserved >= {1'b0, QUEUE_FULL}) ? 4'd0 :
-      (QUEUE_FULL - queue_reserved[3:0]);
-  assign request_tiles = (fetch_left_q < {{(HSL_TILE_IDX_W - 4) {1'b0}}, queue_free}) ?
-      fetch_left_q[3:0] : queue_free;
+  // The free room of the descriptor queue is kept in a register, so that the
+  // request size does not wait for the queue count. A beat that enters the
+  // queue leaves the requested beats at the same time, so only requests and
+  // pops change the reservation.
+  assign queue_pop = td_valid && td_ready;
+  assign reserved_next = reserved_q + {1'b0, request_add} - {4'd0, queue_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q   <= 5'd0;
+      queue_free_q <= QUEUE_FULL;
+    end else begin
+      reserved_q   <= reserved_next;
+      queue_free_q <= (reserved_next >= {1'b0, QUEUE_FULL}) ? 4'd0 :
+          (QUEUE_FULL - reserved_next[3:0]);
+    end
+  end
+
+  assign request_tiles = (fetch_left_q < {{(HSL_TILE_IDX_W - 4) {1'b0}}, queue_free_q}) ?
+      fetch_left_q[3:0] : queue_free_q;
   assign fetch_stop = fetch_active_q && (kill_pad[fetch_slot_q] || (fetch_left_q == 0));
   assign request_add = issue_request ? request_tiles : 4'd0;
   assign issue_request = fetch_active_q && !td_req_valid_q && !kill_pad[fetch_slot_q] &&
-      (fetch_left_q != 0) && (queue_free != 4'd0) && req_fifo_in_ready;
+      (fetch_left_q != 0) && (queue_free_q != 4'd0) && req_fifo_in_ready;
 
   assign request_fire = seq_dma_td_req_valid && dma_seq_td_req_ready;
 
