@@ -96,6 +96,14 @@ module hsl_pea_chain_fold #(
   // FINAL m advances ago, and hist[0] is the final stage itself.
   reg  [ WIN_W-1:0] final_q;
   reg  [HIST_W-1:0] hist_q  [1:HIST-1];
+
+  // Copies of the final score, one per group of fold stages. The score
+  // reaches every fold stage in the cycle it becomes final, so one register
+  // would drive all of their adders.
+  localparam integer PRED_GROUP = 4;
+  localparam integer PRED_COPIES = (NEAR + PRED_GROUP - 1) / PRED_GROUP;
+  reg  [      23:0] pred_score_q [0:PRED_COPIES-1];
+  integer           copy;
   wire [HIST_W-1:0] hist    [0:HIST-1];
 
   assign hist[0] = {final_q[WIN_STATE+:CST_W], final_q[WIN_SCORE+:24]};
@@ -190,6 +198,7 @@ module hsl_pea_chain_fold #(
     for (stage = FOLD_FIRST; stage <= FINAL; stage = stage + 1) begin : g_fold
       localparam integer LANE = FINAL - stage;  // distance LANE + 1
       localparam integer DELAY = stage - 6;
+      localparam integer COPY = LANE / PRED_GROUP;
 
       // Transition score of the lane, delayed until its predecessor is final.
       reg               near_valid_q[1:DELAY];
@@ -234,7 +243,7 @@ module hsl_pea_chain_fold #(
       hsl_pea_chain_acs u_fold (
           .held       (held[WIN_SCORE+:24]),
           .strict     (!held[WIN_PRED_VALID]),
-          .pred_score (final_q[WIN_SCORE+:24]),
+          .pred_score (pred_score_q[COPY]),
           .link_score (near_score_q[DELAY]),
           .wins       (near_wins),
           .nonnegative(near_nonnegative),
@@ -263,7 +272,7 @@ module hsl_pea_chain_fold #(
           hsl_pea_chain_acs u_bound (
               .held       (bound[23:0]),
               .strict     (1'b0),
-              .pred_score (final_q[WIN_SCORE+:24]),
+              .pred_score (pred_score_q[COPY]),
               .link_score (near_score_q[DELAY]),
               .wins       (sum_reaches_bound),
               .nonnegative(unused_bound_sign),
@@ -290,7 +299,7 @@ module hsl_pea_chain_fold #(
         hsl_pea_chain_acs u_near_far (
             .held       (far_best_q[WIN_SCORE+:24]),
             .strict     (1'b0),
-            .pred_score (final_q[WIN_SCORE+:24]),
+            .pred_score (pred_score_q[COPY]),
             .link_score (near_score_q[DELAY]),
             .wins       (near_beats_far),
             .nonnegative(unused_far_sign),
@@ -301,11 +310,17 @@ module hsl_pea_chain_fold #(
         assign take_near = near_take && (!far_best_valid_q || near_beats_far);
         assign take_far = !take_near && far_wins_held;
 
+        wire [WIN_W-1:0] final_next;
+
+        assign final_next = advance ? (take_near ? near_win : (take_far ? far_best_q : held)) :
+            {extend(rescan_state), rescan_pred, 1'b1, rescan_score};
+
         always @(posedge clk) begin
-          if (advance) begin
-            final_q <= take_near ? near_win : (take_far ? far_best_q : held);
-          end else if (rescan_load) begin
-            final_q <= {extend(rescan_state), rescan_pred, 1'b1, rescan_score};
+          if (advance || rescan_load) begin
+            final_q <= final_next;
+            for (copy = 0; copy < PRED_COPIES; copy = copy + 1) begin
+              pred_score_q[copy] <= final_next[WIN_SCORE+:24];
+            end
           end
         end
       end
