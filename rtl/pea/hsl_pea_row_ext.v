@@ -121,36 +121,70 @@ module hsl_pea_row_ext (
       wire signed [        POS_W-1:0] path_left;
       wire signed [        POS_W-1:0] query_left;
       wire        [HSL_EXT_BASES-1:0] equal;
+      wire                            first_skip;
+      wire                            next_skip;
+      wire signed [        POS_W-1:0] first_path_left;
+      wire signed [        POS_W-1:0] first_query_left;
+      wire        [HSL_EXT_BASES-1:0] path_room;  // path_left above the base
+      wire        [HSL_EXT_BASES-1:0] query_room;
+      wire                            path_last;
+      wire                            query_last;
       reg         [        RUN_W-1:0] run;
       reg signed  [        OFF_W-1:0] next_h;
       reg signed  [        POS_W-1:0] next_v;
       integer                         b;
       integer                         d;
 
-      // The first compare of a pass reads its lane registers directly.
+      // The first compare of a pass reads its lane registers directly. Its
+      // lengths left and their compares are formed from the lane registers
+      // beside those of the later compares, and ext_first_q picks among the
+      // results, so the pick is not in front of the subtractions.
       assign h = ext_first_q ? lane_m_of[LANE_FIRST_INT] : ext_h_q[lane];
       assign v = ext_first_q ? lane_v_of[LANE_FIRST_INT] : ext_v_q[lane];
-      assign path_left = ext_first_q ? $signed(
+      assign first_path_left = $signed(
           {6'd0, p_len}
-      ) - {{2{h[OFF_W-1]}}, h} : ext_path_left_q[lane];
-      assign query_left = ext_first_q ? $signed({6'd0, q_len}) - v : ext_query_left_q[lane];
+      ) - {{2{lane_m_of[LANE_FIRST_INT][OFF_W-1]}}, lane_m_of[LANE_FIRST_INT]};
+      assign first_query_left = $signed({6'd0, q_len}) - lane_v_of[LANE_FIRST_INT];
+      assign path_left = ext_first_q ? first_path_left : ext_path_left_q[lane];
+      assign query_left = ext_first_q ? first_query_left : ext_query_left_q[lane];
+
+      for (genvar base = 0; base < HSL_EXT_BASES; base = base + 1) begin : g_room
+        assign path_room[base] = ext_first_q ? (first_path_left > base) :
+            (ext_path_left_q[lane] > base);
+        assign query_room[base] = ext_first_q ? (first_query_left > base) :
+            (ext_query_left_q[lane] > base);
+      end
+
+      assign path_last = ext_first_q ? (first_path_left <= LAST_LEFT) :
+          (ext_path_left_q[lane] <= LAST_LEFT);
+      assign query_last = ext_first_q ? (first_query_left <= LAST_LEFT) :
+          (ext_query_left_q[lane] <= LAST_LEFT);
 
       // A lane whose window does not hold both positions waits for its refill.
+      // The skip test of the first compare compares the lane registers with
+      // the lengths directly, because the subtraction would sit in front of
+      // the sequence buffer's read address.
+      assign first_skip = (lane_m_of[LANE_FIRST_INT] < 0) ||
+          ($signed({{2{lane_m_of[LANE_FIRST_INT][OFF_W-1]}}, lane_m_of[LANE_FIRST_INT]}) >=
+           $signed({6'd0, p_len})) ||
+          (lane_v_of[LANE_FIRST_INT] >= $signed({6'd0, q_len}));
+      assign next_skip = (ext_h_q[lane] < 0) || (ext_path_left_q[lane] <= 0) ||
+          (ext_query_left_q[lane] <= 0);
       assign ext_active[lane] = (ext_count_q[lane] != LANE_DIAGS);
-      assign ext_skip[lane] = (h < 0) || (path_left <= 0) || (query_left <= 0);
+      assign ext_skip[lane] = ext_first_q ? first_skip : next_skip;
       assign ext_want[lane] = extending && ext_active[lane] && !ext_skip[lane];
       assign ext_stall[lane] = !ext_skip[lane] && !ext_ready[lane];
       // A run that reaches the end of a side ends with its compare, so no
       // compare is issued at a side's length.
       assign ext_move[lane] = ext_active[lane] && !ext_stall[lane] &&
-          (ext_skip[lane] || run != FULL_RUN || path_left <= LAST_LEFT || query_left <= LAST_LEFT);
+          (ext_skip[lane] || run != FULL_RUN || path_last || query_last);
       assign ext_path_pos[lane*SPOS_W+:SPOS_W] = h[SPOS_W-1:0];
       assign ext_query_pos[lane*SPOS_W+:SPOS_W] = v[SPOS_W-1:0];
 
       for (genvar base = 0; base < HSL_EXT_BASES; base = base + 1) begin : g_cmp
         assign equal[base] = (ext_path_bases[lane*CMP_W+base*HSL_SBUF_BASE_W+:HSL_SBUF_BASE_W] ==
             ext_query_bases[lane*CMP_W+base*HSL_SBUF_BASE_W+:HSL_SBUF_BASE_W]) &&
-            (path_left > base) && (query_left > base);
+            path_room[base] && query_room[base];
       end
 
       // Leading run of equal bases.
