@@ -75,13 +75,14 @@ module hsl_pea_chain_chk #(
   localparam int OP_START = 87;
 
   // WINDOW BUDGET
-  // An update leaves one cycle after stage FINAL and the tree shows it to
-  // queries one cycle later, while the last anchor of a range entered
-  // WINDOW + 1 cycles before the query. So WINDOW must be at least FINAL + 1.
+  // An update leaves one cycle after stage FINAL, the PE unit registers it
+  // once more, and the tree shows it to queries one cycle later, while the
+  // last anchor of a range entered WINDOW + 1 cycles before the query. So
+  // WINDOW must be at least FINAL + 2.
   initial begin
     a_window_covers_latency :
-    assert (WINDOW >= FINAL + 1)
-    else $error("window %0d does not cover the chaining latency %0d", WINDOW, FINAL + 1);
+    assert (WINDOW >= FINAL + 2)
+    else $error("window %0d does not cover the chaining latency %0d", WINDOW, FINAL + 2);
   end
 
   // COMMAND AND DONE HANDSHAKES

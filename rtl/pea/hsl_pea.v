@@ -221,6 +221,9 @@ module hsl_pea #(
   end
 
   // CHAINING CONTROL
+  wire                               chain_upd_valid;
+  wire [       HSL_ANCHOR_IDX_W-1:0] chain_upd_index;
+  wire [             HSL_RKEY_W-1:0] chain_upd_key;
   wire [                   ROWS-1:0] chain_row_advance;
   wire [                   ROWS-1:0] chain_row_valid;
   wire [                   ROWS-1:0] chain_row_shift;
@@ -260,9 +263,9 @@ module hsl_pea #(
       .glb_rvalid          (glb_rvalid),
       .glb_rdata           (glb_rdata),
       .pea_rmq_clear       (pea_rmq_clear),
-      .pea_rmq_upd_valid   (pea_rmq_upd_valid),
-      .pea_rmq_upd_index   (pea_rmq_upd_index),
-      .pea_rmq_upd_key     (pea_rmq_upd_key),
+      .pea_rmq_upd_valid   (chain_upd_valid),
+      .pea_rmq_upd_index   (chain_upd_index),
+      .pea_rmq_upd_key     (chain_upd_key),
       .pea_rmq_qry_valid   (pea_rmq_qry_valid),
       .pea_rmq_qry_index   (pea_rmq_qry_index),
       .pea_rmq_qry_first   (pea_rmq_qry_first),
@@ -301,6 +304,34 @@ module hsl_pea #(
       .array_chain_valid   (array_chain_valid),
       .array_chain_score   (array_chain_score)
   );
+
+  // RANGE TREE UPDATE
+  // The update leaves the unit from registers, because its keys are formed
+  // from the final score by a subtraction and a clamp. This adds one cycle
+  // to the update latency, which the window margin of the chaining checker
+  // includes. The key register loads in every cycle: with the enable of the
+  // update, synthesis took it for the rescan store's write register and put
+  // the subtraction back behind it.
+  reg                        upd_valid_q;
+  reg [HSL_ANCHOR_IDX_W-1:0] upd_index_q;
+  reg [      HSL_RKEY_W-1:0] upd_key_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid_q <= 1'b0;
+    end else begin
+      upd_valid_q <= chain_upd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    upd_index_q <= chain_upd_index;
+    upd_key_q   <= chain_upd_key;
+  end
+
+  assign pea_rmq_upd_valid = upd_valid_q;
+  assign pea_rmq_upd_index = upd_index_q;
+  assign pea_rmq_upd_key   = upd_key_q;
 
   // PE ARRAY
   wire [        ROWS-1:0] row_own;
