@@ -194,7 +194,6 @@ module hsl_gpf_heap #(
       wire [IDX_W-1:0] own_index;
       wire [CNT_W-1:0] own_count;
       wire [KEY_W-1:0] own_key;
-      wire             own_below;  // own key below the stage key
       wire             own_empty;
 
       assign own_index = stage_node_q[IDX_W-1:0];
@@ -241,7 +240,7 @@ module hsl_gpf_heap #(
       assign insert_here = do_insert && own_empty;
       assign insert_down = do_insert && !own_empty;
       assign extract_down = do_extract && (left_valid || right_valid);
-      assign keep_own = own_below;
+      assign keep_own = (own_key < stage_key_q);
       assign write_en = insert_here || (insert_down && !keep_own) || extract_down;
       assign write_key = do_extract ? child_key : stage_key_q;
       assign child_node = {stage_node_q[NODE_W-2:0], (do_extract ? pick_right : go_right)};
@@ -301,7 +300,6 @@ module hsl_gpf_heap #(
         end
 
         assign own_key    = key_q;
-        assign own_below  = (key_q < stage_key_q);
         assign level1_key = key_q;
 
       end else begin : g_memory
@@ -355,15 +353,7 @@ module hsl_gpf_heap #(
             .wr_data(write_key)
         );
 
-        // Both words are compared and the node's side picks the result, so
-        // the wide select of the side is off the compare.
-        wire odd_below;
-        wire even_below;
-
-        assign odd_below = (level_odd_rdata[level] < stage_key_q);
-        assign even_below = (level_even_rdata[level] < stage_key_q);
         assign own_key = stage_node_q[0] ? level_odd_rdata[level] : level_even_rdata[level];
-        assign own_below = stage_node_q[0] ? odd_below : even_below;
       end
 
     end
