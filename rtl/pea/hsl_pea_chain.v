@@ -147,10 +147,11 @@ module hsl_pea_chain #(
   // beat its window result holds the pipeline while its far range is
   // rescanned.
   //
-  // An anchor's update reaches the range tree one cycle after stage FINAL and
-  // is visible to queries one cycle later, while the newest anchor of a range
-  // entered WINDOW + 1 cycles before the query. WINDOW must therefore be at
-  // least FINAL + 1 = 23, which leaves 25 cycles in the small build.
+  // An anchor's update leaves this module one cycle after stage FINAL, the PE
+  // unit registers it once more, and it is visible to queries one cycle
+  // later, while the newest anchor of a range entered WINDOW + 1 cycles
+  // before the query. WINDOW must therefore be at least FINAL + 2 = 24, which
+  // leaves 24 cycles in the small build.
   localparam integer WINDOW = HSL_PE_PER_ROW * ROWS;
   localparam integer RMQ_LATENCY = HSL_RMQ_LATENCY;
   localparam integer RMQ_STAGE = RMQ_LATENCY + 1;
