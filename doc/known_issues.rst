@@ -60,8 +60,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for ``hsl_pea``
      - 0 ps slack
-     - +27 ps (small), -205 ps (large)
-     - the small build meets the clock by the layout estimate. The latest path of ``pea_large`` runs from ``ext_first_q`` of a row's extension lanes to the address of its sequence buffer RAM. Behind it, the near fold of the chaining control misses by 113 ps from the newest final score in ``final_q``, and ``pea_rmq_upd_key`` misses its 500 ps output budget by 75 ps (``make synth``, runs ``pea_small`` and ``pea_large``). With ideal clocks the PEs' lane banks miss by up to 346 ps from the copies of the bank owner that select the operands of the shared subtractors and comparators. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
+     - +14 ps (small), -224 ps (large)
+     - the three paths that set the large build's figure before (the extension lanes' ``ext_first_q`` into the sequence buffer address, the near fold from ``final_q`` and ``pea_rmq_upd_key`` against its output budget) were changed in the RTL. The latest path of ``pea_large`` is now a PE's operand select of the shared subtractors (``sub_chain_sel`` into ``wbuf_q``), which gave -160 ps and -224 ps in two runs of nearly the same RTL, and the estimate puts the near fold at -49 ps in the second run and +35 ps in an earlier one (``make synth SYNTH_ONLY=pea_large``, synthesis specification, Closure of the listed paths). ``pea_small`` was measured before the last change of the range tree key register. With ideal clocks the PEs miss by up to 438 ps from ``sub_chain_sel``. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
@@ -79,13 +79,16 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- The chaining datapath with its rescan lane meets 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``). With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
-- ``gpf_small`` misses by 4 ps by the layout estimate on the record header into ``glb_wdata``, and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps in the large (``make synth``, runs ``gpf_small`` and ``gpf_large``).
+- ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
+- ``hsl_dma``'s freed-slot path was left as it is. Forming its register-only terms apart from the ``m_axi_rid`` compare made ``dma_small`` worse (+9 ps by the estimate and -129 ps with ideal clocks, against +71 ps and -20 ps), and taking a freed slot a cycle later would lower the read rate at full occupancy.
+- The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
+- With ideal clocks ``gpf_small`` misses by 35 ps on the arc cache's tag lookup from the bubble walker's state (8 endpoints), while ``gpf_large`` meets (``make synth SYNTH_ONLY=gpf_small``, ``SYNTH_ONLY=gpf_large``). Both meet by the layout estimate (+17 ps and +8 ps).
+- With ideal clocks ``rmq_small`` still misses by 500 ps, on the level 1 macros' read enables from the query walk and on the update's parent key select (-361 ps), and ``seq_small`` and ``seq_large`` by 203 and 256 ps, from the ``cmd_seq_abort`` input (``make synth SYNTH_ONLY=rmq_small``, ``seq_small``, ``seq_large``). These are fan-outs that the layout buffers, so they are to be checked after layout.
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
 
   - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps).
   - the traceback walker's pick of the M candidate (-179 ps, two attempts made), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps).
-  - ``hsl_flt_lc``'s ``window_q_end_q`` from the tile context (-362 ps), the heap's level 7 read (-227 ps), the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
+  - ``hsl_flt_lc``'s ``window_q_end_q`` from the tile context (-362 ps), the heap's level 7 read (-227 ps), the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps). The counter and the descriptor fetch's request size have since been changed in the RTL, and the counter meets in its unit runs (synthesis specification, Closure of the listed paths). The whole builds were not run again, so the figures of these paths there are not known. The heap's level 7 read is not among the failing endpoints of ``gpf_small`` or ``gpf_large`` with ideal clocks. ``hsl_flt_lc``'s window and the traceback walker are left to their own rework.
   - in ``top_large`` before the fixes, the filter's port registers from a grant of the buffer (-172 ps), through the grant's fan-out to their 272 enables.
 
 Throughput limits:

@@ -14,7 +14,7 @@ We use the same library set and constraints for every run.
 - Constraints come from ``syn/hsl_top.sdc``. The clock has 50 ps of uncertainty, and every data port has a 500 ps input or output budget, so a path from an input straight to an output has about 690 ps.
 - Unit ports are constrained as if they were block ports. A path that crosses two units at the top level is therefore checked in two halves of 500 ps.
 
-The runs are listed in ``syn/units.list``, one line each, with the top module, its parameters and its file lists. ``make synth`` runs them all and fails if any run fails or its reports cannot be read. ``make synth SYNTH_ONLY="pea_small flt_large"`` runs a subset. Netlists and reports go to ``build/synth/<run>/``, and ``build/synth/summary.rst`` collects the figures.
+The runs are listed in ``syn/units.list``, one line each, with the top module, its parameters and its file lists. ``make synth`` runs them all, unit lines and whole builds, and fails if any run fails, its reports cannot be read or it misses the clock by the layout estimate. Each run has a time limit of 900 s, raised to 3,600 s for ``pea_large`` and ``top_small`` and to 7,200 s for ``top_large`` (``tools/README.rst``). ``make synth SYNTH_ONLY="pea_small flt_large"`` runs a subset. Netlists and reports go to ``build/synth/<run>/``, and ``build/synth/summary.rst`` collects the figures.
 
 Reading the figures
 -------------------
@@ -67,21 +67,9 @@ In the full run the longest was ``pea_large`` at 392 s, and all runs together to
 Failing paths
 -------------
 
-Among the unit runs, only ``pea_large`` misses the clock. ``pea_small`` meets it with 27 ps to spare, and its latest path runs from a row's copy of gamma into the stage 3 multiply of a PE (30 cells). The latest path of ``pea_large``, as synthesis reports it for the whole unit, and the latest paths of its layout estimate are listed below (``make synth``, run ``pea_large``).
+In the full run of the table above, only ``pea_large`` missed the clock, by 205 ps. Its latest path, as synthesis reports it for the whole unit, ran from ``ext_first_q`` of a row's extension lanes to the address of the row's sequence buffer macro, and its layout estimate also listed the near fold of the chaining control (``u_chain.u_fold.final_q`` into ``fold_q``, -113 ps, 30 cells) and ``pea_rmq_upd_key`` against its 500 ps output budget (-75 ps, 13 cells). The three were changed in the RTL (Closure of the listed paths, below). ``pea_small`` met the clock with 27 ps to spare, and its latest path ran from a row's copy of gamma into the stage 3 multiply of a PE (30 cells).
 
-=========  ==========  =====  ================================================================  ==================================================
-Run        Slack (ps)  Depth  Start                                                             End
-=========  ==========  =====  ================================================================  ==================================================
-pea_large  -205               ``g_row[13].u_row.u_ext.ext_first_q``                             address of the row's sequence buffer macro
-pea_large  -113        30     ``u_chain.u_fold.final_q[0]``                                     ``u_chain.u_fold.fold_q[11]``
-pea_large  -75         13     ``u_chain.u_fold.final_q[4]``                                     ``pea_rmq_upd_key[38]`` (output)
-=========  ==========  =====  ================================================================  ==================================================
-
-The paths have separate causes.
-
-- Sequence buffer reads in ``rtl/pea/hsl_pea_row_ext.v``. The extension lanes form the read address of the row's sequence buffer RAM from ``ext_first_q`` in the cycle of the read.
-- Near fold of the chaining control in ``rtl/pea/hsl_pea_chain_fold.v``. The newest final score in ``final_q`` is a predecessor score of the next anchors, and its sum with a PE score and the compare with the fold fall in the next cycle. In earlier runs the same start reached the leaf sums of the far window (``u_fold.u_far.leaf_score_q``) by up to 109 ps late.
-- Range query keys in ``rtl/pea/hsl_pea_chain_rescan.v``. ``pea_rmq_upd_key`` is formed from ``final_q`` by a subtraction and a clamp in the cycle it leaves the unit, and 13 cells do not fit the 500 ps output budget of a unit port. At the top level the path ends in the first register of ``hsl_rmq``.
+After the changes, ``make synth SYNTH_ONLY=pea_large`` on the committed RTL misses by 224 ps, and its latest path lies in a PE of the array, from ``sub_chain_sel`` into ``wbuf_q`` (the operand select of the shared subtractors into the stage register). The same path set the figure of the run before (-160 ps), which differed only in the enable of the range tree key register, so this path alone moves by some 60 ps between runs. In those runs the layout estimate put the fold at -49 ps and +35 ps and the sequence buffer address at +26 ps and +29 ps, and ``pea_rmq_upd_key`` left its latest paths. ``pea_small`` meets with 14 ps to spare, again on a row's gamma into a PE's stage 3 (``make synth SYNTH_ONLY=pea_small``).
 
 With ideal clocks the latest endpoints of the PE array are the lane banks of the PEs, reached from the copies of the bank owner that select the operands of the shared subtractors and comparators (-346 ps in ``pea_small``). Synthesis builds those subtractors as ripple adders where the estimate leaves room, and the selects drive about 200 operand muxes each.
 
@@ -91,19 +79,66 @@ Close paths
 These paths meet the clock but have little room to spare. Their slack is within 25 ps and the depth is 30 cells or more, so a small change can push them over.
 
 - ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` (37 cells, 3 ps in the small build).
-- ``rtl/seq/hsl_seq_jobs.v``: ``u_td_queue.count_q`` into ``fetch_addr_q`` (34 cells).
+- ``rtl/seq/hsl_seq_jobs.v``: ``u_td_queue.count_q`` into ``fetch_addr_q`` (34 cells), until the free room of the queue moved into a register (Closure of the listed paths, below).
 - ``rtl/cmd/hsl_cmd_jobs.v``: ``tile_q`` into ``g_slot[*].bytes_q`` (31 cells, 3 ps).
-- ``rtl/prf/hsl_prf_counter.v``: ``carry_q`` into ``high_q``, the upper part of the 48-bit counters (34 to 36 cells).
-- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 89,925 and 90,906 cells with -4 ps and 46 ps of slack by the layout estimate. The small build misses on ``u_rec``'s record header (``vertices_q`` through the next-record sum) into ``glb_wdata`` (15 cells), a path that met by 1 ps to 37 ps in earlier runs of the same unit. With ideal clocks the small build misses by 64 ps on the heap's level 3 memory write and the large build by 18 ps on the search's fetch state into the cache's tag lookup. The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
+- ``rtl/prf/hsl_prf_counter.v``: ``carry_q`` into ``high_q``, the upper part of the 48-bit counters (34 to 36 cells), until the upper part was split in two halves (below).
+- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 89,925 and 90,906 cells with -4 ps and 46 ps of slack by the layout estimate. The small build missed on ``u_rec``'s record header (``vertices_q`` through the next-record sum) into ``glb_wdata`` (15 cells), a path that met by 1 ps to 37 ps in earlier runs of the same unit, until the sum moved into a register (below). With ideal clocks the small build misses by 64 ps on the heap's level 3 memory write and the large build by 18 ps on the search's fetch state into the cache's tag lookup. The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
 - ``rtl/flt/hsl_flt_mapq.v``: ``times_q`` into the 15 by 16 multiply ``high_q``, which missed by 11 ps in an earlier run.
 - ``rtl/flt/hsl_flt.v`` and ``rtl/flt/hsl_flt_align.v``: ``tctx_q`` into ``glb_wdata`` and ``glb_addr``, and ``link_q_end_q`` or ``link_r_end_q`` into ``flt_seq_item``. These are paths to outputs of 17 to 21 cells, and they missed by up to 33 ps in an earlier run.
 
 Combinational paths from an input to an output were found in ``hsl_spad`` (``pea_spad_alloc_first`` to ``spad_pea_alloc_ready``, 15 cells). They are now one compare deep (Whole builds, below).
 
+Closure of the listed paths
+---------------------------
+
+The paths below were changed in the RTL, with the clock and the constraints as they were. Every figure comes from ``make synth SYNTH_ONLY=<run>`` on 3 threads of a shared machine, on the RTL as committed with the change. Estimate is the slack by the layout estimate, and Ideal the worst endpoint with ideal clocks. No change alters a rate or a cycle count that a test checks, and only the range tree update adds a cycle of latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before (estimate, ideal)
+     - after (estimate, ideal)
+     - change
+   * - ``pea_large``
+     - -205 ps, not recorded
+     - -224 ps, -438 ps
+     - the first compare of an extension pass tests the lane bank against the lengths directly and picks among compare results, so ``ext_first_q`` is no longer in front of the subtractions (the sequence buffer address at +26 ps, and the lane registers, -157 ps in the run between, left the latest paths). The fold stages read a copy of the final score (synthesis joins the four copies of the text into one, apart from ``final_q``), and the fold path was at +35 ps and -49 ps in two runs. ``hsl_pea`` registers the range tree update, which reaches ``hsl_rmq`` a cycle later (microarchitecture specification, Range bound), so ``pea_rmq_upd_key`` leaves from registers. The key register loads in every cycle, because with the update's enable synthesis took it for the rescan store's write register and put the subtraction back behind it (ideal -388 ps on the output in that run). The latest path is now a PE's ``sub_chain_sel`` into ``wbuf_q`` (Failing paths).
+   * - ``pea_small``
+     - +27 ps, not recorded
+     - +14 ps, -383 ps
+     - as above, measured before the key register loaded in every cycle. The ideal figure is that key output, from the rescan store's write register.
+   * - ``chain_large``
+     - 0 ps, -253 ps
+     - -3 ps, -373 ps
+     - the fold copies above. The latest path by the estimate is the same unit input into the far window's leaf sums (``array_chain_score``, 31 cells), which is register to register inside ``hsl_pea``. The worst endpoint with ideal clocks is now a rescan lane PE's ``sub_chain_sel`` into ``wbuf_q``.
+   * - ``gpf_small``
+     - -4 ps, -64 ps
+     - +17 ps, -35 ps
+     - the next-record sum of the record header is registered a cycle after the request. The failing endpoints with ideal clocks fell from over 200 (total -7,211 ps, the worst on the heap's level 3 write) to 8 (total -175 ps, the arc cache's tag lookup from the bubble walker's state). ``gpf_large`` gives +8 ps and +42 ps. A first attempt also compared both read words of a heap level before the node's side picked one. It gave 0 ps and -74 ps in ``gpf_small``, and -111 ps with ideal clocks in ``gpf_large`` on the level 8 write, so it was taken back.
+   * - ``prf_small``
+     - +22 ps, -56 ps
+     - +67 ps, +278 ps
+     - the upper 48 bits of a counter are incremented in two halves, with the carry between them from a register that tells whether the lower half is all ones. ``prf_large`` gives +65 ps and +261 ps.
+   * - ``rmq_small``
+     - +5 ps, -1,247 ps
+     - +12 ps, -500 ps
+     - the two RAMs of each level take their write data from copies of the update key, so the key register no longer drives every macro pin of its level. Copies that load on the same enable as the key register were joined by synthesis (no change in the first attempt), so the copies load on other enables that hold the same key whenever the level writes. The worst endpoint is now a read enable of a level 1 macro from the query walk (``qry_left_q[1]``), and the update path is at -361 ps, from the select of the parent key (``upd_pos_q``).
+   * - ``seq_small``
+     - +8 ps, -225 ps
+     - +14 ps, -203 ps
+     - the free room of the tile descriptor queue is kept in a register, so the request size no longer waits for the queue count. ``fetch_addr_q`` was not among the 200 worst endpoints of either run, whose worst is the ``cmd_seq_abort`` input into the topology loader's request. ``seq_large`` gives +8 ps and -256 ps.
+   * - ``dma_small``
+     - +71 ps, -20 ps
+     - not changed
+     - forming the terms of the freed-slot path that only read registers apart from the ``m_axi_rid`` compare gave +9 ps and -129 ps (the burst queue from ``head_slot_q``), so it was taken back. Taking a freed slot a cycle later would lower the read rate at full occupancy.
+
+Two paths of the list are left to other work. ``hsl_flt_lc``'s window from ``tctx_q`` goes with the window itself, which is being removed, and the traceback walker's M pick and ``spad_addr_q`` go with the split of the walker. Neither file was changed here.
+
 Whole builds
 ------------
 
-Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. Until the range tree moved its level 4 behind the RAM wrapper, that level was a 64 by 74-bit flop memory (4,736 bits), over the 4,096-bit limit of a flop memory, so the runs in the table were made with ``SYNTH_MEMORY_LIMIT=8192``. The last ``top_small`` row was repeated on the final RTL without that setting and gave the same figures. The same repeat of ``top_large`` passed the memory check but was stopped by the 900 s limit of a run during mapping, on a shared machine. On 3 threads of a shared machine a run of ``top_small`` took 278 to 1,506 s and one of ``top_large`` 788 to 2,554 s, so ``top_large`` needs ``SYNTH_TIMEOUT`` raised.
+Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. Until the range tree moved its level 4 behind the RAM wrapper, that level was a 64 by 74-bit flop memory (4,736 bits), over the 4,096-bit limit of a flop memory, so the runs in the table were made with ``SYNTH_MEMORY_LIMIT=8192``. The last ``top_small`` row was repeated on the final RTL without that setting and gave the same figures. The same repeat of ``top_large`` passed the memory check but was stopped by the 900 s limit of a run during mapping, on a shared machine. On 3 threads of a shared machine a run of ``top_small`` took 278 to 1,506 s and one of ``top_large`` 788 to 2,554 s, which the time limits of these two lines now cover.
 
 =========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
 Run        RTL                             Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)
