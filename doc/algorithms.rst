@@ -140,7 +140,7 @@ Rescan. Otherwise the far range is rescanned. The lookback positions ``p = j mod
 
 The decision to stall is taken one stage before ``w_i`` is complete, against ``w'_i``, the best of the start score, the far window and the window predecessors except ``i-1``. A rescan is started when the far range is not empty, ``B_i > w'_i`` and the newest far anchor (``hi_i``, the largest ``r_end`` of the far range because anchors are sorted) lies on the vertex of ``i`` with ``r_end_i - r_end_hi <= G``. Otherwise no far anchor can be valid or beat ``w_i``. Because ``w'_i <= w_i`` a rescan starts at least whenever it is needed, and the row test then uses the exact ``w_i``.
 
-Cost. A rescan stops the anchor stream. It costs 3 cycles when no row passes the row test and ``15 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most 53 in the large build and 62 in the small, so a rescan costs at most 68 and 77 cycles. A tile whose anchors lie on short vertices never has a far range and never pays it. On a colinear chain the ``r_end`` and ``q_end`` terms make ``B_i`` equal to the score the chain would give, so the chain rescans only where a far anchor could really tie or beat the window. Anchors whose start score wins while older anchors on the same vertex lie before them on the query within the gap, as in a tandem repeat, start a rescan that scans the rows of those anchors.
+Cost. A rescan stops the anchor stream. It costs 3 cycles when no row passes the row test and ``15 + n`` cycles when ``n`` rows are scanned, one row per cycle. ``n`` is at most ``(1024 - W)/16 + 1``, the rows that a far range of at most ``1024 - W`` anchors can touch, which is 53 in the large build and 62 in the small, so a rescan costs at most 68 and 77 cycles. An anchor is rescanned at most once, so 68 cycles (large) and 77 cycles (small) is the most that one anchor can stall the anchor stream for a rescan. The chaining unit test asserts this bound on every rescan (``a_rescan_stall_max`` in ``hsl_pea_chain_chk``, run by ``pea_chain_small`` and ``pea_chain_large``). A tile whose anchors lie on short vertices never has a far range and never pays it. On a colinear chain the ``r_end`` and ``q_end`` terms make ``B_i`` equal to the score the chain would give, so the chain rescans only where a far anchor could really tie or beat the window. Anchors whose start score wins while older anchors on the same vertex lie before them on the query within the gap, as in a tandem repeat, start a rescan that scans the rows of those anchors.
 
 Per-anchor state
 ~~~~~~~~~~~~~~~~

@@ -613,7 +613,7 @@ Status and error codes
      - the tile breaks the on-chip capacity bound and was not loaded
    * - 2
      - IR_OVERFLOW
-     - a chain or path table overflowed the IR half at run time
+     - a table of the IR half (chain table, pair list, path records or record area) overflowed at run time, see `IR half overflow`_
    * - 3
      - BUS_ERROR
      - an error response on the tile's anchors, query or record body
@@ -727,6 +727,36 @@ Errors
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
 - An alignment item that outgrows its row's scratchpad slice is not an error either. It is emitted as the algorithm specification gives it (Wavefront extent and overflow), the record keeps status OK with flag OVERFLOW, and the next items on that row run normally.
+
+IR half overflow
+~~~~~~~~~~~~~~~~
+
+Each executing tile has one IR half of I banks (``IR_WORDS = I × 1,024`` words of 32 B in the large build, ``I × 256`` in the small), from ``IR_BASE``. Its lower half (``IR_WORDS/2`` words, up to ``top = IR_BASE + IR_WORDS/2``) holds, in this order, the anchor links (``ceil(T/4)`` words for T anchors), the chain table (one word per kept chain, a chain being kept when its score is at least the job's minimum chain score), the pair list (one word per pair result, from ``top`` downward) during linear chaining, and after graph chaining the record area in place of the pair list. Its upper half holds the path records. A tile ends with IR_OVERFLOW when any of these finds no room:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - table
+     - overflows when
+     - what the block does then
+   * - chain table and pair list
+     - ``ceil(T/4) + chains + pairs > IR_WORDS/2``, counting every kept chain and every pair result of the tile
+     - keeps no further chain or pair, finishes linear chaining and the path search of the chains it kept without further paths
+   * - path records
+     - a path record does not fit between ``top`` and the end of the IR half (path finder specification, Path records)
+     - writes no further path record
+   * - record area
+     - ``ceil(T/4) + chains + 2 + ceil((P + C)/8) > IR_WORDS/2`` for the tile's record of P path entries and C CIGAR runs, both counted as in the record header (the S runs included), checked after graph chaining
+     - runs the alignment to its end but writes no body word at or above ``top``
+
+In every case the tile's outcome is the same:
+
+* the record is header-only: status IR_OVERFLOW, the read ID, job tag and tile index, and zero in every other field, flags, counts and scores included. Only the 64 B header is written, at the tile's record address. The body area of the record in memory is not written,
+* the tile result has status IR_OVERFLOW, error code IR_OVERFLOW (0x21) and class COMPUTE, and adds 64 record bytes to the completion,
+* the tile counts as failed, and the job goes on with its next tile.
+
+IR_OVERFLOW comes after BAD_ANCHORS and before TRUNCATED in the tile check order, so a record area overflow gives IR_OVERFLOW whatever the result capacity, even when the record would also have been cut at the capacity. The record area is the last table to fill: a tile whose chain table, pair list and path records fit can still overflow it with a long path or CIGAR. Its test uses the design's own record, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently from a model that counts its own runs.
 
 Abort of a running job
 ~~~~~~~~~~~~~~~~~~~~~~

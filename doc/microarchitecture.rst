@@ -53,7 +53,7 @@ Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, an
      - anchor stream (two anchors per word)
    * - 3
      - hsl_gpf
-     - arc cache fills, vertex table reads, path record writes
+     - arc cache fills, vertex table reads, path record writes, chain table reads
    * - 4
      - hsl_seq feeder
      - query bases
@@ -127,7 +127,7 @@ Execute operations
      - meaning
    * - LC
      - pea, flt, gpf
-     - linear chaining of the tile's anchors. ``hsl_pea`` streams anchors from the anchor half, emits anchor results and local chains to ``hsl_flt``, which stores them, filters chains and passes them to ``hsl_gpf``, which starts searches at once. ``pea_flt_lc_last`` marks the end of the chain stream.
+     - linear chaining of the tile's anchors. ``hsl_pea`` streams anchors from the anchor half, emits anchor results and local chains to ``hsl_flt``, which stores the links, filters the chains and writes every kept chain into the chain table. ``hsl_gpf`` reads the kept chains from the chain table at its own pace and starts its searches (section Path finder). ``pea_flt_lc_last`` marks the end of the chain stream. The three units answer LC separately: ``hsl_pea`` when its last anchor and chain are out, ``hsl_flt`` when its links and chains are written, ``hsl_gpf`` when the pairs of its last chain are answered. ``hsl_seq`` issues EDIT only after all three.
    * - EDIT
      - flt
      - ``hsl_flt`` emits the edit-distance items of every pair with more than one path (after ``hsl_gpf`` is done) and selects the bridges from the results.
@@ -413,14 +413,47 @@ Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes 
 
 Each row is picked in the cycle before its read, the first from the mask of step 2 and each later one from the rows not yet read. The first pick and the empty test have a cycle of their own, because behind the row test in the same cycle they missed the clock by 104 ps and 101 ps (``make synth``, run ``pea_small``). Every lane memory has its own registered copy of the row and of the walk's read enable, because one address net to all the register-file macros of the store does not meet the clock. Outside a rescan the copies hold the row of the next probe, which is known one cycle ahead from the count of anchors entered.
 
-The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
+The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``.
+
+Longest rescan stall. An anchor's rescan holds the anchor stream (``hold`` of the chaining control, the start cycle ``c`` and every cycle of the stall) for 3 cycles with an empty mask and for ``15 + n`` cycles when n rows are read, from ``c`` to ``c + 14 + n``. The far range of anchor i holds at most ``1024 - W`` anchors, so it touches at most ``(1024 - W)/16 + 1`` rows of the far store, the split row included: n is at most 53 in the large build (W = 192) and 62 in the small (W = 48). No anchor therefore stalls more than 68 cycles (large) or 77 cycles (small) for its rescan, and an anchor is rescanned at most once. ``hsl_pea_chain_chk`` asserts the bound from the build's W on every rescan (``a_rescan_stall_max``), and ``pea_chain_small`` and ``pea_chain_large`` run it. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
 
 Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 
 Path finder
 -----------
 
-``hsl_gpf`` takes indexed chains in order, forms pairs with the K_gc previous chains, runs one shortest-k search per pair over the active topology half (or takes the listed paths of a bubble), writes path records into the tile's IR half and emits one pair result per pair. ``seq_gpf_swap`` invalidates the arc cache.
+``hsl_gpf`` takes the kept chains of a tile in order from the chain table in the IR half, forms pairs with the K_gc previous chains, runs one shortest-k search per pair over the active topology half (or takes the listed paths of a bubble), writes path records into the tile's IR half and emits one pair result per pair. ``seq_gpf_swap`` invalidates the arc cache.
+
+Chain intake. Linear chaining never waits for the path finder. ``hsl_flt`` writes every kept chain into the chain table (one word per chain, chain n at ``chain_base + n``) and tells the path finder how far the table is written:
+
+.. list-table:: Chain table signals from ``hsl_flt`` to ``hsl_gpf``
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - signal
+     - width
+     - meaning
+   * - ``flt_gpf_chain_count``
+     - 13
+     - number of chain words of the tile whose write to the chain table has been granted on port 6. A word counts from the cycle after its grant, so a read of it granted in that cycle or later returns it.
+   * - ``flt_gpf_chain_closed``
+     - 1
+     - the count is final: the last chain of the array's stream (``pea_flt_lc_last``) has been taken and every kept chain's write has been granted.
+   * - ``flt_gpf_overflow``
+     - 1
+     - a chain or a pair result of the tile found no room in the lower half (IR overflow in ``hsl_flt``).
+
+The three signals hold from the cycle after ``hsl_flt`` accepts LC (count 0, closed and overflow low) until it accepts the next LC, so they stay valid after the filter's own LC done while the path finder still works. ``hsl_seq`` offers LC to the three units together and only after all three have answered the tile before, so the filter and the path finder accept it in the same cycle, and the path finder looks at the signals only after its two bin header reads, at least six cycles later.
+
+The path finder reads chain n through port 3 once ``n < flt_gpf_chain_count`` and keeps its own copy of the fields it needs: those of chain b (vertex, ``q_start``, ``r_start``, ``q_end``, ``r_end``) and those of the K_gc chains before it (index, vertex, ``q_end``, ``r_end``). Chain n is the last one of the tile when the count is n + 1 and closed is high, and the tile has no kept chain when the count is 0 and closed is high. The pair result carries the query end of chain a and the query start of chain b from this copy, so ``hsl_flt`` forms the pair word without a copy of its own and the path finder may lag any number of chains behind the chain stream. The path finder takes the next chain only once the pairs of the one before are answered, so its lag grows while its searches are slower than the anchor stream and shrinks when they are faster. The chain table holds every chain the path finder has not yet taken, so nothing is lost.
+
+Pace of the anchor stream. Within LC the anchor stream of ``hsl_pea`` stalls only
+
+* for a rescan (at most 68 cycles per anchor in the large build and 77 in the small, section Linear chaining and the range query),
+* for a read of the anchor half that port 2 has not yet been granted,
+* for an anchor result whose link word cannot be taken, or a chain whose chain-table word cannot be taken, because the two-entry write queue of that table in ``hsl_flt`` waits for a grant of port 6.
+
+``flt_pea_chain_ready`` therefore depends only on the filter's chain write queue, and no signal of the path finder reaches the anchor stream.
 
 Performance counters
 --------------------
@@ -453,7 +486,23 @@ A tile's IR half is split in two. ``hsl_gpf`` writes path records into the upper
      - from the end of the chain table, upward
      - two header words, then the path entries and the CIGAR runs, 8 per word
 
-The chain table and the pair list grow toward each other during LC, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
+The chain table and the pair list grow toward each other, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. A chain is kept only when ``chain_base + chains + 1 <= top - pairs`` and a pair word is written only under the same test, where ``top`` is ``IR_BASE + IR_WORDS/2``, ``chains`` counts the kept chains and ``pairs`` the pair words written. Both tables only grow, so whether a tile overflows depends only on its number of kept chains and pairs, not on how far the path finder lags. Its lag decides only which of the two finds no room first: while the path finder lags, the chain table can fill the lower half and a later pair result then overflows. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
+
+IR overflow in the lower half during LC:
+
+* After the first chain or pair that found no room, no later chain or pair fits either, because both tests compare the same sum. ``hsl_flt`` keeps no further chain and writes no further pair word, but takes the rest of the array's chain stream to its end, so linear chaining ends normally. ``flt_gpf_chain_closed`` rises at the end of the stream as for any tile.
+* ``flt_gpf_overflow`` rises with the first chain or pair that found no room. From the next cycle the path finder treats the tile as after a path record overflow of its own (path finder specification, Path records): it stops the search or allele list in work, answers that pair and every later pair at once with every path field zero, and still reads each chain already in the table so that it answers its pairs (two cycles per chain and one per pair, plus port waits). The pair results are dropped by ``hsl_flt``, and the tile gets a header-only record with status IR_OVERFLOW.
+* The path finder is done once ``flt_gpf_chain_closed`` is high and the pairs of every counted chain are answered. A chain that was not kept is never counted, so the path finder finishes on the chains before it.
+* An abort does not reach ``hsl_pea``, ``hsl_flt`` or ``hsl_gpf``. ``hsl_seq`` waits for all three LC answers, so LC of an aborted tile ends when the path finder has answered the pairs of every chain in the table.
+
+Record area. After GC, ``hsl_flt`` assembles the tile's record in the lower half from ``area_base``, the word just past the chain table (``chain_base + chains``), up to ``top``: two header words, then the body, which is the path entries and then the CIGAR runs, eight 4 B entries per word, with the runs starting in the word of the last path entry. A record with P path entries and C runs needs ``2 + ceil((P + C)/8)`` words. When ``area_base + 2 + ceil((P + C)/8) > top``, the record area is full:
+
+* every body word at or above ``top`` is dropped and never written, so the upper half (the path records) is untouched while the alignment runs,
+* the alignment runs to its end as for any tile, and its items, runs and penalties are taken as usual,
+* at WRITEBACK the record is header-only: status IR_OVERFLOW, error code IR_OVERFLOW (0x21), class COMPUTE, zero path and CIGAR counts and the other fields as for every header-only record (interface specification, IR half overflow). The two header words are assembled at ``IR_BASE``, and only the 64 B header is written to memory,
+* IR_OVERFLOW takes precedence over TRUNCATED, so the record capacity plays no part, and BAD_ANCHORS takes precedence over IR_OVERFLOW, as in the tile check order.
+
+A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. An unmapped tile (no kept chain) has no body and never fills the record area.
 
 A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
 

@@ -1,7 +1,7 @@
 Graph path finder
 =================
 
-``hsl_gpf`` takes the indexed chains of a tile from ``hsl_flt`` while linear chaining runs, pairs each chain b with the K_gc chains before it and finds the paths of every pair that passes the gap rule. A pair whose ends are the entry and exit of a listed bubble takes the bubble's listed alleles. Every other pair runs a shortest-k search over the active topology half. The paths go to the upper half of the tile's IR half as path records, and one pair result per pair goes back to ``hsl_flt``. The search rules are those of the algorithm specification (sections "Graph distance" and "Shortest-k search").
+``hsl_gpf`` takes the kept chains of a tile from the chain table in the IR half, where ``hsl_flt`` writes them while linear chaining runs, pairs each chain b with the K_gc chains before it and finds the paths of every pair that passes the gap rule. A pair whose ends are the entry and exit of a listed bubble takes the bubble's listed alleles. Every other pair runs a shortest-k search over the active topology half. The paths go to the upper half of the tile's IR half as path records, and one pair result per pair goes back to ``hsl_flt``. The search rules are those of the algorithm specification (sections "Graph distance" and "Shortest-k search").
 
 Blocks
 ------
@@ -12,11 +12,11 @@ Blocks
    * - module
      - job
    * - ``hsl_gpf``
-     - command and done, chain history, record placement, pair results
+     - command and done, chain intake from the chain table, chain history, record placement, pair results
    * - ``hsl_gpf_limit``
      - gap rule and distance threshold of a pair, pipelined
    * - ``hsl_gpf_port``
-     - arc cache requests of the four requesters, buffer port 3 shared by fills and record writes
+     - arc cache requests of the four requesters, buffer port 3 shared by record writes, fills and chain table reads
    * - ``hsl_gpf_bubble``
      - bubble lookup through the bin image's bubble index, listed alleles into the path buffer
    * - ``hsl_gpf_search``
@@ -39,7 +39,9 @@ Normal operation
 
 The unit answers every ``seq_xcmd`` it is given. An LC command starts a tile: the job's k, K_gc, maximum gap, threshold factor and slack are latched from the job slot of the tile context, and the two words of the bin header are read through the arc cache. Any other command is answered at once.
 
-Chains are taken one at a time, and the next chain is taken only when the pairs of the one before are answered, because ``hsl_flt`` keeps the query ends of the last 16 chains only for the gaps of the pair results. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The result of the last pair of the tile's last chain has the LAST bit. A tile with one chain has no pair result, and a tile with none sends a single closing entry: LAST set and an anchor count of zero in the chain field. ``gpf_seq_done_valid`` rises when the last chain's pairs are all reported.
+Chains are taken one at a time from the chain table, chain n from word ``chain_base + n``, where ``chain_base = IR_BASE + ceil(T/4)`` is formed from the tile context (T is the tile's anchor count), as in ``hsl_flt``. The next chain is taken only when the pairs of the one before are answered. ``hsl_flt`` never waits for the path finder: it publishes how many chain words are written (``flt_gpf_chain_count``), whether that count is final (``flt_gpf_chain_closed``) and whether its part of the lower half overflowed (``flt_gpf_overflow``), as given in the microarchitecture specification (Path finder). The path finder reads chain n once ``n < flt_gpf_chain_count``. The read is a buffer read of port 3 that bypasses the arc cache, because the IR half is rewritten by every tile. It ranks after a record write and a cache fill and, like them, keeps the port until it is granted. In the state that takes a chain no other requester of port 3 is active, so a chain that is already written is taken in two cycles (request and grant, then the read data) plus the bank's waits. The chain's index is n, and the path finder keeps the vertex, query and reference ends of chain b and the index, vertex, ``q_end`` and ``r_end`` of the K_gc chains before it. Chain n is the tile's last when ``flt_gpf_chain_count`` is n + 1 and ``flt_gpf_chain_closed`` is high. When the path finder has answered the pairs of chain n and the count is still n + 1 with closed low, it waits. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The pair result has no LAST bit, because the path finder may learn that a chain was the last only after its pairs are answered. A tile with one chain has no pair result. A tile with no kept chain closes with a count of 0, and the path finder is done without a chain read or a pair result. ``gpf_seq_done_valid`` rises once ``flt_gpf_chain_closed`` is high and the pairs of every counted chain are reported.
+
+The path finder looks at ``flt_gpf_chain_count``, ``flt_gpf_chain_closed`` and ``flt_gpf_overflow`` only after its two bin header reads. ``hsl_flt`` clears them in the cycle after it accepts LC, which is the cycle in which the path finder accepts it too, so the path finder never sees the values of the tile before.
 
 Pair result fields:
 
@@ -58,6 +60,8 @@ Pair result fields:
      - word address of the first record, records of a pair follow each other
    * - DIST
      - distance of the first record's path, 0 without a path
+   * - Q_END_A, Q_START_B
+     - query end of chain a and query start of chain b, from the path finder's copy of the chains, for the pair word (``hsl_flt`` keeps ``q_end(a)`` and the gap ``q_start(b) - q_end(a)``)
 
 Search
 ------
@@ -174,7 +178,9 @@ Records are placed from the middle of the tile's IR half (IR base plus half the 
 
 The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex.
 
-A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero. ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. No further chain is kept or passed to the path finder, but the chain stream is still closed with a LAST entry at the end of linear chaining (the held chain, or an entry with an anchor count of zero), so the path finder answers the pairs it has and finishes. The tile's later steps do nothing.
+A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero (Q_END_A and Q_START_B keep their values). ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. ``hsl_flt`` keeps no further chain, so the count of written chains stops, and it raises ``flt_gpf_overflow``. In the cycle after the path finder sees it, the path finder acts as after its own record overflow: the search or allele list in work is stopped without a record, and the pair in work and every later pair are answered at once as above. It still reads every counted chain to answer its pairs, and it is done once ``flt_gpf_chain_closed`` is high and the last counted chain's pairs are answered, without a search. The tile's later steps do nothing.
+
+The path finder has no abort. An aborted tile's LC ends at the path finder's done, after the pairs of every counted chain, as for any tile.
 
 Verification
 ------------
@@ -193,4 +199,4 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - ``tb_hsl_gpf`` (``SELECT=5``)
      - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, and the pair results against the reference
 
-``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain and one chain, heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
+The testbench writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search stops, every later pair answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
