@@ -353,3 +353,45 @@ The change of the row's sequence buffer to one single-port RAM read through two-
      - low
      - Bases at or past a side's end are masked before the run is formed. ``hsl_pea_row_ext_chk`` asserts that no extended offset is unknown.
      - ``pea_sbuf_s1`` and ``pea_sbuf_s2`` (first item after reset with an empty path side, then one with an empty query side, in the four-state simulator)
+
+Chain intake
+------------
+
+The change that lets the path finder take its chains from the chain table at its own pace, and the rule for a full record area, were reviewed in the same way, from the requirements and the changed specifications (microarchitecture: Path finder and IR half layout, path finder: Normal operation and Path records, interface: IR half overflow, algorithms: Recurrence). The reviewer looked for faults where the chain table, the pair list, the path finder's reads and the IR overflow rules meet: a full lower half while the path finder lags, an abort or IR overflow with chains not yet taken, the last chain and a tile with no kept chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CQ-1
+     - An unmapped tile whose links fill its lower half (large build, I = 1, T = 4,096, no chain above the minimum score). If its record were assembled from the end of the chain table, the two header words would land in the next logical bank, over another tile's links or query bases.
+     - high
+     - A record with no body (an unmapped tile and every header-only record) is assembled at ``IR_BASE``, as the design already did. The specification now says so.
+     - ``flt_s1``, ``flt_s2`` (``unmapped_full``: an unmapped tile whose links reach past the top of the lower half, and a testbench check that every port 6 write stays in the IR half of its tile)
+   * - CQ-2
+     - The interface table gave IR_OVERFLOW for a tile that keeps no chain but whose links alone pass the lower half, while the microarchitecture gave an UNMAPPED record with status OK.
+     - medium
+     - A tile that keeps no chain makes no room test and is unmapped whatever its anchor count. Both specifications state it, and both overflow rows of the interface table apply only to a tile that keeps a chain.
+     - ``flt_s1``, ``flt_s2`` (``unmapped_full``, UNMAPPED record with status OK)
+   * - CQ-3
+     - The path finder answers LC once its last pair result is handed over, before that pair's word is written, so EDIT could read a pair word that is still queued.
+     - medium
+     - ``hsl_flt`` starts its EDIT reads only once every pair result taken has its word write granted and none is on offer, as the design already did. The specification states it, and ``hsl_flt_chk`` asserts it (``a_edit_after_pair_writes``).
+     - every ``flt_*`` test and every top-level test (assertion), ``flt_s1`` (path finder model that hands over its last pair result after the filter's LC done)
+   * - CQ-4
+     - The capacity bound admits tiles whose links alone pass the lower half, which then run all of LC and end with IR_OVERFLOW at the first kept chain.
+     - low
+     - None. The capacity bound is equation 6 of the reference paper as pinned in the algorithm specification, and the outcome of such a tile is defined (IR_OVERFLOW with a kept chain, UNMAPPED without).
+     - ``top_ir_overflow_small`` (tiles that end IR_OVERFLOW at run time)
+   * - CQ-5
+     - A chain kept and a pair word written in one cycle pass the room test with the same counts and land on one word, so the path finder could read a pair word as a chain.
+     - low
+     - A chain kept in a cycle counts against a pair result taken in the same cycle, which then finds no room. ``hsl_flt_chk`` asserts that the chain table and the pair list never name one word (``a_tables_apart``). The fault was also present before the change.
+     - every ``flt_*`` test and every top-level test (assertion), ``flt_s1`` and ``top_chain_overflow`` (overflow of the lower half). No test places a chain and a pair result in the same cycle at one word short of full on purpose.
+
+Cases worked and judged not to be faults: a tile overflows exactly when its links, chains and pairs pass the lower half, whatever the path finder's lag, and only which table finds no room first changes. With a full lower half and a lagging path finder, a later pair fails and the path finder reads each counted chain and answers its pairs at once, so LC ends. An abort with chains not yet taken waits for their searches, as LC did before the change, and each search is bounded by its node store. A last chain whose closing comes after its pairs waits with the count unchanged, and closed never precedes the last count. A tile with no kept chain closes with a count of 0 and ends with no chain read. A chain is read no earlier than the cycle after its write grant, when the bank holds it. The rescan bound of 68 and 77 cycles follows from at most 53 and 62 rows.

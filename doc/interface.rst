@@ -741,13 +741,13 @@ Each executing tile has one IR half of I banks (``IR_WORDS = I × 1,024`` words 
      - overflows when
      - what the block does then
    * - chain table and pair list
-     - ``ceil(T/4) + chains + pairs > IR_WORDS/2``, counting every kept chain and every pair result of the tile
+     - the tile keeps at least one chain and ``ceil(T/4) + chains + pairs > IR_WORDS/2``, counting every chain that passes the score rule and every pair result of the tile
      - keeps no further chain or pair, finishes linear chaining and the path search of the chains it kept without further paths
    * - path records
      - a path record does not fit between ``top`` and the end of the IR half (path finder specification, Path records)
      - writes no further path record
    * - record area
-     - ``ceil(T/4) + chains + 2 + ceil((P + C)/8) > IR_WORDS/2`` for the tile's record of P path entries and C CIGAR runs, both counted as in the record header (the S runs included), checked after graph chaining
+     - the tile keeps at least one chain and ``ceil(T/4) + chains + 2 + ceil((P + C)/8) > IR_WORDS/2`` for its record of P path entries and C CIGAR runs, both counted as in the record header (the S runs included), checked after graph chaining
      - runs the alignment to its end but writes no body word at or above ``top``
 
 In every case the tile's outcome is the same:
@@ -756,7 +756,7 @@ In every case the tile's outcome is the same:
 * the tile result has status IR_OVERFLOW, error code IR_OVERFLOW (0x21) and class COMPUTE, and adds 64 record bytes to the completion,
 * the tile counts as failed, and the job goes on with its next tile.
 
-IR_OVERFLOW comes after BAD_ANCHORS and before TRUNCATED in the tile check order, so a record area overflow gives IR_OVERFLOW whatever the result capacity, even when the record would also have been cut at the capacity. The record area is the last table to fill: a tile whose chain table, pair list and path records fit can still overflow it with a long path or CIGAR. Its test uses the design's own record, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently from a model that counts its own runs.
+A tile that keeps no chain is unmapped and never ends with IR_OVERFLOW, whatever its anchor count. The capacity bound keeps its links within the IR half, and its header-only record is assembled at ``IR_BASE``. IR_OVERFLOW comes after BAD_ANCHORS and before TRUNCATED in the tile check order, so a record area overflow gives IR_OVERFLOW whatever the result capacity, even when the record would also have been cut at the capacity. The record area is the last table to fill: a tile whose chain table, pair list and path records fit can still overflow it with a long path or CIGAR. Its test uses the design's own record, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently from a model that counts its own runs.
 
 Abort of a running job
 ~~~~~~~~~~~~~~~~~~~~~~

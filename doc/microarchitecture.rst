@@ -486,12 +486,12 @@ A tile's IR half is split in two. ``hsl_gpf`` writes path records into the upper
      - from the end of the chain table, upward
      - two header words, then the path entries and the CIGAR runs, 8 per word
 
-The chain table and the pair list grow toward each other, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. A chain is kept only when ``chain_base + chains + 1 <= top - pairs`` and a pair word is written only under the same test, where ``top`` is ``IR_BASE + IR_WORDS/2``, ``chains`` counts the kept chains and ``pairs`` the pair words written. Both tables only grow, so whether a tile overflows depends only on its number of kept chains and pairs, not on how far the path finder lags. Its lag decides only which of the two finds no room first: while the path finder lags, the chain table can fill the lower half and a later pair result then overflows. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
+The chain table and the pair list grow toward each other, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. A chain is kept only when ``chain_base + chains + 1 <= top - pairs`` and a pair word is written only under the same test, where ``top`` is ``IR_BASE + IR_WORDS/2``, ``chains`` counts the kept chains and ``pairs`` the pair words written. A chain kept in a cycle counts against a pair result taken in the same cycle, so the two never get one word, and the pair result then finds no room. A tile that keeps no chain makes no test, so its links alone never overflow the half, even when they reach past ``top`` (the capacity bound keeps them within the IR half). Both tables only grow, so whether a tile overflows depends only on its number of kept chains and pairs, not on how far the path finder lags. Its lag decides only which of the two finds no room first: while the path finder lags, the chain table can fill the lower half and a later pair result then overflows. EDIT reads the pair words, so ``hsl_flt`` starts its EDIT reads only when every pair result it has taken has its word write granted and no pair result is on offer. The path finder answers LC once its last pair result is handed over, which can be before that pair's word is written. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
 
 IR overflow in the lower half during LC:
 
 * After the first chain or pair that found no room, no later chain or pair fits either, because both tests compare the same sum. ``hsl_flt`` keeps no further chain and writes no further pair word, but takes the rest of the array's chain stream to its end, so linear chaining ends normally. ``flt_gpf_chain_closed`` rises at the end of the stream as for any tile.
-* ``flt_gpf_overflow`` rises with the first chain or pair that found no room. From the next cycle the path finder treats the tile as after a path record overflow of its own (path finder specification, Path records): it stops the search or allele list in work, answers that pair and every later pair at once with every path field zero, and still reads each chain already in the table so that it answers its pairs (two cycles per chain and one per pair, plus port waits). The pair results are dropped by ``hsl_flt``, and the tile gets a header-only record with status IR_OVERFLOW.
+* ``flt_gpf_overflow`` rises with the first chain or pair that found no room. The pair in work finishes as usual, and from the next pair on the path finder treats the tile as after a path record overflow of its own (path finder specification, Path records): it answers every later pair at once with every path field zero, and still reads each chain already in the table so that it answers its pairs (two cycles per chain and two per pair, plus port waits). The pair results are dropped by ``hsl_flt``, and the tile gets a header-only record with status IR_OVERFLOW.
 * The path finder is done once ``flt_gpf_chain_closed`` is high and the pairs of every counted chain are answered. A chain that was not kept is never counted, so the path finder finishes on the chains before it.
 * An abort does not reach ``hsl_pea``, ``hsl_flt`` or ``hsl_gpf``. ``hsl_seq`` waits for all three LC answers, so LC of an aborted tile ends when the path finder has answered the pairs of every chain in the table.
 
@@ -502,7 +502,7 @@ Record area. After GC, ``hsl_flt`` assembles the tile's record in the lower half
 * at WRITEBACK the record is header-only: status IR_OVERFLOW, error code IR_OVERFLOW (0x21), class COMPUTE, zero path and CIGAR counts and the other fields as for every header-only record (interface specification, IR half overflow). The two header words are assembled at ``IR_BASE``, and only the 64 B header is written to memory,
 * IR_OVERFLOW takes precedence over TRUNCATED, so the record capacity plays no part, and BAD_ANCHORS takes precedence over IR_OVERFLOW, as in the tile check order.
 
-A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. An unmapped tile (no kept chain) has no body and never fills the record area.
+A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. A record with no body (an unmapped tile, which kept no chain, and every header-only record) is assembled at ``IR_BASE`` over the first anchor links, which are no longer needed, and never fills the record area. Its header words therefore stay in the tile's own IR half even when the links reach past ``top``.
 
 A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
 

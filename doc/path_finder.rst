@@ -178,7 +178,7 @@ Records are placed from the middle of the tile's IR half (IR base plus half the 
 
 The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex.
 
-A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero (Q_END_A and Q_START_B keep their values). ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. ``hsl_flt`` keeps no further chain, so the count of written chains stops, and it raises ``flt_gpf_overflow``. In the cycle after the path finder sees it, the path finder acts as after its own record overflow: the search or allele list in work is stopped without a record, and the pair in work and every later pair are answered at once as above. It still reads every counted chain to answer its pairs, and it is done once ``flt_gpf_chain_closed`` is high and the last counted chain's pairs are answered, without a search. The tile's later steps do nothing.
+A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR and DIST all zero (Q_END_A and Q_START_B keep their values). ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. ``hsl_flt`` keeps no further chain, so the count of written chains stops, and it raises ``flt_gpf_overflow``. The pair in work then finishes as usual, with its search or allele list and records, and from the next pair on the path finder acts as after its own record overflow: every later pair is answered at once as above. It still reads every counted chain to answer its pairs, and it is done once ``flt_gpf_chain_closed`` is high and the last counted chain's pairs are answered, without a search. The tile's later steps do nothing.
 
 The path finder has no abort. An aborted tile's LC ends at the path finder's done, after the pairs of every counted chain, as for any tile.
 
@@ -199,4 +199,4 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - ``tb_hsl_gpf`` (``SELECT=5``)
      - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, and the pair results against the reference
 
-The testbench writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search stops, every later pair answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
+The testbench writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search finishes, every later pair is answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
