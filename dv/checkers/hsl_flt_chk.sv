@@ -21,9 +21,9 @@ module hsl_flt_chk (
     input logic         flt_pea_gc_valid,
     input logic         pea_flt_gc_ready,
     input logic [172:0] flt_pea_gc,
-    input logic         flt_gpf_chain_valid,
-    input logic         gpf_flt_chain_ready,
-    input logic [173:0] flt_gpf_chain,
+    input logic [ 12:0] flt_gpf_chain_count,
+    input logic         flt_gpf_chain_closed,
+    input logic         flt_gpf_overflow,
     input logic         flt_dma_wr_req_valid,
     input logic         dma_flt_wr_req_ready,
     input logic [ 89:0] flt_dma_wr_req,
@@ -45,7 +45,7 @@ module hsl_flt_chk (
     input logic [ 49:0] pea_flt_ed,
     input logic         gpf_flt_pair_valid,
     input logic         flt_gpf_pair_ready,
-    input logic [ 72:0] gpf_flt_pair,
+    input logic [135:0] gpf_flt_pair,
     input logic         tbk_flt_run_valid,
     input logic         flt_tbk_run_ready,
     input logic [ 99:0] tbk_flt_run,
@@ -69,7 +69,14 @@ module hsl_flt_chk (
     input logic [10:0] client_gnt,
     input logic [10:0] client_rvalid,
     input logic        align_done,
-    input logic [ 7:0] mapq
+    input logic [ 7:0] mapq,
+    input logic        start_lc,
+    input logic [15:0] chain_base,
+    input logic [15:0] region_top,
+    input logic [12:0] chain_count,
+    input logic [15:0] pair_count,
+    input logic        pair_write_pending,
+    input logic        edit_read
 );
 
   localparam logic [2:0] OP_LC = 3'd0;
@@ -100,12 +107,6 @@ module hsl_flt_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_pea_gc_valid && !pea_flt_gc_ready |=> flt_pea_gc_valid && $stable(
       flt_pea_gc
-  ));
-
-  a_chain_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flt_gpf_chain_valid && !gpf_flt_chain_ready |=> flt_gpf_chain_valid && $stable(
-      flt_gpf_chain
   ));
 
   a_dma_req_hold :
@@ -180,6 +181,32 @@ module hsl_flt_chk (
       seq_xcmd
   ));
 
+  // CHAIN TABLE AND PAIR LIST
+  // The path finder reads the chain table behind the count, so the count
+  // only grows within a tile and is final once closed.
+  a_chain_count_grows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start_lc |=> start_lc || flt_gpf_chain_count >= $past(flt_gpf_chain_count));
+
+  a_chain_count_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_gpf_chain_closed && !start_lc |=> start_lc ||
+      (flt_gpf_chain_closed && $stable(flt_gpf_chain_count)));
+
+  a_chain_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start_lc |-> flt_gpf_chain_count <= chain_count);
+
+  a_tables_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start_lc && (chain_count != '0 || pair_count != '0) |->
+      {1'b0, chain_base} + 17'(chain_count) <= {1'b0, region_top} - {1'b0, pair_count});
+
+  // EDIT reads pair words that the path finder's results wrote.
+  a_edit_after_pair_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edit_read |-> !pair_write_pending && !gpf_flt_pair_valid);
+
   // INVARIANTS
   // Edit and alignment items share one stream, so only one side may offer.
   a_one_item_source :
@@ -241,7 +268,8 @@ module hsl_flt_chk (
         flt_seq_item_valid,
         flt_seq_tile_valid,
         flt_pea_gc_valid,
-        flt_gpf_chain_valid,
+        flt_gpf_chain_closed,
+        flt_gpf_overflow,
         flt_dma_wr_req_valid,
         flt_dma_wr_done_ready,
         glb_req,
@@ -259,7 +287,7 @@ module hsl_flt_chk (
   assert property (@(posedge clk) $rose(
       rst_n
   ) |-> !flt_seq_done_valid && !flt_seq_item_valid && !flt_seq_tile_valid && !flt_pea_gc_valid &&
-      !flt_gpf_chain_valid && !flt_dma_wr_req_valid && !glb_req);
+      !flt_gpf_chain_closed && !flt_dma_wr_req_valid && !glb_req);
 
   // COVERAGE
   c_item_backpressure :
@@ -297,9 +325,9 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .flt_pea_gc_valid     (flt_pea_gc_valid),
     .pea_flt_gc_ready     (pea_flt_gc_ready),
     .flt_pea_gc           (flt_pea_gc),
-    .flt_gpf_chain_valid  (flt_gpf_chain_valid),
-    .gpf_flt_chain_ready  (gpf_flt_chain_ready),
-    .flt_gpf_chain        (flt_gpf_chain),
+    .flt_gpf_chain_count  (flt_gpf_chain_count),
+    .flt_gpf_chain_closed (flt_gpf_chain_closed),
+    .flt_gpf_overflow     (flt_gpf_overflow),
     .flt_dma_wr_req_valid (flt_dma_wr_req_valid),
     .dma_flt_wr_req_ready (dma_flt_wr_req_ready),
     .flt_dma_wr_req       (flt_dma_wr_req),
@@ -339,5 +367,12 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .client_gnt           (client_gnt),
     .client_rvalid        (client_rvalid),
     .align_done           (align_done),
-    .mapq                 (mapq)
+    .mapq                 (mapq),
+    .start_lc             (start_lc_q),
+    .chain_base           (chain_base),
+    .region_top           (region_top),
+    .chain_count          (chain_count),
+    .pair_count           (pair_count),
+    .pair_write_pending   (u_lc.pair_out_valid),
+    .edit_read            (client_req[HSL_FLT_PORT_EMIT])
 );

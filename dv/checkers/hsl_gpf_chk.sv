@@ -101,16 +101,19 @@ module hsl_gpf_chk (
     input logic [255:0] glb_wdata,
     input logic         glb_gnt,
     input logic         glb_rvalid,
-    input logic         flt_gpf_chain_valid,
-    input logic         gpf_flt_chain_ready,
-    input logic [173:0] flt_gpf_chain,
+    input logic [ 12:0] flt_gpf_chain_count,
+    input logic         flt_gpf_chain_closed,
+    input logic         flt_gpf_overflow,
     input logic         gpf_flt_pair_valid,
     input logic         flt_gpf_pair_ready,
-    input logic [ 72:0] gpf_flt_pair,
+    input logic [135:0] gpf_flt_pair,
     input logic [  8:0] gpf_prf_heap_occ,
     input logic         gpf_prf_heap_full,
     input logic         cache_glb_req,
     input logic         rec_glb_req,
+    input logic         chain_glb_req,
+    input logic [ 12:0] next_chain,
+    input logic         chains_open,
     input logic [ 15:0] region_end,
     input logic [  2:0] k,
     input logic [  5:0] state
@@ -139,7 +142,7 @@ module hsl_gpf_chk (
   a_reset_quiet :
   assert property (@(posedge clk)
       reset_seen && !rst_n |-> !gpf_seq_cmd_ready && !gpf_seq_done_valid &&
-          !gpf_flt_chain_ready && !gpf_flt_pair_valid && !glb_req);
+          !gpf_flt_pair_valid && !glb_req);
 
   // COMMAND AND DONE
   a_cmd_hold :
@@ -170,11 +173,20 @@ module hsl_gpf_chk (
       gpf_seq_done_valid |-> commands_open != 4'd0);
 
   // CHAINS IN, PAIRS OUT
-  a_chain_hold :
+  // A chain is read only once the filter has counted its word, and the
+  // tile ends only on a closed count with every counted chain taken.
+  a_chain_read_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_gpf_chain_valid && !gpf_flt_chain_ready |=> flt_gpf_chain_valid && $stable(
-      flt_gpf_chain
-  ));
+      chain_glb_req |-> chains_open && next_chain < flt_gpf_chain_count);
+
+  a_done_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gpf_seq_done_valid && chains_open |-> flt_gpf_chain_closed &&
+      next_chain == flt_gpf_chain_count);
+
+  a_chain_count_in_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chains_open |-> next_chain <= flt_gpf_chain_count);
 
   a_pair_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -208,7 +220,8 @@ module hsl_gpf_chk (
   assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_we |-> rec_glb_req);
 
   a_glb_read_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) glb_req && !glb_we |-> cache_glb_req);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      glb_req && !glb_we |-> cache_glb_req || chain_glb_req);
 
   a_glb_rvalid_expected :
   assert property (@(posedge clk) disable iff (!rst_n) glb_rvalid |-> read_pending);
@@ -226,10 +239,18 @@ module hsl_gpf_chk (
       {
         gpf_seq_cmd_ready,
         gpf_seq_done_valid,
-        gpf_flt_chain_ready,
         gpf_flt_pair_valid,
         glb_req,
         state
+      }
+  ));
+
+  a_filter_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !chains_open || !$isunknown(
+      {
+        flt_gpf_chain_count,
+        flt_gpf_chain_closed,
+        flt_gpf_overflow
       }
   ));
 
@@ -382,9 +403,9 @@ bind hsl_gpf hsl_gpf_chk u_hsl_gpf_chk (
     .glb_wdata          (glb_wdata),
     .glb_gnt            (glb_gnt),
     .glb_rvalid         (glb_rvalid),
-    .flt_gpf_chain_valid(flt_gpf_chain_valid),
-    .gpf_flt_chain_ready(gpf_flt_chain_ready),
-    .flt_gpf_chain      (flt_gpf_chain),
+    .flt_gpf_chain_count (flt_gpf_chain_count),
+    .flt_gpf_chain_closed(flt_gpf_chain_closed),
+    .flt_gpf_overflow    (flt_gpf_overflow),
     .gpf_flt_pair_valid (gpf_flt_pair_valid),
     .flt_gpf_pair_ready (flt_gpf_pair_ready),
     .gpf_flt_pair       (gpf_flt_pair),
@@ -392,6 +413,9 @@ bind hsl_gpf hsl_gpf_chk u_hsl_gpf_chk (
     .gpf_prf_heap_full  (gpf_prf_heap_full),
     .cache_glb_req      (cache_glb_req),
     .rec_glb_req        (rec_glb_req),
+    .chain_glb_req      ((state_q == ST_CHAIN) && chain_ready),
+    .next_chain         (next_chain_q),
+    .chains_open        (chains_open_q),
     .region_end         (region_end_q),
     .k                  (k_q),
     .state              (state_q)

@@ -229,6 +229,38 @@ module hsl_pea_chain_chk #(
   a_rescan_ends :
   assert property (@(posedge clk) disable iff (!rst_n) rescan_start |-> ##[3:80] rescan_done);
 
+  // LONGEST RESCAN STALL
+  // The far range holds at most 1024 - WINDOW anchors, so it touches at most
+  // (1024 - WINDOW)/16 + 1 rows of the far store. A rescan holds the stream
+  // in its start cycle and while its stall is set, 3 cycles with no row and
+  // 15 + n with n rows: 68 cycles in the large build and 77 in the small.
+  localparam int RESCAN_ROWS_MAX = (1024 - WINDOW + 15) / 16 + 1;
+  localparam int RESCAN_STALL_MAX = 15 + RESCAN_ROWS_MAX;
+
+  // Cycles the stream has been held by the rescan in work, its start
+  // cycle included, and the longest hold seen (kept over resets).
+  int stall_run;
+  int stall_longest = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_run <= 0;
+    else if (rescan_start) stall_run <= 1;
+    else if (rescan_stall) stall_run <= stall_run + 1;
+    else stall_run <= 0;
+  end
+
+  always @(posedge clk) if (rst_n && stall_run > stall_longest) stall_longest = stall_run;
+
+  a_rescan_stall_max :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_run <= RESCAN_STALL_MAX);
+
+  a_rescan_stall_min :
+  assert property (@(posedge clk) disable iff (!rst_n) rescan_start |=> rescan_stall [* 2]);
+
+  final
+    $display("hsl_pea_chain_chk: longest rescan stall %0d cycles, bound %0d (W = %0d)",
+             stall_longest, RESCAN_STALL_MAX, WINDOW);
+
   c_rescan_empty :
   cover property (@(posedge clk) disable iff (!rst_n) rescan_start ##3 rescan_done);
 

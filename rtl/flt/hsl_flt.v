@@ -34,9 +34,9 @@ module hsl_flt #(
     pea_flt_ed_valid,
     flt_pea_ed_ready,
     pea_flt_ed,
-    flt_gpf_chain_valid,
-    gpf_flt_chain_ready,
-    flt_gpf_chain,
+    flt_gpf_chain_count,
+    flt_gpf_chain_closed,
+    flt_gpf_overflow,
     gpf_flt_pair_valid,
     flt_gpf_pair_ready,
     gpf_flt_pair,
@@ -107,9 +107,9 @@ module hsl_flt #(
   input wire [HSL_EDR_W-1:0] pea_flt_ed;
 
   // PATH FINDER
-  output wire flt_gpf_chain_valid;
-  input wire gpf_flt_chain_ready;
-  output wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  output wire [HSL_CHAIN_CNT_W-1:0] flt_gpf_chain_count;
+  output wire flt_gpf_chain_closed;
+  output wire flt_gpf_overflow;
   input wire gpf_flt_pair_valid;
   output wire flt_gpf_pair_ready;
   input wire [HSL_PAIR_W-1:0] gpf_flt_pair;
@@ -318,9 +318,8 @@ module hsl_flt #(
       .flt_pea_chain_ready (flt_pea_chain_ready),
       .pea_flt_chain       (pea_flt_chain),
       .pea_flt_lc_last     (pea_flt_lc_last),
-      .flt_gpf_chain_valid (flt_gpf_chain_valid),
-      .gpf_flt_chain_ready (gpf_flt_chain_ready),
-      .flt_gpf_chain       (flt_gpf_chain),
+      .chains_written      (flt_gpf_chain_count),
+      .chains_closed       (flt_gpf_chain_closed),
       .gpf_flt_pair_valid  (gpf_flt_pair_valid),
       .flt_gpf_pair_ready  (flt_gpf_pair_ready),
       .gpf_flt_pair        (gpf_flt_pair),
@@ -362,6 +361,7 @@ module hsl_flt #(
   end
 
   assign tile_overflow = lc_overflow || path_full_q;
+  assign flt_gpf_overflow = lc_overflow;
   assign step_chains = tile_overflow ? 13'd0 : chain_count;
   assign step_pairs = tile_overflow ? 16'd0 : pair_count;
 

@@ -1,4 +1,4 @@
-// Linear chaining intake: anchor links, chain filter, chain table, chains to the path finder, pair list.
+// Linear chaining intake: anchor links, chain filter, chain table and pair list.
 module hsl_flt_lc (
     clk,
     rst_n,
@@ -22,9 +22,8 @@ module hsl_flt_lc (
     flt_pea_chain_ready,
     pea_flt_chain,
     pea_flt_lc_last,
-    flt_gpf_chain_valid,
-    gpf_flt_chain_ready,
-    flt_gpf_chain,
+    chains_written,
+    chains_closed,
     gpf_flt_pair_valid,
     flt_gpf_pair_ready,
     gpf_flt_pair,
@@ -75,9 +74,8 @@ module hsl_flt_lc (
   input wire pea_flt_lc_last;
 
   // PATH FINDER
-  output wire flt_gpf_chain_valid;
-  input wire gpf_flt_chain_ready;
-  output wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  output wire [HSL_CHAIN_CNT_W-1:0] chains_written;
+  output wire chains_closed;
   input wire gpf_flt_pair_valid;
   output wire flt_gpf_pair_ready;
   input wire [HSL_PAIR_W-1:0] gpf_flt_pair;
@@ -99,7 +97,6 @@ module hsl_flt_lc (
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer AW = HSL_ANCHOR_IDX_W;
   localparam integer WRITE_W = GA + HSL_DATA_W;
-  localparam integer WINDOW = 16;
   localparam integer KEY_W = HSL_VERTEX_W + HSL_OFFSET_W + HSL_QPOS_W;
 
   reg              active_q;
@@ -252,21 +249,16 @@ module hsl_flt_lc (
   assign link_wdata = link_out[0+:HSL_DATA_W];
 
   // CHAIN FILTER
-  wire [ HSL_SCORE_W-1:0] chain_score;
-  wire                    chain_keep;
-  wire                    chain_take;
-  wire                    chain_fifo_ready;
-  wire                    table_full;
-  wire                    out_free;
-  reg                     out_valid_q;
-  reg  [HSL_ICHAIN_W-1:0] out_q;
-  reg                     held_valid_q;
-  reg  [ HSL_CHAIN_W-1:0] held_q;
-  reg  [          AW-1:0] held_index_q;
-  reg                     flush_q;
-  reg                     closed_q;
-  reg  [  HSL_QPOS_W-1:0] window_q_start_q [0:WINDOW-1];
-  reg  [  HSL_QPOS_W-1:0] window_q_end_q   [0:WINDOW-1];
+  // The stream never waits for the path finder, which reads the kept chains
+  // back from the chain table.
+  wire [HSL_SCORE_W-1:0] chain_score;
+  wire                   chain_keep;
+  wire                   chain_take;
+  wire                   chain_store;
+  wire                   chain_fifo_ready;
+  wire                   table_full;
+  reg                    last_taken_q;
+  reg                    chain_overflow_q;
 
   assign chain_score = pea_flt_chain[HSL_CHAIN_SCORE_LSB+:HSL_SCORE_W];
   assign chain_keep = $signed(
@@ -274,78 +266,34 @@ module hsl_flt_lc (
   ) >= $signed(
       min_score
   );
-  assign out_free = !out_valid_q || gpf_flt_chain_ready;
-  assign chain_take = pea_flt_chain_valid && active_q && !flush_q && !closed_q && out_free &&
-      chain_fifo_ready;
-  assign flt_pea_chain_ready = active_q && !flush_q && !closed_q && out_free && chain_fifo_ready;
+  assign chain_take = pea_flt_chain_valid && active_q && !last_taken_q && chain_fifo_ready;
+  assign chain_store = chain_take && chain_keep && !table_full;
+  assign flt_pea_chain_ready = active_q && !last_taken_q && chain_fifo_ready;
 
   // The chain table grows upward and the pair list downward, so they meet
   // only when the lower half is full.
   assign table_full = ({1'b0, chain_base} + {4'd0, chain_count} + 17'd1) >
       ({1'b0, region_top} - {1'b0, pair_count});
 
-  reg chain_overflow_q;
-  integer w;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q      <= 1'b0;
-      out_q            <= {HSL_ICHAIN_W{1'b0}};
-      held_valid_q     <= 1'b0;
-      held_q           <= {HSL_CHAIN_W{1'b0}};
-      held_index_q     <= {AW{1'b0}};
-      flush_q          <= 1'b0;
-      closed_q         <= 1'b0;
+      last_taken_q     <= 1'b0;
       chain_count      <= 13'd0;
       chain_overflow_q <= 1'b0;
-      for (w = 0; w < WINDOW; w = w + 1) begin
-        window_q_start_q[w] <= {HSL_QPOS_W{1'b0}};
-        window_q_end_q[w]   <= {HSL_QPOS_W{1'b0}};
-      end
     end else if (start) begin
-      out_valid_q      <= 1'b0;
-      held_valid_q     <= 1'b0;
-      flush_q          <= 1'b0;
-      closed_q         <= 1'b0;
+      last_taken_q     <= 1'b0;
       chain_count      <= 13'd0;
       chain_overflow_q <= 1'b0;
-    end else begin
-      if (gpf_flt_chain_ready) begin
-        out_valid_q <= 1'b0;
+    end else if (chain_take) begin
+      last_taken_q <= pea_flt_lc_last;
+      if (chain_store) begin
+        chain_count <= chain_count + 13'd1;
       end
-
-      if (chain_take) begin
-        flush_q <= pea_flt_lc_last;
-        if (chain_keep && !table_full) begin
-          held_valid_q                       <= 1'b1;
-          held_q                             <= pea_flt_chain;
-          held_index_q                       <= chain_count[AW-1:0];
-          chain_count                        <= chain_count + 13'd1;
-          window_q_start_q[chain_count[3:0]] <= pea_flt_chain[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
-          window_q_end_q[chain_count[3:0]]   <= pea_flt_chain[HSL_CHAIN_Q_END_LSB+:HSL_QPOS_W];
-          if (held_valid_q) begin
-            out_valid_q <= 1'b1;
-            out_q       <= {1'b0, held_q, held_index_q};
-          end
-        end
-        if (chain_keep && table_full) begin
-          chain_overflow_q <= 1'b1;
-        end
-      end else if (flush_q && out_free) begin
-        // The last kept chain carries the last bit. A tile that kept none
-        // sends an empty marker so that the path finder can finish.
-        flush_q <= 1'b0;
-        closed_q <= 1'b1;
-        out_valid_q <= 1'b1;
-        held_valid_q <= 1'b0;
-        out_q        <= held_valid_q ? {1'b1, held_q, held_index_q} :
-            {1'b1, {HSL_CHAIN_W{1'b0}}, {AW{1'b0}}};
+      if (chain_keep && table_full) begin
+        chain_overflow_q <= 1'b1;
       end
     end
   end
-
-  assign flt_gpf_chain_valid = out_valid_q;
-  assign flt_gpf_chain = out_q;
 
   wire               chain_out_valid;
   wire [WRITE_W-1:0] chain_out;
@@ -360,7 +308,7 @@ module hsl_flt_lc (
   ) u_chain_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(chain_take && chain_keep && !table_full),
+      .in_valid(chain_store),
       .in_ready(chain_fifo_ready),
       .in_data({
         chain_base + {3'd0, chain_count}, {(HSL_DATA_W - HSL_CHAIN_W) {1'b0}}, pea_flt_chain
@@ -375,6 +323,31 @@ module hsl_flt_lc (
   assign chain_addr  = chain_out[HSL_DATA_W+:GA];
   assign chain_wdata = chain_out[0+:HSL_DATA_W];
 
+  // CHAIN TABLE PROGRESS
+  // A word counts from the cycle after its write grant, so a read that the
+  // path finder has granted later returns it. Closed follows the count.
+  reg [HSL_CHAIN_CNT_W-1:0] written_q;
+  reg                       closed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= {HSL_CHAIN_CNT_W{1'b0}};
+      closed_q  <= 1'b0;
+    end else if (start) begin
+      written_q <= {HSL_CHAIN_CNT_W{1'b0}};
+      closed_q  <= 1'b0;
+    end else begin
+      if (chain_gnt) begin
+        written_q <= written_q + 13'd1;
+      end
+      closed_q <= last_taken_q && !chain_out_valid;
+    end
+  end
+
+  // The start cycle already shows the new tile.
+  assign chains_written = start ? {HSL_CHAIN_CNT_W{1'b0}} : written_q;
+  assign chains_closed  = closed_q && !start;
+
   // PAIR LIST
   wire [        AW-1:0] pair_a;
   wire [        AW-1:0] pair_b;
@@ -385,11 +358,12 @@ module hsl_flt_lc (
   wire                  pair_full;
   wire [HSL_DATA_W-1:0] pair_word;
 
+  // A chain kept in the same cycle takes its word first.
   assign pair_a = gpf_flt_pair[HSL_PAIR_A_LSB+:AW];
   assign pair_b = gpf_flt_pair[HSL_PAIR_B_LSB+:AW];
-  assign pair_q_end_a = window_q_end_q[pair_a[3:0]];
-  assign pair_gap = window_q_start_q[pair_b[3:0]] - pair_q_end_a;
-  assign pair_full = ({1'b0, chain_base} + {4'd0, chain_count}) >=
+  assign pair_q_end_a = gpf_flt_pair[HSL_PAIR_Q_END_A_LSB+:HSL_QPOS_W];
+  assign pair_gap = gpf_flt_pair[HSL_PAIR_Q_START_B_LSB+:HSL_QPOS_W] - pair_q_end_a;
+  assign pair_full = ({1'b0, chain_base} + {4'd0, chain_count} + {16'd0, chain_store}) >=
       ({1'b0, region_top} - {1'b0, pair_count});
   assign pair_take = gpf_flt_pair_valid && pair_fifo_ready;
   assign flt_gpf_pair_ready = pair_fifo_ready;
@@ -475,8 +449,8 @@ module hsl_flt_lc (
       done_q <= 1'b0;
       if (start) begin
         active_q <= 1'b1;
-      end else if (active_q && closed_q && !out_valid_q && !link_out_valid && !chain_out_valid &&
-                   !order_busy && (taken_q == anchors)) begin
+      end else if (active_q && closed_q && !link_out_valid && !order_busy &&
+                   (taken_q == anchors)) begin
         active_q <= 1'b0;
         done_q   <= 1'b1;
       end
@@ -485,6 +459,6 @@ module hsl_flt_lc (
 
   assign done = done_q;
 
-  assign overflow = chain_overflow_q || pair_overflow_q;
+  assign overflow = (chain_overflow_q || pair_overflow_q) && !start;
 
 endmodule

@@ -18,9 +18,9 @@ module hsl_gpf #(
     glb_gnt,
     glb_rvalid,
     glb_rdata,
-    flt_gpf_chain_valid,
-    gpf_flt_chain_ready,
-    flt_gpf_chain,
+    flt_gpf_chain_count,
+    flt_gpf_chain_closed,
+    flt_gpf_overflow,
     gpf_flt_pair_valid,
     flt_gpf_pair_ready,
     gpf_flt_pair,
@@ -32,6 +32,7 @@ module hsl_gpf #(
   `include "hsl_defs.vh"
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
+  `include "hsl_flt_ir.vh"
 
   input wire clk;
   input wire rst_n;
@@ -51,9 +52,9 @@ module hsl_gpf #(
   input wire glb_gnt;
   input wire glb_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
-  input wire flt_gpf_chain_valid;
-  output wire gpf_flt_chain_ready;
-  input wire [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  input wire [HSL_CHAIN_CNT_W-1:0] flt_gpf_chain_count;
+  input wire flt_gpf_chain_closed;
+  input wire flt_gpf_overflow;
   output wire gpf_flt_pair_valid;
   input wire flt_gpf_pair_ready;
   output wire [HSL_PAIR_W-1:0] gpf_flt_pair;
@@ -74,6 +75,7 @@ module hsl_gpf #(
   localparam [5:0] ST_HEADER = 6'd1;
   localparam [5:0] ST_HEADER_WAIT = 6'd2;
   localparam [5:0] ST_CHAIN = 6'd3;
+  localparam [5:0] ST_CHAIN_WAIT = 6'd6;
   localparam [5:0] ST_PAIR = 6'd4;
   localparam [5:0] ST_GAP = 6'd5;
   localparam [5:0] ST_PROBE = 6'd7;
@@ -119,6 +121,7 @@ module hsl_gpf #(
   reg [15:0] slack_q;
   reg [GA-1:0] topo_base_q;
   reg [GA-1:0] region_end_q;
+  reg [GA-1:0] chain_base_q;
 
   // BIN HEADER
   reg [GA-1:0] vertex_base_q;
@@ -142,7 +145,6 @@ module hsl_gpf #(
   reg [HSL_OFFSET_W-1:0] b_r_start_q;
   reg [HSL_QPOS_W-1:0] b_q_end_q;
   reg [HSL_OFFSET_W-1:0] b_r_end_q;
-  reg b_last_q;
   reg [HSL_KGC_W-1:0] pairs_q;  // predecessors b pairs with
   reg [HSL_KGC_W-1:0] pair_q;  // p of the pair in work
 
@@ -163,6 +165,8 @@ module hsl_gpf #(
   reg result_valid_q;
   reg searched_q;  // the pair ran a search, so its flags count
   reg overflow_q;  // a record found the IR half full, the tile ends
+  reg flt_full_q;  // the filter's lower half is full, the tile ends
+  reg chains_open_q;  // the filter's chain signals belong to this tile
 
   // RECORD REQUEST
   reg [8:0] record_vertices_q;
@@ -232,19 +236,20 @@ module hsl_gpf #(
   wire [HSL_VERTEX_W-1:0] path_vertex;
 
   // CHAIN INTAKE
+  // Chain n is read from the chain table once the filter has written it.
+  // The read bypasses the arc cache, because every tile rewrites the table.
+  reg  [HSL_CHAIN_CNT_W-1:0] next_chain_q;
+  wire                       chain_ready;
+  wire                       chains_done;
+  wire                       chain_read_gnt;
+  wire                       chain_read_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [HSL_CHAIN_W-1:0] in_chain;
-  wire in_last;
-  wire in_marker;
-  wire chain_accept;
+  wire [    HSL_CHAIN_W-1:0] in_chain;  // score and anchor fields unused
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_chain = flt_gpf_chain[HSL_ICHAIN_CHAIN_LSB+:HSL_CHAIN_W];
-  assign in_last = flt_gpf_chain[HSL_ICHAIN_LAST_BIT];
-  // A last entry with no anchors only closes an empty tile.
-  assign in_marker = in_last &&
-      (in_chain[HSL_CHAIN_COUNT_LSB+:HSL_ANCHOR_CNT_W] == {HSL_ANCHOR_CNT_W{1'b0}});
-  assign chain_accept = flt_gpf_chain_valid && (state_q == ST_CHAIN);
+  assign chain_ready = (next_chain_q < flt_gpf_chain_count);
+  assign chains_done = flt_gpf_chain_closed && (next_chain_q == flt_gpf_chain_count);
+  assign in_chain = glb_rdata[0+:HSL_CHAIN_W];
 
   // WORD FIELDS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -282,6 +287,8 @@ module hsl_gpf #(
       slack_q           <= 16'd0;
       topo_base_q       <= {GA{1'b0}};
       region_end_q      <= {GA{1'b0}};
+      chain_base_q      <= {GA{1'b0}};
+      next_chain_q      <= {HSL_CHAIN_CNT_W{1'b0}};
       vertex_base_q     <= {GA{1'b0}};
       edge_base_q       <= {GA{1'b0}};
       bubble_base_q     <= {GA{1'b0}};
@@ -295,7 +302,6 @@ module hsl_gpf #(
       b_r_start_q       <= {HSL_OFFSET_W{1'b0}};
       b_q_end_q         <= {HSL_QPOS_W{1'b0}};
       b_r_end_q         <= {HSL_OFFSET_W{1'b0}};
-      b_last_q          <= 1'b0;
       pairs_q           <= {HSL_KGC_W{1'b0}};
       pair_q            <= {HSL_KGC_W{1'b0}};
       a_index_q         <= {HSL_ANCHOR_IDX_W{1'b0}};
@@ -312,6 +318,8 @@ module hsl_gpf #(
       result_valid_q    <= 1'b0;
       searched_q        <= 1'b0;
       overflow_q        <= 1'b0;
+      flt_full_q        <= 1'b0;
+      chains_open_q     <= 1'b0;
       record_vertices_q <= 9'd0;
       record_reverse_q  <= 1'b0;
       record_start_q    <= 1'b0;
@@ -334,9 +342,14 @@ module hsl_gpf #(
             free_q       <= cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA] +
                 {1'b0, cmd_tctx[HSL_TCTX_IR_WORDS_LSB+1+:GA-1]};
             region_end_q <= cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA] + cmd_tctx[HSL_TCTX_IR_WORDS_LSB+:GA];
+            chain_base_q <= cmd_tctx[HSL_TCTX_IR_BASE_LSB+:GA] +
+                {5'd0, cmd_tctx[HSL_TCTX_ANCHORS_LSB+2+:HSL_ANCHOR_CNT_W-2]} +
+                {15'd0, (cmd_tctx[HSL_TCTX_ANCHORS_LSB+:2] != 2'd0)};
+            next_chain_q <= {HSL_CHAIN_CNT_W{1'b0}};
             hist_head_q <= {HIST_W{1'b0}};
             hist_count_q <= {HSL_KGC_W{1'b0}};
             overflow_q <= 1'b0;
+            flt_full_q <= 1'b0;
             state_q <= (cmd_op == HSL_OP_LC) ? ST_HEADER : ST_DONE;
           end
         end
@@ -361,35 +374,39 @@ module hsl_gpf #(
         end
         ST_INDEX_HEADER_WAIT: begin
           if (cache_resp_valid) begin
-            index_base_q <= topo_base_q + word[HSL_BH_BUBBLE_INDEX_OFF_LSB-HSL_DATA_W+5+:GA];
-            state_q      <= ST_CHAIN;
+            index_base_q  <= topo_base_q + word[HSL_BH_BUBBLE_INDEX_OFF_LSB-HSL_DATA_W+5+:GA];
+            chains_open_q <= 1'b1;
+            state_q       <= ST_CHAIN;
           end
         end
 
         // CHAINS AND PAIRS
         ST_CHAIN: begin
-          if (chain_accept) begin
-            if (in_marker) begin
-              state_q <= ST_DONE;
-            end else begin
-              b_index_q   <= flt_gpf_chain[HSL_ICHAIN_INDEX_LSB+:HSL_ANCHOR_IDX_W];
-              b_vertex_q  <= in_chain[HSL_CHAIN_VERTEX_LSB+:HSL_VERTEX_W];
-              b_q_start_q <= in_chain[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
-              b_r_start_q <= in_chain[HSL_CHAIN_R_START_LSB+:HSL_OFFSET_W];
-              b_q_end_q   <= in_chain[HSL_CHAIN_Q_END_LSB+:HSL_QPOS_W];
-              b_r_end_q   <= in_chain[HSL_CHAIN_R_END_LSB+:HSL_OFFSET_W];
-              b_last_q    <= in_last;
-              pairs_q     <= pairs_next[HSL_KGC_W-1:0];
-              pair_q      <= {HSL_KGC_W{1'b0}};
-              state_q     <= ST_PAIR;
-            end
+          if (chain_read_gnt) begin
+            state_q <= ST_CHAIN_WAIT;
+          end else if (chains_done) begin
+            state_q <= ST_DONE;
+          end
+        end
+        ST_CHAIN_WAIT: begin
+          if (chain_read_valid) begin
+            b_index_q    <= next_chain_q[HSL_ANCHOR_IDX_W-1:0];
+            b_vertex_q   <= in_chain[HSL_CHAIN_VERTEX_LSB+:HSL_VERTEX_W];
+            b_q_start_q  <= in_chain[HSL_CHAIN_Q_START_LSB+:HSL_QPOS_W];
+            b_r_start_q  <= in_chain[HSL_CHAIN_R_START_LSB+:HSL_OFFSET_W];
+            b_q_end_q    <= in_chain[HSL_CHAIN_Q_END_LSB+:HSL_QPOS_W];
+            b_r_end_q    <= in_chain[HSL_CHAIN_R_END_LSB+:HSL_OFFSET_W];
+            next_chain_q <= next_chain_q + 13'd1;
+            pairs_q      <= pairs_next[HSL_KGC_W-1:0];
+            pair_q       <= {HSL_KGC_W{1'b0}};
+            state_q      <= ST_PAIR;
           end
         end
         ST_PAIR: begin
           if (pair_q == pairs_q) begin
             hist_head_q <= hist_head_q + 3'd1;
             hist_count_q <= (hist_count_q == HIST[HSL_KGC_W-1:0]) ? hist_count_q : hist_count_q + 4'd1;
-            state_q <= b_last_q ? ST_DONE : ST_CHAIN;
+            state_q <= ST_CHAIN;
           end else begin
             a_index_q      <= hist_index_q[a_slot];
             a_vertex_q     <= hist_vertex_q[a_slot];
@@ -399,10 +416,10 @@ module hsl_gpf #(
             truncated_q    <= 1'b0;
             bubble_q       <= 1'b0;
             first_row_q    <= {HSL_ROW_ID_W{1'b0}};
-            first_record_q <= overflow_q ? {GA{1'b0}} : free_q;
+            first_record_q <= (overflow_q || flt_full_q) ? {GA{1'b0}} : free_q;
             first_dist_q   <= {HSL_DIST_W{1'b0}};
             searched_q     <= 1'b0;
-            if (overflow_q) begin
+            if (overflow_q || flt_full_q) begin
               result_valid_q <= 1'b1;
               state_q        <= ST_RESULT;
             end else begin
@@ -507,11 +524,16 @@ module hsl_gpf #(
 
         // TILE DONE
         default: begin
+          chains_open_q <= 1'b0;
           if (seq_gpf_done_ready) begin
             state_q <= ST_IDLE;
           end
         end
       endcase
+
+      if (chains_open_q && flt_gpf_overflow) begin
+        flt_full_q <= 1'b1;
+      end
     end
   end
 
@@ -577,6 +599,10 @@ module hsl_gpf #(
       .rec_glb_addr (rec_glb_addr),
       .rec_glb_wdata(rec_glb_wdata),
       .rec_glb_gnt  (rec_glb_gnt),
+      .chain_valid  ((state_q == ST_CHAIN) && chain_ready),
+      .chain_addr   (chain_base_q + {3'd0, next_chain_q}),
+      .chain_gnt    (chain_read_gnt),
+      .chain_rvalid (chain_read_valid),
       .cache_glb_req(cache_glb_req),
       .glb_req      (glb_req),
       .glb_we       (glb_we),
@@ -694,11 +720,11 @@ module hsl_gpf #(
   // OUTPUTS
   assign gpf_seq_cmd_ready = (state_q == ST_IDLE);
   assign gpf_seq_done_valid = (state_q == ST_DONE);
-  assign gpf_flt_chain_ready = (state_q == ST_CHAIN);
   assign gpf_flt_pair_valid = result_valid_q;
   assign gpf_flt_overflow = overflow_q;
   assign gpf_flt_pair = {
-    b_last_q && (pair_q == pairs_q - 4'd1),
+    b_q_start_q,
+    a_q_end_q,
     first_dist_q,
     first_record_q,
     first_row_q,

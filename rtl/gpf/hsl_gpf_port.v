@@ -1,4 +1,4 @@
-// Arc cache shared by the path finder's requesters, and buffer port 3 shared by fills and record writes.
+// Arc cache shared by the path finder's requesters, and buffer port 3 shared by record writes, fills and chain reads.
 module hsl_gpf_port (
     clk,
     rst_n,
@@ -23,6 +23,10 @@ module hsl_gpf_port (
     rec_glb_addr,
     rec_glb_wdata,
     rec_glb_gnt,
+    chain_valid,
+    chain_addr,
+    chain_gnt,
+    chain_rvalid,
     cache_glb_req,
     glb_req,
     glb_we,
@@ -66,6 +70,12 @@ module hsl_gpf_port (
   output wire rec_glb_gnt;
   output wire cache_glb_req;
 
+  // CHAIN TABLE READS
+  input wire chain_valid;
+  input wire [HSL_GLB_ADDR_W-1:0] chain_addr;
+  output wire chain_gnt;
+  output wire chain_rvalid;
+
   // BUFFER PORT
   output wire glb_req;
   output wire glb_we;
@@ -74,6 +84,11 @@ module hsl_gpf_port (
   input wire glb_gnt;
   input wire glb_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
+
+  // BUFFER PORT OWNERS
+  localparam [1:0] PICK_REC = 2'd0;
+  localparam [1:0] PICK_FILL = 2'd1;
+  localparam [1:0] PICK_CHAIN = 2'd2;
 
   // CACHE REQUEST SELECT
   // The search goes first, so the record of its last path never holds up
@@ -112,6 +127,7 @@ module hsl_gpf_port (
   wire        fill_req;
   wire [15:0] fill_addr;
   wire        glb_pick_rec;
+  wire [ 1:0] glb_pick;
 
   hsl_gpf_cache #(
       .LINES(256)
@@ -126,33 +142,42 @@ module hsl_gpf_port (
       .resp_data (resp_data),
       .glb_req   (fill_req),
       .glb_addr  (fill_addr),
-      .glb_gnt   (glb_gnt && !glb_pick_rec),
+      .glb_gnt   (glb_gnt && (glb_pick == PICK_FILL)),
       .glb_rvalid(glb_rvalid),
       .glb_rdata (glb_rdata)
   );
 
   // BUFFER PORT
   // A record write and a cache fill can meet because the search runs during
-  // a record. The write goes first, and a request not yet granted keeps the
-  // port.
-  reg glb_held_q;
-  reg glb_held_rec_q;
+  // a record. The write goes first, then the fill, then a chain read, and a
+  // request not yet granted keeps the port.
+  reg        glb_held_q;
+  reg  [1:0] glb_held_pick_q;
+  reg        chain_read_q;
 
-  assign glb_pick_rec = glb_held_q ? glb_held_rec_q : rec_glb_req;
-  assign glb_req = glb_pick_rec ? rec_glb_req : fill_req;
+  assign glb_pick = glb_held_q ? glb_held_pick_q : rec_glb_req ? PICK_REC :
+      fill_req ? PICK_FILL : PICK_CHAIN;
+  assign glb_pick_rec = (glb_pick == PICK_REC);
+  assign glb_req = (glb_pick == PICK_REC) ? rec_glb_req :
+      (glb_pick == PICK_FILL) ? fill_req : chain_valid;
   assign glb_we = glb_pick_rec;
-  assign glb_addr = glb_pick_rec ? rec_glb_addr : fill_addr;
+  assign glb_addr = (glb_pick == PICK_REC) ? rec_glb_addr :
+      (glb_pick == PICK_FILL) ? fill_addr : chain_addr;
   assign glb_wdata = rec_glb_wdata;
   assign rec_glb_gnt = glb_gnt && glb_pick_rec;
+  assign chain_gnt = glb_gnt && (glb_pick == PICK_CHAIN);
+  assign chain_rvalid = glb_rvalid && chain_read_q;
   assign cache_glb_req = fill_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      glb_held_q     <= 1'b0;
-      glb_held_rec_q <= 1'b0;
+      glb_held_q      <= 1'b0;
+      glb_held_pick_q <= PICK_REC;
+      chain_read_q    <= 1'b0;
     end else begin
-      glb_held_q     <= glb_req && !glb_gnt;
-      glb_held_rec_q <= glb_pick_rec;
+      glb_held_q      <= glb_req && !glb_gnt;
+      glb_held_pick_q <= glb_pick;
+      chain_read_q    <= chain_gnt;
     end
   end
 

@@ -108,12 +108,6 @@ localparam integer HSL_CHAIN_COUNT_LSB = 136;
 localparam integer HSL_CHAIN_END_ANCHOR_LSB = 149;
 localparam integer HSL_CHAIN_W = 161;
 
-// INDEXED CHAIN (hsl_flt to hsl_gpf, after the score filter)
-localparam integer HSL_ICHAIN_INDEX_LSB = 0;
-localparam integer HSL_ICHAIN_CHAIN_LSB = 12;
-localparam integer HSL_ICHAIN_LAST_BIT = 173;
-localparam integer HSL_ICHAIN_W = 174;
-
 // GRAPH CHAINING ITEM (hsl_flt to hsl_pea)
 localparam integer HSL_GCAND_VALID_BIT = 0;
 localparam integer HSL_GCAND_D_LSB = 1;
@@ -143,8 +137,9 @@ localparam integer HSL_PAIR_BUBBLE_BIT = 31;
 localparam integer HSL_PAIR_FIRST_ROW_LSB = 32;
 localparam integer HSL_PAIR_REC_ADDR_LSB = 36;
 localparam integer HSL_PAIR_DIST_LSB = 52;
-localparam integer HSL_PAIR_LAST_BIT = 72;
-localparam integer HSL_PAIR_W = 73;
+localparam integer HSL_PAIR_Q_END_A_LSB = 72;
+localparam integer HSL_PAIR_Q_START_B_LSB = 104;
+localparam integer HSL_PAIR_W = 136;
 
 // PATH RECORD IN THE IR HALF (header word, then four vertex entries per word)
 localparam integer HSL_PREC_DIST_LSB = 0;

@@ -64,6 +64,7 @@ module hsl_top #(
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_regs.vh"
+  `include "hsl_flt_ir.vh"
 
   input wire clk;
   input wire rst_n;
@@ -267,9 +268,9 @@ module hsl_top #(
   wire [                                 HSL_EDR_W-1:0] pea_flt_ed;
 
   // PATH FINDER STREAMS
-  wire                                                  flt_gpf_chain_valid;
-  wire                                                  gpf_flt_chain_ready;
-  wire [                              HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  wire [                           HSL_CHAIN_CNT_W-1:0] flt_gpf_chain_count;
+  wire                                                  flt_gpf_chain_closed;
+  wire                                                  flt_gpf_overflow;
   wire                                                  gpf_flt_pair_valid;
   wire                                                  flt_gpf_pair_ready;
   wire [                                HSL_PAIR_W-1:0] gpf_flt_pair;
@@ -734,9 +735,9 @@ module hsl_top #(
       .glb_gnt            (glb_gnt[HSL_GLB_PORT_GPF]),
       .glb_rvalid         (glb_rvalid[HSL_GLB_PORT_GPF]),
       .glb_rdata          (glb_rdata[HSL_GLB_PORT_GPF*GD+:GD]),
-      .flt_gpf_chain_valid(flt_gpf_chain_valid),
-      .gpf_flt_chain_ready(gpf_flt_chain_ready),
-      .flt_gpf_chain      (flt_gpf_chain),
+      .flt_gpf_chain_count (flt_gpf_chain_count),
+      .flt_gpf_chain_closed(flt_gpf_chain_closed),
+      .flt_gpf_overflow    (flt_gpf_overflow),
       .gpf_flt_pair_valid (gpf_flt_pair_valid),
       .flt_gpf_pair_ready (flt_gpf_pair_ready),
       .gpf_flt_pair       (gpf_flt_pair),
@@ -815,9 +816,9 @@ module hsl_top #(
       .pea_flt_ed_valid     (pea_flt_ed_valid),
       .flt_pea_ed_ready     (flt_pea_ed_ready),
       .pea_flt_ed           (pea_flt_ed),
-      .flt_gpf_chain_valid  (flt_gpf_chain_valid),
-      .gpf_flt_chain_ready  (gpf_flt_chain_ready),
-      .flt_gpf_chain        (flt_gpf_chain),
+      .flt_gpf_chain_count  (flt_gpf_chain_count),
+      .flt_gpf_chain_closed (flt_gpf_chain_closed),
+      .flt_gpf_overflow     (flt_gpf_overflow),
       .gpf_flt_pair_valid   (gpf_flt_pair_valid),
       .flt_gpf_pair_ready   (flt_gpf_pair_ready),
       .gpf_flt_pair         (gpf_flt_pair),

@@ -53,9 +53,9 @@ module tb_hsl_flt #(
   logic pea_flt_ed_valid = 1'b0;
   logic flt_pea_ed_ready;
   logic [HSL_EDR_W-1:0] pea_flt_ed = '0;
-  logic flt_gpf_chain_valid;
-  logic gpf_flt_chain_ready = 1'b0;
-  logic [HSL_ICHAIN_W-1:0] flt_gpf_chain;
+  logic [12:0] flt_gpf_chain_count;
+  logic flt_gpf_chain_closed;
+  logic flt_gpf_overflow;
   logic gpf_flt_pair_valid = 1'b0;
   logic flt_gpf_pair_ready;
   logic [HSL_PAIR_W-1:0] gpf_flt_pair = '0;
@@ -114,9 +114,9 @@ module tb_hsl_flt #(
       .pea_flt_ed_valid     (pea_flt_ed_valid),
       .flt_pea_ed_ready     (flt_pea_ed_ready),
       .pea_flt_ed           (pea_flt_ed),
-      .flt_gpf_chain_valid  (flt_gpf_chain_valid),
-      .gpf_flt_chain_ready  (gpf_flt_chain_ready),
-      .flt_gpf_chain        (flt_gpf_chain),
+      .flt_gpf_chain_count  (flt_gpf_chain_count),
+      .flt_gpf_chain_closed (flt_gpf_chain_closed),
+      .flt_gpf_overflow     (flt_gpf_overflow),
       .gpf_flt_pair_valid   (gpf_flt_pair_valid),
       .flt_gpf_pair_ready   (flt_gpf_pair_ready),
       .gpf_flt_pair         (gpf_flt_pair),
@@ -190,7 +190,8 @@ module tb_hsl_flt #(
     void'(pea.chains.sample(flt_pea_chain_ready));
     void'(pea.gcr.sample(flt_pea_gcr_ready));
     if (flt_pea_gc_valid && pea_flt_gc_ready) pea.on_gci(flt_pea_gc);
-    if (flt_gpf_chain_valid && gpf_flt_chain_ready) gpf.on_chain(flt_gpf_chain);
+    gpf.poll(flt_gpf_chain_count, flt_gpf_chain_closed);
+    if (cmd_fired && seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] == HSL_OP_LC) gpf.open = 1;
     void'(gpf.pairs.sample(flt_gpf_pair_ready));
     if (flt_seq_item_valid && seq_flt_item_ready) sink.on_item(flt_seq_item);
     void'(sink.sample_edr(flt_pea_ed_ready));
@@ -217,9 +218,6 @@ module tb_hsl_flt #(
     pea.gcr.drive();
     pea_flt_gcr_valid = pea.gcr.valid;
     pea_flt_gcr = pea.gcr.data;
-    // The path finder takes its next chain only once its pair results are out,
-    // which bounds how far the filter's chain window must reach back.
-    gpf_flt_chain_ready = gpf.pairs.idle() && ($urandom_range(99) < gpf.chain_ready_pct);
     gpf.pairs.drive();
     gpf_flt_pair_valid = gpf.pairs.valid;
     gpf_flt_pair = gpf.pairs.data;
@@ -325,7 +323,10 @@ module tb_hsl_flt #(
     env.dropped_chains += c.all_chains.size() - c.rec.chains.size();
     if (c.rec.best_list.size() > 1) env.multi_chain_records++;
     if (!c.is_unmapped && !c.rec.flags[FLAG_NO_SECOND]) env.second_scores++;
-    gpf.start(c);
+    // In some tiles the path finder starts only after the filter's LC done,
+    // so it reads every chain from the table behind the stream.
+    env.lc_done_seen = 0;
+    gpf.start(c, c.lag_gpf || ($urandom_range(3) == 0));
     pea.start_lc(c);
     issue(HSL_OP_LC, c);
 
@@ -340,6 +341,8 @@ module tb_hsl_flt #(
     end
     buffer.scribble(c.anchor_base(), (c.tile_data.anchors.size() + 1) / 2);
     wait_exec(HSL_OP_LC, c, "LC");
+    env.lc_done_seen = 1;
+    gpf.hold = 0;
     waited = 0;
     while (!gpf.done()) begin
       if (++waited > OP_CYCLES) begin
@@ -390,11 +393,13 @@ module tb_hsl_flt #(
     cmd_job_ctx[c.slot*HSL_JCTX_W+:HSL_JCTX_W] = c.job();
     buffer.load(c);
     env.exec = c;
-    gpf.start(c);
+    env.lc_done_seen = 0;
+    gpf.start(c, 0);
     pea.start_lc(c);
     issue(HSL_OP_LC, c);
     while (!pea.lc_idle()) step();
     wait_exec(HSL_OP_LC, c, "LC");
+    env.lc_done_seen = 1;
     while (!gpf.done()) step();
     sink.start_edit(c);
     issue(HSL_OP_EDIT, c);
@@ -457,7 +462,7 @@ module tb_hsl_flt #(
   function automatic int expected_status(flt_case c);
     if (c.header_only()) return c.status_in;
     if (c.bad_order) return HSL_REC_BAD_ANCHORS;
-    if (c.ir_overflow) return HSL_REC_IR_OVERFLOW;
+    if (c.ir_overflow || c.area_overflow) return HSL_REC_IR_OVERFLOW;
     if (c.body_resp >= 2 || c.header_resp >= 2) return HSL_REC_BUS_ERROR;
     if (dma.truncated(c)) return HSL_REC_TRUNCATED;
     return HSL_REC_OK;
@@ -546,7 +551,7 @@ module tb_hsl_flt #(
                    ) ? HSL_REC_TRUNCATED : HSL_REC_OK) : status, {where, ": status"});
     flt_log::equal(int'(header[HSL_RH_JOB_TAG_LSB+:32]), c.params.job_tag, {where, ": job tag"});
     flt_log::equal(header[HSL_RH_TILE_INDEX_LSB+:16], c.tile, {where, ": tile index"});
-    if (c.header_only() || c.ir_overflow || c.bad_order) begin
+    if (c.header_only() || c.ir_overflow || c.area_overflow || c.bad_order) begin
       flt_log::equal(header[HSL_RH_FLAGS_LSB+:8], 0, {where, ": header-only flags"});
       flt_log::equal(header[HSL_RH_PATH_COUNT_LSB+:32], 0, {where, ": header-only path count"});
       flt_log::equal(header[HSL_RH_CIGAR_COUNT_LSB+:32], 0, {where, ": header-only CIGAR count"});
@@ -860,6 +865,32 @@ module tb_hsl_flt #(
     end
     if (env.released_tiles == 0) flt_log::error("no tile was released during ALIGN");
 
+    // a record area that just fits and one a word short, an unmapped tile
+    // whose links reach past the top of the lower half, and a path finder
+    // that reads a long chain table after the filter's LC done
+    for (int short_words = 0; short_words < 2; short_words++) begin
+      int tries;
+      bit found;
+      tries = 0;
+      found = 0;
+      do begin
+        c = gen.make(short_words ? "record_area_full" : "record_area_fit", $urandom_range(4, 2),
+                     $urandom_range(50, 30));
+        c.compute();
+        if (!c.is_unmapped && !c.bad_order) found = c.size_record_area(c.record_body_words(), short_words);
+      end while (!found && ++tries < ORDER_TRIES);
+      if (!found) flt_log::error("no tile whose pair list fits below its record area");
+      else cases.push_back(c);
+    end
+    c = gen.make("unmapped_full", 3, 30);
+    c.params.min_score = 64'sd1 << 28;
+    c.compute();
+    c.ir_words = 2 * (((c.tile_data.anchors.size() + 3) / 4 + 1) / 2);
+    cases.push_back(c);
+    c = gen.make("lagging", 8, 60);
+    c.lag_gpf = 1;
+    cases.push_back(c);
+
     foreach (cases[n]) begin
       cases[n].compute();
       if (cases[n].name == "ir_overflow_run") begin
@@ -869,6 +900,9 @@ module tb_hsl_flt #(
       end
       run_tile(cases[n]);
     end
+    if (gpf.lagged_chains == 0) flt_log::error("the path finder never read a chain after LC done");
+    $display("tb_hsl_flt: %0d chains read by the path finder after the filter's LC done",
+             gpf.lagged_chains);
     drain();
 
     // coverage of the run

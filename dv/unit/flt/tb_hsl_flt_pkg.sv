@@ -244,6 +244,8 @@ package tb_hsl_flt_pkg;
     int overflow_pct = 0;
     int ir_words = IR_WORDS;
     bit ir_overflow;  // the lower half is sized to overflow at run time
+    bit area_overflow;  // the lower half is sized so that only the record area overflows
+    bit lag_gpf;  // the path finder starts only after the filter's LC done
     longint record_addr;
     int load_resp = 0;  // failed load of a header-only BUS_ERROR tile
     int load_class = 0;
@@ -273,6 +275,14 @@ package tb_hsl_flt_pkg;
       return parity ? IR_BASE1 : IR_BASE0;
     endfunction
 
+    function int chain_base();
+      return ir_base() + (tile_data.anchors.size() + 3) / 4;
+    endfunction
+
+    function bit in_ir_half(int addr);
+      return addr >= ir_base() && addr < ir_base() + ir_words;
+    endfunction
+
     function bit header_only();
       return status_in != 0;
     endfunction
@@ -282,6 +292,36 @@ package tb_hsl_flt_pkg;
     function void shrink_ir();
       ir_overflow = 1;
       ir_words = 2 * ((tile_data.anchors.size() + 3) / 4 + 1);
+    endfunction
+
+    // Body words of the record, with the runs that the traceback model will
+    // send for the tile's items, joined across items as it joins them.
+    function int record_body_words();
+      hsl_cigar_run item_runs[$];
+      int runs = 0;
+      bit holding = 0;
+      int held_op = 0;
+      foreach (rec.items[i]) begin
+        model.align_item(rec.items[i], tile_data.query, item_runs);
+        foreach (item_runs[n]) begin
+          if (!holding || held_op != item_runs[n].op) runs++;
+          holding = 1;
+          held_op = item_runs[n].op;
+        end
+      end
+      runs += (rec.query_start != 0) + (rec.query_end != tile_data.query.size());
+      return (rec.path.size() + runs + 7) / 8;
+    endfunction
+
+    // A lower half that holds the links, chains and pairs and a record of
+    // body_words, less short_words. Returns 0 when the pair list would not fit.
+    function bit size_record_area(int body_words, int short_words);
+      int links = (tile_data.anchors.size() + 3) / 4;
+      int need = links + rec.chains.size() + 2 + body_words;
+      if (links + rec.chains.size() + pair_list.size() > need - short_words) return 0;
+      ir_words = 2 * (need - short_words);
+      area_overflow = (short_words != 0);
+      return 1;
     endfunction
 
     function void index_graph();
@@ -376,10 +416,15 @@ package tb_hsl_flt_pkg;
     endfunction
 
     // Expected results of every step, built from the reference model.
+    bit computed;
+
+    // Once per tile, so that a case sized from its results keeps them.
     function void compute();
       int best;
       bit on_list[int];
       longint keep_score = params.min_score;
+      if (computed) return;
+      computed = 1;
       model = new(params, graph);
       index_graph();
       rec = new();
@@ -660,6 +705,7 @@ package tb_hsl_flt_pkg;
 
   class flt_env;
     flt_case exec;  // tile in LC to ALIGN
+    bit lc_done_seen;  // the filter has answered LC of the tile in exec
     flt_case writebacks[$];  // tiles whose WRITEBACK was issued, oldest first
     int wb_busy[2];  // writebacks in flight per IR half
     int done_ops[$];
@@ -707,6 +753,13 @@ package tb_hsl_flt_pkg;
           (addr >= IR_BASE1 && addr < IR_BASE1 + IR_WORDS / 2);
     endfunction
 
+    // A write belongs to the executing tile or to one whose record is written.
+    function bit in_tile_half(int addr);
+      if (env.exec != null && env.exec.in_ir_half(addr)) return 1;
+      foreach (env.writebacks[n]) if (env.writebacks[n].in_ir_half(addr)) return 1;
+      return 0;
+    endfunction
+
     function void sample (bit req, bit we, int addr, bit [255:0] wdata, bit gnt);
       read_pending = 0;
       if (!(req && gnt)) return;
@@ -715,6 +768,8 @@ package tb_hsl_flt_pkg;
         if (!in_filter_half(addr))
           flt_log::error($sformatf(
                          "buffer write at %h outside the filter's half of an IR half", addr));
+        if (!in_tile_half(addr))
+          flt_log::error($sformatf("buffer write at %h outside the IR half of its tile", addr));
         mem[addr] = wdata;
       end else begin
         read_pending = 1;
@@ -950,11 +1005,16 @@ package tb_hsl_flt_pkg;
     int next_index;
     int free_addr;
     bit got_last;
+    bit hold;  // the path finder has not yet started on the tile
+    bit open;  // the filter has accepted LC, so its chain signals are the tile's
+    int lagged_chains;  // chains taken after the filter's LC done
 
-    function void start(flt_case c);
+    function void start(flt_case c, bit lag);
       next_index = 0;
       free_addr  = c.ir_base() + IR_WORDS / 2;
       got_last   = 0;
+      hold       = lag;
+      open       = 0;
     endfunction
 
     function bit done();
@@ -994,36 +1054,33 @@ package tb_hsl_flt_pkg;
       free_addr = next;
     endfunction
 
-    function void on_chain(bit [HSL_ICHAIN_W-1:0] word);
+    // Once per cycle with the filter's chain table signals. The path finder
+    // reads the next chain from the buffer once the count covers it and the
+    // pairs of the chain before are answered.
+    function void poll(int count, bit closed);
       flt_case c = env.exec;
-      int index = word[HSL_ICHAIN_INDEX_LSB+:12];
-      bit last = word[HSL_ICHAIN_LAST_BIT];
-      string where = $sformatf("%s: chain to the path finder %0d", c.name, next_index);
-      if (got_last) flt_log::error({where, ": chain after the last one"});
-      if (c.ir_overflow && last && word[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_COUNT_LSB+:13] == 0) begin
+      if (c == null || !open || got_last || hold || !pairs.idle()) return;
+      if (next_index < count) begin
+        if ($urandom_range(99) < chain_ready_pct) take_chain(c);
+      end else if (closed) begin
         got_last = 1;
-        return;
+        if (!c.ir_overflow)
+          flt_log::equal(count, c.is_unmapped ? 0 : c.rec.chains.size(), {
+                         c.name, ": chains in the closed chain table"});
       end
-      if (c.is_unmapped) begin
-        flt_log::equal(last, 1, {where, ": empty marker LAST"});
-        flt_log::equal(word[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_COUNT_LSB+:13], 0, {
-                       where, ": empty marker anchor count"});
-        got_last = 1;
-        return;
-      end
-      if (!c.ir_overflow) flt_log::equal(index, next_index, {where, ": index"});
+    endfunction
+
+    function void take_chain(flt_case c);
+      string where = $sformatf("%s: chain %0d read by the path finder", c.name, next_index);
+      bit [255:0] word = buffer.word(c.chain_base() + next_index);
       if (next_index >= c.rec.chains.size()) begin
         flt_log::error({where, ": more chains than kept by the score rule"});
         got_last = 1;
         return;
       end
-      if (word[HSL_ICHAIN_CHAIN_LSB+:HSL_CHAIN_W] != flt_pea_model::encode_chain(
-              c.rec.chains[next_index]
-          ))
-        flt_log::error({where, ": chain differs from the kept chain"});
-      if (!c.ir_overflow)
-        flt_log::equal(last, next_index == c.rec.chains.size() - 1, {where, ": LAST"});
-      got_last = last;
+      if (word[HSL_CHAIN_W-1:0] != flt_pea_model::encode_chain(c.rec.chains[next_index]))
+        flt_log::error({where, ": chain table word differs from the kept chain"});
+      if (env.lc_done_seen) lagged_chains++;
 
       foreach (c.pair_list[n]) begin
         flt_pair_slot entry = c.pair_list[n];
@@ -1044,7 +1101,8 @@ package tb_hsl_flt_pkg;
             result[HSL_PAIR_DIST_LSB+:20] = entry.pair.paths[0].distance;
         end
         result[HSL_PAIR_REC_ADDR_LSB+:16] = entry.first_addr;
-        result[HSL_PAIR_LAST_BIT] = last && (entry.a == 0 || entry.a == entry.b - c.params.kgc);
+        result[HSL_PAIR_Q_END_A_LSB+:32] = c.rec.chains[entry.a].q_end;
+        result[HSL_PAIR_Q_START_B_LSB+:32] = c.rec.chains[entry.b].q_start;
         pairs.queue.push_back(result);
       end
       next_index++;
@@ -1361,7 +1419,8 @@ package tb_hsl_flt_pkg;
       int entries = c.rec.path.size() + c.run_ops.size() +
           ((c.rec.query_start != 0) ? 1 : 0) + ((c.rec.query_end != c.tile_data.query.size()) ? 1 : 0);
       int words = (entries + 7) / 8;
-      if (c.header_only() || c.is_unmapped || c.ir_overflow || c.bad_order) return 0;
+      if (c.header_only() || c.is_unmapped || c.ir_overflow || c.area_overflow || c.bad_order)
+        return 0;
       return words;
     endfunction
 

@@ -451,7 +451,6 @@ package tb_hsl_gpf_pkg;
           longint   estimate = cb.q_start - ca.q_end;
           pair.a = ca.index;
           pair.b = cb.index;
-          pair.last = (b == chains.size() - 1) && (p == count - 1);
           pairs.push_back(pair);
           if (region.overflow) begin
             pair.overflow = 1;
@@ -645,12 +644,12 @@ interface hsl_gpf_if (
   logic          glb_gnt;
   logic          glb_rvalid;
   logic [ 255:0] glb_rdata;
-  logic          flt_gpf_chain_valid;
-  logic          gpf_flt_chain_ready;
-  logic [ 173:0] flt_gpf_chain;
+  logic [  12:0] flt_gpf_chain_count;
+  logic          flt_gpf_chain_closed;
+  logic          flt_gpf_overflow;
   logic          gpf_flt_pair_valid;
   logic          flt_gpf_pair_ready;
-  logic [  72:0] gpf_flt_pair;
+  logic [ 135:0] gpf_flt_pair;
   logic [   8:0] gpf_prf_heap_occ;
   logic          gpf_prf_heap_full;
   logic          gpf_flt_overflow;
@@ -701,57 +700,89 @@ class gpf_buffer;
   endfunction
 endclass
 
-// Offers the chains of a tile in order, with gaps, then waits for done.
+// Writes the chains of a tile into the chain table as the filter would and
+// publishes the count of written words, the closing and the filter's
+// overflow. The previous tile's values stay until the unit accepts LC.
 class gpf_chain_driver;
   virtual hsl_gpf_if vif;
-  bit [173:0] queue[$];
-  int unsigned gap_pct = 30;
-  int unsigned pair_ready_pct = 70;
+  gpf_buffer buffer;
+  bit [255:0] words[$];
+  int chain_base;
+  int count;
+  bit closed;
+  bit overflow;
+  bit active;
+  int gap_pct = 30;
+  bit whole_table;  // every chain is written before the unit starts
+  int close_wait;  // cycles between the last word and the closing
+  int overflow_count = -1;  // chains written when the overflow rises, -1 for none
+  bit overflow_armed;  // the overflow rises in the middle of a search
+  int pair_ready_pct = 70;
 
-  function new(virtual hsl_gpf_if vif);
+  function new(virtual hsl_gpf_if vif, gpf_buffer buffer);
     this.vif = vif;
+    this.buffer = buffer;
   endfunction
 
-  function void load(gpf_chain chains[$]);
-    queue.delete();
+  function void load(gpf_chain chains[$], int base);
+    words.delete();
+    chain_base = base;
     foreach (chains[n]) begin
-      bit [173:0] entry = '0;
-      entry[HSL_ICHAIN_INDEX_LSB+:12] = chains[n].index;
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_VERTEX_LSB+:16] = chains[n].vertex;
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_Q_START_LSB+:32] = chains[n].q_start;
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_Q_END_LSB+:32] = chains[n].q_end;
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_R_START_LSB+:16] = chains[n].r_start;
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_R_END_LSB+:16] = chains[n].r_end;
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_COUNT_LSB+:13] = 1 + $urandom_range(20, 0);
-      entry[HSL_ICHAIN_CHAIN_LSB+HSL_CHAIN_SCORE_LSB+:24] = $urandom();
-      entry[HSL_ICHAIN_LAST_BIT] = (n == chains.size() - 1);
-      queue.push_back(entry);
+      bit [255:0] entry;
+      for (int w = 0; w < 8; w++) entry[w*32+:32] = $urandom();
+      entry[HSL_CHAIN_VERTEX_LSB+:16] = chains[n].vertex;
+      entry[HSL_CHAIN_Q_START_LSB+:32] = chains[n].q_start;
+      entry[HSL_CHAIN_Q_END_LSB+:32] = chains[n].q_end;
+      entry[HSL_CHAIN_R_START_LSB+:16] = chains[n].r_start;
+      entry[HSL_CHAIN_R_END_LSB+:16] = chains[n].r_end;
+      entry[HSL_CHAIN_COUNT_LSB+:13] = 1 + $urandom_range(20, 0);
+      words.push_back(entry);
+      buffer.words[base+n] = ~entry;
     end
-    // A tile without chains sends one closing entry with no anchors.
-    if (chains.size() == 0) begin
-      bit [173:0] entry = '0;
-      entry[HSL_ICHAIN_LAST_BIT] = 1'b1;
-      queue.push_back(entry);
+    active = 0;
+    whole_table = 0;
+    close_wait = 0;
+    overflow_count = -1;
+    overflow_armed = 0;
+  endfunction
+
+  // In the cycle after the unit accepts LC.
+  function void begin_tile();
+    active = 1;
+    count = 0;
+    closed = 0;
+    overflow = 0;
+    if (whole_table) begin
+      foreach (words[n]) buffer.words[chain_base+n] = words[n];
+      count = words.size();
     end
   endfunction
 
-  bit chain_taken;
-
-  function void sample ();
-    chain_taken = vif.flt_gpf_chain_valid && vif.gpf_flt_chain_ready;
-    if (chain_taken) void'(queue.pop_front());
+  function void clear();
+    active = 0;
+    count = 0;
+    closed = 0;
+    overflow = 0;
   endfunction
 
-  // An offer stays until taken. The next one may follow after a gap.
+  function bit all_counted();
+    return count == ((overflow_count >= 0) ? overflow_count : words.size());
+  endfunction
+
   function void drive();
-    if (!vif.flt_gpf_chain_valid || chain_taken) begin
-      if (queue.size() != 0 && $urandom_range(99) >= gap_pct) begin
-        vif.flt_gpf_chain_valid = 1'b1;
-        vif.flt_gpf_chain = queue[0];
-      end else begin
-        vif.flt_gpf_chain_valid = 1'b0;
+    if (active) begin
+      if (!all_counted() && $urandom_range(99) >= gap_pct) begin
+        buffer.words[chain_base+count] = words[count];
+        count++;
+      end else if (all_counted() && !closed) begin
+        if (close_wait > 0) close_wait--;
+        else closed = 1;
       end
+      if (overflow_count >= 0 && count == overflow_count && !overflow_armed) overflow = 1;
     end
+    vif.flt_gpf_chain_count = count;
+    vif.flt_gpf_chain_closed = closed;
+    vif.flt_gpf_overflow = overflow;
     vif.flt_gpf_pair_ready = ($urandom_range(99) < pair_ready_pct);
     vif.seq_gpf_done_ready = ($urandom_range(99) < 50);
   endfunction
@@ -778,9 +809,18 @@ class gpf_scoreboard;
     errors++;
   endfunction
 
+  // After the filter's overflow the pair in work finishes as usual, so a
+  // pair answered with zero fields is accepted from then on, and every pair
+  // after it must be answered so too.
+  bit filter_full;
+  bit zero_answers;
+  int zero_pairs = 0;
+
   function void start_tile(gpf_tile_model model);
-    this.model = model;
-    expected   = model.pairs;
+    this.model   = model;
+    expected     = model.pairs;
+    filter_full  = 0;
+    zero_answers = 0;
   endfunction
 
   function gpf_chain chain_of(int index);
@@ -837,7 +877,7 @@ class gpf_scoreboard;
     paths_checked++;
   endfunction
 
-  function void check_pair(bit [72:0] result, bit overflow);
+  function void check_pair(bit [135:0] result, bit overflow);
     gpf_pair pair;
     int paths;
     if (expected.size() == 0) begin
@@ -857,6 +897,18 @@ class gpf_scoreboard;
             ));
       return;
     end
+    if (result[HSL_PAIR_Q_END_A_LSB+:32] != model.chains[pair.a].q_end[31:0] ||
+        result[HSL_PAIR_Q_START_B_LSB+:32] != model.chains[pair.b].q_start[31:0])
+      error($sformatf("pair (%0d,%0d): query end of a %0d, query start of b %0d", pair.a, pair.b,
+                      result[HSL_PAIR_Q_END_A_LSB+:32], result[HSL_PAIR_Q_START_B_LSB+:32]));
+    if (filter_full && result[71:24] == '0) begin
+      zero_answers = 1;
+      zero_pairs++;
+      return;
+    end
+    if (zero_answers)
+      error($sformatf("pair (%0d,%0d): answered with a search after zero answers", pair.a, pair.b
+            ));
     if (paths != pair.paths.size())
       error($sformatf(
             "pair (%0d,%0d): %0d paths, expected %0d", pair.a, pair.b, paths, pair.paths.size()));
@@ -873,8 +925,6 @@ class gpf_scoreboard;
     if (pair.bubble && result[HSL_PAIR_FIRST_ROW_LSB+:4] != pair.first_row[3:0])
       error($sformatf(
             "pair (%0d,%0d): first row %0d", pair.a, pair.b, result[HSL_PAIR_FIRST_ROW_LSB+:4]));
-    if (result[HSL_PAIR_LAST_BIT] != pair.last)
-      error($sformatf("pair (%0d,%0d): last %0b", pair.a, pair.b, result[HSL_PAIR_LAST_BIT]));
     if (overflow != pair.overflow)
       error($sformatf(
             "pair (%0d,%0d): overflow %0b, expected %0b", pair.a, pair.b, overflow, pair.overflow));
@@ -959,9 +1009,9 @@ module tb_hsl_gpf #(
       .glb_gnt            (gpf_if.glb_gnt),
       .glb_rvalid         (gpf_if.glb_rvalid),
       .glb_rdata          (gpf_if.glb_rdata),
-      .flt_gpf_chain_valid(gpf_if.flt_gpf_chain_valid),
-      .gpf_flt_chain_ready(gpf_if.gpf_flt_chain_ready),
-      .flt_gpf_chain      (gpf_if.flt_gpf_chain),
+      .flt_gpf_chain_count (gpf_if.flt_gpf_chain_count),
+      .flt_gpf_chain_closed(gpf_if.flt_gpf_chain_closed),
+      .flt_gpf_overflow    (gpf_if.flt_gpf_overflow),
       .gpf_flt_pair_valid (gpf_if.gpf_flt_pair_valid),
       .flt_gpf_pair_ready (gpf_if.flt_gpf_pair_ready),
       .gpf_flt_pair       (gpf_if.gpf_flt_pair),
@@ -977,6 +1027,13 @@ module tb_hsl_gpf #(
   gpf_tile_model last_model;
   int ir_words = IR_WORDS;
   int swap_noise_permille = 0;
+  int pairs_before_tile = 0;
+  // filter behaviour of the next tile
+  bit whole_table = 0;
+  int close_wait = 0;
+  int overflow_count = -1;
+  bit overflow_armed = 0;
+  bit overflow_seen = 0;
   int cycle = 0;
   int errors = 0;
   int tiles = 0;
@@ -1054,7 +1111,11 @@ module tb_hsl_gpf #(
     cmd_fire  = gpf_if.seq_gpf_cmd_valid && gpf_if.gpf_seq_cmd_ready;
     done_fire = gpf_if.gpf_seq_done_valid && gpf_if.seq_gpf_done_ready;
     buffer.sample();
-    driver.sample();
+    if (cmd_fire && gpf_if.seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] == HSL_OP_LC) driver.begin_tile();
+    if (driver.overflow_armed && !driver.overflow && dut.state_q == 6'd15 &&
+        scoreboard.pairs_checked > pairs_before_tile)
+      driver.overflow = 1;
+    scoreboard.filter_full = driver.overflow;
     if (gpf_if.gpf_flt_pair_valid && gpf_if.flt_gpf_pair_ready)
       scoreboard.check_pair(gpf_if.gpf_flt_pair, gpf_if.gpf_flt_overflow);
     if (gpf_if.glb_req && gpf_if.glb_gnt && gpf_if.glb_we &&
@@ -1078,10 +1139,11 @@ module tb_hsl_gpf #(
     gpf_if.seq_gpf_swap = ($urandom_range(999) < swap_noise_permille);
   endtask
 
-  function automatic bit [251:0] command(int op, int slot);
+  function automatic bit [251:0] command(int op, int slot, int anchors = 0);
     bit [251:0] xcmd = '0;
     bit [HSL_TCTX_W-1:0] tctx = '0;
     tctx[HSL_TCTX_SLOT_LSB+:2] = slot;
+    tctx[HSL_TCTX_ANCHORS_LSB+:13] = anchors;
     tctx[HSL_TCTX_IR_BASE_LSB+:16] = IR_BASE;
     tctx[HSL_TCTX_IR_WORDS_LSB+:16] = ir_words;
     tctx[HSL_TCTX_TOPO_BASE_LSB+:16] = TOPO_BASE;
@@ -1151,14 +1213,13 @@ module tb_hsl_gpf #(
     @(negedge clk);
     gpf_if.rst_n = 1'b0;
     gpf_if.seq_gpf_cmd_valid = 1'b0;
-    gpf_if.flt_gpf_chain_valid = 1'b0;
     gpf_if.glb_rvalid = 1'b0;
     buffer.read_pending = 0;
-    driver.queue.delete();
+    driver.clear();
     scoreboard.expected.delete();
     repeat (cycles) begin
       @(posedge clk);
-      if (gpf_if.gpf_seq_cmd_ready || gpf_if.gpf_flt_chain_ready || gpf_if.gpf_flt_pair_valid ||
+      if (gpf_if.gpf_seq_cmd_ready || gpf_if.gpf_flt_pair_valid ||
           gpf_if.gpf_seq_done_valid || gpf_if.glb_req) begin
         $display("FAIL: a handshake is open during reset");
         errors++;
@@ -1177,6 +1238,12 @@ module tb_hsl_gpf #(
     int slot = $urandom_range(2, 0);
     int start = cycle;
     bit done = 0;
+    int room = ir_words / 2 - chains.size();
+    int anchors = (room > 0) ? $urandom_range((room > 1024) ? 4096 : 4 * room, 0) : 0;
+    if (room < 0) begin
+      $display("FAIL: tile %s: the chain table does not fit below the record region", name);
+      errors++;
+    end
     image.build(g, TOPO_BASE);
     buffer.load(image);
     model = new(g, job, IR_BASE + ir_words / 2, IR_BASE + ir_words);
@@ -1189,12 +1256,17 @@ module tb_hsl_gpf #(
     store_full += model.search.store_full;
     heap_drops += model.search.heap_drops;
     scoreboard.start_tile(model);
-    driver.load(chains);
+    pairs_before_tile = scoreboard.pairs_checked;
+    driver.load(chains, IR_BASE + (anchors + 3) / 4);
+    driver.whole_table = whole_table;
+    driver.close_wait = close_wait;
+    driver.overflow_count = overflow_count;
+    driver.overflow_armed = overflow_armed;
     set_job(job, slot);
     if (swap) gpf_if.seq_gpf_swap = 1'b1;
     // Idle cycles between commands, with other units' commands on the bus.
     repeat ($urandom_range(3)) step();
-    gpf_if.seq_xcmd = command(HSL_OP_LC, slot);
+    gpf_if.seq_xcmd = command(HSL_OP_LC, slot, anchors);
     gpf_if.seq_gpf_cmd_valid = 1'b1;
     while (!done) begin
       step();
@@ -1215,10 +1287,15 @@ module tb_hsl_gpf #(
                scoreboard.expected.size());
       errors++;
     end
-    if (driver.queue.size() != 0) begin
-      $display("FAIL: tile %s done before taking every chain", name);
+    if (!driver.closed) begin
+      $display("FAIL: tile %s done before the chain table was closed", name);
       errors++;
     end
+    if (overflow_armed && driver.overflow) overflow_seen = 1;
+    whole_table = 0;
+    close_wait = 0;
+    overflow_count = -1;
+    overflow_armed = 0;
     tiles++;
     $display("tile %s: %0d chains, %0d pairs, %0d cycles", name, chains.size(), model.pairs.size(),
              cycle - start);
@@ -1707,9 +1784,48 @@ module tb_hsl_gpf #(
     gpf_job job = new();
     gpf_chain chains[$];
     run_tile(g, job, chains, 1, "no_chain");
+    close_wait = 40;
+    run_tile(g, job, chains, 0, "no_chain_late_close");
     chains.push_back(chain_at(g, 1, 5, 0, 1));
     chains[0].index = 0;
     run_tile(g, job, chains, 0, "one_chain");
+    whole_table = 1;
+    run_tile(g, job, chains, 0, "one_chain_whole_table");
+  endtask
+
+  // The filter's side of the chain table: the whole table written before
+  // the unit starts, a last chain closed long after its pairs are answered,
+  // and the filter's overflow raised in the middle of a search with chains
+  // not yet taken, or with the count stopped short.
+  task automatic test_chain_intake();
+    gpf_graph g;
+    gpf_job job = new();
+    gpf_chain chains[$];
+    gpf_chain prefix[$];
+    generator.segments = 10;
+    generator.max_len = 12;
+    g = generator.build();
+    job.k = 3;
+    job.kgc = 4;
+    make_chains(g, 90, 10, chains);
+    whole_table = 1;
+    run_tile(g, job, chains, 1, "whole_table");
+    close_wait = 200;
+    run_tile(g, job, chains, 0, "last_chain_late_close");
+    for (int t = 0; t < 4 && !overflow_seen; t++) begin
+      make_chains(g, 90, 10, chains);
+      whole_table = 1;
+      overflow_armed = 1;
+      run_tile(g, job, chains, 0, $sformatf("filter_overflow_%0d", t));
+    end
+    make_chains(g, 90, 10, chains);
+    for (int n = 0; n < (chains.size() + 1) / 2; n++) prefix.push_back(chains[n]);
+    overflow_count = prefix.size();
+    run_tile(g, job, prefix, 0, "filter_overflow_count");
+    if (scoreboard.zero_pairs == 0) begin
+      $display("FAIL: no pair was answered at once after the filter's overflow");
+      errors++;
+    end
   endtask
 
   // Reset in the middle of a search, then a tile offered in the first cycle
@@ -1745,6 +1861,8 @@ module tb_hsl_gpf #(
       make_chains(g, 70, 15, chains);
       swap_noise_permille = (t % 2 == 1) ? 20 : 0;
       // Some tiles reuse the loaded bin without a swap.
+      whole_table = ($urandom_range(3, 0) == 0);
+      close_wait = $urandom_range(40, 0);
       run_tile(g, job, chains, 1, $sformatf("random_%0d", t));
       if ($urandom_range(2, 0) == 0) begin
         job.k = $urandom_range(4, 1);
@@ -1757,7 +1875,7 @@ module tb_hsl_gpf #(
 
   initial begin
     buffer = new(gpf_if);
-    driver = new(gpf_if);
+    driver = new(gpf_if, buffer);
     scoreboard = new(buffer);
     generator = new();
     gpf_if.rst_n = 1'b0;
@@ -1765,8 +1883,9 @@ module tb_hsl_gpf #(
     gpf_if.seq_xcmd = '0;
     gpf_if.cmd_job_ctx = '0;
     gpf_if.seq_gpf_swap = 1'b0;
-    gpf_if.flt_gpf_chain_valid = 1'b0;
-    gpf_if.flt_gpf_chain = '0;
+    gpf_if.flt_gpf_chain_count = '0;
+    gpf_if.flt_gpf_chain_closed = 1'b0;
+    gpf_if.flt_gpf_overflow = 1'b0;
     gpf_if.flt_gpf_pair_ready = 1'b0;
     gpf_if.seq_gpf_done_ready = 1'b0;
     gpf_if.glb_gnt = 1'b0;
@@ -1784,6 +1903,13 @@ module tb_hsl_gpf #(
     end
     if (SELECT == CASE_ALL || SELECT == CASE_SWAP) test_swap_invalidate();
     if (SELECT == CASE_ALL) test_small_tiles();
+    if (SELECT == CASE_ALL || SELECT == CASE_LIMITS) begin
+      test_chain_intake();
+      if (!overflow_seen) begin
+        $display("FAIL: no search was in work to raise the filter's overflow in");
+        errors++;
+      end
+    end
     if (SELECT == CASE_ALL || SELECT == CASE_LIMITS) begin
       test_heap_overflow();
       test_region_full();
