@@ -382,7 +382,7 @@ The change that lets the path finder take its chains from the chain table at its
      - The path finder answers LC once its last pair result is handed over, before that pair's word is written, so EDIT could read a pair word that is still queued.
      - medium
      - ``hsl_flt`` starts its EDIT reads only once every pair result taken has its word write granted and none is on offer, as the design already did. The specification states it, and ``hsl_flt_chk`` asserts it (``a_edit_after_pair_writes``).
-     - every ``flt_*`` test and every top-level test (assertion), ``flt_s1`` (path finder model that hands over its last pair result after the filter's LC done)
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``flt_small_s6`` and the top-level tests (assertion), ``flt_s1`` (a path finder model that starts only after the filter's LC done and hands over its last pair result after it)
    * - CQ-4
      - The capacity bound admits tiles whose links alone pass the lower half, which then run all of LC and end with IR_OVERFLOW at the first kept chain.
      - low
@@ -392,6 +392,6 @@ The change that lets the path finder take its chains from the chain table at its
      - A chain kept and a pair word written in one cycle pass the room test with the same counts and land on one word, so the path finder could read a pair word as a chain.
      - low
      - A chain kept in a cycle counts against a pair result taken in the same cycle, which then finds no room. ``hsl_flt_chk`` asserts that the chain table and the pair list never name one word (``a_tables_apart``). The fault was also present before the change.
-     - every ``flt_*`` test and every top-level test (assertion), ``flt_s1`` and ``top_chain_overflow`` (overflow of the lower half). No test places a chain and a pair result in the same cycle at one word short of full on purpose.
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``flt_small_s6`` and the top-level tests (assertion), ``flt_s1`` and ``top_chain_overflow`` (overflow of the lower half). No test places a chain and a pair result in the same cycle at one word short of full on purpose.
 
 Cases worked and judged not to be faults: a tile overflows exactly when its links, chains and pairs pass the lower half, whatever the path finder's lag, and only which table finds no room first changes. With a full lower half and a lagging path finder, a later pair fails and the path finder reads each counted chain and answers its pairs at once, so LC ends. An abort with chains not yet taken waits for their searches, as LC did before the change, and each search is bounded by its node store. A last chain whose closing comes after its pairs waits with the count unchanged, and closed never precedes the last count. A tile with no kept chain closes with a count of 0 and ends with no chain read. A chain is read no earlier than the cycle after its write grant, when the bank holds it. The rescan bound of 68 and 77 cycles follows from at most 53 and 62 rows.
