@@ -64,10 +64,15 @@ mutants-ci:
 	@echo "+ scripts/mutants_ci.sh $(BUILD_DIR)/mutants"
 	@scripts/mutants_ci.sh $(BUILD_DIR)/mutants
 
+# FORMAL
+formal:
+	@echo "+ scripts/formal.sh $(BUILD_DIR)/formal"
+	@scripts/formal.sh $(BUILD_DIR)/formal
+
 # SYNTHESIS
 synth: synth-runs
 
 # NOT BUILT YET
-coverage formal pnr model:
+coverage pnr model:
 	@echo "make $@: not built yet"
 	@exit 1
