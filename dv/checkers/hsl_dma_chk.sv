@@ -304,6 +304,10 @@ module hsl_dma_chk (
   order_t rd_order     [4] [$];
   order_t wr_order     [2] [$];
   int     rd_beat_count[2];
+  logic   rd_head_valid[2];
+  logic [3:0] rd_head_tag[2];
+  logic [18:0] rd_head_beats[2];
+  int     rd_head_next[2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,6 +355,21 @@ module hsl_dma_chk (
           wr_order[c].push_back('{wr_req[c*REQ_W+70+:4], wr_req[c*REQ_W+45+:19]});
       end
     end
+    for (int c = 0; c < 2; c++) begin
+      rd_head_valid[c] = rd_order[c].size() != 0;
+      rd_head_tag[c]   = rd_head_valid[c] ? rd_order[c][0].tag : 4'd0;
+      rd_head_beats[c] = rd_head_valid[c] ? rd_order[c][0].beats : 19'd0;
+      rd_head_next[c]  = rd_beat_count[c] + 1;
+    end
+  end
+
+  // The same order as concurrent properties, on the queue heads as they
+  // stood before each edge.
+  for (genvar c = 0; c < 2; c++) begin : g_rd_order
+    a_rd_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_valid[c] |-> rd_head_valid[c] && rd_tag == rd_head_tag[c] &&
+        rd_last == (rd_head_next[c] == int'(rd_head_beats[c])));
   end
 
   // COVERAGE

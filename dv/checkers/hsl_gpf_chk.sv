@@ -39,6 +39,26 @@ module hsl_gpf_heap_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       accept |=> !(req_valid && req_ready && req_extract) [* 2]);
 
+  // Cycles since the last accept, held at 3. A request is taken as soon as
+  // its gap (2 for an insert, 3 for an extract) has passed.
+  logic [1:0] since_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_accept <= 2'd3;
+    end else if (clear) begin
+      since_accept <= 2'd3;
+    end else if (accept) begin
+      since_accept <= 2'd1;
+    end else if (since_accept != 2'd3) begin
+      since_accept <= since_accept + 2'd1;
+    end
+  end
+
+  a_ready_after_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !clear && since_accept >= (req_extract ? 2'd3 : 2'd2) |-> req_ready);
+
   // OCCUPANCY
   a_occupancy_range :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 9'd256);

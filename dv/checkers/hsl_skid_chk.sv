@@ -39,6 +39,42 @@ module hsl_skid_chk #(
       in_data
   ));
 
+  // ORDER
+  // Every entry leaves once, in the order it came in.
+  logic [WIDTH-1:0] expect_q   [$];
+  logic [WIDTH-1:0] expect_head;
+  int               expect_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_q.delete();
+    end else begin
+      if (out_valid && out_ready && expect_q.size() != 0) begin
+        void'(expect_q.pop_front());
+      end
+      if (in_valid && in_ready) begin
+        expect_q.push_back(in_data);
+      end
+    end
+  end
+
+  always_comb begin
+    expect_count = expect_q.size();
+    expect_head  = (expect_q.size() != 0) ? expect_q[0] : '0;
+  end
+
+  a_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n) expect_count <= 2);
+
+  a_ready_is_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (expect_count != 2));
+
+  a_valid_is_held :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (expect_count != 0));
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == expect_head);
+
   // COVERAGE
   c_skid_used :
   cover property (@(posedge clk) disable iff (!rst_n) skid_valid_q && out_ready);

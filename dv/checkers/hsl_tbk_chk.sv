@@ -151,3 +151,85 @@ bind hsl_tbk hsl_tbk_chk #(
     .release_done       (release_done),
     .walkers_idle       (walkers_idle)
 );
+
+// Bound assertions for the traceback merger.
+module hsl_tbk_merge_chk #(
+    parameter int WALKERS = 4
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 discard,
+    input logic                 clear,
+    input logic [  WALKERS-1:0] in_valid,
+    input logic [  WALKERS-1:0] in_ready,
+    input logic [WALKERS*33-1:0] in_runs,
+    input logic [WALKERS*16-1:0] in_item,
+    input logic                 run_valid,
+    input logic                 run_ready,
+    input logic [         99:0] run
+);
+
+  // ITEM ORDER
+  // The checker counts ended items itself and keeps the item of the last run
+  // that left. Items are taken in order and their runs leave in order.
+  logic [15:0] next_item;
+  logic [15:0] last_out;
+  logic        taken_end;
+  logic        second_used;
+
+  always_comb begin
+    taken_end = 1'b0;
+    for (int w = 0; w < WALKERS; w++) begin
+      if (in_valid[w] && in_ready[w]) taken_end = in_runs[w*33+32];
+    end
+  end
+
+  assign second_used = run[54+:28] != 28'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_item <= '0;
+      last_out  <= '0;
+    end else if (clear) begin
+      next_item <= '0;
+      last_out  <= '0;
+    end else begin
+      if (taken_end) next_item <= next_item + 16'd1;
+      if (run_valid && run_ready) last_out <= second_used ? run[82+:16] : run[32+:16];
+    end
+  end
+
+  a_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready));
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_ready & ~in_valid) == '0);
+
+  for (genvar w = 0; w < WALKERS; w++) begin : g_take
+    a_take_next_item :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_ready[w] |-> in_item[w*16+:16] == next_item);
+  end
+
+  a_runs_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_valid && run_ready |-> run[32+:16] >= last_out && run[32+:16] <= next_item &&
+      (!second_used || (run[82+:16] >= run[32+:16] && run[82+:16] <= next_item)));
+
+endmodule
+
+bind hsl_tbk_merge hsl_tbk_merge_chk #(
+    .WALKERS(WALKERS)
+) u_hsl_tbk_merge_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .discard  (discard),
+    .clear    (clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_runs  (in_runs),
+    .in_item  (in_item),
+    .run_valid(run_valid),
+    .run_ready(run_ready),
+    .run      (run)
+);
