@@ -72,7 +72,7 @@ Features not yet built
 
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The path finder takes chains one at a time (see the chaining rate above). Decoupling it from linear chaining needs a deeper pair-gap window in ``hsl_flt_lc``.
-- The coverage, formal, pnr and model make targets are not built.
+- The coverage, pnr and model make targets are not built.
 
 Known weaknesses
 ----------------
@@ -117,6 +117,18 @@ Verification limits:
 - The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_one.sh``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
 - ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
+
+Formal limits:
+
+- Mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) survives ``gpf_paths`` and has no proof. It was marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so it compared nothing. eqy over the whole module from one reset (``scripts/mutants_eqy.sh m019``, abc pdr) ran 45 minutes without an answer on a loaded machine. ``make mutants-ci`` lists it as OPEN.
+- No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
+- ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). The beat and item counters of their harnesses keep abc pdr and k-induction from closing. Twelve cycles reach reordered returns of a few bursts but not a full reorder buffer of 16 slots.
+- The proofs check safety only. A fault that stops delivery, such as a head slot that starts away from the first allocated slot, passes ``dma_rd_order`` and is left to the cycle watchdogs of the tests.
+- ``dma_rd_order`` covers the two data clients. The order of done tags to the fill clients and the response code of each beat are checked by ``hsl_dma_chk`` in simulation only.
+- ``fifo_order`` proves the flop form of ``hsl_fifo``. The RAM form starts above 4,096 bits and is checked in simulation only (``fifo_ram_64x100``, ``fifo_ram_300x16``).
+- ``heap_count`` sees only the heap's ports, so the subtree counts inside are asserted in simulation only (``hsl_gpf_heap_chk``).
+- ``glb_grant`` does not prove the bounded wait of the buffer's ports. It follows from ``arb_age_wait``, because each bank arbiter advances whenever a port requests the bank, and ``hsl_glb_chk`` asserts it in simulation.
+- ``spad_ring_owner`` proves one row's ring. The rows' regions are kept apart by the address that ``hsl_spad`` forms from the row number, which is not proved.
 
 Code:
 

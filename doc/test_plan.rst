@@ -198,6 +198,65 @@ Cover points
 * topology: swap, same-image reuse, split change, prefetch error, abort during prefetch
 * errors on every request class, and abort in every job state
 
+Formal proofs
+-------------
+
+``make formal`` runs every proof in ``dv/formal`` with SymbiYosys, in parallel up to ``JOBS``. Each proof has its own harness, which instances the smallest module that holds the property, drives its inputs freely under the interface rules written as assumptions, and states the property as immediate assertions. Ordering and loss are checked on abstract data: the harness marks one push or request chosen by the solver, counts the entries ahead of it and checks its data when it leaves. Each harness starts from one reset. A proof passes only when the engine ends in PASS, so a failed, undecided or timed-out proof fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 44 18
+
+   * - proof
+     - module and size
+     - property
+     - depth
+   * - ``fifo_order``
+     - ``hsl_fifo``, flop form, 4 bits by 4 entries
+     - the watched entry leaves in order with its data, the count equals pushes less pops, ``in_ready`` and ``out_valid`` follow the count
+     - unbounded (abc pdr)
+   * - ``skid_order``
+     - ``hsl_skid``, 4 bits
+     - as ``fifo_order``, with at most two entries held
+     - unbounded (abc pdr)
+   * - ``arb_age_wait``
+     - ``hsl_arb_age``, 7 requesters
+     - at most one grant, only to a requester, a grant whenever one requests, and a requester granted after at most 6 grants to others while it holds its request
+     - unbounded (abc pdr)
+   * - ``glb_grant``
+     - ``hsl_glb``, 32 banks of 4 words, RAM read data left free
+     - no two ports granted one bank in a cycle, a grant only on a request, and the conflict flag
+     - unbounded (k-induction, length 2)
+   * - ``heap_count``
+     - ``hsl_gpf_heap``, 256 entries, 2-bit keys
+     - the occupancy equals the inserts taken less the extracts, the empty, full and drop flags, and a request is ready exactly when 2 cycles (insert) or 3 cycles (extract) have passed since the last one taken
+     - unbounded (abc pdr)
+   * - ``dma_rd_order``
+     - ``hsl_dma_rd`` whole, 16 slots, requests of 1 to 8 beats, a memory that returns the IDs in any order and each beat's own address as its data
+     - each data client receives the beats of a watched request after all beats it was owed before it, at the request's addresses, with its tag and ``rd_last`` on the last beat; no beat without an owed request; a read ID is not reused while outstanding
+     - 12 cycles (BMC)
+   * - ``tbk_merge_order``
+     - ``hsl_tbk_merge``, 2 walkers
+     - only the walker holding the next item is taken, one at a time, and the items of the runs that leave never decrease and never pass the next item
+     - 16 cycles (BMC)
+   * - ``cmd_complete_order``
+     - ``hsl_cmd_jobs``, 3 job slots
+     - completion entries are written in the order the jobs landed, each carrying its own submission ring index, and never without a landed job
+     - unbounded (abc pdr)
+   * - ``spad_ring_owner``
+     - ``hsl_spad_ring``, 128 words
+     - an allocation starts at the end of the live words and fits the free words, so no live word is handed out twice, and a request that fits is taken
+     - unbounded (abc pdr)
+
+The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, and a row that frees only its live words, oldest first. ``dma_rd_order`` also limits requests to 8 beats so that its counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers.
+
+The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank`` and ``a_conflict_flag`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
+
+Mutants
+-------
+
+``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED and OPEN rows are listed with their reasons without a run. An OPEN row is a survivor that has neither a killing test nor a proof, and it stands in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
+
 Review cases
 ------------
 

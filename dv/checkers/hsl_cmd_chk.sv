@@ -193,3 +193,57 @@ bind hsl_cmd hsl_cmd_chk u_hsl_cmd_chk (
     .irq_status           (u_regs.irq_status_q),
     .irq_enable           (u_regs.irq_enable_q)
 );
+
+// Bound assertions for the job slots of hsl_cmd.
+module hsl_cmd_jobs_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         land_valid,
+    input logic [ 11:0] land_index,
+    input logic         wr_req_valid,
+    input logic         wr_req_ready,
+    input logic [255:0] wr_data
+);
+
+  // COMPLETION ORDER
+  // Completion entries carry the ring index of their job and are written in
+  // the order the jobs landed.
+  logic [11:0] landed_q[$];
+  logic        landed_any;
+  logic [11:0] landed_head;
+  int          landed_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q.delete();
+    end else begin
+      if (wr_req_valid && wr_req_ready && landed_q.size() != 0) begin
+        void'(landed_q.pop_front());
+      end
+      if (land_valid) begin
+        landed_q.push_back(land_index);
+      end
+    end
+    landed_count = landed_q.size();
+    landed_any   = landed_q.size() != 0;
+    landed_head  = landed_any ? landed_q[0] : 12'd0;
+  end
+
+  a_land_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) land_valid |-> landed_count < 3);
+
+  a_complete_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_req_valid |-> landed_any && wr_data[192+:12] == landed_head);
+
+endmodule
+
+bind hsl_cmd_jobs hsl_cmd_jobs_chk u_hsl_cmd_jobs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .land_valid  (land_valid),
+    .land_index  (land_index),
+    .wr_req_valid(wr_req_valid),
+    .wr_req_ready(wr_req_ready),
+    .wr_data     (wr_data)
+);
