@@ -1,46 +1,65 @@
 #!/usr/bin/env bash
 # Usage: mutants_ci.sh OUTROOT
-# Runs the mutants of the units listed in mutants/ci_units.list. A survivor
-# fails unless its status is WAIVED or EQUIVALENT, and an ERROR always fails.
+# Runs the mutants of the units listed in mutants/ci_units.list. A drawn row
+# must be killed by its test. An EQUIVALENT row is proved again by eqy unless
+# its proof is listed in MUTANT_EQY_SKIP. A WAIVED row, and an OPEN row (a
+# survivor listed in doc/known_issues.rst), is reported with its reason.
+# A survivor, a failed proof or an ERROR fails the run.
 set -euo pipefail
 
 outroot=$1
 table=${MUTANT_TABLE:-mutants/table.tsv}
 units=$(grep -vE '^\s*(#|$)' mutants/ci_units.list || true)
+skip=${MUTANT_EQY_SKIP:-}
 
-ids=()
+tests=()
+proofs=()
+notes=()
 if [[ -n $units ]]; then
   while IFS=$'\t' read -r id unit _ _ _ _ _ _ status; do
     [[ $id == id || $id == \#* ]] && continue
-    if grep -qx "$unit" <<<"$units"; then
-      ids+=("$id")
-    fi
+    grep -qx "$unit" <<<"$units" || continue
+    case $status in
+      WAIVED*) notes+=("$id WAIVED ${status#WAIVED: }") ;;
+      OPEN*) notes+=("$id OPEN ${status#OPEN: }") ;;
+      EQUIVALENT*)
+        if grep -qw "$id" <<<"$skip"; then
+          notes+=("$id NOT RUN: its eqy proof is left out by MUTANT_EQY_SKIP")
+        else
+          proofs+=("$id")
+        fi
+        ;;
+      *) tests+=("$id") ;;
+    esac
   done <"$table"
 fi
 
-if [[ ${#ids[@]} -eq 0 ]]; then
+if [[ $((${#tests[@]} + ${#proofs[@]})) -eq 0 ]]; then
   echo "0 mutants in CI"
   exit 0
 fi
 
-echo "running ${#ids[@]} mutants on ${JOBS:-$(nproc)} jobs"
-results=$(printf '%s\n' "${ids[@]}" |
-  xargs -P "${JOBS:-$(nproc)}" -I{} bash -c "scripts/mutants_run.sh {} '$outroot' || true")
+echo "running ${#tests[@]} mutant tests and ${#proofs[@]} equivalence proofs on ${JOBS:-$(nproc)} jobs"
+results=$(
+  {
+    printf 'test %s\n' "${tests[@]}"
+    [[ ${#proofs[@]} -eq 0 ]] || printf 'proof %s\n' "${proofs[@]}"
+  } | xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c '
+    if [[ $0 == test ]]; then
+      scripts/mutants_run.sh "$1" "'"$outroot"'" || true
+    else
+      timeout "${MUTANT_EQY_TIMEOUT:-600}" scripts/mutants_eqy.sh "$1" "'"$outroot"'/eqy" ||
+        echo "$1 NOT PROVED (failed or timed out)"
+    fi'
+)
 echo "$results"
+[[ ${#notes[@]} -eq 0 ]] || printf '%s\n' "${notes[@]}"
 
 killed=$(grep -c ' KILLED ' <<<"$results" || true)
+survived=$(grep -c ' SURVIVED ' <<<"$results" || true)
 errors=$(grep -c ' ERROR ' <<<"$results" || true)
-survived=0
-waived=0
-while read -r id verdict _; do
-  [[ $verdict == SURVIVED ]] || continue
-  status=$(awk -F '\t' -v id="$id" '$1 == id { print $9 }' "$table")
-  if [[ $status == WAIVED* || $status == EQUIVALENT* ]]; then
-    waived=$((waived + 1))
-  else
-    survived=$((survived + 1))
-  fi
-done <<<"$results"
+proved=$(grep -c ' EQUIVALENT$' <<<"$results" || true)
+unproved=$(grep -c ' NOT PROVED' <<<"$results" || true)
 
-echo "mutants: $killed killed, $survived survived, $waived waived or equivalent, $errors errors"
-[[ $survived -eq 0 && $errors -eq 0 ]]
+echo "mutants: $killed killed, $survived survived, $errors errors, $proved proved equivalent, $unproved not proved, ${#notes[@]} not run"
+[[ $survived -eq 0 && $errors -eq 0 && $unproved -eq 0 ]]

@@ -2,6 +2,9 @@
 # Usage: mutants_eqy.sh ID [OUTROOT]
 # Proves one surviving mutant equivalent to the product: the file of the row is
 # read before and after the fault, as the top module of that file, by eqy.
+# A row whose status says "whole module" is proved from one reset over the
+# whole module, without cut points, for faults that differ only before a
+# register is first loaded.
 set -euo pipefail
 
 id=$1
@@ -11,7 +14,7 @@ root=$(pwd)
 
 row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
 [[ -n $row ]] || { echo "$id ERROR no such row in $table"; exit 1; }
-IFS=$'\t' read -r _ _ file line _ old new _ _ <<<"$row"
+IFS=$'\t' read -r _ _ file line _ old new _ status <<<"$row"
 
 work=$outroot/$id
 rm -rf "$work"
@@ -30,18 +33,65 @@ OLD=$old NEW=$new LINE=$line perl -i -pe '
 top=$(basename "$file" .v)
 cells=$(ls "$root"/rtl/common/*.v "$root"/rtl/models/*.v "$root/$(dirname "$file")"/*.v |
   grep -v "/$(basename "$file")\$" | tr '\n' ' ')
-for side in gold gate; do
-  printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v\nprep -top %s\nmemory_map\n\n' \
-    "$side" "$root" "$cells" "$side" "$top"
-done >"$work/$id.eqy"
-# The signal the faulty line assigns is no cut point, so the proof runs through it
-# to the outputs and the next registers.
-target=$(sed -E 's/^\s*(assign\s+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' <<<"$old")
-printf '[match %s]\ngold-nomatch %s*\ngate-nomatch %s*\n\n' "$top" "$target" "$target" >>"$work/$id.eqy"
-# A SAT proof of each partition comes first, because it settles a fault that
-# folds away in a few seconds, and the bounded proof takes what remains.
-printf '[strategy simple]\nuse sat\n\n' >>"$work/$id.eqy"
-printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n' >>"$work/$id.eqy"
+
+if [[ $status == *"whole module"* ]]; then
+  # A wrapper starts the module from one reset and shows its outputs from the
+  # cycle after it. Flops without reset start at zero on both sides, as one
+  # chip would start them alike.
+  python3 - "$file" "$top" >"$work/wrapper.v" <<'PY'
+import re, sys
+text = open(sys.argv[1]).read()
+top = sys.argv[2]
+includes = re.findall(r'^\s*`include\s+"[^"]+"', text, re.M)
+ports = re.findall(r"^\s*(input|output)\s+wire\s*(\[[^\]]+\])?\s*(\w+);", text, re.M)
+print("// One reset, then the outputs of %s." % top)
+print("module mutant_top (")
+print(",\n".join("    %s" % name for _, _, name in ports))
+print(");")
+for line in includes:
+    print("  " + line.strip())
+for way, width, name in ports:
+    print("  %s wire %s %s;" % (way, width, name))
+for way, width, name in ports:
+    if way == "output":
+        print("  wire %s unit_%s;" % (width, name))
+print("  reg started = 1'b0;")
+print("  always @(posedge clk) started <= 1'b1;")
+for way, width, name in ports:
+    if way == "output":
+        print("  assign %s = started ? unit_%s : {$bits(%s){1'b0}};" % (name, name, name))
+print("  %s u_unit (" % top)
+links = []
+for way, width, name in ports:
+    if name == "rst_n":
+        links.append("      .rst_n(rst_n && started)")
+    else:
+        links.append("      .%s(%s)" % (name, name if way == "input" else "unit_" + name))
+print(",\n".join(links))
+print("  );")
+print("endmodule")
+PY
+  for side in gold gate; do
+    printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v wrapper.v\nprep -top mutant_top\nflatten\nmemory_map\nasync2sync\nzinit -all\n\n' \
+      "$side" "$root" "$cells" "$side"
+  done >"$work/$id.eqy"
+  printf '[match mutant_top]\ngold-nomatch u_unit.*\ngold-nomatch unit_*\ngold-nomatch started\ngate-nomatch u_unit.*\ngate-nomatch unit_*\ngate-nomatch started\n\n' >>"$work/$id.eqy"
+  printf '[collect mutant_top]\ngroup *\n\n' >>"$work/$id.eqy"
+  printf '[strategy sby]\nuse sby\nxprop off\nengine abc pdr\n' >>"$work/$id.eqy"
+else
+  for side in gold gate; do
+    printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v\nprep -top %s\nmemory_map\n\n' \
+      "$side" "$root" "$cells" "$side" "$top"
+  done >"$work/$id.eqy"
+  # The signal the faulty line assigns is no cut point, so the proof runs through it
+  # to the outputs and the next registers.
+  target=$(sed -E 's/^\s*(assign\s+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' <<<"$old")
+  printf '[match %s]\ngold-nomatch %s*\ngate-nomatch %s*\n\n' "$top" "$target" "$target" >>"$work/$id.eqy"
+  # A SAT proof of each partition comes first, because it settles a fault that
+  # folds away in a few seconds, and the bounded proof takes what remains.
+  printf '[strategy simple]\nuse sat\n\n' >>"$work/$id.eqy"
+  printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n' >>"$work/$id.eqy"
+fi
 
 cd "$work"
 if eqy -f "$id.eqy" >eqy.log 2>&1; then
