@@ -120,7 +120,7 @@ Verification limits:
 
 Formal limits:
 
-- Mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) survives ``gpf_paths`` and has no proof. It was marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so it compared nothing. eqy over the whole module from one reset (``scripts/mutants_eqy.sh m019``, abc pdr) ran 45 minutes without an answer on a loaded machine. ``make mutants-ci`` lists it as OPEN.
+- The eqy proof of mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) runs over the whole module from one reset and took 24 minutes (13 minutes of CPU) on the loaded 8-core machine, so ``make mutants-ci`` leaves it out and says so (``MUTANT_EQY_SKIP``). It is run by ``scripts/mutants_eqy.sh m019``. The row was first marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so that earlier proof compared nothing.
 - No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). The beat and item counters of their harnesses keep abc pdr and k-induction from closing. Twelve cycles reach reordered returns of a few bursts but not a full reorder buffer of 16 slots.
 - The proofs check safety only. A fault that stops delivery, such as a head slot that starts away from the first allocated slot, passes ``dma_rd_order`` and is left to the cycle watchdogs of the tests.

@@ -203,6 +203,8 @@ Formal proofs
 
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys, in parallel up to ``JOBS``. Each proof has its own harness, which instances the smallest module that holds the property, drives its inputs freely under the interface rules written as assumptions, and states the property as immediate assertions. Ordering and loss are checked on abstract data: the harness marks one push or request chosen by the solver, counts the entries ahead of it and checks its data when it leaves. Each harness starts from one reset. A proof passes only when the engine ends in PASS, so a failed, undecided or timed-out proof fails the target.
 
+``make formal JOBS=1`` took 4 minutes 53 seconds (2 minutes 48 seconds of CPU) on the 8-core machine while its load average stood near 60. The longest proof, ``spad_ring_owner``, took 87 seconds, so with eight jobs the target is bounded by that proof.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 22 44 18
@@ -255,7 +257,7 @@ The same properties are concurrent assertions in the bound checkers, so they run
 Mutants
 -------
 
-``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED and OPEN rows are listed with their reasons without a run. An OPEN row is a survivor that has neither a killing test nor a proof, and it stands in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
+``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED rows are listed with their reasons without a run. ``MUTANT_EQY_SKIP`` names m019 by default, because its proof takes far longer than CI allows. An OPEN row, a survivor that has neither a killing test nor a proof, would be listed the same way and stand in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
 
 Review cases
 ------------

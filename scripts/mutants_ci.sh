@@ -10,7 +10,9 @@ set -euo pipefail
 outroot=$1
 table=${MUTANT_TABLE:-mutants/table.tsv}
 units=$(grep -vE '^\s*(#|$)' mutants/ci_units.list || true)
-skip=${MUTANT_EQY_SKIP:-}
+# The whole-module proof of m019 takes about 13 minutes of CPU, past the CI
+# budget, so CI leaves it out unless MUTANT_EQY_SKIP is set otherwise.
+skip=${MUTANT_EQY_SKIP-m019}
 
 tests=()
 proofs=()
@@ -24,7 +26,7 @@ if [[ -n $units ]]; then
       OPEN*) notes+=("$id OPEN ${status#OPEN: }") ;;
       EQUIVALENT*)
         if grep -qw "$id" <<<"$skip"; then
-          notes+=("$id NOT RUN: its eqy proof is left out by MUTANT_EQY_SKIP")
+          notes+=("$id NOT RUN: its eqy proof is past the CI budget and left out by MUTANT_EQY_SKIP")
         else
           proofs+=("$id")
         fi
@@ -35,7 +37,8 @@ if [[ -n $units ]]; then
 fi
 
 if [[ $((${#tests[@]} + ${#proofs[@]})) -eq 0 ]]; then
-  echo "0 mutants in CI"
+  [[ ${#notes[@]} -eq 0 ]] || printf '%s\n' "${notes[@]}"
+  echo "0 mutants run in CI"
   exit 0
 fi
 
