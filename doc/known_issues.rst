@@ -122,7 +122,7 @@ Formal limits:
 
 - The eqy proof of mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) runs over the whole module from one reset and took 24 minutes (13 minutes of CPU) on the loaded 8-core machine, so ``make mutants-ci`` leaves it out and says so (``MUTANT_EQY_SKIP``). It is run by ``scripts/mutants_eqy.sh m019``. The row was first marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so that earlier proof compared nothing.
 - No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
-- ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). The beat and item counters of their harnesses keep abc pdr and k-induction from closing. Twelve cycles reach reordered returns of a few bursts but not a full reorder buffer of 16 slots.
+- ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). abc pdr did not close ``tbk_merge_order`` in 5 minutes, and an unbounded proof of the whole read engine was not tried. A depth of 20 for ``dma_rd_order`` had reached only 13 cycles after several minutes. Twelve cycles from reset reach the first beats of a few bursts, not a full reorder buffer of 16 slots.
 - The proofs check safety only. A fault that stops delivery, such as a head slot that starts away from the first allocated slot, passes ``dma_rd_order`` and is left to the cycle watchdogs of the tests.
 - ``dma_rd_order`` covers the two data clients. The order of done tags to the fill clients and the response code of each beat are checked by ``hsl_dma_chk`` in simulation only.
 - ``fifo_order`` proves the flop form of ``hsl_fifo``. The RAM form starts above 4,096 bits and is checked in simulation only (``fifo_ram_64x100``, ``fifo_ram_300x16``).
