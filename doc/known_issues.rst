@@ -32,16 +32,16 @@ Missed targets
      - cause and make target
    * - chaining rate with a 120-cycle memory
      - 0.9 anchors per cycle
-     - 0.232 (large), 0.208 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The anchor stream waits for the path finder, which takes the next chain only when the pairs of the one before are answered, because ``hsl_flt_lc`` keeps the query ends of the last 16 chains only. A 256-entry chain queue in the path finder raised the small build to 0.259 but overran that window and broke the best graph chain, so it was taken out. Counter 37 also counts the graph chaining pass, so the figure is a lower bound of the rate of the rule. The same tiles run at 1.000 in the chaining unit test, which has no path finder.
+     - 0.363 (large), 0.352 (small)
+     - slowest of five 2,000-anchor generator tiles, three in jobs of their own and two in one job, by the measurement rule from the anchor result handshakes at the array's port to ``hsl_flt`` (``make test``, ``perf_lc_large`` and ``perf_lc_small``). The large build gave 0.409, 0.363 and 0.378 on the single tiles and 0.374 and 0.411 in the two-tile job, the small build 0.409, 0.377, 0.356, 0.352 and 0.356. In the two-tile job the second tile's first anchor result came 23,806 (large) and 36,080 (small) cycles after the first tile's last, so today the next tile does not chain while the path finder works on the first. The anchor stream waits for the path finder, which takes the next chain only when the pairs of the one before are answered, because ``hsl_flt_lc`` keeps the query ends of the last 16 chains only. A 256-entry chain queue in the path finder raised the small build to 0.259 (counter 36 over counter 37) but overran that window and broke the best graph chain, so it was taken out. Counter 36 over counter 37, which also holds the graph chaining pass, gives 0.217 to 0.245 on the same tiles. The same tiles run at 1.000 in the chaining unit test, which has no path finder.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.870 (large), 0.021 (small) on the repeat tile of ``perf_lc``, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact.
+     - 1.000 (large), 0.021 (small) on the repeat tile of ``perf_lc`` by the measurement rule, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window, and the tile meets the target (counter 36 over counter 37 gives 0.870 there). Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 56.7% (alignment mode 46.9%, edit-distance mode 56.9%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. Rows hold an end that traceback does not take for 22,318 row-cycles. The small build reaches 77.4% (``perf_rows_small``). With the round of four slots alone (three lanes and the flop buffer) the large build reached 59.8%. The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 97% of the mode cycles. Each bubble path must run on a row of its bubble's block, so for most of the mode a path waits for its busy row while other rows have nothing to take. The path-finder wait is 4,284 cycles, and the traceback wait 22,318 row-cycles, all of them with an end that traceback does not take and none waiting for ring words. The small build reaches 77.4% (alignment 89.5%, edit distance 76.7%, ``perf_rows_small``). With the round of four slots alone (three lanes and the flop buffer) the large build reached 59.8%. The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
    * - AXI bytes against equation 5 as written
      - within 5%
      - 22.1% above at β = 10, 31.3% above at β = 50
@@ -105,11 +105,10 @@ Verification limits:
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
-- The model predicts IR_OVERFLOW from the anchor links, the chain table, the pair list and the path records, but not from the record area that ``hsl_flt`` assembles in the lower half after graph chaining, because the specification does not say what happens when it fills.
+- The model decides a record area overflow from its own CIGAR runs, while the design counts its own, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently. ``top_record_area`` builds its edge tiles from items with a unique alignment for this reason.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The review of the round asked for directed items with scores of one, two and three passes and a long run on the second-to-last pass in both modes (RR-1). They are not written. The random items reach the case, which the row test counts and requires, but the count does not tell the two modes apart.
-- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
-- No top-level test gives a tile anchors out of order (status BAD_ANCHORS). The reference model predicts that status, but no directed test uses it yet. The filter's unit test covers it (``flt_s1``).
+- ``top_bad_anchors`` gives no tile that has its anchors out of order and also overflows the IR half, so that BAD_ANCHORS wins over IR_OVERFLOW is not checked at the top level.
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.

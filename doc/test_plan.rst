@@ -50,9 +50,9 @@ Directed tests
    * - ``top_partition``
      - the two 35 bp bins of the eight-unit partition as two jobs, one read each, records against the model
    * - ``top_three_path``
-     - the three-path bubble with its sequential region. The record and its path are checked against the model and the haplotype. Row placement is not visible at the ports and is not checked here.
+     - the three-path bubble with its sequential region, with the read along S1 (a substitution every 5 bases inside V1 and V2), so that S3, the longest allele, runs longest. The record and its path are checked against the model and the haplotype. ``hsl_tb_row_probe``, bound to ``hsl_pea``, records the row, cycle and fields of every item taken (``seq_pea_item_valid[r]`` and ``pea_seq_item_ready[r]``, with ``seq_pea_item``) and the end of each item, on the row's end stream to ``hsl_tbk`` (``pea_tbk_end_valid[r]`` and ``tbk_pea_end_ready[r]``) or, for an edit-distance item, into the array's result merge (``in_valid[r]`` and ``in_ready[r]`` of ``hsl_pea_merge``). The edit-distance items are grouped by item ID and matched to the model's pairs of more than one path by their query gap, every path rank must be taken once and every item must end. S1, S2 and S3 must start on rows 0, 1 and 2 (row ``(first_row + rank mod rows) mod R`` with ``rows = min(paths, R)``) and carry the bubble's first row and block size, S1 and S2 must end before S3, the first sequential item must go to an idle row outside rows 0 to 2 (row 3 in the small build), and rows 0 and 1 must each take a sequential item while row 2 still holds S3 (from the cycle after its take to its end), in both builds.
    * - ``top_bubble_wide``
-     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), read along allele 20, which lies in the second wave of either build. Two jobs put the bubble's first row at 0 and at R/2. The record is checked, and the waves are not visible at the ports.
+     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), read along allele 20, which lies in the second wave of either build. Two jobs, run one after the other, put the bubble's first row at 0 and at R/2. The record is checked. With ``hsl_tb_row_probe`` as in ``top_three_path``, every path must run on row ``(first_row + rank mod R) mod R`` with the item's first row and a block of R rows, and a row must take the path of rank n + R only after its path of rank n has ended.
    * - ``top_bubble_k``
      - 17 listed alleles of 4 to 36 bases in shuffled order with k = 4, read along the tenth shortest (review case SR-3)
    * - ``top_zero_allele``
@@ -83,6 +83,8 @@ Directed tests
      - a job whose tile 1 breaks the anchor bound and whose tile 2 breaks it too with a result capacity of one unit, so tile 2 is refused as TRUNCATED before tile 1's CAPACITY. The completion must name tile 1 and its error.
    * - ``top_tile_checks``
      - tiles that fail BAD_TILE with no anchors, with 4,097 anchors and with no query, and a tile without anchors and a result capacity of one unit, which must be TRUNCATED, between tiles that run. Records and the completion against the scoreboard's tile checks.
+   * - ``top_bad_anchors``
+     - one job of seven tiles on a line of four vertices: a tile that runs, tiles whose anchors fall in ``r_end`` at the first pair, in vertex in the middle (with ``r_end`` rising across the pair), in ``q_end`` with equal vertex and ``r_end``, and in ``r_end`` at the last pair, a tile with two equal anchors, which is in order and runs, and a tile that runs. Each tile out of order must end with a header-only BAD_ANCHORS record, and the records and the completion (status and the first failing tile) are checked against the model and the scoreboard's tile checks.
    * - ``top_cq_full``
      - a completion ring of two entries that the host leaves full until three short jobs have reported their results and 2,000 more cycles have passed. No completion may be written into the full ring, STATUS.CQ_FULL must be set and CQ_TAIL held, and every completion must be right once the host takes them one at a time, which fills the ring twice. Counter 45 must count at least the 2,000 held cycles.
    * - ``top_split_change``
@@ -117,6 +119,8 @@ Directed tests
      - one job of nine tiles on a generator bin with long components added, in which tiles that need edit-distance mode alternate with tiles that do not (a step tile, a 1,924-base bridge, a single anchor of a 1,024-base read), with items from a few bases to 1,924. Three random jobs with their own penalties follow in the same submission. The model must show at least six changes between the two kinds of tile, and every record and completion is checked.
    * - ``top_chain_overflow``
      - one IR bank per half and a line of 160 (small build) or 600 (large build) one-anchor vertices at K_gc 1, so that the links, chains and pair results fill the lower half within the first half of the chains (review finding PF-1). The tile must end with a header-only IR_OVERFLOW record and the completion must name it, which needs the chain stream to the path finder closed. A clean 12-vertex tile follows in the same job. One job keeps the path finder idle (G = 0 and a base between the vertices), the other has a search per pair.
+   * - ``top_record_area``
+     - one IR bank per half and one job of six tiles on a line of 1,000-base vertices (two in the small build, eight in the large), each read with a substitution every 6 bases over its first part and one anchor per exact stretch, so that the CIGAR runs fill the record area of the lower half. The number of substitutions is searched on the model for the largest record that fits and the smallest that does not, and the model must put IR_OVERFLOW on the second only. Then a record 40 substitutions further with a result capacity of 2 units must be IR_OVERFLOW rather than TRUNCATED, the same read with two anchors swapped must be BAD_ANCHORS, and a clean tile must run. Every step item holds one substitution in six bases, so its optimal alignment and run count are unique. Records and the completion against the model.
    * - ``top_many_items``
      - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
 
@@ -152,11 +156,11 @@ Measurements
    * - test
      - target and rule (algorithm specification, traffic and measurement rules)
    * - ``perf_lc``
-     - at least 0.9 anchors per cycle on three 2,000-anchor generator tiles with a 120-cycle memory latency, one job per tile. The rate is counter 36 over counter 37, which also counts the graph chaining pass, so it is a lower bound of the rate of the rule. A tile of 2,000 anchors on one tandem-repeat vertex is held to the same target and reported beside them.
+     - at least 0.9 anchors per cycle on every 2,000-anchor generator tile with a 120-cycle memory latency: three tiles in jobs of their own and two tiles in one job, so that the second tile loads and chains while the path finder still works on the first. The rate follows the measurement rule, T over the cycles from the first to the last anchor of the tile, both counted, taken from ``hsl_tb_lc_probe``, which is bound to ``hsl_pea`` and records the cycle of every anchor result handshake into ``hsl_flt`` (``pea_flt_anchor_valid`` and ``flt_pea_anchor_ready``). The results leave the pipeline one per anchor in issue order and a stall holds the whole pipeline, so their span is the issue span, lengthened only by a rescan or an output wait of the last anchors. The probe also records the range queries (``pea_rmq_qry_valid``), whose span is printed beside it. The result count per job must equal the anchors, and so must counter 36. Counter 36 over counter 37 is printed as well. A tile of 2,000 anchors on one tandem-repeat vertex is held to the same target. Every record is checked against the model.
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 at β = 10 and β = 50 (reads of 200 to 400 bases on a bin of 20 bubbles), with the query term and both excess figures reported, and the counters read at the end. It runs on the large build only, because the small build takes several times as long on the same reads.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, from counters 16 to 31, 38 and 39, with the path-finder wait (counter 40) reported beside it. The traceback wait is given in two parts: the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from a probe bound to ``hsl_tbk`` on its end handshake, and counter 41 for rows waiting for ring words before they can start an item. The busy counters cover both modes, so the test also reads them with counters 38 and 39 every 200 cycles and gives each interval's busy cycles to the mode that advanced. The whole figure of the measurement rule and both mode figures must reach 75%.
+     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, in both builds. The whole figure follows the measurement rule from counters 16 to 31, 38 and 39. The figure of each mode comes from ``hsl_tb_row_probe``, which adds the rows busy in each cycle (from the item handshakes and item ends, as ``hsl_tb_prf_row_probe`` counts them) to the array's mode of that cycle (``pea_prf_mode``). Their sum must equal counters 16 to 31. The whole figure and both mode figures must reach 75%. The path-finder wait (counter 40) and the traceback wait are reported beside them. The traceback wait is the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from ``hsl_tb_tbk_probe`` on the end handshake at ``hsl_tbk``, plus the row-cycles in which a row waits for ring words (``pea_spad_alloc_valid[r]`` without ``spad_pea_alloc_ready[r]``, every allocation of an item). Counter 41, which counts only the first allocation and in cycles, is printed as well.
    * - ``gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``

@@ -1044,6 +1044,7 @@ package hsl_model_pkg;
       rec.mapq = mapq(rec.score, rec.second);
 
       build_items(tile, rec);
+      if (record_area_full(tile, rec)) rec.ir_overflow = 1;
       return rec;
     endfunction
 
@@ -1070,6 +1071,23 @@ package hsl_model_pkg;
           record_words += 1 + (rec.pairs[n].paths[p].vertices.size() + ENTRIES_PER_PATH_WORD - 1)
               / ENTRIES_PER_PATH_WORD;
       return record_words > upper;
+    endfunction
+
+    // After graph chaining the record is assembled in the lower half from the word past the
+    // chain table up to the middle: two header words, then the path entries and the CIGAR
+    // runs, eight per word. It counts the model's own runs, so a design that picks another
+    // optimal alignment can decide a tile at the edge differently.
+    function bit record_area_full(hsl_tile tile, hsl_record rec);
+      longint lower;
+      if (params.ir_banks == 0) return 0;
+      lower = longint'(params.ir_banks) * ((params.rows == 16) ? 1024 : 256) / 2;
+      return record_area_words(tile, rec) > lower;
+    endfunction
+
+    // Lower-half words up to the end of the record area.
+    function longint record_area_words(hsl_tile tile, hsl_record rec);
+      return (tile.anchors.size() + LINKS_PER_WORD - 1) / LINKS_PER_WORD + rec.chains.size() + 2
+          + (rec.path.size() + rec.cigar.size() + 7) / 8;
     endfunction
 
     // Alignment items, record path, path sequence and the model's CIGAR.

@@ -120,14 +120,23 @@ class hsl_tb_cases;
     return result;
   endfunction
 
-  // The three-path bubble followed by a sequential region with two diamonds.
-  function hsl_tb_case three_path();
+  // The three-path bubble followed by a sequential region with two diamonds. The read
+  // takes path follow (1 to 3) of the bubble, with a substitution every 5 bases inside it.
+  function hsl_tb_case three_path(int follow = 3);
+    int tail_walk[$] = '{9, 10, 11, 13, 15, 16};
     hsl_tb_case result = new();
     bit substituted[int];
     bit anchored[int];
     hsl_bubble bubble;
-    int walk[$] = '{0, 6, 7, 8, 9, 10, 11, 13, 15, 16};
+    int interior[$];
+    int walk[$];
     int position = 0;
+    if (follow == 1) interior = '{1, 2};
+    else if (follow == 2) interior = '{3, 4, 5};
+    else interior = '{6, 7, 8};
+    walk.push_back(0);
+    foreach (interior[n]) walk.push_back(interior[n]);
+    foreach (tail_walk[n]) walk.push_back(tail_walk[n]);
     result.graph = new();
     add_vertices(result.graph, '{40, 25, 25, 20, 20, 20, 60, 60, 60, 40, 50, 1, 1, 50, 1, 1, 50});
     // keep the single-base alleles of each diamond apart
@@ -181,7 +190,8 @@ class hsl_tb_cases;
     bubble.add_path('{3, 4, 5});
     bubble.add_path('{6, 7, 8});
     foreach (walk[w]) begin
-      if (walk[w] >= 6 && walk[w] <= 8) for (int n = 2; n < 60; n += 5) substituted[position+n] = 1;
+      if (walk[w] inside {interior})
+        for (int n = 2; n < result.graph.length(walk[w]); n += 5) substituted[position+n] = 1;
       position += result.graph.length(walk[w]);
     end
     foreach (walk[w])

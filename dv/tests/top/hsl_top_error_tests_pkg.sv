@@ -587,6 +587,69 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // Tiles whose anchors break the order of vertex, r_end and q_end at the first pair, in
+  // the middle and at the last pair, on each key, between tiles that run. A tile with two
+  // equal anchors is in order and runs.
+  class top_bad_anchors extends hsl_tb_test;
+    function new();
+      super.new("top_bad_anchors");
+      watchdog_cycles = 800_000;
+    endfunction
+
+    function hsl_tile swapped(hsl_tb_env env, hsl_bin_graph graph, int read_id, int first,
+                              int second);
+      hsl_tile tile = line_tile(env.random, graph, 40, 17, 4000, read_id);
+      hsl_anchor keep = tile.anchors[first];
+      tile.anchors[first] = tile.anchors[second];
+      tile.anchors[second] = keep;
+      return tile;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_bin_graph graph = line_graph(env.random, 4, 1000);
+      hsl_tb_job job = env.new_job(env.default_params(), graph);
+      hsl_tile tile;
+      env.setup(2'b00);
+
+      // OK, then r_end falling at the first pair
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hBA00));
+      job.add_tile(swapped(env, graph, 32'hBA01, 0, 1));
+
+      // vertex falling in the middle, with r_end rising across it
+      tile = line_tile(env.random, graph, 40, 17, 4000, 32'hBA02);
+      tile.anchors[20].r_end = tile.anchors[19].r_end + 1;
+      tile.anchors[20].vertex = tile.anchors[19].vertex - 1;
+      job.add_tile(tile);
+
+      // equal vertex and r_end with q_end falling
+      tile = line_tile(env.random, graph, 40, 17, 4000, 32'hBA03);
+      tile.anchors[6].r_end = tile.anchors[5].r_end;
+      tile.anchors[6].q_end = tile.anchors[5].q_end - 1;
+      job.add_tile(tile);
+
+      // two equal anchors, in order
+      tile = line_tile(env.random, graph, 40, 17, 4000, 32'hBA04);
+      tile.anchors.insert(12, tile.anchors[12]);
+      job.add_tile(tile);
+
+      // r_end falling at the last pair, then a tile that runs
+      job.add_tile(swapped(env, graph, 32'hBA05, 38, 39));
+      job.add_tile(line_tile(env.random, graph, 40, 17, 4000, 32'hBA06));
+
+      foreach (job.tiles[t]) job.record_capacity.push_back(16);
+      hsl_tb_log::check(hsl_model::anchors_in_order(job.tiles[0]) &&
+                        !hsl_model::anchors_in_order(job.tiles[1]) &&
+                        !hsl_model::anchors_in_order(job.tiles[2]) &&
+                        !hsl_model::anchors_in_order(job.tiles[3]) &&
+                        hsl_model::anchors_in_order(job.tiles[4]) &&
+                        !hsl_model::anchors_in_order(job.tiles[5]) &&
+                        hsl_model::anchors_in_order(job.tiles[6]),
+                        {name, ": anchor order of the tiles as built"});
+      env.submit('{job});
+      env.collect('{job}, name, 600_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // TOPOLOGY REUSE
   // ==========================================================================

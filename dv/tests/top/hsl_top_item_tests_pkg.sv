@@ -742,4 +742,120 @@ package hsl_top_item_tests_pkg;
       run_jobs(env, jobs, name, 2_500_000);
     endtask
   endclass
+
+  // ==========================================================================
+  // RECORD AREA
+  // ==========================================================================
+
+  // One IR bank per half and reads with a substitution every GAP bases over their first
+  // part, so that the CIGAR runs of the record fill the record area of the lower half. The
+  // number of substitutions is searched on the model for the largest record that fits and
+  // the smallest that does not. A record one step further with a capacity of 2 units must
+  // be IR_OVERFLOW rather than TRUNCATED, the same read with two anchors swapped must be
+  // BAD_ANCHORS, and a clean tile follows. Each step item holds one substitution in six
+  // bases, so its optimal alignment and the run count are unique.
+  class top_record_area extends hsl_tb_test;
+    localparam int GAP = 6;
+    localparam int VERTEX_BASES = 1000;
+
+    function new();
+      super.new("top_record_area");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    function hsl_tile read_with(hsl_tb_env env, hsl_bin_graph graph, int substitutions,
+                                int read_id);
+      hsl_tb_cases cases = new(env.random);
+      bit substituted[int];
+      bit anchored[int];
+      int walk[$];
+      hsl_tile tile;
+      foreach (graph.vertices[v]) begin
+        walk.push_back(v);
+        anchored[v] = 1;
+      end
+      for (int n = 0; n < substitutions; n++) substituted[GAP*n+GAP-1] = 1;
+      tile = cases.read_along(graph, walk, substituted, 4, 25, anchored);
+      tile.read_id = read_id;
+      return tile;
+    endfunction
+
+    function longint words_of(hsl_tb_job job, hsl_tile tile, output bit overflow);
+      hsl_model  model;
+      hsl_record rec;
+      job.params.max_gap = job.max_gap;
+      job.params.ir_banks = job.ir_banks;
+      model = new(job.params, job.graph);
+      rec = model.map_tile(tile);
+      overflow = rec.ir_overflow;
+      return model.record_area_words(tile, rec);
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_bin_graph graph = new();
+      hsl_tb_job job;
+      int lengths[$];
+      int half_words = ((env.rows == 16) ? 1024 : 256) / 2;
+      int low = 0;
+      int high;
+      int fit;
+      longint fit_words;
+      longint over_words;
+      bit fit_overflow;
+      bit over_overflow;
+      hsl_tile tile;
+      repeat ((env.rows == 16) ? 8 : 2) lengths.push_back(VERTEX_BASES);
+      void'(add_line(env.random, graph, lengths));
+      high = lengths.size() * VERTEX_BASES / GAP - 1;
+      job = single_job(env, graph, read_with(env, graph, 10, 32'h5241_0000), 1, 1);
+      job.params.rho_c = 0;
+      job.params.rho_p = 0;
+      job.anchor_banks = 4;
+      job.ir_banks = 1;
+      job.seq_banks = 2;
+      job.topo_banks = 9;
+
+      // largest substitution count whose record fits
+      if (words_of(job, read_with(env, graph, high, 0), over_overflow) <= half_words) begin
+        hsl_tb_log::fail($sformatf("%s: %0d substitutions still fit the record area", name,
+                                   high));
+        return;
+      end
+      while (high - low > 1) begin
+        int middle = (low + high) / 2;
+        bit overflow;
+        if (words_of(job, read_with(env, graph, middle, 0), overflow) <= half_words) low = middle;
+        else high = middle;
+      end
+      fit = low;
+      fit_words = words_of(job, read_with(env, graph, fit, 0), fit_overflow);
+      over_words = words_of(job, read_with(env, graph, fit + 1, 0), over_overflow);
+      $display("%s: %0d substitutions need %0d words and %0d need %0d, %0d in the lower half",
+               name, fit, fit_words, fit + 1, over_words, half_words);
+      hsl_tb_log::check(fit_words <= half_words && !fit_overflow, {
+                        name, ": the model overflows the record that fits"});
+      hsl_tb_log::check(over_words > half_words && over_overflow, {
+                        name, ": the model does not overflow the record past the edge"});
+
+      // fits, one past the edge, further past with a capacity of two units, the same
+      // with anchors out of order, a clean tile
+      job.add_tile(read_with(env, graph, fit, 32'h5241_0001));
+      job.add_tile(read_with(env, graph, fit + 1, 32'h5241_0002));
+      job.add_tile(read_with(env, graph, fit + 40, 32'h5241_0003));
+      tile = read_with(env, graph, fit + 40, 32'h5241_0004);
+      begin
+        hsl_anchor keep = tile.anchors[100];
+        tile.anchors[100] = tile.anchors[101];
+        tile.anchors[101] = keep;
+      end
+      job.add_tile(tile);
+      job.add_tile(read_with(env, graph, 20, 32'h5241_0005));
+      foreach (job.tiles[t]) begin
+        if (t == 3) job.record_capacity.push_back(2);
+        else if (t == 4) job.record_capacity.push_back(16);
+        else void'(model_record(job, t));
+      end
+      run_jobs(env, '{job}, name, 3_500_000);
+    endtask
+  endclass
 endpackage

@@ -238,8 +238,28 @@ package hsl_top_path_tests_pkg;
         wide[n] = cases.listed_bubble(lengths, 20, (n == 0) ? 0 : env.rows / 2);
         jobs.push_back(single_job(env, wide[n].graph, wide[n].tile));
       end
-      run_jobs(env, jobs, name, 500_000);
-      foreach (jobs[n]) check_haplotype(env, jobs[n], wide[n].expected_path, name);
+
+      // one job at a time, so that the items of each can be told apart
+      env.setup(2'b00);
+      foreach (jobs[n]) begin
+        int first = hsl_tb_row_pkg::items.size();
+        int unmatched = hsl_tb_row_pkg::unmatched_ends;
+        string label = $sformatf("%s job %0d", name, n);
+        hsl_tb_item_group groups[$];
+        int bubbles = 0;
+        env.submit('{jobs[n]});
+        env.collect('{jobs[n]}, name, 500_000);
+        check_haplotype(env, jobs[n], wide[n].expected_path, name);
+        edit_groups(model_of(jobs[n]), first, label, groups);
+        hsl_tb_log::equal(hsl_tb_row_pkg::unmatched_ends - unmatched, 0, {
+                          label, ": item ends without an open item"});
+        foreach (groups[g]) begin
+          if (!groups[g].pair.bubble) continue;
+          bubbles++;
+          check_bubble_rows(jobs[n].graph, groups[g], env.rows, label);
+        end
+        hsl_tb_log::equal(bubbles, 1, {label, ": listed bubbles given edit-distance items"});
+      end
     endtask
   endclass
 
@@ -532,10 +552,12 @@ package hsl_top_path_tests_pkg;
     env.wait_cycles(20);
   endtask
 
-  // Chaining rate on 2,000-anchor tiles with a 120-cycle memory, per tile from the anchors
-  // chained and the chaining cycles. The chaining cycles also hold the graph chaining pass,
-  // so the figure is a lower bound of the rate from first to last issue. Generator tiles
-  // and a tandem-repeat tile are held to the same target.
+  // Chaining rate on 2,000-anchor tiles with a 120-cycle memory, per tile by the rule of
+  // the algorithm specification, from the anchor result handshakes at the array's port to
+  // hsl_flt. Results leave the pipeline one per anchor in issue order and a stall holds the
+  // whole pipeline, so their span is the issue span, lengthened only by a rescan or an
+  // output wait of the last anchors. Every tile is held to the target, the tandem-repeat
+  // tile included.
   class perf_lc extends hsl_tb_test;
     localparam int ANCHORS = 2000;
     localparam real TARGET = 0.9;
@@ -572,145 +594,139 @@ package hsl_top_path_tests_pkg;
       return job;
     endfunction
 
-    task measure(hsl_tb_env env, hsl_tb_job job, string label, output real rate);
+    // A generator tile of exactly ANCHORS anchors, or null when the read has too few.
+    function hsl_tile generator_tile(hsl_tb_env env, hsl_tb_read_gen read_gen,
+                                     hsl_bin_graph graph, int seed);
+      hsl_tb_read read = read_gen.sample(graph, 7_000, seed);
+      if (read.tile.anchors.size() < ANCHORS) begin
+        hsl_tb_log::fail($sformatf("%s: read %08h has only %0d anchors", name, seed,
+                                   read.tile.anchors.size()));
+        return null;
+      end
+      trim(read.tile);
+      return read.tile;
+    endfunction
+
+    // Runs one job and gives the rate of the rule for each of its tiles. Counter 36 over
+    // counter 37 is printed beside it, as a lower bound that also holds the graph chaining pass.
+    task measure(hsl_tb_env env, hsl_tb_job job, string label, ref real rates[$]);
+      int first_result = hsl_tb_lc_pkg::result_cycles.size();
+      int first_query = hsl_tb_lc_pkg::query_cycles.size();
+      int total = 0;
       longint anchors;
       longint cycles;
+      longint gpf_wait;
+      foreach (job.tiles[t]) void'(model_record(job, t));
       run_measured(env, job, name, 7_000_000);
       read_counter(env, 36, anchors);
       read_counter(env, 37, cycles);
-      hsl_tb_log::equal(anchors, job.tiles[0].anchors.size(), {name, " ", label, ": anchors chained"
-                        });
-      rate = (cycles > 0) ? real'(anchors) / real'(cycles) : 0.0;
-      $display("%s: %s, %0d anchors in %0d chaining cycles, %0.3f anchors per cycle", name, label,
-               anchors, cycles, rate);
+      read_counter(env, 40, gpf_wait);
+      foreach (job.tiles[t]) total += job.tiles[t].anchors.size();
+      hsl_tb_log::equal(anchors, total, {name, " ", label, ": anchors counted by counter 36"});
+      hsl_tb_log::equal(hsl_tb_lc_pkg::result_cycles.size() - first_result, total, {
+                        name, " ", label, ": anchor results at the array's port"});
+      $display("%s: %s, counter 36 over counter 37 %0d / %0d = %0.3f, path-finder wait %0d cycles",
+               name, label, anchors, cycles, (cycles > 0) ? real'(anchors) / real'(cycles) : 0.0,
+               gpf_wait);
+      foreach (job.tiles[t]) begin
+        int count = job.tiles[t].anchors.size();
+        longint span;
+        longint query_span;
+        real rate = hsl_tb_lc_pkg::rate(hsl_tb_lc_pkg::result_cycles, first_result, count, span);
+        real query_rate = hsl_tb_lc_pkg::rate(hsl_tb_lc_pkg::query_cycles, first_query, count,
+                                              query_span);
+        $display(
+            "%s: %s tile %0d, %0d anchors from first to last result in %0d cycles, %0.3f anchors per cycle (range queries %0d cycles, %0.3f)",
+            name, label, t, count, span, rate, query_span, query_rate);
+        if (t > 0)
+          $display("%s: %s, %0d cycles from the last result of tile %0d to the first of tile %0d",
+                   name, label, hsl_tb_lc_pkg::result_cycles[first_result] -
+                   hsl_tb_lc_pkg::result_cycles[first_result-1], t - 1, t);
+        hsl_tb_log::check(rate >= TARGET, $sformatf(
+                          "%s: %s tile %0d at %0.3f anchors per cycle, target %0.1f",
+                          name,
+                          label,
+                          t,
+                          rate,
+                          TARGET
+                          ));
+        rates.push_back(rate);
+        first_result += count;
+        first_query += count;
+      end
     endtask
 
     task body(hsl_tb_env env);
       hsl_tb_read_gen read_gen = new(env.random);
       hsl_tb_repeat_gen repeat_gen = new(env.random);
+      real rates[$];
       real worst = 1.0;
-      real rate;
       env.slave.fixed_latency(120);
       env.slave.ready_percent = 100;
       env.slave.valid_percent = 100;
       env.setup(2'b00);
       read_gen.kmer   = 12;
       read_gen.stride = 2;
+
+      // one job per generator tile
       for (int t = 0; t < tiles_count; t++) begin
         hsl_bin_graph graph = dense_bin(env, 130, 30);
-        hsl_tb_read read = read_gen.sample(graph, 7_000, 32'h4C43_0000 + t);
-        hsl_tb_job job;
-        if (read.tile.anchors.size() < ANCHORS) begin
-          hsl_tb_log::fail($sformatf(
-                           "%s: tile %0d has only %0d anchors", name, t, read.tile.anchors.size()));
-          continue;
-        end
-        trim(read.tile);
-        job = lc_job(env, graph, read.tile);
-        void'(model_record(job, 0));
-        measure(env, job, $sformatf("generator tile %0d", t), rate);
-        if (rate < worst) worst = rate;
+        hsl_tile tile = generator_tile(env, read_gen, graph, 32'h4C43_0000 + t);
+        if (tile == null) continue;
+        measure(env, lc_job(env, graph, tile), $sformatf("generator job %0d", t), rates);
       end
-      hsl_tb_log::check(worst >= TARGET, $sformatf(
-                        "%s: %0.3f anchors per cycle on the slowest generator tile, target %0.1f",
-                        name,
-                        worst,
-                        TARGET
-                        ));
 
-      // tandem repeat on one long vertex, reported beside the target
+      // two generator tiles in one job, so that the second loads and chains while the path
+      // finder still works on the first
+      begin
+        hsl_bin_graph graph = dense_bin(env, 130, 30);
+        hsl_tile first = generator_tile(env, read_gen, graph, 32'h4C43_0100);
+        hsl_tile second = generator_tile(env, read_gen, graph, 32'h4C43_0101);
+        if (first != null && second != null) begin
+          hsl_tb_job job = lc_job(env, graph, first);
+          second.read_id = first.read_id + 1;
+          job.add_tile(second);
+          measure(env, job, "two-tile job", rates);
+        end
+      end
+      foreach (rates[n]) if (rates[n] < worst) worst = rates[n];
+      $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
+
+      // tandem repeat on one long vertex, held to the same target
       begin
         hsl_bin_graph graph = new();
         hsl_tile tile = new();
         byte unsigned unit[$];
-        hsl_tb_job job;
+        real repeat_rate[$];
         repeat_gen.unit_bases(30, unit);
         void'(repeat_gen.repeat_vertex(graph, unit, 33));
         repeat (61) foreach (unit[n]) tile.query.push_back(unit[n]);
         for (int a = 0; a < 33; a++)
         for (int b = 0; b < 61; b++)
         if (tile.anchors.size() < ANCHORS) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
-        job = lc_job(env, graph, tile);
-        void'(model_record(job, 0));
-        measure(env, job, "tandem repeat tile", rate);
-        hsl_tb_log::check(rate >= TARGET, $sformatf(
-                          "%s: %0.3f anchors per cycle on the tandem repeat tile, target %0.1f",
-                          name,
-                          rate,
-                          TARGET
-                          ));
+        measure(env, lc_job(env, graph, tile), "tandem repeat job", repeat_rate);
       end
-      $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
       check_event_counters(env, name);
     endtask
   endclass
 
-  // PE-row utilization on bubble-dense tiles, with the path-finder wait and the
-  // traceback wait reported beside it. The busy counters cover both modes, so a sampler
-  // reads them with the mode cycle counters every few hundred cycles and gives each
-  // interval's busy cycles to the mode whose counter advanced, in proportion when both did.
+  // PE-row utilization on bubble-dense tiles by the rule of the algorithm specification, from
+  // counters 16 to 31, 38 and 39. The figure of each mode comes from a probe on the array's
+  // ports that adds the busy rows of every cycle to the array's mode of that cycle. The
+  // path-finder wait (counter 40) and the traceback wait are reported beside it. The
+  // traceback wait is the row-cycles in which a row holds an end that hsl_tbk does not take,
+  // from a probe on hsl_tbk, plus the row-cycles in which a row waits for ring words, from
+  // the allocation handshakes at the array's port.
   class perf_rows extends hsl_tb_test;
     localparam real TARGET = 0.75;
-    localparam int SAMPLE_CYCLES = 200;
+    localparam int MODE_ALIGN = 1;
+    localparam int MODE_EDIT = 2;
     int tiles_count = 2;
-    bit sampling;
-    real busy_in[2];  // alignment, edit distance
-    longint late;  // busy cycles read in an interval after their mode's cycles
 
     function new();
       super.new("perf_rows");
       watchdog_cycles = 8_000_000;
     endfunction
-
-    task read_low(hsl_tb_env env, int index, output longint value);
-      bit [31:0] low;
-      env.regs.read_ok(12'h100 + 8 * index, low);
-      value = low;
-    endtask
-
-    task sampler(hsl_tb_env env);
-      longint last_align = 0;
-      longint last_edit = 0;
-      longint last_busy = 0;
-      int last_mode = 1;
-      while (sampling) begin
-        longint align_cycles;
-        longint edit_cycles;
-        longint busy = 0;
-        longint steps;
-        env.wait_cycles(SAMPLE_CYCLES);
-        read_low(env, 38, align_cycles);
-        read_low(env, 39, edit_cycles);
-        for (int r = 0; r < env.rows; r++) begin
-          longint value;
-          read_low(env, 16 + r, value);
-          busy += value;
-        end
-        steps = (align_cycles - last_align) + (edit_cycles - last_edit);
-        if (steps > 0) begin
-          busy_in[0] += real'(busy - last_busy) * real'(align_cycles - last_align) / real'(steps);
-          busy_in[1] += real'(busy - last_busy) * real'(edit_cycles - last_edit) / real'(steps);
-          last_mode = (align_cycles - last_align >= edit_cycles - last_edit) ? 0 : 1;
-        end else begin
-          // the busy counters are read after the mode counters, so a mode's last cycles
-          // can show up one interval late
-          busy_in[last_mode] += real'(busy - last_busy);
-          late += busy - last_busy;
-        end
-        last_align = align_cycles;
-        last_edit  = edit_cycles;
-        last_busy  = busy;
-      end
-    endtask
-
-    // Waits for the job's completion entry in memory, without a register access.
-    task wait_entry(hsl_tb_env env, longint timeout);
-      bit [255:0] entry = env.mem.read_word(env.host.cq_base + 32 * env.host.cq_head);
-      for (longint waited = 0; entry[56] != env.host.phase && waited < timeout; waited += 100) begin
-        env.wait_cycles(100);
-        entry = env.mem.read_word(env.host.cq_base + 32 * env.host.cq_head);
-      end
-    endtask
 
     task body(hsl_tb_env env);
       hsl_tb_read_gen read_gen = new(env.random);
@@ -720,8 +736,12 @@ package hsl_top_path_tests_pkg;
       longint gpf_wait;
       longint spad_wait;
       longint end_wait;
+      longint ring_wait;
+      longint mode_cycles[4];
+      longint mode_busy[4];
       real utilization;
-      real mode_utilization[2];
+      real align_utilization;
+      real edit_utilization;
       hsl_tb_job job;
       hsl_bin_graph graph = dense_bin(env, 40, 100);
       job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5257_0000).tile, 4, 4);
@@ -741,17 +761,18 @@ package hsl_top_path_tests_pkg;
       env.setup(2'b00);
       env.regs.write_ok(12'h070, 32'h1);
       end_wait = hsl_tb_tbk_pkg::end_wait;
+      ring_wait = hsl_tb_row_pkg::ring_wait;
+      mode_cycles = hsl_tb_row_pkg::mode_cycles;
+      mode_busy = hsl_tb_row_pkg::mode_busy;
       env.submit('{job});
-      sampling = 1;
-      fork
-        sampler(env);
-      join_none
-      wait_entry(env, 7_000_000);
-      end_wait = hsl_tb_tbk_pkg::end_wait - end_wait;
-      sampling = 0;
-      env.wait_cycles(2 * SAMPLE_CYCLES + 40 * env.rows);
-      env.collect('{job}, name, 100_000);
+      env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
+      end_wait = hsl_tb_tbk_pkg::end_wait - end_wait;
+      ring_wait = hsl_tb_row_pkg::ring_wait - ring_wait;
+      foreach (mode_cycles[m]) begin
+        mode_cycles[m] = hsl_tb_row_pkg::mode_cycles[m] - mode_cycles[m];
+        mode_busy[m] = hsl_tb_row_pkg::mode_busy[m] - mode_busy[m];
+      end
 
       for (int r = 0; r < env.rows; r++) begin
         longint value;
@@ -764,26 +785,34 @@ package hsl_top_path_tests_pkg;
       read_counter(env, 41, spad_wait);
       utilization = (align_cycles + edit_cycles > 0) ?
           real'(busy) / real'(env.rows * (align_cycles + edit_cycles)) : 0.0;
-      mode_utilization[0] = (align_cycles > 0) ? busy_in[0] / real'(env.rows * align_cycles) : 0.0;
-      mode_utilization[1] = (edit_cycles > 0) ? busy_in[1] / real'(env.rows * edit_cycles) : 0.0;
+      align_utilization = (mode_cycles[MODE_ALIGN] > 0) ?
+          real'(mode_busy[MODE_ALIGN]) / real'(env.rows * mode_cycles[MODE_ALIGN]) : 0.0;
+      edit_utilization = (mode_cycles[MODE_EDIT] > 0) ?
+          real'(mode_busy[MODE_EDIT]) / real'(env.rows * mode_cycles[MODE_EDIT]) : 0.0;
       $display(
           "%s: %0d busy row-cycles over %0d alignment and %0d edit-distance cycles, utilization %0.3f",
           name, busy, align_cycles, edit_cycles, utilization);
       $display(
-          "%s: alignment mode %0.3f, edit-distance mode %0.3f (sampled every %0d cycles, %0d busy cycles read one interval late)",
-          name, mode_utilization[0], mode_utilization[1], SAMPLE_CYCLES, late);
+          "%s: alignment mode %0d busy row-cycles in %0d cycles, %0.3f, edit-distance mode %0d in %0d cycles, %0.3f (array mode port)",
+          name, mode_busy[MODE_ALIGN], mode_cycles[MODE_ALIGN], align_utilization,
+          mode_busy[MODE_EDIT], mode_cycles[MODE_EDIT], edit_utilization);
       $display(
-          "%s: %0d cycles waiting for the path finder, traceback wait of %0d row-cycles with an end not taken and %0d cycles with a row waiting for ring words",
-          name, gpf_wait, end_wait, spad_wait);
+          "%s: path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words), counter 41 %0d cycles",
+          name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
+      hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
+                        name, ": busy row-cycles of both modes against counters 16 to 31"});
       hsl_tb_log::check(utilization >= TARGET, $sformatf(
                         "%s: utilization %0.3f, target %0.2f", name, utilization, TARGET));
-      hsl_tb_log::check(
-          mode_utilization[0] >= TARGET, $sformatf(
-          "%s: alignment-mode utilization %0.3f, target %0.2f", name, mode_utilization[0], TARGET));
-      hsl_tb_log::check(mode_utilization[1] >= TARGET, $sformatf(
+      hsl_tb_log::check(align_utilization >= TARGET, $sformatf(
+                        "%s: alignment-mode utilization %0.3f, target %0.2f",
+                        name,
+                        align_utilization,
+                        TARGET
+                        ));
+      hsl_tb_log::check(edit_utilization >= TARGET, $sformatf(
                         "%s: edit-distance-mode utilization %0.3f, target %0.2f",
                         name,
-                        mode_utilization[1],
+                        edit_utilization,
                         TARGET
                         ));
       check_event_counters(env, name);

@@ -72,6 +72,110 @@ package hsl_top_tests_pkg;
   endtask
 
   // ==========================================================================
+  // ROW PLACEMENT
+  // ==========================================================================
+
+  // The edit-distance items of one pair, by rank, with the model's pair.
+  class hsl_tb_item_group;
+    hsl_pair pair;
+    hsl_tb_row_pkg::hsl_tb_row_item by_rank[int];
+  endclass
+
+  // The model's record of a single-tile job.
+  function automatic hsl_record model_of(hsl_tb_job job);
+    hsl_model model;
+    job.params.max_gap = job.max_gap;
+    job.params.ir_banks = job.ir_banks;
+    model = new(job.params, job.graph);
+    return model.map_tile(job.tiles[0]);
+  endfunction
+
+  // Edit-distance items taken from probe entry first on, grouped by item ID (the pair's place
+  // in the pair list). Each group must match one of the model's pairs of more than one path
+  // by its query gap (from the end of chain a to the start of chain b), every such pair
+  // must have a group, every rank must be taken once, and every item must have ended.
+  function automatic void edit_groups(hsl_record rec, int first, string name,
+                                      ref hsl_tb_item_group groups[$]);
+    int ids[$];
+    int matched[int];
+    groups.delete();
+    for (int n = first; n < hsl_tb_row_pkg::items.size(); n++) begin
+      hsl_tb_row_pkg::hsl_tb_row_item item = hsl_tb_row_pkg::items[n];
+      $display(
+          "%s: row %0d took %s item ID %0d rank %0d (query %0d+%0d, first row %0d, rows %0d) at %0d, ended at %0d",
+          name, item.row, item.edit ? "an edit-distance" : "an alignment", item.id, item.rank,
+          item.q_start, item.q_len, item.first_row, item.rows, item.taken, item.ended);
+      hsl_tb_log::check(item.ended >= 0, $sformatf(
+                        "%s: item taken by row %0d at cycle %0d ended", name, item.row, item.taken));
+      if (item.edit && !(item.id inside {ids})) ids.push_back(item.id);
+    end
+    ids.sort();
+    foreach (ids[g]) begin
+      hsl_tb_item_group group = new();
+      int count = 0;
+      for (int n = first; n < hsl_tb_row_pkg::items.size(); n++) begin
+        hsl_tb_row_pkg::hsl_tb_row_item item = hsl_tb_row_pkg::items[n];
+        if (!item.edit || item.id != ids[g]) continue;
+        if (group.pair == null)
+          foreach (rec.pairs[p]) begin
+            hsl_chain a = rec.chains[rec.pairs[p].a];
+            hsl_chain b = rec.chains[rec.pairs[p].b];
+            if (rec.pairs[p].paths.size() > 1 && !matched.exists(p) && item.q_start == a.q_end
+                && item.q_len == b.q_start - a.q_end) begin
+              group.pair = rec.pairs[p];
+              matched[p] = 1;
+            end
+          end
+        if (group.pair == null) break;
+        count++;
+        hsl_tb_log::check(!group.by_rank.exists(item.rank) && item.rank < group.pair.paths.size(),
+                          $sformatf("%s: item ID %0d path rank %0d taken once", name, ids[g],
+                                    item.rank));
+        group.by_rank[item.rank] = item;
+      end
+      if (group.pair == null) begin
+        hsl_tb_log::fail($sformatf("%s: item ID %0d matches no pair of the model", name, ids[g]));
+        continue;
+      end
+      hsl_tb_log::equal(count, group.pair.paths.size(), $sformatf(
+                        "%s: edit-distance items of item ID %0d", name, ids[g]));
+      groups.push_back(group);
+    end
+    foreach (rec.pairs[p])
+    if (rec.pairs[p].paths.size() > 1)
+      hsl_tb_log::check(matched.exists(p), $sformatf(
+                        "%s: edit-distance items of the model's pair %0d", name, p));
+  endfunction
+
+  // Path rank n of a listed bubble runs on row (first_row + n mod rows) mod R, with rows =
+  // min(paths, R), and a row takes the path of the next wave only after the path of the wave
+  // before has ended.
+  function automatic void check_bubble_rows(hsl_bin_graph graph, hsl_tb_item_group group,
+                                            int rows_in_build, string name);
+    hsl_bubble bubble = graph.bubbles[group.pair.bubble_index];
+    int paths = group.pair.paths.size();
+    int block = (paths < rows_in_build) ? paths : rows_in_build;
+    foreach (group.by_rank[rank]) begin
+      hsl_tb_row_pkg::hsl_tb_row_item item = group.by_rank[rank];
+      string where = $sformatf(
+          "%s: bubble (%0d, %0d) path rank %0d", name, bubble.entry_vertex, bubble.exit_vertex, rank
+      );
+      hsl_tb_log::equal(item.first_row, bubble.first_row, {where, ": first row of the item"});
+      hsl_tb_log::equal(item.rows, block, {where, ": rows of the item"});
+      hsl_tb_log::equal(item.row, (bubble.first_row + rank % block) % rows_in_build, {
+                        where, ": row"});
+      if (rank >= block && group.by_rank.exists(rank - block))
+        hsl_tb_log::check(item.taken > group.by_rank[rank-block].ended, $sformatf(
+                          "%s: taken at %0d, after rank %0d of the wave before ended at %0d",
+                          where,
+                          item.taken,
+                          rank - block,
+                          group.by_rank[rank-block].ended
+                          ));
+    end
+  endfunction
+
+  // ==========================================================================
   // TESTS
   // ==========================================================================
 
@@ -144,7 +248,12 @@ package hsl_top_tests_pkg;
     endtask
   endclass
 
-  // The three-path bubble and its sequential region, record against the model.
+  // The three-path bubble and its sequential region, with the read along S1, so that S3 runs
+  // longest. The record is checked against the model, and a probe on the array's item
+  // handshakes checks the walkthrough: S1, S2 and S3 start on rows 0 to 2, S1 and S2 end
+  // before S3, the first sequential item goes to an idle row outside the bubble's block
+  // (row 3 in the small build), and rows 0 and 1 take sequential items while row 2 still
+  // works on S3.
   class top_three_path extends hsl_tb_test;
     function new();
       super.new("top_three_path");
@@ -153,12 +262,58 @@ package hsl_top_tests_pkg;
 
     task body(hsl_tb_env env);
       hsl_tb_cases cases = new(env.random);
-      hsl_tb_case  bubble = cases.three_path();
-      hsl_tb_job   job = case_job(env, bubble, 4);
+      hsl_tb_case bubble = cases.three_path(1);
+      hsl_tb_job job = case_job(env, bubble, 4);
+      int first = hsl_tb_row_pkg::items.size();
+      int unmatched = hsl_tb_row_pkg::unmatched_ends;
+      hsl_tb_item_group groups[$];
+      hsl_tb_item_group paths;
+      hsl_tb_row_pkg::hsl_tb_row_item s3;
+      hsl_tb_row_pkg::hsl_tb_row_item first_sequential;
+      int sequential_rows[int];
       env.setup(2'b00);
       env.submit('{job});
       env.collect('{job}, name, 250_000);
       check_haplotype(env, job, bubble.expected_path, name);
+
+      // S1 to S3 on rows 0 to 2
+      edit_groups(model_of(job), first, name, groups);
+      hsl_tb_log::equal(hsl_tb_row_pkg::unmatched_ends - unmatched, 0, {
+                        name, ": item ends without an open item"});
+      foreach (groups[g]) if (groups[g].pair.bubble) paths = groups[g];
+      if (paths == null || paths.by_rank.size() != 3) begin
+        hsl_tb_log::fail({name, ": the edit-distance items of S1, S2 and S3 were not all seen"});
+        return;
+      end
+      check_bubble_rows(job.graph, paths, env.rows, name);
+
+      // sequential fill
+      s3 = paths.by_rank[2];
+      hsl_tb_log::check(paths.by_rank[0].ended < s3.ended && paths.by_rank[1].ended < s3.ended,
+                        $sformatf("%s: S1 and S2 end before S3 (at %0d, %0d and %0d)", name,
+                                  paths.by_rank[0].ended, paths.by_rank[1].ended, s3.ended));
+      foreach (groups[g]) begin
+        if (groups[g].pair.bubble) continue;
+        foreach (groups[g].by_rank[rank]) begin
+          hsl_tb_row_pkg::hsl_tb_row_item item = groups[g].by_rank[rank];
+          if (first_sequential == null || item.taken < first_sequential.taken)
+            first_sequential = item;
+          if (item.taken > s3.taken && item.taken <= s3.ended) sequential_rows[item.row]++;
+        end
+      end
+      foreach (sequential_rows[row])
+        $display("%s: row %0d took %0d sequential items while row 2 held S3", name, row,
+                 sequential_rows[row]);
+      if (first_sequential == null) begin
+        hsl_tb_log::fail({name, ": no sequential item"});
+        return;
+      end
+      hsl_tb_log::check(first_sequential.row >= 3, $sformatf(
+                        "%s: first sequential item on row %0d, an idle row outside rows 0 to 2",
+                        name, first_sequential.row));
+      hsl_tb_log::check(sequential_rows.exists(0) && sequential_rows.exists(1) &&
+                        !sequential_rows.exists(2), {
+                        name, ": rows 0 and 1 take sequential items while row 2 holds S3"});
     endtask
   endclass
 

@@ -31,4 +31,5 @@ endmodule
 `HSL_TOP_ERROR_TEST(perf_mode)
 `HSL_TOP_ERROR_TEST(top_first_error)
 `HSL_TOP_ERROR_TEST(top_tile_checks)
+`HSL_TOP_ERROR_TEST(top_bad_anchors)
 `HSL_TOP_ERROR_TEST(top_random_errors)

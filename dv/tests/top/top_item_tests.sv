@@ -14,3 +14,4 @@ endmodule
 `HSL_TOP_ITEM_TEST(top_long_items)
 `HSL_TOP_ITEM_TEST(top_mode_mix)
 `HSL_TOP_ITEM_TEST(top_chain_overflow)
+`HSL_TOP_ITEM_TEST(top_record_area)
