@@ -108,7 +108,7 @@ Verification limits:
 - The model decides a record area overflow from its own CIGAR runs, while the design counts its own, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently. ``top_record_area`` builds its edge tiles from items with a unique alignment for this reason.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The review of the round asked for directed items with scores of one, two and three passes and a long run on the second-to-last pass in both modes (RR-1). They are not written. The random items reach the case, which the row test counts and requires, but the count does not tell the two modes apart.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
-- ``top_bad_anchors`` gives no tile that has its anchors out of order and also overflows the IR half, so that BAD_ANCHORS wins over IR_OVERFLOW is not checked at the top level.
+- BAD_ANCHORS over IR_OVERFLOW is checked at the top level only for a record area overflow (``top_record_area``), not for a chain table or pair list overflow.
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.

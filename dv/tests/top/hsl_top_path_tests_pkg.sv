@@ -221,7 +221,8 @@ package hsl_top_path_tests_pkg;
   // BUBBLES
   // ==========================================================================
 
-  // A listed bubble of 24 alleles, more than the rows of either build, read along allele 20.
+  // A listed bubble of 24 alleles, more than the rows of either build, read along allele 20,
+  // with the row of every path checked against the bubble's block.
   class top_bubble_wide extends hsl_tb_test;
     function new();
       super.new("top_bubble_wide");

@@ -147,32 +147,49 @@ package hsl_top_tests_pkg;
                         "%s: edit-distance items of the model's pair %0d", name, p));
   endfunction
 
-  // Path rank n of a listed bubble runs on row (first_row + n mod rows) mod R, with rows =
-  // min(paths, R), and a row takes the path of the next wave only after the path of the wave
-  // before has ended.
+  // True while a row holds an item taken before the cycle, that cycle included.
+  function automatic bit row_held(int row, longint cycle);
+    foreach (hsl_tb_row_pkg::items[n]) begin
+      hsl_tb_row_pkg::hsl_tb_row_item item = hsl_tb_row_pkg::items[n];
+      if (item.row == row && item.taken < cycle && (item.ended < 0 || item.ended >= cycle))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Path rank n of a listed bubble is offered to its block row (first_row + n mod rows) mod R,
+  // with rows = min(paths, R) and the first row taken modulo R. It runs there, or on another
+  // row only when its block row is taken, in which case it goes to the first row that turns
+  // idle. A path that leaves its block must therefore find its block row holding an item.
+  // With on_block set every path must run on its block row.
   function automatic void check_bubble_rows(hsl_bin_graph graph, hsl_tb_item_group group,
-                                            int rows_in_build, string name);
+                                            int rows_in_build, string name, bit on_block = 0);
     hsl_bubble bubble = graph.bubbles[group.pair.bubble_index];
     int paths = group.pair.paths.size();
     int block = (paths < rows_in_build) ? paths : rows_in_build;
+    int first_row = bubble.first_row % rows_in_build;
+    int moved = 0;
     foreach (group.by_rank[rank]) begin
       hsl_tb_row_pkg::hsl_tb_row_item item = group.by_rank[rank];
+      int block_row = (first_row + rank % block) % rows_in_build;
       string where = $sformatf(
           "%s: bubble (%0d, %0d) path rank %0d", name, bubble.entry_vertex, bubble.exit_vertex, rank
       );
-      hsl_tb_log::equal(item.first_row, bubble.first_row, {where, ": first row of the item"});
+      hsl_tb_log::equal(item.first_row, first_row, {where, ": first row of the item"});
       hsl_tb_log::equal(item.rows, block, {where, ": rows of the item"});
-      hsl_tb_log::equal(item.row, (bubble.first_row + rank % block) % rows_in_build, {
-                        where, ": row"});
-      if (rank >= block && group.by_rank.exists(rank - block))
-        hsl_tb_log::check(item.taken > group.by_rank[rank-block].ended, $sformatf(
-                          "%s: taken at %0d, after rank %0d of the wave before ended at %0d",
-                          where,
-                          item.taken,
-                          rank - block,
-                          group.by_rank[rank-block].ended
-                          ));
+      if (item.row == block_row) continue;
+      moved++;
+      $display("%s: runs on row %0d, block row %0d", where, item.row, block_row);
+      hsl_tb_log::check(!on_block && row_held(block_row, item.taken), $sformatf(
+                        "%s: on row %0d at cycle %0d while its block row %0d is free",
+                        where,
+                        item.row,
+                        item.taken,
+                        block_row
+                        ));
     end
+    $display("%s: %0d of %0d paths of bubble (%0d, %0d) ran off their block row", name, moved,
+             paths, bubble.entry_vertex, bubble.exit_vertex);
   endfunction
 
   // ==========================================================================
@@ -285,7 +302,7 @@ package hsl_top_tests_pkg;
         hsl_tb_log::fail({name, ": the edit-distance items of S1, S2 and S3 were not all seen"});
         return;
       end
-      check_bubble_rows(job.graph, paths, env.rows, name);
+      check_bubble_rows(job.graph, paths, env.rows, name, 1);
 
       // sequential fill
       s3 = paths.by_rank[2];
