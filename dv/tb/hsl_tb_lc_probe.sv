@@ -7,7 +7,7 @@ package hsl_tb_lc_pkg;
   longint lc_events;  // anchors counted for counter 36
 
   // Rate of the measurement rule on entries first to first + count - 1 of a stream.
-  function automatic real rate(ref longint cycles[$], input int first, input int count,
+  function automatic real rate(input longint cycles[$], input int first, input int count,
                                output longint span);
     span = 0;
     if (count <= 0 || first + count > cycles.size()) return 0.0;

@@ -610,7 +610,7 @@ package hsl_top_path_tests_pkg;
 
     // Runs one job and gives the rate of the rule for each of its tiles. Counter 36 over
     // counter 37 is printed beside it, as a lower bound that also holds the graph chaining pass.
-    task measure(hsl_tb_env env, hsl_tb_job job, string label, ref real rates[$]);
+    task measure(hsl_tb_env env, hsl_tb_job job, string label, inout real rates[$]);
       int first_result = hsl_tb_lc_pkg::result_cycles.size();
       int first_query = hsl_tb_lc_pkg::query_cycles.size();
       int total = 0;

@@ -95,7 +95,7 @@ package hsl_top_tests_pkg;
   // by its query gap (from the end of chain a to the start of chain b), every such pair
   // must have a group, every rank must be taken once, and every item must have ended.
   function automatic void edit_groups(hsl_record rec, int first, string name,
-                                      ref hsl_tb_item_group groups[$]);
+                                      output hsl_tb_item_group groups[$]);
     int ids[$];
     int matched[int];
     groups.delete();
