@@ -268,9 +268,9 @@ package hsl_top_tests_pkg;
   // The three-path bubble and its sequential region, with the read along S1, so that S3 runs
   // longest. The record is checked against the model, and a probe on the array's item
   // handshakes checks the walkthrough: S1, S2 and S3 start on rows 0 to 2, S1 and S2 end
-  // before S3, the first sequential item goes to an idle row outside the bubble's block
-  // (row 3 in the small build), and rows 0 and 1 take sequential items while row 2 still
-  // works on S3.
+  // before S3, the first sequential item goes to an idle row outside the bubble's block,
+  // no sequential item starts on row 2 while it holds S3, and in the small build rows 0
+  // and 1 take sequential items while row 2 still works on S3.
   class top_three_path extends hsl_tb_test;
     function new();
       super.new("top_three_path");
@@ -328,9 +328,14 @@ package hsl_top_tests_pkg;
       hsl_tb_log::check(first_sequential.row >= 3, $sformatf(
                         "%s: first sequential item on row %0d, an idle row outside rows 0 to 2",
                         name, first_sequential.row));
-      hsl_tb_log::check(sequential_rows.exists(0) && sequential_rows.exists(1) &&
-                        !sequential_rows.exists(2), {
-                        name, ": rows 0 and 1 take sequential items while row 2 holds S3"});
+      hsl_tb_log::check(!sequential_rows.exists(2), {
+                        name, ": no sequential item starts on row 2 while it holds S3"});
+
+      // Row 3 is the only idle row of the small build when the sequential items arrive, so
+      // the others wait until rows 0 and 1 turn idle. The large build has idle rows to spare.
+      if (env.rows == 4)
+        hsl_tb_log::check(sequential_rows.exists(0) && sequential_rows.exists(1), {
+                          name, ": rows 0 and 1 take sequential items while row 2 holds S3"});
     endtask
   endclass
 
