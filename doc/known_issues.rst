@@ -12,8 +12,8 @@ Failing tests
 
    * - test
      - reason
-   * - ``perf_lc_large``, ``perf_lc_small``
-     - the test still takes the rate as counter 36 over counter 37, which counts every cycle of chaining mode, the wait for the path finder and the graph chaining pass included, so it misses 0.9 on the generator tiles although the anchor stream runs at 1.000 by the rule (below). The small build also misses on the tandem repeat tile. Every record of the test equals the model.
+   * - ``perf_lc_small``
+     - missed chaining rate on the tandem-repeat tile (below). Every 2,000-anchor generator tile runs at 1.000 by the measurement rule, and every record of the test equals the model.
    * - ``perf_rows_large``
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
@@ -30,18 +30,14 @@ Missed targets
      - required
      - best measured
      - cause and make target
-   * - chaining rate with a 120-cycle memory, as ``perf_lc`` reports it
-     - 0.9 anchors per cycle
-     - 0.243 (large), 0.215 (small)
-     - slowest of three 2,000-anchor generator tiles, counter 36 over counter 37 (``make test``, ``perf_lc_large`` and ``perf_lc_small``). By the rule of the algorithm specification (first to last anchor issue of the array) every one of these tiles runs at 1.000 in both builds, read by a probe bound to the chaining control for one run of each test, which is not committed. The path finder no longer sets the pace of the anchor stream, but counter 37 counts every cycle in chaining mode, including the cycles in which the array waits for the path finder after its own LC done and the graph chaining pass, so the test's figure stays low.
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 0.021 (small) on the repeat tile of ``perf_lc``, by the rule as by the counters (the large build runs it at 1.000 by the rule and 0.870 by the counters), and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window. Chain scores stay exact.
+     - 1.000 (large), 0.021 (small) on the repeat tile of ``perf_lc`` by the measurement rule, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths now run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. Rows hold an end that traceback does not take for 35,767 row-cycles (22,318 before). A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The split by mode comes from counters sampled every 200 cycles, so it is close but not exact.
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -107,12 +103,11 @@ Verification limits:
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
 - Tests that are not about the IR half run on the small build with eight IR banks per half, so that random tiles do not overflow it. IR overflow is covered by the path finder's tests, ``top_tiles_small`` and ``top_ir_overflow_small``.
-- The record area rule (interface specification, IR half overflow) is checked in the filter's unit test, on a record that exactly reaches the top of the lower half and one a word longer (``flt_s1``, ``record_area_fit`` and ``record_area_full``). The model does not yet predict it, and no top-level test reaches it, so a top-level tile whose record area fills would be reported as a mismatch.
+- The model decides a record area overflow from its own CIGAR runs, while the design counts its own, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently. ``top_record_area`` builds its edge tiles from items with a unique alignment for this reason.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The directed items of review case RR-1 (scores of one, two and three passes and a long run on the second-to-last pass, in both modes) are in ``pea_row_round``, which holds each of their 170 checked rounds to its specified length (``make test``, ``pea_row_round``, seed 1). Rounds with traceback reads or sequence-buffer misses are not held to a length.
-- The row placement of bubble paths and sequential items, and the waves of a bubble wider than R, are not visible at the ports, so ``top_three_path`` and ``top_bubble_wide`` check records only. The sequencer's unit test checks the bases of every item in the slot of the row that takes it and requires paths that run off their block row, but it does not check that each take-over chose the row the placement rules give.
 - ``seq_large_s1`` no longer requires a sequential item to be placed while a bubble path waits for its row, because with 16 rows an idle row takes the waiting path over at once. The small build's tests still require it.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
-- No top-level test gives a tile anchors out of order (status BAD_ANCHORS). The reference model predicts that status, but no directed test uses it yet. The filter's unit test covers it (``flt_s1``).
+- BAD_ANCHORS over IR_OVERFLOW is checked at the top level only for a record area overflow (``top_record_area``), not for a chain table or pair list overflow.
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
