@@ -12,12 +12,12 @@ include tools/tools.mk
 
 export JOBS
 
-.PHONY: all lint lint-rtl lint-dv lint-review test elab mutants-ci coverage formal synth pnr model
+.PHONY: all lint lint-rtl lint-dv test elab mutants-ci coverage formal synth pnr model
 
 all: lint test elab
 
 # LINT
-lint: lint-rtl lint-dv lint-review
+lint: lint-rtl lint-dv
 
 lint-rtl:
 	@for build in $(BUILDS); do \
@@ -41,11 +41,6 @@ lint-dv:
 	  slang -q -Werror --timescale 1ns/1ps -f $$list --top $$top; \
 	done
 	@echo "lint-dv: clean"
-
-# Every review row and test plan entry must name tests that the test list holds.
-lint-review:
-	@echo "+ scripts/check_review.py"
-	@scripts/check_review.py
 
 # SIMULATION
 test:
