@@ -1,9 +1,9 @@
 # Team tool commands, included by the top Makefile.
 
-SIM_ONE := tools/sim_one.sh
+SIM_BATCH := tools/sim_batch.sh
 ELAB_ONE := tools/elab_one.sh
 
-export SIM_ONE
+export SIM_BATCH
 
 .PHONY: tool-versions
 tool-versions:

@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Usage: sim_batch.sh WORKDIR FILELIST TOP SEED PARAMETERS JOBS TIMEOUT
+# WORKDIR/rows holds one test a line, its name and then its plusargs. Every
+# test runs on one compile and leaves WORKDIR/NAME.log and WORKDIR/NAME.status,
+# the run's exit code: 90 when the design did not build, 124 after TIMEOUT s.
+set -uo pipefail
+
+workdir=$1
+filelist=$2
+top=$3
+seed=$4
+parameters=$5
+jobs=$6
+limit=$7
+
+# RANDOM_START=MODULE is not a parameter: it starts MODULE from random register values.
+overrides=()
+start=()
+if [[ $parameters != - ]]; then
+  for assignment in ${parameters//,/ }; do
+    if [[ $assignment == RANDOM_START=* ]]; then
+      start=(--two-state="random:${seed}" --two-state-module "${assignment#RANDOM_START=}")
+    else
+      overrides+=("-G${assignment}")
+    fi
+  done
+fi
+
+common=(--timescale 1ns/1ps -f "$filelist" --top "$top" "${overrides[@]}")
+names=()
+lanes=$workdir/lanes
+: >"$lanes"
+while read -r name plusargs; do
+  names+=("$name")
+  echo "+ROW=$name $plusargs" >>"$lanes"
+done <"$workdir/rows"
+
+# BUILD CHECK
+echo "+ poppy sim --lint-only ${common[*]}" >"$workdir/lint.log"
+if ! poppy sim --lint-only "${common[@]}" >>"$workdir/lint.log" 2>&1; then
+  for name in "${names[@]}"; do
+    cp "$workdir/lint.log" "$workdir/$name.log"
+    echo 90 >"$workdir/$name.status"
+  done
+  exit 0
+fi
+
+# ONE COMPILE, EVERY ROW
+# The seed goes with the compile, so rows of another seed need a batch of their own.
+rm -rf "$workdir/batch"
+batch=(poppy batch --plain --lanes "$lanes" --out "$workdir/batch" -j "$jobs" --timeout "$limit"
+  "${common[@]}" "${start[@]}" --seed "$seed")
+"${batch[@]}" >"$workdir/batch.log" 2>&1
+
+for index in "${!names[@]}"; do
+  name=${names[$index]}
+  log=$workdir/$name.log
+  {
+    echo "+ ${batch[*]}"
+    echo "+ row $index: $(sed -n "$((index + 1))p" "$lanes")"
+    cat "$workdir/batch/rows/$index/stdout" "$workdir/batch/rows/$index/stderr" 2>/dev/null
+  } >"$log"
+  record=$(awk -v row="$index" '$1 == row { $1 = ""; sub(/^ /, ""); print }' "$workdir/batch/records.txt" 2>/dev/null)
+  case $record in
+    "V EXIT status="*) status=${record#V EXIT status=} ;;
+    *timeout*) status=124 ;;
+    *)
+      echo "batch record: ${record:-none}" >>"$log"
+      cat "$workdir/batch.log" >>"$log"
+      status=1
+      ;;
+  esac
+  echo "$status" >"$workdir/$name.status"
+done
