@@ -36,13 +36,18 @@ lint-dv:
 	  echo "+ slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f -f dv/checkers.f $$(echo $$tops)"; \
 	  slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f -f dv/checkers.f $$tops; \
 	done
-	@awk '!/^#/ && NF { print $$3, $$4 }' dv/tests.list | sort -u | while read -r list top; do \
-	  echo "+ slang -q -Werror --timescale 1ns/1ps -f $$list --top $$top"; \
-	  slang -q -Werror --timescale 1ns/1ps -f $$list --top $$top; \
+	@awk '!/^#/ && NF { print $$3, $$4 }' dv/tests.list | sort -u \
+	  | awk '{ tops[$$1] = tops[$$1] " --top " $$2 } END { for (list in tops) print list tops[list] }' \
+	  | sort | while read -r list tops; do \
+	  echo "+ slang -q -Werror --timescale 1ns/1ps -f $$list $$tops"; \
+	  slang -q -Werror --timescale 1ns/1ps -f $$list $$tops; \
 	done
 	@echo "lint-dv: clean"
 
 # SIMULATION
+# Verilator builds are kept in $(BUILD_DIR)/verilator and shared with coverage.
+export VERILATOR_BUILDS := $(BUILD_DIR)/verilator
+
 test:
 	@echo "+ scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'"
 	@scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'

@@ -178,6 +178,10 @@ module tb_top #(
     watchdog_cycles = test.watchdog_cycles;
     env.start();
     env.reset(8);
+
+    // A random start can leave irq high until the first edge in reset, which
+    // the register port checks leave out as well, so that edge is no rise.
+    env.irq_rises.delete();
     test.body(env);
     env.report(test.name);
     if (hsl_tb_log::errors == 0 && hsl_tb_log::checks > 0) $display("PASS %s", test.name);

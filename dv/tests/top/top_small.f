@@ -13,11 +13,7 @@ dv/tb/hsl_tb_prf_probe.sv
 dv/tb/tb_top.sv
 dv/tests/top/hsl_top_tests_pkg.sv
 dv/tests/top/hsl_top_counter_pkg.sv
-dv/tests/top/top_tests.sv
 dv/tests/top/hsl_top_path_tests_pkg.sv
-dv/tests/top/top_path_tests.sv
 dv/tests/top/hsl_top_error_tests_pkg.sv
-dv/tests/top/top_error_tests.sv
-dv/tests/top/top_counter_tests.sv
 dv/tests/top/hsl_top_item_tests_pkg.sv
-dv/tests/top/top_item_tests.sv
+dv/tests/top/top_tests.sv

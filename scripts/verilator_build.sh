@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Usage: verilator_build.sh BUILDDIR FILELIST TOP PARAMETERS
+# Builds BUILDDIR/obj/TOP with line and user coverage, or keeps the build there
+# when its command is the same and no source is newer. Exit 90 means the
+# design did not build.
+set -uo pipefail
+
+builddir=$1
+filelist=$2
+top=$3
+parameters=$4
+
+overrides=()
+if [[ $parameters != - ]]; then
+  for assignment in ${parameters//,/ }; do
+    overrides+=("-G${assignment}")
+  done
+fi
+
+mkdir -p "$builddir"
+exec 9>"$builddir/lock"
+flock 9
+
+# Warnings are not fatal here because lint owns them. Registers start from
+# random values, so nothing may rely on an initial value. The same build
+# serves the tests and coverage, so it always counts lines, branches and
+# covergroups.
+build=(verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
+  --x-initial unique --x-assign unique --coverage-line --coverage-user
+  -j "${VERILATOR_BUILD_JOBS:-2}"
+  -f "$filelist" --top-module "$top" "${overrides[@]}"
+  -Mdir "$builddir/obj" -o "$top")
+
+binary=$builddir/obj/$top
+stamp=$builddir/command
+echo "+ ${build[*]}"
+
+# REUSE
+if [[ -x $binary && -f $stamp ]] && [[ "$(cat "$stamp")" == "${build[*]}" ]]; then
+  newer=$(sed -e 's/^[^:]*://' -e 's/\\$//' "$builddir"/obj/V"$top"__ver.d 2>/dev/null \
+    | tr ' ' '\n' | grep -v '^$' | while read -r source; do
+      [[ ! -e $source || $source -nt $binary ]] && echo "$source"
+    done | head -1)
+  if [[ -z $newer && -f $builddir/obj/V"$top"__ver.d ]]; then
+    echo "+ kept $binary"
+    exit 0
+  fi
+fi
+
+rm -f "$stamp"
+if ! "${build[@]}" >"$builddir/build.log" 2>&1; then
+  cat "$builddir/build.log"
+  exit 90
+fi
+echo "${build[*]}" >"$stamp"
