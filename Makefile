@@ -67,7 +67,24 @@ mutants-ci:
 # SYNTHESIS
 synth: synth-runs
 
+# COVERAGE
+# The Verilator rows of the test list on the builds that make test keeps,
+# merged, with line and branch figures for rtl/ and every covergroup bin.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	@status=0; \
+	echo "+ scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' (Verilator rows)"; \
+	TEST_SIMULATOR=verilator scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' || status=1; \
+	echo "+ verilator_coverage --write $(COVERAGE_DIR)/merged.dat"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $$(find $(COVERAGE_DIR)/work -name coverage.dat | sort) || status=1; \
+	echo "+ scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions"; \
+	scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions \
+	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	exit $$status
+
 # NOT BUILT YET
-coverage formal pnr model:
+formal pnr model:
 	@echo "make $@: not built yet"
 	@exit 1

@@ -25,18 +25,22 @@ flock 9
 # random values, so nothing may rely on an initial value. The same build
 # serves the tests and coverage, so it always counts lines, branches and
 # covergroups.
-build=(verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps
+# The C++ is cut into 32 files whatever the job count, because one file per
+# job made the top-level testbench a single compile of about 100 MB. The
+# start-up code runs once and is compiled without optimization.
+options=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   --x-initial unique --x-assign unique --coverage-line --coverage-user
-  -j "${VERILATOR_BUILD_JOBS:-2}"
+  --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
   -f "$filelist" --top-module "$top" "${overrides[@]}"
   -Mdir "$builddir/obj" -o "$top")
+build=(verilator -j "${VERILATOR_BUILD_JOBS:-2}" "${options[@]}")
 
 binary=$builddir/obj/$top
 stamp=$builddir/command
 echo "+ ${build[*]}"
 
 # REUSE
-if [[ -x $binary && -f $stamp ]] && [[ "$(cat "$stamp")" == "${build[*]}" ]]; then
+if [[ -x $binary && -f $stamp ]] && [[ "$(cat "$stamp")" == "${options[*]}" ]]; then
   newer=$(sed -e 's/^[^:]*://' -e 's/\\$//' "$builddir"/obj/V"$top"__ver.d 2>/dev/null \
     | tr ' ' '\n' | grep -v '^$' | while read -r source; do
       [[ ! -e $source || $source -nt $binary ]] && echo "$source"
@@ -52,4 +56,4 @@ if ! "${build[@]}" >"$builddir/build.log" 2>&1; then
   cat "$builddir/build.log"
   exit 90
 fi
-echo "${build[*]}" >"$stamp"
+echo "${options[*]}" >"$stamp"

@@ -10,6 +10,7 @@ dv/tb/hsl_axi_chk.sv
 dv/tb/hsl_tb_mode_probe.sv
 dv/tb/hsl_tb_tbk_probe.sv
 dv/tb/hsl_tb_prf_probe.sv
+dv/tb/hsl_tb_cover.sv
 dv/tb/tb_top.sv
 dv/tests/top/hsl_top_tests_pkg.sv
 dv/tests/top/hsl_top_counter_pkg.sv
