@@ -112,7 +112,7 @@ package hsl_top_item_tests_pkg;
   // ==========================================================================
 
   function automatic void random_bases(hsl_tb_random random, int length,
-                                       ref byte unsigned bases[$]);
+                                       output byte unsigned bases[$]);
     bases.delete();
     repeat (length) bases.push_back(random.base());
   endfunction
