@@ -72,7 +72,7 @@ Features not yet built
 
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 - The path finder takes chains one at a time (see the chaining rate above). Decoupling it from linear chaining needs a deeper pair-gap window in ``hsl_flt_lc``.
-- The coverage, formal, pnr and model make targets are not built.
+- The formal, pnr and model make targets are not built.
 
 Known weaknesses
 ----------------
@@ -114,7 +114,7 @@ Verification limits:
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
-- The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_one.sh``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
+- The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_tests.py``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
 - ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
 

@@ -133,10 +133,12 @@ The generator builds pangenome bins with a backbone and SNP, indel, nested and e
      - setting
    * - ``top_random``
      - mixed jobs, backpressure and random latency, every record against the model
+   * - ``top_tiles``
+     - one job of three random tiles of 150 to 800 bases on a random bin, every record against the model, then the byte, tile and job counters against the memory monitor
    * - ``top_random_errors``
      - five random jobs on two seeds per build, each with an error response on one request of its own class: a query, an anchor array, a tile descriptor, a record body and the job's bin image. Records, completions and the counters are checked. Errors on the rings are in ``top_fatal``.
    * - ``top_random_volume``
-     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 20 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end. The byte, tile, job and anchor counters are compared with the memory monitor and the testbench's counts, and the row busy, heap and stall counters with the probes (Counter checks below).
+     - four jobs on two seeds per build: one of two reads of 4,000 to 5,000 bases on a bin of 80 bubbles, then jobs of 1 to 8 tiles with a query error in some of them, latency of 1 to 200 cycles and backpressure. The counters are read at the end. The byte, tile, job and anchor counters are compared with the memory monitor and the testbench's counts, and the row busy, heap and stall counters with the probes (Counter checks below).
    * - ``top_kpaths``
      - five jobs of three tiles on hub bins. Hubs of random bases are joined by small DAGs of poly-A vertices, and the read carries a poly-A gap between hubs, so that a path's edit distance is the difference between its length and the gap and equal lengths tie until distance and rank decide. k, K_gc, the threshold factor and slack are drawn per job. The k paths of every searched pair of the model are compared with the exhaustive enumerator, and the test fails unless some bridge is chosen by rank. The pair results of the design are reached through the record's path, which holds the bridge of every pair on the best graph chain, because the path records in the IR half are not visible at the ports.
    * - ``gpf_paths``
@@ -197,6 +199,15 @@ Cover points
 * records: OK, TRUNCATED, CAPACITY, IR_OVERFLOW, BUS_ERROR, BAD_ANCHORS, BAD_TILE, UNMAPPED
 * topology: swap, same-image reuse, split change, prefetch error, abort during prefetch
 * errors on every request class, and abort in every job state
+
+The record status and mapping quality points are covergroups in ``dv/tb/hsl_tb_cover.sv``, bound to the record writeback of ``hsl_flt`` in the top-level testbench. Each status code of the specification has a bin, as do a mapping quality of 0, of 1 to 59 and of 60, a second-best score equal to the best and an IR overflow of a tile that reached writeback. The other cover points above have no covergroup yet.
+
+Coverage
+--------
+
+``make coverage`` runs every Verilator row of ``dv/tests.list`` on the builds that ``make test`` keeps, merges the runs with verilator_coverage and reports the files of ``rtl/`` alone. Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench. Code in a generate branch that no testbench elaborates has no points and is not counted.
+
+The target fails below 90% of the lines or of the branches, on a covergroup bin that was never hit and is not excluded, and on an exclusion that matches no point. Every exclusion is a line of ``dv/coverage_exclusions`` that names its lines or its bin and gives the reason. While the figures stay below 90%, ``coverage`` is listed in ``dv/known_failures.list`` and a figure below the minimum is reported as a known failure. Every other failure of the target still fails it.
 
 Review cases
 ------------

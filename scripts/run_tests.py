@@ -123,6 +123,19 @@ def run_sim_group(outdir, group, jobs):
                group.parameters, str(jobs), str(TIMEOUT)]
     start = time.time()
     subprocess.run(command, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+
+    # A batch gives no time per row. Its rows start in order as runs end, so
+    # each row's start is taken as the end that freed its job slot.
+    finished = []
+    for index in range(len(group.rows)):
+        outputs = [f"{workdir}/batch/rows/{index}/{name}" for name in ("stdout", "stderr")]
+        times = [os.path.getmtime(path) - start for path in outputs if os.path.exists(path)]
+        finished.append(max(times) if times else time.time() - start)
+    ends = sorted(finished)
+    for index, row in enumerate(group.rows):
+        begun = ends[index - jobs] if index >= jobs else 0.0
+        row.seconds = max(0.0, finished[index] - begun)
+
     for row in group.rows:
         log = f"{workdir}/{row.name}.log"
         try:
@@ -132,11 +145,6 @@ def run_sim_group(outdir, group, jobs):
             status = 1
             with open(f"{outdir}/{row.name}.log", "w") as handle:
                 handle.write(f"no status from {SIM_BATCH}\n")
-        # A batch gives no time per row, only when each row's output last changed.
-        try:
-            row.seconds = os.path.getmtime(f"{workdir}/batch/rows/{group.rows.index(row)}/stdout") - start
-        except OSError:
-            row.seconds = time.time() - start
         finish(outdir, row, status)
 
 

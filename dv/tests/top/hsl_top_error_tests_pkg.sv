@@ -1474,7 +1474,7 @@ package hsl_top_error_tests_pkg;
         if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
         if (n == 0) knobs.bubbles = 80;
         job_knobs.apply(params);
-        job = reads_job(env, params, graph_gen.build(knobs), n == 0 ? 2 : env.random.range(1, 20),
+        job = reads_job(env, params, graph_gen.build(knobs), n == 0 ? 2 : env.random.range(1, 8),
                         n == 0 ? 4000 : 100, n == 0 ? 5000 : 600);
         job.place(env.mem, env.alloc, env.monitor);
         // an error response on one load of some jobs

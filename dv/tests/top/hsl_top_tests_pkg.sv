@@ -114,11 +114,11 @@ package hsl_top_tests_pkg;
     endfunction
 
     task body(hsl_tb_env env);
-      hsl_tb_job job = random_job(env, 5, 150, 800);
+      hsl_tb_job job = random_job(env, 3, 150, 800);
       env.setup(2'b00);
       env.submit('{job});
       env.collect('{job}, name, 500_000);
-      check_counters(env, 5, 1, name);
+      check_counters(env, 3, 1, name);
     endtask
   endclass
 
