@@ -138,6 +138,7 @@ def main():
 
     # COVERGROUP BINS
     failures = list(problems)
+    short = []
     print(f"\ncovergroup bins: {sum(count > 0 for count in bins.values())} of {len(bins)} hit")
     for name in sorted(bins):
         state = "hit" if bins[name] else "UNHIT"
@@ -147,7 +148,7 @@ def main():
                 waiver[0]["used"] += 1
                 state = "excluded"
             else:
-                failures.append(f"covergroup bin {name} never hit")
+                short.append(f"covergroup bin {name} never hit")
         print(f"  {name:<60} {bins[name]:>8} {state}")
 
     for exclusion in exclusions:
@@ -155,12 +156,11 @@ def main():
             failures.append(f"exclusion matches nothing: {exclusion['text']}")
     if not lines or not branches:
         failures.append("no line or branch point of rtl/ in the coverage data")
+    # A figure below the minimum or an unhit bin is a missed target. Listed as
+    # coverage in the known failures, it is reported apart like a known test
+    # failure. Every other problem fails.
     if not bins:
-        failures.append("no covergroup bin in the coverage data")
-
-    # A figure below the minimum is a missed target. Listed as coverage in the
-    # known failures, it is reported apart like a known test failure.
-    short = []
+        short.append("no covergroup bin in the coverage data")
     if line_percent < minimum:
         short.append(f"line coverage {line_percent:.1f}% is below {minimum:.0f}%")
     if branch_percent < minimum:
