@@ -25,12 +25,15 @@ flock 9
 # random values, so nothing may rely on an initial value. The same build
 # serves the tests and coverage, so it always counts lines, branches and
 # covergroups.
-# The C++ is cut into 32 files whatever the job count, because one file per
-# job made the top-level testbench a single compile of about 100 MB. The
-# start-up code runs once and is compiled without optimization.
+# The start-up code runs once and is compiled without optimization.
+# VERILATOR_OUTPUT_GROUPS cuts the C++ into more files than build jobs, which
+# a large testbench needs because one file per job made the top-level one a
+# single compile of about 100 MB. Small testbenches build faster without it.
+groups=()
+[[ -z ${VERILATOR_OUTPUT_GROUPS:-} ]] || groups=(--output-groups "$VERILATOR_OUTPUT_GROUPS")
 options=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   --x-initial unique --x-assign unique --coverage-line --coverage-user
-  --output-groups 32 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  "${groups[@]}" -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
   -f "$filelist" --top-module "$top" "${overrides[@]}"
   -Mdir "$builddir/obj" -o "$top")
 build=(verilator -j "${VERILATOR_BUILD_JOBS:-2}" "${options[@]}")
