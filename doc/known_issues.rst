@@ -115,7 +115,8 @@ Verification limits:
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_tests.py``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
-- The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
+- No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
+- The cover points of the test plan other than record status and mapping quality have no covergroup yet.
 - ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
 
 Code:
