@@ -38,6 +38,13 @@ options=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   -Mdir "$builddir/obj" -o "$top")
 build=(verilator -j "${VERILATOR_BUILD_JOBS:-2}" "${options[@]}")
 
+# Every build compiles the same Verilator runtime, which took most of the
+# time of a unit testbench build, so the compiler cache serves it once.
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$builddir")/ccache}
+  build+=(-MAKEFLAGS OBJCACHE=ccache)
+fi
+
 binary=$builddir/obj/$top
 stamp=$builddir/command
 echo "+ ${build[*]}"
