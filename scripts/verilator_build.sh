@@ -41,7 +41,7 @@ build=(verilator -j "${VERILATOR_BUILD_JOBS:-2}" "${options[@]}")
 # Every build compiles the same Verilator runtime, which took most of the
 # time of a unit testbench build, so the compiler cache serves it once.
 if command -v ccache >/dev/null; then
-  export CCACHE_DIR=${CCACHE_DIR:-$(dirname "$builddir")/ccache}
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "$(dirname "$builddir")" && pwd)/ccache}
   build+=(-MAKEFLAGS OBJCACHE=ccache)
 fi
 
