@@ -114,10 +114,10 @@ Verification limits:
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
-- The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_tests.py``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
+- A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
 - No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
 - The cover points of the test plan other than record status and mapping quality have no covergroup yet.
-- ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
+- ``make test`` holds 194 rows. The figures so far are in the README (CI time). The whole CI run with its six targets has not been timed, on eight cores or on two, so whether it keeps to half an hour on eight cores and far under 120 minutes on two is not known. A machine with two cores will take several times as long as this one.
 
 Code:
 
