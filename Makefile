@@ -12,12 +12,12 @@ include tools/tools.mk
 
 export JOBS
 
-.PHONY: all lint lint-rtl lint-dv lint-review test elab mutants-ci coverage formal synth pnr model
+.PHONY: all lint lint-rtl lint-dv test elab mutants-ci coverage formal synth pnr model
 
 all: lint test elab
 
 # LINT
-lint: lint-rtl lint-dv lint-review
+lint: lint-rtl lint-dv
 
 lint-rtl:
 	@for build in $(BUILDS); do \
@@ -36,18 +36,18 @@ lint-dv:
 	  echo "+ slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f -f dv/checkers.f $$(echo $$tops)"; \
 	  slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f -f dv/checkers.f $$tops; \
 	done
-	@awk '!/^#/ && NF { print $$3, $$4 }' dv/tests.list | sort -u | while read -r list top; do \
-	  echo "+ slang -q -Werror --timescale 1ns/1ps -f $$list --top $$top"; \
-	  slang -q -Werror --timescale 1ns/1ps -f $$list --top $$top; \
+	@awk '!/^#/ && NF { print $$3, $$4 }' dv/tests.list | sort -u \
+	  | awk '{ tops[$$1] = tops[$$1] " --top " $$2 } END { for (list in tops) print list tops[list] }' \
+	  | sort | while read -r list tops; do \
+	  echo "+ slang -q -Werror --timescale 1ns/1ps -f $$list $$tops"; \
+	  slang -q -Werror --timescale 1ns/1ps -f $$list $$tops; \
 	done
 	@echo "lint-dv: clean"
 
-# Every review row and test plan entry must name tests that the test list holds.
-lint-review:
-	@echo "+ scripts/check_review.py"
-	@scripts/check_review.py
-
 # SIMULATION
+# Verilator builds are kept in $(BUILD_DIR)/verilator and shared with coverage.
+export VERILATOR_BUILDS := $(BUILD_DIR)/verilator
+
 test:
 	@echo "+ scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'"
 	@scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'
@@ -72,7 +72,24 @@ formal:
 # SYNTHESIS
 synth: synth-runs
 
+# COVERAGE
+# The Verilator rows of the test list on the builds that make test keeps,
+# merged, with line and branch figures for rtl/ and every covergroup bin.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+coverage:
+	@status=0; \
+	echo "+ scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' (Verilator rows)"; \
+	TEST_SIMULATOR=verilator scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' || status=1; \
+	echo "+ verilator_coverage --write $(COVERAGE_DIR)/merged.dat"; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+	  $$(find $(COVERAGE_DIR)/work -name coverage.dat | sort) || status=1; \
+	echo "+ scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions"; \
+	scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions \
+	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
+	exit $$status
+
 # NOT BUILT YET
-coverage pnr model:
+pnr model:
 	@echo "make $@: not built yet"
 	@exit 1

@@ -63,7 +63,7 @@ Features not yet built
 ----------------------
 
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
-- The coverage, pnr and model make targets are not built.
+- The pnr and model make targets are not built.
 
 Known weaknesses
 ----------------
@@ -113,9 +113,10 @@ Verification limits:
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The heap checker's ``a_req_hold`` failed about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW (split of 4, 4, 2 and 6 banks, K_gc and k as drawn). The ten header-only records equal the model. The ``perf_traffic`` rows cap K_gc and k and give the IR half twelve banks, so they do not reach it, and no committed test runs that stimulus.
-- The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_one.sh``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
-- The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
-- ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.
+- A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
+- No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
+- The cover points of the test plan other than record status and mapping quality have no covergroup yet.
+- ``make test`` holds 194 rows. The figures so far are in the README (CI time). The whole CI run with its six targets has not been timed, on eight cores or on two, so whether it keeps to half an hour on eight cores and far under 120 minutes on two is not known. A machine with two cores will take several times as long as this one.
 
 Formal limits:
 
