@@ -1,0 +1,26 @@
+# Layout constraints of the mapping block and of each unit laid out alone, in picoseconds.
+
+set clock_period 1739
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT BUDGETS
+# Both AXI ports and every unit port face registered logic, so each side gets 500 ps.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max 500 $data_inputs
+set_input_delay -clock clk -min 50 $data_inputs
+set_output_delay -clock clk -max 500 [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# EXCEPTIONS
+# The block's reset input only feeds the reset synchronizer, and a unit's reset
+# input is that synchronizer's output, which the whole build times.
+set_false_path -from [get_ports rst_n]
+
+# The synchronized reset is one unbuffered net until placement has buffered it,
+# so until then only data pins are timed. The hook before clock tree synthesis
+# removes this exception, and every later stage times recovery and removal.
+set_false_path -to [all_registers -async_pins]
