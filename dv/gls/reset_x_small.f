@@ -1,0 +1,2 @@
+-f rtl/models.f
+dv/gls/gls_reset_x.sv
