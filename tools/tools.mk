@@ -50,3 +50,63 @@ synth-runs:
 	python3 $(SYNTH_REPORT) table $(SYNTH_DIR)/summary.rst "$${runs[@]}" || failed+=(table); \
 	if [[ $${#failed[@]} -gt 0 ]]; then echo "synth: failed: $${failed[*]}"; exit 1; fi; \
 	echo "synth: $${#runs[@]} runs, table in $(SYNTH_DIR)/summary.rst"
+
+# LAYOUT
+# Synthesis with the layout SDC, the stock flow on the router, the report check
+# and the equivalence check of the routed netlist, one run per line of PNR_LIST.
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_LIST ?= syn/layout/runs.list
+PNR_ONLY ?=
+PNR_CONFIG ?= syn/layout/config.mk
+PNR_SDC ?= syn/layout/hsl_layout.sdc
+PNR_REPORT ?= syn/layout/check_layout.py
+PNR_CORES ?= 4
+PNR_THREADS ?= 4
+PNR_SYNTH := tools/pnr_synth.sh
+PNR_LAYOUT := tools/pnr_layout.sh
+PNR_EQCHECK := tools/pnr_eqcheck.sh
+
+export PNR_CONFIG PNR_SDC PNR_CORES PNR_THREADS
+
+.PHONY: pnr-runs
+pnr-runs:
+	@mkdir -p $(PNR_DIR)
+	@failed=(); runs=(); \
+	while read -r name top parameters file_list utilization; do \
+	  if [[ -n "$(PNR_ONLY)" && " $(PNR_ONLY) " != *" $$name "* ]]; then continue; fi; \
+	  runs+=("$(PNR_DIR)/$$name"); dir=$(PNR_DIR)/$$name; \
+	  results=$$dir/flow/results/asap7/$$name/base; \
+	  start=$$(date +%s); \
+	  if $(PNR_SYNTH) $$top $$parameters $$file_list $$dir/synth \
+	    && PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
+	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || failed+=("$$name:reports"); \
+	    $(PNR_EQCHECK) $$top $$parameters $$file_list $$results/6_final.v $$dir/synth/stages $$dir/eq \
+	      || failed+=("$$name:eqcheck"); \
+	  else \
+	    failed+=("$$name:flow"); \
+	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || true; \
+	  fi; \
+	  echo "$$(( $$(date +%s) - start ))" > $$dir/elapsed_s; \
+	done < <(grep -v '^#' $(PNR_LIST) | grep .); \
+	[[ $${#runs[@]} -gt 0 ]] || { echo "pnr: no run matches '$(PNR_ONLY)'"; exit 1; }; \
+	python3 $(PNR_REPORT) table $(PNR_DIR)/summary.rst "$${runs[@]}" || failed+=(table); \
+	if [[ $${#failed[@]} -gt 0 ]]; then echo "pnr: failed: $${failed[*]}"; exit 1; fi; \
+	echo "pnr: $${#runs[@]} runs, table in $(PNR_DIR)/summary.rst"
+
+# GATE-LEVEL SIMULATION
+# The small build's netlist from layout synthesis, built here if no layout run made it.
+GLS_DIR ?= $(BUILD_DIR)/gls
+GLS_NETLIST ?= $(PNR_DIR)/top_small/synth/netlist.v
+GLS_ONE := tools/gls_one.sh
+
+.PHONY: gls-runs
+gls-runs:
+	@if [[ ! -f $(GLS_NETLIST) ]]; then \
+	  $(PNR_SYNTH) hsl_top_small - rtl/hsl_small.f $(dir $(GLS_NETLIST)); \
+	fi
+	@mkdir -p $(GLS_DIR)
+	@failed=(); \
+	$(GLS_ONE) top_smoke_small $(GLS_NETLIST) dv/gls/top_smoke_small.f top_smoke LARGE=0 $(GLS_DIR) || failed+=(top_smoke_small); \
+	$(GLS_ONE) reset_x_small $(GLS_NETLIST) dv/gls/reset_x_small.f gls_reset_x - $(GLS_DIR) || failed+=(reset_x_small); \
+	if [[ $${#failed[@]} -gt 0 ]]; then echo "gls: failed: $${failed[*]}"; exit 1; fi; \
+	echo "gls: netlist passed top_smoke_small and the reset check"
