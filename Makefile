@@ -12,7 +12,7 @@ include tools/tools.mk
 
 export JOBS
 
-.PHONY: all lint lint-rtl lint-dv lint-review test elab mutants-ci coverage formal synth pnr model
+.PHONY: all lint lint-rtl lint-dv lint-review test elab mutants-ci coverage formal synth pnr gls model
 
 all: lint test elab
 
@@ -67,7 +67,14 @@ mutants-ci:
 # SYNTHESIS
 synth: synth-runs
 
+# LAYOUT
+# Outside the per-landing CI. PNR_ONLY="cmd_large top_small" picks runs of syn/layout/runs.list.
+pnr: pnr-runs gls
+
+# Gate-level checks of the small build's synthesized netlist.
+gls: gls-runs
+
 # NOT BUILT YET
-coverage formal pnr model:
+coverage formal model:
 	@echo "make $@: not built yet"
 	@exit 1
