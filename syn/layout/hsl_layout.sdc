@@ -2,7 +2,11 @@
 
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold is checked on a single edge, so jitter does not count against it. The
+# 20 ps covers what the propagated clock tree leaves unmodelled.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # PORT BUDGETS
 # Both AXI ports and every unit port face registered logic, so each side gets 500 ps.
