@@ -43,7 +43,8 @@ log=$out_dir/synth.log
 command=(gatesyn --top "$top" "${param_args[@]}" --language 1364-2005 -f "$file_list"
   "${lib_args[@]}" "${dont_use_args[@]}" --sdc "$PNR_SDC" --reset rst_n --same-polarity
   --effort "$SYNTH_EFFORT" --threads "$PNR_THREADS" --stages "$out_dir/stages" -o "$out_dir/netlist.v")
-echo "+ ${command[*]} > $log"
+echo "+ gatesyn --top $top ${param_args[*]} -f $file_list --sdc $PNR_SDC --stages $out_dir/stages -o $out_dir/netlist.v > $log"
+echo "${command[*]}" >"$out_dir/command"
 start=$(date +%s)
 status=0
 timeout "${PNR_SYNTH_TIMEOUT:-3600}" "${command[@]}" >"$log" 2>&1 || status=$?

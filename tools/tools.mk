@@ -79,7 +79,7 @@ pnr-runs:
 	  start=$$(date +%s); \
 	  if $(PNR_SYNTH) $$top $$parameters $$file_list $$dir/synth \
 	    && PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
-	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || failed+=("$$name:reports"); \
+	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || failed+=("$$name:signoff"); \
 	    $(PNR_EQCHECK) $$top $$parameters $$file_list $$results/6_final.v $$dir/synth/stages $$dir/eq \
 	      || failed+=("$$name:eqcheck"); \
 	  else \
