@@ -54,9 +54,11 @@ synth-runs:
 # LAYOUT
 # Synthesis with the layout SDC, the stock flow on the router, the report check
 # and the equivalence check of the routed netlist, one run per line of PNR_LIST.
+# PNR_KEEP_SYNTH=1 lays out the netlist that an earlier run left, if there is one.
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_LIST ?= syn/layout/runs.list
 PNR_ONLY ?=
+PNR_KEEP_SYNTH ?=
 PNR_CONFIG ?= syn/layout/config.mk
 PNR_SDC ?= syn/layout/hsl_layout.sdc
 PNR_REPORT ?= syn/layout/check_layout.py
@@ -77,8 +79,9 @@ pnr-runs:
 	  runs+=("$(PNR_DIR)/$$name"); dir=$(PNR_DIR)/$$name; \
 	  results=$$dir/flow/results/asap7/$$name/base; \
 	  start=$$(date +%s); \
-	  if $(PNR_SYNTH) $$top $$parameters $$file_list $$dir/synth \
-	    && PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
+	  if { [[ -n "$(PNR_KEEP_SYNTH)" && -f $$dir/synth/netlist.v ]] && echo "pnr: $$name keeps its netlist"; } \
+	    || $(PNR_SYNTH) $$top $$parameters $$file_list $$dir/synth; then synthesized=1; else synthesized=0; fi; \
+	  if [[ $$synthesized == 1 ]] && PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
 	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || failed+=("$$name:signoff"); \
 	    $(PNR_EQCHECK) $$top $$parameters $$file_list $$results/6_final.v $$dir/synth/stages $$dir/eq \
 	      || failed+=("$$name:eqcheck"); \
@@ -92,6 +95,11 @@ pnr-runs:
 	python3 $(PNR_REPORT) table $(PNR_DIR)/summary.rst "$${runs[@]}" || failed+=(table); \
 	if [[ $${#failed[@]} -gt 0 ]]; then echo "pnr: failed: $${failed[*]}"; exit 1; fi; \
 	echo "pnr: $${#runs[@]} runs, table in $(PNR_DIR)/summary.rst"
+
+# Table of every run that build/pnr holds, from any number of make calls.
+.PHONY: pnr-table
+pnr-table:
+	@python3 $(PNR_REPORT) table $(PNR_DIR)/summary.rst $(patsubst %/layout.json,%,$(wildcard $(PNR_DIR)/*/layout.json))
 
 # GATE-LEVEL SIMULATION
 # The small build's netlist from layout synthesis, built here if no layout run made it.
