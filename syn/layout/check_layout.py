@@ -121,12 +121,14 @@ def read_routing(path):
 
 
 def stage_reached(logs):
+    """The last stage in order whose log exists and holds no error line."""
     reached = None
     for stage in STAGES:
-        if (logs / f"{stage}.json").is_file():
-            reached = stage
-        else:
+        log = logs / f"{stage}.log"
+        if not log.is_file() or any(
+                line.startswith("Error:") for line in log.read_text(errors="replace").splitlines()):
             break
+        reached = stage
     return reached
 
 
@@ -134,9 +136,16 @@ def check_run(name, flow_dir, out_json):
     logs = flow_dir / "logs" / "asap7" / name / "base"
     reports = flow_dir / "reports" / "asap7" / name / "base"
     result = {"run": name, "stage": stage_reached(logs), "pass": False}
+    errors = []
+    if result["stage"] != STAGES[-1]:
+        errors.append(f"{name}: flow stopped after stage {result['stage']}")
     try:
-        if result["stage"] != STAGES[-1]:
-            fail(f"{name}: flow stopped after stage {result['stage']}")
+        route_path = logs / "5_2_route.json"
+        route = read_json(route_path)
+        result["drc"] = metric(route, "detailedroute__route__drc_errors", route_path)
+    except ReportError as error:
+        errors.append(str(error))
+    try:
         final_path = logs / "6_report.json"
         final = read_json(final_path)
         instances = metric(final, "finish__design__instance__count", final_path)
@@ -151,9 +160,6 @@ def check_run(name, flow_dir, out_json):
         result["utilization"] = round(
             metric(final, "finish__design__instance__utilization", final_path), 3)
 
-        route_path = logs / "5_2_route.json"
-        route = read_json(route_path)
-        result["drc"] = metric(route, "detailedroute__route__drc_errors", route_path)
         result.update(read_routing(reports / "6_routing.rpt"))
 
         for corner in CORNERS:
@@ -164,14 +170,18 @@ def check_run(name, flow_dir, out_json):
                 result[f"{check}_{corner}"] = {
                     "slack_ps": slack, "listed_violators": violators, "start": start, "end": end}
 
+    except ReportError as error:
+        errors.append(str(error))
+    if errors:
+        result["errors"] = errors
+    else:
         result["pass"] = (result["unrouted"] == 0 and result["drc"] == 0 and all(
             result[f"{check}_{corner}"]["slack_ps"] >= 0
             for corner in CORNERS for check in DELAYS.values()))
-    except ReportError as error:
-        result["error"] = str(error)
     Path(out_json).write_text(json.dumps(result, indent=2) + "\n")
-    if "error" in result:
-        print(f"check_layout: {result['error']}", file=sys.stderr)
+    if errors:
+        for error in errors:
+            print(f"check_layout: {error}", file=sys.stderr)
         return 1
     if not result["pass"]:
         print(f"check_layout: {name} misses sign-off, see {out_json}", file=sys.stderr)
