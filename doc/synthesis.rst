@@ -309,3 +309,49 @@ The misses above were fixed in the RTL, not by relaxing the clock. Each figure b
 The row change costs rate: passes of one score are 5.60 cycles apart instead of 4.61 (``make test``, ``pea_row_s1``). The whole builds were not synthesized again.
 
 The pick cycle of a rescan costs rate on tandem repeats, where most anchors rescan. A rescan now takes 3 cycles with an empty mask and 15 + n cycles for n rows, and the period-11 tile of ``pea_chain_large`` runs at 0.688 anchors per cycle (``make test``, ``pea_chain_large``).
+
+Layout
+------
+
+``make pnr`` synthesizes each run for layout, takes the netlist through the stock OpenROAD flow scripts on ASAP7 to a routed and filled layout and a merged GDS, reads the reports, and proves the routed netlist equal to its RTL. It then runs the gate-level checks of ``make gls`` (below). It is not part of the per-landing CI. The tools behind each step are listed in ``tools/README.rst``.
+
+The small build is laid out whole (``hsl_top_small``). The large build is too large to lay out whole in the time a run may take, so it is laid out unit by unit at its own parameters (runs ``*_large``), each unit with the same SDC. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures.
+
+Setup
+~~~~~
+
+- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization.
+- ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
+- The reset input is a false path, because it only feeds the reset synchronizer. Until clock tree synthesis only data pins are timed, because the synchronized reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are timed in every later stage and at sign-off.
+- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because routed parasitics end below the estimate of global routing.
+- ``syn/layout/final_checks.tcl`` writes the worst setup and hold endpoints at each corner and counts nets of two or more pins without a wire. ``syn/layout/check_layout.py`` reads these reports and the flow's metrics. A missing report or section, or a line it does not understand, fails the run.
+
+A run passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at WC or BC, and the routed netlist is proved equal to its RTL. A run that misses is recorded with its best figures, and its failing paths go to the RTL, never to the clock.
+
+Results
+~~~~~~~
+
+Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on 4 cores of a shared machine. Every row is from ``make pnr PNR_ONLY=<run>``.
+
+=========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
+Run        Stage reached      Cells   Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Time (s)
+=========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
+cmd_large  final report       17,833  0       2,232       +259.8    +66.5    +586.2    +18.2    0    0         proved       295
+prf_large  final report       14,334  0       2,148       +117.2    +74.0    +700.7    +23.9    0    0         proved       437
+dma_large  fill (35%)                                                                            388            not run      1,185
+rmq_large  final report       61,578  248     32,748      +259.9    +64.6    +782.2    +15.6    0    0         proved       2,298
+=========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
+
+``cmd_large``, ``prf_large`` and ``rmq_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``) and the carry of a 48-bit counter into its ``high_q`` (``hsl_prf``), the paths that synthesis named, and the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``).
+
+``dma_large`` misses after two attempts. At 50% utilization the router left 533 DRC violations, and at 35% it left 388 (metal spacing, end-of-line and corner spacing on M4 and M5). Nearly all lie at the right edge of the core, in the first 40 um, where about 2,600 pins of the unit's ports sit on every track of M4 and M5. The final report then stops, because extraction finds shorts among them, so the timing and the equivalence of this unit were not measured.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make gls`` runs the synthesized netlist of the small build (the netlist that run ``top_small`` lays out) in the simulator, with the ASAP7 cell models, no timing and the behavioural macro models of ``rtl/models/``. Four-state simulation starts every register at X.
+
+- ``top_smoke_small`` is the test ``top_smoke`` on the netlist with the testbench alone (``dv/gls/top_smoke_small.f``). The bound checkers and probes are left out, because they reach into RTL modules that the flat netlist no longer has.
+- ``reset_x_small`` (``dv/gls/gls_reset_x.sv``) starts the netlist with its reset and data inputs unknown, holds reset for 16 cycles with the handshake inputs idle, and checks that the eleven control outputs are known in the last reset cycle and in each of the 32 cycles after it. These are the ready and valid outputs of the register port, the valid and ready outputs of the memory port, and ``irq``. The valid outputs must also be low in reset. A copy of the testbench that leaves the reset unknown fails with 34 errors.
+
+Both passed on the netlist of ``make pnr PNR_ONLY=top_small`` (``make gls``, 95 s and 22 s).
