@@ -66,6 +66,14 @@ Missed targets
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
      - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. ``top_small`` was repeated on the final RTL with the same figures. Both builds miss with ideal clocks, by 1,018 ps (the range tree's update key in the repeat of ``top_small``) and 1,085 ps (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
+   * - layout of ``hsl_dma`` in the large build
+     - every net routed, no router DRC violation
+     - 388 DRC violations
+     - two attempts, at 50% core utilization (533 violations) and 35% (388), ``make pnr PNR_ONLY=dma_large``. The violations are spacing faults on M4 and M5 at the right edge of the core, where the unit's pins sit on every track. The final report stops on the shorts among them, so timing and equivalence of the routed unit were not measured.
+   * - layout of the whole small build
+     - routed, with no negative slack at WC and BC
+     - not finished
+     - the run of ``make pnr PNR_ONLY=top_small`` was in clock tree synthesis at 02:00 UTC, after 21.6 minutes of macro placement and 54 minutes of global placement on 4 cores of a shared machine. No routed figure, DRC count or equivalence check exists for it. After detailed placement, with ideal clocks, it missed setup at WC by 472 ps from ``u_glb.rbank_q`` into the write data of the path finder's arc cache macro (synthesis specification, Layout).
 
 Features not yet built
 ----------------------
@@ -78,6 +86,10 @@ Known weaknesses
 ----------------
 
 Timing not yet closed or not measured:
+
+- The layout of the large build's ``hsl_spad`` had not finished (global placement at 02:00 UTC), and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
+- The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
+- The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 
 - The chaining datapath with its rescan lane meets 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``). With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
 - ``gpf_small`` misses by 4 ps by the layout estimate on the record header into ``glb_wdata``, and with ideal clocks the path finder misses by up to 64 ps (heap level 3 write) in the small build and 18 ps in the large (``make synth``, runs ``gpf_small`` and ``gpf_large``).

@@ -342,6 +342,13 @@ dma_large  fill (35%)                                                           
 rmq_large  final report       61,578  248     32,748      +259.9    +64.6    +782.2    +15.6    0    0         proved       2,298
 =========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
 
+Two runs had not finished when the figures were taken at 02:00 UTC, and were left running.
+
+- ``top_small`` (the whole small build, 882,047 cells and 478 macros from synthesis) was in clock tree synthesis, 116 minutes after it started. Floorplan took 8.7 minutes, macro placement 21.6, global placement 54.2, resizing 5.7 and detailed placement 8.3, on 4 cores of a machine whose load was 25 to 64. After detailed placement, with ideal clocks and before the repair that follows clock tree synthesis, the worst setup slack at WC was -472 ps on 1,662 endpoints, from ``u_glb.rbank_q[3]`` into the write data of the path finder's arc cache macro, about 0.7 ns of it buffered wire. This figure is not a sign-off result.
+- ``spad_large`` was in global placement, after 11.7 minutes of macro placement.
+
+The remaining units of the large build (``flt_large``, ``tbk_large``, ``seq_large``, ``gpf_large``, ``glb_large`` and ``pea_large``) were not run.
+
 ``cmd_large``, ``prf_large`` and ``rmq_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``) and the carry of a 48-bit counter into its ``high_q`` (``hsl_prf``), the paths that synthesis named, and the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``).
 
 ``dma_large`` misses after two attempts. At 50% utilization the router left 533 DRC violations, and at 35% it left 388 (metal spacing, end-of-line and corner spacing on M4 and M5). Nearly all lie at the right edge of the core, in the first 40 um, where about 2,600 pins of the unit's ports sit on every track of M4 and M5. The final report then stops, because extraction finds shorts among them, so the timing and the equivalence of this unit were not measured.
