@@ -121,11 +121,11 @@ def read_routing(path):
 
 
 def stage_reached(logs):
-    """The last stage in order whose log exists and holds no error line."""
+    """The last stage in order with its metrics and a log that holds no error line."""
     reached = None
     for stage in STAGES:
         log = logs / f"{stage}.log"
-        if not log.is_file() or any(
+        if not log.is_file() or not (logs / f"{stage}.json").is_file() or any(
                 line.startswith("Error:") for line in log.read_text(errors="replace").splitlines()):
             break
         reached = stage
