@@ -73,7 +73,7 @@ Missed targets
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not finished
-     - the run of ``make pnr PNR_ONLY=top_small`` was in clock tree synthesis at 02:00 UTC, after 21.6 minutes of macro placement and 54 minutes of global placement on 4 cores of a shared machine. No routed figure, DRC count or equivalence check exists for it. After detailed placement, with ideal clocks, it missed setup at WC by 472 ps from ``u_glb.rbank_q`` into the write data of the path finder's arc cache macro (synthesis specification, Layout).
+     - the run of ``make pnr PNR_ONLY=top_small`` was stopped by its time limit of 6,600 s in clock tree synthesis, after 21.6 minutes of macro placement and 54 minutes of global placement on 4 cores of a shared machine. No routed figure, DRC count or equivalence check exists for it. After detailed placement, with ideal clocks, it missed setup at WC by 472 ps from ``u_glb.rbank_q`` into the write data of the path finder's arc cache macro (synthesis specification, Layout).
 
 Features not yet built
 ----------------------
@@ -87,7 +87,7 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- The layout of the large build's ``hsl_spad`` had not finished (global placement at 02:00 UTC), and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
+- The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 

@@ -342,10 +342,10 @@ dma_large  fill (35%)                                                           
 rmq_large  final report       61,578  248     32,748      +259.9    +64.6    +782.2    +15.6    0    0         proved       2,298
 =========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
 
-Two runs had not finished when the figures were taken at 02:00 UTC, and were left running.
+Two runs did not finish before the figures were taken at 02:00 UTC.
 
-- ``top_small`` (the whole small build, 882,047 cells and 478 macros from synthesis) was in clock tree synthesis, 116 minutes after it started. Floorplan took 8.7 minutes, macro placement 21.6, global placement 54.2, resizing 5.7 and detailed placement 8.3, on 4 cores of a machine whose load was 25 to 64. After detailed placement, with ideal clocks and before the repair that follows clock tree synthesis, the worst setup slack at WC was -472 ps on 1,662 endpoints, from ``u_glb.rbank_q[3]`` into the write data of the path finder's arc cache macro, about 0.7 ns of it buffered wire. This figure is not a sign-off result.
-- ``spad_large`` was in global placement, after 11.7 minutes of macro placement.
+- ``top_small`` (the whole small build, 882,047 cells and 478 macros from synthesis) was stopped by its time limit of 6,600 s (``PNR_TIMEOUT``) in clock tree synthesis, so detailed placement is the last stage it completed. Floorplan took 8.7 minutes, macro placement 21.6, global placement 54.2, resizing 5.7 and detailed placement 8.3, on 4 cores of a machine whose load was 25 to 64. After detailed placement, with ideal clocks and before the repair that follows clock tree synthesis, the worst setup slack at WC was -472 ps on 1,662 endpoints, from ``u_glb.rbank_q[3]`` into the write data of the path finder's arc cache macro, about 0.7 ns of it buffered wire. This figure is not a sign-off result.
+- ``spad_large`` was in global placement, after 11.7 minutes of macro placement, and was then stopped to free the shared machine.
 
 The remaining units of the large build (``flt_large``, ``tbk_large``, ``seq_large``, ``gpf_large``, ``glb_large`` and ``pea_large``) were not run.
 
