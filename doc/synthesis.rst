@@ -331,7 +331,7 @@ A run passes when every net is routed, the router reports no DRC violation, no s
 Results
 ~~~~~~~
 
-Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on 4 cores of a shared machine. Every row is from ``make pnr PNR_ONLY=<run>``.
+Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a shared machine. Every row is from ``make pnr PNR_ONLY=<run>``, with the router on 4 cores for ``cmd_large`` and ``prf_large`` and on 2 cores (``PNR_CORES=2``) for ``dma_large`` and ``rmq_large``, which ran beside ``top_small``.
 
 =========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
 Run        Stage reached      Cells   Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Time (s)
