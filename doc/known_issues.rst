@@ -58,12 +58,20 @@ Missed targets
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
      - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. ``top_small`` was repeated on the final RTL with the same figures. Both builds miss with ideal clocks, by 1,018 ps (the range tree's update key in the repeat of ``top_small``) and 1,085 ps (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
+   * - layout of ``hsl_dma`` in the large build
+     - every net routed, no router DRC violation
+     - 388 DRC violations
+     - two attempts, at 50% core utilization (533 violations) and 35% (388), ``make pnr PNR_ONLY=dma_large``. The violations are spacing faults on M4 and M5 at the right edge of the core, where the unit's pins sit on every track. The final report stops on the shorts among them, so timing and equivalence of the routed unit were not measured.
+   * - layout of the whole small build
+     - routed, with no negative slack at WC and BC
+     - not finished
+     - the run of ``make pnr PNR_ONLY=top_small`` was stopped by its time limit of 6,600 s in clock tree synthesis, after 21.6 minutes of macro placement and 54 minutes of global placement on 4 cores of a shared machine. No routed figure, DRC count or equivalence check exists for it. After detailed placement, with ideal clocks, it missed setup at WC by 472 ps from ``u_glb.rbank_q`` into the write data of the path finder's arc cache macro (synthesis specification, Layout).
 
 Features not yet built
 ----------------------
 
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
-- The pnr and model make targets are not built.
+- The model make target is not built.
 
 Known weaknesses
 ----------------
@@ -76,6 +84,9 @@ Timing not yet closed or not measured:
 - The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
 - With ideal clocks ``gpf_small`` misses by 35 ps on the arc cache's tag lookup from the bubble walker's state (8 endpoints), while ``gpf_large`` meets (``make synth SYNTH_ONLY=gpf_small``, ``SYNTH_ONLY=gpf_large``). Both meet by the layout estimate (+17 ps and +8 ps).
 - With ideal clocks ``rmq_small`` still misses by 500 ps, on the level 1 macros' read enables from the query walk and on the update's parent key select (-361 ps), and ``seq_small`` and ``seq_large`` by 203 and 256 ps, from the ``cmd_seq_abort`` input (``make synth SYNTH_ONLY=rmq_small``, ``seq_small``, ``seq_large``). These are fan-outs that the layout buffers, so they are to be checked after layout.
+- The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
+- The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
+- The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
 
   - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps).
