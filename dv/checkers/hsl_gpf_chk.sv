@@ -20,9 +20,13 @@ module hsl_gpf_heap_chk (
   assign accept = req_valid && req_ready;
 
   // REQUEST HANDSHAKE
+  // A clear cancels the request on offer, so a request refused in a clear cycle
+  // may be withdrawn. The antecedent tests clear itself, because disable iff
+  // sees only current values from the attempt's start, when a one-cycle abort
+  // clear has already fallen.
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || clear)
-      req_valid && !req_ready |=> req_valid && $stable(
+      req_valid && !req_ready && !clear |=> req_valid && $stable(
       req_extract
   ) && $stable(
       req_key
