@@ -1404,14 +1404,18 @@ package hsl_top_error_tests_pkg;
 
   // Bytes on the memory port against equation 5 for one job of beta long reads on
   // one bin, with the bytes of every request class set beside the term they belong to.
+  // With drawn knobs, K_gc, k and the split stay as drawn, so the tiles end on IR
+  // overflow, and only the records are checked.
   class perf_traffic extends hsl_tb_test;
     int beta;
     int read_length;
+    bit drawn_knobs;
 
-    function new(int beta, int read_length);
+    function new(int beta, int read_length, bit drawn_knobs = 0);
       super.new("perf_traffic");
       this.beta = beta;
       this.read_length = read_length;
+      this.drawn_knobs = drawn_knobs;
       watchdog_cycles = 40 * longint'(beta) * read_length + 1_000_000;
     endfunction
 
@@ -1470,11 +1474,13 @@ package hsl_top_error_tests_pkg;
 
       // Few graph-chaining predecessors and paths per search, so that the path
       // records of a long read fit the IR half, which the split makes large.
-      if (params.kgc > 2) params.kgc = 2;
-      if (params.k > 2) params.k = 2;
+      if (!drawn_knobs) begin
+        if (params.kgc > 2) params.kgc = 2;
+        if (params.k > 2) params.k = 2;
+      end
       job = reads_job(env, params, long_bin(env, knobs, read_length), beta, read_length,
                       read_length);
-      set_split(job, 1, 12, 1, 2);
+      if (!drawn_knobs) set_split(job, 1, 12, 1, 2);
 
       // the equation from the workload and the model, independent of the design
       foreach (job.tiles[t]) begin
@@ -1524,6 +1530,7 @@ package hsl_top_error_tests_pkg;
                traffic.equation() + traffic.query_bytes);
       $display("%s: excess %0.2f%% against equation 5 as written, %0.2f%% with the query counted",
                where, 100.0 * excess, 100.0 * excess_query);
+      if (drawn_knobs) return;
       hsl_tb_log::check(excess <= 0.05 && excess >= -0.05, $sformatf(
                         "%s: measured bytes %0.2f%% from equation 5, target 5%%", where,
                         100.0 * excess));
@@ -1539,6 +1546,9 @@ package hsl_top_error_tests_pkg;
       env.regs.write_ok(REG_PRF_CTRL, 1);
       env.monitor.clear_counts();
       measure(env, beta, read_length, jobs);
+
+      // IR overflow tiles run no alignment, which the counter checks expect
+      if (drawn_knobs) return;
       check_all_counters(env, beta, 1, anchors_of(jobs), name);
       check_event_counters(env, name);
     endtask

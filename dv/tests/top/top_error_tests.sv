@@ -27,15 +27,16 @@ endmodule
 `HSL_TOP_ERROR_TEST(top_spad_overflow)
 `HSL_TOP_ERROR_TEST(top_reset_phases)
 
-// The traffic test takes its batch size and read length from the test list.
+// The traffic test takes its batch size, read length and knob choice from the test list.
 module perf_traffic #(
     parameter int LARGE = 1,
     parameter int BETA = 10,
-    parameter int READ_LENGTH = 10_000
+    parameter int READ_LENGTH = 10_000,
+    parameter int DRAWN_KNOBS = 0
 );
   tb_top #(.LARGE(LARGE)) tb ();
   initial begin
-    automatic hsl_top_error_tests_pkg::perf_traffic test = new(BETA, READ_LENGTH);
+    automatic hsl_top_error_tests_pkg::perf_traffic test = new(BETA, READ_LENGTH, DRAWN_KNOBS != 0);
     tb.run_test(test);
   end
 endmodule
