@@ -112,7 +112,7 @@ Verification limits:
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
-- The heap checker's ``a_req_hold`` failed about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW (split of 4, 4, 2 and 6 banks, K_gc and k as drawn). The ten header-only records equal the model. The ``perf_traffic`` rows cap K_gc and k and give the IR half twelve banks, so they do not reach it, and no committed test runs that stimulus.
+- The heap checker's ``a_req_hold`` reported a dropped request about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW. The design was right. When a path record finds the IR half full, the search is aborted and the heap is cleared for that one cycle, and a clear cancels the request on offer (path finder description, sections Search and Heap). The checker was disabled on clear, but disable iff reads current values from the start of an attempt, by which time the one-cycle clear had fallen, so the attempt that sampled the refused request still ran. The checker now leaves out a request refused in a clear cycle and still requires every other refused request to be held. ``top_long_overflow_large`` runs that job and passes.
 - The Verilator build of the traceback testbench (``tbk_vl``) ran past the 600 s wall-clock limit of a test row in a CI run with eight jobs, during the C++ compile of its model, so the default limit (``TEST_TIMEOUT`` in ``scripts/run_one.sh``) is now 1,200 s. The testbench's own cycle watchdog is unchanged. Alone, ``tbk_vl`` built and passed in 185 s.
 - The top-level tests run under the simulator only. Only the unit tests also run under Verilator.
 - ``make test`` now holds 194 rows. They took 23 minutes with six jobs on this 8-core machine beside other runs, and the whole CI run (lint, test, elab and the mutants) took 23 minutes when it held 176 rows, against the ten minutes that CI aims at. A machine with two cores will take several times as long.

@@ -102,7 +102,7 @@ Level 0 is a root with one child and levels 1 to 8 form a complete tree of 255 n
    * - extract-min
      - 3 cycles after the previous accepted request, and never on an empty heap
 
-The extract result is the root key in the cycle of the handshake. The 3-cycle rule keeps an extract's child read behind the level write of the operation before it. ``clear`` empties the heap in one cycle.
+The extract result is the root key in the cycle of the handshake. The 3-cycle rule keeps an extract's child read behind the level write of the operation before it. ``clear`` empties the heap in one cycle. A request is never taken while ``clear`` is high, and the clear cancels it. Any other request that is not taken is held, with its operation and key, until it is taken.
 
 Memories
 --------

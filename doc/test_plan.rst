@@ -71,6 +71,8 @@ Directed tests
      - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops the last 144 of its 200 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_ir_overflow``
      - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
+   * - ``top_long_overflow_large``
+     - the stimulus of ``perf_traffic_large_b10`` (ten generator reads of 10,000 bases on one bin, large build) with K_gc and k as drawn and the default split of 4, 4, 2 and 6 banks (``DRAWN_KNOBS=1``). The path records of a long read do not fit that IR half, so every tile ends with IR_OVERFLOW and its searches are aborted while the heap may hold a request. Every record is checked against the model, and the bound checkers run, ``a_req_hold`` among them. The traffic target and the counter checks are left out, because no tile is aligned.
    * - ``top_spad_overflow``
      - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
