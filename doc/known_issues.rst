@@ -124,7 +124,7 @@ Verification limits:
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
-- The heap checker's ``a_req_hold`` failed about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW (split of 4, 4, 2 and 6 banks, K_gc and k as drawn). The ten header-only records equal the model. The ``perf_traffic`` rows cap K_gc and k and give the IR half twelve banks, so they do not reach it, and no committed test runs that stimulus.
+- The heap checker's ``a_req_hold`` reported a dropped request about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW. The design was right. When a path record finds the IR half full, the search is aborted and the heap is cleared for that one cycle, and a clear cancels the request on offer (path finder description, sections Search and Heap). The checker was disabled on clear, but disable iff reads current values from the start of an attempt, by which time the one-cycle clear had fallen, so the attempt that sampled the refused request still ran. The checker now leaves out a request refused in a clear cycle and still requires every other refused request to be held. ``top_long_overflow_large`` runs that job and passes.
 - A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
 - No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
 - The cover points of the test plan other than record status and mapping quality have no covergroup yet.

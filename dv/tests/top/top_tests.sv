@@ -174,10 +174,12 @@ module top_tests #(
       "perf_traffic": begin
         int beta;
         int read_length;
+        int drawn_knobs;
         hsl_top_error_tests_pkg::perf_traffic selected;
         if (!$value$plusargs("BETA=%d", beta)) beta = 10;
         if (!$value$plusargs("READ_LENGTH=%d", read_length)) read_length = 10_000;
-        selected = new(beta, read_length);
+        if (!$value$plusargs("DRAWN_KNOBS=%d", drawn_knobs)) drawn_knobs = 0;
+        selected = new(beta, read_length, drawn_knobs != 0);
         test = selected;
       end
       "perf_mode": begin
