@@ -128,7 +128,7 @@ Verification limits:
 - A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
 - No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
 - The cover points of the test plan other than record status and mapping quality have no covergroup yet.
-- ``make test`` holds 194 rows. The figures so far are in the README (CI time). The whole CI run with its six targets has not been timed, on eight cores or on two, so whether it keeps to half an hour on eight cores and far under 120 minutes on two is not known. A machine with two cores will take several times as long as this one.
+- ``make test`` holds 205 rows. One whole ``bash .ci/run`` from a clean clone with an empty HOME took 40 minutes on this 8-core machine with eight jobs (``make test`` 30 minutes, 196 passed and six listed failures), against the half hour that CI aims at. The three longest parts are the Verilator builds of the unit testbenches, the top-level batch of the large build and the mutant target. A run on two cores was not timed, so whether it stays far under 120 minutes there is not known.
 
 Formal limits:
 
