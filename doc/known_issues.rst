@@ -145,3 +145,6 @@ Formal limits:
 Code:
 
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
+- The unit testbenches of the array, the rows, the mode test and traceback still repeat their buffer models, watchdogs and instance wiring, and still pack anchor words with literal bit positions instead of the include file's field names. No shared harness was written.
+- The proof harnesses of ``dv/formal`` follow a watched entry with logic that repeats the reference queues of ``hsl_fifo_chk``, ``hsl_skid_chk`` and ``hsl_dma_chk``, because the proofs take only immediate assertions and the checkers keep the concurrent form for the simulator. The FIFO and skid watchers could be one module.
+- ``hsl_seq_sched`` finds the lowest idle row, the row to take over from and the row to move from with three loops of the same shape, where one priority-pick function would serve.
