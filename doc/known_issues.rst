@@ -12,8 +12,8 @@ Failing tests
 
    * - test
      - reason
-   * - ``perf_lc_small``
-     - missed chaining rate on the tandem-repeat tile (below). Every 2,000-anchor generator tile runs at 1.000 by the measurement rule, and every record of the test equals the model.
+   * - ``perf_lc_repeat_small``
+     - missed chaining rate on the tandem-repeat tile in the small build (below). The record equals the model. ``perf_lc_small``, which runs the 2,000-anchor generator tiles, passes at 1.000 anchors per cycle on each, and ``perf_lc_repeat_large`` passes.
    * - ``perf_rows_large``
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
@@ -32,8 +32,8 @@ Missed targets
      - cause and make target
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 1.000 (large), 0.021 (small) on the repeat tile of ``perf_lc`` by the measurement rule, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window, and the tile meets the target. Chain scores stay exact.
+     - 1.000 (large), 0.021 (small) on the repeat tile of ``perf_lc_repeat`` by the measurement rule, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)

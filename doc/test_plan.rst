@@ -162,7 +162,9 @@ Measurements
    * - test
      - target and rule (algorithm specification, traffic and measurement rules)
    * - ``perf_lc``
-     - at least 0.9 anchors per cycle on every 2,000-anchor generator tile with a 120-cycle memory latency: three tiles in jobs of their own and two tiles in one job, so that the second tile loads while the path finder still works on the first. The gap between the first tile's last anchor result and the second tile's first is printed, not checked. The rate follows the measurement rule, T over the cycles from the first to the last anchor of the tile, both counted, taken from ``hsl_tb_lc_probe``, which is bound to ``hsl_pea`` and records the cycle of every anchor result handshake into ``hsl_flt`` (``pea_flt_anchor_valid`` and ``flt_pea_anchor_ready``). The results leave the pipeline one per anchor in issue order and a stall holds the whole pipeline, so their span is the issue span, lengthened only by a rescan or an output wait of the last anchors. The probe also records the range queries (``pea_rmq_qry_valid``), whose span is printed beside it. The result count per job must equal the anchors, and so must counter 36. Counter 36 over counter 37 is printed as well. A tile of 2,000 anchors on one tandem-repeat vertex is held to the same target. Every record is checked against the model.
+     - at least 0.9 anchors per cycle on every 2,000-anchor generator tile with a 120-cycle memory latency: three tiles in jobs of their own and two tiles in one job, so that the second tile loads while the path finder still works on the first. The gap between the first tile's last anchor result and the second tile's first is printed, not checked. The rate follows the measurement rule, T over the cycles from the first to the last anchor of the tile, both counted, taken from ``hsl_tb_lc_probe``, which is bound to ``hsl_pea`` and records the cycle of every anchor result handshake into ``hsl_flt`` (``pea_flt_anchor_valid`` and ``flt_pea_anchor_ready``). The results leave the pipeline one per anchor in issue order and a stall holds the whole pipeline, so their span is the issue span, lengthened only by a rescan or an output wait of the last anchors. The probe also records the range queries (``pea_rmq_qry_valid``), whose span is printed beside it. The result count per job must equal the anchors, and so must counter 36. Counter 36 over counter 37 is printed as well. Every record is checked against the model.
+   * - ``perf_lc_repeat``
+     - the rule and checks of ``perf_lc`` on one tile of 2,000 anchors on a single tandem-repeat vertex (a 30-base unit repeated 33 times in the vertex and 61 times in the read, one anchor for every pair of copies). It runs as a row of its own so that ``perf_lc`` keeps guarding the generator tiles while the repeat tile misses the target.
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 for one job of β reads on one generated bin, with the query term, both excess figures and the bytes of every request class beside its term reported, and the counters read at the end. Each row runs one batch. The reads are sampled by the read generator at its usual settings (1% substitutions, 0.3% insertions, 0.3% deletions, one exact 17-mer anchor per 17 bases of each error-free run and two spurious anchors), which gives one anchor per 23 bases. The bin gets as many bubbles as it takes for its shortest haplotype to hold a whole read. K_gc and k are capped at 2 and the split is 1, 12, 1 and 2 banks (A, I, S, T), so that the path records of a long read fit the IR half, and the test fails if the model leaves any read without a path and CIGAR. ``perf_traffic_large_b10`` runs 10 reads of 10,000 bases, the reference paper's representative length. ``perf_traffic_large_b50`` runs 50 reads of 2,000 bases, the same 100,000 bases, because the block took 12 cycles per base at β = 50 (6 at β = 10), so 50 reads of 10,000 bases would take about 6 million cycles, several times the 1,200 s that a row may run on a loaded machine. The small build took 15 and 25 cycles per base, so ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` run reads of 4,000 and 1,000 bases. Ten reads of 10,000 bases would take about 1.5 million cycles there, and their bin image (25 KB) would also need four topology banks of 8 KiB, where the split gives two, so the job would fail its descriptor check with BIN_SIZE. Each row took 5 to 8 minutes, two rows at a time, on a heavily loaded 8-core machine.
    * - ``perf_rows``

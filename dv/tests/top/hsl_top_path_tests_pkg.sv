@@ -557,15 +557,17 @@ package hsl_top_path_tests_pkg;
   // the algorithm specification, from the anchor result handshakes at the array's port to
   // hsl_flt. Results leave the pipeline one per anchor in issue order and a stall holds the
   // whole pipeline, so their span is the issue span, lengthened only by a rescan or an
-  // output wait of the last anchors. Every tile is held to the target, the tandem-repeat
-  // tile included.
+  // output wait of the last anchors. Every tile is held to the target. The tandem-repeat
+  // tile runs alone as perf_lc_repeat, so that perf_lc guards the generator tiles.
   class perf_lc extends hsl_tb_test;
     localparam int ANCHORS = 2000;
     localparam real TARGET = 0.9;
     int tiles_count = 3;
+    bit repeat_tile;
 
-    function new();
-      super.new("perf_lc");
+    function new(bit repeat_tile = 0);
+      super.new(repeat_tile ? "perf_lc_repeat" : "perf_lc");
+      this.repeat_tile = repeat_tile;
       watchdog_cycles = 8_000_000;
     endfunction
 
@@ -669,6 +671,22 @@ package hsl_top_path_tests_pkg;
       read_gen.kmer   = 12;
       read_gen.stride = 2;
 
+      // tandem repeat on one long vertex, held to the same target
+      if (repeat_tile) begin
+        hsl_bin_graph graph = new();
+        hsl_tile tile = new();
+        byte unsigned unit[$];
+        repeat_gen.unit_bases(30, unit);
+        void'(repeat_gen.repeat_vertex(graph, unit, 33));
+        repeat (61) foreach (unit[n]) tile.query.push_back(unit[n]);
+        for (int a = 0; a < 33; a++)
+        for (int b = 0; b < 61; b++)
+        if (tile.anchors.size() < ANCHORS) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
+        measure(env, lc_job(env, graph, tile), "tandem repeat job", rates);
+        check_event_counters(env, name);
+        return;
+      end
+
       // one job per generator tile
       for (int t = 0; t < tiles_count; t++) begin
         hsl_bin_graph graph = dense_bin(env, 130, 30);
@@ -692,21 +710,6 @@ package hsl_top_path_tests_pkg;
       end
       foreach (rates[n]) if (rates[n] < worst) worst = rates[n];
       $display("%s: slowest generator tile %0.3f anchors per cycle", name, worst);
-
-      // tandem repeat on one long vertex, held to the same target
-      begin
-        hsl_bin_graph graph = new();
-        hsl_tile tile = new();
-        byte unsigned unit[$];
-        real repeat_rate[$];
-        repeat_gen.unit_bases(30, unit);
-        void'(repeat_gen.repeat_vertex(graph, unit, 33));
-        repeat (61) foreach (unit[n]) tile.query.push_back(unit[n]);
-        for (int a = 0; a < 33; a++)
-        for (int b = 0; b < 61; b++)
-        if (tile.anchors.size() < ANCHORS) tile.add_anchor(0, 30 * a + 30, 30 * b + 30, 30);
-        measure(env, lc_job(env, graph, tile), "tandem repeat job", repeat_rate);
-      end
       check_event_counters(env, name);
     endtask
   endclass

@@ -83,6 +83,10 @@ module top_tests #(
         automatic hsl_top_path_tests_pkg::perf_lc selected = new();
         test = selected;
       end
+      "perf_lc_repeat": begin
+        automatic hsl_top_path_tests_pkg::perf_lc selected = new(1);
+        test = selected;
+      end
       "perf_rows": begin
         automatic hsl_top_path_tests_pkg::perf_rows selected = new();
         test = selected;
