@@ -16,6 +16,8 @@ Failing tests
      - missed chaining rate on the tandem-repeat tile in the small build (below). The record equals the model. ``perf_lc_small``, which runs the 2,000-anchor generator tiles, passes at 1.000 anchors per cycle on each, and ``perf_lc_repeat_large`` passes.
    * - ``perf_rows_large``
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
+   * - ``perf_rows_short_large``
+     - missed PE-row utilization on tiles of short bubbles in the large build (below). Every record of the test equals the model. ``perf_rows_short_small`` passes.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
 
@@ -38,6 +40,10 @@ Missed targets
      - 75%
      - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+   * - PE-row utilization on tiles of short bubbles, large build
+     - 75%
+     - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 66% of the mode cycles. The traceback wait is 113,012 row-cycles, 58% of the busy row-cycles, all of them with an end that traceback does not take, so in alignment mode the rows mostly hold ends that the four walkers have not taken. The path-finder wait is 19,235 cycles. The median item takes 47 cycles from take to end in edit-distance mode and 39 in alignment mode. The small build reaches 91.7% (alignment 92.6%, edit distance 89.5%, traceback wait 42,578 row-cycles, ``perf_rows_short_small``). The cause of the low edit-distance figure was not measured.
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -101,7 +107,7 @@ Throughput limits:
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only 30 to 40 cycles, this chase can still keep rows waiting. No such tile is in the suite.
+- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only a few tens of cycles, this chase can still keep rows waiting. ``perf_rows_short_large`` runs such a tile and reaches 25.4% in edit-distance mode, but whether the chase is the cause was not measured.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 
@@ -111,6 +117,7 @@ Verification limits:
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
 - ``top_random_errors`` still checks the row busy, heap and stall counters against bounds only.
+- The item cycles that ``perf_rows`` and ``perf_rows_short`` print match each end to the last item taken on its row before it, so an item whose end comes after a later take on the same row reads long and the later one short (1 to 63,377 cycles on the edit-distance items of ``perf_rows_large``). The medians are printed for this reason, and the figures are not checked.
 - Counters 37 to 39 (cycles per array mode) are held only to the cycle counter. The mode returns to idle once no tile is in Execute, which is decided inside ``hsl_seq``, and the only port that carries the mode is the sequencer's own mode output, so no independent count is made.
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.

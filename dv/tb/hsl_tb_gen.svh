@@ -213,6 +213,56 @@ class hsl_tb_graph_gen;
     return graph;
   endfunction
 
+  // Copy of a vertex with one substitution, one base removed or one base inserted.
+  function int near_allele(int source);
+    byte unsigned bases[$] = graph.vertices[source].bases;
+    int change = random.below(3);
+    if (change == 0) return variant_vertex(source);
+    if (change == 1 && bases.size() > 1) bases.delete(random.below(bases.size()));
+    else bases.insert(random.below(bases.size() + 1), random.base());
+    return graph.add_vertex(bases);
+  endfunction
+
+  // Listed bubbles of two to four short alleles between short backbone vertices. Every allele
+  // has at most allele_max bases, so reads seeded with longer k-mers carry no anchor on it and
+  // every bubble becomes one pair with one short edit-distance item per path.
+  function hsl_bin_graph build_short(int bubbles, int backbone_min, int backbone_max,
+                                     int allele_min, int allele_max);
+    int entry;
+    graph = new();
+    entry = random_vertex(random.range(backbone_min, backbone_max));
+    for (int b = 0; b < bubbles; b++) begin
+      hsl_vertex_list paths[$];
+      int count = random.range(2, 4);
+      int first = random_vertex(random.range(allele_min, allele_max - 1));
+      int exit_vertex = random_vertex(random.range(backbone_min, backbone_max));
+      bit empty_taken = 0;
+      paths.push_back(list_of(1, first));
+      for (int n = 1; n < count; n++) begin
+        if (!empty_taken && graph.length(first) == 1 && random.chance(30)) begin
+          paths.push_back(list_of(0));
+          empty_taken = 1;
+        end else begin
+          paths.push_back(list_of(1, near_allele(first)));
+        end
+      end
+
+      // edges
+      foreach (paths[p]) begin
+        if (paths[p].vertices.size() == 0) begin
+          graph.add_edge(entry, exit_vertex);
+        end else begin
+          graph.add_edge(entry, paths[p].vertices[0]);
+          graph.add_edge(paths[p].vertices[0], exit_vertex);
+        end
+      end
+      maybe_list(entry, exit_vertex, paths, 100);
+      multi++;
+      entry = exit_vertex;
+    end
+    return graph;
+  endfunction
+
 endclass
 
 // ==========================================================================

@@ -720,20 +720,80 @@ package hsl_top_path_tests_pkg;
   // path-finder wait (counter 40) and the traceback wait are reported beside it. The
   // traceback wait is the row-cycles in which a row holds an end that hsl_tbk does not take,
   // from a probe on hsl_tbk, plus the row-cycles in which a row waits for ring words, from
-  // the allocation handshakes at the array's port.
+  // the allocation handshakes at the array's port. perf_rows_short runs a bin of short
+  // bubbles instead, whose items take tens of cycles.
   class perf_rows extends hsl_tb_test;
     localparam real TARGET = 0.75;
     localparam int MODE_ALIGN = 1;
     localparam int MODE_EDIT = 2;
     int tiles_count = 2;
+    bit short_bubbles;
 
-    function new();
-      super.new("perf_rows");
+    function new(bit short_bubbles = 0);
+      super.new(short_bubbles ? "perf_rows_short" : "perf_rows");
+      this.short_bubbles = short_bubbles;
       watchdog_cycles = 8_000_000;
     endfunction
 
-    task body(hsl_tb_env env);
+    // Bubbles of two to four alleles of 1 to 14 bases between backbone vertices of 24 to 40, with
+    // reads seeded by 15-mers, so that no allele carries an anchor.
+    function hsl_tb_job short_job(hsl_tb_env env);
       hsl_tb_read_gen read_gen = new(env.random);
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      hsl_bin_graph graph = graph_gen.build_short(130, 24, 40, 1, 14);
+      hsl_tb_job job;
+      read_gen.kmer = 15;
+      read_gen.stride = 2;
+      job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5253_0000).tile, 4, 4);
+      job.anchor_banks = 2;
+      job.ir_banks = 8;
+      job.seq_banks = 1;
+      job.topo_banks = 5;
+      for (int t = 1; t < tiles_count; t++)
+        job.add_tile(read_gen.sample(graph, 4000, 32'h5253_0000 + t).tile);
+      $display("%s: %0d bubbles of short alleles, %0d vertices", name, graph.bubbles.size(),
+               graph.vertices.size());
+      return job;
+    endfunction
+
+    function hsl_tb_job dense_job(hsl_tb_env env);
+      hsl_tb_read_gen read_gen = new(env.random);
+      hsl_bin_graph graph = dense_bin(env, 40, 100);
+      hsl_tb_job job;
+      job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5257_0000).tile, 4, 4);
+      for (int t = 1; t < tiles_count; t++)
+        job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
+      return job;
+    endfunction
+
+    // Cycles from take to end of the items of one kind, from the row probe. An end is matched
+    // to the last open item of its row, so an item whose end passes a later take on the same row
+    // reads long, and the median is given beside the mean.
+    function void item_lengths(int first, bit edit, string label);
+      longint lengths[$];
+      longint total = 0;
+      int open_items = 0;
+      int count;
+      for (int n = first; n < hsl_tb_row_pkg::items.size(); n++) begin
+        hsl_tb_row_pkg::hsl_tb_row_item item = hsl_tb_row_pkg::items[n];
+        if (item.edit != edit) continue;
+        if (item.ended < 0) open_items++;
+        else lengths.push_back(item.ended - item.taken);
+      end
+      lengths.sort();
+      count = lengths.size();
+      foreach (lengths[n]) total += lengths[n];
+      if (count > 0)
+        $display(
+            "%s: %0d %s items, cycles from take to end: median %0d, mean %0.1f, 10th and 90th percentile %0d and %0d, %0d to %0d",
+            name, count, label, lengths[count/2], real'(total) / real'(count),
+            lengths[count/10], lengths[(count*9)/10], lengths[0], lengths[count-1]);
+      hsl_tb_log::check(count > 0, $sformatf("%s: no %s item ended", name, label));
+      hsl_tb_log::equal(open_items, 0, $sformatf("%s: %s items taken and never ended", name, label
+                        ));
+    endfunction
+
+    task body(hsl_tb_env env);
       longint busy = 0;
       longint align_cycles;
       longint edit_cycles;
@@ -743,12 +803,11 @@ package hsl_top_path_tests_pkg;
       longint ring_wait;
       longint mode_cycles[4];
       longint mode_busy[4];
+      int first_item;
       real utilization;
       real align_utilization;
       real edit_utilization;
-      hsl_tb_job job;
-      hsl_bin_graph graph = dense_bin(env, 40, 100);
-      job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5257_0000).tile, 4, 4);
+      hsl_tb_job job = short_bubbles ? short_job(env) : dense_job(env);
 
       // The small build's IR half holds the path records of fewer pairs.
       if (env.rows == 4) begin
@@ -759,15 +818,28 @@ package hsl_top_path_tests_pkg;
         job.seq_banks = 1;
         job.topo_banks = 3;
       end
-      for (int t = 1; t < tiles_count; t++)
-        job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
-      foreach (job.tiles[t]) void'(model_record(job, t));
+
+      // one bubble per pair
+      if (short_bubbles) job.params.kgc = 1;
+      foreach (job.tiles[t]) begin
+        hsl_record rec = model_record(job, t);
+        int edit_items = 0;
+        foreach (rec.pairs[n])
+        if (rec.pairs[n].paths.size() > 1) edit_items += rec.pairs[n].paths.size();
+        $display(
+            "%s: tile %0d of %0d bases and %0d anchors, %0d edit-distance and %0d alignment items in the model",
+            name, t, job.tiles[t].query.size(), job.tiles[t].anchors.size(), edit_items,
+            rec.items.size());
+        hsl_tb_log::check(!rec.ir_overflow, $sformatf("%s: tile %0d overflows its IR half", name, t
+                          ));
+      end
       env.setup(2'b00);
       env.regs.write_ok(12'h070, 32'h1);
       end_wait = hsl_tb_tbk_pkg::end_wait;
       ring_wait = hsl_tb_row_pkg::ring_wait;
       mode_cycles = hsl_tb_row_pkg::mode_cycles;
       mode_busy = hsl_tb_row_pkg::mode_busy;
+      first_item = hsl_tb_row_pkg::items.size();
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
@@ -778,6 +850,7 @@ package hsl_top_path_tests_pkg;
         mode_busy[m] = hsl_tb_row_pkg::mode_busy[m] - mode_busy[m];
       end
 
+      // counters
       for (int r = 0; r < env.rows; r++) begin
         longint value;
         read_counter(env, 16 + r, value);
@@ -793,6 +866,10 @@ package hsl_top_path_tests_pkg;
           real'(mode_busy[MODE_ALIGN]) / real'(env.rows * mode_cycles[MODE_ALIGN]) : 0.0;
       edit_utilization = (mode_cycles[MODE_EDIT] > 0) ?
           real'(mode_busy[MODE_EDIT]) / real'(env.rows * mode_cycles[MODE_EDIT]) : 0.0;
+
+      // figures of the job
+      item_lengths(first_item, 1, "edit-distance");
+      item_lengths(first_item, 0, "alignment");
       $display(
           "%s: %0d busy row-cycles over %0d alignment and %0d edit-distance cycles, utilization %0.3f",
           name, busy, align_cycles, edit_cycles, utilization);
@@ -803,6 +880,14 @@ package hsl_top_path_tests_pkg;
       $display(
           "%s: path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words), counter 41 %0d cycles",
           name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
+
+      // checks
+      hsl_tb_log::check(mode_cycles[MODE_ALIGN] > 0 && mode_cycles[MODE_EDIT] > 0, $sformatf(
+                        "%s: %0d alignment-mode and %0d edit-distance-mode cycles, both needed",
+                        name,
+                        mode_cycles[MODE_ALIGN],
+                        mode_cycles[MODE_EDIT]
+                        ));
       hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
                         name, ": busy row-cycles of both modes against counters 16 to 31"});
       hsl_tb_log::check(utilization >= TARGET, $sformatf(

@@ -91,6 +91,10 @@ module top_tests #(
         automatic hsl_top_path_tests_pkg::perf_rows selected = new();
         test = selected;
       end
+      "perf_rows_short": begin
+        automatic hsl_top_path_tests_pkg::perf_rows selected = new(1);
+        test = selected;
+      end
       "top_long_items": begin
         automatic hsl_top_item_tests_pkg::top_long_items selected = new();
         test = selected;
