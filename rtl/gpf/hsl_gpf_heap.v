@@ -235,8 +235,12 @@ module hsl_gpf_heap #(
       wire [ KEY_W-1:0] write_key;
       wire [NODE_W-1:0] child_node;
 
-      assign do_insert = stage_valid_q && !stage_extract_q && !clear;
-      assign do_extract = stage_valid_q && stage_extract_q && !clear;
+      // A clear is left out of the stage decisions, so the late search abort
+      // does not reach the level memories' enables. The counts and the stage
+      // valids still take the clear, so the keys written or read in that
+      // cycle are never used.
+      assign do_insert = stage_valid_q && !stage_extract_q;
+      assign do_extract = stage_valid_q && stage_extract_q;
       assign insert_here = do_insert && own_empty;
       assign insert_down = do_insert && !own_empty;
       assign extract_down = do_extract && (left_valid || right_valid);
