@@ -63,7 +63,7 @@ module hsl_gpf_bubble (
   // ARC CACHE
   output wire cache_req_valid;
   input wire cache_req_ready;
-  output reg [HSL_GLB_ADDR_W-1:0] cache_req_addr;
+  output wire [HSL_GLB_ADDR_W-1:0] cache_req_addr;
   input wire cache_resp_valid;
   input wire [HSL_DATA_W-1:0] cache_resp_data;
 
@@ -84,7 +84,6 @@ module hsl_gpf_bubble (
   reg  [             3:0] state_q;
   reg  [            15:0] entry_q;
   reg  [            15:0] exit_q;
-  reg  [            15:0] table_word_q;
   reg                     found_q;
   reg  [HSL_ROW_ID_W-1:0] first_row_q;
   reg  [             5:0] alleles_q;
@@ -117,14 +116,20 @@ module hsl_gpf_bubble (
   assign allele_word = cache_resp_data[allele_area_q[4:2]*32+:32];
   assign inner_vertex = cache_resp_data[inner_byte_q[4:1]*16+:16];
 
-  always @(*) begin
-    case (state_q)
-      ST_INDEX:  cache_req_addr = index_base + {4'd0, entry_q[15:4]};
-      ST_TABLE:  cache_req_addr = bubble_base + table_word_q;
-      ST_ALLELE: cache_req_addr = topo_base + allele_area_q[20:5];
-      default:   cache_req_addr = topo_base + inner_byte_q[20:5];
-    endcase
-  end
+  // REQUEST ADDRESS
+  // The address of the next request is registered in the state before it,
+  // so the base sums are not in front of the arc cache's line select. The
+  // bases are loaded from the image header before the tile's first lookup.
+  reg  [HSL_GLB_ADDR_W-1:0] req_addr_q;
+  reg  [HSL_GLB_ADDR_W-1:0] table_base_q;  // bubble_base less one, as index entries count from 1
+  wire [              31:0] inner_first;
+  wire [              31:0] inner_next;
+  wire [              31:0] allele_next;
+
+  assign inner_first = allele_area_q + 32'd4;
+  assign inner_next = inner_byte_q + 32'd2;
+  assign allele_next = inner_byte_q + {30'd0, inner_byte_q[1], 1'b0};
+  assign cache_req_addr = req_addr_q;
 
   assign cache_req_valid = (state_q == ST_INDEX) || (state_q == ST_TABLE) ||
       (state_q == ST_ALLELE) || ((state_q == ST_INNER) && (inner_q != inner_count_q));
@@ -135,7 +140,6 @@ module hsl_gpf_bubble (
       state_q       <= ST_IDLE;
       entry_q       <= 16'd0;
       exit_q        <= 16'd0;
-      table_word_q  <= 16'd0;
       found_q       <= 1'b0;
       first_row_q   <= {HSL_ROW_ID_W{1'b0}};
       alleles_q     <= 6'd0;
@@ -144,16 +148,20 @@ module hsl_gpf_bubble (
       inner_byte_q  <= 32'd0;
       inner_count_q <= 16'd0;
       inner_q       <= 16'd0;
+      req_addr_q    <= {HSL_GLB_ADDR_W{1'b0}};
+      table_base_q  <= {HSL_GLB_ADDR_W{1'b0}};
     end else if (abort) begin
       state_q <= ST_IDLE;
     end else begin
       case (state_q)
         ST_IDLE: begin
           if (start) begin
-            entry_q <= entry_vertex;
-            exit_q  <= exit_vertex;
-            found_q <= 1'b0;
-            state_q <= ST_INDEX;
+            entry_q      <= entry_vertex;
+            exit_q       <= exit_vertex;
+            found_q      <= 1'b0;
+            req_addr_q   <= index_base + {4'd0, entry_vertex[15:4]};
+            table_base_q <= bubble_base - 16'd1;
+            state_q      <= ST_INDEX;
           end
         end
 
@@ -165,8 +173,8 @@ module hsl_gpf_bubble (
         end
         ST_INDEX_WAIT: begin
           if (cache_resp_valid) begin
-            table_word_q <= index_entry - 16'd1;
-            state_q      <= (index_entry == {HSL_BIDX_W{1'b0}}) ? ST_LOOKED_UP : ST_TABLE;
+            req_addr_q <= table_base_q + index_entry;
+            state_q    <= (index_entry == {HSL_BIDX_W{1'b0}}) ? ST_LOOKED_UP : ST_TABLE;
           end
         end
         ST_TABLE: begin
@@ -185,7 +193,8 @@ module hsl_gpf_bubble (
           end
         end
         ST_LOOKED_UP: begin
-          state_q <= found_q ? ST_ALLELE : ST_IDLE;
+          req_addr_q <= topo_base + allele_area_q[20:5];
+          state_q    <= found_q ? ST_ALLELE : ST_IDLE;
         end
 
         // LISTED ALLELES
@@ -200,14 +209,16 @@ module hsl_gpf_bubble (
           if (cache_resp_valid) begin
             inner_count_q <= allele_word[15:0];
             inner_q       <= 16'd0;
-            inner_byte_q  <= allele_area_q + 32'd4;
+            inner_byte_q  <= inner_first;
+            req_addr_q    <= topo_base + inner_first[20:5];
             state_q       <= ST_INNER;
           end
         end
         ST_INNER: begin
           if (inner_q == inner_count_q) begin
             // The next allele starts at the next 4 B boundary.
-            allele_area_q <= inner_byte_q + {30'd0, inner_byte_q[1], 1'b0};
+            allele_area_q <= allele_next;
+            req_addr_q    <= topo_base + allele_next[20:5];
             state_q       <= ST_RECORD;
           end else if (cache_req_ready) begin
             state_q <= ST_INNER_WAIT;
@@ -216,7 +227,8 @@ module hsl_gpf_bubble (
         ST_INNER_WAIT: begin
           if (cache_resp_valid) begin
             inner_q      <= inner_q + 16'd1;
-            inner_byte_q <= inner_byte_q + 32'd2;
+            inner_byte_q <= inner_next;
+            req_addr_q   <= topo_base + inner_next[20:5];
             state_q      <= ST_INNER;
           end
         end
