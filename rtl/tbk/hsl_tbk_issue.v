@@ -12,7 +12,8 @@ module hsl_tbk_issue (
     issue_region,
     issue_base,
     issue_pass,
-    issue_lane
+    issue_lane,
+    issue_addr
 );
 
   `include "hsl_defs.vh"
@@ -41,6 +42,7 @@ module hsl_tbk_issue (
   output reg [AW-1:0] issue_base;
   output reg [PASS_W-1:0] issue_pass;
   output reg [LANE_W-1:0] issue_lane;
+  output reg [AW-1:0] issue_addr;  // issue_base + issue_pass
 
   // SOURCE LOCATION
   // Moves a lane position onto the grid of a linked source score and
@@ -95,23 +97,47 @@ module hsl_tbk_issue (
   endfunction
 
   // READ ISSUE
-  reg [AW+PASS_W+LANE_W:0] issue_loc;
-  reg [HSL_SLINK_W-1:0] issue_link;
+  // The three linked sources are located side by side, with their word
+  // addresses, and the read index only picks among them, because the index
+  // decode fans out to every field.
+  localparam integer LOC_W = AW + PASS_W + LANE_W + 1;
+
+  wire signed [      1:0] gap_delta;
+  wire        [LOC_W-1:0] loc_mis;
+  wire        [LOC_W-1:0] loc_ext;
+  wire        [LOC_W-1:0] loc_open;
+  wire        [   AW-1:0] addr_here;
+  wire        [   AW-1:0] addr_mis;
+  wire        [   AW-1:0] addr_ext;
+  wire        [   AW-1:0] addr_open;
+
+  assign gap_delta = gap_is_delete ? -2'sd1 : 2'sd1;
+  assign loc_mis = locate(
+      side[HSL_SWORD_MIS_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W], pass, lane, 2'sd0
+  );
+  assign loc_ext = locate(
+      side[HSL_SWORD_EXT_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W], pass, lane, gap_delta
+  );
+  assign loc_open = locate(
+      side[HSL_SWORD_OPEN_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W], pass, lane, gap_delta
+  );
+  assign addr_here = base + pass[AW-1:0];
+  assign addr_mis = loc_mis[LANE_W+PASS_W+:AW] + loc_mis[LANE_W+:AW];
+  assign addr_ext = loc_ext[LANE_W+PASS_W+:AW] + loc_ext[LANE_W+:AW];
+  assign addr_open = loc_open[LANE_W+PASS_W+:AW] + loc_open[LANE_W+:AW];
 
   always @(*) begin
     issue_ok     = 1'b0;
     issue_base   = base;
     issue_pass   = pass;
     issue_lane   = lane;
+    issue_addr   = addr_here;
     issue_region = HSL_SPAD_REGION_M[REGION_W-1:0];
-    issue_link   = {HSL_SLINK_W{1'b0}};
-    issue_loc    = {(AW + PASS_W + LANE_W + 1) {1'b0}};
     if (m_step) begin
       case (index)
         3'd0: begin
-          issue_link = side[HSL_SWORD_MIS_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-          issue_loc = locate(issue_link, pass, lane, 2'sd0);
-          {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
+          {issue_ok, issue_base, issue_pass, issue_lane} = loc_mis;
+          issue_addr = addr_mis;
         end
         3'd1: begin
           issue_ok     = side[HSL_SWORD_G1_BIT-HSL_SWORD_OFFSETS_W];
@@ -130,16 +156,14 @@ module hsl_tbk_issue (
           issue_region = HSL_SPAD_REGION_D2[REGION_W-1:0];
         end
       endcase
-    end else begin
+    end else if (index == 3'd0) begin
       // Read 0 is the same gap at s-e, read 1 is M at s-o-e.
-      if (index == 3'd0) begin
-        issue_link   = side[HSL_SWORD_EXT_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-        issue_region = comp_region(comp);
-      end else begin
-        issue_link = side[HSL_SWORD_OPEN_LSB-HSL_SWORD_OFFSETS_W+:HSL_SLINK_W];
-      end
-      issue_loc = locate(issue_link, pass, lane, gap_is_delete ? -2'sd1 : 2'sd1);
-      {issue_ok, issue_base, issue_pass, issue_lane} = issue_loc;
+      {issue_ok, issue_base, issue_pass, issue_lane} = loc_ext;
+      issue_addr = addr_ext;
+      issue_region = comp_region(comp);
+    end else begin
+      {issue_ok, issue_base, issue_pass, issue_lane} = loc_open;
+      issue_addr = addr_open;
     end
   end
 

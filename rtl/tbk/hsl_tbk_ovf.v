@@ -38,16 +38,22 @@ module hsl_tbk_ovf (
   input wire [HSL_PEN_W-1:0] pen_e2;
   output wire [PEN_W-1:0] penalty;  // valid in the cycle after step_min
 
+  localparam integer HALF_W = HSL_PEN_W / 2;
+
+  // The multiplies are split over the two first steps: the low half of the
+  // extension penalty in step_mul, the high half with the opening penalty in
+  // step_add.
   reg     [COST_W-1:0] cost_q[0:3];  // o1/e1 and o2/e2 for the query, then the path
+  reg     [COST_W-1:0] high_q[0:3];  // length times the high half of e, not yet shifted
   reg     [COST_W-1:0] gap_q [0:1];
   integer              i;
 
   function [COST_W-1:0] times;
     input [LEN_W-1:0] length;
-    input [HSL_PEN_W-1:0] extend;
+    input [HALF_W-1:0] extend;
     begin
       times = {
-        {(COST_W - LEN_W - HSL_PEN_W) {1'b0}}, {{HSL_PEN_W{1'b0}}, length} * {{LEN_W{1'b0}}, extend}
+        {(COST_W - LEN_W - HALF_W) {1'b0}}, {{HALF_W{1'b0}}, length} * {{LEN_W{1'b0}}, extend}
       };
     end
   endfunction
@@ -56,21 +62,26 @@ module hsl_tbk_ovf (
     if (!rst_n) begin
       for (i = 0; i < 4; i = i + 1) begin
         cost_q[i] <= {COST_W{1'b0}};
+        high_q[i] <= {COST_W{1'b0}};
       end
       gap_q[0] <= {COST_W{1'b0}};
       gap_q[1] <= {COST_W{1'b0}};
     end else begin
       if (step_mul) begin
-        cost_q[0] <= times(q_len, pen_e1);
-        cost_q[1] <= times(q_len, pen_e2);
-        cost_q[2] <= times(p_len, pen_e1);
-        cost_q[3] <= times(p_len, pen_e2);
+        cost_q[0] <= times(q_len, pen_e1[HALF_W-1:0]);
+        cost_q[1] <= times(q_len, pen_e2[HALF_W-1:0]);
+        cost_q[2] <= times(p_len, pen_e1[HALF_W-1:0]);
+        cost_q[3] <= times(p_len, pen_e2[HALF_W-1:0]);
+        high_q[0] <= times(q_len, pen_e1[HSL_PEN_W-1:HALF_W]);
+        high_q[1] <= times(q_len, pen_e2[HSL_PEN_W-1:HALF_W]);
+        high_q[2] <= times(p_len, pen_e1[HSL_PEN_W-1:HALF_W]);
+        high_q[3] <= times(p_len, pen_e2[HSL_PEN_W-1:HALF_W]);
       end
       if (step_add) begin
-        cost_q[0] <= cost_q[0] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
-        cost_q[1] <= cost_q[1] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
-        cost_q[2] <= cost_q[2] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
-        cost_q[3] <= cost_q[3] + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
+        cost_q[0] <= cost_q[0] + (high_q[0] << HALF_W) + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
+        cost_q[1] <= cost_q[1] + (high_q[1] << HALF_W) + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
+        cost_q[2] <= cost_q[2] + (high_q[2] << HALF_W) + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o1};
+        cost_q[3] <= cost_q[3] + (high_q[3] << HALF_W) + {{(COST_W - HSL_PEN_W) {1'b0}}, pen_o2};
       end
       if (step_min) begin
         gap_q[0] <= (q_len == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :

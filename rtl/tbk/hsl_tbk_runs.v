@@ -113,7 +113,9 @@ module hsl_tbk_runs (
   assign stack_read = (state_q == ST_POP) && (depth_q != {PTR_W{1'b0}}) && queue_room;
 
   // A stack word holds the older run in its upper half, so popped words come
-  // out newest run first.
+  // out newest run first. Writes only happen in ST_FILL and reads only in
+  // ST_POP, so the state picks the address and the push decode stays off
+  // the memory's address.
   hsl_ram_1p #(
       .WIDTH(PAIR_W),
       .DEPTH(DEPTH)
@@ -121,7 +123,7 @@ module hsl_tbk_runs (
       .clk  (clk),
       .en   (stack_write || stack_read),
       .we   (stack_write),
-      .addr (stack_write ? depth_q[PTR_W-2:0] : read_ptr[PTR_W-2:0]),
+      .addr ((state_q == ST_FILL) ? depth_q[PTR_W-2:0] : read_ptr[PTR_W-2:0]),
       .wdata({half_q, top_op_q, top_len_q}),
       .rdata(stack_rdata)
   );

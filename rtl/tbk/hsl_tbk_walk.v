@@ -146,11 +146,11 @@ module hsl_tbk_walk (
   reg        [       PEN_W-1:0] wk_penalty_q;
 
   reg        [       READS-1:0] rd_ok_q;
-  reg        [          AW-1:0] rd_base_q        [0:READS-1];
-  reg        [      PASS_W-1:0] rd_pass_q        [0:READS-1];
-  reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
-  reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
-  reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
+  reg        [          AW-1:0] rd_base_q                                [0:READS-1];
+  reg        [      PASS_W-1:0] rd_pass_q                                [0:READS-1];
+  reg        [      LANE_W-1:0] rd_lane_q                                [0:READS-1];
+  reg signed [       OFF_W-1:0] rd_value_q                               [0:READS-1];
+  reg        [      SIDE_W-1:0] rd_side_q                                [0:READS-1];
   reg                           rd_sent_q;
   reg        [       SEL_W-1:0] rd_sent_index_q;
   reg        [      LANE_W-1:0] rd_sent_lane_q;
@@ -160,6 +160,7 @@ module hsl_tbk_walk (
 
   reg signed [         OFF_W:0] best_q;
   reg signed [         OFF_W:0] front_q;
+  reg signed [         OFF_W:0] part_q;  // largest candidate back so far
 
   reg        [          AW-1:0] wk_tail_q;
 
@@ -182,6 +183,7 @@ module hsl_tbk_walk (
   wire [      AW-1:0] issue_base;
   wire [  PASS_W-1:0] issue_pass;
   wire [  LANE_W-1:0] issue_lane;
+  wire [      AW-1:0] issue_addr;
 
   hsl_tbk_issue u_issue (
       .m_step       (wk_m_step),
@@ -196,7 +198,8 @@ module hsl_tbk_walk (
       .issue_region (issue_region),
       .issue_base   (issue_base),
       .issue_pass   (issue_pass),
-      .issue_lane   (issue_lane)
+      .issue_lane   (issue_lane),
+      .issue_addr   (issue_addr)
   );
 
   // SCRATCHPAD PORT
@@ -220,7 +223,7 @@ module hsl_tbk_walk (
       WK_ISSUE: begin
         spad_req_now    = issue_ok;
         spad_region_now = issue_region;
-        spad_addr_now   = issue_base + issue_pass[AW-1:0];
+        spad_addr_now   = issue_addr;
       end
       default: begin
         spad_req_now = 1'b0;
@@ -273,9 +276,13 @@ module hsl_tbk_walk (
   end
 
   // CANDIDATES
+  wire signed [        OFF_W:0] max_first;
+  wire signed [        OFF_W:0] max_third;
   wire signed [        OFF_W:0] max_front;
   wire signed [        OFF_W:0] max_all;
+  wire                          last_wins;
   wire        [      READS-1:0] cand_pick;
+  reg         [      READS-1:0] pick_q;  // cand_pick, registered with best_q
   wire signed [        OFF_W:0] gap_target;
   wire                          gap_ext;
   wire                          gap_open;
@@ -293,10 +300,13 @@ module hsl_tbk_walk (
       .rd_value     (rd_values),
       .cell_value   (wk_value_q),
       .front        (front_q),
-      .best         (best_q),
+      .part         (part_q),
       .gap_is_delete(wk_gap_is_delete),
+      .max_first    (max_first),
+      .max_third    (max_third),
       .max_front    (max_front),
       .max_all      (max_all),
+      .last_wins    (last_wins),
       .cand_pick    (cand_pick),
       .gap_target   (gap_target),
       .gap_ext      (gap_ext),
@@ -304,10 +314,17 @@ module hsl_tbk_walk (
   );
 
   // PUSHES
-  reg                      push_valid;
-  reg [HSL_CIGAR_OP_W-1:0] push_op;
-  reg [         LEN_W-1:0] push_len;
-  reg [         LEN_W-1:0] match_len_q;  // wk_value_q - best_q, formed with best_q
+  reg                       push_valid;
+  reg  [HSL_CIGAR_OP_W-1:0] push_op;
+  reg  [         LEN_W-1:0] push_len;
+  reg  [         LEN_W-1:0] match_len_q;  // wk_value_q - best_q, formed with best_q
+  wire [         LEN_W-1:0] match_front;
+  wire [         LEN_W-1:0] match_last;
+
+  // Both differences are formed beside the compare of read 4, which then
+  // only picks one, so the subtraction is not behind the maximum.
+  assign match_front = wk_value_q[LEN_W-1:0] - front_q[LEN_W-1:0];
+  assign match_last  = wk_value_q[LEN_W-1:0] - rd_value_q[LAST_M][LEN_W-1:0];
 
   always @(*) begin
     push_valid = 1'b0;
@@ -397,7 +414,9 @@ module hsl_tbk_walk (
       rd_pend_index_q <= {SEL_W{1'b0}};
       rd_pend_lane_q  <= {LANE_W{1'b0}};
       best_q          <= {(OFF_W + 1) {1'b0}};
+      pick_q          <= {READS{1'b0}};
       front_q         <= {(OFF_W + 1) {1'b0}};
+      part_q          <= {(OFF_W + 1) {1'b0}};
       match_len_q     <= {LEN_W{1'b0}};
     end else begin
       rd_sent_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
@@ -486,11 +505,13 @@ module hsl_tbk_walk (
           rd_ok_q[wk_issue_q] <= issue_ok;
           wk_issue_q          <= wk_issue_q + {{(SEL_W - 1) {1'b0}}, 1'b1};
           if (wk_issue_q == wk_issue_last_q) begin
+            part_q     <= max_first;
             wk_state_q <= WK_WAIT;
           end
         end
 
         WK_WAIT: begin
+          part_q     <= max_third;
           wk_state_q <= WK_WAIT_LAST;
         end
 
@@ -502,30 +523,31 @@ module hsl_tbk_walk (
         // M CELL
         WK_MAX: begin
           best_q      <= max_all;
-          match_len_q <= wk_value_q[LEN_W-1:0] - max_all[LEN_W-1:0];
+          pick_q      <= cand_pick;
+          match_len_q <= last_wins ? match_last : match_front;
           wk_state_q  <= WK_PICK;
         end
 
         WK_PICK: begin
           wk_value_q <= best_q;
           wk_state_q <= WK_STEP;
-          if (cand_pick[0]) begin
+          if (pick_q[0]) begin
             wk_base_q  <= rd_base_q[0];
             wk_pass_q  <= rd_pass_q[0];
             wk_lane_q  <= rd_lane_q[0];
             wk_value_q <= best_q - 17'sd1;
             wk_side_q  <= rd_side_q[0];
             wk_state_q <= WK_PUSH_X;
-          end else if (cand_pick[1]) begin
+          end else if (pick_q[1]) begin
             wk_comp_q <= COMP_I1;
             wk_side_q <= rd_side_q[1];
-          end else if (cand_pick[2]) begin
+          end else if (pick_q[2]) begin
             wk_comp_q <= COMP_D1;
             wk_side_q <= rd_side_q[2];
-          end else if (cand_pick[3]) begin
+          end else if (pick_q[3]) begin
             wk_comp_q <= COMP_I2;
             wk_side_q <= rd_side_q[3];
-          end else if (cand_pick[4]) begin
+          end else if (pick_q[4]) begin
             wk_comp_q <= COMP_D2;
             wk_side_q <= rd_side_q[4];
           end else begin
