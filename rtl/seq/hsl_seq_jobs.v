@@ -233,7 +233,10 @@ module hsl_seq_jobs (
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [               4:0] reserved_q;  // queue entries plus beats requested
   reg  [               3:0] queue_free_q;
-  wire [               4:0] reserved_next;
+  wire [               4:0] reserved_keep;
+  wire [               4:0] reserved_more;
+  wire [               3:0] free_keep;
+  wire [               3:0] free_more;
   wire                      queue_pop;
   wire [               3:0] request_tiles;
   wire                      request_fire;
@@ -241,7 +244,6 @@ module hsl_seq_jobs (
   wire                      beat_fire;
   wire                      fetch_stop;
   wire                      issue_request;
-  wire [               3:0] request_add;
   wire [    SLOT_SPACE-1:0] fetch_done_pad;
 
   assign fetch_done_pad = {{SLOT_PAD{1'b0}}, fetch_done_q};
@@ -256,23 +258,26 @@ module hsl_seq_jobs (
   // queue leaves the requested beats at the same time, so only requests and
   // pops change the reservation.
   assign queue_pop = td_valid && td_ready;
-  assign reserved_next = reserved_q + {1'b0, request_add} - {4'd0, queue_pop};
+  // The counts with and without a request are both formed, and the request
+  // picks one at the end, because an abort reaches the request late.
+  assign reserved_keep = reserved_q - {4'd0, queue_pop};
+  assign reserved_more = reserved_keep + {1'b0, request_tiles};
+  assign free_keep = (reserved_keep >= {1'b0, QUEUE_FULL}) ? 4'd0 : (QUEUE_FULL - reserved_keep[3:0]);
+  assign free_more = (reserved_more >= {1'b0, QUEUE_FULL}) ? 4'd0 : (QUEUE_FULL - reserved_more[3:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q   <= 5'd0;
       queue_free_q <= QUEUE_FULL;
     end else begin
-      reserved_q   <= reserved_next;
-      queue_free_q <= (reserved_next >= {1'b0, QUEUE_FULL}) ? 4'd0 :
-          (QUEUE_FULL - reserved_next[3:0]);
+      reserved_q   <= issue_request ? reserved_more : reserved_keep;
+      queue_free_q <= issue_request ? free_more : free_keep;
     end
   end
 
   assign request_tiles = (fetch_left_q < {{(HSL_TILE_IDX_W - 4) {1'b0}}, queue_free_q}) ?
       fetch_left_q[3:0] : queue_free_q;
   assign fetch_stop = fetch_active_q && (kill_pad[fetch_slot_q] || (fetch_left_q == 0));
-  assign request_add = issue_request ? request_tiles : 4'd0;
   assign issue_request = fetch_active_q && !td_req_valid_q && !kill_pad[fetch_slot_q] &&
       (fetch_left_q != 0) && (queue_free_q != 4'd0) && req_fifo_in_ready;
 
@@ -326,7 +331,7 @@ module hsl_seq_jobs (
       end
 
       // beats reserved in the queue
-      beats_out_q <= beats_out_q + request_add - {3'd0, beat_fire};
+      beats_out_q <= beats_out_q + (issue_request ? request_tiles : 4'd0) - {3'd0, beat_fire};
     end
   end
 
@@ -419,11 +424,29 @@ module hsl_seq_jobs (
 
   // LIVE TILES PER JOB
   // A job's tiles are counted from the descriptor request until the tile
-  // leaves with a result or is dropped.
-  reg [       LIVE_W-1:0] live_q      [0:HSL_NUM_SLOTS-1];
+  // leaves with a result or is dropped. The tiles of a request are added a
+  // cycle after it is decided, which keeps the abort off the count adders.
+  // The job cannot be done before then, because its fetch ends only after
+  // the request has left, and no tile of the request can leave earlier.
+  reg [       LIVE_W-1:0] live_q        [0:HSL_NUM_SLOTS-1];
   reg [HSL_NUM_SLOTS-1:0] tile_err_q;
-  reg [    HSL_ERR_W-1:0] tile_code_q [0:HSL_NUM_SLOTS-1];
-  reg [  HSL_CLASS_W-1:0] tile_class_q[0:HSL_NUM_SLOTS-1];
+  reg [    HSL_ERR_W-1:0] tile_code_q   [0:HSL_NUM_SLOTS-1];
+  reg [  HSL_CLASS_W-1:0] tile_class_q  [0:HSL_NUM_SLOTS-1];
+  reg                     added_q;
+  reg [              3:0] added_tiles_q;
+  reg [   HSL_SLOT_W-1:0] added_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      added_q       <= 1'b0;
+      added_tiles_q <= 4'd0;
+      added_slot_q  <= {HSL_SLOT_W{1'b0}};
+    end else begin
+      added_q       <= issue_request;
+      added_tiles_q <= request_tiles;
+      added_slot_q  <= fetch_slot_q;
+    end
+  end
 
 
   generate
@@ -434,7 +457,7 @@ module hsl_seq_jobs (
       assign leave_count = {1'b0, load_drop_valid && (load_drop_slot == s)} +
           {1'b0, exec_drop_valid && (exec_drop_slot == s)} +
           {1'b0, tile_fire && (tile_slot == s)};
-      assign add_here = fetch_active_q && (fetch_slot_q == s);
+      assign add_here = added_q && (added_slot_q == s);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -446,7 +469,7 @@ module hsl_seq_jobs (
           fail_resp_q[s]   <= 2'd0;
           fail_format_q[s] <= 1'b0;
         end else begin
-          live_q[s] <= live_q[s] + (add_here ? {1'b0, request_add} : {LIVE_W{1'b0}}) -
+          live_q[s] <= live_q[s] + (add_here ? {1'b0, added_tiles_q} : {LIVE_W{1'b0}}) -
               {3'd0, leave_count};
 
           if (job_accept && (cmd_seq_job_slot == s)) begin

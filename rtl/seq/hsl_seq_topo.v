@@ -187,6 +187,7 @@ module hsl_seq_topo #(
   wire                  load_slot_is_cand;
   wire [HSL_SLOT_W-1:0] load_slot;
   wire                  load_target;
+  wire                  cand_target;
 
   // A job of a new split reuses nothing, and it is only considered once it
   // is the oldest job, so the previous job's writeback has finished.
@@ -219,8 +220,8 @@ module hsl_seq_topo #(
   assign load_start = reload_valid || assign_load;
   assign load_slot_is_cand = !reload_valid;
   assign load_slot = reload_valid ? reload_slot : cand_slot;
-  assign load_target = reload_valid ? job_half_pad[reload_slot] :
-      (cand_fresh ? !active_q : load_half);
+  assign cand_target = cand_fresh ? !active_q : load_half;
+  assign load_target = reload_valid ? job_half_pad[reload_slot] : cand_target;
 
   wire [1:0] taking_half;
 
@@ -233,25 +234,56 @@ module hsl_seq_topo #(
   wire [HSL_GLB_ADDR_W-1:0] load_base;
   wire [HSL_GLB_ADDR_W-1:0] exec_base;
 
+  // The image base of a reload is formed for every slot and picked at the
+  // end, so an abort that changes the pick of the reload only steers a
+  // select. The new job's base does not depend on an abort.
+  wire [HSL_GLB_ADDR_W-1:0] reload_base[0:SLOT_SPACE-1];
+  wire [HSL_GLB_ADDR_W-1:0] cand_base;
+
   /* verilator lint_off PINCONNECTEMPTY */
+  generate
+    for (s = 0; s < SLOT_SPACE; s = s + 1) begin : g_reload_map
+      hsl_glb_map #(
+          .GLB_ROW_W(GLB_ROW_W)
+      ) u_reload_map (
+          .anchor_banks(job_ctx_pad[s*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+          .ir_banks    (job_ctx_pad[s*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+          .seq_banks   (job_ctx_pad[s*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+          .topo_banks  (job_ctx_pad[s*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+          .half        (job_half_pad[s]),
+          .anchor_base (),
+          .anchor_words(),
+          .ir_base     (),
+          .ir_words    (),
+          .seq_base    (),
+          .seq_words   (),
+          .topo_base   (reload_base[s]),
+          .topo_words  (),
+          .split_error ()
+      );
+    end
+  endgenerate
+
   hsl_glb_map #(
       .GLB_ROW_W(GLB_ROW_W)
   ) u_load_map (
-      .anchor_banks(job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .ir_banks    (job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .seq_banks   (job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .topo_banks  (job_ctx_pad[load_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
-      .half        (load_target),
+      .anchor_banks(job_ctx_pad[cand_slot*HSL_JCTX_W+HSL_JD_ANCHOR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .ir_banks    (job_ctx_pad[cand_slot*HSL_JCTX_W+HSL_JD_IR_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .seq_banks   (job_ctx_pad[cand_slot*HSL_JCTX_W+HSL_JD_SEQ_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .topo_banks  (job_ctx_pad[cand_slot*HSL_JCTX_W+HSL_JD_TOPO_BANKS_LSB+:HSL_JD_BANKS_W]),
+      .half        (cand_target),
       .anchor_base (),
       .anchor_words(),
       .ir_base     (),
       .ir_words    (),
       .seq_base    (),
       .seq_words   (),
-      .topo_base   (load_base),
+      .topo_base   (cand_base),
       .topo_words  (),
       .split_error ()
   );
+
+  assign load_base = reload_valid ? reload_base[reload_slot] : cand_base;
 
   hsl_glb_map #(
       .GLB_ROW_W(GLB_ROW_W)
