@@ -78,22 +78,68 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- The traceback read of every walker now selects its word from any of R rows (a 16-to-1 select of 256-bit words in the large build), and the filter's request for the next path record is formed from the buffer's read data in the cycle it returns. Neither path has been through synthesis.
+- The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
 - ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
-- ``hsl_dma``'s freed-slot path was left as it is. Forming its register-only terms apart from the ``m_axi_rid`` compare made ``dma_small`` worse (+9 ps by the estimate and -129 ps with ideal clocks, against +71 ps and -20 ps), and taking a freed slot a cycle later would lower the read rate at full occupancy.
 - The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
-- With ideal clocks ``gpf_small`` misses by 35 ps on the arc cache's tag lookup from the bubble walker's state (8 endpoints), while ``gpf_large`` meets (``make synth SYNTH_ONLY=gpf_small``, ``SYNTH_ONLY=gpf_large``). Both meet by the layout estimate (+17 ps and +8 ps).
-- With ideal clocks ``rmq_small`` still misses by 500 ps, on the level 1 macros' read enables from the query walk and on the update's parent key select (-361 ps), and ``seq_small`` and ``seq_large`` by 203 and 256 ps, from the ``cmd_seq_abort`` input (``make synth SYNTH_ONLY=rmq_small``, ``seq_small``, ``seq_large``). These are fan-outs that the layout buffers, so they are to be checked after layout.
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
 
-  - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps).
-  - the traceback walker's pick of the M candidate (-179 ps, two attempts made), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps).
+  - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps). The unit runs decide this one (table below).
+  - the traceback walker's pick of the M candidate (-179 ps), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps). All three were changed in the RTL (table below).
   - ``hsl_flt_lc``'s ``window_q_end_q`` from the tile context (-362 ps). That register went with the filter's chain window when the path finder began to read the chain table, and the path finder's chain table address (``chain_base_q`` plus the chain index into ``glb_addr``) is new and not yet synthesized.
-  - the heap's level 7 read (-227 ps), the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
+  - the heap's level 7 read (-227 ps), changed in the RTL (table below).
+  - the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
   - in ``top_large`` before the fixes, the filter's port registers from a grant of the buffer (-172 ps), through the grant's fan-out to their 272 enables.
+
+- The ideal-clock endpoints of traceback, the range tree, the path finder's heap and arc cache, ``hsl_dma`` and the sequencer's abort input were decided from each unit's own run on the final RTL (``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"``, synthesis specification, Closure of the unit paths). A path whose depth was in logic was changed in the RTL. A path whose time goes mostly into unbuffered nets of many loads was left to the unit's routed timing. Every run meets by the layout estimate. A figure that names one start point was taken by timing the netlist of the run named from that start point, where a worse start of the same endpoint hides it in the run's report.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 26 22 52
+
+     * - endpoint
+       - before, ideal clocks
+       - outcome
+     * - traceback walker's select of its read word from any of R rows
+       - not synthesized
+       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``spad_large`` its output meets its 500 ps output budget by 113 ps, and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 345 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
+     * - walker's pick of the M candidate (``front_q``, ``match_len_q``, ``wk_side_q``)
+       - 0 ps (``tbk_large``), down to -105 ps in runs before the last change
+       - fixed. The maximum of reads 0 to 3 is built as the reads return, one compare per cycle, the pick is registered with ``best_q`` and matched against ``front_q``, and both differences for the match run are formed beside the compare of read 4.
+     * - walker's scratchpad address (``spad_addr_q``, ``rd_ok_q``)
+       - met in the first runs, -51 ps (``tbk_small``) in a run before the last change
+       - fixed. The three linked sources are located side by side with their word addresses, and the read index only picks one.
+     * - push of a run onto the walker's stack
+       - -24 ps (``tbk_large``)
+       - fixed. The stack's address is picked by its state, because it writes only while filling and reads only while popping.
+     * - overflow penalty multiply (``cost_q``)
+       - -50 ps (``tbk_small``)
+       - fixed. The 12 by 8 multiplies are split over the two first steps of the penalty.
+     * - range tree update key and parent key select (``upd_key_q``, ``wr_right_key_q`` from ``upd_pos_q``)
+       - -361 ps (``rmq_small``)
+       - left to routed timing. The select bit ``upd_pos_q[2][2]`` drives an inverter of 39 loads and 177 fF, which takes 1,150 ps unbuffered, and the next cell takes 500 ps on its slow edge. ``rmq_large`` was laid out on this RTL with +259.9 ps of setup slack at WC (``make pnr PNR_ONLY=rmq_large``).
+     * - range tree level 1 read enables from the query walk
+       - -500 ps (``rmq_small``)
+       - left to routed timing. An inverter of ``qry_left_q[1]`` drives 35 loads and 174 fF and takes 1,129 ps unbuffered, and the next cell takes 361 ps on its slow edge. The routed ``rmq_large`` meets, as above.
+     * - heap's level 6 and 7 memories from the record fit test (``free_q``)
+       - -118 ps (``gpf_small``), -41 ps (``gpf_large``)
+       - fixed. The clear is left out of the stage decisions, so the late search abort no longer reaches the level memories' enables.
+     * - arc cache tag lookup from the bubble lookup's state
+       - -70 ps (``gpf_large``)
+       - fixed. The bubble lookup registers each request address in the state before the request.
+     * - ``hsl_dma`` burst queue and AR skid from ``m_axi_rid`` and ``rd_req_valid``
+       - -20 ps (``dma_small``), -10 ps (``dma_large``)
+       - left to routed timing. No path from ``head_slot_q`` has less than +77 ps in ``dma_large`` (into the burst queue's count). The worst paths spend 316 ps (``m_axi_rid``, nets of 63 and 30 loads) and 445 ps (``rd_req_valid``, nets of 79 and 76 loads) in two cells. The RTL is unchanged.
+     * - ``cmd_seq_abort`` into ``hsl_seq_jobs`` and ``hsl_seq_topo``
+       - -205 ps (``seq_small``), -317 ps (``seq_large``)
+       - fixed. The live tile count takes a request's tiles a cycle after the request, the queue reservation is formed with and without the request and picked at the end, and the image base of a reload is formed for every slot and picked at the end. A first try that formed the base of every slot and half (eight maps) moved ``seq_large`` to -303 ps on ``hsl_seq_topo``'s half state from the job order, so it was replaced.
+     * - ``cmd_seq_abort`` into ``hsl_seq_exec``'s command register and ``hsl_seq_sched``'s fill slot
+       - -144 ps (``seq_small``), -114 ps (``seq_large``)
+       - left to routed timing. In ``seq_small`` the kill reaches the command register after 600 ps of logic and then nets of 88, 113 and 78 loads, which take 587 ps unbuffered. In ``seq_large`` it reaches the fill slot through nets of 33 and 127 loads (339 ps). At the top the input comes from a register in ``hsl_cmd``, not after a 500 ps budget. ``hsl_seq_sched`` was not changed here.
+
+- These ideal-clock endpoints of the same runs lie in files that were not changed here and are left to routed timing: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through nets of 47 and 46 loads. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
 
 Throughput limits:
 

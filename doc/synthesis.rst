@@ -33,24 +33,24 @@ The figures below are from one ``make synth`` run of all unit lines in ``syn/uni
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 Run          Parameters                Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
-dma_small    GLB_ROW_W=8               19,860     5,360      4       4,040       14          34
-dma_large    GLB_ROW_W=10              20,102     5,424      4       4,076       76          16
+dma_small    GLB_ROW_W=8               19,863     5,399      4       4,060       71          32
+dma_large    GLB_ROW_W=10              20,212     5,465      4       4,103       63          32
 cmd_small    ROWS=4, GLB_ROW_W=8       11,995     3,362      0       1,746       8           31
 cmd_large    ROWS=16, GLB_ROW_W=10     11,975     3,362      0       1,745       3           31
 glb_small    GLB_ROW_W=8               79,833     746        32      97,626      5           14
 glb_large    GLB_ROW_W=10              87,577     778        128     363,338     1           12
-seq_small    ROWS=4, GLB_ROW_W=8       49,795     11,204     0       7,247       3           37
-seq_large    ROWS=16, GLB_ROW_W=10     64,927     14,856     0       9,448       10          34
-rmq_small    WINDOW=48                 26,732     6,908      136     18,229      21          20
-rmq_large    WINDOW=192                26,662     6,908      136     18,231      15          20
+seq_small    ROWS=4, GLB_ROW_W=8       55,389     12,536     0       8,070       7           35
+seq_large    ROWS=16, GLB_ROW_W=10     83,996     19,854     0       12,597      32          31
+rmq_small    WINDOW=48                 38,035     9,464      248     25,968      12          23
+rmq_large    WINDOW=192                37,995     9,464      248     25,966      12          23
 pea_small    ROWS=4                    550,942    89,639     140     92,901      27          39
 pea_large    ROWS=16                   1,681,172  247,366    164     266,241     -205        30
 spad_small   ROWS=4                    8,661      135        40      61,775      60          25
 spad_large   ROWS=16                   34,212     533        160     247,158     8           24
-gpf_small    ROWS=4                    80,425     20,786     4       22,867      16          35
-gpf_large    ROWS=16                   79,824     20,791     7       31,102      8           28
-tbk_small    ROWS=4                    24,489     6,171      0       3,625       42          28
-tbk_large    ROWS=16                   36,210     9,375      0       5,398       6           29
+gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
+gpf_large    ROWS=16                   92,012     23,119     7       33,922      3           32
+tbk_small    ROWS=4                    25,212     6,457      0       3,750       4           16
+tbk_large    ROWS=16                   101,447    25,162     0       14,838      29          26
 flt_small    ROWS=4, GLB_ROW_W=8       36,412     9,151      0       5,894       22          33
 flt_large    ROWS=16, GLB_ROW_W=10     36,368     9,151      0       5,885       7           28
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
@@ -60,7 +60,7 @@ chain_large  ROWS=16                   272,586    68,917     132     52,680     
 array_small  ROWS=4                    173,950    18,048     0       22,024      5           35
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The chain and array rows were measured again on the RTL of the PE and rescan changes below (Retiming of the PE array), with ``make synth SYNTH_ONLY=<run>`` on 2 threads. The pea rows were measured on the same PE and chaining RTL with the rows' sequence buffer in RAM, four extension lanes and the four-slot round (``make synth SYNTH_ONLY="pea_small pea_large"`` on 3 threads, 222 s and 551 s). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The dma, seq, rmq, gpf and tbk rows were measured on the final RTL of Closure of the unit paths (below), with ``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"`` on 2 threads. The chain and array rows were measured again on the RTL of the PE and rescan changes below (Retiming of the PE array), with ``make synth SYNTH_ONLY=<run>`` on 2 threads. The pea rows were measured on the same PE and chaining RTL with the rows' sequence buffer in RAM, four extension lanes and the four-slot round (``make synth SYNTH_ONLY="pea_small pea_large"`` on 3 threads, 222 s and 551 s). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
 In the full run the longest was ``pea_large`` at 392 s, and all runs together took 11 minutes on 8 threads.
 
@@ -82,7 +82,7 @@ These paths meet the clock but have little room to spare. Their slack is within 
 - ``rtl/seq/hsl_seq_jobs.v``: ``u_td_queue.count_q`` into ``fetch_addr_q`` (34 cells), until the free room of the queue moved into a register (Closure of the listed paths, below).
 - ``rtl/cmd/hsl_cmd_jobs.v``: ``tile_q`` into ``g_slot[*].bytes_q`` (31 cells, 3 ps).
 - ``rtl/prf/hsl_prf_counter.v``: ``carry_q`` into ``high_q``, the upper part of the 48-bit counters (34 to 36 cells), until the upper part was split in two halves (below).
-- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 89,925 and 90,906 cells with -4 ps and 46 ps of slack by the layout estimate. The small build missed on ``u_rec``'s record header (``vertices_q`` through the next-record sum) into ``glb_wdata`` (15 cells), a path that met by 1 ps to 37 ps in earlier runs of the same unit, until the sum moved into a register (below). With ideal clocks the small build misses by 64 ps on the heap's level 3 memory write and the large build by 18 ps on the search's fetch state into the cache's tag lookup. The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
+- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 89,925 and 90,906 cells with -4 ps and 46 ps of slack by the layout estimate. The small build missed on ``u_rec``'s record header (``vertices_q`` through the next-record sum) into ``glb_wdata`` (15 cells), a path that met by 1 ps to 37 ps in earlier runs of the same unit, until the sum moved into a register (below). The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
 - ``rtl/flt/hsl_flt_mapq.v``: ``times_q`` into the 15 by 16 multiply ``high_q``, which missed by 11 ps in an earlier run.
 - ``rtl/flt/hsl_flt.v`` and ``rtl/flt/hsl_flt_align.v``: ``tctx_q`` into ``glb_wdata`` and ``glb_addr``, and ``link_q_end_q`` or ``link_r_end_q`` into ``flt_seq_item``. These are paths to outputs of 17 to 21 cells, and they missed by up to 33 ps in an earlier run.
 
@@ -114,7 +114,7 @@ The paths below were changed in the RTL, with the clock and the constraints as t
      - the fold copies above. The latest path by the estimate is the same unit input into the far window's leaf sums (``array_chain_score``, 31 cells), which is register to register inside ``hsl_pea``. The worst endpoint with ideal clocks is now a rescan lane PE's ``sub_chain_sel`` into ``wbuf_q``.
    * - ``gpf_small``
      - -4 ps, -64 ps
-     - +17 ps, -35 ps
+     - superseded (Closure of the unit paths)
      - the next-record sum of the record header is registered a cycle after the request. The failing endpoints with ideal clocks fell from over 200 (total -7,211 ps, the worst on the heap's level 3 write) to 8 (total -175 ps, the arc cache's tag lookup from the bubble walker's state). ``gpf_large`` gives +8 ps and +42 ps. A first attempt also compared both read words of a heap level before the node's side picked one. It gave 0 ps and -74 ps in ``gpf_small``, and -111 ps with ideal clocks in ``gpf_large`` on the level 8 write, so it was taken back.
    * - ``prf_small``
      - +22 ps, -56 ps
@@ -126,14 +126,77 @@ The paths below were changed in the RTL, with the clock and the constraints as t
      - the two RAMs of each level take their write data from copies of the update key, so the key register no longer drives every macro pin of its level. Copies that load on the same enable as the key register were joined by synthesis (no change in the first attempt), so the copies load on other enables that hold the same key whenever the level writes. The worst endpoint is now a read enable of a level 1 macro from the query walk (``qry_left_q[1]``), and the update path is at -361 ps, from the select of the parent key (``upd_pos_q``).
    * - ``seq_small``
      - +8 ps, -225 ps
-     - +14 ps, -203 ps
+     - superseded (Closure of the unit paths)
      - the free room of the tile descriptor queue is kept in a register, so the request size no longer waits for the queue count. ``fetch_addr_q`` was not among the 200 worst endpoints of either run, whose worst is the ``cmd_seq_abort`` input into the topology loader's request. ``seq_large`` gives +8 ps and -256 ps.
    * - ``dma_small``
      - +71 ps, -20 ps
      - not changed
      - forming the terms of the freed-slot path that only read registers apart from the ``m_axi_rid`` compare gave +9 ps and -129 ps (the burst queue from ``head_slot_q``), so it was taken back. Taking a freed slot a cycle later would lower the read rate at full occupancy.
 
-Two paths of the list are left to other work. ``hsl_flt_lc``'s window from ``tctx_q`` goes with the window itself, which is being removed, and the traceback walker's M pick and ``spad_addr_q`` go with the split of the walker. Neither file was changed here.
+Two paths of the list were left to other work. ``hsl_flt_lc``'s window from ``tctx_q`` goes with the window itself, which is being removed. The traceback walker's M pick and ``spad_addr_q`` were changed after the split of the walker (Closure of the unit paths).
+
+Closure of the unit paths
+-------------------------
+
+The ideal-clock endpoints of traceback, the range tree, the path finder's heap and arc cache, ``hsl_dma`` and the sequencer's abort input were read from each unit's own run, before and after the changes below. A path whose depth lay in logic was changed in the RTL. A path whose time goes mostly into unbuffered nets of many loads was left to the unit's routed timing, because the layout buffers such nets. The list of each endpoint and its outcome is in ``doc/known_issues.rst``. Before is ``make synth SYNTH_ONLY=<run>`` on the RTL before these changes and after is one ``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"`` on the final RTL, both on 2 threads. Estimate is the slack by the layout estimate, and Ideal the worst endpoint with ideal clocks. No change alters a rate or a cycle count that a test checks, and none adds a cycle of latency at a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before (estimate, ideal)
+     - after (estimate, ideal)
+     - worst ideal endpoint after
+   * - ``tbk_small``
+     - +45 ps, -50 ps
+     - +4 ps, -176 ps
+     - the ``seq_xcmd`` input into the merger's output register, through the fan-out of the ALIGN decode
+   * - ``tbk_large``
+     - +13 ps, -23 ps
+     - +29 ps, +73 ps
+     - a walker's ``spad_addr_q`` from ``wk_issue_q``
+   * - ``rmq_small``
+     - +12 ps, -500 ps
+     - not changed
+     - the level 1 read enables from ``qry_left_q[1]`` (fan-out)
+   * - ``rmq_large``
+     - +12 ps, -493 ps
+     - not changed
+     - as ``rmq_small``
+   * - ``gpf_small``
+     - +24 ps, -118 ps
+     - +25 ps, +16 ps
+     - ``hsl_gpf_rec``'s path buffer from the ``seq_gpf_swap`` input
+   * - ``gpf_large``
+     - +8 ps, -70 ps
+     - +3 ps, -86 ps
+     - as ``gpf_small``
+   * - ``dma_small``
+     - +71 ps, -20 ps
+     - not changed
+     - the burst queue from the ``m_axi_rid`` input (fan-out)
+   * - ``dma_large``
+     - +63 ps, -10 ps
+     - not changed
+     - the read splitter from the ``rd_req_valid`` input (fan-out)
+   * - ``seq_small``
+     - +10 ps, -205 ps
+     - +7 ps, -169 ps
+     - ``hsl_seq_exec``'s command register from the ``pea_seq_item_ready`` input
+   * - ``seq_large``
+     - +1 ps, -317 ps
+     - +32 ps, -236 ps
+     - ``hsl_seq_sched``'s row items from its own ``query_need_q``
+
+The changes are these.
+
+- Traceback walker: the stack of runs takes its address from its state, because it writes only while filling and reads only while popping, so the push decode is off the address. The overflow penalty splits its 12 by 8 multiplies over its first two steps. The maximum of the M candidates is built as the reads return, reads 0 and 1 at the last issue, read 2 a cycle later and read 3 into ``front_q``, one compare per cycle. The pick is registered with ``best_q`` and is matched against ``front_q``, because read 4 is the only candidate equal to the maximum when it wins. Both differences for the match run are formed beside the compare of read 4. The three linked sources of a step are located side by side with their word addresses, and the read index only picks one.
+- Path finder: the heap leaves its clear out of the stage decisions. The counts and the stage valids still take it, so nothing written or read in a clear cycle is used, and the late search abort, which comes from the record fit test on ``free_q``, no longer reaches the level memories' enables. The bubble lookup registers each arc cache address in the state before its request, so no base sum is in front of the cache's line select.
+- Sequencer: the live tile count of a job takes a descriptor request's tiles a cycle after the request, the queue reservation is formed with and without the request and picked at the end, and the image base of a reload is formed for every slot and picked at the end. The abort then steers selects only. The first try formed the image base of every slot and half (eight maps), which put ``seq_large`` at -303 ps on ``hsl_seq_topo``'s half state from the job order, so it was replaced by the one above.
+
+The traceback walker's select of its read word from any of R rows sits in ``hsl_spad``. In ``make synth SYNTH_ONLY=spad_large`` its output ``spad_tbk_rdata`` meets its 500 ps output budget by 113 ps with ideal clocks, and timing the netlist of ``tbk_large`` from that input gives 257 ps to ``rd_value_q``. The path from the scratchpad to the walker therefore has about 345 ps to spare with ideal clocks, and the select was not changed. Other figures in ``doc/known_issues.rst`` that name one start point were taken the same way from the netlist of the run named.
+
+``tbk_small`` moved from -50 ps to -176 ps with ideal clocks on a path that was not changed, the ``seq_xcmd`` input into the merger, and ``gpf_large`` from -70 ps to -86 ps on the ``seq_gpf_swap`` input into ``hsl_gpf_rec``. Both cross nets of 33 to 207 loads after a 500 ps input budget, and runs of nearly the same RTL differ by this much.
 
 Whole builds
 ------------
@@ -192,6 +255,8 @@ hsl_spad    -155        +32         ``g_row[3].u_ring.free_q`` from the row's ``
 hsl_tbk     -249        -179        ``g_walk[0].u_walk.wk_value_q`` from ``rd_value_q[0]`` (the M candidate pick)
 ==========  ==========  ==========  ==============================================================================================
 
+The whole builds were not synthesized again after the changes of Closure of the unit paths, so the rows of ``hsl_dma``, ``hsl_gpf``, ``hsl_rmq``, ``hsl_seq`` and ``hsl_tbk`` describe the RTL before them.
+
 In ``top_large`` after the second fixes the worst endpoints that differ most from ``top_small`` are the burst queue of ``hsl_dma`` from ``u_rd.head_slot_q`` (-418 ps, the same freed-slot path as below), a walker's run stack from its state (-268 ps, the push of a run), row 0's scratchpad ring (-122 ps, the other rows within 24 ps) and the path finder's path record read from ``u_seq.u_exec.state_q`` (-330 ps).
 
 The paths at the top that start or end outside ``hsl_pea`` were changed in the RTL as follows. Each change keeps the handshakes and the unit tests, and the figures are from ``make synth SYNTH_ONLY=top_small`` with ideal clocks.
@@ -200,12 +265,12 @@ The paths at the top that start or end outside ``hsl_pea`` were changed in the R
 - The scratchpad ring updated its free word count after the item limit compare, the take and two adds, behind the row's request (``free_q``, -155 ps). Both outcomes of the counts are now formed beside the compares. The ring meets with ideal clocks (+32 ps).
 - Graph chaining results waited for the grant of the filter's port, so the path finder's buffer requests reached the filter's pending store through the bank arbiter (``u_gc.u_pending``, -168 ps, -184 ps in ``top_large``). Results now pass a two-entry skid buffer before their chain word is written. The pending store is no longer among the ten worst endpoints of ``hsl_flt``.
 - Alignment items were formed with a subtraction and a saturation in the cycle that loaded the scheduler's input skid (-279 ps in an earlier run, -255 ps from the item walk's state). They now leave the filter through a skid buffer, after a state that registers the differences (-160 ps into that buffer after the first fixes). Neither the buffer nor the scheduler's skid is among the ten worst endpoints of ``hsl_flt`` or ``hsl_seq`` after the second fixes, but those lists are filled by one register at -362 ps and -147 ps, so the figure of the items is not known.
-- The traceback walker picked the largest of five M candidates and then subtracted it for the match run in one cycle (``best_q`` -180 ps, the run stack -229 ps in ``top_large``). The first four candidates are now registered a cycle before the fifth returns, and the match length is registered with ``best_q``. The walker's pick of the candidate that equals the maximum still misses by 179 ps (two attempts made).
-- The scratchpad bank addresses from the walkers (-310 ps in an earlier run) meet since the walkers register their requests. The walker's own request register ``spad_addr_q`` misses by 141 ps.
+- The traceback walker picked the largest of five M candidates and then subtracted it for the match run in one cycle (``best_q`` -180 ps, the run stack -229 ps in ``top_large``). The first four candidates are now registered a cycle before the fifth returns, and the match length is registered with ``best_q``. The walker's pick of the candidate that equals the maximum still missed by 179 ps after two attempts, and was changed again in the unit (Closure of the unit paths).
+- The scratchpad bank addresses from the walkers (-310 ps in an earlier run) meet since the walkers register their requests. The walker's own request register ``spad_addr_q`` missed by 141 ps, and its source location was changed later (Closure of the unit paths).
 
 Two paths were left as they are.
 
-- ``hsl_dma``: an R beat that frees the head slot lets the next burst take it in the same cycle, so the ``m_axi_rid`` input reaches the burst queue and the AR skid through the slot compare and the drain. The estimate gives every input path at least +498 ps, so the ideal figure comes from the unbuffered fan-out of ``m_axi_rid``. Taking a freed slot one cycle later would lower the read rate at full occupancy.
+- ``hsl_dma``: an R beat that frees the head slot lets the next burst take it in the same cycle, so the ``m_axi_rid`` input reaches the burst queue and the AR skid through the slot compare and the drain. The estimate gives every input path at least +498 ps, so the ideal figure comes from the unbuffered fan-out of ``m_axi_rid``. Taking a freed slot one cycle later would lower the read rate at full occupancy. In the unit's own runs the worst path from ``head_slot_q`` has +77 ps with ideal clocks, and the worst endpoints (-20 ps and -10 ps) spend over 300 ps in nets of 60 to 80 loads, so the unit's routed timing decides (Closure of the unit paths).
 - The filter's port registers its winner on a grant of the buffer, so the grant fans out to the 272 enables of ``glb_addr`` and ``glb_wdata`` (-172 ps from ``u_gpf.u_rec.state_q`` in ``top_large``). Any request register that advances on the grant has this fan-out, which the layout buffers.
 
 Three earlier changes at the top, made when ``top_small`` first ran (-342 ps, then -80 ps by the estimate, before the shared PE array was merged), stay in the RTL.
