@@ -104,7 +104,7 @@ Timing not yet closed or not measured:
        - outcome
      * - traceback walker's select of its read word from any of R rows
        - not synthesized
-       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``spad_large`` its output meets its 500 ps output budget by 113 ps, and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 345 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
+       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``make synth SYNTH_ONLY=spad_large`` its output meets its 500 ps output budget by 63 ps, most of the path being the fan-out of the walker's row register (nets of 85 and 157 loads), and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 295 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
      * - walker's pick of the M candidate (``front_q``, ``match_len_q``, ``wk_side_q``)
        - 0 ps (``tbk_large``), down to -105 ps in runs before the last change
        - fixed. The maximum of reads 0 to 3 is built as the reads return, one compare per cycle, the pick is registered with ``best_q`` and matched against ``front_q``, and both differences for the match run are formed beside the compare of read 4.

@@ -192,11 +192,11 @@ The changes are these.
 
 - Traceback walker: the stack of runs takes its address from its state, because it writes only while filling and reads only while popping, so the push decode is off the address. The overflow penalty splits its 12 by 8 multiplies over its first two steps. The maximum of the M candidates is built as the reads return, reads 0 and 1 at the last issue, read 2 a cycle later and read 3 into ``front_q``, one compare per cycle. The pick is registered with ``best_q`` and is matched against ``front_q``, because read 4 is the only candidate equal to the maximum when it wins. Both differences for the match run are formed beside the compare of read 4. The three linked sources of a step are located side by side with their word addresses, and the read index only picks one.
 - Path finder: the heap leaves its clear out of the stage decisions. The counts and the stage valids still take it, so nothing written or read in a clear cycle is used, and the late search abort, which comes from the record fit test on ``free_q``, no longer reaches the level memories' enables. The bubble lookup registers each arc cache address in the state before its request, so no base sum is in front of the cache's line select.
-- Sequencer: the live tile count of a job takes a descriptor request's tiles a cycle after the request, the queue reservation is formed with and without the request and picked at the end, and the image base of a reload is formed for every slot and picked at the end. The abort then steers selects only. The first try formed the image base of every slot and half (eight maps), which put ``seq_large`` at -303 ps on ``hsl_seq_topo``'s half state from the job order, so it was replaced by the one above.
+- Sequencer: the live tile count of a job takes a descriptor request's tiles a cycle after the request, the queue reservation is formed with and without the request and picked at the end, and the image base of a reload is formed for every slot and picked at the end. In these two files the abort then steers selects only. The first try formed the image base of every slot and half (eight maps), which put ``seq_large`` at -303 ps on ``hsl_seq_topo``'s half state from the job order, so it was replaced by the one above.
 
-The traceback walker's select of its read word from any of R rows sits in ``hsl_spad``. In ``make synth SYNTH_ONLY=spad_large`` its output ``spad_tbk_rdata`` meets its 500 ps output budget by 113 ps with ideal clocks, and timing the netlist of ``tbk_large`` from that input gives 257 ps to ``rd_value_q``. The path from the scratchpad to the walker therefore has about 345 ps to spare with ideal clocks, and the select was not changed. Other figures in ``doc/known_issues.rst`` that name one start point were taken the same way from the netlist of the run named.
+The traceback walker's select of its read word from any of R rows sits in ``hsl_spad``. In ``make synth SYNTH_ONLY=spad_large`` its output ``spad_tbk_rdata`` meets its 500 ps output budget by 63 ps with ideal clocks, and timing the netlist of ``tbk_large`` from that input gives 257 ps to ``rd_value_q``. The path from the scratchpad to the walker therefore has about 295 ps to spare with ideal clocks, and the select was not changed. Other figures in ``doc/known_issues.rst`` that name one start point were taken the same way from the netlist of the run named.
 
-``tbk_small`` moved from -50 ps to -176 ps with ideal clocks on a path that was not changed, the ``seq_xcmd`` input into the merger, and ``gpf_large`` from -70 ps to -86 ps on the ``seq_gpf_swap`` input into ``hsl_gpf_rec``. Both cross nets of 33 to 207 loads after a 500 ps input budget, and runs of nearly the same RTL differ by this much.
+The worst ideal endpoint of ``tbk_small`` moved from -50 ps to -176 ps, now on a path that was not changed (the ``seq_xcmd`` input into the merger), and that of ``gpf_large`` from -70 ps to -86 ps, now on the ``seq_gpf_swap`` input into ``hsl_gpf_rec``. Both cross nets of 33 to 207 loads after a 500 ps input budget, and runs of nearly the same RTL differ by this much.
 
 Whole builds
 ------------
