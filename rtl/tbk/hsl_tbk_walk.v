@@ -146,11 +146,11 @@ module hsl_tbk_walk (
   reg        [       PEN_W-1:0] wk_penalty_q;
 
   reg        [       READS-1:0] rd_ok_q;
-  reg        [          AW-1:0] rd_base_q                                [0:READS-1];
-  reg        [      PASS_W-1:0] rd_pass_q                                [0:READS-1];
-  reg        [      LANE_W-1:0] rd_lane_q                                [0:READS-1];
-  reg signed [       OFF_W-1:0] rd_value_q                               [0:READS-1];
-  reg        [      SIDE_W-1:0] rd_side_q                                [0:READS-1];
+  reg        [          AW-1:0] rd_base_q        [0:READS-1];
+  reg        [      PASS_W-1:0] rd_pass_q        [0:READS-1];
+  reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
+  reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
+  reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
   reg                           rd_sent_q;
   reg        [       SEL_W-1:0] rd_sent_index_q;
   reg        [      LANE_W-1:0] rd_sent_lane_q;
@@ -160,7 +160,7 @@ module hsl_tbk_walk (
 
   reg signed [         OFF_W:0] best_q;
   reg signed [         OFF_W:0] front_q;
-  reg signed [         OFF_W:0] part_q;  // largest candidate back so far
+  reg signed [         OFF_W:0] part_q;
 
   reg        [          AW-1:0] wk_tail_q;
 
