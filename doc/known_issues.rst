@@ -119,7 +119,7 @@ Timing not yet closed or not measured:
        - fixed. The 12 by 8 multiplies are split over the two first steps of the penalty.
      * - range tree update key and parent key select (``upd_key_q``, ``wr_right_key_q`` from ``upd_pos_q``)
        - -361 ps (``rmq_small``)
-       - left to routed timing. The select bit ``upd_pos_q[2][2]`` drives an inverter of 39 loads and 177 fF, which takes 1,150 ps unbuffered, and the next cell takes 500 ps on its slow edge. ``rmq_large`` was laid out on this RTL with +259.9 ps of setup slack at WC (``make pnr PNR_ONLY=rmq_large``).
+       - left to routed timing. The select bit ``upd_pos_q[2][2]`` drives an inverter of 39 loads and 177 fF, which takes 1,150 ps unbuffered, and the next cell takes 500 ps on its slow edge. The routed ``rmq_large`` met setup at WC by 259.9 ps, its worst path being the ``qry_index`` input (``make pnr PNR_ONLY=rmq_large``, synthesis specification, Layout). ``rmq_small`` was not laid out.
      * - range tree level 1 read enables from the query walk
        - -500 ps (``rmq_small``)
        - left to routed timing. An inverter of ``qry_left_q[1]`` drives 35 loads and 174 fF and takes 1,129 ps unbuffered, and the next cell takes 361 ps on its slow edge. The routed ``rmq_large`` meets, as above.
@@ -139,7 +139,7 @@ Timing not yet closed or not measured:
        - -144 ps (``seq_small``), -114 ps (``seq_large``)
        - left to routed timing. In ``seq_small`` the kill reaches the command register after 600 ps of logic and then nets of 88, 113 and 78 loads, which take 587 ps unbuffered. In ``seq_large`` it reaches the fill slot through nets of 33 and 127 loads (339 ps). At the top the input comes from a register in ``hsl_cmd``, not after a 500 ps budget. ``hsl_seq_sched`` was not changed here.
 
-- These ideal-clock endpoints of the same runs lie in files that were not changed here and are left to routed timing: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through nets of 47 and 46 loads. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
+- These ideal-clock endpoints of the same runs are left to routed timing, and the files that hold them were not changed here unless named: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through the root compare and nets of 47 and 46 loads, in ``hsl_gpf_heap``, whose change did not touch that path. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
 
 Throughput limits:
 
