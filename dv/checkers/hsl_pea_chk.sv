@@ -273,13 +273,20 @@ bind hsl_pea_row hsl_pea_row_chk u_hsl_pea_row_chk (
 );
 
 // Bank ownership of one PE.
-module hsl_pea_pe_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic chain_sel,
-    input logic chain_busy,
-    input logic row_write
+module hsl_pea_pe_chk #(
+    parameter int COPIES = 15
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [COPIES-1:0] own_chain,
+    input logic              chain_sel,
+    input logic              chain_busy,
+    input logic              row_write
 );
+
+  // Every operator and bank of the PE sees the same owner.
+  a_owner_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) own_chain == '0 || own_chain == '1);
 
   // A row writes no bank of a PE that still holds a chaining operation.
   a_row_write_clear :
@@ -290,9 +297,12 @@ module hsl_pea_pe_chk (
 
 endmodule
 
-bind hsl_pea_pe hsl_pea_pe_chk u_hsl_pea_pe_chk (
+bind hsl_pea_pe hsl_pea_pe_chk #(
+    .COPIES(HSL_PE_OWN_COPIES)
+) u_hsl_pea_pe_chk (
     .clk       (clk),
     .rst_n     (rst_n),
+    .own_chain (own_chain),
     .chain_sel (chain_sel),
     .chain_busy(chain_busy),
     .row_write (src_load || compute || extend || finish)

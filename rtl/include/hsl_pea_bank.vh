@@ -10,6 +10,17 @@ localparam integer HSL_PE_LANE_W = 112;
 localparam integer HSL_PE_WBUF_W = 94;
 localparam integer HSL_PE_ANCHOR_W = 65;  // graph chaining flag and predecessor fields
 
+// OWNER COPIES OF A PE: one per shared operator group and bank
+localparam integer HSL_PE_OWN_SUB = 0;  // subtractors 0 to 4
+localparam integer HSL_PE_OWN_INC = 5;
+localparam integer HSL_PE_OWN_CMP = 6;  // comparators 0 to 3
+localparam integer HSL_PE_OWN_MAX = 10;
+localparam integer HSL_PE_OWN_SRC = 11;
+localparam integer HSL_PE_OWN_LANE = 12;
+localparam integer HSL_PE_OWN_WBUF = 13;
+localparam integer HSL_PE_OWN_CTRL = 14;
+localparam integer HSL_PE_OWN_COPIES = 15;
+
 // SOURCE BANK: wavefront sources of one pass
 localparam integer HSL_PE_SRC_MIS_LSB = 0;
 localparam integer HSL_PE_SRC_INS1_LSB = 16;

@@ -165,29 +165,54 @@ module hsl_pea_pe #(
   // The banks hold the chaining stages in chaining mode and the wavefront
   // lanes otherwise. A bank follows chaining unless its row holds it.
   (* keep *)
-  reg [ HSL_PE_SRC_W-1:0] src_q;
+  reg  [     HSL_PE_SRC_W-1:0] src_q;
   (* keep *)
-  reg [HSL_PE_LANE_W-1:0] lane_q;
+  reg  [    HSL_PE_LANE_W-1:0] lane_q;
   (* keep *)
-  reg [HSL_PE_WBUF_W-1:0] wbuf_q;
-  reg                     win_valid_q;
-  reg                     valid1_q;
-  reg                     valid2_q;
-  reg                     valid3_q;
-  reg                     valid4_q;
-  reg                     valid5_q;
+  reg  [    HSL_PE_WBUF_W-1:0] wbuf_q;
+  reg                          win_valid_q;
+  reg                          valid1_q;
+  reg                          valid2_q;
+  reg                          valid3_q;
+  reg                          valid4_q;
+  reg                          valid5_q;
 
-  // Each PE keeps its own copies of the bank owner, because they select the
-  // operands of every shared operator: one for the subtractors, one for the
-  // comparators and one for the rest. The row takes the banks at the start
-  // of an item, many cycles before its first compute, so the lag is harmless.
-  (* keep *)
-  reg                     chain_sel;
-  (* keep *)
-  reg                     sub_chain_sel;
-  (* keep *)
-  reg                     cmp_chain_sel;
+  // OWNER COPIES
+  // Every shared operator and every bank reads its own registered copy of
+  // the bank owner, so that no copy drives more than about fifty selects.
+  // The row takes the banks at the start of an item, many cycles before its
+  // first compute, so the lag is harmless. A PE outside the array only
+  // chains, so its copies are constants and its wavefront logic goes away.
+  wire [HSL_PE_OWN_COPIES-1:0] own_chain;
+  wire                         chain_sel;
 
+  genvar copy;
+  generate
+    if (DIRECT_GROUP != 0) begin : g_chain_only
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_row_own = row_own;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign own_chain = {HSL_PE_OWN_COPIES{1'b1}};
+    end else begin : g_owner
+      for (copy = 0; copy < HSL_PE_OWN_COPIES; copy = copy + 1) begin : g_copy
+        (* keep *)
+        reg own_chain_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            own_chain_q <= 1'b1;
+          end else begin
+            own_chain_q <= !row_own;
+          end
+        end
+
+        assign own_chain[copy] = own_chain_q;
+      end
+    end
+  endgenerate
+
+  assign chain_sel  = own_chain[HSL_PE_OWN_CTRL];
   assign chain_busy = valid1_q || valid2_q || valid3_q || valid4_q || valid5_q;
 
   // PREDECESSOR
@@ -255,7 +280,7 @@ module hsl_pea_pe #(
   wire        [      16:0] inc_in;
   wire        [      16:0] inc_out;
 
-  assign inc_in  = chain_sel ? {1'b0, distance2} : {src_mis[OFF_W-1], src_mis};
+  assign inc_in  = own_chain[HSL_PE_OWN_INC] ? {1'b0, distance2} : {src_mis[OFF_W-1], src_mis};
   assign inc_out = inc_in + 17'd1;
 
   // CANDIDATES
@@ -274,78 +299,99 @@ module hsl_pea_pe #(
   // SHARED SUBTRACTORS
   // Chaining: dr and the low half of dq in stage 1, dr - dq and dq - dr in
   // stage 2, the score in stage 5. Wavefront: the query position h - k of
-  // the five candidates.
-  wire [OP_W-1:0] sub_a[0:4];
-  wire [OP_W-1:0] sub_b[0:4];
-  wire [OP_W-1:0] sub_y[0:4];
+  // the five candidates, with the + 1 of M, D1 and D2 taken as a third
+  // operand so that no incrementer stands in front of them.
+  wire [OP_W-1:0] sub_a     [0:4];
+  wire [OP_W-1:0] sub_b     [0:4];
+  wire [     4:0] sub_c;
+  wire [OP_W-1:0] sub_y     [0:4];
+  wire [     4:0] sub_chain;
 
-  assign sub_a[0] = sub_chain_sel ? {10'd0, cur_r_end} : widen_offset(mis_raw);
-  assign sub_b[0] = sub_chain_sel ? {10'd0, pred[HSL_PE_PRED_R_END_LSB+:16]} : widen_diag(diag);
-  assign sub_a[1] = sub_chain_sel ? {10'd0, cur_q_end[15:0]} : widen_offset(ins1_raw);
-  assign sub_b[1] = sub_chain_sel ? {10'd0, pred[HSL_PE_PRED_Q_END_LSB+:16]} : widen_diag(diag);
-  assign sub_a[2] = sub_chain_sel ? {{9{dr1[16]}}, dr1} : widen_offset(del1_raw);
-  assign sub_b[2] = sub_chain_sel ? {10'd0, dq1} : widen_diag(diag);
-  assign sub_a[3] = sub_chain_sel ? {10'd0, dq1} : widen_offset(ins2_raw);
-  assign sub_b[3] = sub_chain_sel ? {10'd0, dr1[15:0]} : widen_diag(diag);
-  assign sub_a[4] = sub_chain_sel ? {2'b0, base4} : widen_offset(del2_raw);
-  assign sub_b[4] = sub_chain_sel ? {2'b0, penalty4} : widen_diag(diag);
+  assign sub_chain = own_chain[HSL_PE_OWN_SUB+:5];
+
+  assign sub_a[0]  = sub_chain[0] ? {10'd0, cur_r_end} : widen_offset(src_mis);
+  assign sub_b[0]  = sub_chain[0] ? {10'd0, pred[HSL_PE_PRED_R_END_LSB+:16]} : widen_diag(diag);
+  assign sub_c[0]  = !sub_chain[0];
+  assign sub_a[1]  = sub_chain[1] ? {10'd0, cur_q_end[15:0]} : widen_offset(src_ins1);
+  assign sub_b[1]  = sub_chain[1] ? {10'd0, pred[HSL_PE_PRED_Q_END_LSB+:16]} : widen_diag(diag);
+  assign sub_c[1]  = 1'b0;
+  assign sub_a[2]  = sub_chain[2] ? {{9{dr1[16]}}, dr1} : widen_offset(src_del1);
+  assign sub_b[2]  = sub_chain[2] ? {10'd0, dq1} : widen_diag(diag);
+  assign sub_c[2]  = !sub_chain[2];
+  assign sub_a[3]  = sub_chain[3] ? {10'd0, dq1} : widen_offset(src_ins2);
+  assign sub_b[3]  = sub_chain[3] ? {10'd0, dr1[15:0]} : widen_diag(diag);
+  assign sub_c[3]  = 1'b0;
+  assign sub_a[4]  = sub_chain[4] ? {2'b0, base4} : widen_offset(src_del2);
+  assign sub_b[4]  = sub_chain[4] ? {2'b0, penalty4} : widen_diag(diag);
+  assign sub_c[4]  = !sub_chain[4];
 
   genvar op;
   generate
     for (op = 0; op < 5; op = op + 1) begin : g_sub
-      assign sub_y[op] = sub_a[op] - sub_b[op];
+      assign sub_y[op] = sub_a[op] - sub_b[op] + {{(OP_W - 1) {1'b0}}, sub_c[op]};
     end
   endgenerate
 
   // SHARED COMPARATORS
-  // Each gives a < b on signed operands. Chaining stage 2: G < dr, G < dq,
-  // dr < span and dq < span. Wavefront: p_len < h of four candidates.
+  // Each gives a < b + c on signed operands. Chaining stage 2: G < dr,
+  // G < dq, dr < span and dq < span. Wavefront: p_len < h of M, I1, D1 and
+  // I2, read from the source bank with the + 1 of M and D1 as c.
   wire signed [POS_W-1:0] cmp_a                                          [0:3];
   wire signed [POS_W-1:0] cmp_b                                          [0:3];
+  wire        [      3:0] cmp_c;
   wire        [      3:0] cmp_lt;
+  wire        [      3:0] cmp_chain;
 
   wire        [POS_W-1:0] p_len_wide = {{(POS_W - LEN_W) {1'b0}}, p_len};
 
-  assign cmp_a[0] = cmp_chain_sel ? {2'b0, max_gap} : p_len_wide;
-  assign cmp_b[0] = cmp_chain_sel ? {dr1[16], dr1} : {{2{mis_raw[OFF_W-1]}}, mis_raw};
-  assign cmp_a[1] = cmp_chain_sel ? {2'b0, max_gap} : p_len_wide;
-  assign cmp_b[1] = cmp_chain_sel ? {2'b0, dq1} : {{2{ins1_raw[OFF_W-1]}}, ins1_raw};
-  assign cmp_a[2] = cmp_chain_sel ? {dr1[16], dr1} : p_len_wide;
-  assign cmp_b[2] = cmp_chain_sel ? {10'd0, cur_span} : {{2{del1_raw[OFF_W-1]}}, del1_raw};
-  assign cmp_a[3] = cmp_chain_sel ? {2'b0, dq1} : p_len_wide;
-  assign cmp_b[3] = cmp_chain_sel ? {10'd0, cur_span} : {{2{ins2_raw[OFF_W-1]}}, ins2_raw};
+  assign cmp_chain = own_chain[HSL_PE_OWN_CMP+:4];
+
+  assign cmp_a[0]  = cmp_chain[0] ? {2'b0, max_gap} : p_len_wide;
+  assign cmp_b[0]  = cmp_chain[0] ? {dr1[16], dr1} : {{2{src_mis[OFF_W-1]}}, src_mis};
+  assign cmp_c[0]  = !cmp_chain[0];
+  assign cmp_a[1]  = cmp_chain[1] ? {2'b0, max_gap} : p_len_wide;
+  assign cmp_b[1]  = cmp_chain[1] ? {2'b0, dq1} : {{2{src_ins1[OFF_W-1]}}, src_ins1};
+  assign cmp_c[1]  = 1'b0;
+  assign cmp_a[2]  = cmp_chain[2] ? {dr1[16], dr1} : p_len_wide;
+  assign cmp_b[2]  = cmp_chain[2] ? {10'd0, cur_span} : {{2{src_del1[OFF_W-1]}}, src_del1};
+  assign cmp_c[2]  = !cmp_chain[2];
+  assign cmp_a[3]  = cmp_chain[3] ? {2'b0, dq1} : p_len_wide;
+  assign cmp_b[3]  = cmp_chain[3] ? {10'd0, cur_span} : {{2{src_ins2[OFF_W-1]}}, src_ins2};
+  assign cmp_c[3]  = 1'b0;
 
   generate
     for (op = 0; op < 4; op = op + 1) begin : g_cmp
-      assign cmp_lt[op] = cmp_a[op] < cmp_b[op];
+      assign cmp_lt[op] = cmp_a[op] < cmp_b[op] + $signed({{(POS_W - 1) {1'b0}}, cmp_c[op]});
     end
   endgenerate
 
   // WAVEFRONT BOUNDS
   // An offset is kept only if both its path and query positions fall inside
-  // the item. The upper path bound of M, I1, D1 and I2 comes from the shared
+  // the item. Every test reads the source bank, the diagonal and the lengths
+  // directly, with the + 1 of M, D1 and D2 folded into the compare, so the
+  // candidate incrementers and the query subtractors feed only the data
+  // selects. The upper path bound of M, I1, D1 and I2 comes from the shared
   // comparators.
-  wire [POS_W-1:0] q_len_wide = {{(POS_W - LEN_W) {1'b0}}, q_len};
+  wire signed [POS_W-1:0] q_len_wide = {{(POS_W - LEN_W) {1'b0}}, q_len};
+  wire signed [POS_W-1:0] diag_wide = {{(POS_W - DIAG_W) {diag[DIAG_W-1]}}, diag};
   wire signed [POS_W-1:0] mis_v = sub_y[0][POS_W-1:0];
   wire signed [POS_W-1:0] ins1_v = sub_y[1][POS_W-1:0];
   wire signed [POS_W-1:0] del1_v = sub_y[2][POS_W-1:0];
   wire signed [POS_W-1:0] ins2_v = sub_y[3][POS_W-1:0];
   wire signed [POS_W-1:0] del2_v = sub_y[4][POS_W-1:0];
 
-  // The query bounds 0 <= h - k <= q_len are tested as k <= h <= q_len + k,
-  // so the query position subtract stays off the path into the maxima.
-  wire signed [POS_W-1:0] diag_wide = {{(POS_W - DIAG_W) {diag[DIAG_W-1]}}, diag};
-  wire signed [POS_W-1:0] query_limit = $signed(q_len_wide) + diag_wide;
-
   function in_bounds;
-    input signed [OFF_W-1:0] h;
+    input signed [OFF_W-1:0] source;
+    input step;  // the candidate is source + 1
     input past_path;
     input signed [POS_W-1:0] low;
-    input signed [POS_W-1:0] high;
+    input signed [POS_W-1:0] length;
     reg signed [POS_W-1:0] wide;
+    reg signed [POS_W-1:0] plus;
     begin
-      wide = {{2{h[OFF_W-1]}}, h};
-      if (h < 0 || past_path || wide < low || wide > high) begin
+      wide = {{2{source[OFF_W-1]}}, source};
+      plus = {{(POS_W - 1) {1'b0}}, step};
+      if (wide + plus < 0 || past_path || wide + plus < low || wide + plus - low > length) begin
         in_bounds = 1'b0;
       end else begin
         in_bounds = 1'b1;
@@ -353,12 +399,12 @@ module hsl_pea_pe #(
     end
   endfunction
 
-  wire del2_past = $signed(p_len_wide) < $signed({{2{del2_raw[OFF_W-1]}}, del2_raw});
-  wire mis_in = in_bounds(mis_raw, cmp_lt[0], diag_wide, query_limit);
-  wire ins1_in = in_bounds(ins1_raw, cmp_lt[1], diag_wide, query_limit);
-  wire del1_in = in_bounds(del1_raw, cmp_lt[2], diag_wide, query_limit);
-  wire ins2_in = in_bounds(ins2_raw, cmp_lt[3], diag_wide, query_limit);
-  wire del2_in = in_bounds(del2_raw, del2_past, diag_wide, query_limit);
+  wire del2_past = $signed(p_len_wide) < $signed({{2{src_del2[OFF_W-1]}}, src_del2}) + 18'sd1;
+  wire mis_in = in_bounds(src_mis, 1'b1, cmp_lt[0], diag_wide, q_len_wide);
+  wire ins1_in = in_bounds(src_ins1, 1'b0, cmp_lt[1], diag_wide, q_len_wide);
+  wire del1_in = in_bounds(src_del1, 1'b1, cmp_lt[2], diag_wide, q_len_wide);
+  wire ins2_in = in_bounds(src_ins2, 1'b0, cmp_lt[3], diag_wide, q_len_wide);
+  wire del2_in = in_bounds(src_del2, 1'b1, del2_past, diag_wide, q_len_wide);
   wire signed [OFF_W-1:0] mis_ok = mis_in ? mis_raw : NULL_OFFSET;
   wire signed [OFF_W-1:0] ins1_ok = ins1_in ? ins1_raw : NULL_OFFSET;
   wire signed [OFF_W-1:0] del1_ok = del1_in ? del1_raw : NULL_OFFSET;
@@ -368,8 +414,9 @@ module hsl_pea_pe #(
   // CANDIDATE ORDER
   // A kept offset is at least 0 and the null offset is negative, so a > b of
   // two bounded offsets follows from the raw compare and the two bound bits.
-  // The raw compares of every pair that can meet run beside the bounds, and
-  // the max-selectors below only steer.
+  // The raw compares of every pair that can meet run on the sources, with
+  // the + 1 of M, D1 and D2 cancelled where both sides have it, and the
+  // max-selectors below only steer.
   function above;
     input a_in;
     input b_in;
@@ -379,16 +426,23 @@ module hsl_pea_pe #(
     end
   endfunction
 
-  wire del1_over_ins1 = above(del1_in, ins1_in, del1_raw > ins1_raw);
-  wire del2_over_ins2 = above(del2_in, ins2_in, del2_raw > ins2_raw);
-  wire ins2_over_ins1 = above(ins2_in, ins1_in, ins2_raw > ins1_raw);
-  wire ins2_over_del1 = above(ins2_in, del1_in, ins2_raw > del1_raw);
-  wire del2_over_ins1 = above(del2_in, ins1_in, del2_raw > ins1_raw);
-  wire del2_over_del1 = above(del2_in, del1_in, del2_raw > del1_raw);
-  wire ins1_over_mis = above(ins1_in, mis_in, ins1_raw > mis_raw);
-  wire del1_over_mis = above(del1_in, mis_in, del1_raw > mis_raw);
-  wire ins2_over_mis = above(ins2_in, mis_in, ins2_raw > mis_raw);
-  wire del2_over_mis = above(del2_in, mis_in, del2_raw > mis_raw);
+  wire signed [OFF_W:0] mis_wide = {src_mis[OFF_W-1], src_mis};
+  wire signed [OFF_W:0] ins1_wide = {src_ins1[OFF_W-1], src_ins1};
+  wire signed [OFF_W:0] del1_wide = {src_del1[OFF_W-1], src_del1};
+  wire signed [OFF_W:0] ins2_wide = {src_ins2[OFF_W-1], src_ins2};
+  wire signed [OFF_W:0] del2_wide = {src_del2[OFF_W-1], src_del2};
+  wire signed [OFF_W:0] one_wide = 1;
+
+  wire del1_over_ins1 = above(del1_in, ins1_in, del1_wide >= ins1_wide);
+  wire del2_over_ins2 = above(del2_in, ins2_in, del2_wide >= ins2_wide);
+  wire ins2_over_ins1 = above(ins2_in, ins1_in, ins2_wide > ins1_wide);
+  wire ins2_over_del1 = above(ins2_in, del1_in, ins2_wide > del1_wide + one_wide);
+  wire del2_over_ins1 = above(del2_in, ins1_in, del2_wide >= ins1_wide);
+  wire del2_over_del1 = above(del2_in, del1_in, del2_wide > del1_wide);
+  wire ins1_over_mis = above(ins1_in, mis_in, ins1_wide > mis_wide + one_wide);
+  wire del1_over_mis = above(del1_in, mis_in, del1_wide > mis_wide);
+  wire ins2_over_mis = above(ins2_in, mis_in, ins2_wide > mis_wide + one_wide);
+  wire del2_over_mis = above(del2_in, mis_in, del2_wide > mis_wide);
 
   wire gap1_del = del1_over_ins1;
   wire gap2_del = del2_over_ins2;
@@ -407,6 +461,7 @@ module hsl_pea_pe #(
   wire [POS_W+OFF_W-1:0] sel_b[0:2];
   wire [POS_W+OFF_W-1:0] sel_y[0:2];
   wire [2:0] sel_take_a;
+  wire max_chain = own_chain[HSL_PE_OWN_MAX];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [17:0] dr_minus_dq;  // bit 16 is never needed
   /* verilator lint_on UNUSEDSIGNAL */
@@ -414,22 +469,22 @@ module hsl_pea_pe #(
   assign dr_minus_dq = sub_y[2][17:0];
 
   assign sel_a[0] = {
-    del1_v, del1_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? dr1[HSL_SPAN_W-1:0] : del1_ok[HSL_SPAN_W-1:0]
+    del1_v, del1_ok[OFF_W-1:HSL_SPAN_W], max_chain ? dr1[HSL_SPAN_W-1:0] : del1_ok[HSL_SPAN_W-1:0]
   };
   assign sel_b[0] = {
-    ins1_v, ins1_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? cur_span : ins1_ok[HSL_SPAN_W-1:0]
+    ins1_v, ins1_ok[OFF_W-1:HSL_SPAN_W], max_chain ? cur_span : ins1_ok[HSL_SPAN_W-1:0]
   };
-  assign sel_take_a[0] = chain_sel ? cmp_lt[2] : gap1_del;
+  assign sel_take_a[0] = max_chain ? cmp_lt[2] : gap1_del;
   assign sel_a[1] = {
-    del2_v, del2_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? dq1[HSL_SPAN_W-1:0] : del2_ok[HSL_SPAN_W-1:0]
+    del2_v, del2_ok[OFF_W-1:HSL_SPAN_W], max_chain ? dq1[HSL_SPAN_W-1:0] : del2_ok[HSL_SPAN_W-1:0]
   };
   assign sel_b[1] = {
-    ins2_v, ins2_ok[OFF_W-1:HSL_SPAN_W], chain_sel ? cur_span : ins2_ok[HSL_SPAN_W-1:0]
+    ins2_v, ins2_ok[OFF_W-1:HSL_SPAN_W], max_chain ? cur_span : ins2_ok[HSL_SPAN_W-1:0]
   };
-  assign sel_take_a[1] = chain_sel ? cmp_lt[3] : gap2_del;
+  assign sel_take_a[1] = max_chain ? cmp_lt[3] : gap2_del;
   assign sel_a[2] = sel_y[0];
   assign sel_b[2] = sel_y[1];
-  assign sel_take_a[2] = chain_sel ? dr_minus_dq[17] : !gap2_wins;
+  assign sel_take_a[2] = max_chain ? dr_minus_dq[17] : !gap2_wins;
 
   generate
     for (op = 0; op < 3; op = op + 1) begin : g_sel
@@ -507,19 +562,13 @@ module hsl_pea_pe #(
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_sel     <= 1'b1;
-      sub_chain_sel <= 1'b1;
-      cmp_chain_sel <= 1'b1;
-      win_valid_q   <= 1'b0;
-      valid1_q      <= 1'b0;
-      valid2_q      <= 1'b0;
-      valid3_q      <= 1'b0;
-      valid4_q      <= 1'b0;
-      valid5_q      <= 1'b0;
+      win_valid_q <= 1'b0;
+      valid1_q    <= 1'b0;
+      valid2_q    <= 1'b0;
+      valid3_q    <= 1'b0;
+      valid4_q    <= 1'b0;
+      valid5_q    <= 1'b0;
     end else begin
-      chain_sel     <= !row_own;
-      sub_chain_sel <= !row_own;
-      cmp_chain_sel <= !row_own;
       if (clear) begin
         win_valid_q <= 1'b0;
       end else if (shift) begin
@@ -538,26 +587,32 @@ module hsl_pea_pe #(
   // SOURCE BANK
   // In chaining mode it is the window entry, which moves on with the shift.
   always @(posedge clk) begin
-    if (chain_sel && shift) begin
+    if (own_chain[HSL_PE_OWN_SRC] && shift) begin
       src_q[63:0] <= shift_in_pred;
-    end else if (!chain_sel && src_load) begin
+    end else if (!own_chain[HSL_PE_OWN_SRC] && src_load) begin
       src_q <= {src_origin, src_lane_on, src_diag, del2_src, ins2_src, del1_src, ins1_src, mis_src};
     end
   end
 
   // LANE AND WRITE BANKS
   always @(posedge clk) begin
-    if (chain_sel) begin
+    if (own_chain[HSL_PE_OWN_LANE]) begin
       if (advance) begin
         lane_q <= {4'b0, stage4, stage2, stage1};
+      end
+    end else if (compute) begin
+      lane_q <= {pe_v, diag, pe_del2, pe_ins2, pe_del1, pe_ins1, pe_m};
+    end else if (extend) begin
+      lane_q[HSL_PE_LANE_M_LSB+:OFF_W] <= m_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (own_chain[HSL_PE_OWN_WBUF]) begin
+      if (advance) begin
         wbuf_q <= {stage5, stage3};
       end
     end else begin
-      if (compute) begin
-        lane_q <= {pe_v, diag, pe_del2, pe_ins2, pe_del1, pe_ins1, pe_m};
-      end else if (extend) begin
-        lane_q[HSL_PE_LANE_M_LSB+:OFF_W] <= m_next;
-      end
       if (finish) begin
         wbuf_q <= {
           lane_q[HSL_PE_LANE_DIAG_LSB+:DIAG_W],
