@@ -27,9 +27,11 @@ module hsl_pea_chain_far #(
   input wire rst_n;
   input wire advance;
 
-  // STAGE 5: PE scores and predecessor scores
+  // STAGE 5: PE scores
   input wire [FAR-1:0] lane_valid;
   input wire [FAR*HSL_PE_SCORE_W-1:0] lane_score;
+
+  // ONE ADVANCE LATER: predecessor scores
   input wire [FAR*HSL_SCORE_W-1:0] hist_score;
 
   // TREE ROOT STAGE: chain states and the anchor's index
@@ -48,6 +50,26 @@ module hsl_pea_chain_far #(
   genvar lane;
   genvar stage;
 
+  // LANE SCORES
+  // The PE scores are registered before the leaf sums, so that a leaf sum
+  // starts from a register of this unit and not from the array's stage 5.
+  reg [               FAR-1:0] lane_valid_q;
+  reg [FAR*HSL_PE_SCORE_W-1:0] lane_score_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_q <= {FAR{1'b0}};
+    end else if (advance) begin
+      lane_valid_q <= lane_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      lane_score_q <= lane_score;
+    end
+  end
+
   // LEAVES
   // Far PE q scores the predecessor NEAR + 1 + q places ahead.
   reg  [   FAR-1:0] leaf_valid_q;
@@ -65,7 +87,7 @@ module hsl_pea_chain_far #(
           .held       (24'd0),
           .strict     (1'b0),
           .pred_score (hist_score[lane*24+:24]),
-          .link_score (lane_score[lane*26+:26]),
+          .link_score (lane_score_q[lane*26+:26]),
           .wins       (wins),
           .nonnegative(nonnegative),
           .sum        (sum)
@@ -75,7 +97,7 @@ module hsl_pea_chain_far #(
         if (!rst_n) begin
           leaf_valid_q[lane] <= 1'b0;
         end else if (advance) begin
-          leaf_valid_q[lane] <= lane_valid[lane] && nonnegative;
+          leaf_valid_q[lane] <= lane_valid_q[lane] && nonnegative;
         end
       end
 

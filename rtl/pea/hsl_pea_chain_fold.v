@@ -45,7 +45,7 @@ module hsl_pea_chain_fold #(
   input wire [HSL_SCORE_W-1:0] start_score;  // stage FOLD_FIRST - 1
   input wire [HSL_CHN_CST_W-1:0] start_state;
   input wire [FINAL-FOLD_FIRST:0] start_max;  // bit k: stage FOLD_FIRST + k - 1
-  input wire [HSL_ANCHOR_IDX_W-1:0] pick_index;
+  input wire [HSL_ANCHOR_IDX_W-1:0] pick_index;  // stage PICK - 1
   input wire [HSL_ANCHOR_IDX_W-1:0] final_index;
 
   // FAR RANGE BOUND AT STAGE FINAL - 2
@@ -66,9 +66,9 @@ module hsl_pea_chain_fold #(
   localparam integer NEAR = FINAL - FOLD_FIRST + 1;
   localparam integer FAR = WINDOW - NEAR;
   localparam integer TREE_LEVELS = $clog2(FAR);
-  localparam integer PICK = FOLD_FIRST + TREE_LEVELS;
-  localparam integer HIST = FAR + TREE_LEVELS + 1;
-  localparam integer PICK_OFFSET = TREE_LEVELS + 1;
+  localparam integer PICK = FOLD_FIRST + TREE_LEVELS + 1;  // one stage for the lane score registers
+  localparam integer HIST = FAR + TREE_LEVELS + 2;
+  localparam integer PICK_OFFSET = TREE_LEVELS + 2;
   localparam integer CST_W = HSL_CHN_CST_W;
   localparam integer WIN_W = HSL_CHN_WIN_W;
   localparam integer HIST_W = HSL_CHN_HIST_W;
@@ -94,17 +94,35 @@ module hsl_pea_chain_fold #(
   // HISTORY
   // hist_q[m] holds the score and chain state of the anchor that left stage
   // FINAL m advances ago, and hist[0] is the final stage itself.
-  reg  [ WIN_W-1:0] final_q;
-  reg  [HIST_W-1:0] hist_q  [1:HIST-1];
+  reg [ WIN_W-1:0] final_q;
+  reg [HIST_W-1:0] hist_q  [1:HIST-1];
 
   // Copies of the final score, one per group of fold stages. The score
   // reaches every fold stage in the cycle it becomes final, so one register
-  // would drive all of their adders.
+  // would drive all of their adders. The keep attribute stops synthesis from
+  // joining the copies.
   localparam integer PRED_GROUP = 4;
   localparam integer PRED_COPIES = (NEAR + PRED_GROUP - 1) / PRED_GROUP;
-  reg  [      23:0] pred_score_q [0:PRED_COPIES-1];
-  integer           copy;
-  wire [HIST_W-1:0] hist    [0:HIST-1];
+  wire [      23:0] pred_score       [0:PRED_COPIES-1];
+  wire [      23:0] final_score_next;
+  wire              final_load;
+  wire [HIST_W-1:0] hist             [       0:HIST-1];
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < PRED_COPIES; copy = copy + 1) begin : g_pred_copy
+      (* keep *)
+      reg [23:0] pred_score_q;
+
+      always @(posedge clk) begin
+        if (final_load) begin
+          pred_score_q <= final_score_next;
+        end
+      end
+
+      assign pred_score[copy] = pred_score_q;
+    end
+  endgenerate
 
   assign hist[0] = {final_q[WIN_STATE+:CST_W], final_q[WIN_SCORE+:24]};
 
@@ -133,7 +151,7 @@ module hsl_pea_chain_fold #(
     for (lane = 0; lane < FAR; lane = lane + 1) begin : g_far_bus
       assign far_lane_valid[lane] = lane_valid[NEAR+lane];
       assign far_lane_score[lane*26+:26] = lane_score[(NEAR+lane)*26+:26];
-      assign far_hist_score[lane*24+:24] = hist[lane][23:0];
+      assign far_hist_score[lane*24+:24] = hist[lane+1][23:0];
       assign far_pick_state[lane*CST_W+:CST_W] = hist[PICK_OFFSET+lane][HIST_W-1:24];
     end
   endgenerate
@@ -243,7 +261,7 @@ module hsl_pea_chain_fold #(
       hsl_pea_chain_acs u_fold (
           .held       (held[WIN_SCORE+:24]),
           .strict     (!held[WIN_PRED_VALID]),
-          .pred_score (pred_score_q[COPY]),
+          .pred_score (pred_score[COPY]),
           .link_score (near_score_q[DELAY]),
           .wins       (near_wins),
           .nonnegative(near_nonnegative),
@@ -272,7 +290,7 @@ module hsl_pea_chain_fold #(
           hsl_pea_chain_acs u_bound (
               .held       (bound[23:0]),
               .strict     (1'b0),
-              .pred_score (pred_score_q[COPY]),
+              .pred_score (pred_score[COPY]),
               .link_score (near_score_q[DELAY]),
               .wins       (sum_reaches_bound),
               .nonnegative(unused_bound_sign),
@@ -299,7 +317,7 @@ module hsl_pea_chain_fold #(
         hsl_pea_chain_acs u_near_far (
             .held       (far_best_q[WIN_SCORE+:24]),
             .strict     (1'b0),
-            .pred_score (pred_score_q[COPY]),
+            .pred_score (pred_score[COPY]),
             .link_score (near_score_q[DELAY]),
             .wins       (near_beats_far),
             .nonnegative(unused_far_sign),
@@ -313,14 +331,16 @@ module hsl_pea_chain_fold #(
         wire [WIN_W-1:0] final_next;
 
         assign final_next = advance ? (take_near ? near_win : (take_far ? far_best_q : held)) :
-            {extend(rescan_state), rescan_pred, 1'b1, rescan_score};
+            {extend(
+            rescan_state
+        ), rescan_pred, 1'b1, rescan_score};
+
+        assign final_load = advance || rescan_load;
+        assign final_score_next = final_next[WIN_SCORE+:24];
 
         always @(posedge clk) begin
-          if (advance || rescan_load) begin
+          if (final_load) begin
             final_q <= final_next;
-            for (copy = 0; copy < PRED_COPIES; copy = copy + 1) begin
-              pred_score_q[copy] <= final_next[WIN_SCORE+:24];
-            end
           end
         end
       end
