@@ -105,6 +105,14 @@ module hsl_pea_array #(
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       wire [ANCHOR_W-1:0] anchor;
 
+      // Gamma is a job constant, so the array registers it once more per row
+      // and the stage 3 multiplies start from a register of this unit.
+      reg [HSL_GAMMA_W-1:0] gamma_q;
+
+      always @(posedge clk) begin
+        gamma_q <= chain_row_gamma[row*HSL_GAMMA_W+:HSL_GAMMA_W];
+      end
+
       assign anchor = chain_row_anchor[row*ANCHOR_W+:ANCHOR_W];
       assign array_chain_busy[row] = |pe_busy[row*PES+:PES];
 
@@ -137,7 +145,7 @@ module hsl_pea_array #(
             .shift          (chain_row_shift[row]),
             .clear          (chain_row_clear[row]),
             .group          (chain_row_group[row]),
-            .gamma          (chain_row_gamma[row*HSL_GAMMA_W+:HSL_GAMMA_W]),
+            .gamma          (gamma_q),
             .max_gap        (chain_row_max_gap[row*HSL_GAP_W+:HSL_GAP_W]),
             .cur_gc         (anchor[HSL_PE_ANCHOR_GC_BIT]),
             .cur_vertex     (anchor[HSL_PE_ANCHOR_PRED_LSB+HSL_PE_PRED_VERTEX_LSB+:16]),
