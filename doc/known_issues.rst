@@ -50,10 +50,6 @@ Missed targets
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
-   * - 575 MHz for ``hsl_pea``
-     - 0 ps slack
-     - +14 ps (small), -224 ps (large)
-     - the three paths that set the large build's figure before (the extension lanes' ``ext_first_q`` into the sequence buffer address, the near fold from ``final_q`` and ``pea_rmq_upd_key`` against its output budget) were changed in the RTL. The latest path of ``pea_large`` is now a PE's operand select of the shared subtractors (``sub_chain_sel`` into ``wbuf_q``), which gave -160 ps and -224 ps in two runs of nearly the same RTL, and the estimate puts the near fold at -49 ps in the second run and +35 ps in an earlier one (``make synth SYNTH_ONLY=pea_large``, synthesis specification, Closure of the listed paths). ``pea_small`` was measured before the last change of the range tree key register. With ideal clocks the PEs miss by up to 438 ps from ``sub_chain_sel``. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
@@ -79,9 +75,9 @@ Known weaknesses
 Timing not yet closed or not measured:
 
 - The traceback read of every walker now selects its word from any of R rows (a 16-to-1 select of 256-bit words in the large build), and the filter's request for the next path record is formed from the buffer's read data in the cycle it returns. Neither path has been through synthesis.
-- ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
+- ``make synth`` fails on any run that misses the clock by the layout estimate. Of its unit runs, only ``pea_small``, ``pea_large``, ``chain_small``, ``chain_large`` and ``array_small`` were run on the final RTL of the PE array and chaining closure, and they meet (synthesis specification, PE array and chaining closure). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths or of the PE array and chaining closure.
 - ``hsl_dma``'s freed-slot path was left as it is. Forming its register-only terms apart from the ``m_axi_rid`` compare made ``dma_small`` worse (+9 ps by the estimate and -129 ps with ideal clocks, against +71 ps and -20 ps), and taking a freed slot a cycle later would lower the read rate at full occupancy.
-- The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
+- With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
 - With ideal clocks ``gpf_small`` misses by 35 ps on the arc cache's tag lookup from the bubble walker's state (8 endpoints), while ``gpf_large`` meets (``make synth SYNTH_ONLY=gpf_small``, ``SYNTH_ONLY=gpf_large``). Both meet by the layout estimate (+17 ps and +8 ps).
 - With ideal clocks ``rmq_small`` still misses by 500 ps, on the level 1 macros' read enables from the query walk and on the update's parent key select (-361 ps), and ``seq_small`` and ``seq_large`` by 203 and 256 ps, from the ``cmd_seq_abort`` input (``make synth SYNTH_ONLY=rmq_small``, ``seq_small``, ``seq_large``). These are fan-outs that the layout buffers, so they are to be checked after layout.
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.

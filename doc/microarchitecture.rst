@@ -184,7 +184,7 @@ PE array
 Shared arithmetic
 ~~~~~~~~~~~~~~~~~
 
-A PE has five subtractors, one incrementer, four magnitude comparators and three max-selectors that both datapaths use. Each has a two-way operand select, set by the mode of the row (see Mode switch below). The chaining stages use them in their pipeline order, one anchor per cycle. The wavefront update uses all of them in its single compute cycle, which reads the source registers and writes the lane registers.
+A PE has five subtractors, one incrementer, four magnitude comparators and three max-selectors that both datapaths use. Each has a two-way operand select, set by the mode of the row (see Mode switch below). The PE keeps 15 registered copies of the bank owner: one for each subtractor and each comparator, one for the incrementer, one for the max-selectors, one for each bank and one for its control. No copy then drives more than about fifty selects, and ``hsl_pea_chk`` asserts that the copies agree. The chaining stages use them in their pipeline order, one anchor per cycle. The wavefront update uses all of them in its single compute cycle, which reads the source registers and writes the lane registers.
 
 .. list-table:: Shared operators of one PE
    :header-rows: 1
@@ -207,7 +207,7 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
      - M candidate ``h + 1`` from M at s−x
    * - comparators 0 to 3
      - stage 2: ``dr <= G``, ``dq <= G``, ``dr < span``, ``dq < span``
-     - upper bound ``h <= p_len`` of the M, I1, D1 and I2 candidates
+     - upper bound ``h <= p_len`` of the M, I1, D1 and I2 candidates, on their sources
    * - max-selectors 0 to 2
      - stage 2: ``min(dr, span)``, ``min(dq, span)`` and the choice between them
      - I1 against D1, I2 against D2, and gap 1 against gap 2
@@ -215,14 +215,16 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
 What cannot be shared stays private to its mode.
 
 * Chaining keeps the validity tests of stage 1 (a 16-bit vertex compare, and a compare of the upper halves of the query ends for equal or one above, which with the borrow of the low half decides that ``dq`` fits 16 bits), the tests ``dr > 0`` and ``dq != 0`` of stage 2, the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder.
-* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). It also keeps ten compares of the raw candidates (I1 against D1, I2 against D2, each gap 2 candidate against each gap 1 candidate, and each gap candidate against M). A bounded candidate is either its raw value, which is at least 0, or the null offset, so every compare of the maxima follows from a raw compare and two bound bits. The raw compares run beside the bounds, and the max-selectors only steer. The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
+* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). It also keeps ten compares of the raw candidates (I1 against D1, I2 against D2, each gap 2 candidate against each gap 1 candidate, and each gap candidate against M). A bounded candidate is either its raw value, which is at least 0, or the null offset, so every compare of the maxima follows from a raw compare and two bound bits. The raw compares run beside the bounds, and the max-selectors only steer.
+
+The bounds and the raw compares of the wavefront read the source bank, the diagonal and the item lengths directly. The ``+1`` of the M, D1 and D2 candidates is folded into each compare: a comparator gives ``a < b + c``, with c = 1 for M and D1, and a raw compare either cancels the ``+1`` of both sides (D1 against M is ``src_d1 > src_m``) or adds it inside the compare (I1 against M is ``src_i1 > src_m + 1``). The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h`` and ``h - k <= q_len``, each as one compare. No incrementer, subtractor or operand select of a candidate therefore stands in front of the maxima. The incrementer, the two private ``+1`` and the query subtractors, which take the ``+1`` as a third operand, feed only the data selects behind them.
 
 Edit-distance items use the alignment datapath with ``x = 1``, ``o1 = 0``, ``e1 = 1`` and the second gap pair off, so a gap of length L costs L and the score is the Levenshtein distance. They need nothing of their own.
 
 PE registers
 ~~~~~~~~~~~~
 
-The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the eight control bits are reset. Every data bit is written before it is read in every mode.
+The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the 22 control bits are reset. Every data bit is written before it is read in every mode.
 
 .. list-table:: Registers of one PE
    :header-rows: 1
@@ -254,14 +256,14 @@ The registers of a PE are shared between the modes as well. They fall in three b
      - 
      - a loaded predecessor outside the window (vertex, ``r_end``, ``q_end``)
    * - control
-     - 10
-     - 
-     - 
-     - three copies of the bank owner, window and group predecessor valids, stage valids 1 to 5
+     - 22
+     - 15 copies of the bank owner
+     - 15 copies of the bank owner
+     - 15 copies of the bank owner, window and group predecessor valids, stage valids 1 to 5
 
-A PE therefore holds 376 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
+A PE therefore holds 388 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
 
-Synthesis of the unit maps each PE to 311 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,928 flops in the small build, in a unit of 550,942 cells and 89,639 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,712 flops, in a unit of 1,681,172 cells and 247,366 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 173,950 cells and 18,048 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
+Synthesis of the unit maps each PE to 323 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 15,504 PE flops and 64 flops of gamma in the small build, in a unit of 559,060 cells and 90,632 flops (``make synth``, run ``pea_small``). In the large build the array holds 62,016 PE flops and 256 of gamma, in a unit of 1,758,309 cells and 253,836 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 187,795 cells and 18,688 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
@@ -298,8 +300,8 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
      - clears the predecessor valids of the row at the start of LC
    * - ``chain_row_gamma``, ``chain_row_max_gap``
      - 16 R each
-     - 3, 2
-     - job parameters, one copy per row
+     - 2, 2
+     - job parameters, one copy per row. The array registers gamma once more per row, so the stage 3 multiply reads the value the port had a cycle earlier.
    * - ``chain_row_anchor``
      - 65 R
      - 1
@@ -419,7 +421,7 @@ The switch from rows to chaining cannot overlap, because a busy row holds its PE
 Linear chaining and the range query
 -----------------------------------
 
-``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
+``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The chaining control registers the stage 5 scores of these far lanes before it adds them to the history, so every leaf sum starts from a register of its own unit. The tree's winner is then delayed one stage less and still meets the fold in the last stage. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
 
 Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the last 1,024 anchors whose nodes hold the maxima of the three keys of the algorithm specification (``a``, ``b`` and ``c``, each maximized on its own). It answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, the three maxima. It holds no anchor state. The bound lane forms the three sums and their minimum ``B_i`` in two stages. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. An anchor's update leaves ``hsl_pea`` from registers two cycles after stage ``FINAL``, because the unit registers the keys after their subtraction and clamp, and the tree shows it to queries one cycle later. The newest anchor of a far range entered W + 1 cycles before the query, so W must be at least ``FINAL + 2`` = 24, which leaves 24 cycles in the small build. A bound checker asserts this margin. Answers wait in a 16-entry FIFO of the bound lane while the pipeline stalls, because the tree keeps its fixed latency.
 
@@ -430,7 +432,7 @@ Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
 3. cycle ``c+2``: the lowest row of the mask is picked, or the rescan ends if the mask is empty,
-4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
+4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked (their owner copies are constants, so synthesis removes their wavefront logic),
 5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
 6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 

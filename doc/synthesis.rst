@@ -43,8 +43,8 @@ seq_small    ROWS=4, GLB_ROW_W=8       49,795     11,204     0       7,247      
 seq_large    ROWS=16, GLB_ROW_W=10     64,927     14,856     0       9,448       10          34
 rmq_small    WINDOW=48                 26,732     6,908      136     18,229      21          20
 rmq_large    WINDOW=192                26,662     6,908      136     18,231      15          20
-pea_small    ROWS=4                    550,942    89,639     140     92,901      27          39
-pea_large    ROWS=16                   1,681,172  247,366    164     266,241     -205        30
+pea_small    ROWS=4                    559,060    90,632     140     94,026      23          25
+pea_large    ROWS=16                   1,758,309  253,836    164     275,819     19          29
 spad_small   ROWS=4                    8,661      135        40      61,775      60          25
 spad_large   ROWS=16                   34,212     533        160     247,158     8           24
 gpf_small    ROWS=4                    80,425     20,786     4       22,867      16          35
@@ -55,23 +55,19 @@ flt_small    ROWS=4, GLB_ROW_W=8       36,412     9,151      0       5,894      
 flt_large    ROWS=16, GLB_ROW_W=10     36,368     9,151      0       5,885       7           28
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
-chain_small  ROWS=4                    189,138    44,967     132     38,821      5           33
-chain_large  ROWS=16                   272,586    68,917     132     52,680      0           35
-array_small  ROWS=4                    173,950    18,048     0       22,024      5           35
+chain_small  ROWS=4                    180,377    45,354     132     37,971      14          30
+chain_large  ROWS=16                   269,824    73,192     132     53,037      41          26
+array_small  ROWS=4                    187,795    18,688     0       23,634      37          29
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The chain and array rows were measured again on the RTL of the PE and rescan changes below (Retiming of the PE array), with ``make synth SYNTH_ONLY=<run>`` on 2 threads. The pea rows were measured on the same PE and chaining RTL with the rows' sequence buffer in RAM, four extension lanes and the four-slot round (``make synth SYNTH_ONLY="pea_small pea_large"`` on 3 threads, 222 s and 551 s). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The pea, chain and array rows were measured again on the final RTL of the PE array and chaining closure (below), in one run of ``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"`` on 3 threads (``pea_large`` took 452 s). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
 In the full run the longest was ``pea_large`` at 392 s, and all runs together took 11 minutes on 8 threads.
 
 Failing paths
 -------------
 
-In the full run of the table above, only ``pea_large`` missed the clock, by 205 ps. Its latest path, as synthesis reports it for the whole unit, ran from ``ext_first_q`` of a row's extension lanes to the address of the row's sequence buffer macro, and its layout estimate also listed the near fold of the chaining control (``u_chain.u_fold.final_q`` into ``fold_q``, -113 ps, 30 cells) and ``pea_rmq_upd_key`` against its 500 ps output budget (-75 ps, 13 cells). The three were changed in the RTL (Closure of the listed paths, below). ``pea_small`` met the clock with 27 ps to spare, and its latest path ran from a row's copy of gamma into the stage 3 multiply of a PE (30 cells).
-
-After the changes, ``make synth SYNTH_ONLY=pea_large`` on the committed RTL misses by 224 ps, and its latest path lies in a PE of the array, from ``sub_chain_sel`` into ``wbuf_q`` (the operand select of the shared subtractors into the stage register). The same path set the figure of the run before (-160 ps), which differed only in the enable of the range tree key register, so this path alone moves by some 60 ps between runs. In those runs the layout estimate put the fold at -49 ps and +35 ps and the sequence buffer address at +26 ps and +29 ps, and ``pea_rmq_upd_key`` left its latest paths. ``pea_small`` meets with 14 ps to spare, again on a row's gamma into a PE's stage 3 (``make synth SYNTH_ONLY=pea_small``).
-
-With ideal clocks the latest endpoints of the PE array are the lane banks of the PEs, reached from the copies of the bank owner that select the operands of the shared subtractors and comparators (-346 ps in ``pea_small``). Synthesis builds those subtractors as ripple adders where the estimate leaves room, and the selects drive about 200 operand muxes each.
+No run of the table above misses the clock by the layout estimate. The runs of ``hsl_pea``, ``hsl_pea_chain`` and ``hsl_pea_array`` are those of the PE array and chaining closure (below), and the other rows come from the full run.
 
 Close paths
 -----------
@@ -91,7 +87,7 @@ Combinational paths from an input to an output were found in ``hsl_spad`` (``pea
 Closure of the listed paths
 ---------------------------
 
-The paths below were changed in the RTL, with the clock and the constraints as they were. Every figure comes from ``make synth SYNTH_ONLY=<run>`` on 3 threads of a shared machine, on the RTL as committed with the change. Estimate is the slack by the layout estimate, and Ideal the worst endpoint with ideal clocks. No change alters a rate or a cycle count that a test checks, and only the range tree update adds a cycle of latency.
+The paths below were changed in the RTL, with the clock and the constraints as they were. Every figure comes from ``make synth SYNTH_ONLY=<run>`` on 3 threads of a shared machine, on the RTL as committed with the change. Estimate is the slack by the layout estimate, and Ideal the worst endpoint with ideal clocks. No change alters a rate or a cycle count that a test checks.
 
 .. list-table::
    :header-rows: 1
@@ -100,18 +96,6 @@ The paths below were changed in the RTL, with the clock and the constraints as t
      - before (estimate, ideal)
      - after (estimate, ideal)
      - change
-   * - ``pea_large``
-     - -205 ps, not recorded
-     - -224 ps, -438 ps
-     - the first compare of an extension pass tests the lane bank against the lengths directly and picks among compare results, so ``ext_first_q`` is no longer in front of the subtractions (the sequence buffer address at +26 ps, and the lane registers, -157 ps in the run between, left the latest paths). The fold stages read a copy of the final score (synthesis joins the four copies of the text into one, apart from ``final_q``), and the fold path was at +35 ps and -49 ps in two runs. ``hsl_pea`` registers the range tree update, which reaches ``hsl_rmq`` a cycle later (microarchitecture specification, Range bound), so ``pea_rmq_upd_key`` leaves from registers. The key register loads in every cycle, because with the update's enable synthesis took it for the rescan store's write register and put the subtraction back behind it (ideal -388 ps on the output in that run). The latest path is now a PE's ``sub_chain_sel`` into ``wbuf_q`` (Failing paths).
-   * - ``pea_small``
-     - +27 ps, not recorded
-     - +14 ps, -383 ps
-     - as above, measured before the key register loaded in every cycle. The ideal figure is that key output, from the rescan store's write register.
-   * - ``chain_large``
-     - 0 ps, -253 ps
-     - -3 ps, -373 ps
-     - the fold copies above. The latest path by the estimate is the same unit input into the far window's leaf sums (``array_chain_score``, 31 cells), which is register to register inside ``hsl_pea``. The worst endpoint with ideal clocks is now a rescan lane PE's ``sub_chain_sel`` into ``wbuf_q``.
    * - ``gpf_small``
      - -4 ps, -64 ps
      - +17 ps, -35 ps
@@ -134,6 +118,57 @@ The paths below were changed in the RTL, with the clock and the constraints as t
      - forming the terms of the freed-slot path that only read registers apart from the ``m_axi_rid`` compare gave +9 ps and -129 ps (the burst queue from ``head_slot_q``), so it was taken back. Taking a freed slot a cycle later would lower the read rate at full occupancy.
 
 Two paths of the list are left to other work. ``hsl_flt_lc``'s window from ``tctx_q`` goes with the window itself, which is being removed, and the traceback walker's M pick and ``spad_addr_q`` go with the split of the walker. Neither file was changed here.
+
+PE array and chaining closure
+-----------------------------
+
+The PE array and the chaining control meet 575 MHz by the layout estimate in every run that holds them. The clock and the constraints are unchanged. We changed the RTL as follows.
+
+- A PE decides the bounds and the order of its five wavefront candidates from the source bank, the diagonal and the item lengths alone. The ``+1`` of M, D1 and D2 is folded into each compare, so no incrementer, subtractor or operand select of a candidate is in front of the maxima (microarchitecture specification, PE array, Shared arithmetic). The pass round and its cycle counts are unchanged.
+- Each shared operator and each bank of a PE reads its own registered copy of the bank owner, 15 in all. The chaining stages 2 and 5 had missed behind the subtractors' select, which drove about 200 operand bits, and synthesis had built those subtractors as ripple adders. In the 16 PEs of the rescan lane the copies are constants, so their wavefront logic is removed.
+- ``hsl_pea_chain`` registers the stage 5 scores of the far lanes before their leaf sums and delays the tree's winner one stage less, so a leaf sum no longer starts at the unit input ``array_chain_score``.
+- The near fold reads four copies of the final score, one per group of four fold stages, which synthesis now keeps apart.
+- ``hsl_pea_array`` registers gamma once per row, so the stage 3 multiplies of a row start from a register of the array.
+
+Earlier changes for these runs stay in the RTL. The first compare of an extension pass tests the lane bank against the lengths directly, so ``ext_first_q`` is not in front of the subtractions. ``hsl_pea`` registers the range tree update, which reaches ``hsl_rmq`` a cycle later (microarchitecture specification, Range bound). Its key register loads in every cycle, because with the update's enable synthesis took it for the rescan store's write register and put the subtraction back behind it.
+
+The figures below come from one ``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"`` on 3 threads of a shared machine, on the committed RTL. Estimate is the slack by the layout estimate, and Ideal the worst endpoint with ideal clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - estimate
+     - ideal
+     - latest path by the estimate
+     - worst endpoint with ideal clocks
+   * - ``pea_small``
+     - +23 ps
+     - -269 ps
+     - the chaining gamma into a rescan lane PE's stage 3 (23 cells)
+     - a row's extension lane (``ext_h_q`` from the sequence buffer's ``ret_word_q``). The worst PE endpoint is -203 ps, from the row's ``q_len_q`` into the lane bank.
+   * - ``pea_large``
+     - +19 ps
+     - -311 ps
+     - a PE's owner copy of subtractor 4 into stage 5 of ``wbuf_q`` (29 cells)
+     - a row's extension lane (``ext_path_left_q``). The worst PE endpoint is -282 ps, from the owner copy of comparator 3 into the lane bank.
+   * - ``chain_small``
+     - +14 ps
+     - -125 ps
+     - the fold's ``final_q`` into the rescan row mask (30 cells)
+     - a rescan lane PE's stage 3 multiply (``lane_q`` into ``wbuf_q``)
+   * - ``chain_large``
+     - +41 ps
+     - -107 ps
+     - the chaining gamma into a rescan lane PE's stage 3 (24 cells)
+     - as in ``chain_small``
+   * - ``array_small``
+     - +37 ps
+     - -332 ps
+     - the input ``chain_row_group`` into a PE's lane bank (24 cells)
+     - the input ``row_q_len`` into a PE's lane bank, after its 500 ps input budget
+
+The far lanes' registers add 4,752 flops to ``hsl_pea_chain`` in the large build and 864 in the small, and the owner copies add 12 flops to every PE of the array. No rate or cycle count that a test checks changed. ``perf_mode_large`` and ``perf_mode_small`` ran 188,561 and 411,013 cycles with 23 switches of 3 cycles each, ``pea_chain_small`` and ``pea_chain_large`` gave the same rates and rescan counts, and ``pea_row_round`` held the same 170 rounds to their lengths, all as on the RTL before the change (``make test``).
 
 Whole builds
 ------------
@@ -286,7 +321,7 @@ After the change to one PE array for the three modes (microarchitecture specific
      - -205 ps
      - 30
 
-``pea_large`` took 881 s on 6 threads, close to the 15-minute limit of one run, and a first attempt on 4 threads was stopped by that limit. Each PE of the array maps to 311 flops in both builds, the 376 register bits of the specification less the group bank, which the chaining control leaves idle so that synthesis removes it. The 16 PEs of the rescan lane map to 310 flops each (4,960 in all), and ``array_small``, which keeps the group bank at its ports, holds 376 per PE (18,048). The worst paths are listed with the missed target in ``doc/known_issues.rst``.
+``pea_large`` took 881 s on 6 threads, close to the 15-minute limit of one run, and a first attempt on 4 threads was stopped by that limit. Those runs mapped each PE of the array to 311 flops. After the PE array and chaining closure (above) each PE of the array maps to 323 flops in both builds, the 388 register bits of the specification less the group bank, which the chaining control leaves idle so that synthesis removes it, and each row adds 16 flops of gamma (62,272 in the large build). The 16 PEs of the rescan lane map to 275 flops each (4,400 in all), and ``array_small``, which keeps the group bank at its ports, holds 388 per PE and the 64 flops of gamma (18,688).
 
 Synthesis warnings
 ------------------
@@ -298,7 +333,7 @@ Synthesis reports reads that can go past the end of an array. There, simulation 
 - ``rtl/flt/hsl_flt.v``: ``cmd_job_ctx``.
 - ``rtl/spad/hsl_spad.v``: ``row_tbk_rdata`` in the small build.
 
-In ``rtl/pea/hsl_pea_pe.v`` the bound test of a wavefront candidate reads the source bank, which the 16 PEs of the rescan lane never load, so synthesis warns that an unknown value there may be decided either way. Those PEs never compute a wavefront, so the choice has no effect. The full messages are in ``build/synth/<run>/synth.log``.
+In ``rtl/pea/hsl_pea_pe.v`` synthesis warns that the upper 32 bits of the source bank are read but have no driver. This holds for the 16 PEs of the rescan lane, which never load their source bank. The readers are wavefront logic that the constant owner copies of those PEs cut off, so synthesis removes them.
 
 Retiming of the PE array
 ------------------------
