@@ -21,6 +21,15 @@ module hsl_pea_owner_chk #(
   a_release_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) chain_pe_last |-> ##3 !owner_chain);
 
+  // The array registers gamma once more per row, so its copy must already
+  // hold the job's value when an operation enters the chaining pipeline.
+  for (genvar row = 0; row < ROWS; row++) begin : g_gamma
+    a_array_gamma :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hsl_pea.u_chain.op_valid_q[0] |->
+        hsl_pea.u_array.g_row[row].gamma_q == hsl_pea.u_chain.gamma_q);
+  end
+
 endmodule
 
 bind hsl_pea hsl_pea_owner_chk #(
