@@ -56,10 +56,6 @@ Missed targets
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
-   * - 575 MHz for ``hsl_pea``
-     - 0 ps slack
-     - +14 ps (small), -224 ps (large)
-     - the three paths that set the large build's figure before (the extension lanes' ``ext_first_q`` into the sequence buffer address, the near fold from ``final_q`` and ``pea_rmq_upd_key`` against its output budget) were changed in the RTL. The latest path of ``pea_large`` is now a PE's operand select of the shared subtractors (``sub_chain_sel`` into ``wbuf_q``), which gave -160 ps and -224 ps in two runs of nearly the same RTL, and the estimate puts the near fold at -49 ps in the second run and +35 ps in an earlier one (``make synth SYNTH_ONLY=pea_large``, synthesis specification, Closure of the listed paths). ``pea_small`` was measured before the last change of the range tree key register. With ideal clocks the PEs miss by up to 438 ps from ``sub_chain_sel``. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
@@ -85,8 +81,8 @@ Known weaknesses
 Timing not yet closed or not measured:
 
 - The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
-- ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
-- The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
+- ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
+- With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
