@@ -136,7 +136,7 @@ Execute operations
      - the graph chaining pass: ``hsl_flt`` sends one item per chain with the per-PE distances, ``hsl_pea`` returns the graph chain score and predecessor.
    * - ALIGN
      - flt, tbk
-     - ``hsl_flt`` selects the best and second-best chains, computes the mapping quality and emits the alignment items. ``hsl_tbk`` returns CIGAR runs and item penalties.
+     - ``hsl_flt`` selects the best and second-best chains, computes the mapping quality and emits the alignment items (section Alignment items). ``hsl_tbk`` returns CIGAR runs and item penalties.
    * - WRITEBACK
      - flt
      - ``hsl_flt`` assembles the record and writes body then header. The tile result arrives on ``flt_seq_tile``.
@@ -175,6 +175,26 @@ Edit-distance items
 ``hsl_flt_edit`` reads each pair word of the pair list, and for a pair with more than one path it follows the pair's path records through their next fields. The record header gives the path distance and rank. Each read goes through the filter's shared port 6 and follows the read before it, because the next record's address is in the word just read. The request for the next record therefore leaves in the cycle that the record's data returns, with the address taken from that data, so a record takes at least two cycles.
 
 We therefore read ahead. The reader forms each item as soon as its record header returns and puts it into an item buffer of R entries, from which the items leave at one per cycle while the scheduler takes them. The reader keeps running while the buffer has room, so the records that a wave needs are read during the wave before it. The buffer keeps the filter's item order, and items never wait on port 6 once they are in it. EDIT is answered when the reader has reached the last pair, the buffer is empty and every item has its result.
+
+Alignment items
+~~~~~~~~~~~~~~~
+
+ALIGN walks the chains of the best graph chain in chain order. For each chain ``hsl_flt_align_items`` reads the chain word and the vertex word that gives the reference base of the chain's vertex. It makes one item per anchor, from the end of the anchor before it (the chain start for the first anchor) to the anchor's own end, and between two chains one bridge item over the bridge path. A bridge with an empty query gap and an empty path gets no item. Items are numbered from 0 in this order, and traceback merges their runs in ID order, so the walk emits them in ID order.
+
+The links point backward, so each chain is walked twice:
+
+* Back. From the chain's end anchor the walk follows the predecessor links to the chain's first anchor and pushes each anchor's ``q_end`` and ``r_end`` onto an anchor stack of 64 entries.
+* Forward. The walk pops the stack, which gives the anchors in forward order, and forms one item per cycle.
+
+A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of three cycles, because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them.
+
+A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack.
+
+Items leave through an item buffer of four entries. The item fields are formed in one cycle and the lengths are saturated to the item fields in the next, so a pop or a bridge enters the pipeline only while the buffer has room for it and for every item already in the pipeline. The scheduler takes the items from the buffer at one per cycle.
+
+A released tile makes no further item. The items already in the pipeline and the buffer (at most six) still go to the scheduler with their IDs, so that no handshake is broken, and the rows run them and ``hsl_tbk`` frees them under its own RELEASE. The walk then answers RELEASE without waiting for runs. Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
+
+The items, their IDs and their fields are the same as those of the single forward walk, so records do not change.
 
 PE array
 --------
@@ -529,7 +549,7 @@ Record area. After GC, ``hsl_flt`` assembles the tile's record in the lower half
 
 A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. A record with no body (an unmapped tile, which kept no chain, and every header-only record) is assembled at ``IR_BASE`` over the first anchor links, which are no longer needed, and never fills the record area. Its header words therefore stay in the tile's own IR half even when the links reach past ``top``.
 
-A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
+A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of a chain of more than 64 anchors on the best graph chain are reversed in place, so the predecessor field then points at the successor (section Alignment items). Other links keep their predecessor.
 
 Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
 
