@@ -21,6 +21,7 @@ dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_ram_1p_chk.sv
 dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_flt_chk.sv
+dv/checkers/hsl_flt_align_items_chk.sv
 dv/model/hsl_model_pkg.sv
 dv/unit/flt/tb_hsl_flt_pkg.sv
 dv/unit/flt/tb_hsl_flt.sv
