@@ -81,7 +81,21 @@ module hsl_seq_sched #(
   localparam integer BLOCK_W = HSL_ITEM_RANK_LSB - HSL_ITEM_ROWS_LSB;
 
   genvar r;
-  integer i;
+
+  // PRIORITY PICK
+  // The lowest set row of a mask, with a flag for an empty mask in the top bit.
+  function [ROW_W:0] pick_lowest;
+    input [ROWS-1:0] mask;
+    integer n;
+    begin
+      pick_lowest = {(ROW_W + 1) {1'b0}};
+      for (n = ROWS - 1; n >= 0; n = n - 1) begin
+        if (mask[n]) begin
+          pick_lowest = {1'b1, n[ROW_W-1:0]};
+        end
+      end
+    end
+  endfunction
 
   // INTAKE
   wire in_valid;
@@ -153,7 +167,7 @@ module hsl_seq_sched #(
   // row but may be taken over by an idle row.
   wire [ROWS-1:0] fixed_valid;
   wire [ROWS-1:0] fixed_place;
-  reg [ROW_W-1:0] steal_row;
+  wire [ROW_W-1:0] steal_row;
   wire steal_fire;
   wire [ROWS-1:0] fixed_room;
   wire [HSL_ITEM_W-1:0] fixed_item[0:ROWS-1];
@@ -228,63 +242,45 @@ module hsl_seq_sched #(
   // slot of a busy one.
   wire [ROWS-1:0] open_idle;
   wire [ROWS-1:0] open_busy;
-  reg [ROW_W-1:0] idle_pick;
-  reg [ROW_W-1:0] busy_pick;
+  wire [ROW_W:0] idle_found;
+  wire [ROW_W:0] busy_found;
+  wire [ROW_W-1:0] idle_pick;
   wire [ROW_W-1:0] open_pick;
   wire open_any;
   wire open_place;
 
   assign fixed_place = fixed_valid & open_rows;
-  assign open_idle   = idle_rows & ~fixed_valid;
-  assign open_busy   = open_rows & ~fixed_valid;
+  assign open_idle = idle_rows & ~fixed_valid;
+  assign open_busy = open_rows & ~fixed_valid;
 
-  always @(*) begin
-    idle_pick = {ROW_W{1'b0}};
-    busy_pick = {ROW_W{1'b0}};
-    for (i = ROWS - 1; i >= 0; i = i - 1) begin
-      if (open_idle[i]) begin
-        idle_pick = i[ROW_W-1:0];
-      end
-      if (open_busy[i]) begin
-        busy_pick = i[ROW_W-1:0];
-      end
-    end
-  end
-
-  assign open_pick  = (open_idle != {ROWS{1'b0}}) ? idle_pick : busy_pick;
-  assign open_any   = (open_busy != {ROWS{1'b0}});
+  assign idle_found = pick_lowest(open_idle);
+  assign busy_found = pick_lowest(open_busy);
+  assign idle_pick = idle_found[ROW_W-1:0];
+  assign open_pick = idle_found[ROW_W] ? idle_pick : busy_found[ROW_W-1:0];
+  assign open_any = busy_found[ROW_W];
   assign open_place = open_valid && open_any;
-  assign open_take  = open_place;
+  assign open_take = open_place;
 
   // FEEDER COMMANDS
   // The query gap of a bubble is written once to every row waiting for the
   // same query range in the same slot.
-  reg  [ROW_W-1:0] query_pick;
-  reg  [ROW_W-1:0] path_pick;
-  reg              query_any;
-  reg              path_any;
-  wire [ ROWS-1:0] query_todo;
-  wire [ ROWS-1:0] path_todo;
+  wire [ROW_W:0] query_found;
+  wire [ROW_W:0] path_found;
+  wire [ROW_W-1:0] query_pick;
+  wire [ROW_W-1:0] path_pick;
+  wire query_any;
+  wire path_any;
+  wire [ROWS-1:0] query_todo;
+  wire [ROWS-1:0] path_todo;
 
-  assign query_todo = query_need_q & ~query_busy_q;
-  assign path_todo  = path_need_q & ~path_busy_q;
-
-  always @(*) begin
-    query_pick = {ROW_W{1'b0}};
-    path_pick  = {ROW_W{1'b0}};
-    query_any  = 1'b0;
-    path_any   = 1'b0;
-    for (i = ROWS - 1; i >= 0; i = i - 1) begin
-      if (query_todo[i]) begin
-        query_pick = i[ROW_W-1:0];
-        query_any  = 1'b1;
-      end
-      if (path_todo[i]) begin
-        path_pick = i[ROW_W-1:0];
-        path_any  = 1'b1;
-      end
-    end
-  end
+  assign query_todo  = query_need_q & ~query_busy_q;
+  assign path_todo   = path_need_q & ~path_busy_q;
+  assign query_found = pick_lowest(query_todo);
+  assign path_found  = pick_lowest(path_todo);
+  assign query_pick  = query_found[ROW_W-1:0];
+  assign query_any   = query_found[ROW_W];
+  assign path_pick   = path_found[ROW_W-1:0];
+  assign path_any    = path_found[ROW_W];
 
   wire [HSL_ITEM_W-1:0] query_item;
   wire [ROWS-1:0] query_group;
@@ -323,8 +319,9 @@ module hsl_seq_sched #(
   // registered, so the hand-over completes in the cycle after the pick.
   reg  [      ROWS-1:0] offer_q;
   reg  [HSL_ITEM_W-1:0] offer_item_q;
-  reg  [     ROW_W-1:0] offer_pick;
-  reg                   offer_any;
+  wire [       ROW_W:0] offer_found;
+  wire [     ROW_W-1:0] offer_pick;
+  wire                  offer_any;
   wire [      ROWS-1:0] offer_ok;
   wire                  offer_fire;
   wire                  offer_free;
@@ -333,18 +330,11 @@ module hsl_seq_sched #(
 
   assign offer_fire = |(offer_q & pea_seq_item_ready);
   assign offer_free = (offer_q == {ROWS{1'b0}}) || offer_fire;
-  assign offer_ok   = loaded & pea_seq_item_ready & ~offer_q;
+  assign offer_ok = loaded & pea_seq_item_ready & ~offer_q;
 
-  always @(*) begin
-    offer_pick = {ROW_W{1'b0}};
-    offer_any  = 1'b0;
-    for (i = ROWS - 1; i >= 0; i = i - 1) begin
-      if (offer_ok[i]) begin
-        offer_pick = i[ROW_W-1:0];
-        offer_any  = 1'b1;
-      end
-    end
-  end
+  assign offer_found = pick_lowest(offer_ok);
+  assign offer_pick = offer_found[ROW_W-1:0];
+  assign offer_any = offer_found[ROW_W];
 
   assign offer_item = row_item_q[offer_pick];
   assign item_req_valid = offer_any && offer_free;
@@ -382,9 +372,11 @@ module hsl_seq_sched #(
   wire [ROWS-1:0] move_from;
   wire [ROWS-1:0] feed_start;
   wire [ROWS-1:0] row_edit;
-  reg [ROW_W-1:0] move_row;
-  reg steal_any;
-  reg move_any;
+  wire [ROW_W:0] steal_found;
+  wire [ROW_W:0] move_found;
+  wire [ROW_W-1:0] move_row;
+  wire steal_any;
+  wire move_any;
   wire take_free;
   wire move_fire;
   wire [HSL_ITEM_W-1:0] take_item;
@@ -401,22 +393,12 @@ module hsl_seq_sched #(
     end
   endgenerate
 
-  always @(*) begin
-    steal_row = {ROW_W{1'b0}};
-    move_row  = {ROW_W{1'b0}};
-    steal_any = 1'b0;
-    move_any  = 1'b0;
-    for (i = ROWS - 1; i >= 0; i = i - 1) begin
-      if (steal_from[i]) begin
-        steal_row = i[ROW_W-1:0];
-        steal_any = 1'b1;
-      end
-      if (move_from[i]) begin
-        move_row = i[ROW_W-1:0];
-        move_any = 1'b1;
-      end
-    end
-  end
+  assign steal_found = pick_lowest(steal_from);
+  assign move_found  = pick_lowest(move_from);
+  assign steal_row   = steal_found[ROW_W-1:0];
+  assign steal_any   = steal_found[ROW_W];
+  assign move_row    = move_found[ROW_W-1:0];
+  assign move_any    = move_found[ROW_W];
 
   assign take_free  = (open_idle != {ROWS{1'b0}}) && !open_place;
   assign steal_fire = take_free && steal_any;
