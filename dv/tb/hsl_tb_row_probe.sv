@@ -5,10 +5,12 @@ package hsl_tb_row_pkg;
     int row;
     longint taken;
     longint ended = -1;
+    longint offered = -1;  // first cycle of an alignment end on offer
     bit edit;
     int id;
     longint q_start;
     int q_len;
+    int p_len;
     int pair;
     int rank;
     int first_row;
@@ -23,6 +25,13 @@ package hsl_tb_row_pkg;
   longint ring_wait;  // row-cycles with an allocation of ring words waiting
   longint edit_ends[16];  // result merge handshakes per row, moved after the edge
 
+  // alignment supply, from hsl_tb_row_align_probe
+  longint align_idle_empty;  // idle row-cycles in alignment mode with no item in the scheduler
+  longint align_idle_held;  // idle row-cycles in alignment mode with an item in the scheduler
+  longint align_intake[$];  // cycle of every alignment item taken from the filter
+  int align_intake_id[$];  // its item ID
+  longint align_mode_end[$];  // last cycle of every run of alignment mode
+
   // Ends the open item of a row that was taken before the cycle of its end.
   function automatic void end_item(int row, bit edit, longint end_cycle);
     for (int n = items.size() - 1; n >= 0; n--) begin
@@ -32,6 +41,75 @@ package hsl_tb_row_pkg;
       return;
     end
     unmatched_ends++;
+  endfunction
+
+  // Marks the first cycle in which the open alignment item of a row offers its end.
+  function automatic void offer_end(int row, longint offer_cycle);
+    for (int n = items.size() - 1; n >= 0; n--) begin
+      if (items[n].row != row || items[n].edit || items[n].taken >= offer_cycle) continue;
+      if (items[n].ended < 0 && items[n].offered < 0) items[n].offered = offer_cycle;
+      return;
+    end
+  endfunction
+
+  // Alignment items of each tile against the rows: a tile starts at item 0. The intake span
+  // runs from the first to the last item taken from the filter, and the drain from there to
+  // the end of the tile's alignment mode. The longest item is timed from its take to its end.
+  function automatic void align_report(string name, int rows, longint since, longint idle_empty_before,
+                                       longint idle_held_before);
+    int tile = -1;
+    longint first_in[$];
+    longint last_in[$];
+    int count[$];
+    foreach (align_intake[n]) begin
+      if (align_intake[n] < since) continue;
+      if (align_intake_id[n] == 0) begin
+        tile++;
+        first_in.push_back(align_intake[n]);
+        last_in.push_back(align_intake[n]);
+        count.push_back(0);
+      end
+      if (tile < 0) continue;
+      last_in[tile] = align_intake[n];
+      count[tile]++;
+    end
+    for (int t = 0; t <= tile; t++) begin
+      longint mode_end = -1;
+      longint next_start = (t < tile) ? first_in[t+1] : 64'h7fff_ffff_ffff_ffff;
+      longint busy = 0;
+      longint longest = 0;
+      int longest_len = 0;
+      int longest_path = 0;
+      longint longest_compute = 0;
+      longint compute = 0;
+      longint last_end = 0;
+      foreach (align_mode_end[n])
+      if (align_mode_end[n] >= last_in[t] && mode_end < 0) mode_end = align_mode_end[n];
+      foreach (items[n]) begin
+        if (items[n].edit || items[n].taken < first_in[t] || items[n].taken >= next_start ||
+            items[n].ended < 0)
+          continue;
+        busy += items[n].ended - items[n].taken;
+        compute += ((items[n].offered >= 0) ? items[n].offered : items[n].ended) - items[n].taken;
+        if (items[n].ended > last_end) last_end = items[n].ended;
+        if (items[n].ended - items[n].taken > longest) begin
+          longest = items[n].ended - items[n].taken;
+          longest_len = items[n].q_len;
+          longest_path = items[n].p_len;
+          longest_compute = ((items[n].offered >= 0) ? items[n].offered : items[n].ended) -
+              items[n].taken;
+        end
+      end
+      $display("%s: alignment tile %0d: %0d items, %0.1f per row, intake span %0d cycles, %0.1f per item, drain %0d cycles after the last intake, last end %0d after it",
+               name, t, count[t], real'(count[t]) / real'(rows), last_in[t] - first_in[t],
+               real'(last_in[t] - first_in[t]) / real'(count[t]),
+               (mode_end >= 0) ? mode_end - last_in[t] : -1, last_end - last_in[t]);
+      $display("%s: alignment tile %0d: %0d busy row-cycles, %0d of them computing and %0d with an end on offer, longest item %0d cycles (%0d computing, query %0d and path %0d bases)",
+               name, t, busy, compute, busy - compute, longest, longest_compute, longest_len,
+               longest_path);
+    end
+    $display("%s: alignment mode idle row-cycles %0d with the scheduler empty, %0d with an item held",
+             name, align_idle_empty - idle_empty_before, align_idle_held - idle_held_before);
   endfunction
 endpackage
 
@@ -74,6 +152,7 @@ module hsl_tb_row_probe #(
           hsl_tb_row_pkg::end_item(r, 1, hsl_tb_row_pkg::cycle - 1);
           edit_ends_seen[r]++;
         end
+        if (pea_tbk_end_valid[r]) hsl_tb_row_pkg::offer_end(r, hsl_tb_row_pkg::cycle);
         if (pea_tbk_end_valid[r] && tbk_pea_end_ready[r])
           hsl_tb_row_pkg::end_item(r, 0, hsl_tb_row_pkg::cycle);
       end
@@ -88,6 +167,7 @@ module hsl_tb_row_probe #(
           item.id = int'(seq_pea_item[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W]);
           item.q_start = longint'(seq_pea_item[HSL_ITEM_Q_START_LSB+:32]);
           item.q_len = int'(seq_pea_item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W]);
+          item.p_len = int'(seq_pea_item[HSL_ITEM_P_LEN_LSB+:HSL_ITEM_LEN_W]);
           item.pair = int'(seq_pea_item[HSL_ITEM_PAIR_LSB+:12]);
           item.rank = int'(seq_pea_item[HSL_ITEM_RANK_LSB+:5]);
           item.first_row = int'(seq_pea_item[HSL_ITEM_FIRST_ROW_LSB+:4]);
@@ -116,6 +196,43 @@ module hsl_tb_row_merge_probe #(
         hsl_tb_row_pkg::edit_ends[r] <= hsl_tb_row_pkg::edit_ends[r] + 1;
 endmodule
 
+// Supply of alignment items at the scheduler, and the rows left idle in alignment mode.
+module hsl_tb_row_align_probe #(
+    parameter int ROWS = 16
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [     1:0] seq_pea_mode,
+    input logic            flt_seq_item_valid,
+    input logic            seq_flt_item_ready,
+    input logic [   143:0] flt_seq_item,
+    input logic [ROWS-1:0] pea_seq_row_busy,
+    input logic            items_idle
+);
+  `include "hsl_if.vh"
+  localparam int MODE_ALIGN = 1;
+
+  logic [1:0] mode_q;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int idle = ROWS - $countones(pea_seq_row_busy);
+      if (seq_pea_mode == MODE_ALIGN) begin
+        if (items_idle) hsl_tb_row_pkg::align_idle_empty += idle;
+        else hsl_tb_row_pkg::align_idle_held += idle;
+      end
+      if (mode_q == MODE_ALIGN && seq_pea_mode != MODE_ALIGN)
+        hsl_tb_row_pkg::align_mode_end.push_back(hsl_tb_row_pkg::cycle - 1);
+      if (flt_seq_item_valid && seq_flt_item_ready && !flt_seq_item[HSL_ITEM_EDIT_BIT]) begin
+        hsl_tb_row_pkg::align_intake.push_back(hsl_tb_row_pkg::cycle);
+        hsl_tb_row_pkg::align_intake_id.push_back(
+            int'(flt_seq_item[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W]));
+      end
+    end
+    mode_q <= seq_pea_mode;
+  end
+endmodule
+
 bind hsl_pea hsl_tb_row_probe #(
     .ROWS(ROWS)
 ) u_hsl_tb_row_probe (
@@ -138,4 +255,17 @@ bind hsl_pea_merge hsl_tb_row_merge_probe #(
     .rst_n   (rst_n),
     .in_valid(in_valid),
     .in_ready(in_ready)
+);
+
+bind hsl_seq hsl_tb_row_align_probe #(
+    .ROWS(ROWS)
+) u_hsl_tb_row_align_probe (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .seq_pea_mode      (seq_pea_mode),
+    .flt_seq_item_valid(flt_seq_item_valid),
+    .seq_flt_item_ready(seq_flt_item_ready),
+    .flt_seq_item      (flt_seq_item),
+    .pea_seq_row_busy  (pea_seq_row_busy),
+    .items_idle        (items_idle)
 );

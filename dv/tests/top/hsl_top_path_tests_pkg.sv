@@ -740,6 +740,9 @@ package hsl_top_path_tests_pkg;
       longint ring_wait;
       longint mode_cycles[4];
       longint mode_busy[4];
+      longint start_cycle;
+      longint align_empty;
+      longint align_held;
       real utilization;
       real align_utilization;
       real edit_utilization;
@@ -765,6 +768,9 @@ package hsl_top_path_tests_pkg;
       ring_wait = hsl_tb_row_pkg::ring_wait;
       mode_cycles = hsl_tb_row_pkg::mode_cycles;
       mode_busy = hsl_tb_row_pkg::mode_busy;
+      start_cycle = hsl_tb_row_pkg::cycle;
+      align_empty = hsl_tb_row_pkg::align_idle_empty;
+      align_held = hsl_tb_row_pkg::align_idle_held;
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
@@ -800,6 +806,7 @@ package hsl_top_path_tests_pkg;
       $display(
           "%s: path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words), counter 41 %0d cycles",
           name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
+      hsl_tb_row_pkg::align_report(name, env.rows, start_cycle, align_empty, align_held);
       hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
                         name, ": busy row-cycles of both modes against counters 16 to 31"});
       hsl_tb_log::check(utilization >= TARGET, $sformatf(
