@@ -447,3 +447,55 @@ The change that lets the path finder take its chains from the chain table at its
      - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``flt_small_s6`` and the top-level tests (assertion), ``flt_s1`` and ``top_chain_overflow`` (overflow of the lower half). No test places a chain and a pair result in the same cycle at one word short of full on purpose.
 
 Cases worked and judged not to be faults: a tile overflows exactly when its links, chains and pairs pass the lower half, whatever the path finder's lag, and only which table finds no room first changes. With a full lower half and a lagging path finder, a later pair fails and the path finder reads each counted chain and answers its pairs at once, so LC ends. An abort with chains not yet taken waits for their searches, as LC did before the change, and each search is bounded by its node store. A last chain whose closing comes after its pairs waits with the count unchanged, and closed never precedes the last count. A tile with no kept chain closes with a count of 0 and ends with no chain read. A chain is read no earlier than the cycle after its write grant, when the bank holds it. The rescan bound of 68 and 77 cycles follows from at most 53 and 62 rows.
+
+Alignment item walk
+-------------------
+
+The change of the alignment item walk to an anchor stack with an item buffer was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Execute operations, Rows and items, Alignment items, IR half layout), looking for faults at a release in the middle of ALIGN, in chains longer than the stack, in links that share a word and in the order of the walk's accesses on port 6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AW-1
+     - A tile is aborted while items are in the walk's pipeline and buffer. If the filter answered RELEASE before those items left it, ``hsl_seq`` could find its scheduler empty in a gap, release ``hsl_tbk`` early, and a late item of the tile would be merged as an item of the next tile. The Overflow and release steps still described a two-entry buffer.
+     - high
+     - A released tile makes no further item, and ``hsl_flt`` answers ALIGN and then RELEASE only once its item pipeline and four-entry buffer have handed every item to the scheduler, as the design does. ``hsl_tbk`` answers ALIGN as it takes it, so it never waits for an item that is not made. Step 1 of Overflow and release now says the same.
+     - ``top_abort_large``, ``top_abort_small``, ``top_reset_phases_large``, ``top_reset_phases_small`` (aborts in every phase of a tile, later records against the model), ``hsl_flt_align_items_chk`` (``a_release_stops``). No test fills the buffer and holds the scheduler back at the abort on purpose.
+   * - AW-2
+     - A chain of more than 64 anchors whose links share a word. If the reversal took a link from a kept or stale copy of a word it had just written, a link would be reversed twice and the forward walk would turn back.
+     - medium
+     - The reversal takes no link from the kept word, which is dropped before it. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order. The specification now says so.
+     - ``top_align_stack_large``, ``top_align_stack_small`` (chains of 64, 65, 63, 3 and 123 anchors on the best graph chain, records against the model). That test is not yet in this branch. It passed once on this branch's RTL, with two chains taken by the reversal and the stack full once.
+   * - AW-3
+     - An item longer than 4,095 bases on a side (a bridge over a 5,000-base allele) has its lengths saturated to the 12-bit item fields, so the I or D run of the overflowed item and its penalty are short.
+     - medium
+     - None in this change. The item fields and their saturation are the same as before the change, and widening them changes the item format that ``hsl_seq``, ``hsl_pea`` and ``hsl_tbk`` share. Listed in ``doc/known_issues.rst``.
+     - none yet. The overflow cases of ``top_long_items`` stay below 4,096 bases.
+   * - AW-4
+     - The kept link word survives into the next ALIGN. A later tile of the same IR half, whose LC rewrote that word, would take its links from the old tile's copy.
+     - medium
+     - The kept word lives only within one ALIGN. It is dropped when ALIGN starts and before a reversal, as the design does. The specification now says so.
+     - ``perf_rows_large``, ``perf_rows_small``, ``top_many_items_small`` (several tiles in both IR halves, records against the model). No test puts a tile's first end anchor in the word of an earlier tile's last link read on purpose.
+   * - AW-5
+     - A tile with no kept chain has no item, so no TILE_END run comes and ALIGN would wait for the run collector for ever.
+     - medium
+     - A tile with no kept chain has no item and ``hsl_flt`` answers its ALIGN at once, as the design already did. The specification now says so.
+     - ``flt_s1``, ``flt_s2`` (unmapped tiles), ``top_smoke_large``, ``top_smoke_small``
+   * - AW-6
+     - The text gave at most six items in the pipeline and the buffer, while the entry rule allows at most four.
+     - low
+     - The text now gives four. ``hsl_flt_align_items_chk`` asserts the bound (``a_buffer_bound``) and that the buffer never refuses an item (``a_buffer_room``).
+     - every test with the filter (assertions)
+   * - AW-7
+     - The walk reads a chain word whose successor and on-best write is still queued, and follows a stale successor slot.
+     - low
+     - The walk uses the same port 6 client as the back-pointer walk and starts after it, and port 6 serves one client's accesses in order, so every such write is done before the walk's read. The specification now says so.
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4`` (records of several chains against the model)
+
+Cases worked and judged not to be faults: chains of 1, 63 and 64 anchors fit the stack, and a 65-anchor chain falls back before any of its items is made, so IDs stay in order. One item per cycle is sustained through the two stages and the buffer, and the buffer cannot overflow. Items leave in ID order, each chain's items, then its bridge, then the next chain's. Links left reversed after a fallback are not read again in the tile, and a reversal cut short by a release or reset is harmless because the tile gets no record and its IR half is rewritten by the next LC. The fallback reads up to 64 links before it starts, which is slow but correct.

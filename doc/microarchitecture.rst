@@ -186,15 +186,17 @@ The links point backward, so each chain is walked twice:
 * Back. From the chain's end anchor the walk follows the predecessor links to the chain's first anchor and pushes each anchor's ``q_end`` and ``r_end`` onto an anchor stack of 64 entries.
 * Forward. The walk pops the stack, which gives the anchors in forward order, and forms one item per cycle.
 
-A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of three cycles, because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them.
+A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of three cycles, because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
 
-A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack.
+A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack. The reversal takes no link from a kept word. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order, so two links of one word are never reversed from a stale copy.
 
-Items leave through an item buffer of four entries. The item fields are formed in one cycle and the lengths are saturated to the item fields in the next, so a pop or a bridge enters the pipeline only while the buffer has room for it and for every item already in the pipeline. The scheduler takes the items from the buffer at one per cycle.
+Items leave through an item buffer of four entries. The item fields are formed in one cycle and the lengths are saturated to the item fields in the next, so a pop or a bridge enters the pipeline only while the buffer has room for it and for every item already in the pipeline. The buffer and the pipeline together therefore hold at most four items, and the scheduler takes them from the buffer at one per cycle.
 
-A released tile makes no further item. The items already in the pipeline and the buffer (at most six) still go to the scheduler with their IDs, so that no handshake is broken, and the rows run them and ``hsl_tbk`` frees them under its own RELEASE. The walk then answers RELEASE without waiting for runs. Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
+The walk starts after the back-pointer walk of the best graph chain and the record path. Both use the same client of port 6, which serves its accesses in order, so every successor and on-best write of a chain word is done before the walk reads that word. A tile with no kept chain has no item, and ``hsl_flt`` answers its ALIGN at once.
 
-The items, their IDs and their fields are the same as those of the single forward walk, so records do not change.
+A released tile makes no further item. The items already in the pipeline and the buffer (at most four) still go to the scheduler with their IDs, so that no handshake is broken, and the rows run them and ``hsl_tbk`` frees them under its own RELEASE. Once the buffer is empty ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
+
+The items, their IDs and their fields are the same as those of the single forward walk, so records do not change. In alignment mode the pace is set by traceback, which merges the items in ID order, and the walk only has to keep the scheduler supplied (Known issues, Missed targets).
 
 PE array
 --------
@@ -629,7 +631,7 @@ RELEASE can arrive while ALIGN is still open. Traceback then drops every run and
 
 A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
 
-1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter stops after the item on offer, waits until its two-entry item buffer has handed every offered item to the scheduler, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
+1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter makes no further item, waits until its item pipeline and four-entry item buffer have handed every item to the scheduler, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
 2. ``hsl_seq`` waits until its scheduler holds no item, so that every item of the tile is on a row.
 3. RELEASE goes to ``hsl_tbk``, which frees the items as the rows end them.
 

@@ -9,6 +9,7 @@ module hsl_flt_align_items_chk (
     input logic        s1_valid_q,
     input logic        s2_valid_q,
     input logic        out_ready,
+    input logic [ 2:0] out_count,
     input logic        release_tile,
     input logic        item_valid,
     input logic        item_ready,
@@ -33,6 +34,11 @@ module hsl_flt_align_items_chk (
   // ITEM PIPELINE
   a_buffer_room :
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> out_ready);
+
+  // The buffer and the pipeline together hold at most four items.
+  a_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      4'(out_count) + 4'(s1_valid_q) + 4'(s2_valid_q) <= 4'd4);
 
   a_release_stops :
   assert property (@(posedge clk) disable iff (!rst_n) release_tile |=> !s1_valid_q);
@@ -78,6 +84,7 @@ bind hsl_flt_align_items hsl_flt_align_items_chk u_hsl_flt_align_items_chk (
     .s1_valid_q   (s1_valid_q),
     .s2_valid_q   (s2_valid_q),
     .out_ready    (out_ready),
+    .out_count    (out_count),
     .release_tile (release_tile),
     .item_valid   (item_valid),
     .item_ready   (item_ready),
