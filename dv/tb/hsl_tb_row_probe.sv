@@ -52,9 +52,15 @@ package hsl_tb_row_pkg;
     end
   endfunction
 
+  function automatic longint item_compute(hsl_tb_row_item item);
+    return ((item.offered >= 0) ? item.offered : item.ended) - item.taken;
+  endfunction
+
   // Alignment items of each tile against the rows: a tile starts at item 0. The intake span
   // runs from the first to the last item taken from the filter, and the drain from there to
-  // the end of the tile's alignment mode. The longest item is timed from its take to its end.
+  // the end of the tile's alignment mode. The longest item is the one that computes longest,
+  // from its take to the first cycle of its end on offer, and the items after it in ID order
+  // that ended before it are counted, because traceback merges in ID order.
   function automatic void align_report(string name, int rows, longint since, longint idle_empty_before,
                                        longint idle_held_before);
     int tile = -1;
@@ -77,10 +83,12 @@ package hsl_tb_row_pkg;
       longint mode_end = -1;
       longint next_start = (t < tile) ? first_in[t+1] : 64'h7fff_ffff_ffff_ffff;
       longint busy = 0;
-      longint longest = 0;
+      int longest_id = -1;
       int longest_len = 0;
       int longest_path = 0;
       longint longest_compute = 0;
+      longint longest_end = 0;
+      int behind = 0;
       longint compute = 0;
       longint last_end = 0;
       foreach (align_mode_end[n])
@@ -90,23 +98,29 @@ package hsl_tb_row_pkg;
             items[n].ended < 0)
           continue;
         busy += items[n].ended - items[n].taken;
-        compute += ((items[n].offered >= 0) ? items[n].offered : items[n].ended) - items[n].taken;
+        compute += item_compute(items[n]);
         if (items[n].ended > last_end) last_end = items[n].ended;
-        if (items[n].ended - items[n].taken > longest) begin
-          longest = items[n].ended - items[n].taken;
+        if (item_compute(items[n]) > longest_compute) begin
+          longest_compute = item_compute(items[n]);
+          longest_id = items[n].id;
           longest_len = items[n].q_len;
           longest_path = items[n].p_len;
-          longest_compute = ((items[n].offered >= 0) ? items[n].offered : items[n].ended) -
-              items[n].taken;
+          longest_end = items[n].taken + longest_compute;
         end
       end
       $display("%s: alignment tile %0d: %0d items, %0.1f per row, intake span %0d cycles, %0.1f per item, drain %0d cycles after the last intake, last end %0d after it",
                name, t, count[t], real'(count[t]) / real'(rows), last_in[t] - first_in[t],
                real'(last_in[t] - first_in[t]) / real'(count[t]),
                (mode_end >= 0) ? mode_end - last_in[t] : -1, last_end - last_in[t]);
-      $display("%s: alignment tile %0d: %0d busy row-cycles, %0d of them computing and %0d with an end on offer, longest item %0d cycles (%0d computing, query %0d and path %0d bases)",
-               name, t, busy, compute, busy - compute, longest, longest_compute, longest_len,
-               longest_path);
+      foreach (items[n])
+      if (!items[n].edit && items[n].taken >= first_in[t] && items[n].taken < next_start &&
+          items[n].id > longest_id && items[n].ended >= 0 && items[n].taken + item_compute(
+              items[n]
+          ) < longest_end)
+        behind++;
+      $display("%s: alignment tile %0d: %0d busy row-cycles, %0d of them computing and %0d with an end on offer, longest item %0d computes %0d cycles (query %0d and path %0d bases), %0d later items end before it",
+               name, t, busy, compute, busy - compute, longest_id, longest_compute, longest_len,
+               longest_path, behind);
     end
     $display("%s: alignment mode idle row-cycles %0d with the scheduler empty, %0d with an item held",
              name, align_idle_empty - idle_empty_before, align_idle_held - idle_held_before);
