@@ -36,8 +36,10 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+     - 65.5% (alignment mode 65.0%, edit-distance mode 65.5%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+
+       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but they made a bubble path of ``top_bubble_wide_large`` start off its block after its block row had gone free, so that change was taken out again. Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -104,9 +106,12 @@ Throughput limits:
 - ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only 30 to 40 cycles, this chase can still keep rows waiting. No such tile is in the suite.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
+- The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
+- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design.
 
 Verification limits:
 
+- An item longer than 4,095 bases on a side has its lengths saturated to the 12-bit item fields, so the I or D run of that overflowed item and its penalty would be short (design review AW-3). A query gap or a bridge path that long is allowed by the formats, but no test reaches it, and the model was not checked for it.
 - The length of each round is checked against the microarchitecture specification (PE array, Pass schedule) only on the directed items of ``pea_row_round``, which never miss in the sequence buffer and see no traceback read. On the random items of ``pea_row_s1`` the row test reports the mean interval between passes only. ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
@@ -147,4 +152,3 @@ Code:
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
 - The unit testbenches of the array, the rows, the mode test and traceback still repeat their buffer models, watchdogs and instance wiring, and still pack anchor words with literal bit positions instead of the include file's field names. No shared harness was written.
 - The proof harnesses of ``dv/formal`` follow a watched entry with logic that repeats the reference queues of ``hsl_fifo_chk``, ``hsl_skid_chk`` and ``hsl_dma_chk``, because the proofs take only immediate assertions and the checkers keep the concurrent form for the simulator. The FIFO and skid watchers could be one module.
-- ``hsl_seq_sched`` finds the lowest idle row, the row to take over from and the row to move from with three loops of the same shape, where one priority-pick function would serve.
