@@ -107,7 +107,7 @@ Throughput limits:
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 - The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
-- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design, because ``top_bubble_wide_large`` then failed its off-block check. A bubble path was taken on another row in the cycle in which its block row held no taken item, but that block row had an item placed whose path feed waited 59 cycles behind two feeds of a lower row, so by the specification's definition it was not idle. The check counts only taken items, and the feeder serves the lowest row first.
+- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design, because ``top_bubble_wide_large`` then failed its off-block check. A bubble path was taken on another row in the cycle in which its block row held no taken item, but that block row had an item placed whose path feed waited 66 cycles behind the feeds of lower rows, so by the specification's definition it was not idle. The check counts only taken items, and the feeder serves the lowest row first.
 
 Verification limits:
 
