@@ -804,6 +804,9 @@ package hsl_top_path_tests_pkg;
       longint mode_cycles[4];
       longint mode_busy[4];
       int first_item;
+      longint start_cycle;
+      longint align_empty;
+      longint align_held;
       real utilization;
       real align_utilization;
       real edit_utilization;
@@ -840,6 +843,9 @@ package hsl_top_path_tests_pkg;
       mode_cycles = hsl_tb_row_pkg::mode_cycles;
       mode_busy = hsl_tb_row_pkg::mode_busy;
       first_item = hsl_tb_row_pkg::items.size();
+      start_cycle = hsl_tb_row_pkg::cycle;
+      align_empty = hsl_tb_row_pkg::align_idle_empty;
+      align_held = hsl_tb_row_pkg::align_idle_held;
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
@@ -888,6 +894,7 @@ package hsl_top_path_tests_pkg;
                         mode_cycles[MODE_ALIGN],
                         mode_cycles[MODE_EDIT]
                         ));
+      hsl_tb_row_pkg::align_report(name, env.rows, start_cycle, align_empty, align_held);
       hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
                         name, ": busy row-cycles of both modes against counters 16 to 31"});
       hsl_tb_log::check(utilization >= TARGET, $sformatf(
