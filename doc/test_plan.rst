@@ -79,6 +79,8 @@ Directed tests
      - a read of 60 copies (small build) or 210 copies (large build) of a 30-base unit against a vertex of 30 or 19 copies, with an anchor for every pair of copies, so that each anchor's best predecessor lies beyond the window and the range maximum is an invalid anchor (review case SR-4). Three random tiles follow on bins of tandem repeats, seeded with every exact hit of each k-mer on its vertex. Records against the model's exhaustive lookback. The test reports how many predecessors a range maximum would hide.
    * - ``top_item_stretches``
      - a 1,000-base read on one vertex with 30 substitutions, one anchor per exact stretch, so that the chain is aligned as 31 anchor-to-anchor items (review case SR-1). The model must give no overflow and a penalty of 30x, and the record must equal it.
+   * - ``top_align_stack``
+     - a line of five vertices read end to end with 8-base anchors back to back, so that the best graph chain holds chains of 64, 65, 63, 3 and 123 anchors in that order (the stack of the ALIGN item walk exactly full, one over, one short, and a short chain after a long one). Four substitutions, each at the start of an anchor block, give four items a mismatch. The model must give these chain sizes, no overflow and a penalty of 4x, and the record must equal it.
    * - ``top_truncated``
      - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_capacity``

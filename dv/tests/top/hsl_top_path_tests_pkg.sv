@@ -424,6 +424,54 @@ package hsl_top_path_tests_pkg;
     endtask
   endclass
 
+  // Chains of 63, 64, 65 and 3 anchors and one of over a hundred on a line of vertices, so
+  // that the item walk of ALIGN meets an anchor stack just short of full, exactly full and
+  // one over, then a short chain after a long one. One substitution at a block start takes
+  // one anchor from its vertex and gives its item a mismatch.
+  class top_align_stack extends hsl_tb_test;
+    function new();
+      super.new("top_align_stack");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_bin_graph graph = new();
+      int lengths[$] = '{520, 520, 512, 24, 1000};
+      int expected[$] = '{64, 65, 63, 3, 123};
+      int seen[$];
+      string counts = "";
+      hsl_tb_job job;
+      hsl_tile tile;
+      hsl_record rec;
+      bit substituted[int];
+      bit anchored[int];
+      cases.add_vertices(graph, lengths);
+      cases.add_edges(graph, '{0, 1, 1, 2, 2, 3, 3, 4});
+      foreach (lengths[n]) anchored[n] = 1;
+
+      // one substitution in vertices 0 and 2, two in vertex 4
+      substituted[8*10] = 1;
+      substituted[1040+8*20] = 1;
+      substituted[1576+8*30] = 1;
+      substituted[1576+8*90] = 1;
+      tile = cases.read_along(graph, '{0, 1, 2, 3, 4}, substituted, 8, 8, anchored);
+      job = single_job(env, graph, tile);
+      rec = model_record(job, 0);
+      foreach (rec.best_list[n]) begin
+        seen.push_back(rec.chains[rec.best_list[n]].count);
+        counts = {counts, $sformatf(" %0d", seen[n])};
+      end
+      $display("%s: %0d anchors, chains of%s anchors on the best graph chain, %0d items, penalty %0d",
+               name, tile.anchors.size(), counts, rec.item_count, rec.penalty);
+      hsl_tb_log::check(seen == expected, {
+                        name, ": the model's best graph chain is not the designed 64, 65, 63, 3, 123"});
+      hsl_tb_log::check(!rec.flags[FLAG_OVERFLOW], {name, ": the model overflows an item"});
+      hsl_tb_log::equal(rec.penalty, 4 * job.params.x, {name, ": model penalty"});
+      run_jobs(env, '{job}, name, 1_200_000);
+    endtask
+  endclass
+
   // A 10 kb read whose items fill every row's ring several times over while traceback
   // frees words behind them. Backbone vertices of 900 bases with listed SNP bubbles keep
   // the chain and pair tables well inside the IR half.

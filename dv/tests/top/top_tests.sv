@@ -71,6 +71,10 @@ module top_tests #(
         automatic hsl_top_path_tests_pkg::top_item_stretches selected = new();
         test = selected;
       end
+      "top_align_stack": begin
+        automatic hsl_top_path_tests_pkg::top_align_stack selected = new();
+        test = selected;
+      end
       "top_many_items": begin
         automatic hsl_top_path_tests_pkg::top_many_items selected = new();
         test = selected;
