@@ -315,6 +315,74 @@ package hsl_top_path_tests_pkg;
     endtask
   endclass
 
+  // A line of listed two-allele bubbles whose query gaps sit on both sides of every class
+  // boundary of the edit-distance reader (64, 256 and 1,024 bases), in mixed order along the
+  // pair list, so that its passes take the pairs out of list order. The second allele of a
+  // bubble differs from the first by one substitution, and the read takes the first and the
+  // second in turn, so every bridge depends on its own pair's results.
+  class top_gap_classes extends hsl_tb_test;
+    function new();
+      super.new("top_gap_classes");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_bin_graph graph = new();
+      int gaps[$] = '{63, 1024, 256, 64, 1023, 255, 5, 300};
+      int walk[$];
+      bit substituted[int];
+      bit anchored[int];
+      hsl_tile tile;
+      hsl_tb_job job;
+      hsl_record rec;
+      int multi_path = 0;
+
+      // backbone and bubbles
+      cases.add_vertices(graph, '{60});
+      anchored[0] = 1;
+      walk.push_back(0);
+      foreach (gaps[n]) begin
+        int entry = graph.vertices.size() - 1;
+        int first = entry + 1;
+        int second = entry + 2;
+        int exit_vertex = entry + 3;
+        int position = env.random.below(gaps[n]);
+        hsl_bubble bubble;
+        cases.add_vertices(graph, '{gaps[n], gaps[n], 60});
+        graph.vertices[second].bases = graph.vertices[first].bases;
+        graph.vertices[second].bases[position] =
+            byte'((graph.vertices[first].bases[position] + 1) % 4);
+        cases.add_edges(graph, '{entry, first, entry, second, first, exit_vertex, second,
+                                 exit_vertex});
+        bubble = graph.add_bubble(entry, exit_vertex, env.random.below(env.rows));
+        bubble.add_path('{first});
+        bubble.add_path('{second});
+        walk.push_back((n % 2 == 0) ? first : second);
+        walk.push_back(exit_vertex);
+        anchored[exit_vertex] = 1;
+      end
+      tile = cases.read_along(graph, walk, substituted, 10, 60, anchored);
+
+      // one bubble per pair
+      job = single_job(env, graph, tile, 2, 1);
+      rec = model_record(job, 0);
+      foreach (rec.pairs[p]) begin
+        hsl_chain a = rec.chains[rec.pairs[p].a];
+        hsl_chain b = rec.chains[rec.pairs[p].b];
+        if (rec.pairs[p].paths.size() < 2) continue;
+        hsl_tb_log::equal(b.q_start - a.q_end, gaps[multi_path], $sformatf(
+                          "%s: query gap of the model's pair %0d", name, p));
+        multi_path++;
+      end
+      hsl_tb_log::equal(multi_path, gaps.size(), {name, ": pairs of two paths in the model"});
+      $display("%s: %0d anchors, %0d pairs of two paths, path of %0d vertices", name,
+               tile.anchors.size(), multi_path, rec.path.size());
+      run_jobs(env, '{job}, name, 1_200_000);
+      check_haplotype(env, job, walk, name);
+    endtask
+  endclass
+
   // One small-build bank per IR half (128 words below the middle, 128 above). A bubble of
   // 26 alleles of 14 vertices needs 130 words of path records and one of 25 needs 125. A
   // line of 20 chains with G = 0 needs 5 link, 20 chain and 112 pair words at K_gc 7, and

@@ -75,6 +75,10 @@ module top_tests #(
         automatic hsl_top_path_tests_pkg::top_align_stack selected = new();
         test = selected;
       end
+      "top_gap_classes": begin
+        automatic hsl_top_path_tests_pkg::top_gap_classes selected = new();
+        test = selected;
+      end
       "top_many_items": begin
         automatic hsl_top_path_tests_pkg::top_many_items selected = new();
         test = selected;
