@@ -843,6 +843,7 @@ package hsl_top_path_tests_pkg;
     localparam int MODE_ALIGN = 1;
     localparam int MODE_EDIT = 2;
     int tiles_count = 2;
+    int rows;
     bit short_bubbles;
 
     function new(bit short_bubbles = 0);
@@ -909,6 +910,43 @@ package hsl_top_path_tests_pkg;
                         ));
     endfunction
 
+    // Figures of every tile of the job from the tile probe, which must add up to the job's.
+    function void tile_figures(int first, int count, longint mode_cycles[4],
+                               longint mode_busy[4], longint end_wait, longint ring_wait);
+      longint cycles_sum[4] = '{default: 0};
+      longint busy_sum[4] = '{default: 0};
+      longint wait_sum = 0;
+      hsl_tb_log::equal(hsl_tb_tile_pkg::tiles.size() - first, count, {
+                        name, ": tiles with alignment or edit-distance cycles"});
+      for (int t = first; t < hsl_tb_tile_pkg::tiles.size(); t++) begin
+        hsl_tb_tile_pkg::hsl_tb_tile_figures tile = hsl_tb_tile_pkg::tiles[t];
+        foreach (cycles_sum[m]) begin
+          cycles_sum[m] += tile.mode_cycles[m];
+          busy_sum[m] += tile.mode_busy[m];
+        end
+        wait_sum += tile.end_wait + tile.ring_wait;
+        $display(
+            "%s: tile %0d alignment mode %0d busy row-cycles in %0d cycles, %0.3f, edit-distance mode %0d in %0d cycles, %0.3f, path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words)",
+            name, t - first, tile.mode_busy[MODE_ALIGN], tile.mode_cycles[MODE_ALIGN],
+            ratio(tile.mode_busy[MODE_ALIGN], tile.mode_cycles[MODE_ALIGN]),
+            tile.mode_busy[MODE_EDIT], tile.mode_cycles[MODE_EDIT],
+            ratio(tile.mode_busy[MODE_EDIT], tile.mode_cycles[MODE_EDIT]), tile.gpf_wait,
+            tile.end_wait + tile.ring_wait, tile.end_wait, tile.ring_wait);
+      end
+      foreach (cycles_sum[m]) begin
+        if (m != MODE_ALIGN && m != MODE_EDIT) continue;
+        hsl_tb_log::equal(cycles_sum[m], mode_cycles[m], $sformatf(
+                          "%s: cycles of mode %0d summed over the tiles", name, m));
+        hsl_tb_log::equal(busy_sum[m], mode_busy[m], $sformatf(
+                          "%s: busy row-cycles of mode %0d summed over the tiles", name, m));
+      end
+      $display("%s: traceback wait summed over the tiles %0d row-cycles", name, wait_sum);
+    endfunction
+
+    function real ratio(longint busy, longint cycles);
+      return (cycles > 0) ? real'(busy) / real'(rows * cycles) : 0.0;
+    endfunction
+
     task body(hsl_tb_env env);
       longint busy = 0;
       longint align_cycles;
@@ -920,10 +958,12 @@ package hsl_top_path_tests_pkg;
       longint mode_cycles[4];
       longint mode_busy[4];
       int first_item;
+      int first_tile;
       real utilization;
       real align_utilization;
       real edit_utilization;
       hsl_tb_job job = short_bubbles ? short_job(env) : dense_job(env);
+      rows = env.rows;
 
       // The small build's IR half holds the path records of fewer pairs.
       if (env.rows == 4) begin
@@ -956,9 +996,12 @@ package hsl_top_path_tests_pkg;
       mode_cycles = hsl_tb_row_pkg::mode_cycles;
       mode_busy = hsl_tb_row_pkg::mode_busy;
       first_item = hsl_tb_row_pkg::items.size();
+      hsl_tb_tile_pkg::close_run();
+      first_tile = hsl_tb_tile_pkg::tiles.size();
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
+      hsl_tb_tile_pkg::close_run();
       end_wait = hsl_tb_tbk_pkg::end_wait - end_wait;
       ring_wait = hsl_tb_row_pkg::ring_wait - ring_wait;
       foreach (mode_cycles[m]) begin
@@ -996,6 +1039,8 @@ package hsl_top_path_tests_pkg;
       $display(
           "%s: path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words), counter 41 %0d cycles",
           name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
+
+      tile_figures(first_tile, job.tiles.size(), mode_cycles, mode_busy, end_wait, ring_wait);
 
       // checks
       hsl_tb_log::check(mode_cycles[MODE_ALIGN] > 0 && mode_cycles[MODE_EDIT] > 0, $sformatf(
