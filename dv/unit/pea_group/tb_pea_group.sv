@@ -5,6 +5,7 @@
 
 module tb_pea_group;
   timeunit 1ns; timeprecision 1ps;
+  import hsl_unit_pkg::*;
 
   localparam int PES = 12;
   localparam int OPS = 300;
@@ -13,19 +14,19 @@ module tb_pea_group;
   logic clk = 1'b0;
   always #0.87 clk = !clk;
 
-  logic                rst_n;
-  logic                advance;
-  logic                op_valid;
-  logic                group;
-  logic [        15:0] gamma;
-  logic [        15:0] max_gap;
-  logic [        64:0] anchor;
-  logic [         7:0] span;
-  logic                load;
-  logic [  65*PES-1:0] load_pred;
-  logic [     PES-1:0] score_valid;
-  logic [  26*PES-1:0] score;
-  logic                chain_busy;
+  logic                           rst_n;
+  logic                           advance;
+  logic                           op_valid;
+  logic                           group;
+  logic [                   15:0] gamma;
+  logic [                   15:0] max_gap;
+  logic [    HSL_PE_ANCHOR_W-1:0] anchor;
+  logic [                    7:0] span;
+  logic                           load;
+  logic [HSL_PE_ANCHOR_W*PES-1:0] load_pred;
+  logic [                PES-1:0] score_valid;
+  logic [ HSL_PE_SCORE_W*PES-1:0] score;
+  logic                           chain_busy;
 
   hsl_pea_array #(
       .ROWS(1)
@@ -92,14 +93,16 @@ module tb_pea_group;
       p[i].r_end = (a.r_end - back_r < 0) ? 0 : (a.r_end - back_r > 65535) ? 65535 : int'(a.r_end - back_r);
       p[i].q_end = (a.q_end - back_q < 0) ? 0 : a.q_end - back_q;
       valid[i] = ($urandom_range(5) != 0);
-      load_pred[i*65+:65] = {32'(p[i].q_end), 16'(p[i].r_end), 16'(p[i].vertex), valid[i]};
+      load_pred[i*HSL_PE_ANCHOR_W+:HSL_PE_ANCHOR_W] = pe_anchor(
+          p[i].vertex, p[i].r_end, p[i].q_end, valid[i]
+      );
     end
     @(negedge clk);
     load = 1'b0;
     group = 1'b1;
     op_valid = 1'b1;
     advance = 1'b1;
-    anchor = {32'(a.q_end), 16'(a.r_end), 16'(a.vertex), 1'b0};
+    anchor = pe_anchor(a.vertex, a.r_end, a.q_end, 1'b0);
     span = 8'(a.span);
     @(negedge clk);
     op_valid = 1'b0;
@@ -127,9 +130,9 @@ module tb_pea_group;
         if (a.span < low) low = a.span;
         expect_score = (low << 4) - chain_math::penalty(gamma, d);
         scored++;
-        if ($signed(score[i*26+:26]) != expect_score) begin
+        if ($signed(score[i*HSL_PE_SCORE_W+:HSL_PE_SCORE_W]) != expect_score) begin
           $display("FAIL: slot %0d scored %0d, expected %0d (dr %0d dq %0d gamma %0d)", i,
-                   $signed(score[i*26+:26]), expect_score, dr, dq, gamma);
+                   $signed(score[i*HSL_PE_SCORE_W+:HSL_PE_SCORE_W]), expect_score, dr, dq, gamma);
           errors++;
         end
       end

@@ -25,4 +25,6 @@ dv/checkers/hsl_pea_row_sbuf_chk.sv
 dv/checkers/hsl_pea_row_ext_chk.sv
 dv/checkers/hsl_pea_owner_chk.sv
 dv/checkers/hsl_spad_chk.sv
+dv/unit/common/hsl_unit_pkg.sv
+dv/unit/common/hsl_unit_watchdog.sv
 dv/unit/pea_mode/tb_pea_mode.sv

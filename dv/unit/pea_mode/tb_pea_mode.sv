@@ -8,6 +8,7 @@ module tb_pea_mode #(
     parameter int ROWS = 4
 );
   timeunit 1ns; timeprecision 1ps;
+  import hsl_unit_pkg::*;
 
   localparam int WINDOW = 12 * ROWS;
   localparam int JCTX_W = 528;
@@ -274,13 +275,15 @@ module tb_pea_mode #(
   bit                 await_first_item = 0;
   bit                 to_chain_pending = 0;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $finish;
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  hsl_unit_watchdog #(
+      .LIMIT(WATCHDOG)
+  ) u_watchdog (
+      .clk     (clk),
+      .progress(1'b0),
+      .done    (1'b0)
+  );
 
   // BUFFER MODEL
   logic        read_pending;
@@ -356,19 +359,22 @@ module tb_pea_mode #(
         if (alloc_valid[r] && alloc_ready[r] && !alloc_overflow[r])
           row_words[r] += alloc_words[r*8+:8];
         if (end_valid[r] && end_ready[r]) begin
-          logic [61:0] word;
-          word = end_data[r*62+:62];
-          if (word[19:16] != 4'(r)) begin
-            $display("FAIL: row %0d sent an end marked row %0d", r, word[19:16]);
+          logic [HSL_AEND_W-1:0] word;
+          word = end_data[r*HSL_AEND_W+:HSL_AEND_W];
+          if (word[HSL_AEND_ROW_LSB+:4] != 4'(r)) begin
+            $display("FAIL: row %0d sent an end marked row %0d", r, word[HSL_AEND_ROW_LSB+:4]);
             errors++;
           end
-          check_row_result(word[15:0], 1'b0, r, word[35:20], word[36], word[48:37], word[60:49]);
+          check_row_result(word[HSL_AEND_ID_LSB+:16], 1'b0, r, word[HSL_AEND_SCORE_LSB+:16],
+                           word[HSL_AEND_OVERFLOW_BIT], word[HSL_AEND_Q_LEN_LSB+:HSL_ITEM_LEN_W],
+                           word[HSL_AEND_P_LEN_LSB+:HSL_ITEM_LEN_W]);
           free_queue.push_back((r << 16) | row_words[r]);
           row_words[r] = 0;
         end
       end
       if (ed_valid && ed_ready) begin
-        check_row_result(ed[15:0], 1'b1, -1, ed[48:33], ed[49], 0, 0);
+        check_row_result(ed[HSL_EDR_ID_LSB+:16], 1'b1, -1, ed[HSL_EDR_DIST_LSB+:16],
+                         ed[HSL_EDR_OVERFLOW_BIT], 0, 0);
       end
       if (anchor_valid && anchor_ready) begin
         anchors_checked++;
@@ -459,16 +465,7 @@ module tb_pea_mode #(
 
   // SEQUENCER DRIVER
   function automatic logic [JCTX_W-1:0] context_word(penalties pen, int gamma, int max_gap);
-    logic [JCTX_W-1:0] word;
-    word = '0;
-    word[288+:16] = 16'(gamma);
-    word[304+:16] = 16'(max_gap);
-    word[327:320] = pen.x[7:0];
-    word[335:328] = pen.o1[7:0];
-    word[343:336] = pen.e1[7:0];
-    word[351:344] = pen.o2[7:0];
-    word[359:352] = pen.e2[7:0];
-    return word;
+    return job_context(pen.x, pen.o1, pen.e1, pen.o2, pen.e2, gamma, max_gap);
   endfunction
 
   task automatic set_job(int gamma, int max_gap);
@@ -476,11 +473,7 @@ module tb_pea_mode #(
   endtask
 
   task automatic issue_command(int op, int slot, int anchors, int base);
-    seq_xcmd = '0;
-    seq_xcmd[2:0] = 3'(op);
-    seq_xcmd[3+0+:2] = 2'(slot);
-    seq_xcmd[3+50+:13] = 13'(anchors);
-    seq_xcmd[3+159+:16] = 16'(base);
+    seq_xcmd = xcmd_word(op, slot, anchors, base);
     mode = MODE_CHAIN;
     cmd_valid = 1'b1;
     do @(posedge clk); while (!cmd_ready);
@@ -503,41 +496,24 @@ module tb_pea_mode #(
   // Writes an item's two sides into the slot the row reads next, then
   // presents it. The feeder and the item bus are shared by all rows.
   task automatic send_item(row_item it, int row);
-    logic [143:0] word;
     bit slot;
     feeder.get(1);
     slot = row_items[row][0];
     for (int side = 0; side < 2; side++) begin
-      int words;
-      words = ((side ? it.path.size() : it.query.size()) + 127) / 128;
-      for (int w = 0; w < words; w++) begin
-        logic [255:0] data;
-        data = '0;
-        for (int b = 0; b < 128; b++) begin
-          if (side && w * 128 + b < it.path.size()) data[b*2+:2] = it.path[w*128+b][1:0];
-          if (!side && w * 128 + b < it.query.size()) data[b*2+:2] = it.query[w*128+b][1:0];
-        end
+      byte unsigned bases[$] = side ? it.path : it.query;
+      for (int w = 0; w < sbuf_words(bases.size()); w++) begin
         @(negedge clk);
-        sbuf_we        = '0;
-        sbuf_we[row]   = 1'b1;
-        sbuf_path      = side[0];
-        sbuf_slot      = slot;
-        sbuf_addr      = w[3:0];
-        sbuf_data      = data;
+        sbuf_we      = '0;
+        sbuf_we[row] = 1'b1;
+        sbuf_path    = side[0];
+        sbuf_slot    = slot;
+        sbuf_addr    = w[3:0];
+        sbuf_data    = sbuf_word(bases, w);
       end
     end
-    word = '0;
-    word[15:0] = it.id[15:0];
-    word[16] = it.edit;
-    word[60:49] = it.query.size();
-    word[72:61] = it.path.size();
-    word[127:123] = it.id[4:0];
-    word[139:128] = it.id[11:0];
-    word[141:140] = it.slot[1:0];
-    word[143] = it.id[0];
     @(negedge clk);
     sbuf_we         = '0;
-    item            = word;
+    item            = item_word(it.id, it.edit, it.query.size(), it.path.size(), it.slot, it.id[0]);
     item_valid[row] = 1'b1;
     do @(posedge clk); while (!item_ready[row]);
     @(negedge clk);
@@ -591,14 +567,10 @@ module tb_pea_mode #(
     base = $urandom_range(1000);
     memory.delete();
     for (int i = 0; i < tile.anchors.size(); i++) begin
-      logic [127:0] word;
-      word = '0;
-      word[15:0] = 16'(tile.anchors[i].vertex);
-      word[31:16] = 16'(tile.anchors[i].r_end);
-      word[63:32] = 32'(tile.anchors[i].q_end);
-      word[71:64] = 8'(tile.anchors[i].span);
       if (!memory.exists(base + i / 2)) memory[base+i/2] = '0;
-      memory[base+i/2][(i%2)*128+:128] = word;
+      memory[base+i/2][(i%2)*HSL_AN_W+:HSL_AN_W] = anchor_word(
+          tile.anchors[i].vertex, tile.anchors[i].r_end, tile.anchors[i].q_end, tile.anchors[i].span
+      );
     end
     model.run(tile);
     foreach (model.result[i]) expect_anchor.push_back(model.anchor_word(tile, i));

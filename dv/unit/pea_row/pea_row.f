@@ -11,4 +11,7 @@ dv/checkers/hsl_pea_row_sbuf_chk.sv
 dv/checkers/hsl_pea_row_ext_chk.sv
 dv/checkers/hsl_spad_chk.sv
 dv/unit/pea_row/pea_row_unit.sv
+dv/unit/common/hsl_unit_pkg.sv
+dv/unit/common/hsl_unit_watchdog.sv
+dv/unit/common/hsl_unit_rows.sv
 dv/unit/pea_row/tb_pea_row.sv

@@ -44,41 +44,27 @@ class row_driver;
   endfunction
 
   task write_side(bit slot, bit is_path, byte unsigned bases[$]);
-    int words;
-    words = (bases.size() + 127) / 128;
-    for (int w = 0; w < words; w++) begin
-      logic [255:0] data;
-      data = '0;
-      for (int b = 0; b < 128; b++) begin
-        if (w * 128 + b < bases.size()) data[b*2+:2] = bases[w*128+b][1:0];
-      end
+    for (int w = 0; w < hsl_unit_pkg::sbuf_words(bases.size()); w++) begin
       @(posedge vif.clk);
       vif.sbuf_we   <= 1'b1;
       vif.sbuf_path <= is_path;
       vif.sbuf_slot <= slot;
       vif.sbuf_addr <= w[3:0];
-      vif.sbuf_data <= data;
+      vif.sbuf_data <= hsl_unit_pkg::sbuf_word(bases, w);
     end
     @(posedge vif.clk);
     vif.sbuf_we <= 1'b0;
   endtask
 
+  // Rank and pair come back with an edit-distance result, so both carry the ID.
   task send(row_item item, bit slot);
-    logic [143:0] word;
     write_side(slot, 1'b0, item.query);
     write_side(slot, 1'b1, item.path);
-    word = '0;
-    word[15:0] = item.id[15:0];
-    word[16] = item.edit;
-    word[60:49] = item.query.size();
-    word[72:61] = item.path.size();
-    word[127:123] = item.id[4:0];
-    word[139:128] = item.id[11:0];
-    word[141:140] = item.slot[1:0];
-    word[143] = item.id[0];
     @(posedge vif.clk);
     vif.item_valid <= 1'b1;
-    vif.item       <= word;
+    vif.item <= hsl_unit_pkg::item_word(
+        item.id, item.edit, item.query.size(), item.path.size(), item.slot, item.id[0]
+    );
     do @(posedge vif.clk); while (!vif.item_ready);
     vif.item_valid <= 1'b0;
   endtask
@@ -100,6 +86,9 @@ class row_scoreboard;
 
   function void check_ed(logic [49:0] ed);
     row_expect e;
+    int id = ed[hsl_unit_pkg::HSL_EDR_ID_LSB+:16];
+    int distance = ed[hsl_unit_pkg::HSL_EDR_DIST_LSB+:16];
+    bit overflow = ed[hsl_unit_pkg::HSL_EDR_OVERFLOW_BIT];
     if (expected.size() == 0) begin
       $display("FAIL: unexpected edit-distance result");
       errors++;
@@ -107,10 +96,10 @@ class row_scoreboard;
     end
     e = expected.pop_front();
     checked++;
-    if (!e.edit || ed[15:0] != e.id[15:0] || ed[49] != e.overflow ||
-        (!e.overflow && ed[48:33] != e.score)) begin
-      $display("FAIL: item %0d edit result dist %0d ovf %0d, expected dist %0d ovf %0d",
-               e.id, ed[48:33], ed[49], e.score, e.overflow);
+    if (!e.edit || id != e.id[15:0] || overflow != e.overflow ||
+        (!e.overflow && distance != e.score)) begin
+      $display("FAIL: item %0d edit result dist %0d ovf %0d, expected dist %0d ovf %0d", e.id,
+               distance, overflow, e.score, e.overflow);
       errors++;
     end
     if (e.overflow) overflows++;
@@ -118,6 +107,11 @@ class row_scoreboard;
 
   function void check_end(logic [61:0] data);
     row_expect e;
+    int id = data[hsl_unit_pkg::HSL_AEND_ID_LSB+:16];
+    int score = data[hsl_unit_pkg::HSL_AEND_SCORE_LSB+:16];
+    bit overflow = data[hsl_unit_pkg::HSL_AEND_OVERFLOW_BIT];
+    int q_len = data[hsl_unit_pkg::HSL_AEND_Q_LEN_LSB+:hsl_unit_pkg::HSL_ITEM_LEN_W];
+    int p_len = data[hsl_unit_pkg::HSL_AEND_P_LEN_LSB+:hsl_unit_pkg::HSL_ITEM_LEN_W];
     if (expected.size() == 0) begin
       $display("FAIL: unexpected alignment end");
       errors++;
@@ -125,11 +119,10 @@ class row_scoreboard;
     end
     e = expected.pop_front();
     checked++;
-    if (e.edit || data[15:0] != e.id[15:0] || data[36] != e.overflow ||
-        (!e.overflow && data[35:20] != e.score) || data[48:37] != e.q_len ||
-        data[60:49] != e.p_len) begin
-      $display("FAIL: item %0d end score %0d ovf %0d, expected score %0d ovf %0d",
-               e.id, data[35:20], data[36], e.score, e.overflow);
+    if (e.edit || id != e.id[15:0] || overflow != e.overflow ||
+        (!e.overflow && score != e.score) || q_len != e.q_len || p_len != e.p_len) begin
+      $display("FAIL: item %0d end score %0d ovf %0d, expected score %0d ovf %0d", e.id, score,
+               overflow, e.score, e.overflow);
       errors++;
     end
     if (e.overflow) overflows++;
@@ -153,22 +146,12 @@ module tb_pea_row #(
   pea_row_if vif (.clk(clk));
 
   // DUT
-  logic         spad_req;
-  logic         spad_we;
-  logic [   4:0] spad_en;
-  logic [  34:0] spad_addr;
-  logic [1279:0] spad_wdata;
-  logic          spad_gnt;
-  logic          spad_rvalid;
-  logic [1279:0] spad_rdata;
-  logic         alloc_first;
-  logic [  6:0] alloc_base;
-  logic         tbk_rvalid;
-  logic [255:0] tbk_rdata;
+  logic slot_lost;
 
-  pea_row_unit #(
-      .ROW_INDEX(0)
-  ) u_row (
+  hsl_unit_rows #(
+      .ROWS   (1),
+      .WALKERS(1)
+  ) u_rows (
       .clk           (clk),
       .rst_n         (vif.rst_n),
       .cmd_job_ctx   ({vif.job_ctx[2], vif.job_ctx[1], vif.job_ctx[0]}),
@@ -181,60 +164,28 @@ module tb_pea_row #(
       .sbuf_addr     (vif.sbuf_addr),
       .sbuf_data     (vif.sbuf_data),
       .busy          (vif.busy),
-      .spad_req      (spad_req),
-      .spad_we       (spad_we),
-      .spad_en       (spad_en),
-      .spad_addr     (spad_addr),
-      .spad_wdata    (spad_wdata),
-      .spad_gnt      (spad_gnt),
-      .spad_rvalid   (spad_rvalid),
-      .spad_rdata    (spad_rdata),
-      .alloc_valid   (vif.alloc_valid),
-      .alloc_first   (alloc_first),
-      .alloc_words   (vif.alloc_words),
-      .alloc_ready   (vif.alloc_ready),
-      .alloc_overflow(vif.alloc_overflow),
-      .alloc_base    (alloc_base),
       .ed_valid      (vif.ed_valid),
       .ed_ready      (vif.ed_ready),
       .ed            (vif.ed),
       .end_valid     (vif.end_valid),
       .end_ready     (vif.end_ready),
-      .end_data      (vif.end_data)
+      .end_data      (vif.end_data),
+      .alloc_valid   (vif.alloc_valid),
+      .alloc_ready   (vif.alloc_ready),
+      .alloc_overflow(vif.alloc_overflow),
+      .alloc_words   (vif.alloc_words),
+      .m_write       (vif.m_write),
+      .slot_lost     (slot_lost),
+      .tbk_req       (vif.tbk_req),
+      .tbk_row       (4'd0),
+      .tbk_region    (vif.tbk_region),
+      .tbk_addr      (vif.tbk_addr),
+      .tbk_rvalid    (),
+      .tbk_rdata     (),
+      .free_valid    (vif.free_valid),
+      .free_row      (4'd0),
+      .free_words    (vif.free_words)
   );
-
-  hsl_spad #(
-      .ROWS(1)
-  ) u_spad (
-      .clk                 (clk),
-      .rst_n               (vif.rst_n),
-      .pea_spad_req        (spad_req),
-      .pea_spad_we         (spad_we),
-      .pea_spad_en         (spad_en),
-      .pea_spad_addr       (spad_addr),
-      .pea_spad_wdata      (spad_wdata),
-      .spad_pea_gnt        (spad_gnt),
-      .spad_pea_rvalid     (spad_rvalid),
-      .spad_pea_rdata      (spad_rdata),
-      .pea_spad_alloc_valid(vif.alloc_valid),
-      .pea_spad_alloc_first(alloc_first),
-      .pea_spad_alloc_words(vif.alloc_words),
-      .spad_pea_alloc_ready(vif.alloc_ready),
-      .spad_pea_overflow   (vif.alloc_overflow),
-      .spad_pea_alloc_base (alloc_base),
-      .tbk_spad_req        (vif.tbk_req),
-      .tbk_spad_row        (4'd0),
-      .tbk_spad_region     (vif.tbk_region),
-      .tbk_spad_addr       (vif.tbk_addr),
-      .spad_tbk_rvalid     (tbk_rvalid),
-      .spad_tbk_rdata      (tbk_rdata),
-      .tbk_spad_free_valid (vif.free_valid),
-      .tbk_spad_free_row   (4'd0),
-      .tbk_spad_free_words (vif.free_words),
-      .spad_prf_ring_wait  ()
-  );
-
-  assign vif.m_write = spad_req && spad_we && spad_gnt && spad_en[0];
 
   // TEST
   penalties      pens      [3];
@@ -255,23 +206,27 @@ module tb_pea_row #(
     cycles <= cycles + 1;
     if (vif.rst_n && vif.busy) busy_cycles <= busy_cycles + 1;
     // Cycles in which a traceback read took the row's bank slot.
-    if (vif.rst_n && spad_req && !spad_gnt) stolen <= stolen + 1;
+    if (vif.rst_n && slot_lost) stolen <= stolen + 1;
     if (vif.rst_n && vif.m_write) begin
       passes <= passes + 1;
       last_write <= cycles;
       stolen <= 0;
       // Pass-to-pass interval inside one score, the row's steady rate.
-      if (u_row.u_row.wpass_q != 0) begin
+      if (u_rows.g_row[0].u_row.u_row.wpass_q != 0) begin
         steady_passes <= steady_passes + 1;
         steady_cycles <= steady_cycles + (cycles - last_write);
         steady_stolen <= steady_stolen + stolen;
       end
     end
-    if (cycles > WATCHDOG && !done) begin
-      $display("FAIL: watchdog after %0d cycles", cycles);
-      $finish;
-    end
   end
+
+  hsl_unit_watchdog #(
+      .LIMIT(WATCHDOG)
+  ) u_watchdog (
+      .clk     (clk),
+      .progress(1'b0),
+      .done    (done)
+  );
 
   // TRACEBACK READS
   // With STEAL set, each compute of the row starts a burst of up to three
@@ -298,7 +253,7 @@ module tb_pea_row #(
 
   // Results, ring frees and traceback-priority stalls.
   always @(posedge clk) begin
-    if (STEAL && u_row.row_compute) begin
+    if (STEAL && u_rows.g_row[0].u_row.row_compute) begin
       since_compute = 1;
       burst_at      = $urandom_range(1, 5);
       burst_len     = $urandom_range(0, 3);
@@ -376,7 +331,7 @@ module tb_pea_row #(
   int round_errors = 0;
 
   always @(posedge clk) begin
-    if (ROUND && vif.rst_n && u_row.row_compute) compute_at.push_back(cycles);
+    if (ROUND && vif.rst_n && u_rows.g_row[0].u_row.row_compute) compute_at.push_back(cycles);
   end
 
   function automatic void check_rounds(int id, bit edit);
@@ -427,14 +382,7 @@ module tb_pea_row #(
   endfunction
 
   function automatic logic [527:0] context_word(penalties pen);
-    logic [527:0] word;
-    word = '0;
-    word[327:320] = pen.x[7:0];
-    word[335:328] = pen.o1[7:0];
-    word[343:336] = pen.e1[7:0];
-    word[351:344] = pen.o2[7:0];
-    word[359:352] = pen.e2[7:0];
-    return word;
+    return hsl_unit_pkg::job_context(pen.x, pen.o1, pen.e1, pen.o2, pen.e2);
   endfunction
 
   initial begin
@@ -543,16 +491,16 @@ module tb_pea_row #(
   always @(posedge clk) begin
     if (extending) begin
       extend_cycles++;
-      if (u_row.u_row.ext_done) begin
+      if (u_rows.g_row[0].u_row.u_row.ext_done) begin
         extending = 0;
         if (extend_cycles < shortest_extend) shortest_extend = extend_cycles;
-        if (u_row.u_row.ext_busy_q && extend_cycles > shortest_extend &&
-            u_row.u_row.cur_words_q inside {2, 3} &&
-            u_row.u_row.lane_pass_q + 2 == u_row.u_row.cur_words_q)
+        if (u_rows.g_row[0].u_row.u_row.ext_busy_q && extend_cycles > shortest_extend &&
+            u_rows.g_row[0].u_row.u_row.cur_words_q inside {2, 3} &&
+            u_rows.g_row[0].u_row.u_row.lane_pass_q + 2 == u_rows.g_row[0].u_row.u_row.cur_words_q)
           late_long_runs++;
       end
     end
-    if (vif.rst_n && u_row.row_compute) begin
+    if (vif.rst_n && u_rows.g_row[0].u_row.row_compute) begin
       extending     = 1;
       extend_cycles = 0;
     end

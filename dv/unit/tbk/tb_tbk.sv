@@ -102,21 +102,13 @@ class tbk_row_driver;
   endfunction
 
   task write_side(bit is_path, byte unsigned bases[$]);
-    int words;
-    words = (bases.size() + 127) / 128;
-    if (words > 16) words = 16;
-    for (int w = 0; w < words; w++) begin
-      logic [255:0] data;
-      data = '0;
-      for (int b = 0; b < 128; b++) begin
-        if (w * 128 + b < bases.size()) data[b*2+:2] = bases[w*128+b][1:0];
-      end
+    for (int w = 0; w < hsl_unit_pkg::sbuf_words(bases.size()); w++) begin
       @(posedge vif.clk);
       vif.sbuf_we[row]   <= 1'b1;
       vif.sbuf_path[row] <= is_path;
       vif.sbuf_slot[row] <= slot;
       vif.sbuf_addr[row] <= w[3:0];
-      vif.sbuf_data[row] <= data;
+      vif.sbuf_data[row] <= hsl_unit_pkg::sbuf_word(bases, w);
     end
     @(posedge vif.clk);
     vif.sbuf_we[row] <= 1'b0;
@@ -124,20 +116,15 @@ class tbk_row_driver;
 
   task run();
     forever begin
-      tbk_item      item;
-      logic [143:0] word;
+      tbk_item item;
       items.get(item);
       write_side(1'b0, item.query);
       write_side(1'b1, item.path);
-      word = '0;
-      word[15:0] = item.id[15:0];
-      word[60:49] = (item.query.size() > 4095) ? 12'd4095 : item.query.size();
-      word[72:61] = (item.path.size() > 4095) ? 12'd4095 : item.path.size();
-      word[141:140] = job_slot[1:0];
-      word[143] = item.last;
       @(posedge vif.clk);
       vif.item_valid[row] <= 1'b1;
-      vif.item[row]       <= word;
+      vif.item[row] <= hsl_unit_pkg::item_word(
+          item.id, 1'b0, item.query.size(), item.path.size(), job_slot, item.last, 0, 0
+      );
       do @(posedge vif.clk); while (!vif.item_ready[row]);
       vif.item_valid[row] <= 1'b0;
       slot = !slot;
@@ -187,11 +174,13 @@ class tbk_scoreboard;
     foreach (runs[n]) begin
       int op;
       int length;
-      op = runs[n][3:0];
-      length = runs[n][31:4];
+      op = runs[n][hsl_unit_pkg::HSL_CRUN_OP_LSB+:4];
+      length = runs[n][hsl_unit_pkg::HSL_CRUN_LEN_LSB+:hsl_unit_pkg::CRUN_LEN_W];
       if (length == 0) fail($sformatf("run %0d has length 0", n));
-      if (runs[n][49] != (n == runs.size() - 1)) fail($sformatf("tile end flag on run %0d", n));
-      if (n > 0 && runs[n-1][3:0] == op) fail($sformatf("runs %0d and %0d not merged", n - 1, n));
+      if (runs[n][hsl_unit_pkg::HSL_CRUN_TILE_END_BIT] != (n == runs.size() - 1))
+        fail($sformatf("tile end flag on run %0d", n));
+      if (n > 0 && runs[n-1][hsl_unit_pkg::HSL_CRUN_OP_LSB+:4] == op)
+        fail($sformatf("runs %0d and %0d not merged", n - 1, n));
       for (int b = 0; b < length; b++) ops.push_back(op);
     end
     runs_seen += runs.size();
@@ -260,11 +249,12 @@ class tbk_scoreboard;
                          it.penalty));
       end
       if (n < pens.size()) begin
-        if (pens[n][15:0] != it.id[15:0] || pens[n][31:16] != expect_pen ||
-            pens[n][32] != it.overflow)
+        int id = pens[n][hsl_unit_pkg::HSL_IPEN_ID_LSB+:16];
+        int penalty = pens[n][hsl_unit_pkg::HSL_IPEN_PENALTY_LSB+:16];
+        bit overflow = pens[n][hsl_unit_pkg::HSL_IPEN_OVERFLOW_BIT];
+        if (id != it.id[15:0] || penalty != expect_pen || overflow != it.overflow)
           fail($sformatf("item %0d: penalty record id %0d pen %0d ovf %0d, expected %0d %0d",
-                         it.id, pens[n][15:0], pens[n][31:16], pens[n][32], expect_pen,
-                         it.overflow));
+                         it.id, id, penalty, overflow, expect_pen, it.overflow));
       end
       items_checked++;
     end
@@ -276,6 +266,7 @@ module tb_tbk #(
     parameter int ROWS = 4
 );
   timeunit 1ns; timeprecision 1ps;
+  import hsl_unit_pkg::*;
 
   localparam int WALKERS = (ROWS + 3) / 4;
   localparam int TILES = 14;
@@ -288,106 +279,80 @@ module tb_tbk #(
   tbk_if vif (.clk(clk));
 
   // ROWS AND SCRATCHPAD
-  logic [                   ROWS-1:0] spad_req;
-  logic [                   ROWS-1:0] spad_we;
-  logic [                 5*ROWS-1:0] spad_en;
-  logic [                35*ROWS-1:0] spad_addr;
-  logic [              1280*ROWS-1:0] spad_wdata;
-  logic [                   ROWS-1:0] spad_gnt;
-  logic [                   ROWS-1:0] spad_rvalid;
-  logic [              1280*ROWS-1:0] spad_rdata;
-  logic [                   ROWS-1:0] alloc_valid;
-  logic [                   ROWS-1:0] alloc_first;
-  logic [                 8*ROWS-1:0] alloc_words;
-  logic [                   ROWS-1:0] alloc_ready;
-  logic [                   ROWS-1:0] alloc_overflow;
-  logic [                 7*ROWS-1:0] alloc_base;
-  logic [                   ROWS-1:0] end_valid;
-  logic [                   ROWS-1:0] end_ready;
-  logic [                62*ROWS-1:0] end_data;
-  logic [                   ROWS-1:0] row_busy;
-  logic [                WALKERS-1:0] tbk_req;
-  logic [              4*WALKERS-1:0] tbk_row;
-  logic [              3*WALKERS-1:0] tbk_region;
-  logic [              7*WALKERS-1:0] tbk_addr;
-  logic [                WALKERS-1:0] tbk_rvalid;
-  logic [            256*WALKERS-1:0] tbk_rdata;
-  logic [                WALKERS-1:0] free_valid;
-  logic [              4*WALKERS-1:0] free_row;
-  logic [              9*WALKERS-1:0] free_words;
-  logic [                   ROWS-1:0] ring_live;
+  logic [         ROWS-1:0] item_valid;
+  logic [         ROWS-1:0] item_ready;
+  logic [     144*ROWS-1:0] item;
+  logic [         ROWS-1:0] sbuf_we;
+  logic [         ROWS-1:0] sbuf_path;
+  logic [         ROWS-1:0] sbuf_slot;
+  logic [       4*ROWS-1:0] sbuf_addr;
+  logic [     256*ROWS-1:0] sbuf_data;
+  logic [         ROWS-1:0] end_valid;
+  logic [         ROWS-1:0] end_ready;
+  logic [      62*ROWS-1:0] end_data;
+  logic [         ROWS-1:0] row_busy;
+  logic [      WALKERS-1:0] tbk_req;
+  logic [    4*WALKERS-1:0] tbk_row;
+  logic [    3*WALKERS-1:0] tbk_region;
+  logic [    7*WALKERS-1:0] tbk_addr;
+  logic [      WALKERS-1:0] tbk_rvalid;
+  logic [  256*WALKERS-1:0] tbk_rdata;
+  logic [      WALKERS-1:0] free_valid;
+  logic [    4*WALKERS-1:0] free_row;
+  logic [    9*WALKERS-1:0] free_words;
+  logic [         ROWS-1:0] ring_live;
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
-    pea_row_unit #(
-        .ROW_INDEX(r)
-    ) u_row (
-        .clk           (clk),
-        .rst_n         (vif.rst_n),
-        .cmd_job_ctx   ({vif.job_ctx[2], vif.job_ctx[1], vif.job_ctx[0]}),
-        .item_valid    (vif.item_valid[r]),
-        .item_ready    (vif.item_ready[r]),
-        .item          (vif.item[r]),
-        .sbuf_we       (vif.sbuf_we[r]),
-        .sbuf_path     (vif.sbuf_path[r]),
-        .sbuf_slot     (vif.sbuf_slot[r]),
-        .sbuf_addr     (vif.sbuf_addr[r]),
-        .sbuf_data     (vif.sbuf_data[r]),
-        .busy          (row_busy[r]),
-        .spad_req      (spad_req[r]),
-        .spad_we       (spad_we[r]),
-        .spad_en       (spad_en[r*5+:5]),
-        .spad_addr     (spad_addr[r*35+:35]),
-        .spad_wdata    (spad_wdata[r*1280+:1280]),
-        .spad_gnt      (spad_gnt[r]),
-        .spad_rvalid   (spad_rvalid[r]),
-        .spad_rdata    (spad_rdata[r*1280+:1280]),
-        .alloc_valid   (alloc_valid[r]),
-        .alloc_first   (alloc_first[r]),
-        .alloc_words   (alloc_words[r*8+:8]),
-        .alloc_ready   (alloc_ready[r]),
-        .alloc_overflow(alloc_overflow[r]),
-        .alloc_base    (alloc_base[r*7+:7]),
-        .ed_valid      (),
-        .ed_ready      (1'b1),
-        .ed            (),
-        .end_valid     (end_valid[r]),
-        .end_ready     (end_ready[r]),
-        .end_data      (end_data[r*62+:62])
-    );
+    assign item_valid[r] = vif.item_valid[r];
+    assign vif.item_ready[r] = item_ready[r];
+    assign item[r*144+:144] = vif.item[r];
+    assign sbuf_we[r] = vif.sbuf_we[r];
+    assign sbuf_path[r] = vif.sbuf_path[r];
+    assign sbuf_slot[r] = vif.sbuf_slot[r];
+    assign sbuf_addr[r*4+:4] = vif.sbuf_addr[r];
+    assign sbuf_data[r*256+:256] = vif.sbuf_data[r];
     assign vif.row_busy[r] = row_busy[r];
-    assign ring_live[r] = u_spad.g_row[r].u_ring.head_q != u_spad.g_row[r].u_ring.tail_q;
+    assign ring_live[r] = u_rows.u_spad.g_row[r].u_ring.head_q
+        != u_rows.u_spad.g_row[r].u_ring.tail_q;
   end
 
-  hsl_spad #(
+  hsl_unit_rows #(
       .ROWS   (ROWS),
       .WALKERS(WALKERS)
-  ) u_spad (
-      .clk                 (clk),
-      .rst_n               (vif.rst_n),
-      .pea_spad_req        (spad_req),
-      .pea_spad_we         (spad_we),
-      .pea_spad_en         (spad_en),
-      .pea_spad_addr       (spad_addr),
-      .pea_spad_wdata      (spad_wdata),
-      .spad_pea_gnt        (spad_gnt),
-      .spad_pea_rvalid     (spad_rvalid),
-      .spad_pea_rdata      (spad_rdata),
-      .pea_spad_alloc_valid(alloc_valid),
-      .pea_spad_alloc_first(alloc_first),
-      .pea_spad_alloc_words(alloc_words),
-      .spad_pea_alloc_ready(alloc_ready),
-      .spad_pea_overflow   (alloc_overflow),
-      .spad_pea_alloc_base (alloc_base),
-      .tbk_spad_req        (tbk_req),
-      .tbk_spad_row        (tbk_row),
-      .tbk_spad_region     (tbk_region),
-      .tbk_spad_addr       (tbk_addr),
-      .spad_tbk_rvalid     (tbk_rvalid),
-      .spad_tbk_rdata      (tbk_rdata),
-      .tbk_spad_free_valid (free_valid),
-      .tbk_spad_free_row   (free_row),
-      .tbk_spad_free_words (free_words),
-      .spad_prf_ring_wait  ()
+  ) u_rows (
+      .clk           (clk),
+      .rst_n         (vif.rst_n),
+      .cmd_job_ctx   ({vif.job_ctx[2], vif.job_ctx[1], vif.job_ctx[0]}),
+      .item_valid    (item_valid),
+      .item_ready    (item_ready),
+      .item          (item),
+      .sbuf_we       (sbuf_we),
+      .sbuf_path     (sbuf_path),
+      .sbuf_slot     (sbuf_slot),
+      .sbuf_addr     (sbuf_addr),
+      .sbuf_data     (sbuf_data),
+      .busy          (row_busy),
+      .ed_valid      (),
+      .ed_ready      ({ROWS{1'b1}}),
+      .ed            (),
+      .end_valid     (end_valid),
+      .end_ready     (end_ready),
+      .end_data      (end_data),
+      .alloc_valid   (),
+      .alloc_ready   (),
+      .alloc_overflow(),
+      .alloc_words   (),
+      .m_write       (),
+      .slot_lost     (),
+      .tbk_req       (tbk_req),
+      .tbk_row       (tbk_row),
+      .tbk_region    (tbk_region),
+      .tbk_addr      (tbk_addr),
+      .tbk_rvalid    (tbk_rvalid),
+      .tbk_rdata     (tbk_rdata),
+      .free_valid    (free_valid),
+      .free_row      (free_row),
+      .free_words    (free_words)
   );
 
   // TRACEBACK
@@ -439,15 +404,24 @@ module tb_tbk #(
   int          early_takes = 0;
   int          multi_head_cycles = 0;  // cycles in which ends of two or more rows wait at once
   bit          finished = 0;
-  int          last_progress = 0;
+
+  hsl_unit_watchdog #(
+      .LIMIT      (WATCHDOG),
+      .STALL_LIMIT(STALL_LIMIT)
+  ) u_watchdog (
+      .clk     (clk),
+      .progress((vif.run_valid && vif.run_ready) || (vif.pen_valid && vif.pen_ready) ||
+                (vif.done_valid && vif.done_ready) || (end_valid & end_ready) != '0),
+      .done    (finished)
+  );
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (vif.rst_n) begin
       if (vif.run_valid && vif.run_ready) begin
-        runs_got.push_back(vif.run[49:0]);
-        if (vif.run[81:54] != 0) begin
-          runs_got.push_back(vif.run[99:50]);
+        runs_got.push_back(vif.run[0+:HSL_CRUN_W]);
+        if (vif.run[HSL_CRUN_W+HSL_CRUN_LEN_LSB+:CRUN_LEN_W] != 0) begin
+          runs_got.push_back(vif.run[HSL_CRUN_W+:HSL_CRUN_W]);
           pair_transfers++;
         end
       end
@@ -469,14 +443,6 @@ module tb_tbk #(
       vif.run_ready <= ($urandom_range(0, 4) != 0);
       vif.pen_ready <= ($urandom_range(0, 4) != 0);
     end
-    if ((vif.run_valid && vif.run_ready) || (vif.pen_valid && vif.pen_ready) ||
-        (vif.done_valid && vif.done_ready) || (end_valid & end_ready) != '0)
-      last_progress <= cycles;
-    if (!finished && (cycles > WATCHDOG || cycles - last_progress > STALL_LIMIT)) begin
-      $display("FAIL: watchdog after %0d cycles, last progress at cycle %0d", cycles,
-               last_progress);
-      $finish;
-    end
   end
 
   // TEST
@@ -490,21 +456,12 @@ module tb_tbk #(
   int                           releases = 0;
 
   function automatic logic [527:0] context_word(hsl_model_pkg::hsl_job_params pen);
-    logic [527:0] word;
-    word = '0;
-    word[327:320] = pen.x[7:0];
-    word[335:328] = pen.o1[7:0];
-    word[343:336] = pen.e1[7:0];
-    word[351:344] = pen.o2[7:0];
-    word[359:352] = pen.e2[7:0];
-    return word;
+    return hsl_unit_pkg::job_context(pen.x, pen.o1, pen.e1, pen.o2, pen.e2);
   endfunction
 
   task automatic command(logic [2:0] op, int slot);
     @(posedge clk);
-    vif.xcmd      <= '0;
-    vif.xcmd[2:0] <= op;
-    vif.xcmd[4:3] <= slot[1:0];
+    vif.xcmd      <= xcmd_word(op, slot);
     vif.cmd_valid <= 1'b1;
     do @(posedge clk); while (!vif.cmd_ready);
     vif.cmd_valid <= 1'b0;
@@ -601,8 +558,9 @@ module tb_tbk #(
       errors++;
     end
     foreach (pens_got[n]) begin
-      if (pens_got[n][15:0] != n) begin
-        $display("FAIL: released tile %0d penalty %0d has id %0d", tile, n, pens_got[n][15:0]);
+      if (pens_got[n][HSL_IPEN_ID_LSB+:16] != n) begin
+        $display("FAIL: released tile %0d penalty %0d has id %0d", tile, n,
+                 pens_got[n][HSL_IPEN_ID_LSB+:16]);
         errors++;
       end
     end

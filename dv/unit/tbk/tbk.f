@@ -13,4 +13,7 @@ dv/checkers/hsl_spad_chk.sv
 dv/checkers/hsl_tbk_chk.sv
 dv/checkers/hsl_tbk_walk_chk.sv
 dv/unit/pea_row/pea_row_unit.sv
+dv/unit/common/hsl_unit_pkg.sv
+dv/unit/common/hsl_unit_watchdog.sv
+dv/unit/common/hsl_unit_rows.sv
 dv/unit/tbk/tb_tbk.sv
