@@ -237,7 +237,7 @@ The change of linear chaining to the exact maximum over the lookback, with the r
      - The chaining rate rule had been narrowed to generator tiles, with tandem-repeat tiles reported beside the target.
      - medium
      - The rule is the requirement's again: every 2,000-anchor tile. A tile that misses it is listed as a missed target with its figure.
-     - ``perf_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles, rate reported)
+     - ``perf_lc_repeat`` (repeat tile held to the target in a row of its own), ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles, rate reported)
    * - CR-4
      - The specification named anchor result fields for the vertex, ``r_end`` and ``q_end`` that the include files did not define, and still described an anchor state table in ``hsl_rmq``.
      - low
