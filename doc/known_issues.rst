@@ -18,6 +18,8 @@ Failing tests
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_rows_short_large``
      - missed PE-row utilization on tiles of short bubbles in the large build (below). Every record of the test equals the model. ``perf_rows_short_small`` passes.
+   * - ``top_long_bridge_large``, ``top_long_bridge_small``
+     - a bridge item of more than 4,095 bases on a side loses its length. Both sides of an item are carried in 12-bit fields, which saturate at 4,095, while the maximum gap G allows gaps up to 65,535 bases. An overflowed bridge of 4,096 bases then gets a penalty of 8,238 against the model's 8,240, and one of 5,400 bases a penalty of 8,238 against 10,848 and a CIGAR that ends before the aligned range, so the record is wrong. The 4,095-base bridge of the same test equals the model.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
 

@@ -57,6 +57,8 @@ Directed tests
      - 17 listed alleles of 4 to 36 bases in shuffled order with k = 4, read along the tenth shortest (review case SR-3)
    * - ``top_zero_allele``
      - a listed bubble of a 12-base allele and a zero-length allele. The read takes the zero-length allele with an empty bridge item, then with one substituted base on each side of it, then the 12-base allele, and last the zero-length allele of the same bubble left out of the table, so that the search finds it.
+   * - ``top_long_bridge``
+     - three jobs, each a line of an anchored 60-base vertex, unanchored vertices of 4,095, 4,096 and 5,400 bases in all, and an anchored 60-base vertex, read end to end with G = 8,000. Each bridge passes 2,048 bases, so the model overflows it into one I run of the query gap and one D run of the path. The records must equal the model and their paths the haplotype.
    * - ``top_gap_classes``
      - a line of eight listed bubbles of two equal-length alleles that differ by one substitution, with query gaps of 63, 1,024, 256, 64, 1,023, 255, 5 and 300 bases in that order along the pair list, so that the gap classes of the edit-distance reader (microarchitecture specification, Edit-distance items) meet both sides of every boundary and its passes take the pairs out of list order. One anchor covers each backbone vertex, K_gc is 1 and k is 2. The read takes the first allele and the second in turn. The model must give exactly these eight pairs of two paths with these gaps, the record must equal it, and its path must be the haplotype.
    * - ``pea_row_path_end``

@@ -315,6 +315,56 @@ package hsl_top_path_tests_pkg;
     endtask
   endclass
 
+  // Bridges of 4,095, 4,096 and 5,400 bases between two anchored vertices, each over a line
+  // of unanchored vertices, one job each with G = 8,000. Both sides pass 2,048 bases, so each
+  // bridge overflows and its CIGAR is one I run of the query gap and one D run of the path,
+  // which must consume the whole gap even where it no longer fits the 12-bit item lengths.
+  class top_long_bridge extends hsl_tb_test;
+    function new();
+      super.new("top_long_bridge");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_job jobs[$];
+      int walks[$][$];
+      int interiors[3][$] = '{'{1024, 1024, 1024, 1023}, '{1024, 1024, 1024, 1024},
+                              '{900, 900, 900, 900, 900, 900}};
+      foreach (interiors[n]) begin
+        hsl_bin_graph graph = new();
+        int lengths[$] = {60, interiors[n], 60};
+        int walk[$];
+        bit substituted[int];
+        bit anchored[int];
+        hsl_tile tile;
+        hsl_tb_job job;
+        hsl_record rec;
+        int gap = 0;
+        cases.add_vertices(graph, lengths);
+        foreach (lengths[v]) begin
+          if (v > 0) cases.add_edges(graph, '{v - 1, v});
+          walk.push_back(v);
+        end
+        foreach (interiors[n][v]) gap += interiors[n][v];
+        anchored[0] = 1;
+        anchored[lengths.size()-1] = 1;
+        tile = cases.read_along(graph, walk, substituted, 10, 60, anchored);
+        job = single_job(env, graph, tile);
+        job.max_gap = 8000;
+        rec = model_record(job, 0);
+        $display("%s: bridge of %0d bases, %0d items, %0d CIGAR runs, flags %02h", name, gap,
+                 rec.item_count, rec.cigar.size(), rec.flags);
+        hsl_tb_log::check(rec.flags[FLAG_OVERFLOW], $sformatf(
+                          "%s: the model does not overflow the %0d-base bridge", name, gap));
+        jobs.push_back(job);
+        walks.push_back(walk);
+      end
+      run_jobs(env, jobs, name, 1_200_000);
+      foreach (jobs[n]) check_haplotype(env, jobs[n], walks[n], name);
+    endtask
+  endclass
+
   // A line of listed two-allele bubbles whose query gaps sit on both sides of every class
   // boundary of the edit-distance reader (64, 256 and 1,024 bases), in mixed order along the
   // pair list, so that its passes take the pairs out of list order. The second allele of a

@@ -79,6 +79,10 @@ module top_tests #(
         automatic hsl_top_path_tests_pkg::top_gap_classes selected = new();
         test = selected;
       end
+      "top_long_bridge": begin
+        automatic hsl_top_path_tests_pkg::top_long_bridge selected = new();
+        test = selected;
+      end
       "top_many_items": begin
         automatic hsl_top_path_tests_pkg::top_many_items selected = new();
         test = selected;
