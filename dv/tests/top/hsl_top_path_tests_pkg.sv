@@ -315,6 +315,124 @@ package hsl_top_path_tests_pkg;
     endtask
   endclass
 
+  // Bridges of 4,095, 4,096 and 5,400 bases between two anchored vertices, each over a line
+  // of unanchored vertices, one job each with G = 8,000. Both sides pass 2,048 bases, so each
+  // bridge overflows and its CIGAR is one I run of the query gap and one D run of the path,
+  // which must consume the whole gap even where it no longer fits the 12-bit item lengths.
+  class top_long_bridge extends hsl_tb_test;
+    function new();
+      super.new("top_long_bridge");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_tb_job jobs[$];
+      int walks[$][$];
+      int interiors[3][$] = '{'{1024, 1024, 1024, 1023}, '{1024, 1024, 1024, 1024},
+                              '{900, 900, 900, 900, 900, 900}};
+      foreach (interiors[n]) begin
+        hsl_bin_graph graph = new();
+        int lengths[$] = {60, interiors[n], 60};
+        int walk[$];
+        bit substituted[int];
+        bit anchored[int];
+        hsl_tile tile;
+        hsl_tb_job job;
+        hsl_record rec;
+        int gap = 0;
+        cases.add_vertices(graph, lengths);
+        foreach (lengths[v]) begin
+          if (v > 0) cases.add_edges(graph, '{v - 1, v});
+          walk.push_back(v);
+        end
+        foreach (interiors[n][v]) gap += interiors[n][v];
+        anchored[0] = 1;
+        anchored[lengths.size()-1] = 1;
+        tile = cases.read_along(graph, walk, substituted, 10, 60, anchored);
+        job = single_job(env, graph, tile);
+        job.max_gap = 8000;
+        rec = model_record(job, 0);
+        $display("%s: bridge of %0d bases, %0d items, %0d CIGAR runs, flags %02h", name, gap,
+                 rec.item_count, rec.cigar.size(), rec.flags);
+        hsl_tb_log::check(rec.flags[FLAG_OVERFLOW], $sformatf(
+                          "%s: the model does not overflow the %0d-base bridge", name, gap));
+        jobs.push_back(job);
+        walks.push_back(walk);
+      end
+      run_jobs(env, jobs, name, 1_200_000);
+      foreach (jobs[n]) check_haplotype(env, jobs[n], walks[n], name);
+    endtask
+  endclass
+
+  // A line of listed two-allele bubbles whose query gaps sit on both sides of every class
+  // boundary of the edit-distance reader (64, 256 and 1,024 bases), in mixed order along the
+  // pair list, so that its passes take the pairs out of list order. The second allele of a
+  // bubble differs from the first by one substitution, and the read takes the first and the
+  // second in turn, so every bridge depends on its own pair's results.
+  class top_gap_classes extends hsl_tb_test;
+    function new();
+      super.new("top_gap_classes");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_bin_graph graph = new();
+      int gaps[$] = '{63, 1024, 256, 64, 1023, 255, 5, 300};
+      int walk[$];
+      bit substituted[int];
+      bit anchored[int];
+      hsl_tile tile;
+      hsl_tb_job job;
+      hsl_record rec;
+      int multi_path = 0;
+
+      // backbone and bubbles
+      cases.add_vertices(graph, '{60});
+      anchored[0] = 1;
+      walk.push_back(0);
+      foreach (gaps[n]) begin
+        int entry = graph.vertices.size() - 1;
+        int first = entry + 1;
+        int second = entry + 2;
+        int exit_vertex = entry + 3;
+        int position = env.random.below(gaps[n]);
+        hsl_bubble bubble;
+        cases.add_vertices(graph, '{gaps[n], gaps[n], 60});
+        graph.vertices[second].bases = graph.vertices[first].bases;
+        graph.vertices[second].bases[position] =
+            byte'((graph.vertices[first].bases[position] + 1) % 4);
+        cases.add_edges(graph, '{entry, first, entry, second, first, exit_vertex, second,
+                                 exit_vertex});
+        bubble = graph.add_bubble(entry, exit_vertex, env.random.below(env.rows));
+        bubble.add_path('{first});
+        bubble.add_path('{second});
+        walk.push_back((n % 2 == 0) ? first : second);
+        walk.push_back(exit_vertex);
+        anchored[exit_vertex] = 1;
+      end
+      tile = cases.read_along(graph, walk, substituted, 10, 60, anchored);
+
+      // one bubble per pair
+      job = single_job(env, graph, tile, 2, 1);
+      rec = model_record(job, 0);
+      foreach (rec.pairs[p]) begin
+        hsl_chain a = rec.chains[rec.pairs[p].a];
+        hsl_chain b = rec.chains[rec.pairs[p].b];
+        if (rec.pairs[p].paths.size() < 2) continue;
+        hsl_tb_log::equal(b.q_start - a.q_end, gaps[multi_path], $sformatf(
+                          "%s: query gap of the model's pair %0d", name, p));
+        multi_path++;
+      end
+      hsl_tb_log::equal(multi_path, gaps.size(), {name, ": pairs of two paths in the model"});
+      $display("%s: %0d anchors, %0d pairs of two paths, path of %0d vertices", name,
+               tile.anchors.size(), multi_path, rec.path.size());
+      run_jobs(env, '{job}, name, 1_200_000);
+      check_haplotype(env, job, walk, name);
+    endtask
+  endclass
+
   // One small-build bank per IR half (128 words below the middle, 128 above). A bubble of
   // 26 alleles of 14 vertices needs 130 words of path records and one of 25 needs 125. A
   // line of 20 chains with G = 0 needs 5 link, 20 chain and 112 pair words at K_gc 7, and
@@ -421,6 +539,54 @@ package hsl_top_path_tests_pkg;
       hsl_tb_log::check(!rec.flags[FLAG_OVERFLOW], {name, ": the model overflows an item"});
       hsl_tb_log::equal(rec.penalty, 30 * job.params.x, {name, ": model penalty"});
       run_jobs(env, '{job}, name, 800_000);
+    endtask
+  endclass
+
+  // Chains of 63, 64, 65 and 3 anchors and one of over a hundred on a line of vertices, so
+  // that the item walk of ALIGN meets an anchor stack just short of full, exactly full and
+  // one over, then a short chain after a long one. One substitution at a block start takes
+  // one anchor from its vertex and gives its item a mismatch.
+  class top_align_stack extends hsl_tb_test;
+    function new();
+      super.new("top_align_stack");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_cases cases = new(env.random);
+      hsl_bin_graph graph = new();
+      int lengths[$] = '{520, 520, 512, 24, 1000};
+      int expected[$] = '{64, 65, 63, 3, 123};
+      int seen[$];
+      string counts = "";
+      hsl_tb_job job;
+      hsl_tile tile;
+      hsl_record rec;
+      bit substituted[int];
+      bit anchored[int];
+      cases.add_vertices(graph, lengths);
+      cases.add_edges(graph, '{0, 1, 1, 2, 2, 3, 3, 4});
+      foreach (lengths[n]) anchored[n] = 1;
+
+      // one substitution in vertices 0 and 2, two in vertex 4
+      substituted[8*10] = 1;
+      substituted[1040+8*20] = 1;
+      substituted[1576+8*30] = 1;
+      substituted[1576+8*90] = 1;
+      tile = cases.read_along(graph, '{0, 1, 2, 3, 4}, substituted, 8, 8, anchored);
+      job = single_job(env, graph, tile);
+      rec = model_record(job, 0);
+      foreach (rec.best_list[n]) begin
+        seen.push_back(rec.chains[rec.best_list[n]].count);
+        counts = {counts, $sformatf(" %0d", seen[n])};
+      end
+      $display("%s: %0d anchors, chains of%s anchors on the best graph chain, %0d items, penalty %0d",
+               name, tile.anchors.size(), counts, rec.item_count, rec.penalty);
+      hsl_tb_log::check(seen == expected, {
+                        name, ": the model's best graph chain is not the designed 64, 65, 63, 3, 123"});
+      hsl_tb_log::check(!rec.flags[FLAG_OVERFLOW], {name, ": the model overflows an item"});
+      hsl_tb_log::equal(rec.penalty, 4 * job.params.x, {name, ": model penalty"});
+      run_jobs(env, '{job}, name, 1_200_000);
     endtask
   endclass
 
@@ -727,6 +893,7 @@ package hsl_top_path_tests_pkg;
     localparam int MODE_ALIGN = 1;
     localparam int MODE_EDIT = 2;
     int tiles_count = 2;
+    int rows;
     bit short_bubbles;
 
     function new(bit short_bubbles = 0);
@@ -793,6 +960,43 @@ package hsl_top_path_tests_pkg;
                         ));
     endfunction
 
+    // Figures of every tile of the job from the tile probe, which must add up to the job's.
+    function void tile_figures(int first, int count, longint mode_cycles[4],
+                               longint mode_busy[4], longint end_wait, longint ring_wait);
+      longint cycles_sum[4] = '{default: 0};
+      longint busy_sum[4] = '{default: 0};
+      longint wait_sum = 0;
+      hsl_tb_log::equal(hsl_tb_tile_pkg::tiles.size() - first, count, {
+                        name, ": tiles with alignment or edit-distance cycles"});
+      for (int t = first; t < hsl_tb_tile_pkg::tiles.size(); t++) begin
+        hsl_tb_tile_pkg::hsl_tb_tile_figures tile = hsl_tb_tile_pkg::tiles[t];
+        foreach (cycles_sum[m]) begin
+          cycles_sum[m] += tile.mode_cycles[m];
+          busy_sum[m] += tile.mode_busy[m];
+        end
+        wait_sum += tile.end_wait + tile.ring_wait;
+        $display(
+            "%s: tile %0d alignment mode %0d busy row-cycles in %0d cycles, %0.3f, edit-distance mode %0d in %0d cycles, %0.3f, path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words)",
+            name, t - first, tile.mode_busy[MODE_ALIGN], tile.mode_cycles[MODE_ALIGN],
+            ratio(tile.mode_busy[MODE_ALIGN], tile.mode_cycles[MODE_ALIGN]),
+            tile.mode_busy[MODE_EDIT], tile.mode_cycles[MODE_EDIT],
+            ratio(tile.mode_busy[MODE_EDIT], tile.mode_cycles[MODE_EDIT]), tile.gpf_wait,
+            tile.end_wait + tile.ring_wait, tile.end_wait, tile.ring_wait);
+      end
+      foreach (cycles_sum[m]) begin
+        if (m != MODE_ALIGN && m != MODE_EDIT) continue;
+        hsl_tb_log::equal(cycles_sum[m], mode_cycles[m], $sformatf(
+                          "%s: cycles of mode %0d summed over the tiles", name, m));
+        hsl_tb_log::equal(busy_sum[m], mode_busy[m], $sformatf(
+                          "%s: busy row-cycles of mode %0d summed over the tiles", name, m));
+      end
+      $display("%s: traceback wait summed over the tiles %0d row-cycles", name, wait_sum);
+    endfunction
+
+    function real ratio(longint busy, longint cycles);
+      return (cycles > 0) ? real'(busy) / real'(rows * cycles) : 0.0;
+    endfunction
+
     task body(hsl_tb_env env);
       longint busy = 0;
       longint align_cycles;
@@ -807,10 +1011,12 @@ package hsl_top_path_tests_pkg;
       longint start_cycle;
       longint align_empty;
       longint align_held;
+      int first_tile;
       real utilization;
       real align_utilization;
       real edit_utilization;
       hsl_tb_job job = short_bubbles ? short_job(env) : dense_job(env);
+      rows = env.rows;
 
       // The small build's IR half holds the path records of fewer pairs.
       if (env.rows == 4) begin
@@ -846,9 +1052,12 @@ package hsl_top_path_tests_pkg;
       start_cycle = hsl_tb_row_pkg::cycle;
       align_empty = hsl_tb_row_pkg::align_idle_empty;
       align_held = hsl_tb_row_pkg::align_idle_held;
+      hsl_tb_tile_pkg::close_run();
+      first_tile = hsl_tb_tile_pkg::tiles.size();
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
+      hsl_tb_tile_pkg::close_run();
       end_wait = hsl_tb_tbk_pkg::end_wait - end_wait;
       ring_wait = hsl_tb_row_pkg::ring_wait - ring_wait;
       foreach (mode_cycles[m]) begin
@@ -886,6 +1095,8 @@ package hsl_top_path_tests_pkg;
       $display(
           "%s: path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words), counter 41 %0d cycles",
           name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
+
+      tile_figures(first_tile, job.tiles.size(), mode_cycles, mode_busy, end_wait, ring_wait);
 
       // checks
       hsl_tb_log::check(mode_cycles[MODE_ALIGN] > 0 && mode_cycles[MODE_EDIT] > 0, $sformatf(
