@@ -172,9 +172,29 @@ Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad w
 Edit-distance items
 ~~~~~~~~~~~~~~~~~~~
 
-``hsl_flt_edit`` reads each pair word of the pair list, and for a pair with more than one path it follows the pair's path records through their next fields. The record header gives the path distance and rank. Each read goes through the filter's shared port 6 and follows the read before it, because the next record's address is in the word just read. The request for the next record therefore leaves in the cycle that the record's data returns, with the address taken from that data, so a record takes at least two cycles.
+``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle, so the records of a wave are read while the rows still run the wave before it. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
 
-We therefore read ahead. The reader forms each item as soon as its record header returns and puts it into an item buffer of R entries, from which the items leave at one per cycle while the scheduler takes them. The reader keeps running while the buffer has room, so the records that a wave needs are read during the wave before it. The buffer keeps the filter's item order, and items never wait on port 6 once they are in it. EDIT is answered when the reader has reached the last pair, the buffer is empty and every item has its result.
+A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap, the longest first. The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - query gap (bases)
+   * - 0
+     - 1,024 or more
+   * - 1
+     - 256 to 1,023
+   * - 2
+     - 64 to 255
+   * - 3
+     - below 64
+
+``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written, and sets the class's bit in a class mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each class whose bit is set, in class order. In each pass it takes only the pairs of that pass's class and skips the others. The items of a tile therefore leave in order of class, then of the pair list, then of rank. A tile whose mask is empty (every pair has one path, or the tile ended with IR_OVERFLOW and has no pairs) reads no pair word.
+
+Results return in any order, because the rows end items in any order. The bridge is still selected in the pair word as each result arrives, by the bridge order (no overflow, smaller edit distance, shorter path, lower rank), which is a total order over the paths of a pair, so the bridge does not depend on the order of the results.
+
+Every request of the reader carries a registered address. The first record's address comes from the pair word. The next field of each record is registered when the record returns, and the request for the following record leaves in the cycle the item enters the buffer. A record takes three cycles at best, a pair word two, and each pass reads every pair word again. EDIT is answered when the last pass has reached the end of the list, the buffer is empty and every item has its result.
 
 PE array
 --------
