@@ -376,3 +376,53 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .pair_write_pending   (u_lc.pair_out_valid),
     .edit_read            (client_req[HSL_FLT_PORT_EMIT])
 );
+
+// Pass order of the edit-distance reader.
+module hsl_flt_edit_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic [2:0] em_state_q,
+    input logic [1:0] pass_q,
+    input logic [3:0] classes_q,
+    input logic       emit_rvalid,
+    input logic       read_taken,
+    input logic       buffer_push
+);
+  localparam logic [2:0] EM_IDLE = 3'd0;
+  localparam logic [2:0] EM_DRAIN = 3'd1;
+  localparam logic [2:0] EM_PAIR_WAIT = 3'd3;
+  localparam logic [2:0] EM_ITEM = 3'd6;
+
+  localparam logic [2:0] EM_COLLECT = 3'd7;
+
+  wire reading = (em_state_q != EM_IDLE) && (em_state_q != EM_DRAIN);
+  wire passing = reading && (em_state_q != EM_COLLECT);
+
+  // Passes run from the longest gap class to the shortest, each at most once per step.
+  a_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && !start |=> pass_q >= $past(pass_q) || em_state_q == EM_IDLE);
+
+  a_pass_has_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) passing |-> classes_q[pass_q]);
+
+  a_pair_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      em_state_q == EM_PAIR_WAIT && emit_rvalid && read_taken |-> classes_q[pass_q]);
+
+  a_push_from_item :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> em_state_q == EM_ITEM);
+endmodule
+
+bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .em_state_q (em_state_q),
+    .pass_q     (pass_q),
+    .classes_q  (classes_q),
+    .emit_rvalid(emit_rvalid),
+    .read_taken (read_taken),
+    .buffer_push(buffer_push)
+);

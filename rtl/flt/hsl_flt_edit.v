@@ -8,6 +8,7 @@ module hsl_flt_edit #(
     pair_count,
     region_top,
     pairs_written,
+    pair_classes,
     slot,
     parity,
     done,
@@ -43,6 +44,7 @@ module hsl_flt_edit #(
   input wire [HSL_PAIR_CNT_W-1:0] pair_count;
   input wire [HSL_GLB_ADDR_W-1:0] region_top;
   input wire pairs_written;
+  input wire [HSL_FLT_GAP_CLASSES-1:0] pair_classes;
   input wire [HSL_SLOT_W-1:0] slot;
   input wire parity;
   output wire done;
@@ -83,32 +85,35 @@ module hsl_flt_edit #(
   localparam [2:0] EM_ITEM = 3'd6;
   localparam [2:0] EM_COLLECT = 3'd7;
 
-  reg  [           2:0] em_state_q;
-  reg  [          15:0] pair_q;
-  reg  [HSL_DATA_W-1:0] pair_word_q;
-  reg  [          15:0] items_q;
-  reg  [          15:0] results_q;
-  reg  [           5:0] path_q;
-  reg  [        GA-1:0] record_q;
-  reg  [HSL_DIST_W-1:0] record_dist_q;
-  reg  [           4:0] record_rank_q;
-  reg  [        GA-1:0] record_next_q;
-  reg                   done_q;
+  reg  [                    2:0] em_state_q;
+  reg  [                   15:0] pair_q;
+  reg  [         HSL_DATA_W-1:0] pair_word_q;
+  reg  [                   15:0] items_q;
+  reg  [                   15:0] results_q;
+  reg  [                    5:0] path_q;
+  reg  [                 GA-1:0] record_q;
+  reg  [         HSL_DIST_W-1:0] record_dist_q;
+  reg  [                    4:0] record_rank_q;
+  reg  [                 GA-1:0] record_next_q;
+  reg                            done_q;
+  reg  [HSL_FLT_GAP_CLASS_W-1:0] pass_q;
+  reg  [HSL_FLT_GAP_CLASSES-1:0] classes_q;
 
-  wire [           5:0] pair_paths;
-  wire [        GA-1:0] pair_first;
-  wire [HSL_QPOS_W-1:0] pair_q_end_a;
-  wire [HSL_QPOS_W-1:0] pair_gap;
-  wire [           3:0] pair_first_row;
-  wire                  pair_bubble;
-  wire [           4:0] block_rows;
-  wire                  buffer_room;
-  wire                  buffer_push;
-  wire                  path_end;
-  wire [HSL_DIST_W-1:0] record_dist;
-  wire [           4:0] record_rank;
-  wire [        GA-1:0] record_next;
-  wire [HSL_ITEM_W-1:0] buffer_item;
+  wire [                    5:0] pair_paths;
+  wire [                 GA-1:0] pair_first;
+  wire [         HSL_QPOS_W-1:0] pair_q_end_a;
+  wire [         HSL_QPOS_W-1:0] pair_gap;
+  wire [                    3:0] pair_first_row;
+  wire                           pair_bubble;
+  wire                           read_taken;
+  wire [HSL_FLT_GAP_CLASSES-1:0] later_classes;
+  reg  [HSL_FLT_GAP_CLASS_W-1:0] first_pass;
+  reg  [HSL_FLT_GAP_CLASS_W-1:0] next_pass;
+  wire [                    4:0] block_rows;
+  wire                           buffer_room;
+  wire                           buffer_push;
+  wire                           path_end;
+  wire [         HSL_ITEM_W-1:0] buffer_item;
 
   assign pair_paths = pair_word_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
   assign pair_first = pair_word_q[HSL_FLT_PW_REC_ADDR_LSB+:GA];
@@ -116,6 +121,36 @@ module hsl_flt_edit #(
   assign pair_gap = pair_word_q[HSL_FLT_PW_GAP_LSB+:HSL_QPOS_W];
   assign pair_first_row = pair_word_q[HSL_FLT_PW_FIRST_ROW_LSB+:HSL_ROW_ID_W];
   assign pair_bubble = pair_word_q[HSL_FLT_PW_BUBBLE_BIT];
+
+  // PASS SELECT
+  // The pair list is read once for each gap class that holds a pair of more
+  // than one path, the longest gaps first, so that the longest items start
+  // early and short ones fill the rows at the end of the step.
+  assign read_taken = (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) &&
+      (glb_rdata[HSL_FLT_PW_CLASS_LSB+:HSL_FLT_GAP_CLASS_W] == pass_q);
+  assign later_classes = classes_q & ({{(HSL_FLT_GAP_CLASSES - 1) {1'b1}}, 1'b0} << pass_q);
+
+  always @(*) begin
+    if (pair_classes[0]) begin
+      first_pass = 2'd0;
+    end else if (pair_classes[1]) begin
+      first_pass = 2'd1;
+    end else if (pair_classes[2]) begin
+      first_pass = 2'd2;
+    end else begin
+      first_pass = 2'd3;
+    end
+  end
+
+  always @(*) begin
+    if (later_classes[1]) begin
+      next_pass = 2'd1;
+    end else if (later_classes[2]) begin
+      next_pass = 2'd2;
+    end else begin
+      next_pass = 2'd3;
+    end
+  end
 
   // A bubble's paths are verified in waves of up to R rows from its first
   // row, wrapping past the last row of the array to row 0.
@@ -134,12 +169,14 @@ module hsl_flt_edit #(
       record_rank_q <= 5'd0;
       record_next_q <= {GA{1'b0}};
       done_q        <= 1'b0;
+      pass_q        <= 2'd0;
+      classes_q     <= {HSL_FLT_GAP_CLASSES{1'b0}};
     end else begin
       done_q <= 1'b0;
       if (buffer_push) begin
         items_q  <= items_q + 16'd1;
         path_q   <= path_q + 6'd1;
-        record_q <= record_next;
+        record_q <= record_next_q;
         if (path_end) begin
           pair_q <= pair_q + 16'd1;
         end
@@ -155,11 +192,16 @@ module hsl_flt_edit #(
         end
         EM_DRAIN: begin
           if (pairs_written) begin
-            em_state_q <= EM_PAIR;
+            pass_q     <= first_pass;
+            classes_q  <= pair_classes;
+            em_state_q <= (pair_classes == {HSL_FLT_GAP_CLASSES{1'b0}}) ? EM_COLLECT : EM_PAIR;
           end
         end
         EM_PAIR: begin
-          if (pair_q == pair_count) begin
+          if ((pair_q == pair_count) && (later_classes != {HSL_FLT_GAP_CLASSES{1'b0}})) begin
+            pair_q <= 16'd0;
+            pass_q <= next_pass;
+          end else if (pair_q == pair_count) begin
             em_state_q <= EM_COLLECT;
           end else if (emit_gnt) begin
             em_state_q <= EM_PAIR_WAIT;
@@ -170,7 +212,7 @@ module hsl_flt_edit #(
             pair_word_q <= glb_rdata;
             record_q    <= glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA];
             path_q      <= 6'd0;
-            if (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) begin
+            if (read_taken) begin
               em_state_q <= EM_RECORD;
             end else begin
               pair_q     <= pair_q + 16'd1;
@@ -190,9 +232,6 @@ module hsl_flt_edit #(
             record_next_q <= glb_rdata[HSL_PREC_NEXT_LSB+:GA];
             em_state_q    <= EM_ITEM;
           end
-          if (buffer_push) begin
-            em_state_q <= path_end ? EM_PAIR : EM_RECORD;
-          end
         end
         EM_ITEM: begin
           if (buffer_push) begin
@@ -209,27 +248,20 @@ module hsl_flt_edit #(
     end
   end
 
-  // The next record is asked for in the cycle its address returns, so a
-  // record takes two cycles. The filter's port registers a request before
-  // it grants it, so this request cannot be granted in its first cycle.
+  // The next record is asked for as the item leaves for the buffer, with
+  // the address registered from the record before, so a record takes three
+  // cycles. The port cannot grant a request in its first cycle.
   assign emit_req = ((em_state_q == EM_PAIR) && (pair_q != pair_count)) ||
-      (em_state_q == EM_RECORD) || (buffer_push && (em_state_q == EM_RECORD_WAIT) && !path_end);
+      (em_state_q == EM_RECORD) || (buffer_push && !path_end);
   assign emit_addr = (em_state_q == EM_PAIR) ? region_top - 16'd1 - pair_q :
-      (em_state_q == EM_RECORD_WAIT) ? record_next : record_q;
+      (em_state_q == EM_ITEM) ? record_next_q : record_q;
   assign done = done_q;
 
   // ITEM BUFFER
-  // Items are formed as their record returns and wait here, so the records
-  // of a wave are read while the rows still run the wave before it.
+  // Items wait here, so the records of a wave are read while the rows
+  // still run the wave before it.
 
-  assign record_dist = (em_state_q == EM_RECORD_WAIT) ? glb_rdata[HSL_PREC_DIST_LSB+:HSL_DIST_W] :
-      record_dist_q;
-  assign record_rank = (em_state_q == EM_RECORD_WAIT) ? glb_rdata[HSL_PREC_RANK_LSB+:5] :
-      record_rank_q;
-  assign record_next = (em_state_q == EM_RECORD_WAIT) ? glb_rdata[HSL_PREC_NEXT_LSB+:GA] :
-      record_next_q;
-  assign buffer_push = buffer_room &&
-      (((em_state_q == EM_RECORD_WAIT) && emit_rvalid) || (em_state_q == EM_ITEM));
+  assign buffer_push = buffer_room && (em_state_q == EM_ITEM);
   assign path_end = (path_q + 6'd1 == pair_paths);
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -259,8 +291,8 @@ module hsl_flt_edit #(
 
   assign query_len = (pair_gap > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       pair_gap[LEN_W-1:0];
-  assign path_len = (record_dist > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      record_dist[LEN_W-1:0];
+  assign path_len = (record_dist_q > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
+      record_dist_q[LEN_W-1:0];
   assign path_offset = record_q - pair_first;
 
   // The pair field names the path by its word offset in the pair's record
@@ -275,7 +307,7 @@ module hsl_flt_edit #(
   assign buffer_item[HSL_ITEM_REF_BASE_LSB+:24] = 24'd0;
   assign buffer_item[HSL_ITEM_FIRST_ROW_LSB+:4] = pair_first_row;
   assign buffer_item[HSL_ITEM_ROWS_LSB+:5] = block_rows;
-  assign buffer_item[HSL_ITEM_RANK_LSB+:5] = record_rank;
+  assign buffer_item[HSL_ITEM_RANK_LSB+:5] = record_rank_q;
   assign buffer_item[HSL_ITEM_PAIR_LSB+:12] = path_offset[11:0];
   assign buffer_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
   assign buffer_item[HSL_ITEM_PARITY_BIT] = parity;
