@@ -22,6 +22,7 @@ package hsl_tb_row_pkg;
   longint mode_busy[4];  // busy row-cycles per array mode since time 0
   longint ring_wait;  // row-cycles with an allocation of ring words waiting
   longint edit_ends[16];  // result merge handshakes per row, moved after the edge
+  int current_mode;  // array mode of the last cycle, moved after the edge
 
   // Ends the open item of a row that was taken before the cycle of its end.
   function automatic void end_item(int row, bit edit, longint end_cycle);
@@ -65,6 +66,7 @@ module hsl_tb_row_probe #(
           + hsl_tb_prf_pkg::edit_ends[r])
         busy++;
       hsl_tb_row_pkg::mode_cycles[pea_prf_mode]++;
+      hsl_tb_row_pkg::current_mode <= int'(pea_prf_mode);
       hsl_tb_row_pkg::mode_busy[pea_prf_mode] += busy;
       hsl_tb_row_pkg::ring_wait += $countones(pea_spad_alloc_valid & ~spad_pea_alloc_ready);
 

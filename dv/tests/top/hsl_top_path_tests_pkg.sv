@@ -740,6 +740,11 @@ package hsl_top_path_tests_pkg;
       longint ring_wait;
       longint mode_cycles[4];
       longint mode_busy[4];
+      longint port_busy[hsl_tb_flt_pkg::CLIENTS];
+      longint port_access[hsl_tb_flt_pkg::CLIENTS];
+      longint port_wait[hsl_tb_flt_pkg::CLIENTS];
+      longint port_idle;
+      longint port_cycles;
       real utilization;
       real align_utilization;
       real edit_utilization;
@@ -765,6 +770,11 @@ package hsl_top_path_tests_pkg;
       ring_wait = hsl_tb_row_pkg::ring_wait;
       mode_cycles = hsl_tb_row_pkg::mode_cycles;
       mode_busy = hsl_tb_row_pkg::mode_busy;
+      port_busy = hsl_tb_flt_pkg::edit_busy;
+      port_access = hsl_tb_flt_pkg::edit_access;
+      port_wait = hsl_tb_flt_pkg::edit_wait;
+      port_idle = hsl_tb_flt_pkg::edit_idle;
+      port_cycles = hsl_tb_flt_pkg::edit_cycles;
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
@@ -800,6 +810,23 @@ package hsl_top_path_tests_pkg;
       $display(
           "%s: path-finder wait %0d cycles, traceback wait %0d row-cycles (%0d with an end not taken, %0d waiting for ring words), counter 41 %0d cycles",
           name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
+
+      // filter port in edit-distance mode
+      port_idle = hsl_tb_flt_pkg::edit_idle - port_idle;
+      port_cycles = hsl_tb_flt_pkg::edit_cycles - port_cycles;
+      $display("%s: filter port in %0d edit-distance cycles, %0d of them with no access held",
+               name, port_cycles, port_idle);
+      foreach (port_busy[c]) begin
+        port_busy[c] = hsl_tb_flt_pkg::edit_busy[c] - port_busy[c];
+        port_access[c] = hsl_tb_flt_pkg::edit_access[c] - port_access[c];
+        port_wait[c] = hsl_tb_flt_pkg::edit_wait[c] - port_wait[c];
+        if (port_busy[c] + port_wait[c] > 0)
+          $display(
+              "%s: filter port client %0d (%s) %0d accesses, held %0d cycles, %0.3f of the cycles, waited %0d cycles",
+              name, c, hsl_tb_flt_pkg::client_name(c), port_access[c], port_busy[c],
+              (port_cycles > 0) ? real'(port_busy[c]) / real'(port_cycles) : 0.0,
+              port_wait[c]);
+      end
       hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
                         name, ": busy row-cycles of both modes against counters 16 to 31"});
       hsl_tb_log::check(utilization >= TARGET, $sformatf(

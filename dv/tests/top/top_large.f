@@ -12,6 +12,7 @@ dv/tb/hsl_tb_tbk_probe.sv
 dv/tb/hsl_tb_prf_probe.sv
 dv/tb/hsl_tb_lc_probe.sv
 dv/tb/hsl_tb_row_probe.sv
+dv/tb/hsl_tb_flt_probe.sv
 dv/tb/hsl_tb_cover.sv
 dv/tb/tb_top.sv
 dv/tests/top/hsl_top_tests_pkg.sv
