@@ -192,9 +192,11 @@ A step ends only when its last item ends, so a long item that starts late keeps 
 
 ``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written, and sets the class's bit in a class mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each class whose bit is set, in class order. In each pass it takes only the pairs of that pass's class and skips the others. The items of a tile therefore leave in order of class, then of the pair list, then of rank. A tile whose mask is empty (every pair has one path, or the tile ended with IR_OVERFLOW and has no pairs) reads no pair word.
 
-Results return in any order, because the rows end items in any order. The bridge is still selected in the pair word as each result arrives, by the bridge order (no overflow, smaller edit distance, shorter path, lower rank), which is a total order over the paths of a pair, so the bridge does not depend on the order of the results.
+Every request of the reader carries a registered address. The first record's address comes from the pair word. The next field of each record is registered when the record returns, and the request for the following record leaves in the cycle the item enters the buffer. A record takes three cycles at best, a pair word two, and each pass reads every pair word again.
 
-Every request of the reader carries a registered address. The first record's address comes from the pair word. The next field of each record is registered when the record returns, and the request for the following record leaves in the cycle the item enters the buffer. A record takes three cycles at best, a pair word two, and each pass reads every pair word again. EDIT is answered when the last pass has reached the end of the list, the buffer is empty and every item has its result.
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 16 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list, its path count and its first record's address, and it asks for the next pair word only while an entry is free. A result is taken into a result queue of two entries, its entry is found by the item ID (exactly one entry in use holds that index), and its path record is read at ``first + pair field`` for the path distance. The result is then compared with the entry's best by the bridge order (no overflow, smaller edit distance, shorter path, lower rank) and counted. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+
+The record reads of the results go through port client 6 and the pair writer's read and write through client 11 of the filter's port, so a result takes two cycles of the port at best and a pair two accesses. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
 
 PE array
 --------
@@ -562,7 +564,7 @@ Because a is at most K_gc chains back, the filter holds ``off`` and a running ma
 
 The chain word also carries, from GC onward, the graph chaining score, the predecessor slot, the bridge record address and distance of the winning pair, a successor slot and an on-best bit, both written while the best chain's back pointers are walked.
 
-Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the record's word offset from the pair's first record. The bridge is selected in the pair word as results arrive.
+Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the record's word offset from the pair's first record. The bridge is selected in the filter's pair table as results arrive and written into the pair word after the pair's last result (Edit-distance items).
 
 Traceback
 ---------
