@@ -69,6 +69,7 @@ rtl/tbk/hsl_tbk_merge.v
 rtl/flt/hsl_flt.v
 rtl/flt/hsl_flt_align.v
 rtl/flt/hsl_flt_align_items.v
+rtl/flt/hsl_flt_edit_fold.v
 rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_lc.v

@@ -66,8 +66,8 @@ module hsl_flt_chk (
     input logic        exec_busy_q,
     input logic        exec_done_q,
     input logic        wb_done_q,
-    input logic [10:0] client_gnt,
-    input logic [10:0] client_rvalid,
+    input logic [11:0] client_gnt,
+    input logic [11:0] client_rvalid,
     input logic        align_done,
     input logic [ 7:0] mapq,
     input logic        start_lc,
@@ -425,4 +425,80 @@ bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
     .emit_rvalid(emit_rvalid),
     .read_taken (read_taken),
     .buffer_push(buffer_push)
+);
+
+// Pair table of the edit-distance result fold.
+module hsl_flt_edit_fold_chk #(
+    parameter int ENTRIES = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic               alloc_valid,
+    input logic               table_room,
+    input logic [ENTRIES-1:0] used_q,
+    input logic [ENTRIES-1:0] writing_q,
+    input logic [       15:0] entry_pair_q [ENTRIES],
+    input logic               head_valid,
+    input logic [       15:0] head_id,
+    input logic               record_req,
+    input logic               record_gnt,
+    input logic [       15:0] record_addr,
+    input logic               pair_req,
+    input logic               pair_gnt,
+    input logic               pair_we,
+    input logic               busy
+);
+  logic [ENTRIES-1:0] hits;
+
+  always_comb
+    foreach (hits[e])
+    hits[e] = used_q[e] && entry_pair_q[e] == head_id;
+
+  // Every result finds exactly one entry in use for its pair.
+  a_result_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $onehot(hits));
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> table_room);
+
+  a_writing_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (writing_q & ~used_q) == '0);
+
+  a_at_most_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writing_q));
+
+  // A step starts with an empty table, because EDIT is answered only once it is empty.
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_record_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_req && !record_gnt |=> record_req && $stable(record_addr));
+
+  a_pair_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_req && !pair_gnt |=> pair_req && $stable(pair_we));
+endmodule
+
+bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
+    .ENTRIES(ENTRIES)
+) u_hsl_flt_edit_fold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .alloc_valid (alloc_valid),
+    .table_room  (table_room),
+    .used_q      (used_q),
+    .writing_q   (writing_q),
+    .entry_pair_q(entry_pair_q),
+    .head_valid  (head_valid),
+    .head_id     (head_id),
+    .record_req  (record_req),
+    .record_gnt  (record_gnt),
+    .record_addr (record_addr),
+    .pair_req    (pair_req),
+    .pair_gnt    (pair_gnt),
+    .pair_we     (pair_we),
+    .busy        (busy)
 );

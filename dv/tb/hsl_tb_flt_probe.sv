@@ -2,7 +2,7 @@
 
 package hsl_tb_flt_pkg;
   localparam int CLIENTS = 16;
-  localparam string NAMES[11] = '{
+  localparam string NAMES[12] = '{
       "record write",
       "anchor read",
       "link",
@@ -13,7 +13,8 @@ package hsl_tb_flt_pkg;
       "graph send",
       "graph result",
       "alignment",
-      "runs"
+      "runs",
+      "edit pair"
   };
 
   // All since time 0, the edit-mode tallies over the cycles in which the array is in edit mode.

@@ -6,6 +6,7 @@ rtl/common/hsl_ram_1p.v
 rtl/common/hsl_ram_1r1w.v
 rtl/flt/hsl_flt_port.v
 rtl/flt/hsl_flt_lc.v
+rtl/flt/hsl_flt_edit_fold.v
 rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_mapq.v

@@ -401,16 +401,22 @@ module hsl_flt #(
       .emit_addr       (client_addr[HSL_FLT_PORT_EMIT*GA+:GA]),
       .emit_gnt        (client_gnt[HSL_FLT_PORT_EMIT]),
       .emit_rvalid     (client_rvalid[HSL_FLT_PORT_EMIT]),
-      .result_req      (client_req[HSL_FLT_PORT_EDR]),
-      .result_we       (client_we[HSL_FLT_PORT_EDR]),
-      .result_addr     (client_addr[HSL_FLT_PORT_EDR*GA+:GA]),
-      .result_wdata    (client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W]),
-      .result_gnt      (client_gnt[HSL_FLT_PORT_EDR]),
-      .result_rvalid   (client_rvalid[HSL_FLT_PORT_EDR]),
+      .record_req      (client_req[HSL_FLT_PORT_EDR]),
+      .record_addr     (client_addr[HSL_FLT_PORT_EDR*GA+:GA]),
+      .record_gnt      (client_gnt[HSL_FLT_PORT_EDR]),
+      .record_rvalid   (client_rvalid[HSL_FLT_PORT_EDR]),
+      .pair_req        (client_req[HSL_FLT_PORT_EDIT_PAIR]),
+      .pair_we         (client_we[HSL_FLT_PORT_EDIT_PAIR]),
+      .pair_addr       (client_addr[HSL_FLT_PORT_EDIT_PAIR*GA+:GA]),
+      .pair_wdata      (client_wdata[HSL_FLT_PORT_EDIT_PAIR*HSL_DATA_W+:HSL_DATA_W]),
+      .pair_gnt        (client_gnt[HSL_FLT_PORT_EDIT_PAIR]),
+      .pair_rvalid     (client_rvalid[HSL_FLT_PORT_EDIT_PAIR]),
       .glb_rdata       (glb_rdata)
   );
 
   assign client_we[HSL_FLT_PORT_EMIT] = 1'b0;
+  assign client_we[HSL_FLT_PORT_EDR] = 1'b0;
+  assign client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
   assign client_wdata[HSL_FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // GRAPH CHAINING

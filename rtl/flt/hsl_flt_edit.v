@@ -22,12 +22,16 @@ module hsl_flt_edit #(
     emit_addr,
     emit_gnt,
     emit_rvalid,
-    result_req,
-    result_we,
-    result_addr,
-    result_wdata,
-    result_gnt,
-    result_rvalid,
+    record_req,
+    record_addr,
+    record_gnt,
+    record_rvalid,
+    pair_req,
+    pair_we,
+    pair_addr,
+    pair_wdata,
+    pair_gnt,
+    pair_rvalid,
     glb_rdata
 );
 
@@ -57,17 +61,21 @@ module hsl_flt_edit #(
   output wire flt_pea_ed_ready;
   input wire [HSL_EDR_W-1:0] pea_flt_ed;
 
-  // BUFFER CLIENTS (pair and record reads, pair updates)
+  // BUFFER CLIENTS (reader, result records, pair updates)
   output wire emit_req;
   output wire [HSL_GLB_ADDR_W-1:0] emit_addr;
   input wire emit_gnt;
   input wire emit_rvalid;
-  output wire result_req;
-  output wire result_we;
-  output wire [HSL_GLB_ADDR_W-1:0] result_addr;
-  output wire [HSL_DATA_W-1:0] result_wdata;
-  input wire result_gnt;
-  input wire result_rvalid;
+  output wire record_req;
+  output wire [HSL_GLB_ADDR_W-1:0] record_addr;
+  input wire record_gnt;
+  input wire record_rvalid;
+  output wire pair_req;
+  output wire pair_we;
+  output wire [HSL_GLB_ADDR_W-1:0] pair_addr;
+  output wire [HSL_DATA_W-1:0] pair_wdata;
+  input wire pair_gnt;
+  input wire pair_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
 
   localparam integer GA = HSL_GLB_ADDR_W;
@@ -89,7 +97,9 @@ module hsl_flt_edit #(
   reg  [                   15:0] pair_q;
   reg  [         HSL_DATA_W-1:0] pair_word_q;
   reg  [                   15:0] items_q;
-  reg  [                   15:0] results_q;
+  wire [                   15:0] results_q;
+  wire                           table_room;
+  wire                           fold_busy;
   reg  [                    5:0] path_q;
   reg  [                 GA-1:0] record_q;
   reg  [         HSL_DIST_W-1:0] record_dist_q;
@@ -239,7 +249,7 @@ module hsl_flt_edit #(
           end
         end
         default: begin
-          if (results_q == items_q) begin
+          if ((results_q == items_q) && !fold_busy) begin
             done_q     <= 1'b1;
             em_state_q <= EM_IDLE;
           end
@@ -251,7 +261,7 @@ module hsl_flt_edit #(
   // The next record is asked for as the item leaves for the buffer, with
   // the address registered from the record before, so a record takes three
   // cycles. The port cannot grant a request in its first cycle.
-  assign emit_req = ((em_state_q == EM_PAIR) && (pair_q != pair_count)) ||
+  assign emit_req = ((em_state_q == EM_PAIR) && (pair_q != pair_count) && table_room) ||
       (em_state_q == EM_RECORD) || (buffer_push && !path_end);
   assign emit_addr = (em_state_q == EM_PAIR) ? region_top - 16'd1 - pair_q :
       (em_state_q == EM_ITEM) ? record_next_q : record_q;
@@ -313,129 +323,37 @@ module hsl_flt_edit #(
   assign buffer_item[HSL_ITEM_PARITY_BIT] = parity;
   assign buffer_item[HSL_ITEM_LAST_BIT] = 1'b0;
 
-  // RESULT STATES
-  localparam [2:0] RS_IDLE = 3'd0;
-  localparam [2:0] RS_PAIR = 3'd1;
-  localparam [2:0] RS_PAIR_WAIT = 3'd2;
-  localparam [2:0] RS_RECORD = 3'd3;
-  localparam [2:0] RS_RECORD_WAIT = 3'd4;
-  localparam [2:0] RS_COMPARE = 3'd5;
-  localparam [2:0] RS_WRITE = 3'd6;
-
-  reg  [           2:0] rs_state_q;
-  reg  [          15:0] ed_pair_q;
-  reg  [          11:0] ed_offset_q;
-  reg  [           4:0] ed_rank_q;
-  reg  [          15:0] ed_dist_q;
-  reg                   ed_overflow_q;
-  reg  [HSL_DATA_W-1:0] ed_word_q;
-  reg  [HSL_DIST_W-1:0] ed_path_dist_q;
-  reg  [        GA-1:0] ed_record_q;
-
-  wire                  best_valid;
-  wire                  best_overflow;
-  wire [          15:0] best_edit;
-  wire [HSL_DIST_W-1:0] best_dist;
-  wire [           4:0] best_rank;
-  reg                   better;
-
-  assign best_valid = ed_word_q[HSL_FLT_PW_BEST_VALID_BIT];
-  assign best_overflow = ed_word_q[HSL_FLT_PW_BEST_OVERFLOW_BIT];
-  assign best_edit = ed_word_q[HSL_FLT_PW_BEST_EDIT_LSB+:16];
-  assign best_dist = ed_word_q[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W];
-  assign best_rank = ed_word_q[HSL_FLT_PW_BEST_RANK_LSB+:5];
-
-  // Bridge order: no overflow, smaller edit distance, shorter path, lower rank.
-  always @(*) begin
-    if (!best_valid) begin
-      better = 1'b1;
-    end else if (ed_overflow_q != best_overflow) begin
-      better = !ed_overflow_q;
-    end else if (!ed_overflow_q && (ed_dist_q != best_edit)) begin
-      better = ed_dist_q < best_edit;
-    end else if (ed_path_dist_q != best_dist) begin
-      better = ed_path_dist_q < best_dist;
-    end else begin
-      better = ed_rank_q < best_rank;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_state_q     <= RS_IDLE;
-      ed_pair_q      <= 16'd0;
-      ed_offset_q    <= 12'd0;
-      ed_rank_q      <= 5'd0;
-      ed_dist_q      <= 16'd0;
-      ed_overflow_q  <= 1'b0;
-      ed_word_q      <= {HSL_DATA_W{1'b0}};
-      ed_path_dist_q <= {HSL_DIST_W{1'b0}};
-      ed_record_q    <= {GA{1'b0}};
-      results_q      <= 16'd0;
-    end else begin
-      if (start) begin
-        results_q <= 16'd0;
-      end
-      case (rs_state_q)
-        RS_IDLE: begin
-          if (pea_flt_ed_valid) begin
-            ed_pair_q     <= pea_flt_ed[HSL_EDR_ID_LSB+:16];
-            ed_offset_q   <= pea_flt_ed[HSL_EDR_PAIR_LSB+:12];
-            ed_rank_q     <= pea_flt_ed[HSL_EDR_RANK_LSB+:5];
-            ed_dist_q     <= pea_flt_ed[HSL_EDR_DIST_LSB+:16];
-            ed_overflow_q <= pea_flt_ed[HSL_EDR_OVERFLOW_BIT];
-            rs_state_q    <= RS_PAIR;
-          end
-        end
-        RS_PAIR: begin
-          if (result_gnt) begin
-            rs_state_q <= RS_PAIR_WAIT;
-          end
-        end
-        RS_PAIR_WAIT: begin
-          if (result_rvalid) begin
-            ed_word_q   <= glb_rdata;
-            ed_record_q <= glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA] + {4'd0, ed_offset_q};
-            rs_state_q  <= RS_RECORD;
-          end
-        end
-        RS_RECORD: begin
-          if (result_gnt) begin
-            rs_state_q <= RS_RECORD_WAIT;
-          end
-        end
-        RS_RECORD_WAIT: begin
-          if (result_rvalid) begin
-            ed_path_dist_q <= glb_rdata[HSL_PREC_DIST_LSB+:HSL_DIST_W];
-            rs_state_q     <= RS_COMPARE;
-          end
-        end
-        RS_COMPARE: begin
-          if (better) begin
-            ed_word_q[HSL_FLT_PW_BEST_VALID_BIT] <= 1'b1;
-            ed_word_q[HSL_FLT_PW_BEST_OVERFLOW_BIT] <= ed_overflow_q;
-            ed_word_q[HSL_FLT_PW_BEST_EDIT_LSB+:16] <= ed_dist_q;
-            ed_word_q[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] <= ed_path_dist_q;
-            ed_word_q[HSL_FLT_PW_BEST_RANK_LSB+:5] <= ed_rank_q;
-            ed_word_q[HSL_FLT_PW_BEST_ADDR_LSB+:GA] <= ed_record_q;
-          end
-          rs_state_q <= RS_WRITE;
-        end
-        default: begin
-          if (result_gnt) begin
-            results_q  <= results_q + 16'd1;
-            rs_state_q <= RS_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign flt_pea_ed_ready = (rs_state_q == RS_IDLE);
-  assign result_req = (rs_state_q == RS_PAIR) || (rs_state_q == RS_RECORD) ||
-      (rs_state_q == RS_WRITE);
-  assign result_we = (rs_state_q == RS_WRITE);
-  assign result_addr = (rs_state_q == RS_RECORD) ? ed_record_q : region_top - 16'd1 - ed_pair_q;
-  assign result_wdata = ed_word_q;
+  // RESULT FOLD
+  // The reader asks for a pair word only while the pair table has a free
+  // entry, and nothing else takes one, so a taken pair always finds one.
+  hsl_flt_edit_fold #(
+      .ENTRIES(HSL_FLT_EDIT_PAIRS)
+  ) u_fold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .region_top      (region_top),
+      .alloc_valid     ((em_state_q == EM_PAIR_WAIT) && emit_rvalid && read_taken),
+      .alloc_pair      (pair_q),
+      .alloc_paths     (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W]),
+      .alloc_first     (glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA]),
+      .table_room      (table_room),
+      .busy            (fold_busy),
+      .results         (results_q),
+      .pea_flt_ed_valid(pea_flt_ed_valid),
+      .flt_pea_ed_ready(flt_pea_ed_ready),
+      .pea_flt_ed      (pea_flt_ed),
+      .record_req      (record_req),
+      .record_addr     (record_addr),
+      .record_gnt      (record_gnt),
+      .record_rvalid   (record_rvalid),
+      .pair_req        (pair_req),
+      .pair_we         (pair_we),
+      .pair_addr       (pair_addr),
+      .pair_wdata      (pair_wdata),
+      .pair_gnt        (pair_gnt),
+      .pair_rvalid     (pair_rvalid),
+      .glb_rdata       (glb_rdata)
+  );
 
 endmodule

@@ -11,6 +11,7 @@ localparam integer HSL_FLT_GAP_CLASS_W = 2;
 localparam [31:0] HSL_FLT_GAP_CLASS_0 = 32'd1024;
 localparam [31:0] HSL_FLT_GAP_CLASS_1 = 32'd256;
 localparam [31:0] HSL_FLT_GAP_CLASS_2 = 32'd64;
+localparam integer HSL_FLT_EDIT_PAIRS = 16;  // pair table of the result fold
 
 // ANCHOR LINK (8 B, four per word)
 localparam integer HSL_FLT_LINK_W = 64;
@@ -65,4 +66,5 @@ localparam integer HSL_FLT_PORT_GC_SEND = 7;
 localparam integer HSL_FLT_PORT_GC_RESULT = 8;
 localparam integer HSL_FLT_PORT_ALIGN = 9;
 localparam integer HSL_FLT_PORT_RUNS = 10;
-localparam integer HSL_FLT_PORTS = 11;
+localparam integer HSL_FLT_PORT_EDIT_PAIR = 11;
+localparam integer HSL_FLT_PORTS = 12;
