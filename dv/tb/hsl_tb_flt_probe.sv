@@ -27,6 +27,9 @@ package hsl_tb_flt_pkg;
   longint port_idle;  // cycles with no access in the request register
   longint edit_idle;
   longint edit_cycles;
+  longint item_offered;  // edit-mode cycles with an edit item offered and not taken
+  longint item_none;  // edit-mode cycles with no edit item offered, the step not yet answered
+  longint table_full;  // edit-mode cycles with the reader's pair table full
 
   function automatic string client_name(int client);
     return (client < $size(NAMES)) ? NAMES[client] : $sformatf("client %0d", client);
@@ -77,4 +80,30 @@ bind hsl_flt_port hsl_tb_flt_port_probe #(
     .client_gnt(client_gnt),
     .owner_q   (owner_q),
     .glb_req   (glb_req)
+);
+
+// The edit-distance item stream of the filter in edit mode.
+module hsl_tb_flt_edit_probe (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] em_state_q,
+    input logic       item_valid,
+    input logic       item_ready,
+    input logic       table_room
+);
+  always @(posedge clk)
+    if (rst_n && hsl_tb_row_pkg::current_mode == 2 && em_state_q != 3'd0) begin
+      if (item_valid && !item_ready) hsl_tb_flt_pkg::item_offered++;
+      if (!item_valid) hsl_tb_flt_pkg::item_none++;
+      if (!table_room) hsl_tb_flt_pkg::table_full++;
+    end
+endmodule
+
+bind hsl_flt_edit hsl_tb_flt_edit_probe u_hsl_tb_flt_edit_probe (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .em_state_q(em_state_q),
+    .item_valid(item_valid),
+    .item_ready(item_ready),
+    .table_room(table_room)
 );

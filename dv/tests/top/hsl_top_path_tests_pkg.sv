@@ -745,6 +745,9 @@ package hsl_top_path_tests_pkg;
       longint port_wait[hsl_tb_flt_pkg::CLIENTS];
       longint port_idle;
       longint port_cycles;
+      longint item_offered;
+      longint item_none;
+      longint table_full;
       real utilization;
       real align_utilization;
       real edit_utilization;
@@ -775,6 +778,9 @@ package hsl_top_path_tests_pkg;
       port_wait = hsl_tb_flt_pkg::edit_wait;
       port_idle = hsl_tb_flt_pkg::edit_idle;
       port_cycles = hsl_tb_flt_pkg::edit_cycles;
+      item_offered = hsl_tb_flt_pkg::item_offered;
+      item_none = hsl_tb_flt_pkg::item_none;
+      table_full = hsl_tb_flt_pkg::table_full;
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
@@ -816,6 +822,10 @@ package hsl_top_path_tests_pkg;
       port_cycles = hsl_tb_flt_pkg::edit_cycles - port_cycles;
       $display("%s: filter port in %0d edit-distance cycles, %0d of them with no access held",
                name, port_cycles, port_idle);
+      $display(
+          "%s: edit-distance items in edit-distance cycles: %0d offered and not taken, %0d with none offered, %0d with the pair table full",
+          name, hsl_tb_flt_pkg::item_offered - item_offered, hsl_tb_flt_pkg::item_none - item_none,
+          hsl_tb_flt_pkg::table_full - table_full);
       foreach (port_busy[c]) begin
         port_busy[c] = hsl_tb_flt_pkg::edit_busy[c] - port_busy[c];
         port_access[c] = hsl_tb_flt_pkg::edit_access[c] - port_access[c];
