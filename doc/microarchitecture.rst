@@ -172,9 +172,9 @@ Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad w
 Edit-distance items
 ~~~~~~~~~~~~~~~~~~~
 
-``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle, so the records of a wave are read while the rows still run the wave before it. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
+``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
 
-A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap, the longest first. The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
+A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap, the longest first. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (see the known issues). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
 
 .. list-table::
    :header-rows: 1
@@ -190,13 +190,31 @@ A step ends only when its last item ends, so a long item that starts late keeps 
    * - 3
      - below 64
 
-``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written, and sets the class's bit in a class mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each class whose bit is set, in class order. In each pass it takes only the pairs of that pass's class and skips the others. The items of a tile therefore leave in order of class, then of the pair list, then of rank. A tile whose mask is empty (every pair has one path, or the tile ended with IR_OVERFLOW and has no pairs) reads no pair word.
+``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written, and sets the class's bit in a class mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each class whose bit is set, in class order. In each pass it takes only the pairs of that pass's class and skips the others. The items of a tile therefore leave in order of class, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
-Every request of the reader carries a registered address. The first record's address comes from the pair word. The next field of each record is registered when the record returns, and the request for the following record leaves in the cycle the item enters the buffer. A record takes three cycles at best, a pair word two, and each pass reads every pair word again.
+Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
 
-Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 16 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list, its path count and its first record's address, and it asks for the next pair word only while an entry is free. A result is taken into a result queue of two entries, its entry is found by the item ID (exactly one entry in use holds that index), and its path record is read at ``first + pair field`` for the path distance. The result is then compared with the entry's best by the bridge order (no overflow, smaller edit distance, shorter path, lower rank) and counted. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 16 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list, its path count and its first record's address, and it asks for the next pair word only while an entry is free. A result is taken into a result queue of two entries, its entry is found by the item ID (exactly one entry in use holds that index), and its path record is read at ``first + pair field`` for the path distance. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 
-The record reads of the results go through port client 6 and the pair writer's read and write through client 11 of the filter's port, so a result takes two cycles of the port at best and a pair two accesses. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
+The filter's port (``hsl_flt_port``) registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, so each client gets at most one access per two cycles. The arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The clients of EDIT are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - client
+     - owner
+     - accesses
+   * - 5
+     - reader
+     - pair word reads and path record reads
+   * - 6
+     - result fold
+     - one path record read per result
+   * - 11
+     - pair writer
+     - one pair word read and one write per pair
+
+Clients 0 to 4 and 7 to 10 belong to the filter's other steps. A result thus takes two port cycles at best and a pair two accesses, and every path record is read twice during EDIT, once by the reader and once by the fold. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
 
 PE array
 --------
