@@ -502,3 +502,21 @@ bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
     .pair_we     (pair_we),
     .busy        (busy)
 );
+
+// A tile that ended with IR_OVERFLOW gets no edit-distance item.
+module hsl_flt_overflow_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic tile_overflow,
+    input logic edit_item_valid
+);
+  a_overflow_no_edit_item :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_item_valid |-> !tile_overflow);
+endmodule
+
+bind hsl_flt hsl_flt_overflow_chk u_hsl_flt_overflow_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tile_overflow  (tile_overflow),
+    .edit_item_valid(edit_item_valid)
+);
