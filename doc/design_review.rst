@@ -447,3 +447,50 @@ The change that lets the path finder take its chains from the chain table at its
      - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``flt_small_s6`` and the top-level tests (assertion), ``flt_s1`` and ``top_chain_overflow`` (overflow of the lower half). No test places a chain and a pair result in the same cycle at one word short of full on purpose.
 
 Cases worked and judged not to be faults: a tile overflows exactly when its links, chains and pairs pass the lower half, whatever the path finder's lag, and only which table finds no room first changes. With a full lower half and a lagging path finder, a later pair fails and the path finder reads each counted chain and answers its pairs at once, so LC ends. An abort with chains not yet taken waits for their searches, as LC did before the change, and each search is bounded by its node store. A last chain whose closing comes after its pairs waits with the count unchanged, and closed never precedes the last count. A tile with no kept chain closes with a count of 0 and ends with no chain read. A chain is read no earlier than the cycle after its write grant, when the bank holds it. The rescan bound of 68 and 77 cycles follows from at most 53 and 62 rows.
+
+Edit-distance item supply
+-------------------------
+
+The change that reads edit-distance pairs in passes by query gap class and folds their results in a pair table inside the filter was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Edit-distance items, IR half layout). The reviewer looked for faults in the reader's rate against short items, the use of the filter's port, the order of the passes, a tile that ends with IR_OVERFLOW, the bridge order and results that arrive out of order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ES-1
+     - The reader cannot feed 16 rows on items of 30 cycles. A record takes three cycles and a taken pair word three, so a pair of two paths costs nine cycles for two items (6.7 rows busy at most), and every pass reads every pair word again.
+     - high
+     - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Per-class links in the pair words, and item fields handed over by the path finder as it writes each record, are listed in the known issues.
+     - ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed). The unit test of the reader's rate with an always-ready scheduler was not written.
+   * - ES-2
+     - The port cannot carry 0.40 items per cycle: each item costs a record read by the reader and another by the fold, and each pair a pair word read per pass and two accesses of the pair writer.
+     - high
+     - Not fixed. Carrying the path distance with the item and keeping the pair word's other fields in the table would leave about two accesses per item. The port held an access in 4% of the edit-distance cycles of ``perf_rows_large`` and 20% of those of the short-bubble tile, so it was not the limit there. Listed in the known issues.
+     - ``perf_rows_large`` (accesses and held cycles of clients 5, 6 and 11 printed)
+   * - ES-3
+     - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
+     - medium
+     - Not fixed. The specification says that the gap is a proxy, and the known issues list the case. Keying the class on the longest path distance of the pair as well needs that distance in the path finder's pair result.
+     - none yet, listed in the known issues
+   * - ES-4
+     - The text said that a tile ending with IR_OVERFLOW has an empty mask, but pair words of several paths written before the overflow set their class bits.
+     - medium
+     - ``hsl_flt`` hands the reader an empty mask for such a tile whatever was written, as the RTL already gated it. The specification says so, and ``hsl_flt_overflow_chk`` asserts that no edit-distance item is offered while the tile's overflow is set.
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion). The directed top-level case of several bubbles before a pair list overflow is not in the suite.
+   * - ES-5
+     - The restated bridge order compared the edit distances of two overflowed results, which the algorithm specification does not.
+     - low
+     - The specification cites the algorithm's order and says that two overflowed results compare by path distance and rank. The fold already did.
+     - ``flt_s1``, ``flt_stress_s4`` (overflowed results carry a random distance of 0 to 3, and every bridge is checked against the model)
+   * - ES-6
+     - The clients of the filter's port and its arbitration were not stated, so the best-case costs had no bound.
+     - low
+     - The specification lists the EDIT clients (5, 6 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
+     - ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``). The unit test of the port's grant order was not written.
+
+Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.
