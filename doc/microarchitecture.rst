@@ -163,7 +163,7 @@ An item that is taken over moves its row table entry to the new row, and the old
 
 A waiting edit-distance item therefore goes to the first row that turns idle, its own row included, whether it is a path at the head of a queue or an item in the second slot of a busy row. Idle rows take waiting items one per cycle, so a row stays idle only behind another idle row that takes an item in that cycle, or while every waiting item in a second slot still has a feed in flight. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
 
-The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter reads the path distance from the path record that the pair field names and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
+The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter finds the path distance through the pair field and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
 
 The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to one row at a time.
 
@@ -194,7 +194,7 @@ A step ends only when its last item ends, so a long item that starts late keeps 
 
 Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
 
-Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 16 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list, its path count and its first record's address, and it asks for the next pair word only while an entry is free. A result is taken into a result queue of two entries, its entry is found by the item ID (exactly one entry in use holds that index), and its path record is read at ``first + pair field`` for the path distance. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 16 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list, its path count and its first record's address, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 
 The filter's port (``hsl_flt_port``) registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, so each client gets at most one access per two cycles. The arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The clients of EDIT are:
 
@@ -207,14 +207,11 @@ The filter's port (``hsl_flt_port``) registers one request per cycle from its cl
    * - 5
      - reader
      - pair word reads and path record reads
-   * - 6
-     - result fold
-     - one path record read per result
    * - 11
      - pair writer
      - one pair word read and one write per pair
 
-Clients 0 to 4 and 7 to 10 belong to the filter's other steps. A result thus takes two port cycles at best and a pair two accesses, and every path record is read twice during EDIT, once by the reader and once by the fold. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
+Clients 0 to 4 and 6 to 10 belong to the filter's other steps. An item thus costs one port access and a pair two more, besides the pair word reads of the passes. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
 
 PE array
 --------
@@ -582,7 +579,7 @@ Because a is at most K_gc chains back, the filter holds ``off`` and a running ma
 
 The chain word also carries, from GC onward, the graph chaining score, the predecessor slot, the bridge record address and distance of the winning pair, a successor slot and an on-best bit, both written while the best chain's back pointers are walked.
 
-Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the record's word offset from the pair's first record. The bridge is selected in the filter's pair table as results arrive and written into the pair word after the pair's last result (Edit-distance items).
+Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the index of the item's entry in the filter's path table (Edit-distance items). The bridge is selected in the filter's pair table as results arrive and written into the pair word after the pair's last result (Edit-distance items).
 
 Traceback
 ---------
