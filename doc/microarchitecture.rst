@@ -194,7 +194,7 @@ A step ends only when its last item ends, so a long item that starts late keeps 
 
 Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
 
-Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 16 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list, its path count and its first record's address, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 
 The filter's port (``hsl_flt_port``) registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, so each client gets at most one access per two cycles. The arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The clients of EDIT are:
 
