@@ -441,9 +441,10 @@ module hsl_flt_edit_fold_chk #(
     input logic [       15:0] entry_pair_q [ENTRIES],
     input logic               head_valid,
     input logic [       15:0] head_id,
-    input logic               record_req,
-    input logic               record_gnt,
-    input logic [       15:0] record_addr,
+    input logic [       63:0] tag_used_q,
+    input logic               path_valid,
+    input logic               path_room,
+    input logic [        5:0] head_tag,
     input logic               pair_req,
     input logic               pair_gnt,
     input logic               pair_we,
@@ -472,9 +473,13 @@ module hsl_flt_edit_fold_chk #(
   a_start_empty :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
-  a_record_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_req && !record_gnt |=> record_req && $stable(record_addr));
+  // The reader writes a path entry only while one is free.
+  a_path_room :
+  assert property (@(posedge clk) disable iff (!rst_n) path_valid |-> path_room);
+
+  // Every result names a path entry in use.
+  a_result_path :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> tag_used_q[head_tag]);
 
   a_pair_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -494,9 +499,10 @@ bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
     .entry_pair_q(entry_pair_q),
     .head_valid  (head_valid),
     .head_id     (head_id),
-    .record_req  (record_req),
-    .record_gnt  (record_gnt),
-    .record_addr (record_addr),
+    .tag_used_q  (tag_used_q),
+    .path_valid  (path_valid),
+    .path_room   (path_room),
+    .head_tag    (head_tag),
     .pair_req    (pair_req),
     .pair_gnt    (pair_gnt),
     .pair_we     (pair_we),

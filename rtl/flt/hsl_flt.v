@@ -401,10 +401,6 @@ module hsl_flt #(
       .emit_addr       (client_addr[HSL_FLT_PORT_EMIT*GA+:GA]),
       .emit_gnt        (client_gnt[HSL_FLT_PORT_EMIT]),
       .emit_rvalid     (client_rvalid[HSL_FLT_PORT_EMIT]),
-      .record_req      (client_req[HSL_FLT_PORT_EDR]),
-      .record_addr     (client_addr[HSL_FLT_PORT_EDR*GA+:GA]),
-      .record_gnt      (client_gnt[HSL_FLT_PORT_EDR]),
-      .record_rvalid   (client_rvalid[HSL_FLT_PORT_EDR]),
       .pair_req        (client_req[HSL_FLT_PORT_EDIT_PAIR]),
       .pair_we         (client_we[HSL_FLT_PORT_EDIT_PAIR]),
       .pair_addr       (client_addr[HSL_FLT_PORT_EDIT_PAIR*GA+:GA]),
@@ -415,7 +411,9 @@ module hsl_flt #(
   );
 
   assign client_we[HSL_FLT_PORT_EMIT] = 1'b0;
+  assign client_req[HSL_FLT_PORT_EDR] = 1'b0;
   assign client_we[HSL_FLT_PORT_EDR] = 1'b0;
+  assign client_addr[HSL_FLT_PORT_EDR*GA+:GA] = {GA{1'b0}};
   assign client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
   assign client_wdata[HSL_FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 

@@ -22,10 +22,6 @@ module hsl_flt_edit #(
     emit_addr,
     emit_gnt,
     emit_rvalid,
-    record_req,
-    record_addr,
-    record_gnt,
-    record_rvalid,
     pair_req,
     pair_we,
     pair_addr,
@@ -61,15 +57,11 @@ module hsl_flt_edit #(
   output wire flt_pea_ed_ready;
   input wire [HSL_EDR_W-1:0] pea_flt_ed;
 
-  // BUFFER CLIENTS (reader, result records, pair updates)
+  // BUFFER CLIENTS (reader, pair updates)
   output wire emit_req;
   output wire [HSL_GLB_ADDR_W-1:0] emit_addr;
   input wire emit_gnt;
   input wire emit_rvalid;
-  output wire record_req;
-  output wire [HSL_GLB_ADDR_W-1:0] record_addr;
-  input wire record_gnt;
-  input wire record_rvalid;
   output wire pair_req;
   output wire pair_we;
   output wire [HSL_GLB_ADDR_W-1:0] pair_addr;
@@ -99,6 +91,8 @@ module hsl_flt_edit #(
   reg  [                   15:0] items_q;
   wire [                   15:0] results_q;
   wire                           table_room;
+  wire                           path_room;
+  wire [ HSL_FLT_EDIT_TAG_W-1:0] path_tag;
   wire                           fold_busy;
   reg  [                    5:0] path_q;
   reg  [                 GA-1:0] record_q;
@@ -110,7 +104,6 @@ module hsl_flt_edit #(
   reg  [HSL_FLT_GAP_CLASSES-1:0] classes_q;
 
   wire [                    5:0] pair_paths;
-  wire [                 GA-1:0] pair_first;
   wire [         HSL_QPOS_W-1:0] pair_q_end_a;
   wire [         HSL_QPOS_W-1:0] pair_gap;
   wire [                    3:0] pair_first_row;
@@ -126,7 +119,6 @@ module hsl_flt_edit #(
   wire [         HSL_ITEM_W-1:0] buffer_item;
 
   assign pair_paths = pair_word_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
-  assign pair_first = pair_word_q[HSL_FLT_PW_REC_ADDR_LSB+:GA];
   assign pair_q_end_a = pair_word_q[HSL_FLT_PW_Q_END_A_LSB+:HSL_QPOS_W];
   assign pair_gap = pair_word_q[HSL_FLT_PW_GAP_LSB+:HSL_QPOS_W];
   assign pair_first_row = pair_word_q[HSL_FLT_PW_FIRST_ROW_LSB+:HSL_ROW_ID_W];
@@ -271,7 +263,7 @@ module hsl_flt_edit #(
   // Items wait here, so the records of a wave are read while the rows
   // still run the wave before it.
 
-  assign buffer_push = buffer_room && (em_state_q == EM_ITEM);
+  assign buffer_push = buffer_room && path_room && (em_state_q == EM_ITEM);
   assign path_end = (path_q + 6'd1 == pair_paths);
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -294,19 +286,13 @@ module hsl_flt_edit #(
   // ITEM
   wire [LEN_W-1:0] query_len;
   wire [LEN_W-1:0] path_len;
-  // a pair's records span fewer than 4,096 words
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   GA-1:0] path_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign query_len = (pair_gap > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       pair_gap[LEN_W-1:0];
   assign path_len = (record_dist_q > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       record_dist_q[LEN_W-1:0];
-  assign path_offset = record_q - pair_first;
 
-  // The pair field names the path by its word offset in the pair's record
-  // list, so a result finds its record without walking the list.
+  // The pair field names the item's entry in the fold's path table.
   assign buffer_item[HSL_ITEM_ID_LSB+:16] = pair_q;
   assign buffer_item[HSL_ITEM_EDIT_BIT] = 1'b1;
   assign buffer_item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = pair_q_end_a;
@@ -318,7 +304,7 @@ module hsl_flt_edit #(
   assign buffer_item[HSL_ITEM_FIRST_ROW_LSB+:4] = pair_first_row;
   assign buffer_item[HSL_ITEM_ROWS_LSB+:5] = block_rows;
   assign buffer_item[HSL_ITEM_RANK_LSB+:5] = record_rank_q;
-  assign buffer_item[HSL_ITEM_PAIR_LSB+:12] = path_offset[11:0];
+  assign buffer_item[HSL_ITEM_PAIR_LSB+:12] = {{(12 - HSL_FLT_EDIT_TAG_W) {1'b0}}, path_tag};
   assign buffer_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
   assign buffer_item[HSL_ITEM_PARITY_BIT] = parity;
   assign buffer_item[HSL_ITEM_LAST_BIT] = 1'b0;
@@ -336,17 +322,17 @@ module hsl_flt_edit #(
       .alloc_valid     ((em_state_q == EM_PAIR_WAIT) && emit_rvalid && read_taken),
       .alloc_pair      (pair_q),
       .alloc_paths     (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W]),
-      .alloc_first     (glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA]),
       .table_room      (table_room),
+      .path_valid      (buffer_push),
+      .path_dist       (record_dist_q),
+      .path_addr       (record_q),
+      .path_room       (path_room),
+      .path_tag        (path_tag),
       .busy            (fold_busy),
       .results         (results_q),
       .pea_flt_ed_valid(pea_flt_ed_valid),
       .flt_pea_ed_ready(flt_pea_ed_ready),
       .pea_flt_ed      (pea_flt_ed),
-      .record_req      (record_req),
-      .record_addr     (record_addr),
-      .record_gnt      (record_gnt),
-      .record_rvalid   (record_rvalid),
       .pair_req        (pair_req),
       .pair_we         (pair_we),
       .pair_addr       (pair_addr),

@@ -9,17 +9,17 @@ module hsl_flt_edit_fold #(
     alloc_valid,
     alloc_pair,
     alloc_paths,
-    alloc_first,
     table_room,
+    path_valid,
+    path_dist,
+    path_addr,
+    path_room,
+    path_tag,
     busy,
     results,
     pea_flt_ed_valid,
     flt_pea_ed_ready,
     pea_flt_ed,
-    record_req,
-    record_addr,
-    record_gnt,
-    record_rvalid,
     pair_req,
     pair_we,
     pair_addr,
@@ -43,8 +43,12 @@ module hsl_flt_edit_fold #(
   input wire alloc_valid;
   input wire [HSL_PAIR_CNT_W-1:0] alloc_pair;
   input wire [HSL_PAIR_PATHS_W-1:0] alloc_paths;
-  input wire [HSL_GLB_ADDR_W-1:0] alloc_first;
   output wire table_room;
+  input wire path_valid;
+  input wire [HSL_DIST_W-1:0] path_dist;
+  input wire [HSL_GLB_ADDR_W-1:0] path_addr;
+  output wire path_room;
+  output wire [HSL_FLT_EDIT_TAG_W-1:0] path_tag;
   output wire busy;
   output wire [HSL_ITEM_ID_W-1:0] results;
 
@@ -53,11 +57,7 @@ module hsl_flt_edit_fold #(
   output wire flt_pea_ed_ready;
   input wire [HSL_EDR_W-1:0] pea_flt_ed;
 
-  // BUFFER CLIENTS (record reads, pair word update)
-  output wire record_req;
-  output wire [HSL_GLB_ADDR_W-1:0] record_addr;
-  input wire record_gnt;
-  input wire record_rvalid;
+  // BUFFER CLIENT (pair word update)
   output wire pair_req;
   output wire pair_we;
   output wire [HSL_GLB_ADDR_W-1:0] pair_addr;
@@ -69,7 +69,8 @@ module hsl_flt_edit_fold #(
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer PW = HSL_PAIR_PATHS_W;
   localparam integer IW = $clog2(ENTRIES);
-  localparam integer OFFSET_W = 12;
+  localparam integer TAGS = HSL_FLT_EDIT_TAGS;
+  localparam integer TW = HSL_FLT_EDIT_TAG_W;
   localparam integer EDIT_W = 16;
   localparam integer RANK_W = 5;
   localparam integer ID_W = HSL_ITEM_ID_W;
@@ -80,7 +81,6 @@ module hsl_flt_edit_fold #(
   reg     [      ID_W-1:0] entry_pair_q    [0:ENTRIES-1];
   reg     [        PW-1:0] entry_paths_q   [0:ENTRIES-1];
   reg     [        PW-1:0] entry_count_q   [0:ENTRIES-1];
-  reg     [        GA-1:0] entry_first_q   [0:ENTRIES-1];
   reg     [   ENTRIES-1:0] best_valid_q;
   reg     [   ENTRIES-1:0] best_overflow_q;
   reg     [    EDIT_W-1:0] best_edit_q     [0:ENTRIES-1];
@@ -145,104 +145,74 @@ module hsl_flt_edit_fold #(
 
   assign head_id = head[HSL_EDR_ID_LSB+:ID_W];
 
-  // LOOKUP
-  // A result's entry is found by its pair index, and its path record lies
-  // at the pair field's offset from the pair's first record.
-  localparam integer INFO_W = IW + GA + RANK_W + EDIT_W + 1;
+  // PATH TABLE
+  reg     [      TAGS-1:0] tag_used_q;
+  reg     [HSL_DIST_W-1:0] tag_dist_q [0:TAGS-1];
+  reg     [        GA-1:0] tag_addr_q [0:TAGS-1];
+  reg     [        TW-1:0] free_tag;
+  integer                  t;
 
-  reg                 look_valid_q;
-  reg  [  INFO_W-1:0] look_info_q;
-  wire                flight_room;
-  wire                flight_push;
-  wire [  INFO_W-1:0] head_info;
-  wire [OFFSET_W-1:0] head_offset;
-  wire [      GA-1:0] head_addr;
-
-  assign head_offset = head[HSL_EDR_PAIR_LSB+:OFFSET_W];
-  assign head_addr = entry_first_q[match_index] + {{(GA - OFFSET_W) {1'b0}}, head_offset};
-  assign head_info = {
-    match_index,
-    head_addr,
-    head[HSL_EDR_RANK_LSB+:RANK_W],
-    head[HSL_EDR_DIST_LSB+:EDIT_W],
-    head[HSL_EDR_OVERFLOW_BIT]
-  };
-  assign flight_push = look_valid_q && record_gnt;
-  assign head_take = head_valid && (!look_valid_q || flight_push);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_valid_q <= 1'b0;
-    end else if (head_take) begin
-      look_valid_q <= 1'b1;
-    end else if (flight_push) begin
-      look_valid_q <= 1'b0;
+  always @(*) begin
+    free_tag = {TW{1'b0}};
+    for (t = TAGS - 1; t >= 0; t = t - 1) begin
+      if (!tag_used_q[t]) begin
+        free_tag = t[TW-1:0];
+      end
     end
   end
+
+  assign path_room = (tag_used_q != {TAGS{1'b1}});
+  assign path_tag  = free_tag;
 
   always @(posedge clk) begin
-    if (head_take) begin
-      look_info_q <= head_info;
+    if (path_valid) begin
+      tag_dist_q[free_tag] <= path_dist;
+      tag_addr_q[free_tag] <= path_addr;
     end
   end
 
-  // RECORD READ
-  // A request waits for room in the flight queue before it is raised, and
-  // only a grant fills that queue, so the request is held to its grant.
-  wire              flight_valid;
-  wire [INFO_W-1:0] flight_info;
-  wire [       1:0] flight_count;
-
-  hsl_fifo #(
-      .WIDTH(INFO_W),
-      .DEPTH(2)
-  ) u_flight (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (flight_push),
-      .in_ready (flight_room),
-      .in_data  (look_info_q),
-      .out_valid(flight_valid),
-      .out_ready(record_rvalid),
-      .out_data (flight_info),
-      .count    (flight_count)
-  );
-
-  assign record_req  = look_valid_q && flight_room;
-  assign record_addr = look_info_q[RANK_W+EDIT_W+1+:GA];
-
-  // FOLD
+  // LOOKUP
+  // A result's pair entry is found by its pair index, and its path by the
+  // tag in the pair field.
   reg                   fold_valid_q;
-  reg  [    INFO_W-1:0] fold_info_q;
+  reg  [        IW-1:0] fold_entry;
+  reg  [        TW-1:0] fold_tag;
+  reg  [        GA-1:0] fold_addr;
   reg  [HSL_DIST_W-1:0] fold_dist_q;
+  reg  [    RANK_W-1:0] fold_rank;
+  reg  [    EDIT_W-1:0] fold_edit;
+  reg                   fold_overflow;
   reg  [      ID_W-1:0] results_q;
-  wire [        IW-1:0] fold_entry;
-  wire [        GA-1:0] fold_addr;
-  wire [    RANK_W-1:0] fold_rank;
-  wire [    EDIT_W-1:0] fold_edit;
-  wire                  fold_overflow;
+  wire [        TW-1:0] head_tag;
   reg                   better;
 
-  assign fold_entry = fold_info_q[GA+RANK_W+EDIT_W+1+:IW];
-  assign fold_addr = fold_info_q[RANK_W+EDIT_W+1+:GA];
-  assign fold_rank = fold_info_q[EDIT_W+1+:RANK_W];
-  assign fold_edit = fold_info_q[1+:EDIT_W];
-  assign fold_overflow = fold_info_q[0];
+  assign head_tag  = head[HSL_EDR_PAIR_LSB+:TW];
+  assign head_take = head_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fold_valid_q <= 1'b0;
     end else begin
-      fold_valid_q <= record_rvalid && flight_valid;
+      fold_valid_q <= head_take;
     end
   end
 
   always @(posedge clk) begin
-    if (record_rvalid) begin
-      fold_info_q <= flight_info;
-      fold_dist_q <= glb_rdata[HSL_PREC_DIST_LSB+:HSL_DIST_W];
+    if (head_take) begin
+      fold_entry    <= match_index;
+      fold_tag      <= head_tag;
+      fold_addr     <= tag_addr_q[head_tag];
+      fold_dist_q   <= tag_dist_q[head_tag];
+      fold_rank     <= head[HSL_EDR_RANK_LSB+:RANK_W];
+      fold_edit     <= head[HSL_EDR_DIST_LSB+:EDIT_W];
+      fold_overflow <= head[HSL_EDR_OVERFLOW_BIT];
     end
   end
+
+  // FOLD
+  // Results fold one per cycle. A result reads the best that the result
+  // before it wrote in the cycle before, so two results of one pair in a
+  // row need no bypass.
 
   // Bridge order: no overflow, smaller edit distance, shorter path, lower rank.
   always @(*) begin
@@ -328,6 +298,7 @@ module hsl_flt_edit_fold #(
       best_valid_q    <= {ENTRIES{1'b0}};
       best_overflow_q <= {ENTRIES{1'b0}};
       results_q       <= {ID_W{1'b0}};
+      tag_used_q      <= {TAGS{1'b0}};
       for (e = 0; e < ENTRIES; e = e + 1) begin
         entry_count_q[e] <= {PW{1'b0}};
       end
@@ -342,7 +313,12 @@ module hsl_flt_edit_fold #(
         entry_count_q[free_index] <= {PW{1'b0}};
       end
 
+      if (path_valid) begin
+        tag_used_q[free_tag] <= 1'b1;
+      end
+
       if (fold_valid_q) begin
+        tag_used_q[fold_tag] <= 1'b0;
         results_q <= results_q + 1'b1;
         entry_count_q[fold_entry] <= entry_count_q[fold_entry] + 1'b1;
         if (better) begin
@@ -365,7 +341,6 @@ module hsl_flt_edit_fold #(
     if (alloc_valid) begin
       entry_pair_q[free_index]  <= alloc_pair;
       entry_paths_q[free_index] <= alloc_paths;
-      entry_first_q[free_index] <= alloc_first;
     end
     if (fold_valid_q && better) begin
       best_edit_q[fold_entry] <= fold_edit;
@@ -376,7 +351,7 @@ module hsl_flt_edit_fold #(
   end
 
   assign results = results_q;
-  assign busy = (used_q != {ENTRIES{1'b0}}) || head_valid || look_valid_q ||
-      (flight_count != 2'd0) || fold_valid_q;
+  assign busy = (used_q != {ENTRIES{1'b0}}) || (tag_used_q != {TAGS{1'b0}}) || head_valid ||
+      fold_valid_q;
 
 endmodule

@@ -11,7 +11,9 @@ localparam integer HSL_FLT_GAP_CLASS_W = 2;
 localparam [31:0] HSL_FLT_GAP_CLASS_0 = 32'd1024;
 localparam [31:0] HSL_FLT_GAP_CLASS_1 = 32'd256;
 localparam [31:0] HSL_FLT_GAP_CLASS_2 = 32'd64;
-localparam integer HSL_FLT_EDIT_PAIRS = 16;  // pair table of the result fold
+localparam integer HSL_FLT_EDIT_PAIRS = 32;  // pair table of the result fold
+localparam integer HSL_FLT_EDIT_TAGS = 64;  // path table, one entry per item in flight
+localparam integer HSL_FLT_EDIT_TAG_W = 6;
 
 // ANCHOR LINK (8 B, four per word)
 localparam integer HSL_FLT_LINK_W = 64;
