@@ -190,9 +190,9 @@ A step ends only when its last item ends, so a long item that starts late keeps 
    * - 3
      - below 64
 
-``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written. It also links the pair words of more than one path of each class: such a word carries the index of the previous pair word of its class (field ``HSL_FLT_PW_LINK``, with a valid bit), and ``hsl_flt_lc`` keeps the index of the last one of each class as the head of that class. The heads are cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the heads and, for each class that has one, in class order, follows the links from the head and takes every pair it reaches. A pass thus reads only the pairs of its own class, from the last in the pair list to the first, and a pair word of one path is never read. The items of a tile therefore leave in order of class, then of the pair list backward, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader no head for it, whatever pair words were written before the overflow. A tile without a head for either reason reads no pair word.
+``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written, and sets the class's bit in a class mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each class whose bit is set, in class order. In each pass it takes only the pairs of that pass's class and skips the others. The items of a tile therefore leave in order of class, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
-Every request of the reader carries a registered address. The pair word's address comes from the head or from the link of the word before, the first record's address from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a pair word takes three cycles and a record three. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
+Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
 
 Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 
