@@ -174,7 +174,7 @@ Edit-distance items
 
 ``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
 
-A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap, the longest first. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (see the known issues). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
+A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (see the known issues). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +190,21 @@ A step ends only when its last item ends, so a long item that starts late keeps 
    * - 3
      - below 64
 
-``hsl_flt_lc`` writes the class into every pair word (field ``HSL_FLT_PW_CLASS``), forming it from the queued word as the word is written, and sets the class's bit in a class mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each class whose bit is set, in class order. In each pass it takes only the pairs of that pass's class and skips the others. The items of a tile therefore leave in order of class, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
+The pairs are read in seven passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - pairs
+   * - 0
+     - every pair of class 0
+   * - 1 to 3
+     - listed bubbles of classes 1 to 3
+   * - 4 to 6
+     - searched pairs (shortest-k) of classes 1 to 3
+
+Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each pass whose bit is set, in pass order. In each pass it takes only the pairs of that pass and skips the others. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
 Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
 
