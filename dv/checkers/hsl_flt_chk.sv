@@ -383,8 +383,8 @@ module hsl_flt_edit_chk (
     input logic       rst_n,
     input logic       start,
     input logic [2:0] em_state_q,
-    input logic [1:0] pass_q,
-    input logic [3:0] classes_q,
+    input logic [2:0] pass_q,
+    input logic [7:0] passes_q,
     input logic       emit_rvalid,
     input logic       read_taken,
     input logic       buffer_push
@@ -399,17 +399,17 @@ module hsl_flt_edit_chk (
   wire reading = (em_state_q != EM_IDLE) && (em_state_q != EM_DRAIN);
   wire passing = reading && (em_state_q != EM_COLLECT);
 
-  // Passes run from the longest gap class to the shortest, each at most once per step.
+  // Passes run in order, each at most once per step.
   a_pass_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       reading && !start |=> pass_q >= $past(pass_q) || em_state_q == EM_IDLE);
 
   a_pass_has_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n) passing |-> classes_q[pass_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) passing |-> passes_q[pass_q]);
 
   a_pair_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      em_state_q == EM_PAIR_WAIT && emit_rvalid && read_taken |-> classes_q[pass_q]);
+      em_state_q == EM_PAIR_WAIT && emit_rvalid && read_taken |-> passes_q[pass_q]);
 
   a_push_from_item :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> em_state_q == EM_ITEM);
@@ -421,7 +421,7 @@ bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
     .start      (start),
     .em_state_q (em_state_q),
     .pass_q     (pass_q),
-    .classes_q  (classes_q),
+    .passes_q   (passes_q),
     .emit_rvalid(emit_rvalid),
     .read_taken (read_taken),
     .buffer_push(buffer_push)

@@ -287,14 +287,14 @@ module hsl_flt #(
   );
 
   // LINEAR CHAINING INTAKE
-  wire                           lc_done;
-  wire [                   12:0] chain_count;
-  wire [                   15:0] pair_count;
-  wire                           path_truncated;
-  wire                           lc_overflow;
-  wire                           order_error;
-  wire                           pairs_written;
-  wire [HSL_FLT_GAP_CLASSES-1:0] pair_classes;
+  wire                      lc_done;
+  wire [              12:0] chain_count;
+  wire [              15:0] pair_count;
+  wire                      path_truncated;
+  wire                      lc_overflow;
+  wire                      order_error;
+  wire                      pairs_written;
+  wire [HSL_FLT_PASSES-1:0] pair_passes;
 
   hsl_flt_lc u_lc (
       .clk                 (clk),
@@ -312,7 +312,7 @@ module hsl_flt #(
       .overflow            (lc_overflow),
       .order_error         (order_error),
       .pairs_written       (pairs_written),
-      .pair_classes        (pair_classes),
+      .pair_passes         (pair_passes),
       .pea_flt_anchor_valid(pea_flt_anchor_valid),
       .flt_pea_anchor_ready(flt_pea_anchor_ready),
       .pea_flt_anchor      (pea_flt_anchor),
@@ -387,7 +387,7 @@ module hsl_flt #(
       .pair_count      (step_pairs),
       .region_top      (region_top),
       .pairs_written   (pairs_written),
-      .pair_classes    (tile_overflow ? {HSL_FLT_GAP_CLASSES{1'b0}} : pair_classes),
+      .pair_passes     (tile_overflow ? {HSL_FLT_PASSES{1'b0}} : pair_passes),
       .slot            (tctx_q[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]),
       .parity          (tctx_q[HSL_TCTX_PARITY_BIT]),
       .done            (edit_done),

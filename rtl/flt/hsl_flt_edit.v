@@ -8,7 +8,7 @@ module hsl_flt_edit #(
     pair_count,
     region_top,
     pairs_written,
-    pair_classes,
+    pair_passes,
     slot,
     parity,
     done,
@@ -44,7 +44,7 @@ module hsl_flt_edit #(
   input wire [HSL_PAIR_CNT_W-1:0] pair_count;
   input wire [HSL_GLB_ADDR_W-1:0] region_top;
   input wire pairs_written;
-  input wire [HSL_FLT_GAP_CLASSES-1:0] pair_classes;
+  input wire [HSL_FLT_PASSES-1:0] pair_passes;
   input wire [HSL_SLOT_W-1:0] slot;
   input wire parity;
   output wire done;
@@ -85,38 +85,39 @@ module hsl_flt_edit #(
   localparam [2:0] EM_ITEM = 3'd6;
   localparam [2:0] EM_COLLECT = 3'd7;
 
-  reg  [                    2:0] em_state_q;
-  reg  [                   15:0] pair_q;
-  reg  [         HSL_DATA_W-1:0] pair_word_q;
-  reg  [                   15:0] items_q;
-  wire [                   15:0] results_q;
-  wire                           table_room;
-  wire                           path_room;
-  wire [ HSL_FLT_EDIT_TAG_W-1:0] path_tag;
-  wire                           fold_busy;
-  reg  [                    5:0] path_q;
-  reg  [                 GA-1:0] record_q;
-  reg  [         HSL_DIST_W-1:0] record_dist_q;
-  reg  [                    4:0] record_rank_q;
-  reg  [                 GA-1:0] record_next_q;
-  reg                            done_q;
-  reg  [HSL_FLT_GAP_CLASS_W-1:0] pass_q;
-  reg  [HSL_FLT_GAP_CLASSES-1:0] classes_q;
+  reg     [                   2:0] em_state_q;
+  reg     [                  15:0] pair_q;
+  reg     [        HSL_DATA_W-1:0] pair_word_q;
+  reg     [                  15:0] items_q;
+  wire    [                  15:0] results_q;
+  wire                             table_room;
+  wire                             path_room;
+  wire    [HSL_FLT_EDIT_TAG_W-1:0] path_tag;
+  wire                             fold_busy;
+  reg     [                   5:0] path_q;
+  reg     [                GA-1:0] record_q;
+  reg     [        HSL_DIST_W-1:0] record_dist_q;
+  reg     [                   4:0] record_rank_q;
+  reg     [                GA-1:0] record_next_q;
+  reg                              done_q;
+  reg     [    HSL_FLT_PASS_W-1:0] pass_q;
+  reg     [    HSL_FLT_PASSES-1:0] passes_q;
 
-  wire [                    5:0] pair_paths;
-  wire [         HSL_QPOS_W-1:0] pair_q_end_a;
-  wire [         HSL_QPOS_W-1:0] pair_gap;
-  wire [                    3:0] pair_first_row;
-  wire                           pair_bubble;
-  wire                           read_taken;
-  wire [HSL_FLT_GAP_CLASSES-1:0] later_classes;
-  reg  [HSL_FLT_GAP_CLASS_W-1:0] first_pass;
-  reg  [HSL_FLT_GAP_CLASS_W-1:0] next_pass;
-  wire [                    4:0] block_rows;
-  wire                           buffer_room;
-  wire                           buffer_push;
-  wire                           path_end;
-  wire [         HSL_ITEM_W-1:0] buffer_item;
+  wire    [                   5:0] pair_paths;
+  wire    [        HSL_QPOS_W-1:0] pair_q_end_a;
+  wire    [        HSL_QPOS_W-1:0] pair_gap;
+  wire    [                   3:0] pair_first_row;
+  wire                             pair_bubble;
+  wire                             read_taken;
+  wire    [    HSL_FLT_PASSES-1:0] later_passes;
+  reg     [    HSL_FLT_PASS_W-1:0] first_pass;
+  reg     [    HSL_FLT_PASS_W-1:0] next_pass;
+  integer                          p;
+  wire    [                   4:0] block_rows;
+  wire                             buffer_room;
+  wire                             buffer_push;
+  wire                             path_end;
+  wire    [        HSL_ITEM_W-1:0] buffer_item;
 
   assign pair_paths = pair_word_q[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W];
   assign pair_q_end_a = pair_word_q[HSL_FLT_PW_Q_END_A_LSB+:HSL_QPOS_W];
@@ -125,32 +126,24 @@ module hsl_flt_edit #(
   assign pair_bubble = pair_word_q[HSL_FLT_PW_BUBBLE_BIT];
 
   // PASS SELECT
-  // The pair list is read once for each gap class that holds a pair of more
-  // than one path, the longest gaps first, so that the longest items start
-  // early and short ones fill the rows at the end of the step.
+  // The pair list is read once for each pass that holds a pair of more than
+  // one path: listed bubbles first, then searched pairs, each by gap class
+  // with the longest gaps first, so that the longest items start early and
+  // short ones fill the rows at the end of the step.
   assign read_taken = (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) &&
-      (glb_rdata[HSL_FLT_PW_CLASS_LSB+:HSL_FLT_GAP_CLASS_W] == pass_q);
-  assign later_classes = classes_q & ({{(HSL_FLT_GAP_CLASSES - 1) {1'b1}}, 1'b0} << pass_q);
+      (glb_rdata[HSL_FLT_PW_PASS_LSB+:HSL_FLT_PASS_W] == pass_q);
+  assign later_passes = passes_q & ({{(HSL_FLT_PASSES - 1) {1'b1}}, 1'b0} << pass_q);
 
   always @(*) begin
-    if (pair_classes[0]) begin
-      first_pass = 2'd0;
-    end else if (pair_classes[1]) begin
-      first_pass = 2'd1;
-    end else if (pair_classes[2]) begin
-      first_pass = 2'd2;
-    end else begin
-      first_pass = 2'd3;
-    end
-  end
-
-  always @(*) begin
-    if (later_classes[1]) begin
-      next_pass = 2'd1;
-    end else if (later_classes[2]) begin
-      next_pass = 2'd2;
-    end else begin
-      next_pass = 2'd3;
+    first_pass = {HSL_FLT_PASS_W{1'b0}};
+    next_pass  = {HSL_FLT_PASS_W{1'b0}};
+    for (p = HSL_FLT_PASSES - 1; p >= 0; p = p - 1) begin
+      if (pair_passes[p]) begin
+        first_pass = p[HSL_FLT_PASS_W-1:0];
+      end
+      if (later_passes[p]) begin
+        next_pass = p[HSL_FLT_PASS_W-1:0];
+      end
     end
   end
 
@@ -171,8 +164,8 @@ module hsl_flt_edit #(
       record_rank_q <= 5'd0;
       record_next_q <= {GA{1'b0}};
       done_q        <= 1'b0;
-      pass_q        <= 2'd0;
-      classes_q     <= {HSL_FLT_GAP_CLASSES{1'b0}};
+      pass_q        <= {HSL_FLT_PASS_W{1'b0}};
+      passes_q      <= {HSL_FLT_PASSES{1'b0}};
     end else begin
       done_q <= 1'b0;
       if (buffer_push) begin
@@ -195,12 +188,12 @@ module hsl_flt_edit #(
         EM_DRAIN: begin
           if (pairs_written) begin
             pass_q     <= first_pass;
-            classes_q  <= pair_classes;
-            em_state_q <= (pair_classes == {HSL_FLT_GAP_CLASSES{1'b0}}) ? EM_COLLECT : EM_PAIR;
+            passes_q   <= pair_passes;
+            em_state_q <= (pair_passes == {HSL_FLT_PASSES{1'b0}}) ? EM_COLLECT : EM_PAIR;
           end
         end
         EM_PAIR: begin
-          if ((pair_q == pair_count) && (later_classes != {HSL_FLT_GAP_CLASSES{1'b0}})) begin
+          if ((pair_q == pair_count) && (later_passes != {HSL_FLT_PASSES{1'b0}})) begin
             pair_q <= 16'd0;
             pass_q <= next_pass;
           end else if (pair_q == pair_count) begin

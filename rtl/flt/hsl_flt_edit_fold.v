@@ -175,13 +175,13 @@ module hsl_flt_edit_fold #(
   // A result's pair entry is found by its pair index, and its path by the
   // tag in the pair field.
   reg                   fold_valid_q;
-  reg  [        IW-1:0] fold_entry;
-  reg  [        TW-1:0] fold_tag;
-  reg  [        GA-1:0] fold_addr;
+  reg  [        IW-1:0] fold_entry_q;
+  reg  [        TW-1:0] fold_tag_q;
+  reg  [        GA-1:0] fold_addr_q;
   reg  [HSL_DIST_W-1:0] fold_dist_q;
-  reg  [    RANK_W-1:0] fold_rank;
-  reg  [    EDIT_W-1:0] fold_edit;
-  reg                   fold_overflow;
+  reg  [    RANK_W-1:0] fold_rank_q;
+  reg  [    EDIT_W-1:0] fold_edit_q;
+  reg                   fold_overflow_q;
   reg  [      ID_W-1:0] results_q;
   wire [        TW-1:0] head_tag;
   reg                   better;
@@ -199,13 +199,13 @@ module hsl_flt_edit_fold #(
 
   always @(posedge clk) begin
     if (head_take) begin
-      fold_entry    <= match_index;
-      fold_tag      <= head_tag;
-      fold_addr     <= tag_addr_q[head_tag];
-      fold_dist_q   <= tag_dist_q[head_tag];
-      fold_rank     <= head[HSL_EDR_RANK_LSB+:RANK_W];
-      fold_edit     <= head[HSL_EDR_DIST_LSB+:EDIT_W];
-      fold_overflow <= head[HSL_EDR_OVERFLOW_BIT];
+      fold_entry_q    <= match_index;
+      fold_tag_q      <= head_tag;
+      fold_addr_q     <= tag_addr_q[head_tag];
+      fold_dist_q     <= tag_dist_q[head_tag];
+      fold_rank_q     <= head[HSL_EDR_RANK_LSB+:RANK_W];
+      fold_edit_q     <= head[HSL_EDR_DIST_LSB+:EDIT_W];
+      fold_overflow_q <= head[HSL_EDR_OVERFLOW_BIT];
     end
   end
 
@@ -216,16 +216,16 @@ module hsl_flt_edit_fold #(
 
   // Bridge order: no overflow, smaller edit distance, shorter path, lower rank.
   always @(*) begin
-    if (!best_valid_q[fold_entry]) begin
+    if (!best_valid_q[fold_entry_q]) begin
       better = 1'b1;
-    end else if (fold_overflow != best_overflow_q[fold_entry]) begin
-      better = !fold_overflow;
-    end else if (!fold_overflow && (fold_edit != best_edit_q[fold_entry])) begin
-      better = fold_edit < best_edit_q[fold_entry];
-    end else if (fold_dist_q != best_dist_q[fold_entry]) begin
-      better = fold_dist_q < best_dist_q[fold_entry];
+    end else if (fold_overflow_q != best_overflow_q[fold_entry_q]) begin
+      better = !fold_overflow_q;
+    end else if (!fold_overflow_q && (fold_edit_q != best_edit_q[fold_entry_q])) begin
+      better = fold_edit_q < best_edit_q[fold_entry_q];
+    end else if (fold_dist_q != best_dist_q[fold_entry_q]) begin
+      better = fold_dist_q < best_dist_q[fold_entry_q];
     end else begin
-      better = fold_rank < best_rank_q[fold_entry];
+      better = fold_rank_q < best_rank_q[fold_entry_q];
     end
   end
 
@@ -318,12 +318,12 @@ module hsl_flt_edit_fold #(
       end
 
       if (fold_valid_q) begin
-        tag_used_q[fold_tag] <= 1'b0;
+        tag_used_q[fold_tag_q] <= 1'b0;
         results_q <= results_q + 1'b1;
-        entry_count_q[fold_entry] <= entry_count_q[fold_entry] + 1'b1;
+        entry_count_q[fold_entry_q] <= entry_count_q[fold_entry_q] + 1'b1;
         if (better) begin
-          best_valid_q[fold_entry]    <= 1'b1;
-          best_overflow_q[fold_entry] <= fold_overflow;
+          best_valid_q[fold_entry_q]    <= 1'b1;
+          best_overflow_q[fold_entry_q] <= fold_overflow_q;
         end
       end
 
@@ -343,10 +343,10 @@ module hsl_flt_edit_fold #(
       entry_paths_q[free_index] <= alloc_paths;
     end
     if (fold_valid_q && better) begin
-      best_edit_q[fold_entry] <= fold_edit;
-      best_dist_q[fold_entry] <= fold_dist_q;
-      best_rank_q[fold_entry] <= fold_rank;
-      best_addr_q[fold_entry] <= fold_addr;
+      best_edit_q[fold_entry_q] <= fold_edit_q;
+      best_dist_q[fold_entry_q] <= fold_dist_q;
+      best_rank_q[fold_entry_q] <= fold_rank_q;
+      best_addr_q[fold_entry_q] <= fold_addr_q;
     end
   end
 

@@ -15,7 +15,7 @@ module hsl_flt_lc (
     overflow,
     order_error,
     pairs_written,
-    pair_classes,
+    pair_passes,
     pea_flt_anchor_valid,
     flt_pea_anchor_ready,
     pea_flt_anchor,
@@ -64,7 +64,7 @@ module hsl_flt_lc (
   output wire overflow;
   output wire order_error;
   output wire pairs_written;
-  output wire [HSL_FLT_GAP_CLASSES-1:0] pair_classes;
+  output wire [HSL_FLT_PASSES-1:0] pair_passes;
 
   // ANCHOR RESULTS AND CHAINS
   input wire pea_flt_anchor_valid;
@@ -435,35 +435,38 @@ module hsl_flt_lc (
       .count    (pair_fill)
   );
 
-  // GAP CLASS
-  // The class is formed from the queued word, away from the gap subtract,
+  // EDIT PASS
+  // The pass is formed from the queued word, away from the gap subtract,
   // and goes into bits that the word leaves zero.
   wire [         HSL_QPOS_W-1:0] out_gap;
   wire [HSL_FLT_GAP_CLASS_W-1:0] out_class;
+  wire [     HSL_FLT_PASS_W-1:0] out_pass;
   wire                           out_multi;
-  reg  [HSL_FLT_GAP_CLASSES-1:0] classes_q;
+  reg  [     HSL_FLT_PASSES-1:0] passes_q;
 
   assign out_gap = pair_out[HSL_FLT_PW_GAP_LSB+:HSL_QPOS_W];
   assign out_class = (out_gap >= HSL_FLT_GAP_CLASS_0) ? 2'd0 :
       (out_gap >= HSL_FLT_GAP_CLASS_1) ? 2'd1 : (out_gap >= HSL_FLT_GAP_CLASS_2) ? 2'd2 : 2'd3;
+  assign out_pass = (out_class == 2'd0) ? 3'd0 :
+      pair_out[HSL_FLT_PW_BUBBLE_BIT] ? {1'b0, out_class} : {1'b0, out_class} + 3'd3;
   assign out_multi = (pair_out[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      classes_q <= {HSL_FLT_GAP_CLASSES{1'b0}};
+      passes_q <= {HSL_FLT_PASSES{1'b0}};
     end else if (start) begin
-      classes_q <= {HSL_FLT_GAP_CLASSES{1'b0}};
+      passes_q <= {HSL_FLT_PASSES{1'b0}};
     end else if (pair_out_valid && pair_gnt && out_multi) begin
-      classes_q[out_class] <= 1'b1;
+      passes_q[out_pass] <= 1'b1;
     end
   end
 
   assign pair_req = pair_out_valid;
   assign pair_addr = pair_out[HSL_DATA_W+:GA];
   assign pair_wdata = pair_out[0+:HSL_DATA_W] |
-      ({{(HSL_DATA_W - HSL_FLT_GAP_CLASS_W) {1'b0}}, out_class} << HSL_FLT_PW_CLASS_LSB);
+      ({{(HSL_DATA_W - HSL_FLT_PASS_W) {1'b0}}, out_pass} << HSL_FLT_PW_PASS_LSB);
   assign pairs_written = !pair_out_valid && !gpf_flt_pair_valid;
-  assign pair_classes = classes_q;
+  assign pair_passes = passes_q;
 
   // DONE
   reg done_q;

@@ -5,8 +5,9 @@ localparam integer HSL_CHAIN_IDX_W = 12;  // chain index in the chain table
 localparam integer HSL_CHAIN_CNT_W = 13;
 localparam integer HSL_PAIR_CNT_W = 16;
 
-// GAP CLASSES (lowest query gap of each, read in this order by EDIT)
-localparam integer HSL_FLT_GAP_CLASSES = 4;
+// EDIT PASSES (listed bubbles, then searched pairs, each by gap class)
+localparam integer HSL_FLT_PASSES = 8;
+localparam integer HSL_FLT_PASS_W = 3;
 localparam integer HSL_FLT_GAP_CLASS_W = 2;
 localparam [31:0] HSL_FLT_GAP_CLASS_0 = 32'd1024;
 localparam [31:0] HSL_FLT_GAP_CLASS_1 = 32'd256;
@@ -50,7 +51,7 @@ localparam integer HSL_FLT_PW_BEST_EDIT_LSB = 138;
 localparam integer HSL_FLT_PW_BEST_DIST_LSB = 154;
 localparam integer HSL_FLT_PW_BEST_RANK_LSB = 174;
 localparam integer HSL_FLT_PW_BEST_ADDR_LSB = 179;
-localparam integer HSL_FLT_PW_CLASS_LSB = 195;
+localparam integer HSL_FLT_PW_PASS_LSB = 195;
 
 // RECORD AREA
 localparam integer HSL_FLT_HEADER_WORDS = 2;

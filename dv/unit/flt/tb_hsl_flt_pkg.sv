@@ -1191,8 +1191,9 @@ package tb_hsl_flt_pkg;
     bit [HSL_EDR_W-1:0] edr_data;
     int edr_max_delay = 40;
 
-    // Pairs come in four passes over the pair list by query gap class (at least 1,024, 256 and
-    // 64 bases, then the rest), and the paths of a pair in list order.
+    // Pairs come in seven passes over the pair list: every pair with a query gap of at least 1,024
+    // bases, then listed bubbles and then searched pairs, each by gap class (at least 256 and 64
+    // bases, then the rest), and the paths of a pair in list order.
     static function int gap_class(longint dq);
       bit [31:0] gap = 32'(dq);
       if (gap >= 1024) return 0;
@@ -1201,14 +1202,20 @@ package tb_hsl_flt_pkg;
       return 3;
     endfunction
 
+    static function int edit_pass(bit bubble, longint dq);
+      int class_index = gap_class(dq);
+      if (class_index == 0) return 0;
+      return bubble ? class_index : class_index + 3;
+    endfunction
+
     function void start_edit(flt_case c);
       edit_expect.delete();
       edit_pos = 0;
-      for (int pass = 0; pass < 4; pass++)
+      for (int pass = 0; pass < 7; pass++)
       foreach (c.pair_list[n]) begin
         flt_pair_slot entry = c.pair_list[n];
         if (entry.pair == null || entry.pair.paths.size() < 2) continue;
-        if (gap_class(entry.pair.dq) != pass) continue;
+        if (edit_pass(entry.pair.bubble, entry.pair.dq) != pass) continue;
         foreach (entry.pair.paths[p]) edit_expect.push_back('{n, p});
       end
     endfunction
