@@ -465,13 +465,18 @@ The change that reads edit-distance pairs in passes by query gap class and folds
    * - ES-1
      - The reader cannot feed 16 rows on items of 30 cycles. A record takes three cycles and a taken pair word three, so a pair of two paths costs nine cycles for two items (6.7 rows busy at most), and every pass reads every pair word again.
      - high
-     - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Per-class links in the pair words, and item fields handed over by the path finder as it writes each record, are listed in the known issues.
+     - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Links between the pair words of one class were built, walked from the last pair of a class to the first, and taken out again: they changed the order of the 23 long items of ``perf_rows_large``, seven of which again waited in second slots behind long items, and edit-distance utilization fell from 94.3% to 73.3%. Item fields handed over by the path finder as it writes each record are listed in the known issues.
      - ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed). The unit test of the reader's rate with an always-ready scheduler was not written.
+   * - ES-7
+     - Found by ``top_three_path`` on the first RTL, not by the review. With passes by gap class alone, the walkthrough's bubble (query gap 50, class 3) was read after searched pairs of class 2, so its block rows were busy when its paths arrived and S1 and S2 ran on rows 14 and 15.
+     - medium
+     - Seven passes: every pair of class 0, then listed bubbles of classes 1 to 3, then searched pairs of classes 1 to 3. Edit-distance mode on ``perf_rows_large`` fell from 94.3% to 87.3%, still above the target.
+     - ``top_three_path_large``, ``top_three_path_small``, ``perf_rows_large``, ``flt_s1`` (item order of the seven passes against the testbench's own order)
    * - ES-2
      - The port cannot carry 0.40 items per cycle: each item costs a record read by the reader and another by the fold, and each pair a pair word read per pass and two accesses of the pair writer.
      - high
-     - Not fixed. Carrying the path distance with the item and keeping the pair word's other fields in the table would leave about two accesses per item. The port held an access in 4% of the edit-distance cycles of ``perf_rows_large`` and 20% of those of the short-bubble tile, so it was not the limit there. Listed in the known issues.
-     - ``perf_rows_large`` (accesses and held cycles of clients 5, 6 and 11 printed)
+     - Partly fixed. The fold keeps the path distance and record address of every item in flight in a path table of 64 entries, and the item's pair field names its entry, so a result needs no port access. An item now costs one record read and a pair a pair word read per pass and two accesses of the pair writer. The port held an access in 3% of the edit-distance cycles of ``perf_rows_large`` before this fix and in 20% of those of the short-bubble tile, so it was not the limit there.
+     - ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
    * - ES-3
      - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
      - medium
@@ -490,7 +495,9 @@ The change that reads edit-distance pairs in passes by query gap class and folds
    * - ES-6
      - The clients of the filter's port and its arbitration were not stated, so the best-case costs had no bound.
      - low
-     - The specification lists the EDIT clients (5, 6 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
+     - The specification lists the EDIT clients (5 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
      - ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``). The unit test of the port's grant order was not written.
+
+The path table of ES-2 and the seven passes of ES-7 came after the review and were not reviewed again.
 
 Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.

@@ -12,6 +12,8 @@ Failing tests
 
    * - test
      - reason
+   * - ``flt_stress_s4``
+     - RELEASE in the middle of ALIGN on tile ``released_0`` is followed by two alignment items where the test allows one. ``hsl_flt_align_items`` stops after the item on offer, but an item already in its output buffer also leaves. The fault was there before. Reading edit-distance pairs in passes changed the random timing of the test so that seed 4 now reaches it. Every other check of the test passes.
    * - ``perf_lc_small``
      - missed chaining rate on the tandem-repeat tile (below). Every 2,000-anchor generator tile runs at 1.000 by the measurement rule, and every record of the test equals the model.
    * - ``perf_rows_large``
@@ -36,8 +38,8 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 91.8% (alignment mode 48.6%, edit-distance mode 94.3%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode meets the target and alignment mode misses it. Edit-distance mode takes 95% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. Edit-distance mode was at 65.5%. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in passes by query gap class, the longest first (microarchitecture specification, Edit-distance items), raised edit-distance mode to 95.0%, and the result fold that followed left it at 94.3%. The small build reaches 85.3% (alignment 89.5%, edit distance 85.1%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+     - 85.4% (alignment mode 48.6%, edit-distance mode 87.3%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode meets the target and alignment mode misses it. Edit-distance mode takes 95% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. Edit-distance mode was at 65.5%. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gives 87.3%, and reading every listed bubble first gave 70.6%. The small build reaches 85.3% (alignment 89.5%, edit distance 85.1%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -79,7 +81,6 @@ Known weaknesses
 Timing not yet closed or not measured:
 
 - The traceback read of every walker now selects its word from any of R rows (a 16-to-1 select of 256-bit words in the large build). That path has not been through synthesis.
-- The edit-distance result fold's lookup (the pair table match and the record address sum into ``look_info_q``) misses by 19 ps with ideal clocks in ``flt_small``, which meets by the layout estimate (+11 ps, ``flt_large`` +38 ps, ``make synth SYNTH_ONLY="flt_small flt_large"``).
 - ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
 - ``hsl_dma``'s freed-slot path was left as it is. Forming its register-only terms apart from the ``m_axi_rid`` compare made ``dma_small`` worse (+9 ps by the estimate and -129 ps with ideal clocks, against +71 ps and -20 ps), and taking a freed slot a cycle later would lower the read rate at full occupancy.
 - The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
@@ -102,10 +103,10 @@ Throughput limits:
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs two reads of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (items of 20 to 104 cycles, median 46), run once on this RTL outside the suite, edit-distance mode reached 25.1% (the same as before the change), the scheduler refused an offered item in 5,627 of the 9,520 edit-distance cycles, the filter offered none in 3,291, its pair table was full in 7,339 and the port was idle in 7,659. The scheduler's intake is the first limit there. The next step for the filter is to carry the path distance with the item (no record read in the fold), to link the pair words of one class so that a pass reads only its own pairs, and to have the path finder hand over the item fields as it writes each record.
-- The pass order keys on the query gap alone. An item with a short gap and a long path, such as an indel bubble with a 20-base gap and a 108-base allele (at least 2,820 cycles), is read in the last pass and can leave the other rows idle at the end of the step (review finding ES-3). No test has such a pair.
+- ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
+- The pass order keys on the query gap and on whether the pair is a listed bubble, not on the run time of its items. An item with a short gap and a long path, such as an indel bubble with a 20-base gap and a 108-base allele (at least 2,820 cycles), is read in the last pass and can leave the other rows idle at the end of the step (review finding ES-3). No test has such a pair.
 - An item that waits in the second slot of a busy row, or at the head of its block row's queue, is taken over by an idle row only in a cycle in which the shared queue places nothing on an idle row (microarchitecture specification, Rows and items). While the filter keeps supplying items, a long item can therefore wait behind another long one, which is what left the long tail on ``perf_rows_large``. The pass order hides it on that tile but does not remove it.
-- The result fold's pair table holds 16 pairs. On ``perf_rows_large`` it was full in 116,305 of the 123,758 edit-distance cycles, because pairs of long items hold their entries, and the reader then waits for a free entry (the filter offered no item in 53,520 cycles). Edit-distance mode was 95.0% without the fold and 94.3% with it.
+- The result fold's pair table holds 32 pairs and its path table 64 items in flight. With 16 pairs the table was full in 116,305 of the 123,758 edit-distance cycles of ``perf_rows_large``, because pairs of long items hold their entries, and edit-distance mode fell to 93.0% once the fold made no record read. With 32 it was full in 2,300 of 123,694 cycles and the mode was at 94.3%, against 95.0% with the passes alone. With the seven passes it is full in 21 cycles. The order of the items, and with it the tail of long items, still depends on when the reader waits.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 
