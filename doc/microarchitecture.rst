@@ -174,7 +174,7 @@ Edit-distance items
 
 ``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
 
-A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (see the known issues). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
+A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (Known issues, Known weaknesses). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
 
 .. list-table::
    :header-rows: 1
