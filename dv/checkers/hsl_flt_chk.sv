@@ -445,6 +445,11 @@ module hsl_flt_edit_fold_chk #(
     input logic               path_valid,
     input logic               path_room,
     input logic [        5:0] head_tag,
+    input logic               fold_valid_q,
+    input logic [$clog2(ENTRIES)-1:0] fold_entry_q,
+    input logic [        4:0] fold_rank_q,
+    input logic [ENTRIES-1:0] best_valid_q,
+    input logic [        4:0] best_rank_q  [ENTRIES],
     input logic               pair_req,
     input logic               pair_gnt,
     input logic               pair_we,
@@ -477,6 +482,12 @@ module hsl_flt_edit_fold_chk #(
   a_path_room :
   assert property (@(posedge clk) disable iff (!rst_n) path_valid |-> path_room);
 
+  // A pair's paths have distinct ranks and each returns one result, so a result never meets
+  // its own rank as the best of its pair.
+  a_rank_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fold_valid_q && best_valid_q[fold_entry_q] |-> fold_rank_q != best_rank_q[fold_entry_q]);
+
   // Every result names a path entry in use.
   a_result_path :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> tag_used_q[head_tag]);
@@ -503,6 +514,11 @@ bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
     .path_valid  (path_valid),
     .path_room   (path_room),
     .head_tag    (head_tag),
+    .fold_valid_q(fold_valid_q),
+    .fold_entry_q(fold_entry_q),
+    .fold_rank_q (fold_rank_q),
+    .best_valid_q(best_valid_q),
+    .best_rank_q (best_rank_q),
     .pair_req    (pair_req),
     .pair_gnt    (pair_gnt),
     .pair_we     (pair_we),
