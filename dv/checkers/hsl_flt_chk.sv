@@ -66,8 +66,8 @@ module hsl_flt_chk (
     input logic        exec_busy_q,
     input logic        exec_done_q,
     input logic        wb_done_q,
-    input logic [10:0] client_gnt,
-    input logic [10:0] client_rvalid,
+    input logic [11:0] client_gnt,
+    input logic [11:0] client_rvalid,
     input logic        align_done,
     input logic [ 7:0] mapq,
     input logic        start_lc,
@@ -375,4 +375,170 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .pair_count           (pair_count),
     .pair_write_pending   (u_lc.pair_out_valid),
     .edit_read            (client_req[HSL_FLT_PORT_EMIT])
+);
+
+// Pass order of the edit-distance reader.
+module hsl_flt_edit_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start,
+    input logic [2:0] em_state_q,
+    input logic [2:0] pass_q,
+    input logic [7:0] passes_q,
+    input logic       emit_rvalid,
+    input logic       read_taken,
+    input logic       buffer_push
+);
+  localparam logic [2:0] EM_IDLE = 3'd0;
+  localparam logic [2:0] EM_DRAIN = 3'd1;
+  localparam logic [2:0] EM_PAIR_WAIT = 3'd3;
+  localparam logic [2:0] EM_ITEM = 3'd6;
+
+  localparam logic [2:0] EM_COLLECT = 3'd7;
+
+  wire reading = (em_state_q != EM_IDLE) && (em_state_q != EM_DRAIN);
+  wire passing = reading && (em_state_q != EM_COLLECT);
+
+  // Passes run in order, each at most once per step.
+  a_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reading && !start |=> pass_q >= $past(pass_q) || em_state_q == EM_IDLE);
+
+  a_pass_has_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) passing |-> passes_q[pass_q]);
+
+  a_pair_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      em_state_q == EM_PAIR_WAIT && emit_rvalid && read_taken |-> passes_q[pass_q]);
+
+  a_push_from_item :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> em_state_q == EM_ITEM);
+endmodule
+
+bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .em_state_q (em_state_q),
+    .pass_q     (pass_q),
+    .passes_q   (passes_q),
+    .emit_rvalid(emit_rvalid),
+    .read_taken (read_taken),
+    .buffer_push(buffer_push)
+);
+
+// Pair table of the edit-distance result fold.
+module hsl_flt_edit_fold_chk #(
+    parameter int ENTRIES = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               start,
+    input logic               alloc_valid,
+    input logic               table_room,
+    input logic [ENTRIES-1:0] used_q,
+    input logic [ENTRIES-1:0] writing_q,
+    input logic [       15:0] entry_pair_q [ENTRIES],
+    input logic               head_valid,
+    input logic [       15:0] head_id,
+    input logic [       63:0] tag_used_q,
+    input logic               path_valid,
+    input logic               path_room,
+    input logic [        5:0] head_tag,
+    input logic               fold_valid_q,
+    input logic [$clog2(ENTRIES)-1:0] fold_entry_q,
+    input logic [        4:0] fold_rank_q,
+    input logic [ENTRIES-1:0] best_valid_q,
+    input logic [        4:0] best_rank_q  [ENTRIES],
+    input logic               pair_req,
+    input logic               pair_gnt,
+    input logic               pair_we,
+    input logic               busy
+);
+  logic [ENTRIES-1:0] hits;
+
+  always_comb
+    foreach (hits[e])
+    hits[e] = used_q[e] && entry_pair_q[e] == head_id;
+
+  // Every result finds exactly one entry in use for its pair.
+  a_result_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $onehot(hits));
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> table_room);
+
+  a_writing_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (writing_q & ~used_q) == '0);
+
+  a_at_most_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writing_q));
+
+  // A step starts with an empty table, because EDIT is answered only once it is empty.
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  // The reader writes a path entry only while one is free.
+  a_path_room :
+  assert property (@(posedge clk) disable iff (!rst_n) path_valid |-> path_room);
+
+  // A pair's paths have distinct ranks and each returns one result, so a result never meets
+  // its own rank as the best of its pair.
+  a_rank_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fold_valid_q && best_valid_q[fold_entry_q] |-> fold_rank_q != best_rank_q[fold_entry_q]);
+
+  // Every result names a path entry in use.
+  a_result_path :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> tag_used_q[head_tag]);
+
+  a_pair_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_req && !pair_gnt |=> pair_req && $stable(pair_we));
+endmodule
+
+bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
+    .ENTRIES(ENTRIES)
+) u_hsl_flt_edit_fold_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .alloc_valid (alloc_valid),
+    .table_room  (table_room),
+    .used_q      (used_q),
+    .writing_q   (writing_q),
+    .entry_pair_q(entry_pair_q),
+    .head_valid  (head_valid),
+    .head_id     (head_id),
+    .tag_used_q  (tag_used_q),
+    .path_valid  (path_valid),
+    .path_room   (path_room),
+    .head_tag    (head_tag),
+    .fold_valid_q(fold_valid_q),
+    .fold_entry_q(fold_entry_q),
+    .fold_rank_q (fold_rank_q),
+    .best_valid_q(best_valid_q),
+    .best_rank_q (best_rank_q),
+    .pair_req    (pair_req),
+    .pair_gnt    (pair_gnt),
+    .pair_we     (pair_we),
+    .busy        (busy)
+);
+
+// A tile that ended with IR_OVERFLOW gets no edit-distance item.
+module hsl_flt_overflow_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic tile_overflow,
+    input logic edit_item_valid
+);
+  a_overflow_no_edit_item :
+  assert property (@(posedge clk) disable iff (!rst_n) edit_item_valid |-> !tile_overflow);
+endmodule
+
+bind hsl_flt hsl_flt_overflow_chk u_hsl_flt_overflow_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .tile_overflow  (tile_overflow),
+    .edit_item_valid(edit_item_valid)
 );

@@ -24,6 +24,7 @@ package hsl_tb_row_pkg;
   longint mode_busy[4];  // busy row-cycles per array mode since time 0
   longint ring_wait;  // row-cycles with an allocation of ring words waiting
   longint edit_ends[16];  // result merge handshakes per row, moved after the edge
+  int current_mode;  // array mode of the last cycle, moved after the edge
 
   // alignment supply, from hsl_tb_row_align_probe
   longint align_idle_empty;  // idle row-cycles in alignment mode with no item in the scheduler
@@ -157,6 +158,7 @@ module hsl_tb_row_probe #(
           + hsl_tb_prf_pkg::edit_ends[r])
         busy++;
       hsl_tb_row_pkg::mode_cycles[pea_prf_mode]++;
+      hsl_tb_row_pkg::current_mode <= int'(pea_prf_mode);
       hsl_tb_row_pkg::mode_busy[pea_prf_mode] += busy;
       hsl_tb_row_pkg::ring_wait += $countones(pea_spad_alloc_valid & ~spad_pea_alloc_ready);
 

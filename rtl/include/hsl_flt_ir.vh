@@ -5,6 +5,17 @@ localparam integer HSL_CHAIN_IDX_W = 12;  // chain index in the chain table
 localparam integer HSL_CHAIN_CNT_W = 13;
 localparam integer HSL_PAIR_CNT_W = 16;
 
+// EDIT PASSES (listed bubbles, then searched pairs, each by gap class)
+localparam integer HSL_FLT_PASSES = 8;
+localparam integer HSL_FLT_PASS_W = 3;
+localparam integer HSL_FLT_GAP_CLASS_W = 2;
+localparam [31:0] HSL_FLT_GAP_CLASS_0 = 32'd1024;
+localparam [31:0] HSL_FLT_GAP_CLASS_1 = 32'd256;
+localparam [31:0] HSL_FLT_GAP_CLASS_2 = 32'd64;
+localparam integer HSL_FLT_EDIT_PAIRS = 32;  // pair table of the result fold
+localparam integer HSL_FLT_EDIT_TAGS = 64;  // path table, one entry per item in flight
+localparam integer HSL_FLT_EDIT_TAG_W = 6;
+
 // ANCHOR LINK (8 B, four per word)
 localparam integer HSL_FLT_LINK_W = 64;
 localparam integer HSL_FLT_LINK_PRED_VALID_BIT = 0;
@@ -40,6 +51,7 @@ localparam integer HSL_FLT_PW_BEST_EDIT_LSB = 138;
 localparam integer HSL_FLT_PW_BEST_DIST_LSB = 154;
 localparam integer HSL_FLT_PW_BEST_RANK_LSB = 174;
 localparam integer HSL_FLT_PW_BEST_ADDR_LSB = 179;
+localparam integer HSL_FLT_PW_PASS_LSB = 195;
 
 // RECORD AREA
 localparam integer HSL_FLT_HEADER_WORDS = 2;
@@ -57,4 +69,5 @@ localparam integer HSL_FLT_PORT_GC_SEND = 7;
 localparam integer HSL_FLT_PORT_GC_RESULT = 8;
 localparam integer HSL_FLT_PORT_ALIGN = 9;
 localparam integer HSL_FLT_PORT_RUNS = 10;
-localparam integer HSL_FLT_PORTS = 11;
+localparam integer HSL_FLT_PORT_EDIT_PAIR = 11;
+localparam integer HSL_FLT_PORTS = 12;

@@ -1012,6 +1012,14 @@ package hsl_top_path_tests_pkg;
       longint align_empty;
       longint align_held;
       int first_tile;
+      longint port_busy[hsl_tb_flt_pkg::CLIENTS];
+      longint port_access[hsl_tb_flt_pkg::CLIENTS];
+      longint port_wait[hsl_tb_flt_pkg::CLIENTS];
+      longint port_idle;
+      longint port_cycles;
+      longint item_offered;
+      longint item_none;
+      longint table_full;
       real utilization;
       real align_utilization;
       real edit_utilization;
@@ -1054,6 +1062,14 @@ package hsl_top_path_tests_pkg;
       align_held = hsl_tb_row_pkg::align_idle_held;
       hsl_tb_tile_pkg::close_run();
       first_tile = hsl_tb_tile_pkg::tiles.size();
+      port_busy = hsl_tb_flt_pkg::edit_busy;
+      port_access = hsl_tb_flt_pkg::edit_access;
+      port_wait = hsl_tb_flt_pkg::edit_wait;
+      port_idle = hsl_tb_flt_pkg::edit_idle;
+      port_cycles = hsl_tb_flt_pkg::edit_cycles;
+      item_offered = hsl_tb_flt_pkg::item_offered;
+      item_none = hsl_tb_flt_pkg::item_none;
+      table_full = hsl_tb_flt_pkg::table_full;
       env.submit('{job});
       env.collect('{job}, name, 7_000_000);
       env.wait_cycles(20);
@@ -1106,6 +1122,26 @@ package hsl_top_path_tests_pkg;
                         mode_cycles[MODE_EDIT]
                         ));
       hsl_tb_row_pkg::align_report(name, env.rows, start_cycle, align_empty, align_held);
+      // filter port in edit-distance mode
+      port_idle = hsl_tb_flt_pkg::edit_idle - port_idle;
+      port_cycles = hsl_tb_flt_pkg::edit_cycles - port_cycles;
+      $display("%s: filter port in %0d edit-distance cycles, %0d of them with no access held",
+               name, port_cycles, port_idle);
+      $display(
+          "%s: edit-distance items in edit-distance cycles: %0d offered and not taken, %0d with none offered, %0d with the pair table full",
+          name, hsl_tb_flt_pkg::item_offered - item_offered, hsl_tb_flt_pkg::item_none - item_none,
+          hsl_tb_flt_pkg::table_full - table_full);
+      foreach (port_busy[c]) begin
+        port_busy[c] = hsl_tb_flt_pkg::edit_busy[c] - port_busy[c];
+        port_access[c] = hsl_tb_flt_pkg::edit_access[c] - port_access[c];
+        port_wait[c] = hsl_tb_flt_pkg::edit_wait[c] - port_wait[c];
+        if (port_busy[c] + port_wait[c] > 0)
+          $display(
+              "%s: filter port client %0d (%s) %0d accesses, held %0d cycles, %0.3f of the cycles, waited %0d cycles",
+              name, c, hsl_tb_flt_pkg::client_name(c), port_access[c], port_busy[c],
+              (port_cycles > 0) ? real'(port_busy[c]) / real'(port_cycles) : 0.0,
+              port_wait[c]);
+      end
       hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
                         name, ": busy row-cycles of both modes against counters 16 to 31"});
       hsl_tb_log::check(utilization >= TARGET, $sformatf(
