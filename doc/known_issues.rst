@@ -12,8 +12,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``flt_stress_s4``
-     - RELEASE in the middle of ALIGN on tile ``released_0`` is followed by two alignment items where the test allows one. ``hsl_flt_align_items`` stops after the item on offer, but an item already in its output buffer also leaves. The fault was there before. Reading edit-distance pairs in passes changed the random timing of the test so that seed 4 now reaches it. Every other check of the test passes.
    * - ``perf_lc_repeat_small``
      - missed chaining rate on the tandem-repeat tile in the small build (below). The record equals the model. ``perf_lc_small``, which runs the 2,000-anchor generator tiles, passes at 1.000 anchors per cycle on each, and ``perf_lc_repeat_large`` passes.
    * - ``perf_rows_large``

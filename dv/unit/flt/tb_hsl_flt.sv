@@ -383,11 +383,15 @@ module tb_hsl_flt #(
   endtask
 
   // RELEASE in the middle of ALIGN: the filter answers ALIGN and then
-  // RELEASE, makes at most the item on offer, drops the runs and penalties
-  // still coming, and writes no record for the tile.
+  // RELEASE, lets out only the items already in its walk pipeline and item
+  // buffer, drops the runs and penalties still coming, and writes no record
+  // for the tile.
+  localparam int ALIGN_ITEMS_IN_FLIGHT = 4;
+
   task automatic run_released_tile(flt_case c, int items_before);
     int waited;
     int items_at_release;
+    int items_at_answer;
     int before_pos;
     wait_until_free(c.parity);
     cmd_job_ctx[c.slot*HSL_JCTX_W+:HSL_JCTX_W] = c.job();
@@ -422,9 +426,10 @@ module tb_hsl_flt #(
     items_at_release = sink.align_pos;
     wait_exec(HSL_OP_ALIGN, c, "ALIGN after RELEASE");
     wait_exec(HSL_OP_RELEASE, c, "RELEASE");
-    if (sink.align_pos > items_at_release + 1)
+    items_at_answer = sink.align_pos;
+    if (items_at_answer > items_at_release + ALIGN_ITEMS_IN_FLIGHT)
       flt_log::error($sformatf("%s: %0d items after RELEASE", c.name,
-                               sink.align_pos - items_at_release));
+                               items_at_answer - items_at_release));
     // traceback drops the run it holds back when it is released itself
     tbk.holding = 0;
     waited = 0;
@@ -436,7 +441,7 @@ module tb_hsl_flt #(
       step();
     end
     repeat (50) step();
-    if (sink.align_pos > items_at_release + 1)
+    if (sink.align_pos != items_at_answer)
       flt_log::error($sformatf("%s: items made after RELEASE was answered", c.name));
     env.exec = null;
     env.released_tiles++;
