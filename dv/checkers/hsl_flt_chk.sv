@@ -373,7 +373,7 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .region_top           (region_top),
     .chain_count          (chain_count),
     .pair_count           (pair_count),
-    .pair_write_pending   (u_lc.pair_out_valid),
+    .pair_write_pending   (u_lc.pair_out_valid || u_lc.pair_in_valid),
     .edit_read            (client_req[HSL_FLT_PORT_EMIT])
 );
 

@@ -360,26 +360,43 @@ module hsl_flt_lc (
   wire                  pair_full;
   wire [HSL_DATA_W-1:0] pair_word;
 
+  // The path finder's pair is registered before its gap is formed, because
+  // its query ends reach the filter late in the cycle.
+  wire                  pair_in_valid;
+  wire [HSL_PAIR_W-1:0] pair_in;
+
+  hsl_skid #(
+      .WIDTH(HSL_PAIR_W)
+  ) u_pair_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gpf_flt_pair_valid),
+      .in_ready (flt_gpf_pair_ready),
+      .in_data  (gpf_flt_pair),
+      .out_valid(pair_in_valid),
+      .out_ready(pair_fifo_ready),
+      .out_data (pair_in)
+  );
+
   // A chain kept in the same cycle takes its word first.
-  assign pair_a = gpf_flt_pair[HSL_PAIR_A_LSB+:AW];
-  assign pair_b = gpf_flt_pair[HSL_PAIR_B_LSB+:AW];
-  assign pair_q_end_a = gpf_flt_pair[HSL_PAIR_Q_END_A_LSB+:HSL_QPOS_W];
-  assign pair_gap = gpf_flt_pair[HSL_PAIR_Q_START_B_LSB+:HSL_QPOS_W] - pair_q_end_a;
+  assign pair_a = pair_in[HSL_PAIR_A_LSB+:AW];
+  assign pair_b = pair_in[HSL_PAIR_B_LSB+:AW];
+  assign pair_q_end_a = pair_in[HSL_PAIR_Q_END_A_LSB+:HSL_QPOS_W];
+  assign pair_gap = pair_in[HSL_PAIR_Q_START_B_LSB+:HSL_QPOS_W] - pair_q_end_a;
   assign pair_full = ({1'b0, chain_base} + {4'd0, chain_count} + {16'd0, chain_store}) >=
       ({1'b0, region_top} - {1'b0, pair_count});
-  assign pair_take = gpf_flt_pair_valid && pair_fifo_ready;
-  assign flt_gpf_pair_ready = pair_fifo_ready;
+  assign pair_take = pair_in_valid && pair_fifo_ready;
 
   assign pair_word = {
     {(HSL_DATA_W - HSL_FLT_PW_GAP_LSB - HSL_QPOS_W) {1'b0}},
     pair_gap,
     pair_q_end_a,
-    gpf_flt_pair[HSL_PAIR_DIST_LSB+:HSL_DIST_W],
-    gpf_flt_pair[HSL_PAIR_REC_ADDR_LSB+:GA],
-    gpf_flt_pair[HSL_PAIR_FIRST_ROW_LSB+:HSL_ROW_ID_W],
-    gpf_flt_pair[HSL_PAIR_BUBBLE_BIT],
-    gpf_flt_pair[HSL_PAIR_TRUNC_BIT],
-    gpf_flt_pair[HSL_PAIR_PATHS_LSB+:HSL_PAIR_PATHS_W],
+    pair_in[HSL_PAIR_DIST_LSB+:HSL_DIST_W],
+    pair_in[HSL_PAIR_REC_ADDR_LSB+:GA],
+    pair_in[HSL_PAIR_FIRST_ROW_LSB+:HSL_ROW_ID_W],
+    pair_in[HSL_PAIR_BUBBLE_BIT],
+    pair_in[HSL_PAIR_TRUNC_BIT],
+    pair_in[HSL_PAIR_PATHS_LSB+:HSL_PAIR_PATHS_W],
     pair_b,
     pair_a
   };
@@ -392,7 +409,7 @@ module hsl_flt_lc (
       pair_count     <= 16'd0;
       path_truncated <= 1'b0;
     end else if (pair_take) begin
-      path_truncated <= path_truncated | gpf_flt_pair[HSL_PAIR_TRUNC_BIT];
+      path_truncated <= path_truncated | pair_in[HSL_PAIR_TRUNC_BIT];
       if (!pair_full) begin
         pair_count <= pair_count + 16'd1;
       end
@@ -465,7 +482,7 @@ module hsl_flt_lc (
   assign pair_addr = pair_out[HSL_DATA_W+:GA];
   assign pair_wdata = pair_out[0+:HSL_DATA_W] |
       ({{(HSL_DATA_W - HSL_FLT_PASS_W) {1'b0}}, out_pass} << HSL_FLT_PW_PASS_LSB);
-  assign pairs_written = !pair_out_valid && !gpf_flt_pair_valid;
+  assign pairs_written = !pair_out_valid && !pair_in_valid && !gpf_flt_pair_valid;
   assign pair_passes = passes_q;
 
   // DONE
