@@ -200,6 +200,6 @@ Formal limits:
 Code:
 
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
-- The unit testbenches of the array, the rows, the mode test and traceback share a harness in ``dv/unit/common``: ``hsl_unit_pkg`` packs the job context, Execute commands, sequence-buffer words, items, anchors and PE predecessors by the field names of the include files, ``hsl_unit_watchdog`` is their cycle watchdog and ``hsl_unit_rows`` wires row controllers to one scratchpad for ``tb_pea_row`` and ``tb_tbk``. Each of the three item drivers still has its own loop over the words of a slot around the shared word function, because they drive the slot through an interface, an interface array and module signals. ``tb_pea_mode`` keeps its own scratchpad instance and anchor-port buffer model, because its rows sit inside ``hsl_pea``. ``tb_pea_chain`` still packs anchor words with literal bit positions and has its own watchdog.
+- The unit testbenches of the array, the rows, the chaining control, the mode test and traceback share a harness in ``dv/unit/common``: ``hsl_unit_pkg`` packs the job context, Execute commands, sequence-buffer words, items, anchors and PE predecessors by the field names of the include files, ``hsl_unit_watchdog`` is their cycle watchdog and ``hsl_unit_rows`` wires row controllers to one scratchpad for ``tb_pea_row`` and ``tb_tbk``. Each of the three item drivers still has its own loop over the words of a slot around the shared word function, because they drive the slot through an interface, an interface array and module signals. ``tb_pea_mode`` keeps its own scratchpad instance and anchor-port buffer model, because its rows sit inside ``hsl_pea``. ``tb_pea_chain`` takes its anchor words, command fields and watchdog from the same harness.
 - The proof harnesses of ``dv/formal`` follow a watched entry with logic that repeats the reference queues of ``hsl_fifo_chk``, ``hsl_skid_chk`` and ``hsl_dma_chk``, because the proofs take only immediate assertions and the checkers keep the concurrent form for the simulator. The FIFO and skid watchers could be one module.
 - ``hsl_seq_sched`` finds the lowest idle row, the row to take over from and the row to move from with three loops of the same shape, where one priority-pick function would serve.

@@ -12,4 +12,6 @@ dv/checkers/hsl_skid_chk.sv
 -f rtl/pea/pea_chain.f
 dv/checkers/hsl_rmq_chk.sv
 dv/checkers/hsl_pea_chain_chk.sv
+dv/unit/common/hsl_unit_pkg.sv
+dv/unit/common/hsl_unit_watchdog.sv
 dv/unit/pea_chain/tb_pea_chain.sv

@@ -39,6 +39,8 @@ endinterface
 module tb_pea_chain #(
     parameter int ROWS = 4
 );
+  import hsl_unit_pkg::*;
+
   localparam int WINDOW = 12 * ROWS;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int JCTX_W = 528;
@@ -220,13 +222,15 @@ module tb_pea_chain #(
   int hold_cycles = 0;
 
   // WATCHDOG
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $finish;
-    end
-  end
+  always @(posedge clk) cycle <= cycle + 1;
+
+  hsl_unit_watchdog #(
+      .LIMIT(WATCHDOG_CYCLES)
+  ) u_watchdog (
+      .clk     (clk),
+      .progress(1'b0),
+      .done    (1'b0)
+  );
 
   // BUFFER MODEL
   // Port 2 is granted at random, and read data returns one cycle after the grant.
@@ -332,14 +336,15 @@ module tb_pea_chain #(
     logic [JCTX_W-1:0] job;
     bus.cmd_job_ctx = {1584{1'b1}};
     job = {JCTX_W{1'b1}};
-    job[288+:16] = 16'(gamma);
-    job[304+:16] = 16'(max_gap);
+    job[HSL_JD_GAMMA_LSB+:16] = 16'(gamma);
+    job[HSL_JD_MAX_GAP_LSB+:16] = 16'(max_gap);
     bus.cmd_job_ctx[slot*JCTX_W+:JCTX_W] = job;
     bus.seq_xcmd = {252{1'b1}};
-    bus.seq_xcmd[2:0] = 3'(op);
-    bus.seq_xcmd[3+0+:2] = 2'(slot);
-    bus.seq_xcmd[3+50+:13] = 13'(anchors);
-    bus.seq_xcmd[3+159+:16] = 16'(base);
+    bus.seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = HSL_OP_W'(op);
+    bus.seq_xcmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_SLOT_LSB+:2] = 2'(slot);
+    bus.seq_xcmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_ANCHORS_LSB+:HSL_TD_ANCHOR_COUNT_W] =
+        HSL_TD_ANCHOR_COUNT_W'(anchors);
+    bus.seq_xcmd[HSL_XCMD_TCTX_LSB+HSL_TCTX_ANCHOR_BASE_LSB+:16] = 16'(base);
     bus.seq_pea_cmd_valid = 1'b1;
     do @(posedge clk); while (!bus.pea_seq_cmd_ready);
     @(negedge clk);
@@ -368,14 +373,12 @@ module tb_pea_chain #(
     base  = $urandom_range(1000);
     memory.delete();
     for (int i = 0; i < count; i++) begin
-      logic [127:0] word;
-      word = '0;
-      word[15:0] = 16'(tile.anchors[i].vertex);
-      word[31:16] = 16'(tile.anchors[i].r_end);
-      word[63:32] = 32'(tile.anchors[i].q_end);
-      word[71:64] = 8'(tile.anchors[i].span);
-      word[79:72] = 8'($urandom);
-      word[127:80] = {$urandom(), 16'($urandom())};
+      logic [HSL_AN_W-1:0] word;
+      word = anchor_word(
+          tile.anchors[i].vertex, tile.anchors[i].r_end, tile.anchors[i].q_end, tile.anchors[i].span
+      );
+      word[HSL_AN_FLAGS_LSB+:HSL_AN_FLAGS_W] = 8'($urandom);
+      word[HSL_AN_W-1:HSL_AN_FLAGS_LSB+HSL_AN_FLAGS_W] = {$urandom(), 16'($urandom())};
       if (!memory.exists(base + i / 2))
         memory[base+i/2] = {
           $urandom(),
@@ -387,7 +390,7 @@ module tb_pea_chain #(
           $urandom(),
           $urandom()
         };
-      memory[base+i/2][(i%2)*128+:128] = word;
+      memory[base+i/2][(i%2)*HSL_AN_W+:HSL_AN_W] = word;
     end
     model.run(tile);
     foreach (model.result[i]) expect_anchor.push_back(model.anchor_word(tile, i));
