@@ -447,3 +447,109 @@ The change that lets the path finder take its chains from the chain table at its
      - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``flt_small_s6`` and the top-level tests (assertion), ``flt_s1`` and ``top_chain_overflow`` (overflow of the lower half). No test places a chain and a pair result in the same cycle at one word short of full on purpose.
 
 Cases worked and judged not to be faults: a tile overflows exactly when its links, chains and pairs pass the lower half, whatever the path finder's lag, and only which table finds no room first changes. With a full lower half and a lagging path finder, a later pair fails and the path finder reads each counted chain and answers its pairs at once, so LC ends. An abort with chains not yet taken waits for their searches, as LC did before the change, and each search is bounded by its node store. A last chain whose closing comes after its pairs waits with the count unchanged, and closed never precedes the last count. A tile with no kept chain closes with a count of 0 and ends with no chain read. A chain is read no earlier than the cycle after its write grant, when the bank holds it. The rescan bound of 68 and 77 cycles follows from at most 53 and 62 rows.
+
+Alignment item walk
+-------------------
+
+The change of the alignment item walk to an anchor stack with an item buffer was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Execute operations, Rows and items, Alignment items, IR half layout), looking for faults at a release in the middle of ALIGN, in chains longer than the stack, in links that share a word and in the order of the walk's accesses on port 6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AW-1
+     - A tile is aborted while items are in the walk's pipeline and buffer. If the filter answered RELEASE before those items left it, ``hsl_seq`` could find its scheduler empty in a gap, release ``hsl_tbk`` early, and a late item of the tile would be merged as an item of the next tile. The Overflow and release steps still described a two-entry buffer.
+     - high
+     - A released tile makes no further item, and ``hsl_flt`` answers ALIGN and then RELEASE only once its item pipeline and four-entry buffer have handed every item to the scheduler, as the design does. ``hsl_tbk`` answers ALIGN as it takes it, so it never waits for an item that is not made. Step 1 of Overflow and release now says the same.
+     - ``top_abort_large``, ``top_abort_small``, ``top_reset_phases_large``, ``top_reset_phases_small`` (aborts in every phase of a tile, later records against the model), ``hsl_flt_align_items_chk`` (``a_release_stops``). No test fills the buffer and holds the scheduler back at the abort on purpose.
+   * - AW-2
+     - A chain of more than 64 anchors whose links share a word. If the reversal took a link from a kept or stale copy of a word it had just written, a link would be reversed twice and the forward walk would turn back.
+     - medium
+     - The reversal takes no link from the kept word, which is dropped before it. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order. The specification now says so.
+     - ``top_align_stack_large``, ``top_align_stack_small`` (chains of 64, 65, 63, 3 and 123 anchors on the best graph chain, records against the model). That test is not yet in this branch. It passed once on this branch's RTL, with two chains taken by the reversal and the stack full once.
+   * - AW-3
+     - An item longer than 4,095 bases on a side (a bridge over a 5,000-base allele) has its lengths saturated to the 12-bit item fields, so the I or D run of the overflowed item and its penalty are short.
+     - medium
+     - None in this change. The item fields and their saturation are the same as before the change, and widening them changes the item format that ``hsl_seq``, ``hsl_pea`` and ``hsl_tbk`` share. Listed in ``doc/known_issues.rst``.
+     - none yet. The overflow cases of ``top_long_items`` stay below 4,096 bases.
+   * - AW-4
+     - The kept link word survives into the next ALIGN. A later tile of the same IR half, whose LC rewrote that word, would take its links from the old tile's copy.
+     - medium
+     - The kept word lives only within one ALIGN. It is dropped when ALIGN starts and before a reversal, as the design does. The specification now says so.
+     - ``perf_rows_large``, ``perf_rows_small``, ``top_many_items_small`` (several tiles in both IR halves, records against the model). No test puts a tile's first end anchor in the word of an earlier tile's last link read on purpose.
+   * - AW-5
+     - A tile with no kept chain has no item, so no TILE_END run comes and ALIGN would wait for the run collector for ever.
+     - medium
+     - A tile with no kept chain has no item and ``hsl_flt`` answers its ALIGN at once, as the design already did. The specification now says so.
+     - ``flt_s1``, ``flt_s2`` (unmapped tiles), ``top_smoke_large``, ``top_smoke_small``
+   * - AW-6
+     - The text gave at most six items in the pipeline and the buffer, while the entry rule allows at most four.
+     - low
+     - The text now gives four. ``hsl_flt_align_items_chk`` asserts the bound (``a_buffer_bound``) and that the buffer never refuses an item (``a_buffer_room``).
+     - every test with the filter (assertions)
+   * - AW-7
+     - The walk reads a chain word whose successor and on-best write is still queued, and follows a stale successor slot.
+     - low
+     - The walk uses the same port 6 client as the back-pointer walk and starts after it, and port 6 serves one client's accesses in order, so every such write is done before the walk's read. The specification now says so.
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4`` (records of several chains against the model)
+
+Cases worked and judged not to be faults: chains of 1, 63 and 64 anchors fit the stack, and a 65-anchor chain falls back before any of its items is made, so IDs stay in order. One item per cycle is sustained through the two stages and the buffer, and the buffer cannot overflow. Items leave in ID order, each chain's items, then its bridge, then the next chain's. Links left reversed after a fallback are not read again in the tile, and a reversal cut short by a release or reset is harmless because the tile gets no record and its IR half is rewritten by the next LC. The fallback reads up to 64 links before it starts, which is slow but correct.
+
+Edit-distance item supply
+-------------------------
+
+The change that reads edit-distance pairs in passes by query gap class and folds their results in a pair table inside the filter was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Edit-distance items, IR half layout). The reviewer looked for faults in the reader's rate against short items, the use of the filter's port, the order of the passes, a tile that ends with IR_OVERFLOW, the bridge order and results that arrive out of order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ES-1
+     - The reader cannot feed 16 rows on items of 30 cycles. A record takes three cycles and a taken pair word three, so a pair of two paths costs nine cycles for two items (6.7 rows busy at most), and every pass reads every pair word again.
+     - high
+     - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Links between the pair words of one class were built, walked from the last pair of a class to the first, and taken out again: they changed the order of the 23 long items of ``perf_rows_large``, seven of which again waited in second slots behind long items, and edit-distance utilization fell from 94.3% to 73.3%. Item fields handed over by the path finder as it writes each record are listed in the known issues.
+     - ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed). The unit test of the reader's rate with an always-ready scheduler was not written.
+   * - ES-7
+     - Found by ``top_three_path`` on the first RTL, not by the review. With passes by gap class alone, the walkthrough's bubble (query gap 50, class 3) was read after searched pairs of class 2, so its block rows were busy when its paths arrived and S1 and S2 ran on rows 14 and 15.
+     - medium
+     - Seven passes: every pair of class 0, then listed bubbles of classes 1 to 3, then searched pairs of classes 1 to 3. Edit-distance mode on ``perf_rows_large`` fell from 94.3% to 87.3%, still above the target.
+     - ``top_three_path_large``, ``top_three_path_small``, ``perf_rows_large``, ``flt_s1`` (item order of the seven passes against the testbench's own order)
+   * - ES-2
+     - The port cannot carry 0.40 items per cycle: each item costs a record read by the reader and another by the fold, and each pair a pair word read per pass and two accesses of the pair writer.
+     - high
+     - Partly fixed. The fold keeps the path distance and record address of every item in flight in a path table of 64 entries, and the item's pair field names its entry, so a result needs no port access. An item now costs one record read and a pair a pair word read per pass and two accesses of the pair writer. The port held an access in 3% of the edit-distance cycles of ``perf_rows_large`` before this fix and in 20% of those of the short-bubble tile, so it was not the limit there.
+     - ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
+   * - ES-3
+     - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
+     - medium
+     - Not fixed. The specification says that the gap is a proxy, and the known issues list the case. Keying the class on the longest path distance of the pair as well needs that distance in the path finder's pair result.
+     - none yet, listed in the known issues
+   * - ES-4
+     - The text said that a tile ending with IR_OVERFLOW has an empty mask, but pair words of several paths written before the overflow set their class bits.
+     - medium
+     - ``hsl_flt`` hands the reader an empty mask for such a tile whatever was written, as the RTL already gated it. The specification says so, and ``hsl_flt_overflow_chk`` asserts that no edit-distance item is offered while the tile's overflow is set.
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion). The directed top-level case of several bubbles before a pair list overflow is not in the suite.
+   * - ES-5
+     - The restated bridge order compared the edit distances of two overflowed results, which the algorithm specification does not.
+     - low
+     - The specification cites the algorithm's order and says that two overflowed results compare by path distance and rank. The fold already did.
+     - ``flt_s1``, ``flt_stress_s4`` (overflowed results carry a random distance of 0 to 3, and every bridge is checked against the model)
+   * - ES-6
+     - The clients of the filter's port and its arbitration were not stated, so the best-case costs had no bound.
+     - low
+     - The specification lists the EDIT clients (5 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
+     - ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``). The unit test of the port's grant order was not written.
+
+The path table of ES-2 and the seven passes of ES-7 came after the review and were not reviewed again.
+
+Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.

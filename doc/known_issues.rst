@@ -40,8 +40,12 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+     - 65.5% (alignment mode 65.0%, edit-distance mode 65.5%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+
+       Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
+
+       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
      - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
@@ -58,10 +62,6 @@ Missed targets
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
-   * - 575 MHz for ``hsl_pea``
-     - 0 ps slack
-     - +14 ps (small), -224 ps (large)
-     - the three paths that set the large build's figure before (the extension lanes' ``ext_first_q`` into the sequence buffer address, the near fold from ``final_q`` and ``pea_rmq_upd_key`` against its output budget) were changed in the RTL. The latest path of ``pea_large`` is now a PE's operand select of the shared subtractors (``sub_chain_sel`` into ``wbuf_q``), which gave -160 ps and -224 ps in two runs of nearly the same RTL, and the estimate puts the near fold at -49 ps in the second run and +35 ps in an earlier one (``make synth SYNTH_ONLY=pea_large``, synthesis specification, Closure of the listed paths). ``pea_small`` was measured before the last change of the range tree key register. With ideal clocks the PEs miss by up to 438 ps from ``sub_chain_sel``. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
@@ -86,9 +86,8 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
-- ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
-- The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
+- ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
+- With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
@@ -155,12 +154,18 @@ Throughput limits:
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only a few tens of cycles, this chase can still keep rows waiting. ``perf_rows_short_large`` runs such a tile and reaches 25.4% in edit-distance mode, but whether the chase is the cause was not measured.
+- ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
+- The pass order keys on the query gap and on whether the pair is a listed bubble, not on the run time of its items. An item with a short gap and a long path, such as an indel bubble with a 20-base gap and a 108-base allele (at least 2,820 cycles), is read in the last pass and can leave the other rows idle at the end of the step (review finding ES-3). No test has such a pair.
+- An item that waits in the second slot of a busy row, or at the head of its block row's queue, is taken over by an idle row only in a cycle in which the shared queue places nothing on an idle row (microarchitecture specification, Rows and items). While the filter keeps supplying items, a long item can therefore wait behind another long one, which is what left the long tail on ``perf_rows_large``. The pass order hides it on that tile but does not remove it.
+- The result fold's pair table holds 32 pairs and its path table 64 items in flight. With 16 pairs the table was full in 116,305 of the 123,758 edit-distance cycles of ``perf_rows_large``, because pairs of long items hold their entries, and edit-distance mode fell to 93.0% once the fold made no record read. With 32 it was full in 2,300 of 123,694 cycles and the mode was at 94.3%, against 95.0% with the passes alone. With the seven passes it is full in 21 cycles. The order of the items, and with it the tail of long items, still depends on when the reader waits.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
+- The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
+- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design, because ``top_bubble_wide_large`` then failed its off-block check. A bubble path was taken on another row in the cycle in which its block row held no taken item, but that block row had an item placed whose path feed waited 66 cycles behind the feeds of lower rows, so by the specification's definition it was not idle. The check counts only taken items, and the feeder serves the lowest row first.
 
 Verification limits:
 
+- An item longer than 4,095 bases on a side has its lengths saturated to the 12-bit item fields, so the I or D run of that overflowed item and its penalty would be short (design review AW-3). A query gap or a bridge path that long is allowed by the formats, but no test reaches it, and the model was not checked for it.
 - The length of each round is checked against the microarchitecture specification (PE array, Pass schedule) only on the directed items of ``pea_row_round``, which never miss in the sequence buffer and see no traceback read. On the random items of ``pea_row_s1`` the row test reports the mean interval between passes only. ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
@@ -175,6 +180,7 @@ Verification limits:
 - ``seq_large_s1`` no longer requires a sequential item to be placed while a bubble path waits for its row, because with 16 rows an idle row takes the waiting path over at once. The small build's tests still require it.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - BAD_ANCHORS over IR_OVERFLOW is checked at the top level only for a record area overflow (``top_record_area``), not for a chain table or pair list overflow.
+- The tests that review findings ES-1, ES-2, ES-4 and ES-6 asked for are not written: a unit test of the edit-distance reader's item rate with an always-ready scheduler, a count of port accesses per item and per pair under load, a top-level tile with several bubbles before a pair list or path record overflow, and a unit test of the filter port's grant order. The overflow case is held by the assertion ``a_overflow_no_edit_item`` in every filter and top-level test.
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
@@ -187,6 +193,7 @@ Verification limits:
 
 Formal limits:
 
+- Mutant m037 (``<`` to ``<=`` in the rank compare of the edit-distance result fold) survives ``flt_s1`` and stands OPEN in the mutant table. It differs only when a result meets its own rank as the best of its pair, which would need one path of a pair to return two results. The ranks of a pair are distinct, which ``hsl_flt_edit_fold_chk`` asserts (``a_rank_once``), so no legal stimulus kills it, and an eqy proof of the module alone cannot use that invariant. Both waivers are taken (m001, m018). The row was drawn in place of m008, whose line went with the result fold.
 - The eqy proof of mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) runs over the whole module from one reset and took 24 minutes (13 minutes of CPU) on the loaded 8-core machine, so ``make mutants-ci`` leaves it out and says so (``MUTANT_EQY_SKIP``). It is run by ``scripts/mutants_eqy.sh m019``. The row was first marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so that earlier proof compared nothing.
 - No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). abc pdr did not close ``tbk_merge_order`` in 5 minutes, and an unbounded proof of the whole read engine was not tried. A depth of 20 for ``dma_rd_order`` had reached only 13 cycles after several minutes. Twelve cycles from reset reach the first beats of a few bursts, not a full reorder buffer of 16 slots.
@@ -202,4 +209,3 @@ Code:
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
 - The unit testbenches of the array, the rows, the chaining control, the mode test and traceback share a harness in ``dv/unit/common``: ``hsl_unit_pkg`` packs the job context, Execute commands, sequence-buffer words, items, anchors and PE predecessors by the field names of the include files, ``hsl_unit_watchdog`` is their cycle watchdog and ``hsl_unit_rows`` wires row controllers to one scratchpad for ``tb_pea_row`` and ``tb_tbk``. Each of the three item drivers still has its own loop over the words of a slot around the shared word function, because they drive the slot through an interface, an interface array and module signals. ``tb_pea_mode`` keeps its own scratchpad instance and anchor-port buffer model, because its rows sit inside ``hsl_pea``. ``tb_pea_chain`` takes its anchor words, command fields and watchdog from the same harness.
 - The proof harnesses of ``dv/formal`` follow a watched entry with logic that repeats the reference queues of ``hsl_fifo_chk``, ``hsl_skid_chk`` and ``hsl_dma_chk``, because the proofs take only immediate assertions and the checkers keep the concurrent form for the simulator. The FIFO and skid watchers could be one module.
-- ``hsl_seq_sched`` finds the lowest idle row, the row to take over from and the row to move from with three loops of the same shape, where one priority-pick function would serve.

@@ -136,7 +136,7 @@ Execute operations
      - the graph chaining pass: ``hsl_flt`` sends one item per chain with the per-PE distances, ``hsl_pea`` returns the graph chain score and predecessor.
    * - ALIGN
      - flt, tbk
-     - ``hsl_flt`` selects the best and second-best chains, computes the mapping quality and emits the alignment items. ``hsl_tbk`` returns CIGAR runs and item penalties.
+     - ``hsl_flt`` selects the best and second-best chains, computes the mapping quality and emits the alignment items (section Alignment items). ``hsl_tbk`` returns CIGAR runs and item penalties.
    * - WRITEBACK
      - flt
      - ``hsl_flt`` assembles the record and writes body then header. The tile result arrives on ``flt_seq_tile``.
@@ -163,7 +163,7 @@ An item that is taken over moves its row table entry to the new row, and the old
 
 A waiting edit-distance item therefore goes to the first row that turns idle, its own row included, whether it is a path at the head of a queue or an item in the second slot of a busy row. Idle rows take waiting items one per cycle, so a row stays idle only behind another idle row that takes an item in that cycle, or while every waiting item in a second slot still has a feed in flight. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
 
-The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter reads the path distance from the path record that the pair field names and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
+The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter finds the path distance through the pair field and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
 
 The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to one row at a time.
 
@@ -172,9 +172,82 @@ Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad w
 Edit-distance items
 ~~~~~~~~~~~~~~~~~~~
 
-``hsl_flt_edit`` reads each pair word of the pair list, and for a pair with more than one path it follows the pair's path records through their next fields. The record header gives the path distance and rank. Each read goes through the filter's shared port 6 and follows the read before it, because the next record's address is in the word just read. The request for the next record therefore leaves in the cycle that the record's data returns, with the address taken from that data, so a record takes at least two cycles.
+``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
 
-We therefore read ahead. The reader forms each item as soon as its record header returns and puts it into an item buffer of R entries, from which the items leave at one per cycle while the scheduler takes them. The reader keeps running while the buffer has room, so the records that a wave needs are read during the wave before it. The buffer keeps the filter's item order, and items never wait on port 6 once they are in it. EDIT is answered when the reader has reached the last pair, the buffer is empty and every item has its result.
+A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (Known issues, Known weaknesses). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - query gap (bases)
+   * - 0
+     - 1,024 or more
+   * - 1
+     - 256 to 1,023
+   * - 2
+     - 64 to 255
+   * - 3
+     - below 64
+
+The pairs are read in seven passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - pairs
+   * - 0
+     - every pair of class 0
+   * - 1 to 3
+     - listed bubbles of classes 1 to 3
+   * - 4 to 6
+     - searched pairs (shortest-k) of classes 1 to 3
+
+Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each pass whose bit is set, in pass order. In each pass it takes only the pairs of that pass and skips the others. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
+
+Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
+
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+
+The filter's port (``hsl_flt_port``) registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, so each client gets at most one access per two cycles. The arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The clients of EDIT are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - client
+     - owner
+     - accesses
+   * - 5
+     - reader
+     - pair word reads and path record reads
+   * - 11
+     - pair writer
+     - one pair word read and one write per pair
+
+Clients 0 to 4 and 6 to 10 belong to the filter's other steps. An item thus costs one port access and a pair two more, besides the pair word reads of the passes. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
+
+Alignment items
+~~~~~~~~~~~~~~~
+
+ALIGN walks the chains of the best graph chain in chain order. For each chain ``hsl_flt_align_items`` reads the chain word and the vertex word that gives the reference base of the chain's vertex. It makes one item per anchor, from the end of the anchor before it (the chain start for the first anchor) to the anchor's own end, and between two chains one bridge item over the bridge path. A bridge with an empty query gap and an empty path gets no item. Items are numbered from 0 in this order, and traceback merges their runs in ID order, so the walk emits them in ID order.
+
+The links point backward, so each chain is walked twice:
+
+* Back. From the chain's end anchor the walk follows the predecessor links to the chain's first anchor and pushes each anchor's ``q_end`` and ``r_end`` onto an anchor stack of 64 entries.
+* Forward. The walk pops the stack, which gives the anchors in forward order, and forms one item per cycle.
+
+A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of three cycles, because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
+
+A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack. The reversal takes no link from a kept word. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order, so two links of one word are never reversed from a stale copy.
+
+Items leave through an item buffer of four entries. The item fields are formed in one cycle and the lengths are saturated to the item fields in the next, so a pop or a bridge enters the pipeline only while the buffer has room for it and for every item already in the pipeline. The buffer and the pipeline together therefore hold at most four items, and the scheduler takes them from the buffer at one per cycle.
+
+The walk starts after the back-pointer walk of the best graph chain and the record path. Both use the same client of port 6, which serves its accesses in order, so every successor and on-best write of a chain word is done before the walk reads that word. A tile with no kept chain has no item, and ``hsl_flt`` answers its ALIGN at once.
+
+A released tile makes no further item. The items already in the pipeline and the buffer (at most four) still go to the scheduler with their IDs, so that no handshake is broken, and the rows run them and ``hsl_tbk`` frees them under its own RELEASE. Once the buffer is empty ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
+
+The items, their IDs and their fields are the same as those of the single forward walk, so records do not change. In alignment mode the pace is set by traceback, which merges the items in ID order, and the walk only has to keep the scheduler supplied (Known issues, Missed targets).
 
 PE array
 --------
@@ -184,7 +257,7 @@ PE array
 Shared arithmetic
 ~~~~~~~~~~~~~~~~~
 
-A PE has five subtractors, one incrementer, four magnitude comparators and three max-selectors that both datapaths use. Each has a two-way operand select, set by the mode of the row (see Mode switch below). The chaining stages use them in their pipeline order, one anchor per cycle. The wavefront update uses all of them in its single compute cycle, which reads the source registers and writes the lane registers.
+A PE has five subtractors, one incrementer, four magnitude comparators and three max-selectors that both datapaths use. Each has a two-way operand select, set by the mode of the row (see Mode switch below). The PE keeps 15 registered copies of the bank owner: one for each subtractor and each comparator, one for the incrementer, one for the max-selectors, one for each bank and one for its control. No copy then drives more than about fifty selects, and ``hsl_pea_chk`` asserts that the copies agree. The chaining stages use them in their pipeline order, one anchor per cycle. The wavefront update uses all of them in its single compute cycle, which reads the source registers and writes the lane registers.
 
 .. list-table:: Shared operators of one PE
    :header-rows: 1
@@ -207,7 +280,7 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
      - M candidate ``h + 1`` from M at s−x
    * - comparators 0 to 3
      - stage 2: ``dr <= G``, ``dq <= G``, ``dr < span``, ``dq < span``
-     - upper bound ``h <= p_len`` of the M, I1, D1 and I2 candidates
+     - upper bound ``h <= p_len`` of the M, I1, D1 and I2 candidates, on their sources
    * - max-selectors 0 to 2
      - stage 2: ``min(dr, span)``, ``min(dq, span)`` and the choice between them
      - I1 against D1, I2 against D2, and gap 1 against gap 2
@@ -215,14 +288,16 @@ A PE has five subtractors, one incrementer, four magnitude comparators and three
 What cannot be shared stays private to its mode.
 
 * Chaining keeps the validity tests of stage 1 (a 16-bit vertex compare, and a compare of the upper halves of the query ends for equal or one above, which with the borrow of the low half decides that ``dq`` fits 16 bits), the tests ``dr > 0`` and ``dq != 0`` of stage 2, the two 16 × 8 multipliers, the leading-one detector, the log table and the four-input penalty adder.
-* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). It also keeps ten compares of the raw candidates (I1 against D1, I2 against D2, each gap 2 candidate against each gap 1 candidate, and each gap candidate against M). A bounded candidate is either its raw value, which is at least 0, or the null offset, so every compare of the maxima follows from a raw compare and two bound bits. The raw compares run beside the bounds, and the max-selectors only steer. The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h <= q_len + k``, with ``q_len + k`` formed once per PE, so that the query position subtract stays off the path into the maxima.
+* The wavefront keeps the two ``+1`` of the deletion candidates, the path bound of D2, the query bounds of all five candidates and the last max-selector (best gap against the M candidate). It also keeps ten compares of the raw candidates (I1 against D1, I2 against D2, each gap 2 candidate against each gap 1 candidate, and each gap candidate against M). A bounded candidate is either its raw value, which is at least 0, or the null offset, so every compare of the maxima follows from a raw compare and two bound bits. The raw compares run beside the bounds, and the max-selectors only steer.
+
+The bounds and the raw compares of the wavefront read the source bank, the diagonal and the item lengths directly. The ``+1`` of the M, D1 and D2 candidates is folded into each compare: a comparator gives ``a < b + c``, with c = 1 for M and D1, and a raw compare either cancels the ``+1`` of both sides (D1 against M is ``src_d1 > src_m``) or adds it inside the compare (I1 against M is ``src_i1 > src_m + 1``). The query bounds ``0 <= h - k <= q_len`` are tested as ``k <= h`` and ``h - k <= q_len``, each as one compare. No incrementer, subtractor or operand select of a candidate therefore stands in front of the maxima. The incrementer, the two private ``+1`` and the query subtractors, which take the ``+1`` as a third operand, feed only the data selects behind them.
 
 Edit-distance items use the alignment datapath with ``x = 1``, ``o1 = 0``, ``e1 = 1`` and the second gap pair off, so a gap of length L costs L and the score is the Levenshtein distance. They need nothing of their own.
 
 PE registers
 ~~~~~~~~~~~~
 
-The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the eight control bits are reset. Every data bit is written before it is read in every mode.
+The registers of a PE are shared between the modes as well. They fall in three banks, whose contents per mode are given below. Only the 22 control bits are reset. Every data bit is written before it is read in every mode.
 
 .. list-table:: Registers of one PE
    :header-rows: 1
@@ -254,14 +329,14 @@ The registers of a PE are shared between the modes as well. They fall in three b
      - 
      - a loaded predecessor outside the window (vertex, ``r_end``, ``q_end``)
    * - control
-     - 10
-     - 
-     - 
-     - three copies of the bank owner, window and group predecessor valids, stage valids 1 to 5
+     - 22
+     - 15 copies of the bank owner
+     - 15 copies of the bank owner
+     - 15 copies of the bank owner, window and group predecessor valids, stage valids 1 to 5
 
-A PE therefore holds 376 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
+A PE therefore holds 388 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
 
-Synthesis of the unit maps each PE to 311 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 14,928 flops in the small build, in a unit of 550,942 cells and 89,639 flops (``make synth``, run ``pea_small``). In the large build the array holds 59,712 flops, in a unit of 1,681,172 cells and 247,366 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 173,950 cells and 18,048 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
+Synthesis of the unit maps each PE to 323 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 15,504 PE flops and 64 flops of gamma in the small build, in a unit of 559,060 cells and 90,632 flops (``make synth``, run ``pea_small``). In the large build the array holds 62,016 PE flops and 256 of gamma, in a unit of 1,758,309 cells and 253,836 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 187,795 cells and 18,688 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
@@ -298,8 +373,8 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
      - clears the predecessor valids of the row at the start of LC
    * - ``chain_row_gamma``, ``chain_row_max_gap``
      - 16 R each
-     - 3, 2
-     - job parameters, one copy per row
+     - 2, 2
+     - job parameters, one copy per row. The array registers gamma once more per row, so the stage 3 multiply reads the value the port had a cycle earlier.
    * - ``chain_row_anchor``
      - 65 R
      - 1
@@ -419,7 +494,7 @@ The switch from rows to chaining cannot overlap, because a busy row holds its PE
 Linear chaining and the range query
 -----------------------------------
 
-``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
+``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The chaining control registers the stage 5 scores of these far lanes before it adds them to the history, so every leaf sum starts from a register of its own unit. The tree's winner is then delayed one stage less and still meets the fold in the last stage. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
 
 Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the last 1,024 anchors whose nodes hold the maxima of the three keys of the algorithm specification (``a``, ``b`` and ``c``, each maximized on its own). It answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, the three maxima. It holds no anchor state. The bound lane forms the three sums and their minimum ``B_i`` in two stages. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. An anchor's update leaves ``hsl_pea`` from registers two cycles after stage ``FINAL``, because the unit registers the keys after their subtraction and clamp, and the tree shows it to queries one cycle later. The newest anchor of a far range entered W + 1 cycles before the query, so W must be at least ``FINAL + 2`` = 24, which leaves 24 cycles in the small build. A bound checker asserts this margin. Answers wait in a 16-entry FIFO of the bound lane while the pipeline stalls, because the tree keeps its fixed latency.
 
@@ -430,7 +505,7 @@ Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
 3. cycle ``c+2``: the lowest row of the mask is picked, or the rescan ends if the mask is empty,
-4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked,
+4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked (their owner copies are constants, so synthesis removes their wavefront logic),
 5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
 6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
@@ -529,7 +604,7 @@ Record area. After GC, ``hsl_flt`` assembles the tile's record in the lower half
 
 A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. A record with no body (an unmapped tile, which kept no chain, and every header-only record) is assembled at ``IR_BASE`` over the first anchor links, which are no longer needed, and never fills the record area. Its header words therefore stay in the tile's own IR half even when the links reach past ``top``.
 
-A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of each chain on the best graph chain are reversed in place, so the predecessor field then points at the successor.
+A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of a chain of more than 64 anchors on the best graph chain are reversed in place, so the predecessor field then points at the successor (section Alignment items). Other links keep their predecessor.
 
 Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
 
@@ -542,7 +617,7 @@ Because a is at most K_gc chains back, the filter holds ``off`` and a running ma
 
 The chain word also carries, from GC onward, the graph chaining score, the predecessor slot, the bridge record address and distance of the winning pair, a successor slot and an on-best bit, both written while the best chain's back pointers are walked.
 
-Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the record's word offset from the pair's first record. The bridge is selected in the pair word as results arrive.
+Edit-distance items name their pair by the item ID (the pair's place in the pair list) and their path by the pair field, which holds the index of the item's entry in the filter's path table (Edit-distance items). The bridge is selected in the filter's pair table as results arrive and written into the pair word after the pair's last result (Edit-distance items).
 
 Traceback
 ---------
@@ -609,7 +684,7 @@ RELEASE can arrive while ALIGN is still open. Traceback then drops every run and
 
 A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
 
-1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter stops after the item on offer, waits until its two-entry item buffer has handed every offered item to the scheduler, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
+1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter makes no further item, waits until its item pipeline and four-entry item buffer have handed every item to the scheduler, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
 2. ``hsl_seq`` waits until its scheduler holds no item, so that every item of the tile is on a row.
 3. RELEASE goes to ``hsl_tbk``, which frees the items as the rows end them.
 

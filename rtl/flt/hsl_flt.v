@@ -287,13 +287,14 @@ module hsl_flt #(
   );
 
   // LINEAR CHAINING INTAKE
-  wire        lc_done;
-  wire [12:0] chain_count;
-  wire [15:0] pair_count;
-  wire        path_truncated;
-  wire        lc_overflow;
-  wire        order_error;
-  wire        pairs_written;
+  wire                      lc_done;
+  wire [              12:0] chain_count;
+  wire [              15:0] pair_count;
+  wire                      path_truncated;
+  wire                      lc_overflow;
+  wire                      order_error;
+  wire                      pairs_written;
+  wire [HSL_FLT_PASSES-1:0] pair_passes;
 
   hsl_flt_lc u_lc (
       .clk                 (clk),
@@ -311,6 +312,7 @@ module hsl_flt #(
       .overflow            (lc_overflow),
       .order_error         (order_error),
       .pairs_written       (pairs_written),
+      .pair_passes         (pair_passes),
       .pea_flt_anchor_valid(pea_flt_anchor_valid),
       .flt_pea_anchor_ready(flt_pea_anchor_ready),
       .pea_flt_anchor      (pea_flt_anchor),
@@ -385,6 +387,7 @@ module hsl_flt #(
       .pair_count      (step_pairs),
       .region_top      (region_top),
       .pairs_written   (pairs_written),
+      .pair_passes     (tile_overflow ? {HSL_FLT_PASSES{1'b0}} : pair_passes),
       .slot            (tctx_q[HSL_TCTX_SLOT_LSB+:HSL_SLOT_W]),
       .parity          (tctx_q[HSL_TCTX_PARITY_BIT]),
       .done            (edit_done),
@@ -398,16 +401,20 @@ module hsl_flt #(
       .emit_addr       (client_addr[HSL_FLT_PORT_EMIT*GA+:GA]),
       .emit_gnt        (client_gnt[HSL_FLT_PORT_EMIT]),
       .emit_rvalid     (client_rvalid[HSL_FLT_PORT_EMIT]),
-      .result_req      (client_req[HSL_FLT_PORT_EDR]),
-      .result_we       (client_we[HSL_FLT_PORT_EDR]),
-      .result_addr     (client_addr[HSL_FLT_PORT_EDR*GA+:GA]),
-      .result_wdata    (client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W]),
-      .result_gnt      (client_gnt[HSL_FLT_PORT_EDR]),
-      .result_rvalid   (client_rvalid[HSL_FLT_PORT_EDR]),
+      .pair_req        (client_req[HSL_FLT_PORT_EDIT_PAIR]),
+      .pair_we         (client_we[HSL_FLT_PORT_EDIT_PAIR]),
+      .pair_addr       (client_addr[HSL_FLT_PORT_EDIT_PAIR*GA+:GA]),
+      .pair_wdata      (client_wdata[HSL_FLT_PORT_EDIT_PAIR*HSL_DATA_W+:HSL_DATA_W]),
+      .pair_gnt        (client_gnt[HSL_FLT_PORT_EDIT_PAIR]),
+      .pair_rvalid     (client_rvalid[HSL_FLT_PORT_EDIT_PAIR]),
       .glb_rdata       (glb_rdata)
   );
 
   assign client_we[HSL_FLT_PORT_EMIT] = 1'b0;
+  assign client_req[HSL_FLT_PORT_EDR] = 1'b0;
+  assign client_we[HSL_FLT_PORT_EDR] = 1'b0;
+  assign client_addr[HSL_FLT_PORT_EDR*GA+:GA] = {GA{1'b0}};
+  assign client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
   assign client_wdata[HSL_FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // GRAPH CHAINING

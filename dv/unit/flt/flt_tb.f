@@ -7,6 +7,7 @@ rtl/common/hsl_ram_1p.v
 rtl/common/hsl_ram_1r1w.v
 rtl/flt/hsl_flt_port.v
 rtl/flt/hsl_flt_lc.v
+rtl/flt/hsl_flt_edit_fold.v
 rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_mapq.v
@@ -21,6 +22,7 @@ dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_ram_1p_chk.sv
 dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_flt_chk.sv
+dv/checkers/hsl_flt_align_items_chk.sv
 dv/model/hsl_model_pkg.sv
 dv/unit/flt/tb_hsl_flt_pkg.sv
 dv/unit/flt/tb_hsl_flt.sv
