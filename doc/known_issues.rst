@@ -48,8 +48,8 @@ Missed targets
        Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
-     - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
-     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 66% of the mode cycles. The traceback wait is 113,012 row-cycles, 58% of the busy row-cycles, all of them with an end that traceback does not take, so in alignment mode the rows mostly hold ends that the four walkers have not taken. The path-finder wait is 19,235 cycles. The median item takes 47 cycles from take to end in edit-distance mode and 39 in alignment mode. The small build reaches 91.7% (alignment 92.6%, edit distance 89.5%, traceback wait 42,578 row-cycles, ``perf_rows_short_small``). The cause of the low edit-distance figure was not measured.
+     - 67.5% (alignment mode 87.5%, edit-distance mode 25.1%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 68% of the mode cycles. The traceback wait is 239,436 row-cycles, 75% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 19,235 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 47 in alignment mode. Edit-distance mode stays near 25% in both tiles (25.0% and 25.1%). Its limit is described with the filter's item supply under Throughput limits, and this test does not measure it. The small build reaches 92.5% (alignment 93.9%, edit distance 89.4%, traceback wait 43,456 row-cycles, ``perf_rows_short_small``). Before the anchor-stack item walk and the edit-distance pass order the large build gave 43.3% (alignment 52.5%, edit distance 25.4%).
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
