@@ -13,6 +13,7 @@ dv/tb/hsl_tb_prf_probe.sv
 dv/tb/hsl_tb_lc_probe.sv
 dv/tb/hsl_tb_row_probe.sv
 dv/tb/hsl_tb_flt_probe.sv
+dv/tb/hsl_tb_sched_probe.sv
 dv/tb/hsl_tb_cover.sv
 dv/tb/hsl_tb_tile_probe.sv
 dv/tb/tb_top.sv
