@@ -553,3 +553,53 @@ The change that reads edit-distance pairs in passes by query gap class and folds
 The path table of ES-2 and the seven passes of ES-7 came after the review and were not reviewed again.
 
 Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.
+
+Take-over priority
+------------------
+
+A proposed change that let a waiting edit-distance item take an idle row ahead of the shared queue, with a second feed for an item taken over after its feeds, was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Rows and items). The change measured no better on the row figures and was withdrawn before the review ended (``doc/known_issues.rst``), so the placement rule is the one reviewed under Row placement and traceback dispatch. The findings that also apply to that rule are answered for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ST-1
+     - An item in a second slot is presented to its row and taken over in the cycle in which the row takes it, so it runs on two rows and its pair completes without another path.
+     - high
+     - No change needed. A second-slot item is taken over only while its row shows not ready and has no registered offer, and the hand-over pick clears the placement in the same cycle, so a presented item is never taken over or withdrawn.
+     - ``hsl_seq_sched_chk`` (``a_offer_hold``, ``a_one_offer``) and the record scoreboard in every top-level test, ``seq_large_s1``
+   * - ST-2
+     - A take-over frees the old row's second slot, and alternating fills would give the next placement the slot that the running item uses.
+     - medium
+     - No change needed. A row's fill slot changes only when the row takes an item, so a placement after a take-over gets the slot its moved item had, and the moved item gets the new row's fill slot. The specification now says so (Rows and items).
+     - ``seq_large_s1`` and ``seq_small_s1`` (the testbench keeps every row's slot contents and checks both sides at each take, with 67 and 141 paths off their block row), ``perf_rows_large`` (69 second-slot take-overs, every record equal to the model)
+   * - ST-3
+     - A fed item is taken over and a new item is fed into the freed slot while the row runs one long item, so the feeder writes two items between two takes and the 39-cycle side grant bound of review finding SB-3 can be passed.
+     - medium
+     - Not fixed. The rule takes a fed item over only while the shared queue is empty, so the second feed needs a new item to arrive during the running item. The bound is asserted and was not passed in the runs, and the case is listed in ``doc/known_issues.rst``.
+     - ``hsl_pea_row_sbuf_chk`` (side grant bound) in every top-level test, ``perf_rows_large`` (69 second-slot take-overs)
+   * - ST-4
+     - A second feed of a taken-over item costs both feeder lanes and can leave the old row idle for a feed time.
+     - medium
+     - Withdrawn with the change. Measured as 737 more path feeds in ``perf_rows_large``.
+     - ``perf_rows_large``
+   * - ST-5
+     - The shared queue's placement in the cycle of a take-over was not defined against the other two rules.
+     - low
+     - Withdrawn with the change.
+     - none
+   * - ST-6
+     - The reason given for the priority (waiting items are older than the shared queue's) is false, and the priority can leave a long shared item at the end of the step.
+     - low
+     - Withdrawn with the change. Measured in ``perf_rows_large`` as a longer second tile (41,428 to 46,641 edit-distance cycles).
+     - ``perf_rows_large``
+   * - ST-7
+     - An item taken over between its query and path feeds leaves its path feed aimed at the old slot, which a new item then takes.
+     - medium
+     - No change needed. A feed is formed from the row table when it is issued, a take-over needs no feed of the item in flight or starting, and it clears the old row's feed requests. The specification now says so (Rows and items).
+     - ``seq_large_s1`` and ``seq_small_s1`` (slot contents at each take), ``perf_rows_large`` (69 second-slot take-overs, every record equal to the model)

@@ -159,13 +159,13 @@ The scheduler gives every row its own queue of two bubble paths, and every other
 * One item of the shared queue goes to a row with no path queued, to an idle row first and otherwise to the second slot of a busy row.
 * In a cycle in which the shared queue places nothing on an idle row, the lowest idle row with no path queued takes over one waiting item. A waiting path comes first: the head of the queue of a row whose second slot is taken, from the lowest such row. Otherwise it takes the edit-distance item placed in the second slot of a busy row (from the lowest such row), provided no feed of that item is in flight. An alignment item is never taken over, because traceback needs the ends of every row in item order, and the idle row may already have ended a later item.
 
-An item that is taken over moves its row table entry to the new row, and the old row's second slot is free again. The new row gets its own full feed. Bases already written into the old slot stay there until the next item placed on that row overwrites them, which is harmless because a row reads only the slot of the item it takes.
+An item that is taken over moves its row table entry to the new row, and the old row's second slot is free again. The new row gets its own full feed. A feed is formed from the row table when it is issued, and a take-over clears the old row's feed requests, so no feed of the moved item reaches the old slot. Bases already written into the old slot stay there until the next item placed on that row overwrites them, which is harmless because a row reads only the slot of the item it takes.
 
 A waiting edit-distance item therefore goes to the first row that turns idle, its own row included, whether it is a path at the head of a queue or an item in the second slot of a busy row. Idle rows take waiting items one per cycle, so a row stays idle only behind another idle row that takes an item in that cycle, or while every waiting item in a second slot still has a feed in flight. The filter's items enter in order, so a path whose row queue is full stops the intake until that row or an idle row takes a path from it.
 
 The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter finds the path distance through the pair field and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
 
-The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to one row at a time.
+The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. The fill slot changes only when the row takes an item, so a placement after a take-over gets the slot that the moved item had. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to one row at a time.
 
 Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
