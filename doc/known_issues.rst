@@ -45,11 +45,15 @@ Missed targets
 
        Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
 
+       Edit-distance mode stands at 91.0% on the current RTL (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
+
        Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
      - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
-     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 66% of the mode cycles. The traceback wait is 113,012 row-cycles, 58% of the busy row-cycles, all of them with an end that traceback does not take, so in alignment mode the rows mostly hold ends that the four walkers have not taken. The path-finder wait is 19,235 cycles. The median item takes 47 cycles from take to end in edit-distance mode and 39 in alignment mode. The small build reaches 91.7% (alignment 92.6%, edit distance 89.5%, traceback wait 42,578 row-cycles, ``perf_rows_short_small``). The cause of the low edit-distance figure was not measured.
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 66% of the mode cycles. The traceback wait is 113,012 row-cycles, 58% of the busy row-cycles, all of them with an end that traceback does not take, so in alignment mode the rows mostly hold ends that the four walkers have not taken. The path-finder wait is 19,235 cycles. The median item takes 47 cycles from take to end in edit-distance mode and 39 in alignment mode. The small build reaches 91.7% (alignment 92.6%, edit distance 89.5%, traceback wait 42,578 row-cycles, ``perf_rows_short_small``). In edit-distance mode the feeder's path lane is the limit, measured by ``hsl_tb_sched_probe`` in ``perf_rows_short_large`` on RTL that gave 25.1% there (``make test``).
+
+       A path feed walks the path record, then an entry word and one stretch per vertex with dependent buffer reads, and ends with a flush, so the lane takes 15.2 cycles per feed (2.0 in the record, 2.1 in the entry, 8.2 in the data and 2.0 in the flush, with 53 cycles of grant wait in the whole run). It had a path feed on offer in 9,336 of the 9,549 edit-distance cycles and took 614. At a mean of 63.1 cycles per item that keeps 4.1 rows busy, which is the measured figure. Placed items waiting for their path feed hold 105,101 of the 152,784 edit-distance row-cycles, so the rows' second slots and path queues fill, and a path whose row queue is full holds the scheduler's intake (7,098 cycles, 480 of them with a row idle). That is why the filter's items wait, not a placement rule. Giving waiting items an idle row ahead of the shared queue gave 24.4% (every waiting item), 25.1% (paths and second-slot items not yet fed) and 25.0% (paths alone). With these items 75% needs a path feed every 5.3 cycles, which needs overlapped feeds in the path lane or a second path lane (see the feeder lanes under Throughput limits).
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -178,6 +182,7 @@ Verification limits:
 - The model decides a record area overflow from its own CIGAR runs, while the design counts its own, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently. ``top_record_area`` builds its edge tiles from items with a unique alignment for this reason.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The directed items of review case RR-1 (scores of one, two and three passes and a long run on the second-to-last pass, in both modes) are in ``pea_row_round``, which holds each of their 170 checked rounds to its specified length (``make test``, ``pea_row_round``, seed 1). Rounds with traceback reads or sequence-buffer misses are not held to a length.
 - ``seq_large_s1`` no longer requires a sequential item to be placed while a bubble path waits for its row, because with 16 rows an idle row takes the waiting path over at once. The small build's tests still require it.
+- The 39-cycle side grant bound of a row's sequence buffer (review finding SB-3) assumes one item of feeder writes between two takes. A take-over of a fed second-slot item frees the slot for a new item while the row still runs, so the feeder can write two items there between two takes (review finding ST-3). The rule takes a fed item over only while the shared queue is empty, and ``hsl_pea_row_sbuf_chk`` asserts the bound in every top-level test, which no run has failed, but no test builds the case.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - BAD_ANCHORS over IR_OVERFLOW is checked at the top level only for a record area overflow (``top_record_area``), not for a chain table or pair list overflow.
 - The tests that review findings ES-1, ES-2, ES-4 and ES-6 asked for are not written: a unit test of the edit-distance reader's item rate with an always-ready scheduler, a count of port accesses per item and per pair under load, a top-level tile with several bubbles before a pair list or path record overflow, and a unit test of the filter port's grant order. The overflow case is held by the assertion ``a_overflow_no_edit_item`` in every filter and top-level test.
