@@ -31,10 +31,14 @@ flock 9
 # single compile of about 100 MB. Small testbenches build faster without it.
 groups=()
 [[ -z ${VERILATOR_OUTPUT_GROUPS:-} ]] || groups=(--output-groups "$VERILATOR_OUTPUT_GROUPS")
+# A configuration file beside the file list (NAME.vlt for NAME.f) is read
+# with it.
+config=()
+[[ ! -f ${filelist%.f}.vlt ]] || config=("${filelist%.f}.vlt")
 options=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   --x-initial unique --x-assign unique --coverage-line --coverage-user
   "${groups[@]}" -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
-  -f "$filelist" --top-module "$top" "${overrides[@]}"
+  "${config[@]}" -f "$filelist" --top-module "$top" "${overrides[@]}"
   -Mdir "$builddir/obj" -o "$top")
 build=(verilator -j "${VERILATOR_BUILD_JOBS:-2}" "${options[@]}")
 
