@@ -12,7 +12,7 @@ include tools/tools.mk
 
 export JOBS
 
-.PHONY: all lint lint-rtl lint-dv test elab mutants-ci coverage formal synth pnr gls model
+.PHONY: all lint lint-rtl lint-dv test elab mutants-ci coverage formal synth pnr gls
 
 all: lint test elab
 
@@ -95,8 +95,3 @@ pnr: pnr-runs gls
 
 # Gate-level checks of the small build's synthesized netlist.
 gls: gls-runs
-
-# NOT BUILT YET
-model:
-	@echo "make $@: not built yet"
-	@exit 1

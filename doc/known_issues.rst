@@ -71,7 +71,6 @@ Features not yet built
 ----------------------
 
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
-- The model make target is not built.
 
 Known weaknesses
 ----------------
