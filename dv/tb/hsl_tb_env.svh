@@ -47,12 +47,17 @@ class hsl_tb_env;
     join_none
   endtask
 
+  // Resets are queued here rather than in a process of their own, because a
+  // new process takes a seed from the random state of the one that forks it.
   task watch_irq();
     bit last = 0;
+    bit in_reset = 1;
     forever begin
       @(posedge ctrl.clk);
       if (axil.irq === 1'b1 && !last) irq_rises.push_back(monitor.cycle);
       last = (axil.irq === 1'b1);
+      if (ctrl.rst_n === 1'b0 && !in_reset) hsl_tb_cover_points::add_reset();
+      in_reset = (ctrl.rst_n === 1'b0);
     end
   endtask
 
@@ -108,6 +113,8 @@ class hsl_tb_env;
       jobs[n].sq_index = host.place_descriptor(jobs[n].descriptor());
     end
     host.ring_doorbell();
+    if (hsl_tb_cover_points::phase == hsl_tb_cover_points::PHASE_IDLE)
+      hsl_tb_cover_points::phase = hsl_tb_cover_points::PHASE_RUNNING;
   endtask
 
   // Polls one completion per job in submission order and checks each job.
@@ -120,6 +127,7 @@ class hsl_tb_env;
       check_order(jobs[n], name);
       jobs_collected++;
     end
+    hsl_tb_cover_points::phase = hsl_tb_cover_points::PHASE_IDLE;
     if (check_traffic) begin
       hsl_tb_log::equal(monitor.read_bytes[1], 64 * jobs_collected, {
                         name, ": job descriptor bytes read"});

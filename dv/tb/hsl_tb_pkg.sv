@@ -9,6 +9,7 @@ package hsl_tb_pkg;
   `include "hsl_tb_image.svh"
   `include "hsl_tb_job.svh"
   `include "hsl_tb_cases.svh"
+  `include "hsl_tb_cover.svh"
   `include "hsl_tb_sb.svh"
   `include "hsl_tb_env.svh"
 endpackage

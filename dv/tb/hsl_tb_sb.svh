@@ -214,6 +214,7 @@ class hsl_tb_scoreboard;
       hsl_tb_log::equal(got.job_tag(), job.tag, {where, ": job tag"});
       hsl_tb_log::equal(got.tile_index(), t, {where, ": tile index"});
       hsl_tb_log::equal(got.status(), 3, {where, ": status after a body write error"});
+      hsl_tb_cover_points::add_record(got.status(), got.flags());
       written = got.bytes();
       if (!mem.guard_intact(job.record_address[t], written, job.record_slot[t], bad))
         hsl_tb_log::fail($sformatf("%s: byte %0d past the record was written", where,
@@ -224,6 +225,8 @@ class hsl_tb_scoreboard;
     hsl_tb_log::equal(got.read_id(), tile.read_id, {where, ": read ID"});
     hsl_tb_log::equal(got.job_tag(), job.tag, {where, ": job tag"});
     hsl_tb_log::equal(got.tile_index(), t, {where, ": tile index"});
+    hsl_tb_cover_points::add_record(got.status(), got.flags());
+    if (rec != null) hsl_tb_cover_points::add_model(job.params, job.graph, rec);
 
     if (rec == null) begin
       hsl_tb_log::equal(got.status(), expected.status, {where, ": status"});
@@ -368,6 +371,7 @@ class hsl_tb_scoreboard;
     hsl_tb_log::equal(entry.tiles_failed(), failed, {where, ": tiles failed"});
     hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
     hsl_tb_log::equal(entry.sq_index(), job.sq_index, {where, ": submission index"});
+    if (entry.status() != 0) hsl_tb_cover_points::add_error(entry.error_class(), 0);
   endfunction
 
   // A job that failed as a whole: bad descriptor, prefetch error or abort.
@@ -407,6 +411,7 @@ class hsl_tb_scoreboard;
     hsl_tb_log::equal(entry.phase(), expect_phase, {where, ": completion phase"});
     hsl_tb_log::equal(entry.record_bytes(), bytes, {where, ": record bytes"});
     hsl_tb_log::equal(entry.sq_index(), job.sq_index, {where, ": submission index"});
+    hsl_tb_cover_points::add_error(entry.error_class(), 1);
     if (job.job_status != 4 || job.abort_before_start) begin
       hsl_tb_log::equal(entry.tiles_done(), 0, {where, ": tiles finished without running"});
       hsl_tb_log::equal(entry.tiles_failed(), 0, {where, ": tiles failed without running"});

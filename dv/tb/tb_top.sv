@@ -142,6 +142,9 @@ module tb_top #(
   // PORT CHECKS
   hsl_axi_chk axi_chk (.axi(axi));
 
+  // COVER POINTS
+  hsl_tb_cover #(.ROWS(ROWS)) cover_points (.clk(clk));
+
   // The first edge is left out, as in the memory port checker.
   a_register_port_reset :
   assert property (@(posedge clk) ctrl.cycle > 0 && !ctrl.rst_n |-> !axil.awready && !axil.wready && !axil.bvalid

@@ -178,7 +178,10 @@ package hsl_top_error_tests_pkg;
               && env.axi.awready === 1'b1 && env.axi.awaddr >= env.host.cq_base
               && env.axi.awaddr < env.host.cq_base + 32 * env.host.cq_entries())
             seen = 1;
-          if (seen) return;
+          if (seen) begin
+            hsl_tb_cover_points::phase = phase;
+            return;
+          end
         end
       end
       default: begin
@@ -203,6 +206,7 @@ package hsl_top_error_tests_pkg;
           counter_low(env, index, value);
           if (value != base) begin
             seen = 1;
+            hsl_tb_cover_points::phase = phase;
             return;
           end
         end
@@ -212,6 +216,7 @@ package hsl_top_error_tests_pkg;
 
   task automatic abort(hsl_tb_env env, int sq_index);
     env.regs.write_ok(REG_ABORT, 32'h8000_0000 | sq_index);
+    hsl_tb_cover_points::add_abort();
   endtask
 
   // Waits for the next completion and checks it as the job expects.
