@@ -73,19 +73,31 @@ formal:
 synth: synth-runs
 
 # COVERAGE
-# The Verilator rows of the test list on the builds that make test keeps,
-# merged, with line and branch figures for rtl/ and every covergroup bin.
+# The Verilator rows of the test list, unit and top-level, on the builds that
+# make test keeps, merged. A row that passed in make test on the same binary
+# is taken from its run there. Both shipped builds are also translated to C++
+# without a compile, so that every line and branch point of their file lists
+# joins the figures, counted as missed where no run reaches it.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_LISTS := rtl/hsl_small.f rtl/hsl_large.f
 
 coverage:
 	@status=0; \
 	echo "+ scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' (Verilator rows)"; \
-	TEST_SIMULATOR=verilator scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' || status=1; \
+	TEST_SIMULATOR=verilator VERILATOR_REUSE=$(BUILD_DIR)/tests scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' || status=1; \
+	mkdir -p $(COVERAGE_DIR)/points; \
+	for build in $(BUILDS); do \
+	  echo "+ verilator --cc --coverage-line -f rtl/hsl_$$build.f -f rtl/models.f --top-module hsl_top_$$build -Mdir $(COVERAGE_DIR)/points/$$build"; \
+	  verilator --cc --coverage-line -Wno-fatal -Wno-lint -Wno-style -f rtl/hsl_$$build.f -f rtl/models.f \
+	    --top-module hsl_top_$$build -Mdir $(COVERAGE_DIR)/points/$$build \
+	    >$(COVERAGE_DIR)/points/$$build.log 2>&1 || { cat $(COVERAGE_DIR)/points/$$build.log; status=1; }; \
+	done; \
 	echo "+ verilator_coverage --write $(COVERAGE_DIR)/merged.dat"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  $$(find $(COVERAGE_DIR)/work -name coverage.dat | sort) || status=1; \
-	echo "+ scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions"; \
+	echo "+ scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions --lists $(COVERAGE_LISTS)"; \
 	scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions \
+	  --lists $(COVERAGE_LISTS) --points $(addprefix $(COVERAGE_DIR)/points/,$(BUILDS)) \
 	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
 	exit $$status
 

@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
-# Usage: coverage_report.py MERGED_DAT EXCLUSIONS [MINIMUM_PERCENT]
-# Prints line and branch coverage of the rtl/ files and every covergroup bin
-# from a merged Verilator coverage file, and fails below the minimum, on an
-# unhit bin that is not excluded, or on an exclusion that matches nothing.
+# Usage: coverage_report.py MERGED_DAT EXCLUSIONS --lists FILELIST... [--points DIR...] [--minimum PERCENT]
+# Prints line and branch coverage of every rtl/ file that the file lists name,
+# and every covergroup bin, from a merged Verilator coverage file. The points
+# of the C++ that Verilator wrote for each shipped build (--points) join the
+# denominator, so a point or a file that no run reaches counts as a miss.
+import argparse
 import os
 import re
 import sys
 from collections import defaultdict
+
+INSERT = re.compile(r'__vlCoverInsert\([^,]+, first, \w+, "([^"]*)", (\d+), (\d+), "[^"]*", '
+                    r'"(v_line|v_branch)/[^"]*", "([^"]*)", "([^"]*)"')
 
 
 def read_points(path):
@@ -23,6 +28,35 @@ def read_points(path):
                     fields[key] = value
             points.append((fields, int(match.group(2))))
     return points
+
+
+# Every point that Verilator placed in a build, each with a count of zero.
+def read_build_points(directory):
+    points = []
+    names = [name for name in os.listdir(directory) if name.endswith(".cpp")]
+    if not names:
+        raise OSError(f"no C++ in {directory}")
+    for name in names:
+        with open(os.path.join(directory, name), encoding="latin-1") as handle:
+            for match in INSERT.finditer(handle.read()):
+                filename, line, column, page, comment, span = match.groups()
+                fields = {"f": filename, "l": line, "n": column, "o": comment, "S": span,
+                          "t": "line" if page == "v_line" else "branch"}
+                points.append((fields, 0))
+    return points
+
+
+def read_file_lists(paths):
+    files = []
+    for path in paths:
+        with open(path) as handle:
+            for line in handle:
+                text = line.split("//")[0].strip()
+                if not text or text.startswith(("+", "-")):
+                    continue
+                if text not in files:
+                    files.append(text)
+    return files
 
 
 def span_lines(span, first):
@@ -79,22 +113,43 @@ def known_reason(path):
     return None
 
 
+# Class covergroups carry Verilator's prefix for an anonymous class member.
+def bin_name(fields):
+    return fields.get("h", "").replace("__vlAnonCG_", "")
+
+
 def main():
-    merged, exclusion_path = sys.argv[1], sys.argv[2]
-    minimum = float(sys.argv[3]) if len(sys.argv) > 3 else 90.0
-    points = read_points(merged)
-    exclusions, problems = read_exclusions(exclusion_path)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("merged")
+    parser.add_argument("exclusions")
+    parser.add_argument("--lists", nargs="+", required=True)
+    parser.add_argument("--points", nargs="*", default=[])
+    parser.add_argument("--minimum", type=float, default=90.0)
+    arguments = parser.parse_args()
+    minimum = arguments.minimum
+
+    failures = []
+    points = read_points(arguments.merged)
+    for directory in arguments.points:
+        try:
+            points += read_build_points(directory)
+        except OSError as error:
+            failures.append(f"build points: {error}")
+    listed = read_file_lists(arguments.lists)
+    exclusions, problems = read_exclusions(arguments.exclusions)
+    failures += problems
 
     # Points of one source line or branch are summed over every instance and testbench.
     lines = defaultdict(int)
     branches = defaultdict(int)
     bins = defaultdict(int)
-    skipped_lines = skipped_branches = 0
+    skipped_lines = set()
+    skipped_branches = set()
     for fields, count in points:
         kind = fields.get("t")
         filename = fields.get("f", "")
         if kind == "covergroup":
-            bins[fields.get("h", "")] += count
+            bins[bin_name(fields)] += count
             continue
         if not filename.startswith("rtl/"):
             continue
@@ -102,14 +157,17 @@ def main():
         if kind == "line":
             for covered in span_lines(fields.get("S"), line):
                 if excluded(exclusions, filename, covered):
-                    skipped_lines += 1
+                    skipped_lines.add((filename, covered))
                     continue
                 lines[(filename, covered)] += count
         elif kind == "branch":
+            key = (filename, line, fields.get("n"), fields.get("o"))
             if excluded(exclusions, filename, line):
-                skipped_branches += 1
+                skipped_branches.add(key)
                 continue
-            branches[(filename, line, fields.get("n"), fields.get("o"))] += count
+            branches[key] += count
+        else:
+            failures.append(f"point of unknown type '{kind}' in {filename}:{line}")
 
     # LINES AND BRANCHES
     per_file = defaultdict(lambda: [0, 0, 0, 0])
@@ -123,21 +181,34 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 0.0
 
-    print(f"{'file':<44} {'lines':>13} {'branches':>13}")
-    for filename in sorted(per_file):
+    def cell(hit, total):
+        return f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%" if total else f"{'none':>19}"
+
+    # A listed file without points of its own either holds no statement (an
+    # instance alone) or was excluded whole. Both are said.
+    excluded_files = {filename for filename, _ in skipped_lines}
+    excluded_files |= {key[0] for key in skipped_branches}
+    print(f"{'file':<44} {'lines':>19} {'branches':>19}")
+    for filename in listed + sorted(set(per_file) - set(listed)):
         line_hit, line_total, branch_hit, branch_total = per_file[filename]
-        print(f"{filename:<44} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
-              f" {branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+        note = ""
+        if not os.path.isfile(filename):
+            failures.append(f"{filename} of the file lists does not exist")
+            note = "  MISSING"
+        elif line_total + branch_total == 0:
+            note = "  all excluded" if filename in excluded_files else "  no statement"
+        elif filename not in listed:
+            note = "  not in a shipped list"
+        print(f"{filename:<44} {cell(line_hit, line_total)} {cell(branch_hit, branch_total)}{note}")
     line_hit = sum(count > 0 for count in lines.values())
     branch_hit = sum(count > 0 for count in branches.values())
     line_percent = percent(line_hit, len(lines))
     branch_percent = percent(branch_hit, len(branches))
     print(f"rtl/ lines {line_hit} of {len(lines)} ({line_percent:.1f}%),"
           f" branches {branch_hit} of {len(branches)} ({branch_percent:.1f}%),"
-          f" {skipped_lines} line and {skipped_branches} branch points excluded")
+          f" {len(skipped_lines)} line and {len(skipped_branches)} branch points excluded")
 
     # COVERGROUP BINS
-    failures = list(problems)
     short = []
     print(f"\ncovergroup bins: {sum(count > 0 for count in bins.values())} of {len(bins)} hit")
     for name in sorted(bins):

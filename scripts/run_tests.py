@@ -19,6 +19,9 @@ SIMULATOR = os.environ.get("TEST_SIMULATOR", "")
 SIM_BATCH = os.environ.get("SIM_BATCH", "tools/sim_batch.sh")
 VERILATOR_BUILDS = os.environ.get("VERILATOR_BUILDS", "build/verilator")
 VERILATOR_JOBS = 2
+# A Verilator row that passed in this earlier output directory, with the same
+# command on a binary that has not been built again since, is taken from there.
+REUSE = os.environ.get("VERILATOR_REUSE", "")
 
 print_lock = threading.Lock()
 
@@ -171,19 +174,26 @@ def run_verilator_group(outdir, group, jobs):
     with print_lock:
         print(f"  build {builddir}: {build_seconds:.0f} s, exit {build_status}", flush=True)
 
+    binary = f"{builddir}/obj/{group.top}"
+
     def run_row(row):
         log = f"{outdir}/{row.name}.log"
         workdir = f"{outdir}/work/{row.name}"
         os.makedirs(workdir, exist_ok=True)
         row_start = time.time()
+        arguments = [f"+verilator+seed+{row.seed}", "+verilator+rand+reset+2"] + row.plusargs
+        with open(f"{workdir}/arguments", "w") as handle:
+            handle.write(" ".join(arguments) + "\n")
+        if build_status == 0 and reuse_row(row, binary, arguments, outdir, workdir):
+            row.seconds = time.time() - row_start
+            finish(outdir, row, 0)
+            return
         with open(log, "w") as handle:
             handle.write(build_log)
             if build_status != 0:
                 status = 90
             else:
-                command = [f"{builddir}/obj/{group.top}", f"+verilator+seed+{row.seed}",
-                           "+verilator+rand+reset+2",
-                           f"+verilator+coverage+file+{workdir}/coverage.dat"] + row.plusargs
+                command = [binary, f"+verilator+coverage+file+{workdir}/coverage.dat"] + arguments
                 handle.write("+ " + " ".join(command) + "\n")
                 handle.flush()
                 try:
@@ -203,6 +213,27 @@ def run_verilator_group(outdir, group, jobs):
         threads.append(thread)
     for thread in threads:
         thread.join()
+
+
+def reuse_row(row, binary, arguments, outdir, workdir):
+    if not REUSE:
+        return False
+    earlier = f"{REUSE}/work/{row.name}"
+    try:
+        with open(f"{REUSE}/{row.name}.result") as handle:
+            passed = handle.read().strip() == "PASS"
+        with open(f"{earlier}/arguments") as handle:
+            same = handle.read().split() == arguments
+        fresh = os.path.getmtime(f"{earlier}/coverage.dat") > os.path.getmtime(binary)
+    except OSError:
+        return False
+    if not (passed and same and fresh):
+        return False
+    subprocess.run(["cp", f"{earlier}/coverage.dat", f"{workdir}/coverage.dat"], check=True)
+    with open(f"{REUSE}/{row.name}.log") as source, open(f"{outdir}/{row.name}.log", "w") as log:
+        log.write(f"+ taken from the passing run in {REUSE}\n")
+        log.write(source.read())
+    return True
 
 
 # SCHEDULE
