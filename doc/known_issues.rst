@@ -125,9 +125,17 @@ Verification limits:
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The heap checker's ``a_req_hold`` reported a dropped request about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW. The design was right. When a path record finds the IR half full, the search is aborted and the heap is cleared for that one cycle, and a clear cancels the request on offer (path finder description, sections Search and Heap). The checker was disabled on clear, but disable iff reads current values from the start of an attempt, by which time the one-cycle clear had fallen, so the attempt that sampled the refused request still ran. The checker now leaves out a request refused in a clear cycle and still requires every other refused request to be held. ``top_long_overflow_large`` runs that job and passes.
 - A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
-- No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
-- The cover points of the test plan other than record status and mapping quality have no covergroup yet.
-- ``make test`` holds 205 rows. One whole ``bash .ci/run`` from a clean clone with an empty HOME took 40 minutes on this 8-core machine with eight jobs (``make test`` 30 minutes, 196 passed and six listed failures), against the half hour that CI aims at. The three longest parts are the Verilator builds of the unit testbenches, the top-level batch of the large build and the mutant target. A run on two cores was not timed, so whether it stays far under 120 minutes there is not known.
+- The large build's top-level testbench does not run under Verilator. ``make coverage`` takes the large build's points from its translation to C++ alone, and those points are exactly the small build's (the same 4,766 line and branch keys), so no line of ``rtl/`` is reached only by the large build. Its generate loops over 16 rows run in the simulator only.
+- The top-level rows under Verilator run the small build only, 33 of the 50 small-build tests, chosen for the points and cover bins they add per CPU-second (rows ``*_small_vl`` of ``dv/tests.list``). They take their random knobs from Verilator's seed, so they see other tiles than the simulator rows of the same name. In probes with seed 1 on the Verilator build, ``top_abort`` missed the graph chaining and edit distance phases by polling (the polling limit above), and ``perf_rows_small`` reached 0.679, so ``top_abort_small_vl`` runs with seed 2, on which it passes and reaches every abort phase. ``perf_lc_small`` and the ``perf_traffic`` tests fail there as in the simulator and have no Verilator row.
+- The unit testbenches of the whole global buffer (``glb_*``), the array's mode test (``pea_mode``) and its group test (``pea_group``) have no Verilator row.
+- The cover points of the test plan on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup. The covergroups sample the model's view of a tile, so a bin of ``cg_bubble``, ``cg_heap`` or ``cg_fold`` says that the case was in the stimulus, not which unit of the block handled it.
+- Covergroup bins that no test reaches, each excluded in ``dv/coverage_exclusions`` with its reason (``make coverage``):
+
+  - ``cg_heap.cp_cause.node_store`` and ``cg_heap.cp_cause.path_length``: no Verilator row fills the 4,096-node path store before the heap, or finds a path of more than 256 vertices.
+  - ``cg_heap.cp_found.no_path`` and ``cg_heap.cp_heap_max.below_full``: both searches that the Verilator rows truncate (``top_heap_overflow``) had found a path, and both stopped at a full heap.
+  - ``cg_record.cp_unmapped.unmapped``: no Verilator row gives a tile without a local chain.
+- Verilator's line coverage counts procedural blocks and the arms of if and case statements, not continuous assignments. ``hsl_cmd``, ``hsl_dma``, ``hsl_seq``, ``hsl_pea_array``, ``hsl_top`` and the two build tops hold only instances and assignments, so they have no point of their own, and the report marks them "no statement". Their wiring is exercised by the top-level tests but not measured. No toggle coverage was run.
+- ``make test`` holds 236 rows. The last whole ``bash .ci/run`` from a clean clone took 14 min 27 s on this 8-core machine, about 73 CPU-minutes, before the 33 top-level rows under Verilator were added, and an earlier one took 40 minutes with eight jobs. A whole run on two cores (``taskset -c 0,1`` with ``JOBS=2``) was not timed on this branch, so whether it stays within 60 minutes is not known. ``make coverage`` alone from an empty build directory took 37 minutes of wall time and 44 CPU-minutes with ``JOBS=3`` on the shared machine, most of it the 38 Verilator builds (1,678 s of build time, 371 s of it the top-level build). In CI it takes the passing Verilator runs of ``make test`` instead, so its own cost there is the two translations and the report, about 100 CPU-seconds.
 
 Formal limits:
 

@@ -208,6 +208,36 @@ Cover points
 * topology: swap, same-image reuse, split change, prefetch error, abort during prefetch
 * errors on every request class, and abort in every job state
 
+The covergroups of these points are members of ``hsl_tb_cover`` (``dv/tb/hsl_tb_cover.svh``), which the top-level environment creates. They are sampled from what the testbench sees and never from signals inside the block: the record read back from memory, the completion entry, the model's record of the tile, and the phase of a tile that a test waited for before it aborts or resets the block. The points on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup yet. An error on a submission ring read or a completion write raises FATAL and leaves no completion, so ``cg_error`` has no bin for those classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - sampled on
+     - bins
+   * - ``cg_record``
+     - every record the scoreboard reads
+     - each record status (OK, CAPACITY, IR_OVERFLOW, BUS_ERROR, TRUNCATED, BAD_ANCHORS, BAD_TILE) and the UNMAPPED flag
+   * - ``cg_mapq``
+     - the model's record of every mapped tile
+     - mapping quality 0, 1 to 59 and 60, no second-best chain, second-best equal to best
+   * - ``cg_bubble``
+     - every chain pair of the model's record
+     - 0, 1, 2 to 4 and more paths, listed or searched, a listed bubble within the rows and with more paths than rows, nested, zero-length allele, zero-length allele as bridge, every path overflowed
+   * - ``cg_heap``
+     - every searched pair that the model truncates, from a second run of its search
+     - truncation by heap, node store and path length, the most heap entries (256 or fewer), no path or some paths found before the truncation
+   * - ``cg_fold``
+     - every alignment item of the model's record
+     - item kind, passes of 12 diagonals of the M wavefront at the final score (1, 2, 3, 4 or more), item overflow
+   * - ``cg_error``
+     - every completion with an error
+     - error class of the first error, named by its phase (load of the tile table, anchors, query or topology, record writeback, descriptor checks, compute limits), for a tile and for a whole job
+   * - ``cg_abort``, ``cg_reset``
+     - every abort register write and every falling edge of the reset
+     - the phase of the tile that the test waited for (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a job running in a phase not followed, and no job
+
 Formal proofs
 -------------
 
@@ -268,14 +298,15 @@ Mutants
 -------
 
 ``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED rows are listed with their reasons without a run. ``MUTANT_EQY_SKIP`` names m019 by default, because its proof takes far longer than CI allows. An OPEN row, a survivor that has neither a killing test nor a proof, would be listed the same way and stand in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
-The record status and mapping quality points are covergroups in ``dv/tb/hsl_tb_cover.sv``, bound to the record writeback of ``hsl_flt`` in the top-level testbench. Each status code of the specification has a bin, as do a mapping quality of 0, of 1 to 59 and of 60, a second-best score equal to the best and an IR overflow of a tile that reached writeback. The other cover points above have no covergroup yet.
 
 Coverage
 --------
 
-``make coverage`` runs every Verilator row of ``dv/tests.list`` on the builds that ``make test`` keeps, merges the runs with verilator_coverage and reports the files of ``rtl/`` alone. Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench. Code in a generate branch that no testbench elaborates has no points and is not counted.
+``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 33 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are then translated to C++ by Verilator without a compile, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
 
-The target fails below 90% of the lines or of the branches, on a covergroup bin that was never hit and is not excluded, and on an exclusion that matches no point. Every exclusion is a line of ``dv/coverage_exclusions`` that names its lines or its bin and gives the reason. While the figures stay below 90%, ``coverage`` is listed in ``dv/known_failures.list`` and a figure below the minimum is reported as a known failure. Every other failure of the target still fails it.
+The top-level build reads ``dv/tests/top/top_small.vlt``, which keeps ``hsl_pea_pe``, the rows and their sub-units, and the wrappers that are instanced many times (RAMs, FIFOs, skid buffers, arbiters, PE chaining stages, bank maps, scratchpad rings, counters, feeder lanes, traceback walkers) as classes of their own instead of flattening them into their parents. Its C++ came to 60 MB against 99 MB flattened. The rows still differ by ``ROW_INDEX``, so each row is a class of its own, but their sub-units are shared.
+
+The target fails below 90% of the lines or of the branches, on a covergroup bin that was never hit and is not excluded, on an exclusion that matches no point, on a file of the lists that does not exist and on a build that Verilator could not translate. Every exclusion is a line of ``dv/coverage_exclusions`` that names its lines or its bin and gives the reason. While the figures stay below 90%, ``coverage`` is listed in ``dv/known_failures.list`` and a figure below the minimum is reported as a known failure. Every other failure of the target still fails it.
 
 Review cases
 ------------
