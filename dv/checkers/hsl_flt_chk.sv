@@ -14,7 +14,7 @@ module hsl_flt_chk (
     // streams out
     input logic         flt_seq_item_valid,
     input logic         seq_flt_item_ready,
-    input logic [143:0] flt_seq_item,
+    input logic [159:0] flt_seq_item,
     input logic         flt_seq_tile_valid,
     input logic         seq_flt_tile_ready,
     input logic [ 69:0] flt_seq_tile,

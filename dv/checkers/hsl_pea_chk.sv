@@ -22,7 +22,7 @@ module hsl_pea_row_chk (
     input logic [ 49:0] ed,
     input logic         end_valid,
     input logic         end_ready,
-    input logic [ 61:0] end_data,
+    input logic [ 77:0] end_data,
     input logic         pass_finish,
     input logic         wpend,
     input logic         prologue,

@@ -45,7 +45,7 @@ module hsl_seq_chk #(
     input logic            seq_flt_item_ready,
     input logic [ROWS-1:0] seq_pea_item_valid,
     input logic [ROWS-1:0] pea_seq_item_ready,
-    input logic [   143:0] seq_pea_item,
+    input logic [   159:0] seq_pea_item,
     input logic [ROWS-1:0] seq_pea_sbuf_we,
     input logic [     5:0] seq_prf_stall,
     input logic            seq_prf_tile_done,

@@ -20,7 +20,7 @@ module hsl_seq_sched_chk #(
     input logic [ROWS-1:0] idle_rows,
     input logic [ROWS-1:0] seq_pea_item_valid,
     input logic [ROWS-1:0] pea_seq_item_ready,
-    input logic [ 143:0] seq_pea_item
+    input logic [ 159:0] seq_pea_item
 );
 
   // BUBBLE PATHS

@@ -11,15 +11,15 @@ module hsl_tbk_chk #(
     input logic              seq_tbk_done_ready,
     input logic [  ROWS-1:0] pea_tbk_end_valid,
     input logic [  ROWS-1:0] tbk_pea_end_ready,
-    input logic [62*ROWS-1:0] pea_tbk_end,
+    input logic [78*ROWS-1:0] pea_tbk_end,
     input logic              tbk_flt_run_valid,
     input logic              flt_tbk_run_ready,
     input logic [      99:0] tbk_flt_run,
     input logic              tbk_flt_pen_valid,
     input logic              flt_tbk_pen_ready,
-    input logic [      32:0] tbk_flt_pen,
+    input logic [      48:0] tbk_flt_pen,
     input logic              item_take,
-    input logic [      61:0] pick_end,
+    input logic [      77:0] pick_end,
     input logic              release_q,
     input logic              align_open_q,
     input logic              release_done,
@@ -33,7 +33,7 @@ module hsl_tbk_chk #(
     a_end_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         pea_tbk_end_valid[r] && !tbk_pea_end_ready[r] |=>
-        pea_tbk_end_valid[r] && $stable(pea_tbk_end[r*62+:62]));
+        pea_tbk_end_valid[r] && $stable(pea_tbk_end[r*78+:78]));
   end
 
   // OUTPUT STREAMS
@@ -150,7 +150,7 @@ module hsl_tbk_merge_chk #(
     input logic                 clear,
     input logic [  WALKERS-1:0] in_valid,
     input logic [  WALKERS-1:0] in_ready,
-    input logic [WALKERS*33-1:0] in_runs,
+    input logic [WALKERS*49-1:0] in_runs,
     input logic [WALKERS*16-1:0] in_item,
     input logic                 run_valid,
     input logic                 run_ready,
@@ -168,7 +168,7 @@ module hsl_tbk_merge_chk #(
   always_comb begin
     taken_end = 1'b0;
     for (int w = 0; w < WALKERS; w++) begin
-      if (in_valid[w] && in_ready[w]) taken_end = in_runs[w*33+32];
+      if (in_valid[w] && in_ready[w]) taken_end = in_runs[w*49+48];
     end
   end
 

@@ -7,28 +7,28 @@ module tbk_merge_order #(
     input wire                   discard,
     input wire                   clear,
     input wire [    WALKERS-1:0] in_valid,
-    input wire [ WALKERS*33-1:0] in_runs,
+    input wire [ WALKERS*49-1:0] in_runs,
     input wire [ WALKERS*16-1:0] in_item,
     input wire [    WALKERS-1:0] in_last,
-    input wire [ WALKERS*33-1:0] in_pen,
+    input wire [ WALKERS*49-1:0] in_pen,
     input wire                   run_ready,
     input wire                   pen_ready
 );
 
-  localparam integer ENTRY_W = 33;
+  localparam integer ENTRY_W = 49;
   localparam integer ID_W = 16;
   localparam integer CRUN_W = 50;
   localparam integer ITEM_LSB = 32;
   localparam integer LEN_LSB = 4;
   localparam integer LEN_FIRST_LSB = 0;
-  localparam integer LEN_SECOND_LSB = 16;
+  localparam integer LEN_SECOND_LSB = 24;
 
   wire [   WALKERS-1:0] in_ready;
   wire                  tile_end;
   wire                  run_valid;
   wire [ 2*CRUN_W-1:0] run;
   wire                  pen_valid;
-  wire [          32:0] pen;
+  wire [          48:0] pen;
 
   hsl_tbk_merge #(
       .WALKERS(WALKERS)
@@ -76,8 +76,8 @@ module tbk_merge_order #(
       assume (in_valid == {WALKERS{1'b0}});
     end
     for (w = 0; w < WALKERS; w = w + 1) begin
-      if (in_valid[w] && in_runs[w*ENTRY_W+LEN_FIRST_LSB+:12] == 12'd0) begin
-        assume (in_runs[w*ENTRY_W+LEN_SECOND_LSB+:12] == 12'd0);
+      if (in_valid[w] && in_runs[w*ENTRY_W+LEN_FIRST_LSB+:20] == 20'd0) begin
+        assume (in_runs[w*ENTRY_W+LEN_SECOND_LSB+:20] == 20'd0);
       end
       for (v = w + 1; v < WALKERS; v = v + 1) begin
         if (in_valid[w] && in_valid[v]) begin

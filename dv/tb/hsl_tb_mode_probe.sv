@@ -16,7 +16,7 @@ module hsl_tb_mode_probe #(
     input logic            pea_seq_cmd_ready,
     input logic [ROWS-1:0] seq_pea_item_valid,
     input logic [ROWS-1:0] pea_seq_item_ready,
-    input logic [   143:0] seq_pea_item,
+    input logic [   159:0] seq_pea_item,
     input logic [     5:0] seq_prf_stall
 );
   localparam int MODE_CHAIN = 0;

@@ -136,7 +136,7 @@ module hsl_tb_row_probe #(
     input logic                   rst_n,
     input logic [       ROWS-1:0] seq_pea_item_valid,
     input logic [       ROWS-1:0] pea_seq_item_ready,
-    input logic [          143:0] seq_pea_item,
+    input logic [          159:0] seq_pea_item,
     input logic [       ROWS-1:0] pea_tbk_end_valid,
     input logic [       ROWS-1:0] tbk_pea_end_ready,
     input logic [       ROWS-1:0] pea_spad_alloc_valid,
@@ -219,7 +219,7 @@ module hsl_tb_row_align_probe #(
     input logic [     1:0] seq_pea_mode,
     input logic            flt_seq_item_valid,
     input logic            seq_flt_item_ready,
-    input logic [   143:0] flt_seq_item,
+    input logic [   159:0] flt_seq_item,
     input logic [ROWS-1:0] pea_seq_row_busy,
     input logic            items_idle
 );

@@ -52,7 +52,7 @@ module hsl_tb_tile_probe #(
     input logic            rst_n,
     input logic [ROWS-1:0] seq_pea_item_valid,
     input logic [ROWS-1:0] pea_seq_item_ready,
-    input logic [   143:0] seq_pea_item,
+    input logic [   159:0] seq_pea_item,
     input logic [ROWS-1:0] pea_spad_alloc_valid,
     input logic [ROWS-1:0] spad_pea_alloc_ready,
     input logic [     1:0] pea_prf_mode

@@ -298,8 +298,7 @@ module hsl_flt_align_items (
 
   assign q_len_sat = (s2_q_len_q > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       s2_q_len_q[LEN_W-1:0];
-  assign p_len_sat = (s2_p_len_q > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      s2_p_len_q[LEN_W-1:0];
+  assign p_len_sat = s2_p_len_q;
 
   assign offer[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W] = item_count;
   assign offer[HSL_ITEM_EDIT_BIT] = 1'b0;

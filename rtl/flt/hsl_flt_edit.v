@@ -259,8 +259,7 @@ module hsl_flt_edit #(
 
   assign query_len = (pair_gap > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       pair_gap[LEN_W-1:0];
-  assign path_len = (record_dist > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      record_dist[LEN_W-1:0];
+  assign path_len = record_dist;
   assign path_offset = record_q - pair_first;
 
   // The pair field names the path by its word offset in the pair's record

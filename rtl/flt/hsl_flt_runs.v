@@ -249,7 +249,7 @@ module hsl_flt_runs (
       penalty_count <= 16'd0;
       item_overflow <= 1'b0;
     end else if (tbk_flt_pen_valid) begin
-      penalty       <= penalty + {16'd0, tbk_flt_pen[HSL_IPEN_PENALTY_LSB+:16]};
+      penalty       <= penalty + tbk_flt_pen[HSL_IPEN_PENALTY_LSB+:HSL_IPEN_PENALTY_W];
       penalty_count <= penalty_count + 16'd1;
       item_overflow <= item_overflow | tbk_flt_pen[HSL_IPEN_OVERFLOW_BIT];
     end

@@ -163,20 +163,23 @@ localparam integer HSL_ITEM_ID_W = 16;  // item ID, also item and penalty counts
 localparam integer HSL_ITEM_EDIT_BIT = 16;
 localparam integer HSL_ITEM_Q_START_LSB = 17;
 localparam integer HSL_ITEM_Q_LEN_LSB = 49;
-localparam integer HSL_ITEM_LEN_W = 12;
-localparam integer HSL_ITEM_P_LEN_LSB = 61;
-localparam integer HSL_ITEM_PATH_ADDR_LSB = 73;
-localparam integer HSL_ITEM_USE_PATH_BIT = 89;
-localparam integer HSL_ITEM_REF_BASE_LSB = 90;
-localparam integer HSL_ITEM_FIRST_ROW_LSB = 114;
-localparam integer HSL_ITEM_ROWS_LSB = 118;
-localparam integer HSL_ITEM_RANK_LSB = 123;
-localparam integer HSL_ITEM_PAIR_LSB = 128;
-localparam integer HSL_ITEM_SLOT_LSB = 140;
-localparam integer HSL_ITEM_PARITY_BIT = 142;
-localparam integer HSL_ITEM_LAST_BIT = 143;
-localparam integer HSL_ITEM_W = 144;
+localparam integer HSL_ITEM_LEN_W = 20;  // a side as long as a graph distance
+localparam integer HSL_ITEM_P_LEN_LSB = 69;
+localparam integer HSL_ITEM_PATH_ADDR_LSB = 89;
+localparam integer HSL_ITEM_USE_PATH_BIT = 105;
+localparam integer HSL_ITEM_REF_BASE_LSB = 106;
+localparam integer HSL_ITEM_FIRST_ROW_LSB = 130;
+localparam integer HSL_ITEM_ROWS_LSB = 134;
+localparam integer HSL_ITEM_RANK_LSB = 139;
+localparam integer HSL_ITEM_PAIR_LSB = 144;
+localparam integer HSL_ITEM_SLOT_LSB = 156;
+localparam integer HSL_ITEM_PARITY_BIT = 158;
+localparam integer HSL_ITEM_LAST_BIT = 159;
+localparam integer HSL_ITEM_W = 160;
 localparam integer HSL_ITEM_MAX_BASES = 2048;
+// A row and a traceback walk hold a side in 12 bits, saturated at 4,095,
+// because an item with a longer side than HSL_ITEM_MAX_BASES is never computed.
+localparam integer HSL_ITEM_ROW_LEN_W = 12;
 localparam integer HSL_SBUF_ADDR_W = 4;  // words of one side of a sequence slot
 
 // EDIT-DISTANCE RESULT (hsl_pea to hsl_flt)
@@ -193,9 +196,9 @@ localparam integer HSL_AEND_ROW_LSB = 16;
 localparam integer HSL_AEND_SCORE_LSB = 20;
 localparam integer HSL_AEND_OVERFLOW_BIT = 36;
 localparam integer HSL_AEND_Q_LEN_LSB = 37;
-localparam integer HSL_AEND_P_LEN_LSB = 49;
-localparam integer HSL_AEND_LAST_BIT = 61;
-localparam integer HSL_AEND_W = 62;
+localparam integer HSL_AEND_P_LEN_LSB = 57;
+localparam integer HSL_AEND_LAST_BIT = 77;
+localparam integer HSL_AEND_W = 78;
 
 // CIGAR RUN (hsl_tbk to hsl_flt)
 localparam integer HSL_CRUN_OP_LSB = 0;
@@ -208,8 +211,9 @@ localparam integer HSL_CRUN_W = 50;
 // ITEM PENALTY (hsl_tbk to hsl_flt)
 localparam integer HSL_IPEN_ID_LSB = 0;
 localparam integer HSL_IPEN_PENALTY_LSB = 16;
-localparam integer HSL_IPEN_OVERFLOW_BIT = 32;
-localparam integer HSL_IPEN_W = 33;
+localparam integer HSL_IPEN_PENALTY_W = 32;
+localparam integer HSL_IPEN_OVERFLOW_BIT = 48;
+localparam integer HSL_IPEN_W = 49;
 
 // PERFORMANCE EVENTS (into hsl_prf)
 localparam integer HSL_PEV_W = 16;

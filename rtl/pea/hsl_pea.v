@@ -179,7 +179,7 @@ module hsl_pea #(
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer SLOTS = PES * ROWS;
   localparam integer OFF_W = HSL_OFFSET_W;
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer LEN_W = HSL_ITEM_ROW_LEN_W;
   localparam integer POS_W = HSL_PE_POS_W;
   localparam integer SRC_W = HSL_PE_SRC_W;
   localparam integer WBUF_W = HSL_PE_WBUF_W;

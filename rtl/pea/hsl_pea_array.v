@@ -43,7 +43,7 @@ module hsl_pea_array #(
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer SLOTS = PES * ROWS;
   localparam integer OFF_W = HSL_OFFSET_W;
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer LEN_W = HSL_ITEM_ROW_LEN_W;
   localparam integer DIAG_W = HSL_PE_DIAG_W;
   localparam integer POS_W = HSL_PE_POS_W;
   localparam integer PRED_W = HSL_PE_PRED_W;

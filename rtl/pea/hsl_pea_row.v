@@ -109,8 +109,8 @@ module hsl_pea_row #(
   output wire pe_own;
   output wire pe_src_load;
   output wire [HSL_PE_SRC_W*HSL_PE_PER_ROW-1:0] pe_src;
-  output wire [HSL_ITEM_LEN_W-1:0] pe_q_len;
-  output wire [HSL_ITEM_LEN_W-1:0] pe_p_len;
+  output wire [HSL_ITEM_ROW_LEN_W-1:0] pe_q_len;
+  output wire [HSL_ITEM_ROW_LEN_W-1:0] pe_p_len;
   output wire pe_compute;
   output wire pe_extend;
   output wire [HSL_PE_PER_ROW-1:0] pe_fix;
@@ -121,7 +121,8 @@ module hsl_pea_row #(
   input wire [HSL_PE_POS_W*HSL_PE_PER_ROW-1:0] pe_lane_query;
   input wire [HSL_PE_WBUF_W*HSL_PE_PER_ROW-1:0] pe_wbuf;
 
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer LEN_W = HSL_ITEM_ROW_LEN_W;
+  localparam integer FULL_W = HSL_ITEM_LEN_W;
   localparam integer SCORE_W = HSL_ROW_SCORE_W;
   localparam integer QR_W = HSL_ROW_QR_W;
   localparam integer SOURCES = HSL_ROW_SOURCES;
@@ -134,7 +135,7 @@ module hsl_pea_row #(
   localparam integer DELTA_W = HSL_ROW_DELTA_W;
   localparam integer HALF_RING = HSL_SPAD_REGION_WORDS / 2;
   localparam integer JOB_CTX_ALL_W = (1 << HSL_SLOT_W) * HSL_JCTX_W;  // padded to every slot code
-  localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
+  localparam [FULL_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[FULL_W-1:0];
   localparam [WORDS_W:0] RING_WORDS = HSL_SPAD_REGION_WORDS[WORDS_W:0];
   localparam [RG-1:0] ALIGN_REGIONS = {RG{1'b1}};
   localparam [RG-1:0] EDIT_REGIONS = (1 << HSL_SPAD_REGION_M) | (1 << HSL_SPAD_REGION_I1) |
@@ -146,6 +147,8 @@ module hsl_pea_row #(
   reg                           item_edit_q;
   reg  [             LEN_W-1:0] q_len_q;
   reg  [             LEN_W-1:0] p_len_q;
+  reg  [            FULL_W-1:0] end_q_len_q;  // whole lengths, for the end only
+  reg  [            FULL_W-1:0] end_p_len_q;
   reg  [                  11:0] item_pair_q;
   reg  [                   4:0] item_rank_q;
   reg                           item_last_q;
@@ -168,8 +171,10 @@ module hsl_pea_row #(
   wire [        HSL_JCTX_W-1:0] item_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        HSL_SLOT_W-1:0] item_slot;
-  wire [             LEN_W-1:0] item_q_len;
-  wire [             LEN_W-1:0] item_p_len;
+  wire [            FULL_W-1:0] item_q_len;
+  wire [            FULL_W-1:0] item_p_len;
+  wire [             LEN_W-1:0] item_q_row;
+  wire [             LEN_W-1:0] item_p_row;
   wire                          item_too_long;
 
   assign item_take = item_valid && item_ready;
@@ -177,9 +182,16 @@ module hsl_pea_row #(
   // Slot codes past the last job read zeros, so the select stays inside the vector.
   assign job_ctx_all = {{((1 << HSL_SLOT_W) - HSL_NUM_SLOTS) * HSL_JCTX_W{1'b0}}, cmd_job_ctx};
   assign item_ctx = job_ctx_all[item_slot*HSL_JCTX_W+:HSL_JCTX_W];
-  assign item_q_len = item[HSL_ITEM_Q_LEN_LSB+:LEN_W];
-  assign item_p_len = item[HSL_ITEM_P_LEN_LSB+:LEN_W];
+  assign item_q_len = item[HSL_ITEM_Q_LEN_LSB+:FULL_W];
+  assign item_p_len = item[HSL_ITEM_P_LEN_LSB+:FULL_W];
   assign item_too_long = (item_q_len > MAX_BASES) || (item_p_len > MAX_BASES);
+
+  // Row lengths saturate, so the lane logic stays at 12 bits. A side over
+  // 2,048 bases ends the item at intake and only reaches the end record.
+  assign item_q_row = (item_q_len[FULL_W-1:LEN_W] != {(FULL_W - LEN_W) {1'b0}}) ?
+      {LEN_W{1'b1}} : item_q_len[LEN_W-1:0];
+  assign item_p_row = (item_p_len[FULL_W-1:LEN_W] != {(FULL_W - LEN_W) {1'b0}}) ?
+      {LEN_W{1'b1}} : item_p_len[LEN_W-1:0];
 
   // DIRECTORY
   wire                             look_done;
@@ -517,6 +529,8 @@ module hsl_pea_row #(
       item_edit_q   <= 1'b0;
       q_len_q       <= {LEN_W{1'b0}};
       p_len_q       <= {LEN_W{1'b0}};
+      end_q_len_q   <= {FULL_W{1'b0}};
+      end_p_len_q   <= {FULL_W{1'b0}};
       item_pair_q   <= 12'd0;
       item_rank_q   <= 5'd0;
       item_last_q   <= 1'b0;
@@ -545,8 +559,10 @@ module hsl_pea_row #(
           if (item_take) begin
             item_id_q     <= item[HSL_ITEM_ID_LSB+:16];
             item_edit_q   <= item[HSL_ITEM_EDIT_BIT];
-            q_len_q       <= item_q_len;
-            p_len_q       <= item_p_len;
+            q_len_q       <= item_q_row;
+            p_len_q       <= item_p_row;
+            end_q_len_q   <= item_q_len;
+            end_p_len_q   <= item_p_len;
             item_pair_q   <= item[HSL_ITEM_PAIR_LSB+:12];
             item_rank_q   <= item[HSL_ITEM_RANK_LSB+:5];
             item_last_q   <= item[HSL_ITEM_LAST_BIT];
@@ -662,8 +678,8 @@ module hsl_pea_row #(
   assign end_data[HSL_AEND_ROW_LSB+:HSL_ROW_ID_W] = ROW_INDEX[HSL_ROW_ID_W-1:0];
   assign end_data[HSL_AEND_SCORE_LSB+:16] = score_q;
   assign end_data[HSL_AEND_OVERFLOW_BIT] = overflow_q;
-  assign end_data[HSL_AEND_Q_LEN_LSB+:LEN_W] = q_len_q;
-  assign end_data[HSL_AEND_P_LEN_LSB+:LEN_W] = p_len_q;
+  assign end_data[HSL_AEND_Q_LEN_LSB+:FULL_W] = end_q_len_q;
+  assign end_data[HSL_AEND_P_LEN_LSB+:FULL_W] = end_p_len_q;
   assign end_data[HSL_AEND_LAST_BIT] = item_last_q;
 
 endmodule

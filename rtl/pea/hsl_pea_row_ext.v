@@ -27,7 +27,7 @@ module hsl_pea_row_ext (
 
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer OFF_W = HSL_OFFSET_W;
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer LEN_W = HSL_ITEM_ROW_LEN_W;
   localparam integer POS_W = HSL_PE_POS_W;
   localparam integer SPOS_W = HSL_SBUF_POS_W;
   localparam integer CMP_W = HSL_EXT_BITS;

@@ -27,7 +27,7 @@ module hsl_pea_row_sbuf #(
 
   localparam integer SIDES = 2 * LANES;  // a power of two, for the round-robin wrap
   localparam integer SIDE_W = $clog2(SIDES);
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer LEN_W = HSL_ITEM_ROW_LEN_W;
   localparam integer POS_W = HSL_SBUF_POS_W;
   localparam integer CHUNK_W = HSL_SBUF_CHUNK_W;
   localparam integer CHUNK_POS_W = HSL_SBUF_CHUNK_POS_W;

@@ -25,7 +25,7 @@ module hsl_pea_row_word (
 
   localparam integer PES = HSL_PE_PER_ROW;
   localparam integer OFF_W = HSL_OFFSET_W;
-  localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer LEN_W = HSL_ITEM_ROW_LEN_W;
   localparam integer DIAG_W = HSL_PE_DIAG_W;
   localparam integer WBUF_W = HSL_PE_WBUF_W;
   localparam integer SOURCES = HSL_ROW_SOURCES;

@@ -185,7 +185,8 @@ module hsl_seq_feed_lane #(
   wire [HSL_GLB_ADDR_W-1:0] area_base_now;
   wire stretch_end;
 
-  assign cmd_total = (cmd_length > MAX_BASES) ? MAX_BASES : cmd_length;
+  assign cmd_total = (cmd_length > {{(HSL_ITEM_LEN_W - TOTAL_W) {1'b0}}, MAX_BASES}) ? MAX_BASES :
+      cmd_length[TOTAL_W-1:0];
   assign area_base_now = topo_q ? (topo_base + cache_words_q) : area_q;
   assign stretch_end = stretch_q && (cur_left_q == {TOTAL_W{1'b0}});
   assign cmd_ready = (state_q == ST_IDLE);

@@ -5,6 +5,7 @@ module hsl_tbk_ovf (
     step_mul,
     step_add,
     step_min,
+    step_sum,
     q_len,
     p_len,
     pen_o1,
@@ -18,7 +19,7 @@ module hsl_tbk_ovf (
   `include "hsl_if.vh"
 
   localparam integer LEN_W = HSL_ITEM_LEN_W;
-  localparam integer PEN_W = HSL_IPEN_OVERFLOW_BIT - HSL_IPEN_PENALTY_LSB;
+  localparam integer PEN_W = HSL_IPEN_PENALTY_W;
   localparam integer COST_W = LEN_W + HSL_PEN_W + 1;
 
   input wire clk;
@@ -28,6 +29,7 @@ module hsl_tbk_ovf (
   input wire step_mul;
   input wire step_add;
   input wire step_min;
+  input wire step_sum;
 
   // ITEM AND PENALTIES
   input wire [LEN_W-1:0] q_len;
@@ -36,9 +38,11 @@ module hsl_tbk_ovf (
   input wire [HSL_PEN_W-1:0] pen_e1;
   input wire [HSL_PEN_W-1:0] pen_o2;
   input wire [HSL_PEN_W-1:0] pen_e2;
-  output wire [PEN_W-1:0] penalty;  // valid in the cycle after step_min
+  output wire [PEN_W-1:0] penalty;  // valid in the cycle after step_sum
 
   localparam integer HALF_W = HSL_PEN_W / 2;
+  localparam integer LOW_W = COST_W / 2;
+  localparam integer HIGH_W = COST_W - LOW_W;
 
   // The multiplies are split over the two first steps: the low half of the
   // extension penalty in step_mul, the high half with the opening penalty in
@@ -46,6 +50,8 @@ module hsl_tbk_ovf (
   reg     [COST_W-1:0] cost_q[0:3];  // o1/e1 and o2/e2 for the query, then the path
   reg     [COST_W-1:0] high_q[0:3];  // length times the high half of e, not yet shifted
   reg     [COST_W-1:0] gap_q [0:1];
+  reg     [   LOW_W:0] sum_low_q;  // with its carry
+  reg     [  HIGH_W:0] sum_high_q;
   integer              i;
 
   function [COST_W-1:0] times;
@@ -64,8 +70,10 @@ module hsl_tbk_ovf (
         cost_q[i] <= {COST_W{1'b0}};
         high_q[i] <= {COST_W{1'b0}};
       end
-      gap_q[0] <= {COST_W{1'b0}};
-      gap_q[1] <= {COST_W{1'b0}};
+      gap_q[0]   <= {COST_W{1'b0}};
+      gap_q[1]   <= {COST_W{1'b0}};
+      sum_low_q  <= {(LOW_W + 1) {1'b0}};
+      sum_high_q <= {(HIGH_W + 1) {1'b0}};
     end else begin
       if (step_mul) begin
         cost_q[0] <= times(q_len, pen_e1[HALF_W-1:0]);
@@ -89,11 +97,20 @@ module hsl_tbk_ovf (
         gap_q[1] <= (p_len == {LEN_W{1'b0}}) ? {COST_W{1'b0}} :
             (cost_q[2] < cost_q[3]) ? cost_q[2] : cost_q[3];
       end
+      if (step_sum) begin
+        sum_low_q  <= {1'b0, gap_q[0][LOW_W-1:0]} + {1'b0, gap_q[1][LOW_W-1:0]};
+        sum_high_q <= {1'b0, gap_q[0][COST_W-1:LOW_W]} + {1'b0, gap_q[1][COST_W-1:LOW_W]};
+      end
     end
   end
 
-  // The item penalty field is 16 bits wide, so a larger cost saturates.
-  assign penalty = ((gap_q[0] + gap_q[1]) > {{(COST_W - PEN_W) {1'b0}}, {PEN_W{1'b1}}}) ?
-      {PEN_W{1'b1}} : (gap_q[0][PEN_W-1:0] + gap_q[1][PEN_W-1:0]);
+  // The sum of the two gaps is split over two cycles, the halves first and
+  // then the carry into the upper half. It stays under 2^30, so the field
+  // never saturates.
+  assign penalty = {
+    {(PEN_W - COST_W - 1) {1'b0}},
+    sum_high_q + {{HIGH_W{1'b0}}, sum_low_q[LOW_W]},
+    sum_low_q[LOW_W-1:0]
+  };
 
 endmodule

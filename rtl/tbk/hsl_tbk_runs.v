@@ -25,10 +25,12 @@ module hsl_tbk_runs (
   localparam integer OP_W = HSL_CIGAR_OP_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
   localparam integer RUN_W = OP_W + LEN_W;
-  localparam integer PAIR_W = 2 * RUN_W;
+  localparam integer STACK_LEN_W = HSL_ITEM_ROW_LEN_W;
+  localparam integer STACK_RUN_W = OP_W + STACK_LEN_W;
+  localparam integer PAIR_W = 2 * STACK_RUN_W;
   localparam integer DEPTH = 128;  // pairs, for the 255 runs of the longest item
   localparam integer PTR_W = 8;
-  localparam integer QUEUE_W = PAIR_W + 1;
+  localparam integer QUEUE_W = 2 * RUN_W + 1;
   localparam integer QUEUE_DEPTH = 2;
 
   input wire clk;
@@ -86,6 +88,8 @@ module hsl_tbk_runs (
   wire                     stack_read;
   wire [        PTR_W-1:0] read_ptr;
   wire [       PAIR_W-1:0] stack_rdata;
+  wire [       PAIR_W-1:0] stack_wdata;
+  wire [      2*RUN_W-1:0] stack_pair;
 
   assign push_take   = push_valid && (push_len != {LEN_W{1'b0}}) && (state_q == ST_FILL);
   assign push_merge  = top_valid_q && (top_op_q == push_op);
@@ -112,6 +116,21 @@ module hsl_tbk_runs (
   assign read_ptr   = depth_q - 1'b1;
   assign stack_read = (state_q == ST_POP) && (depth_q != {PTR_W{1'b0}}) && queue_room;
 
+  // Only a traced item, with sides of at most 2,048 bases, has more than two
+  // runs, so a stack word keeps 12 bits of each length. The two runs of an
+  // overflowed item stay in the top and half registers at their full length.
+  assign stack_wdata = {
+    half_q[RUN_W-1:LEN_W], half_q[STACK_LEN_W-1:0], top_op_q, top_len_q[STACK_LEN_W-1:0]
+  };
+  assign stack_pair = {
+    stack_rdata[PAIR_W-1:PAIR_W-OP_W],
+    {(LEN_W - STACK_LEN_W) {1'b0}},
+    stack_rdata[STACK_RUN_W+:STACK_LEN_W],
+    stack_rdata[STACK_RUN_W-1:STACK_LEN_W],
+    {(LEN_W - STACK_LEN_W) {1'b0}},
+    stack_rdata[STACK_LEN_W-1:0]
+  };
+
   // A stack word holds the older run in its upper half, so popped words come
   // out newest run first. Writes only happen in ST_FILL and reads only in
   // ST_POP, so the state picks the address and the push decode stays off
@@ -124,7 +143,7 @@ module hsl_tbk_runs (
       .en   (stack_write || stack_read),
       .we   (stack_write),
       .addr ((state_q == ST_FILL) ? depth_q[PTR_W-2:0] : read_ptr[PTR_W-2:0]),
-      .wdata({half_q, top_op_q, top_len_q}),
+      .wdata(stack_wdata),
       .rdata(stack_rdata)
   );
 
@@ -132,7 +151,7 @@ module hsl_tbk_runs (
   // bare end mark.
   assign top_run = top_valid_q ? {top_op_q, top_len_q} : {RUN_W{1'b0}};
   assign queue_in_valid = ((state_q == ST_TOP) && queue_room) || read_pending_q;
-  assign queue_in_data = read_pending_q ? {read_end_q, stack_rdata} :
+  assign queue_in_data = read_pending_q ? {read_end_q, stack_pair} :
       {(depth_q == {PTR_W{1'b0}}), half_valid_q ? half_q : {RUN_W{1'b0}}, top_run};
 
   hsl_fifo #(

@@ -77,6 +77,7 @@ module hsl_tbk_walk (
   localparam integer AW = HSL_SPAD_WORD_ADDR_W;
   localparam integer OFF_W = HSL_OFFSET_W;
   localparam integer LEN_W = HSL_ITEM_LEN_W;
+  localparam integer TRACE_W = HSL_ITEM_ROW_LEN_W;  // run of a traced item
   localparam integer PASS_W = HSL_STRAIL_PASS_W;
   localparam integer LANE_W = HSL_STRAIL_LANE_W;
   localparam integer WORDS_W = HSL_STRAIL_WORDS_W;
@@ -86,7 +87,7 @@ module hsl_tbk_walk (
   localparam integer READS = HSL_TBK_READS;
   localparam integer ID_W = HSL_ITEM_ID_W;
   localparam integer SCORE_W = HSL_AEND_OVERFLOW_BIT - HSL_AEND_SCORE_LSB;
-  localparam integer PEN_W = HSL_IPEN_OVERFLOW_BIT - HSL_IPEN_PENALTY_LSB;
+  localparam integer PEN_W = HSL_IPEN_PENALTY_W;
   localparam integer LAST_M = READS - 1;
   localparam [SEL_W-1:0] LAST_M_READ = LAST_M[SEL_W-1:0];
   localparam [SEL_W-1:0] LAST_GAP_READ = 1;  // a gap reads its extension and its opening
@@ -123,6 +124,7 @@ module hsl_tbk_walk (
   localparam [4:0] WK_TRAIL_WAIT = 5'd20;
   localparam [4:0] WK_END_WAIT = 5'd21;
   localparam [4:0] WK_WAIT_LAST = 5'd22;
+  localparam [4:0] WK_OVF_TOTAL = 5'd23;
 
   // WALKER
   reg        [             4:0] wk_state_q;
@@ -317,14 +319,14 @@ module hsl_tbk_walk (
   reg                       push_valid;
   reg  [HSL_CIGAR_OP_W-1:0] push_op;
   reg  [         LEN_W-1:0] push_len;
-  reg  [         LEN_W-1:0] match_len_q;  // wk_value_q - best_q, formed with best_q
-  wire [         LEN_W-1:0] match_front;
-  wire [         LEN_W-1:0] match_last;
+  reg  [       TRACE_W-1:0] match_len_q;  // wk_value_q - best_q, formed with best_q
+  wire [       TRACE_W-1:0] match_front;
+  wire [       TRACE_W-1:0] match_last;
 
   // Both differences are formed beside the compare of read 4, which then
   // only picks one, so the subtraction is not behind the maximum.
-  assign match_front = wk_value_q[LEN_W-1:0] - front_q[LEN_W-1:0];
-  assign match_last  = wk_value_q[LEN_W-1:0] - rd_value_q[LAST_M][LEN_W-1:0];
+  assign match_front = wk_value_q[TRACE_W-1:0] - front_q[TRACE_W-1:0];
+  assign match_last  = wk_value_q[TRACE_W-1:0] - rd_value_q[LAST_M][TRACE_W-1:0];
 
   always @(*) begin
     push_valid = 1'b0;
@@ -333,11 +335,11 @@ module hsl_tbk_walk (
     case (wk_state_q)
       WK_STEP: begin
         push_valid = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
-        push_len   = wk_value_q[LEN_W-1:0];
+        push_len   = {{(LEN_W - TRACE_W) {1'b0}}, wk_value_q[TRACE_W-1:0]};
       end
       WK_PICK: begin
         push_valid = 1'b1;
-        push_len   = match_len_q;
+        push_len   = {{(LEN_W - TRACE_W) {1'b0}}, match_len_q};
       end
       WK_PUSH_X: begin
         push_valid = 1'b1;
@@ -366,7 +368,18 @@ module hsl_tbk_walk (
   end
 
   // OVERFLOW PENALTY
-  wire [PEN_W-1:0] ovf_penalty;
+  wire [    PEN_W-1:0] ovf_penalty;
+  reg  [HSL_PEN_W-1:0] wk_pen_e1_q;
+  reg  [HSL_PEN_W-1:0] wk_pen_e2_q;
+
+  // The multiplies take their own copy of the extension penalties, loaded as
+  // the overflow runs are pushed, and not the register that every walker shares.
+  always @(posedge clk) begin
+    if (wk_state_q == WK_OVF_D) begin
+      wk_pen_e1_q <= pen_e1;
+      wk_pen_e2_q <= pen_e2;
+    end
+  end
 
   hsl_tbk_ovf u_ovf (
       .clk     (clk),
@@ -374,12 +387,13 @@ module hsl_tbk_walk (
       .step_mul(wk_state_q == WK_OVF_MUL),
       .step_add(wk_state_q == WK_OVF_ADD),
       .step_min(wk_state_q == WK_OVF_MIN),
+      .step_sum(wk_state_q == WK_OVF_SUM),
       .q_len   (wk_q_len_q),
       .p_len   (wk_p_len_q),
       .pen_o1  (pen_o1),
-      .pen_e1  (pen_e1),
+      .pen_e1  (wk_pen_e1_q),
       .pen_o2  (pen_o2),
-      .pen_e2  (pen_e2),
+      .pen_e2  (wk_pen_e2_q),
       .penalty (ovf_penalty)
   );
 
@@ -417,7 +431,7 @@ module hsl_tbk_walk (
       pick_q          <= {READS{1'b0}};
       front_q         <= {(OFF_W + 1) {1'b0}};
       part_q          <= {(OFF_W + 1) {1'b0}};
-      match_len_q     <= {LEN_W{1'b0}};
+      match_len_q     <= {TRACE_W{1'b0}};
     end else begin
       rd_sent_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
       rd_sent_index_q <= wk_issue_q;
@@ -465,7 +479,7 @@ module hsl_tbk_walk (
           wk_pass_q  <= spad_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
           wk_lane_q  <= spad_rdata[HSL_STRAIL_END_LANE_LSB+:LANE_W];
           wk_comp_q  <= COMP_M;
-          wk_value_q <= {5'd0, wk_p_len_q};
+          wk_value_q <= {{(OFF_W + 1 - TRACE_W) {1'b0}}, wk_p_len_q[TRACE_W-1:0]};
           if (wk_release_q) begin
             wk_state_q <= WK_FREE;
           end else if (wk_overflow_q) begin
@@ -602,6 +616,10 @@ module hsl_tbk_walk (
         end
 
         WK_OVF_SUM: begin
+          wk_state_q <= WK_OVF_TOTAL;
+        end
+
+        WK_OVF_TOTAL: begin
           wk_penalty_q <= ovf_penalty;
           wk_state_q   <= WK_FREE;
         end
@@ -609,7 +627,7 @@ module hsl_tbk_walk (
         // WORDS BACK TO THE RING
         WK_FREE: begin
           if (!wk_overflow_q) begin
-            wk_penalty_q <= wk_score_q;
+            wk_penalty_q <= {{(PEN_W - SCORE_W) {1'b0}}, wk_score_q};
           end
           wk_state_q <= wk_release_q ? WK_IDLE : WK_HAND;
         end

@@ -7,7 +7,7 @@ package hsl_unit_pkg;
 
   localparam int SBUF_BASES = 128;  // bases per sequence-buffer word
   localparam int SBUF_WORDS = 16;  // words of one side of a slot
-  localparam int LEN_MAX = 4095;  // largest item length field
+  localparam int LEN_MAX = (1 << HSL_ITEM_LEN_W) - 1;  // largest item length field
   localparam int CRUN_LEN_W = HSL_CRUN_ITEM_LSB - HSL_CRUN_LEN_LSB;  // CIGAR run length field
 
   // JOB CONTEXT

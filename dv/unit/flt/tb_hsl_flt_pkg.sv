@@ -1147,7 +1147,7 @@ package tb_hsl_flt_pkg;
       bit [HSL_IPEN_W-1:0] pen = '0;
       c.model.align_item(item, c.tile_data.query, item_runs);
       pen[HSL_IPEN_ID_LSB+:16] = id;
-      pen[HSL_IPEN_PENALTY_LSB+:16] = item.penalty;
+      pen[HSL_IPEN_PENALTY_LSB+:HSL_IPEN_PENALTY_W] = item.penalty;
       pen[HSL_IPEN_OVERFLOW_BIT] = item.overflow;
       pens.queue.push_back(pen);
       foreach (item_runs[n]) begin
@@ -1242,9 +1242,9 @@ package tb_hsl_flt_pkg;
       flt_log::equal(addr, entry.addr[p], {where, ": path record address"});
       flt_log::equal(item[HSL_ITEM_Q_START_LSB+:32], c.rec.chains[entry.a].q_end, {
                      where, ": query start"});
-      flt_log::equal(item[HSL_ITEM_Q_LEN_LSB+:12], pair.dq, {where, ": query length"});
-      flt_log::equal(item[HSL_ITEM_P_LEN_LSB+:12], pair.paths[p].distance, {where, ": path length"
-                     });
+      flt_log::equal(item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W], pair.dq, {where, ": query length"});
+      flt_log::equal(item[HSL_ITEM_P_LEN_LSB+:HSL_ITEM_LEN_W], pair.paths[p].distance, {
+                     where, ": path length"});
       flt_log::equal(item[HSL_ITEM_USE_PATH_BIT], 1, {where, ": use path"});
       flt_log::equal(item[HSL_ITEM_RANK_LSB+:5], pair.paths[p].rank, {where, ": rank"});
       flt_log::equal(item[HSL_ITEM_PAIR_LSB+:12], entry.addr[p] - entry.first_addr, {
@@ -1273,7 +1273,7 @@ package tb_hsl_flt_pkg;
       for (
           longint q = item[HSL_ITEM_Q_START_LSB+:32];
           q < item[HSL_ITEM_Q_START_LSB+:32] +
-           item[HSL_ITEM_Q_LEN_LSB+:12] && q < c.tile_data.query.size();
+           item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W] && q < c.tile_data.query.size();
           q++
       )
       gap.push_back(c.tile_data.query[q]);
@@ -1309,10 +1309,10 @@ package tb_hsl_flt_pkg;
       string where = $sformatf("%s: alignment item %0d", c.name, align_pos);
       hsl_item expected;
       hsl_item got = new();
-      int p_len = item[HSL_ITEM_P_LEN_LSB+:12];
+      int p_len = item[HSL_ITEM_P_LEN_LSB+:HSL_ITEM_LEN_W];
       if (c.ir_overflow) begin
         got.q_start = item[HSL_ITEM_Q_START_LSB+:32];
-        got.q_len   = item[HSL_ITEM_Q_LEN_LSB+:12];
+        got.q_len   = item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W];
         if (item[HSL_ITEM_USE_PATH_BIT]) begin
           buffer.record_bases(c, item[HSL_ITEM_PATH_ADDR_LSB+:16], got.path_seq);
         end else begin
@@ -1332,7 +1332,8 @@ package tb_hsl_flt_pkg;
       expected = c.rec.items[align_pos];
       flt_log::equal(item[HSL_ITEM_ID_LSB+:16], align_pos, {where, ": ID"});
       flt_log::equal(item[HSL_ITEM_Q_START_LSB+:32], expected.q_start, {where, ": query start"});
-      flt_log::equal(item[HSL_ITEM_Q_LEN_LSB+:12], expected.q_len, {where, ": query length"});
+      flt_log::equal(item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W], expected.q_len, {
+                     where, ": query length"});
       flt_log::equal(p_len, expected.path_seq.size(), {where, ": path length"});
       flt_log::equal(item[HSL_ITEM_USE_PATH_BIT], expected.kind == ITEM_BRIDGE, {where, ": use path"
                      });
@@ -1340,7 +1341,7 @@ package tb_hsl_flt_pkg;
                      });
 
       got.q_start = item[HSL_ITEM_Q_START_LSB+:32];
-      got.q_len   = item[HSL_ITEM_Q_LEN_LSB+:12];
+      got.q_len   = item[HSL_ITEM_Q_LEN_LSB+:HSL_ITEM_LEN_W];
       if (item[HSL_ITEM_USE_PATH_BIT]) begin
         int addr = item[HSL_ITEM_PATH_ADDR_LSB+:16];
         bit [255:0] header = buffer.word(addr);

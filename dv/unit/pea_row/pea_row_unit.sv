@@ -7,7 +7,7 @@ module pea_row_unit #(
     input  logic [1583:0] cmd_job_ctx,
     input  logic          item_valid,
     output logic          item_ready,
-    input  logic [ 143:0] item,
+    input  logic [ 159:0] item,
     input  logic          sbuf_we,
     input  logic          sbuf_path,
     input  logic          sbuf_slot,
@@ -33,7 +33,7 @@ module pea_row_unit #(
     output logic [  49:0] ed,
     output logic          end_valid,
     input  logic          end_ready,
-    output logic [  61:0] end_data
+    output logic [  77:0] end_data
 );
 
   localparam int PES = 12;

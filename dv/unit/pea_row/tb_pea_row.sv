@@ -8,7 +8,7 @@ interface pea_row_if (
   logic [527:0] job_ctx                                           [3];
   logic         item_valid;
   logic         item_ready;
-  logic [143:0] item;
+  logic [159:0] item;
   logic         sbuf_we;
   logic         sbuf_path;
   logic         sbuf_slot;
@@ -20,7 +20,7 @@ interface pea_row_if (
   logic [ 49:0] ed;
   logic         end_valid;
   logic         end_ready;
-  logic [ 61:0] end_data;
+  logic [ 77:0] end_data;
   logic         tbk_req;
   logic [  2:0] tbk_region;
   logic [  6:0] tbk_addr;
@@ -105,7 +105,7 @@ class row_scoreboard;
     if (e.overflow) overflows++;
   endfunction
 
-  function void check_end(logic [61:0] data);
+  function void check_end(logic [77:0] data);
     row_expect e;
     int id = data[hsl_unit_pkg::HSL_AEND_ID_LSB+:16];
     int score = data[hsl_unit_pkg::HSL_AEND_SCORE_LSB+:16];

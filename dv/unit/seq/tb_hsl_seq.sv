@@ -77,10 +77,10 @@ interface hsl_seq_if #(
   logic            seq_tbk_done_ready;
   logic            flt_seq_item_valid;
   logic            seq_flt_item_ready;
-  logic [   143:0] flt_seq_item;
+  logic [   159:0] flt_seq_item;
   logic [ROWS-1:0] seq_pea_item_valid;
   logic [ROWS-1:0] pea_seq_item_ready;
-  logic [   143:0] seq_pea_item;
+  logic [   159:0] seq_pea_item;
   logic [ROWS-1:0] seq_pea_sbuf_we;
   logic            seq_pea_sbuf_path;
   logic            seq_pea_sbuf_slot;
@@ -549,7 +549,7 @@ module tb_hsl_seq #(
   logic [251:0] cur_xcmd;
   int wb_due_q[$];
   logic [69:0] wb_tres_q[$];
-  logic [143:0] item_out_q[$];
+  logic [159:0] item_out_q[$];
   int items_open;  // handed to flt stream and not yet finished by a row
   bit flt_wait_items;
   // rows
@@ -742,7 +742,7 @@ module tb_hsl_seq #(
     int bubble_q_start = $urandom_range(int'(tile.query_len) - 1, 0);
     int bubble_q_len = $urandom_range(300, 0);
     for (int k = 0; k < count; k++) begin
-      logic [143:0] item = '0;
+      logic [159:0] item = '0;
       item_expect e = new();
       int q_start, q_len, p_len;
       bit use_path;
@@ -768,12 +768,12 @@ module tb_hsl_seq #(
       item[15:0] = 16'(e.id);
       item[16] = edit;
       item[48:17] = 32'(q_start);
-      item[60:49] = 12'(q_len);
-      item[117:114] = 4'(e.first_row);
-      item[122:118] = 5'(e.rows);
-      item[127:123] = 5'(e.rank);
-      item[141:140] = cur_xcmd[4:3];
-      item[142] = 1'(parity);
+      item[68:49] = 20'(q_len);
+      item[133:130] = 4'(e.first_row);
+      item[138:134] = 5'(e.rows);
+      item[143:139] = 5'(e.rank);
+      item[157:156] = cur_xcmd[4:3];
+      item[158] = 1'(parity);
       for (int b = 0; b < q_len && b < MAX_BASES; b++)
       e.q_bases.push_back(mem.host_base(tile.query_addr, q_start + b));
       if (use_path) begin
@@ -797,17 +797,17 @@ module tb_hsl_seq #(
           end
           p_len += len;
         end
-        item[72:61] = 12'(p_len);
-        item[88:73] = 16'(rec);
-        item[89] = 1'b1;
+        item[88:69] = 20'(p_len);
+        item[104:89] = 16'(rec);
+        item[105] = 1'b1;
       end else begin
         int base = $urandom_range(64 * 128 - 400, 0);
         p_len = $urandom_range(300, 0);
-        item[72:61] = 12'(p_len);
-        item[113:90] = 24'(base);
+        item[88:69] = 20'(p_len);
+        item[129:106] = 24'(base);
         for (int b = 0; b < p_len; b++) e.p_bases.push_back(mem.host_base(seq_area, base + b));
       end
-      item[143] = (k == count - 1);
+      item[159] = (k == count - 1);
       expects[e.id] = e;
       item_out_q.push_back(item);
       items_open++;
@@ -1114,7 +1114,7 @@ module tb_hsl_seq #(
 
   // A row checks its slot against host memory when it takes the item.
   task automatic take_item(int r);
-    logic [143:0] item = vif.seq_pea_item;
+    logic [159:0] item = vif.seq_pea_item;
     int id = int'(item[15:0]);
     int slot = row_read_slot[r];
     item_expect e;
@@ -1145,7 +1145,7 @@ module tb_hsl_seq #(
       if (int'(sbuf[r][slot][0][b/128][2*(b%128)+:2]) != e.q_bases[b]) begin
         $display("FAIL: item %0d row %0d slot %0d query base %0d", id, r, slot, b);
         if (debug) begin
-          $display("  q_start %0d q_len %0d word0 %h", item[48:17], item[60:49],
+          $display("  q_start %0d q_len %0d word0 %h", item[48:17], item[68:49],
                    sbuf[r][slot][0][0][31:0]);
           for (int x = 0; x < 16; x++) $write("%0d", e.q_bases[x]);
           $display("");

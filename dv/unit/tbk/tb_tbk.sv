@@ -11,7 +11,7 @@ interface tbk_if #(
   logic [527:0] job_ctx    [3];
   logic         item_valid [ROWS];
   logic         item_ready [ROWS];
-  logic [143:0] item       [ROWS];
+  logic [159:0] item       [ROWS];
   logic         sbuf_we    [ROWS];
   logic         sbuf_path  [ROWS];
   logic         sbuf_slot  [ROWS];
@@ -28,7 +28,7 @@ interface tbk_if #(
   logic [ 99:0] run;
   logic         pen_valid;
   logic         pen_ready;
-  logic [ 32:0] pen;
+  logic [ 48:0] pen;
 endinterface
 
 // One alignment item of a tile with its expected result.
@@ -166,7 +166,7 @@ class tbk_scoreboard;
     return cost;
   endfunction
 
-  function void check_tile(tbk_item items[$], logic [49:0] runs[$], logic [32:0] pens[$]);
+  function void check_tile(tbk_item items[$], logic [49:0] runs[$], logic [48:0] pens[$]);
     byte ops[$];
     int  cursor;
 
@@ -250,7 +250,7 @@ class tbk_scoreboard;
       end
       if (n < pens.size()) begin
         int id = pens[n][hsl_unit_pkg::HSL_IPEN_ID_LSB+:16];
-        int penalty = pens[n][hsl_unit_pkg::HSL_IPEN_PENALTY_LSB+:16];
+        int penalty = pens[n][hsl_unit_pkg::HSL_IPEN_PENALTY_LSB+:hsl_unit_pkg::HSL_IPEN_PENALTY_W];
         bit overflow = pens[n][hsl_unit_pkg::HSL_IPEN_OVERFLOW_BIT];
         if (id != it.id[15:0] || penalty != expect_pen || overflow != it.overflow)
           fail($sformatf("item %0d: penalty record id %0d pen %0d ovf %0d, expected %0d %0d",
@@ -281,7 +281,7 @@ module tb_tbk #(
   // ROWS AND SCRATCHPAD
   logic [         ROWS-1:0] item_valid;
   logic [         ROWS-1:0] item_ready;
-  logic [     144*ROWS-1:0] item;
+  logic [     160*ROWS-1:0] item;
   logic [         ROWS-1:0] sbuf_we;
   logic [         ROWS-1:0] sbuf_path;
   logic [         ROWS-1:0] sbuf_slot;
@@ -289,7 +289,7 @@ module tb_tbk #(
   logic [     256*ROWS-1:0] sbuf_data;
   logic [         ROWS-1:0] end_valid;
   logic [         ROWS-1:0] end_ready;
-  logic [      62*ROWS-1:0] end_data;
+  logic [      78*ROWS-1:0] end_data;
   logic [         ROWS-1:0] row_busy;
   logic [      WALKERS-1:0] tbk_req;
   logic [    4*WALKERS-1:0] tbk_row;
@@ -305,7 +305,7 @@ module tb_tbk #(
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     assign item_valid[r] = vif.item_valid[r];
     assign vif.item_ready[r] = item_ready[r];
-    assign item[r*144+:144] = vif.item[r];
+    assign item[r*160+:160] = vif.item[r];
     assign sbuf_we[r] = vif.sbuf_we[r];
     assign sbuf_path[r] = vif.sbuf_path[r];
     assign sbuf_slot[r] = vif.sbuf_slot[r];
@@ -391,7 +391,7 @@ module tb_tbk #(
 
   // MONITOR
   logic [49:0] runs_got[$];
-  logic [32:0] pens_got[$];
+  logic [48:0] pens_got[$];
   int          dones = 0;
   int          cycles = 0;
   int          end_wait_cycles = 0;
