@@ -478,7 +478,9 @@ module tb_tbk #(
     it.id = id;
     roll = $urandom_range(0, 99);
     if (roll < 2) begin
-      it.build($urandom_range(1, 30), 5, 2, 2100);
+      // a tail past the row's 12-bit lengths now and then
+      it.build($urandom_range(1, 30), 5, 2, $urandom_range(0, 1) ? $urandom_range(4096, 70000) :
+               2100);
     end else if (roll < 10) begin
       it.build($urandom_range(20, 120), 8, 4, $urandom_range(60, 200));
     end else if (roll < 40) begin
