@@ -120,7 +120,8 @@ module hsl_tbk #(
 
   // The penalties are registered to keep the slot select out of the walkers'
   // multiplies. They are valid two cycles after ALIGN is taken, and a walker
-  // multiplies by them three cycles after it at the earliest.
+  // copies the extension penalties in the cycle after it takes an item, which
+  // is two cycles after ALIGN at the earliest.
   always @(posedge clk) begin
     pen_o1 <= job_ctx[HSL_JD_O1_LSB+:HSL_PEN_W];
     pen_e1 <= job_ctx[HSL_JD_E1_LSB+:HSL_PEN_W];
