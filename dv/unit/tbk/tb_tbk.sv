@@ -236,14 +236,13 @@ class tbk_scoreboard;
                        it.query.size(), p, it.path.size()));
         return;
       end
+      expect_pen = it.penalty;
       if (it.overflow) begin
         foreach (share[b]) begin
           if (share[b] != ((b < it.query.size()) ? hsl_model_pkg::OP_I : hsl_model_pkg::OP_D))
             fail($sformatf("item %0d: overflow share is not I then D", it.id));
         end
-        expect_pen = it.penalty > 65535 ? 65535 : it.penalty;
       end else begin
-        expect_pen = it.penalty;
         if (share_penalty(share) != it.penalty)
           fail($sformatf("item %0d: CIGAR costs %0d, Gotoh %0d", it.id, share_penalty(share),
                          it.penalty));
