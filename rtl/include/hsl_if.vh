@@ -177,8 +177,8 @@ localparam integer HSL_ITEM_PARITY_BIT = 158;
 localparam integer HSL_ITEM_LAST_BIT = 159;
 localparam integer HSL_ITEM_W = 160;
 localparam integer HSL_ITEM_MAX_BASES = 2048;
-// A row and a traceback walk hold a side in 12 bits, saturated at 4,095,
-// because an item with a longer side than HSL_ITEM_MAX_BASES is never computed.
+// A row and a traceback walk hold a side in 12 bits, because an item with a
+// side over HSL_ITEM_MAX_BASES is never computed.
 localparam integer HSL_ITEM_ROW_LEN_W = 12;
 localparam integer HSL_SBUF_ADDR_W = 4;  // words of one side of a sequence slot
 

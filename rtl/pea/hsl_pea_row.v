@@ -186,12 +186,11 @@ module hsl_pea_row #(
   assign item_p_len = item[HSL_ITEM_P_LEN_LSB+:FULL_W];
   assign item_too_long = (item_q_len > MAX_BASES) || (item_p_len > MAX_BASES);
 
-  // Row lengths saturate, so the lane logic stays at 12 bits. A side over
-  // 2,048 bases ends the item at intake and only reaches the end record.
-  assign item_q_row = (item_q_len[FULL_W-1:LEN_W] != {(FULL_W - LEN_W) {1'b0}}) ?
-      {LEN_W{1'b1}} : item_q_len[LEN_W-1:0];
-  assign item_p_row = (item_p_len[FULL_W-1:LEN_W] != {(FULL_W - LEN_W) {1'b0}}) ?
-      {LEN_W{1'b1}} : item_p_len[LEN_W-1:0];
+  // The row keeps the low 12 bits of each length for its lanes, with no logic
+  // in front of q_len_q. An item with a longer side ends at intake, so only
+  // its end record needs the whole length.
+  assign item_q_row = item_q_len[LEN_W-1:0];
+  assign item_p_row = item_p_len[LEN_W-1:0];
 
   // DIRECTORY
   wire                             look_done;
