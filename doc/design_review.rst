@@ -475,8 +475,8 @@ The change of the alignment item walk to an anchor stack with an item buffer was
    * - AW-3
      - An item longer than 4,095 bases on a side (a bridge over a 5,000-base allele) has its lengths saturated to the 12-bit item fields, so the I or D run of the overflowed item and its penalty are short.
      - medium
-     - None in this change. The item fields and their saturation are the same as before the change, and widening them changes the item format that ``hsl_seq``, ``hsl_pea`` and ``hsl_tbk`` share. Listed in ``doc/known_issues.rst``.
-     - none yet. The overflow cases of ``top_long_items`` stay below 4,096 bases.
+     - The item and alignment end carry both sides in 20 bits, as long as a graph distance, without saturation. A row keeps the low 12 bits for its own logic, which never computes an item with a side over 2,048 bases, and passes the whole lengths in its end. The traceback runs of an overflowed item keep their full length, and the item penalty field has 32 bits, so ``gap(q_len) + gap(p_len)`` is never cut.
+     - ``top_long_bridge_large``, ``top_long_bridge_small`` (bridges of 4,095, 4,096 and 5,400 bases, records against the model), ``tbk_*`` (overflowed items with query sides of up to 70,000 bases). No test runs a path side over 65,535 bases.
    * - AW-4
      - The kept link word survives into the next ALIGN. A later tile of the same IR half, whose LC rewrote that word, would take its links from the old tile's copy.
      - medium

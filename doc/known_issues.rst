@@ -18,8 +18,6 @@ Failing tests
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
    * - ``perf_rows_short_large``
      - missed PE-row utilization on tiles of short bubbles in the large build (below). Every record of the test equals the model. ``perf_rows_short_small`` passes.
-   * - ``top_long_bridge_large``, ``top_long_bridge_small``
-     - a bridge item of more than 4,095 bases on a side loses its length. Both sides of an item are carried in 12-bit fields, which saturate at 4,095, while the maximum gap G allows gaps up to 65,535 bases. An overflowed bridge of 4,096 bases then gets a penalty of 8,238 against the model's 8,240, and one of 5,400 bases a penalty of 8,238 against 10,848 and a CIGAR that ends before the aligned range, so the record is wrong. The 4,095-base bridge of the same test equals the model.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
 
@@ -161,7 +159,7 @@ Throughput limits:
 
 Verification limits:
 
-- An item longer than 4,095 bases on a side has its lengths saturated to the 12-bit item fields, so the I or D run of that overflowed item and its penalty would be short (design review AW-3). A query gap or a bridge path that long is allowed by the formats, but no test reaches it, and the model was not checked for it.
+- Item sides over 4,095 bases are run at the top level only by ``top_long_bridge``, whose overflowed bridges have 4,096 and 5,400 bases on both sides, and in traceback by the items of ``tbk_*`` with query sides of 4,096 to 70,000 bases, whose penalties pass 65,535 (design review AW-3). No test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows.
 - The length of each round is checked against the microarchitecture specification (PE array, Pass schedule) only on the directed items of ``pea_row_round``, which never miss in the sequence buffer and see no traceback read. On the random items of ``pea_row_s1`` the row test reports the mean interval between passes only. ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).

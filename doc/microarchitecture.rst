@@ -627,7 +627,9 @@ The merger takes the items in item order, two runs per cycle. It looks at the it
 Overflow and release
 ~~~~~~~~~~~~~~~~~~~~
 
-An overflowed item gives one I run of its query length and one D run of its path length (zero-length runs are left out) and the penalty ``gap(q_len) + gap(p_len)``. The penalty field has 16 bits, so a larger value is sent as 65,535. Its words, if any, are freed like those of any other item.
+An overflowed item gives one I run of its query length and one D run of its path length (zero-length runs are left out) and the penalty ``gap(q_len) + gap(p_len)``. Its words, if any, are freed like those of any other item. Items and alignment ends carry both lengths in 20 bits (``HSL_ITEM_LEN_W``), and the penalty field has 32 bits, so neither the runs nor the penalty are ever cut.
+
+A row never computes an item with a side over 2,048 bases. Such an item ends at intake, so the row keeps only the low 12 bits of each length (``HSL_ITEM_ROW_LEN_W``) for its lanes and bounds, and holds the whole lengths in two registers that feed only its end. For the same reason a run stack word keeps 12 bits of each run length. The two runs of an overflowed item stay in the stack's top and half registers and never reach a stack word, so they keep their full length.
 
 RELEASE can arrive while ALIGN is still open. Traceback then drops every run and penalty still in flight and empties every stack, and the dispatcher hands every queued end to a free walker in any order, which frees it without a walk. The rule that no two walkers hold items of one row still holds, so a row's items are freed in ring order. The rule of the expected item does not apply, because nothing is merged. It answers RELEASE once no row is busy, every end queue is empty and every walker is idle. The next ALIGN starts again at item 0.
 

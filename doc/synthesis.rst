@@ -233,6 +233,36 @@ The figures below come from one ``make synth SYNTH_ONLY="pea_small pea_large cha
 
 The far lanes' registers add 4,752 flops to ``hsl_pea_chain`` in the large build and 864 in the small, and the owner copies add 12 flops to every PE of the array. No rate or cycle count that a test checks changed. ``perf_mode_large`` and ``perf_mode_small`` ran 188,561 and 411,013 cycles with 23 switches of 3 cycles each, ``pea_chain_small`` and ``pea_chain_large`` gave the same rates and rescan counts, and ``pea_row_round`` held the same 170 rounds to their lengths, all as on the RTL before the change (``make test``).
 
+Item lengths
+------------
+
+Items and alignment ends carry 20-bit side lengths, and the item penalty has 32 bits (microarchitecture specification, Traceback, Overflow and release). The first run of ``make synth SYNTH_ONLY="tbk_small tbk_large seq_small"`` on the widened RTL missed in traceback by 1 ps (``tbk_small``) and 56 ps (``tbk_large``) by the layout estimate, on the sum of the two gaps of an overflowed item and on the multiplies from the penalty register that every walker shares. We changed the RTL as follows.
+
+- ``hsl_tbk_ovf`` adds the two gaps over two cycles, the halves first and the carry into the upper half next, so an overflowed item takes one cycle more.
+- Each walker copies the extension penalties when it pushes the D run of an overflowed item, and its multiplies start from that copy.
+- A row loads the low 12 bits of each length into ``q_len_q`` and ``p_len_q``, with no logic in front of them. With a saturation to 4,095 there, ``pea_small`` missed by 0.5 ps by the layout estimate, and the row's ``q_len_q`` into a lane bank fell from -203 ps to -269 ps with ideal clocks.
+
+The figures below are from ``make synth`` on 1 thread of a shared machine, with ``SYNTH_ONLY="tbk_small tbk_large"`` and ``SYNTH_ONLY=pea_small`` on the final RTL and ``SYNTH_ONLY=seq_small`` on the first run, whose sequencer RTL is final. The run of ``pea_small`` on the RTL before the change, in the same flow, gave +23 ps and -269 ps. In the final ``pea_small`` the row's ``q_len_q`` is not among the 200 worst endpoints with ideal clocks, the last of which is at -131 ps. ``seq_large`` and ``pea_large`` were not run. Estimate is the slack by the layout estimate, and Ideal the worst endpoint with ideal clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - estimate
+     - ideal
+   * - ``seq_small``
+     - +9 ps
+     - -134 ps
+   * - ``tbk_small``
+     - +5 ps
+     - -46 ps
+   * - ``tbk_large``
+     - +10 ps
+     - -34 ps
+   * - ``pea_small``
+     - +43 ps
+     - -229 ps
+
 Whole builds
 ------------
 
