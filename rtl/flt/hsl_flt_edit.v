@@ -282,8 +282,7 @@ module hsl_flt_edit #(
 
   assign query_len = (pair_gap > {{(HSL_QPOS_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
       pair_gap[LEN_W-1:0];
-  assign path_len = (record_dist_q > {{(HSL_DIST_W - LEN_W) {1'b0}}, LEN_MAX}) ? LEN_MAX :
-      record_dist_q[LEN_W-1:0];
+  assign path_len = record_dist_q;
 
   // The pair field names the item's entry in the fold's path table.
   assign buffer_item[HSL_ITEM_ID_LSB+:16] = pair_q;
