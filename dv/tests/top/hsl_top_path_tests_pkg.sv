@@ -731,8 +731,14 @@ package hsl_top_path_tests_pkg;
     int tiles_count = 3;
     bit repeat_tile;
 
+    // The name comes from a function because Verilator drops the temporary
+    // of a string select written straight into the super.new call.
+    static function string test_name(bit repeat_tile);
+      return repeat_tile ? "perf_lc_repeat" : "perf_lc";
+    endfunction
+
     function new(bit repeat_tile = 0);
-      super.new(repeat_tile ? "perf_lc_repeat" : "perf_lc");
+      super.new(test_name(repeat_tile));
       this.repeat_tile = repeat_tile;
       watchdog_cycles = 8_000_000;
     endfunction
@@ -896,8 +902,13 @@ package hsl_top_path_tests_pkg;
     int rows;
     bit short_bubbles;
 
+    // Named by a function for the same Verilator fault as perf_lc.
+    static function string test_name(bit short_bubbles);
+      return short_bubbles ? "perf_rows_short" : "perf_rows";
+    endfunction
+
     function new(bit short_bubbles = 0);
-      super.new(short_bubbles ? "perf_rows_short" : "perf_rows");
+      super.new(test_name(short_bubbles));
       this.short_bubbles = short_bubbles;
       watchdog_cycles = 8_000_000;
     endfunction
