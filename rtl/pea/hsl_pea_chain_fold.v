@@ -101,7 +101,7 @@ module hsl_pea_chain_fold #(
   // reaches every fold stage in the cycle it becomes final, so one register
   // would drive all of their adders. The keep attribute stops synthesis from
   // joining the copies.
-  localparam integer PRED_GROUP = 4;
+  localparam integer PRED_GROUP = 2;
   localparam integer PRED_COPIES = (NEAR + PRED_GROUP - 1) / PRED_GROUP;
   wire [      23:0] pred_score       [0:PRED_COPIES-1];
   wire [      23:0] final_score_next;
