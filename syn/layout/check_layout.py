@@ -35,6 +35,17 @@ PATH_LINE = [
     re.compile(r"^\s*-?[\d.]+(\s+-?[\d.]+)?\s+\S.*$"),
 ]
 ROUTING = re.compile(r"^(routed|unrouted) nets (\d+)$")
+ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
+STEPS = {
+    "floorplan": ("2_1_floorplan", "2_3_floorplan_tapcell", "2_4_floorplan_pdn"),
+    "macros": ("2_2_floorplan_macro",),
+    "placement": ("3_1_place_gp_skip_io", "3_2_place_iop", "3_3_place_gp",
+                  "3_4_place_resized", "3_5_place_dp"),
+    "clock tree": ("4_1_cts",),
+    "global route": ("5_1_grt",),
+    "detailed route": ("5_2_route",),
+    "finish": ("5_3_fillcell", "6_1_fill", "6_report"),
+}
 
 
 class ReportError(Exception):
@@ -132,10 +143,32 @@ def stage_reached(logs):
     return reached
 
 
+def stage_times(logs):
+    """Wall seconds of each finished stage, and the stage still running with its time so far."""
+    times = {}
+    for stage in STAGES:
+        log = logs / f"{stage}.log"
+        if not log.is_file():
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            match = ELAPSED.match(line)
+            if match:
+                hours, minutes, seconds = match.groups()
+                times[stage] = round(int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds), 1)
+    running = None
+    for log in logs.glob("*.tmp.log"):
+        finished = [logs / f"{stage}.log" for stage in times]
+        since = max((path.stat().st_mtime for path in finished), default=log.stat().st_ctime)
+        running = {"stage": log.name.removesuffix(".tmp.log"),
+                   "seconds": round(log.stat().st_mtime - since, 1)}
+    return times, running
+
+
 def check_run(name, flow_dir, out_json):
     logs = flow_dir / "logs" / "asap7" / name / "base"
     reports = flow_dir / "reports" / "asap7" / name / "base"
     result = {"run": name, "stage": stage_reached(logs), "pass": False}
+    result["stage_s"], result["running"] = stage_times(logs)
     errors = []
     if result["stage"] != STAGES[-1]:
         errors.append(f"{name}: flow stopped after stage {result['stage']}")
@@ -199,11 +232,23 @@ def read_word(path, words):
     return text
 
 
+def rst_table(columns, rows):
+    widths = [max(len(column), *(len(row[index]) for row in rows)) if rows else len(column)
+              for index, column in enumerate(columns)]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(c.ljust(w) for c, w in zip(columns, widths)), rule]
+    lines += ["  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip() for row in rows]
+    lines.append(rule)
+    return lines
+
+
 def table(out_rst, run_dirs):
     columns = ["Run", "Stage", "Cells", "Macros", "Area (um2)",
                "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "Unrouted",
-               "Equivalence", "Time (s)"]
+               "Equivalence", "Cores", "Time (s)"]
+    step_columns = ["Run", *(f"{step} (s)" for step in STEPS)]
     rows = []
+    step_rows = []
     status = 0
     for run_dir in map(Path, run_dirs):
         try:
@@ -213,6 +258,10 @@ def table(out_rst, run_dirs):
             if elapsed and not elapsed.isdigit():
                 fail(f"{run_dir / 'elapsed_s'}: unparsed line: {elapsed}")
             equivalence = read_word(run_dir / "eq" / "result", {"proved", "failed"})
+            cores_path = run_dir / "cores"
+            cores = cores_path.read_text().strip() if cores_path.is_file() else ""
+            if cores and not cores.isdigit():
+                fail(f"{cores_path}: unparsed line: {cores}")
         except ReportError as error:
             print(f"check_layout: {error}", file=sys.stderr)
             status = 1
@@ -225,13 +274,21 @@ def table(out_rst, run_dirs):
             run["run"], run["stage"] or "none", f"{run.get('cells', '')}",
             f"{run.get('macros', '')}", f"{run.get('area_um2', '')}",
             slack("setup_WC"), slack("hold_WC"), slack("setup_BC"), slack("hold_BC"),
-            f"{run.get('drc', '')}", f"{run.get('unrouted', '')}", equivalence, elapsed])
-    widths = [max(len(column), *(len(row[index]) for row in rows)) if rows else len(column)
-              for index, column in enumerate(columns)]
-    rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(c.ljust(w) for c, w in zip(columns, widths)), rule]
-    lines += ["  ".join(c.ljust(w) for c, w in zip(row, widths)) for row in rows]
-    lines.append(rule)
+            f"{run.get('drc', '')}", f"{run.get('unrouted', '')}", equivalence, cores, elapsed])
+
+        stage_s = run.get("stage_s", {})
+        running = run.get("running") or {}
+        step_row = [run["run"]]
+        for stages in STEPS.values():
+            if running.get("stage") in stages:
+                seconds = sum(stage_s.get(stage, 0) for stage in stages) + running["seconds"]
+                step_row.append(f"{seconds:.0f} (running)")
+            elif any(stage in stage_s for stage in stages):
+                step_row.append(f"{sum(stage_s.get(stage, 0) for stage in stages):.0f}")
+            else:
+                step_row.append("")
+        step_rows.append(step_row)
+    lines = rst_table(columns, rows) + [""] + rst_table(step_columns, step_rows)
     Path(out_rst).write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return status
