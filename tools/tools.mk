@@ -73,11 +73,14 @@ PNR_SDC ?= syn/layout/hsl_layout.sdc
 PNR_REPORT ?= syn/layout/check_layout.py
 PNR_CORES ?= 4
 PNR_THREADS ?= 4
+# Run-time limit of the flow in seconds (PNR_TIMEOUT), and of the runs that need more.
+PNR_TIMEOUT ?= 7200
+PNR_TIMEOUT_top_small ?= 14400
 PNR_SYNTH := tools/pnr_synth.sh
 PNR_LAYOUT := tools/pnr_layout.sh
 PNR_EQCHECK := tools/pnr_eqcheck.sh
 
-export PNR_CONFIG PNR_SDC PNR_CORES PNR_THREADS
+export PNR_CONFIG PNR_SDC PNR_CORES PNR_THREADS PNR_TIMEOUT_top_small
 
 .PHONY: pnr-runs
 pnr-runs:
@@ -88,9 +91,11 @@ pnr-runs:
 	  runs+=("$(PNR_DIR)/$$name"); dir=$(PNR_DIR)/$$name; \
 	  results=$$dir/flow/results/asap7/$$name/base; \
 	  start=$$(date +%s); \
+	  limit=PNR_TIMEOUT_$$name; limit=$${!limit:-$(PNR_TIMEOUT)}; \
 	  if { [[ -n "$(PNR_KEEP_SYNTH)" && -f $$dir/synth/netlist.v ]] && echo "pnr: $$name keeps its netlist"; } \
 	    || $(PNR_SYNTH) $$top $$parameters $$file_list $$dir/synth; then synthesized=1; else synthesized=0; fi; \
-	  if [[ $$synthesized == 1 ]] && PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
+	  mkdir -p $$dir; echo "$(PNR_CORES)" > $$dir/cores; \
+	  if [[ $$synthesized == 1 ]] && PNR_TIMEOUT=$$limit PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
 	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || failed+=("$$name:signoff"); \
 	    $(PNR_EQCHECK) $$top $$parameters $$file_list $$results/6_final.v $$dir/synth/stages $$dir/eq \
 	      || failed+=("$$name:eqcheck"); \
