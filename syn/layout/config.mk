@@ -37,6 +37,22 @@ export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
 # Unit ports run to some thousands of pins, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# The memory port unit has about 2,600 port bits on a small core, so its pins
+# keep a free track between them and use M6 and M7 as well as M4 and M5.
+ifeq ($(PNR_RUN),dma_large)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
+
+# The pins of fakeregfile_128x64 lie on one edge, 0.144 um apart, between the
+# ends of its own M4 supply pins, and they escape on M4 first. Rows and cells
+# keep 10 um from the macros, because at 2 um the supply via stacks of the
+# first M5 straps hemmed them in and at 6 um a facing macro still did.
+export MACRO_PLACE_HALO = 10 10
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 10
+endif
+
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 
@@ -45,3 +61,24 @@ export HOLD_SLACK_MARGIN = 20
 
 # Per-corner reports and the count of unrouted nets for the report check.
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
+
+# RUN TIME OF THE SMALL BUILD
+# The whole small build has some 880,000 cells and 478 macros. An earlier run
+# spent 54 minutes in global placement and ran out of its time in clock tree
+# synthesis, so these settings trade some timing repair for a run of about
+# four hours on 4 cores.
+ifeq ($(PNR_RUN),top_small)
+# Timing-driven placement buffers the whole netlist again at every reweighting
+# step, and repair after clock tree synthesis corrects the paths anyway.
+export GPL_TIMING_DRIVEN = 0
+
+# Each repair pass fixes the worst path and then only the worst 5% of the
+# violating endpoints, because a pass over all of them is the longest part of
+# floorplan and clock tree repair on a block of this size.
+export TNS_END_PERCENT = 5
+export SKIP_LAST_GASP = 1
+
+# The router stops after 30 passes to bound its time. Violations left then
+# fail the run and are reported.
+export DETAILED_ROUTE_END_ITERATION = 30
+endif
