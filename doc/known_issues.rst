@@ -12,10 +12,12 @@ Failing tests
 
    * - test
      - reason
-   * - ``perf_lc_small``
-     - missed chaining rate on the tandem-repeat tile (below). Every 2,000-anchor generator tile runs at 1.000 by the measurement rule, and every record of the test equals the model.
+   * - ``perf_lc_repeat_small``
+     - missed chaining rate on the tandem-repeat tile in the small build (below). The record equals the model. ``perf_lc_small``, which runs the 2,000-anchor generator tiles, passes at 1.000 anchors per cycle on each, and ``perf_lc_repeat_large`` passes.
    * - ``perf_rows_large``
      - missed PE-row utilization in the large build (below). Every record of the test equals the model. ``perf_rows_small`` passes.
+   * - ``perf_rows_short_large``
+     - missed PE-row utilization on tiles of short bubbles in the large build (below). Every record of the test equals the model. ``perf_rows_short_small`` passes.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
 
@@ -32,12 +34,16 @@ Missed targets
      - cause and make target
    * - chaining rate on tandem-repeat tiles
      - 0.9 anchors per cycle
-     - 1.000 (large), 0.021 (small) on the repeat tile of ``perf_lc`` by the measurement rule, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
-     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc`` repeat lies in the window, and the tile meets the target. Chain scores stay exact.
+     - 1.000 (large), 0.021 (small) on the repeat tile of ``perf_lc_repeat`` by the measurement rule, and 0.688 (large) and 0.082 (small) on the period-11 tile of ``pea_chain_large`` and ``pea_chain_small``
+     - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
      - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+   * - PE-row utilization on tiles of short bubbles, large build
+     - 75%
+     - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 66% of the mode cycles. The traceback wait is 113,012 row-cycles, 58% of the busy row-cycles, all of them with an end that traceback does not take, so in alignment mode the rows mostly hold ends that the four walkers have not taken. The path-finder wait is 19,235 cycles. The median item takes 47 cycles from take to end in edit-distance mode and 39 in alignment mode. The small build reaches 91.7% (alignment 92.6%, edit distance 89.5%, traceback wait 42,578 row-cycles, ``perf_rows_short_small``). The cause of the low edit-distance figure was not measured.
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -78,22 +84,68 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- The traceback read of every walker now selects its word from any of R rows (a 16-to-1 select of 256-bit words in the large build), and the filter's request for the next path record is formed from the buffer's read data in the cycle it returns. Neither path has been through synthesis.
+- The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
 - ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
-- ``hsl_dma``'s freed-slot path was left as it is. Forming its register-only terms apart from the ``m_axi_rid`` compare made ``dma_small`` worse (+9 ps by the estimate and -129 ps with ideal clocks, against +71 ps and -20 ps), and taking a freed slot a cycle later would lower the read rate at full occupancy.
 - The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
-- With ideal clocks ``gpf_small`` misses by 35 ps on the arc cache's tag lookup from the bubble walker's state (8 endpoints), while ``gpf_large`` meets (``make synth SYNTH_ONLY=gpf_small``, ``SYNTH_ONLY=gpf_large``). Both meet by the layout estimate (+17 ps and +8 ps).
-- With ideal clocks ``rmq_small`` still misses by 500 ps, on the level 1 macros' read enables from the query walk and on the update's parent key select (-361 ps), and ``seq_small`` and ``seq_large`` by 203 and 256 ps, from the ``cmd_seq_abort`` input (``make synth SYNTH_ONLY=rmq_small``, ``seq_small``, ``seq_large``). These are fan-outs that the layout buffers, so they are to be checked after layout.
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
 
-  - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps).
-  - the traceback walker's pick of the M candidate (-179 ps, two attempts made), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps).
+  - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps). The unit runs decide this one (table below).
+  - the traceback walker's pick of the M candidate (-179 ps), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps). All three were changed in the RTL (table below).
   - ``hsl_flt_lc``'s ``window_q_end_q`` from the tile context (-362 ps). That register went with the filter's chain window when the path finder began to read the chain table, and the path finder's chain table address (``chain_base_q`` plus the chain index into ``glb_addr``) is new and not yet synthesized.
-  - the heap's level 7 read (-227 ps), the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
+  - the heap's level 7 read (-227 ps), changed in the RTL (table below).
+  - the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
   - in ``top_large`` before the fixes, the filter's port registers from a grant of the buffer (-172 ps), through the grant's fan-out to their 272 enables.
+
+- The ideal-clock endpoints of traceback, the range tree, the path finder's heap and arc cache, ``hsl_dma`` and the sequencer's abort input were decided from each unit's own run on the final RTL (``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"``, synthesis specification, Closure of the unit paths). A path whose depth was in logic was changed in the RTL. A path whose time goes mostly into unbuffered nets of many loads was left to the unit's routed timing. Every run meets by the layout estimate. A figure that names one start point was taken by timing the netlist of the run named from that start point, where a worse start of the same endpoint hides it in the run's report.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 26 22 52
+
+     * - endpoint
+       - before, ideal clocks
+       - outcome
+     * - traceback walker's select of its read word from any of R rows
+       - not synthesized
+       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``spad_large`` its output meets its 500 ps output budget by 113 ps, and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 345 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
+     * - walker's pick of the M candidate (``front_q``, ``match_len_q``, ``wk_side_q``)
+       - 0 ps (``tbk_large``), down to -105 ps in runs before the last change
+       - fixed. The maximum of reads 0 to 3 is built as the reads return, one compare per cycle, the pick is registered with ``best_q`` and matched against ``front_q``, and both differences for the match run are formed beside the compare of read 4.
+     * - walker's scratchpad address (``spad_addr_q``, ``rd_ok_q``)
+       - met in the first runs, -51 ps (``tbk_small``) in a run before the last change
+       - fixed. The three linked sources are located side by side with their word addresses, and the read index only picks one.
+     * - push of a run onto the walker's stack
+       - -24 ps (``tbk_large``)
+       - fixed. The stack's address is picked by its state, because it writes only while filling and reads only while popping.
+     * - overflow penalty multiply (``cost_q``)
+       - -50 ps (``tbk_small``)
+       - fixed. The 12 by 8 multiplies are split over the two first steps of the penalty.
+     * - range tree update key and parent key select (``upd_key_q``, ``wr_right_key_q`` from ``upd_pos_q``)
+       - -361 ps (``rmq_small``)
+       - left to routed timing. The select bit ``upd_pos_q[2][2]`` drives an inverter of 39 loads and 177 fF, which takes 1,150 ps unbuffered, and the next cell takes 500 ps on its slow edge. ``rmq_large`` was laid out on this RTL with +259.9 ps of setup slack at WC (``make pnr PNR_ONLY=rmq_large``).
+     * - range tree level 1 read enables from the query walk
+       - -500 ps (``rmq_small``)
+       - left to routed timing. An inverter of ``qry_left_q[1]`` drives 35 loads and 174 fF and takes 1,129 ps unbuffered, and the next cell takes 361 ps on its slow edge. The routed ``rmq_large`` meets, as above.
+     * - heap's level 6 and 7 memories from the record fit test (``free_q``)
+       - -118 ps (``gpf_small``), -41 ps (``gpf_large``)
+       - fixed. The clear is left out of the stage decisions, so the late search abort no longer reaches the level memories' enables.
+     * - arc cache tag lookup from the bubble lookup's state
+       - -70 ps (``gpf_large``)
+       - fixed. The bubble lookup registers each request address in the state before the request.
+     * - ``hsl_dma`` burst queue and AR skid from ``m_axi_rid`` and ``rd_req_valid``
+       - -20 ps (``dma_small``), -10 ps (``dma_large``)
+       - left to routed timing. No path from ``head_slot_q`` has less than +77 ps in ``dma_large`` (into the burst queue's count). The worst paths spend 316 ps (``m_axi_rid``, nets of 63 and 30 loads) and 445 ps (``rd_req_valid``, nets of 79 and 76 loads) in two cells. The RTL is unchanged.
+     * - ``cmd_seq_abort`` into ``hsl_seq_jobs`` and ``hsl_seq_topo``
+       - -205 ps (``seq_small``), -317 ps (``seq_large``)
+       - fixed. The live tile count takes a request's tiles a cycle after the request, the queue reservation is formed with and without the request and picked at the end, and the image base of a reload is formed for every slot and picked at the end. A first try that formed the base of every slot and half (eight maps) moved ``seq_large`` to -303 ps on ``hsl_seq_topo``'s half state from the job order, so it was replaced.
+     * - ``cmd_seq_abort`` into ``hsl_seq_exec``'s command register and ``hsl_seq_sched``'s fill slot
+       - -144 ps (``seq_small``), -114 ps (``seq_large``)
+       - left to routed timing. In ``seq_small`` the kill reaches the command register after 600 ps of logic and then nets of 88, 113 and 78 loads, which take 587 ps unbuffered. In ``seq_large`` it reaches the fill slot through nets of 33 and 127 loads (339 ps). At the top the input comes from a register in ``hsl_cmd``, not after a 500 ps budget. ``hsl_seq_sched`` was not changed here.
+
+- These ideal-clock endpoints of the same runs lie in files that were not changed here and are left to routed timing: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through nets of 47 and 46 loads. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
 
 Throughput limits:
 
@@ -101,7 +153,7 @@ Throughput limits:
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only 30 to 40 cycles, this chase can still keep rows waiting. No such tile is in the suite.
+- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only a few tens of cycles, this chase can still keep rows waiting. ``perf_rows_short_large`` runs such a tile and reaches 25.4% in edit-distance mode, but whether the chase is the cause was not measured.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 
@@ -111,6 +163,7 @@ Verification limits:
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
 - ``top_random_errors`` still checks the row busy, heap and stall counters against bounds only.
+- The item cycles that ``perf_rows`` and ``perf_rows_short`` print match each end to the last item taken on its row before it, so an item whose end comes after a later take on the same row reads long and the later one short (1 to 63,377 cycles on the edit-distance items of ``perf_rows_large``). The medians are printed for this reason, and the figures are not checked.
 - Counters 37 to 39 (cycles per array mode) are held only to the cycle counter. The mode returns to idle once no tile is in Execute, which is decided inside ``hsl_seq``, and the only port that carries the mode is the sequencer's own mode output, so no independent count is made.
 - ``perf_mode`` measures the mode switch with a probe bound inside hsl_seq to the array command and item handshakes, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size. A design that picks another optimal alignment with a different run count would differ there.
