@@ -44,17 +44,30 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
-# The pins of fakeregfile_128x64 lie on one edge, 0.144 um apart, between the
-# ends of its own M4 supply pins, and they escape on M4 first. Rows and cells
-# keep 10 um from the macros, because at 2 um the supply via stacks of the
-# first M5 straps hemmed them in and at 6 um a facing macro still did.
+# Rows keep 10 um from its four fakeregfile_128x64 macros, because at 2 um the
+# supply via stacks of the first M5 straps hemmed in the macro pins.
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
 endif
 
+# The crossbar logic of the global buffer sits in narrow channels between its
+# 128 macros. At a placement density of 0.60 global routing left 6% of the die
+# over capacity (up to 149%), so its cells are spread further.
+ifeq ($(PNR_RUN),glb_large)
+export PLACE_DENSITY = 0.35
+endif
+
+# Register-file macros keep M5 off their pin column (regfile_pins.tcl).
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
+
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
+
+# The repair after clock tree synthesis runs in the hook that follows it, once
+# the port clock has the insertion delay of the tree.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 
 # Hold is repaired with a margin, because routed parasitics end below the estimate.
 export HOLD_SLACK_MARGIN = 20

@@ -2,19 +2,25 @@
 
 set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Port delays are given against a virtual clock that stands for the registers
+# on the other side of each port. The hook after clock tree synthesis gives it
+# the mean insertion delay of the tree, because those registers hang on the
+# same tree, and until then both clocks are ideal.
+create_clock -name clk_io -period $clock_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
 
 # Hold is checked on a single edge, so jitter does not count against it. The
 # 20 ps covers what the propagated clock tree leaves unmodelled.
-set_clock_uncertainty -hold 20 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
 
 # PORT BUDGETS
 # Both AXI ports and every unit port face registered logic, so each side gets 500 ps.
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max 500 $data_inputs
-set_input_delay -clock clk -min 50 $data_inputs
-set_output_delay -clock clk -max 500 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+set_input_delay -clock clk_io -max 500 $data_inputs
+set_input_delay -clock clk_io -min 50 $data_inputs
+set_output_delay -clock clk_io -max 500 [all_outputs]
+set_output_delay -clock clk_io -min 50 [all_outputs]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
