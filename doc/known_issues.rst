@@ -38,8 +38,10 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 64.9% (alignment mode 48.6%, edit-distance mode 65.5%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.3% (alignment 89.5%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+     - 65.5% (alignment mode 65.0%, edit-distance mode 65.5%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+
+       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
      - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
@@ -56,10 +58,6 @@ Missed targets
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
-   * - 575 MHz for ``hsl_pea``
-     - 0 ps slack
-     - +14 ps (small), -224 ps (large)
-     - the three paths that set the large build's figure before (the extension lanes' ``ext_first_q`` into the sequence buffer address, the near fold from ``final_q`` and ``pea_rmq_upd_key`` against its output budget) were changed in the RTL. The latest path of ``pea_large`` is now a PE's operand select of the shared subtractors (``sub_chain_sel`` into ``wbuf_q``), which gave -160 ps and -224 ps in two runs of nearly the same RTL, and the estimate puts the near fold at -49 ps in the second run and +35 ps in an earlier one (``make synth SYNTH_ONLY=pea_large``, synthesis specification, Closure of the listed paths). ``pea_small`` was measured before the last change of the range tree key register. With ideal clocks the PEs miss by up to 438 ps from ``sub_chain_sel``. The wavefront compute of a PE has had its two attempts (raw compares of the candidates beside the bounds, and three copies of the bank owner).
    * - 575 MHz for the whole builds
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
@@ -85,8 +83,8 @@ Known weaknesses
 Timing not yet closed or not measured:
 
 - The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
-- ``make synth`` fails on any run that misses the clock by the layout estimate, so it fails at present on ``pea_large`` (-224 ps) and ``chain_large`` (-3 ps). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run, and the whole builds were not synthesized again after the changes of the synthesis specification's Closure of the listed paths.
-- The chaining datapath with its rescan lane met 575 MHz by the layout estimate (+5 ps ``chain_small``, 0 ps ``chain_large``), and ``chain_large`` now misses by 3 ps on the same input path, and by 373 ps with ideal clocks on a rescan lane PE's ``sub_chain_sel`` (``make synth SYNTH_ONLY=chain_large`` after the fold change). ``chain_small`` was not run again. With ideal clocks the same runs miss by 257 and 253 ps (``make synth``, runs ``chain_small`` and ``chain_large``). All 200 worst endpoints of both runs are the leaf sums of the far window, reached from the unit input ``array_chain_score`` after its 500 ps input budget. Inside ``hsl_pea`` that input comes from the stage 5 registers of the PEs, so these paths are register to register there. The far store's macro addresses and the row summaries, which missed by up to 1,640 ps before they were driven from registered copies, are no longer among them.
+- ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
+- With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
@@ -110,7 +108,7 @@ Timing not yet closed or not measured:
        - outcome
      * - traceback walker's select of its read word from any of R rows
        - not synthesized
-       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``spad_large`` its output meets its 500 ps output budget by 113 ps, and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 345 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
+       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``make synth SYNTH_ONLY=spad_large`` its output meets its 500 ps output budget by 63 ps, most of the path being the fan-out of the walker's row register (nets of 85 and 157 loads), and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 295 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
      * - walker's pick of the M candidate (``front_q``, ``match_len_q``, ``wk_side_q``)
        - 0 ps (``tbk_large``), down to -105 ps in runs before the last change
        - fixed. The maximum of reads 0 to 3 is built as the reads return, one compare per cycle, the pick is registered with ``best_q`` and matched against ``front_q``, and both differences for the match run are formed beside the compare of read 4.
@@ -125,7 +123,7 @@ Timing not yet closed or not measured:
        - fixed. The 12 by 8 multiplies are split over the two first steps of the penalty.
      * - range tree update key and parent key select (``upd_key_q``, ``wr_right_key_q`` from ``upd_pos_q``)
        - -361 ps (``rmq_small``)
-       - left to routed timing. The select bit ``upd_pos_q[2][2]`` drives an inverter of 39 loads and 177 fF, which takes 1,150 ps unbuffered, and the next cell takes 500 ps on its slow edge. ``rmq_large`` was laid out on this RTL with +259.9 ps of setup slack at WC (``make pnr PNR_ONLY=rmq_large``).
+       - left to routed timing. The select bit ``upd_pos_q[2][2]`` drives an inverter of 39 loads and 177 fF, which takes 1,150 ps unbuffered, and the next cell takes 500 ps on its slow edge. The routed ``rmq_large`` met setup at WC by 259.9 ps, its worst path being the ``qry_index`` input (``make pnr PNR_ONLY=rmq_large``, synthesis specification, Layout). ``rmq_small`` was not laid out.
      * - range tree level 1 read enables from the query walk
        - -500 ps (``rmq_small``)
        - left to routed timing. An inverter of ``qry_left_q[1]`` drives 35 loads and 174 fF and takes 1,129 ps unbuffered, and the next cell takes 361 ps on its slow edge. The routed ``rmq_large`` meets, as above.
@@ -145,7 +143,7 @@ Timing not yet closed or not measured:
        - -144 ps (``seq_small``), -114 ps (``seq_large``)
        - left to routed timing. In ``seq_small`` the kill reaches the command register after 600 ps of logic and then nets of 88, 113 and 78 loads, which take 587 ps unbuffered. In ``seq_large`` it reaches the fill slot through nets of 33 and 127 loads (339 ps). At the top the input comes from a register in ``hsl_cmd``, not after a 500 ps budget. ``hsl_seq_sched`` was not changed here.
 
-- These ideal-clock endpoints of the same runs lie in files that were not changed here and are left to routed timing: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through nets of 47 and 46 loads. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
+- These ideal-clock endpoints of the same runs are left to routed timing, and the files that hold them were not changed here unless named: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through the root compare and nets of 47 and 46 loads, in ``hsl_gpf_heap``, whose change did not touch that path. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
 
 Throughput limits:
 
@@ -156,9 +154,12 @@ Throughput limits:
 - ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only a few tens of cycles, this chase can still keep rows waiting. ``perf_rows_short_large`` runs such a tile and reaches 25.4% in edit-distance mode, but whether the chase is the cause was not measured.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
+- The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
+- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design, because ``top_bubble_wide_large`` then failed its off-block check. A bubble path was taken on another row in the cycle in which its block row held no taken item, but that block row had an item placed whose path feed waited 66 cycles behind the feeds of lower rows, so by the specification's definition it was not idle. The check counts only taken items, and the feeder serves the lowest row first.
 
 Verification limits:
 
+- An item longer than 4,095 bases on a side has its lengths saturated to the 12-bit item fields, so the I or D run of that overflowed item and its penalty would be short (design review AW-3). A query gap or a bridge path that long is allowed by the formats, but no test reaches it, and the model was not checked for it.
 - The length of each round is checked against the microarchitecture specification (PE array, Pass schedule) only on the directed items of ``pea_row_round``, which never miss in the sequence buffer and see no traceback read. On the random items of ``pea_row_s1`` the row test reports the mean interval between passes only. ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
@@ -200,4 +201,3 @@ Code:
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
 - The unit testbenches of the array, the rows, the mode test and traceback still repeat their buffer models, watchdogs and instance wiring, and still pack anchor words with literal bit positions instead of the include file's field names. No shared harness was written.
 - The proof harnesses of ``dv/formal`` follow a watched entry with logic that repeats the reference queues of ``hsl_fifo_chk``, ``hsl_skid_chk`` and ``hsl_dma_chk``, because the proofs take only immediate assertions and the checkers keep the concurrent form for the simulator. The FIFO and skid watchers could be one module.
-- ``hsl_seq_sched`` finds the lowest idle row, the row to take over from and the row to move from with three loops of the same shape, where one priority-pick function would serve.
