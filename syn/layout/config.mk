@@ -49,6 +49,11 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
+
+# Its register-file macros keep M5 off their pin column (regfile_pins.tcl). The
+# range tree's 248 fakeregfile_32x46 macros route clean without this and did
+# not pass global routing with it.
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
 # The crossbar logic of the global buffer sits in narrow channels between its
@@ -57,9 +62,6 @@ endif
 ifeq ($(PNR_RUN),glb_large)
 export PLACE_DENSITY = 0.35
 endif
-
-# Register-file macros keep M5 off their pin column (regfile_pins.tcl).
-export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
