@@ -71,8 +71,10 @@ export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 
-# Hold is repaired with a margin, because routed parasitics end below the estimate.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with a margin, because routed parasitics and the routed
+# clock tree end below the estimate. With 20 ps, tbk_large ended at -6 ps of
+# hold at BC after routing.
+export HOLD_SLACK_MARGIN = 50
 
 # Per-corner reports and the count of unrouted nets for the report check.
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
