@@ -56,13 +56,6 @@ export MACRO_ROWS_HALO_Y = 10
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
-# The crossbar logic of the global buffer sits in narrow channels between its
-# 128 macros. At a placement density of 0.60 global routing left 6% of the die
-# over capacity (up to 149%), so its cells are spread further.
-ifeq ($(PNR_RUN),glb_large)
-export PLACE_DENSITY = 0.35
-endif
-
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 
