@@ -50,9 +50,7 @@ export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
 
-# Its register-file macros keep M5 off their pin column (regfile_pins.tcl). The
-# range tree's 248 fakeregfile_32x46 macros route clean without this and did
-# not pass global routing with it.
+# Its register-file macros keep M5 off their pin column (regfile_pins.tcl).
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
@@ -65,9 +63,15 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 
 # Hold is repaired with a margin, because routed parasitics and the routed
-# clock tree end below the estimate. With 20 ps, tbk_large ended at -6 ps of
-# hold at BC after routing.
+# clock tree end below the estimate.
+export HOLD_SLACK_MARGIN = 20
+
+# With 20 ps the traceback unit ended at -6 ps of hold at BC after routing, on
+# its FIFO registers. A 50 ps margin on every unit added some 14,000 hold
+# buffers to the range tree, which then failed global routing on congestion.
+ifeq ($(PNR_RUN),tbk_large)
 export HOLD_SLACK_MARGIN = 50
+endif
 
 # Per-corner reports and the count of unrouted nets for the report check.
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
