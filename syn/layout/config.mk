@@ -66,13 +66,6 @@ export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 # clock tree end below the estimate.
 export HOLD_SLACK_MARGIN = 20
 
-# With 20 ps the traceback unit ended at -6 ps of hold at BC after routing, on
-# its FIFO registers. A 50 ps margin on every unit added some 14,000 hold
-# buffers to the range tree, which then failed global routing on congestion.
-ifeq ($(PNR_RUN),tbk_large)
-export HOLD_SLACK_MARGIN = 50
-endif
-
 # Per-corner reports and the count of unrouted nets for the report check.
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
 
