@@ -64,10 +64,10 @@ Missed targets
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
-   * - 575 MHz for the whole builds
+   * - 575 MHz for the whole large build
      - 0 ps slack
-     - +21 ps (``top_small``), -2 ps (``top_large``)
-     - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. ``top_small`` was repeated on the final RTL with the same figures. Both builds miss with ideal clocks, by 1,018 ps (the range tree's update key in the repeat of ``top_small``) and 1,085 ps (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
+     - -15 ps (``top_large``), +3 ps on the RTL before the last ``hsl_cmd_jobs`` change
+     - by the layout estimate, on the far window leaf sums of the chaining control, from ``u_fold.hist_q`` into ``u_far.leaf_score_q`` (28 cells, ``make synth SYNTH_ONLY=top_large``, synthesis specification, Whole builds). The unit run ``chain_large`` meets by 34 ps, and this path met by 8 ps in the run before, so the figure moves by some 20 ps between runs of nearly the same RTL. Two changes were made to the chaining control for the whole large build: the far lanes' scores are registered before the leaf sums, and every two near fold stages read their own copy of the final score (which closed a -13 ps path of the near fold). A further stage in the leaf sums would move the far result a cycle later and was not tried. ``top_small`` meets by 6 ps, and every unit run meets.
    * - layout of ``hsl_dma`` in the large build
      - every net routed, no router DRC violation
      - 388 DRC violations
@@ -87,20 +87,11 @@ Known weaknesses
 
 Timing not yet closed or not measured:
 
-- ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
-- With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
+- ``make synth`` fails on any run that misses the clock by the layout estimate, so on the final RTL it fails on ``top_large`` alone (above). Every unit line of ``syn/units.list`` meets, and ``top_small`` meets (synthesis specification, Results per unit and Whole builds).
+- With ideal clocks both whole builds miss by about 700 ps, on the rescan store's read address register, which drives 32 register-file macros (-721 ps in ``top_small``), and on the range tree's key register, which drives the write data of 32 level macros (-670 ps). The PE array misses by 415 ps in ``pea_large`` and 225 ps in ``pea_small`` on a row's extension lanes (``make synth SYNTH_ONLY="pea_large pea_small"``). These are fan-outs that the layout buffers, so the routed timing decides them (synthesis specification, Whole builds, Unit endpoints).
 - The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
-- Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
-
-  - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps). The unit runs decide this one (table below).
-  - the traceback walker's pick of the M candidate (-179 ps), its registered scratchpad address (-141 ps) and, in ``top_large``, the push of a run onto its stack (-268 ps). All three were changed in the RTL (table below).
-  - ``hsl_flt_lc``'s ``window_q_end_q`` from the tile context (-362 ps). That register went with the filter's chain window when the path finder began to read the chain table, and the path finder's chain table address (``chain_base_q`` plus the chain index into ``glb_addr``) is new and not yet synthesized.
-  - the heap's level 7 read (-227 ps), changed in the RTL (table below).
-  - the upper half of a 48-bit counter (-224 ps) and ``hsl_seq_jobs``'s ``fetch_addr_q`` (-147 ps).
-  - in ``top_large`` before the fixes, the filter's port registers from a grant of the buffer (-172 ps), through the grant's fan-out to their 272 enables.
-
 - The ideal-clock endpoints of traceback, the range tree, the path finder's heap and arc cache, ``hsl_dma`` and the sequencer's abort input were decided from each unit's own run on the final RTL (``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"``, synthesis specification, Closure of the unit paths). A path whose depth was in logic was changed in the RTL. A path whose time goes mostly into unbuffered nets of many loads was left to the unit's routed timing. Every run meets by the layout estimate. A figure that names one start point was taken by timing the netlist of the run named from that start point, where a worse start of the same endpoint hides it in the run's report.
 
   .. list-table::

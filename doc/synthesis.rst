@@ -28,59 +28,58 @@ Each run also times the netlist with ideal clocks and unbuffered fan-out. That f
 Results per unit
 ----------------
 
-The figures below are from one ``make synth`` run of all unit lines in ``syn/units.list``. Area includes the macros. Each row is measured again by ``make synth SYNTH_ONLY=<run>``.
+The figures below are from ``make synth`` runs of the unit lines in ``syn/units.list``. Area includes the macros. Each row is measured again by ``make synth SYNTH_ONLY=<run>``.
 
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 Run          Parameters                Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 dma_small    GLB_ROW_W=8               19,863     5,399      4       4,060       71          32
 dma_large    GLB_ROW_W=10              20,212     5,465      4       4,103       63          32
-cmd_small    ROWS=4, GLB_ROW_W=8       11,995     3,362      0       1,746       8           31
-cmd_large    ROWS=16, GLB_ROW_W=10     11,975     3,362      0       1,745       3           31
+cmd_small    ROWS=4, GLB_ROW_W=8       12,141     3,362      0       1,760       33          38
+cmd_large    ROWS=16, GLB_ROW_W=10     12,126     3,362      0       1,759       9           31
 glb_small    GLB_ROW_W=8               79,833     746        32      97,626      5           14
 glb_large    GLB_ROW_W=10              87,577     778        128     363,338     1           12
-seq_small    ROWS=4, GLB_ROW_W=8       55,389     12,536     0       8,070       7           35
-seq_large    ROWS=16, GLB_ROW_W=10     83,996     19,854     0       12,597      32          31
+seq_small    ROWS=4, GLB_ROW_W=8       57,198     12,840     0       8,300       9           29
+seq_large    ROWS=16, GLB_ROW_W=10     88,374     20,926     0       13,268      32          28
 rmq_small    WINDOW=48                 38,035     9,464      248     25,968      12          23
 rmq_large    WINDOW=192                37,995     9,464      248     25,966      12          23
-pea_small    ROWS=4                    559,060    90,632     140     94,026      23          25
-pea_large    ROWS=16                   1,758,309  253,836    164     275,819     19          29
+pea_small    ROWS=4                    555,900    90,792     140     93,876      10          30
+pea_large    ROWS=16                   1,759,097  254,188    164     275,959     37          28
 spad_small   ROWS=4                    8,661      135        40      61,775      60          25
 spad_large   ROWS=16                   34,212     533        160     247,158     8           24
 gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
 gpf_large    ROWS=16                   92,012     23,119     7       33,922      3           32
-tbk_small    ROWS=4                    25,212     6,457      0       3,750       4           16
-tbk_large    ROWS=16                   101,447    25,162     0       14,838      29          26
-flt_small    ROWS=4, GLB_ROW_W=8       36,412     9,151      0       5,894       22          33
-flt_large    ROWS=16, GLB_ROW_W=10     36,368     9,151      0       5,885       7           28
+tbk_small    ROWS=4                    27,801     6,954      0       4,122       5           29
+tbk_large    ROWS=16                   109,335    27,084     0       16,176      10          29
+flt_small    ROWS=4, GLB_ROW_W=8       69,392     17,796     10      11,474      23          34
+flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288      31          33
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
-chain_small  ROWS=4                    180,377    45,354     132     37,971      14          30
-chain_large  ROWS=16                   269,824    73,192     132     53,037      41          26
+chain_small  ROWS=4                    180,351    45,450     132     37,976      15          32
+chain_large  ROWS=16                   269,571    73,288     132     53,056      34          32
 array_small  ROWS=4                    187,795    18,688     0       23,634      37          29
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The dma, seq, rmq, gpf and tbk rows were measured on the final RTL of Closure of the unit paths (below), with ``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"`` on 2 threads. The pea, chain and array rows were measured on the final RTL of the PE array and chaining closure (below), in one run of ``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"`` on 3 threads (``pea_large`` took 452 s). ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
-In the full run the longest was ``pea_large`` at 392 s, and all runs together took 11 minutes on 8 threads.
 
 Failing paths
 -------------
 
-No run of the table above misses the clock by the layout estimate. The runs of ``hsl_pea``, ``hsl_pea_chain`` and ``hsl_pea_array`` are those of the PE array and chaining closure (below), and the other rows come from the full run.
+No run of the table above, and neither whole build (Whole builds, below), misses the clock by the layout estimate.
 
 Close paths
 -----------
 
-These paths meet the clock but have little room to spare. Their slack is within 25 ps and the depth is 30 cells or more, so a small change can push them over.
+These latest paths of the final runs meet the clock by less than 10 ps by the layout estimate. Synthesis results move by a few tens of picoseconds between runs of nearly the same RTL, so they are the first to watch after layout.
 
-- ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` (37 cells, 3 ps in the small build).
-- ``rtl/seq/hsl_seq_jobs.v``: ``u_td_queue.count_q`` into ``fetch_addr_q`` (34 cells), until the free room of the queue moved into a register (Closure of the listed paths, below).
-- ``rtl/cmd/hsl_cmd_jobs.v``: ``tile_q`` into ``g_slot[*].bytes_q`` (31 cells, 3 ps).
-- ``rtl/prf/hsl_prf_counter.v``: ``carry_q`` into ``high_q``, the upper part of the 48-bit counters (34 to 36 cells), until the upper part was split in two halves (below).
-- ``rtl/gpf/hsl_gpf.v``: ``u_cache`` read data into ``u_rec.distance_q`` (35 cells in the small build) and ``paths_offset_q`` into ``u_cache.addr_q``. After the search was pipelined, ``make synth SYNTH_ONLY=gpf_small`` and ``SYNTH_ONLY=gpf_large`` gave 89,925 and 90,906 cells with -4 ps and 46 ps of slack by the layout estimate. The small build missed on ``u_rec``'s record header (``vertices_q`` through the next-record sum) into ``glb_wdata`` (15 cells), a path that met by 1 ps to 37 ps in earlier runs of the same unit, until the sum moved into a register (below). The relaxation adds its distances as a batch enters the insert queue, because adding them on the cache read data left 5 ps in the large build, and the arc cache takes a line's tag and valid bit when it accepts a request, because the 256-line select was behind the hit compare.
-- ``rtl/flt/hsl_flt_mapq.v``: ``times_q`` into the 15 by 16 multiply ``high_q``, which missed by 11 ps in an earlier run.
-- ``rtl/flt/hsl_flt.v`` and ``rtl/flt/hsl_flt_align.v``: ``tctx_q`` into ``glb_wdata`` and ``glb_addr``, and ``link_q_end_q`` or ``link_r_end_q`` into ``flt_seq_item``. These are paths to outputs of 17 to 21 cells, and they missed by up to 33 ps in an earlier run.
+- ``rtl/flt/hsl_flt_runs.v``: the 32-bit item penalty sum ``penalty`` (+3 ps, 31 cells, ``top_large``).
+- ``rtl/gpf/hsl_gpf_bubble.v``: ``allele_area_q`` from the arc cache's macro row select (+3 ps, 28 cells, ``gpf_large``).
+- ``rtl/tbk/hsl_tbk_ovf.v``: the overflow penalty multiply ``high_q`` from the walker's copy of the extension penalty (+5 ps, 29 cells, ``tbk_small``).
+- ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``).
+- ``rtl/pea/hsl_pea_chain_far.v``: the far window's leaf sums from the history registers (+8 ps, 29 cells, ``top_large``).
+- ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` from ``ratio_sum_q`` (+9 ps, 27 cells, ``seq_small``).
+- ``rtl/cmd/hsl_cmd_jobs.v``: a job's record byte sum ``bytes_q``, which missed by 24 ps in ``top_small`` as one 32-bit add built as a ripple chain. Its upper half is now summed for both carries beside the lower half and picked by the lower carry (+9 ps in ``cmd_large``, +30 ps with ideal clocks in ``top_small``).
 
 Combinational paths from an input to an output were found in ``hsl_spad`` (``pea_spad_alloc_first`` to ``spad_pea_alloc_ready``, 15 cells). They are now one compare deep (Whole builds, below).
 
@@ -266,63 +265,48 @@ The figures below are from ``make synth`` on 1 thread of a shared machine, with 
 Whole builds
 ------------
 
-Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. Until the range tree moved its level 4 behind the RAM wrapper, that level was a 64 by 74-bit flop memory (4,736 bits), over the 4,096-bit limit of a flop memory, so the runs in the table were made with ``SYNTH_MEMORY_LIMIT=8192``. The last ``top_small`` row was repeated on the final RTL without that setting and gave the same figures. The same repeat of ``top_large`` passed the memory check but was stopped by the 900 s limit of a run during mapping, on a shared machine. On 3 threads of a shared machine a run of ``top_small`` took 278 to 1,506 s and one of ``top_large`` 788 to 2,554 s, which the time limits of these two lines now cover.
+Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. The figures below are from the final RTL, on 2 and 4 threads of a shared machine.
 
-=========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
-Run        RTL                             Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)
-=========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
-top_small  before the top-level fixes      1,129,557  217,998    466     354,727     -130        38     -1,642
-top_small  first fixes                     1,133,775  218,730    466     355,027     -144        41     -1,471
-top_small  second fixes                    1,136,158  218,864    466     355,287     -100        42     -1,519
-top_large  before the top-level fixes      3,179,401  570,829    697     1,093,537   -218        42     -1,568
-top_large  second fixes                    3,190,722  571,798    697     1,094,665   -150        39     -1,658
-top_small  ring wait flag added            1,138,207  218,866    466     355,343     -123        41     -1,600
-top_small  merged with the rebuilt rows    876,382    158,854    478     324,420     +21         36     -1,018
-top_large  merged with the rebuilt rows    2,186,910  343,111    721     975,135     -2          32     -1,085
-=========  ==============================  =========  =========  ======  ==========  ==========  =====  ==========
+=========  =========  =========  ======  ==========  ==========  =====  ==========  ========
+Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)  Time (s)
+=========  =========  =========  ======  ==========  ==========  =====  ==========  ========
+top_small  925,520    169,919    478     331,477     +6          32     -721        343
+top_large  2,305,565  363,428    721     992,107     -15         28     -670        542
+=========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
-The slack is the one of the layout estimate. Ideal is the worst endpoint with ideal clocks and unbuffered nets. Before the merge it was a read address of the rescan store's register-file macros in ``hsl_pea_chain_rescan``, driven by one register to 64 macros. In the repeat of the merged ``top_small`` it is the range tree's update key from its first pipeline register into its second (``u_rmq.upd_key_q[1]`` into ``upd_key_q[2]``), whose fan-out the estimate buffers. Runs of the same RTL differ by a few tens of picoseconds, because synthesis stops trading area for time at a different point, so changes below about 30 ps are not told apart.
+The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). ``top_large`` misses by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The same run on the RTL before the last change, which differed only in ``hsl_cmd_jobs``, met by 3 ps with the 32-bit item penalty sum of ``hsl_flt_runs`` as its latest path, and the far window leaf sums at +8 ps. ``chain_large`` alone meets by 34 ps. The miss is listed in the known issues.
 
-The last row is the branch merged with the rebuilt PE rows (four-slot round, four extension lanes and the windowed sequence buffer). It meets 575 MHz by the estimate with 21 ps to spare. Its latest paths are a PE's source register into its wavefront buffer (+21 ps, 36 cells), ``hsl_cmd_jobs``'s ``tile_q`` into a slot's ``bytes_q`` (+29 ps) and the chaining gamma into the rescan lane's PEs (+32 ps), and the latest path from an input (``m_axi_rid`` into ``hsl_dma``'s burst queue) has +231 ps. The merged ``top_large`` misses by 2 ps, on a PE of the rescan lane (``u_chain.u_rescan.g_slot[5].u_pe.sub_chain_sel`` into ``wbuf_q``, 32 cells), which is within the spread between runs.
+Three paths that only the whole builds showed were changed in the RTL on the way to these runs:
 
-Before the merge the latest register-to-register paths of the estimate lay in ``hsl_pea`` in every run. After the second fixes they were:
+- The path finder's pair result reached the filter's pair FIFO through the query gap subtract in the cycle of the handshake (-100 ps in ``top_large``, from ``u_gpf.a_q_end_q``). ``hsl_flt_lc`` now takes the pair into a skid buffer and forms the gap from the registered pair.
+- The near fold of the chaining control read one copy of the final score for every four fold stages (-13 ps in ``top_large``, from ``g_pred_copy[3].pred_score_q`` into ``fold_q``). Every two fold stages now have their own copy.
+- A job slot's record byte sum in ``hsl_cmd_jobs`` (-24 ps in ``top_small``), which synthesis built as a ripple chain. Its upper half is now summed for both carries beside the lower half.
 
-=========  ==========  =====  ===================================================  ==============================================================
-Run        Slack (ps)  Depth  Start                                                End
-=========  ==========  =====  ===================================================  ==============================================================
-top_small  -100        39     ``u_pea.g_row[1].u_row.q_len_q``                     ``u_pea.u_array.g_row[1].g_pe[6].u_pe.lane_q``
-top_small  -96         42     ``u_pea.g_row[2].u_row.q_len_q``                     ``u_pea.u_array.g_row[2].g_pe[9].u_pe.lane_q``
-top_small  -92         30     ``u_pea.u_chain.u_fold.final_q``                     ``u_pea.u_chain.u_fold.fold_q``
-top_large  -100        39     ``u_pea.g_row[0].u_row.q_len_q``                     ``u_pea.u_array.g_row[0].g_pe[8].u_pe.lane_q``
-top_large  -81         38     ``u_pea.g_row[11].u_row.q_len_q``                    ``u_pea.u_array.g_row[11].g_pe[5].u_pe.lane_q``
-=========  ==========  =====  ===================================================  ==============================================================
-
-The slack of ``top_large`` (-150 ps) is set by a path that synthesis times with longer wires, the extension loop of a row (``u_row.u_ext.ext_first_q`` into ``ext_v_q``). It named the same loop in ``top_small`` after the first fixes. Before the fixes the latest paths of ``top_large`` were the graph chaining fold into the rescan lane's state (``u_chain.u_fold.final_q`` into ``u_chain.u_rescan.state_q``, -166 ps, 37 cells) and the rows' query length into the PE lanes (-154 ps). Before the fixes the estimate of ``top_small`` also named ``u_flt.tctx_q`` into ``u_flt.u_runs.trail_q`` (-130 ps, 38 cells, a 32-bit subtraction of the trailing soft clip in the cycle that loads it). The latest path from an input (``m_axi_rid`` into ``u_dma.u_rd.arrived_q``) has +498 ps and the latest path to an output (the synchronized reset into ``s_axil_wready``) +149 ps in ``top_small``.
+With ideal clocks both builds miss by about 700 ps on two fan-outs that the layout buffers. The rescan store's read address register drives 32 register-file macros in ``hsl_pea_chain_rescan`` (-721 ps), and the range tree's key register drives the write data of 32 level macros (-670 ps).
 
 Unit endpoints
 ~~~~~~~~~~~~~~
 
-A whole-build run also writes the ten worst endpoints of each unit with ideal clocks (``build/synth/<run>/unit_*.rpt``). These figures are pessimistic on wide fan-out, so they are a list of paths to watch after layout rather than a pass or fail. The table gives the worst endpoint of each unit in ``top_small`` before the fixes and after the second fixes.
+A whole-build run also writes the ten worst endpoints of each unit with ideal clocks (``build/synth/<run>/unit_*.rpt``). These figures are pessimistic on wide fan-out, so they are a list of paths to watch after layout rather than a pass or fail. The table gives the worst endpoint of each unit in the final run of ``top_small``.
 
-==========  ==========  ==========  ==============================================================================================
-Unit        Before      After       Worst endpoint after the second fixes, and its start
-==========  ==========  ==========  ==============================================================================================
-hsl_cmd     -157        +50         ``u_regs.prf_hi_latch_q`` from ``u_prf.read_high_q``
-hsl_dma     -240        -242        ``u_rd.u_ar_skid`` data from the ``m_axi_rid`` input (a freed slot taken again)
-hsl_flt     -257        -362        ``u_lc.window_q_end_q`` from ``tctx_q``
-hsl_glb     +249        +201        a bank's write data from ``u_gpf.u_rec.vertices_q``
-hsl_gpf     -170        -227        the heap's level 7 read data from ``stage_node_q`` of level 6
-hsl_pea     -1,642      -1,519      the rescan store's macro read address from ``u_chain.u_rescan``
-hsl_prf     -252        -224        ``high_q`` of a 48-bit counter from its carry
-hsl_rmq     -1,083      -1,061      ``upd_key_q[2]`` from ``upd_key_q[1]`` (fan-out)
-hsl_seq     -192        -147        ``u_jobs.fetch_addr_q`` from ``u_jobs.u_td_queue.count_q``
-hsl_spad    -155        +32         ``g_row[3].u_ring.free_q`` from the row's ``cur_words_q``
-hsl_tbk     -249        -179        ``g_walk[0].u_walk.wk_value_q`` from ``rd_value_q[0]`` (the M candidate pick)
-==========  ==========  ==========  ==============================================================================================
+==========  ==========  ===================================================================================
+Unit        Ideal (ps)  Worst endpoint and its start
+==========  ==========  ===================================================================================
+hsl_cmd     +30         ``u_jobs.g_slot[1].bytes_q`` from ``u_jobs.tile_q``
+hsl_dma     -194        ``u_rd.u_ar_skid`` data from the ``m_axi_rid`` input (a freed slot taken again)
+hsl_flt     -42         ``u_port.glb_wdata`` from ``chain_base_q``
+hsl_glb     +259        a bank macro's address from ``u_gpf.next_chain_q``
+hsl_gpf     -41         the heap's level 7 memory from ``stage_node_q`` of level 7
+hsl_pea     -721        the rescan store's macro read address from ``u_chain.u_rescan.acc_index_q``
+hsl_prf     +172        a counter's ``low_q`` from ``mode_q``
+hsl_rmq     -670        a level macro's write data from ``wr_left_key_q`` (fan-out)
+hsl_seq     -21         ``u_load.ir_product_q`` from ``u_load.ratio_sum_q``
+hsl_spad    +20         ``g_row[1].u_ring.free_q`` from the row's ``cur_words_q``
+hsl_tbk     -51         ``g_walk[0].u_walk.match_len_q`` from ``wk_value_q``
+==========  ==========  ===================================================================================
 
-The whole builds were not synthesized again after the changes of Closure of the unit paths, so the rows of ``hsl_dma``, ``hsl_gpf``, ``hsl_rmq``, ``hsl_seq`` and ``hsl_tbk`` describe the RTL before them.
-
-In ``top_large`` after the second fixes the worst endpoints that differ most from ``top_small`` are the burst queue of ``hsl_dma`` from ``u_rd.head_slot_q`` (-418 ps, the same freed-slot path as below), a walker's run stack from its state (-268 ps, the push of a run), row 0's scratchpad ring (-122 ps, the other rows within 24 ps) and the path finder's path record read from ``u_seq.u_exec.state_q`` (-330 ps).
+Earlier changes at the top
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The paths at the top that start or end outside ``hsl_pea`` were changed in the RTL as follows. Each change keeps the handshakes and the unit tests, and the figures are from ``make synth SYNTH_ONLY=top_small`` with ideal clocks.
 
