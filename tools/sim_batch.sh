@@ -52,6 +52,28 @@ batch=(poppy batch --plain --lanes "$lanes" --out "$workdir/batch" -j "$jobs" --
   "${common[@]}" "${start[@]}" --seed "$seed")
 "${batch[@]}" >"$workdir/batch.log" 2>&1
 
+# A row that the batch records as ended but whose output folder it never
+# wrote (seen on a loaded machine with two jobs) runs again alone, so that
+# its verdict comes from its own output.
+for index in "${!names[@]}"; do
+  [[ -d $workdir/batch/rows/$index ]] && continue
+  grep -q "^$index " "$workdir/batch/records.txt" 2>/dev/null || continue
+  read -r -a plusargs <<<"$(sed -n "$((index + 1))p" "$lanes")"
+  mkdir -p "$workdir/batch/rows/$index"
+  echo "+ poppy sim ${common[*]} ${start[*]} --seed $seed ${plusargs[*]} (alone, no output from the batch)" \
+    >"$workdir/batch/rows/$index/stderr"
+  timeout "$limit" poppy sim "${common[@]}" "${start[@]}" --seed "$seed" "${plusargs[@]}" \
+    >"$workdir/batch/rows/$index/stdout" 2>>"$workdir/batch/rows/$index/stderr"
+  rerun=$?
+  case $rerun in
+    124) verdict="timeout" ;;
+    *) verdict="V EXIT status=$rerun" ;;
+  esac
+  awk -v row="$index" -v verdict="$verdict" '$1 == row { print row, verdict; next } { print }' \
+    "$workdir/batch/records.txt" >"$workdir/batch/records.new" &&
+    mv "$workdir/batch/records.new" "$workdir/batch/records.txt"
+done
+
 for index in "${!names[@]}"; do
   name=${names[$index]}
   log=$workdir/$name.log
