@@ -53,7 +53,7 @@ batch=(poppy batch --plain --lanes "$lanes" --out "$workdir/batch" -j "$jobs" --
 "${batch[@]}" >"$workdir/batch.log" 2>&1
 
 # A row that the batch records as ended but whose output folder it never
-# wrote (seen on a loaded machine with two jobs) runs again alone, so that
+# wrote (seen once while the disk was full) runs again alone, so that
 # its verdict comes from its own output.
 for index in "${!names[@]}"; do
   [[ -d $workdir/batch/rows/$index ]] && continue
