@@ -62,10 +62,18 @@ Missed targets
      - 0 ps slack
      - +21 ps (``top_small``), -2 ps (``top_large``)
      - with the rebuilt PE rows merged, ``top_small`` meets by the layout estimate and ``top_large`` misses by 2 ps on a PE of the chaining rescan lane (``sub_chain_sel`` into ``wbuf_q``). Before that merge ``top_large`` missed by 150 ps, with every latest register-to-register path in ``hsl_pea``. ``top_small`` was repeated on the final RTL with the same figures. Both builds miss with ideal clocks, by 1,018 ps (the range tree's update key in the repeat of ``top_small``) and 1,085 ps (``make synth SYNTH_ONLY=top_small`` and ``SYNTH_ONLY=top_large``, synthesis specification, Whole builds).
-   * - layout of ``hsl_dma`` in the large build
-     - every net routed, no router DRC violation
-     - 388 DRC violations
-     - two attempts, at 50% core utilization (533 violations) and 35% (388), ``make pnr PNR_ONLY=dma_large``. The violations are spacing faults on M4 and M5 at the right edge of the core, where the unit's pins sit on every track. The final report stops on the shorts among them, so timing and equivalence of the routed unit were not measured.
+   * - layout of ``hsl_spad`` in the large build
+     - no negative slack at WC and BC
+     - -1,487 ps setup, -194 ps hold after clock tree repair, global routing stopped
+     - two attempts, ``make pnr-runs PNR_ONLY=spad_large`` (synthesis specification, Layout). Paths from the row ports to the bank macros and back cross a die of about 700 um in one cycle, for example ``pea_spad_wdata`` into a bank macro's write data at -1,348 ps before repair, and global routing was stopped with 8.4 million tracks of overflow after 39,098 hold buffers. A register stage near the banks, in the RTL, is needed.
+   * - layout of ``hsl_glb`` in the large build
+     - every net routed, no negative slack at WC and BC
+     - -1,481 ps setup, -757 ps hold after clock tree repair, global routing failed on congestion
+     - first attempt, ``make pnr-runs PNR_ONLY=glb_large``, on the SDC of that time, which timed ports against the ideal clock. The bank read mux drives ``rdata`` from a bank's ``row_sel_q`` across a die of 863 um in one cycle (-1,459 ps). A second attempt was stopped in global placement, and a third on the committed config had not finished. The read data needs a register stage in the RTL.
+   * - layout of ``hsl_pea_chain`` in the large build
+     - no negative hold slack at BC
+     - -28.6 ps
+     - two attempts, ``make pnr-runs PNR_ONLY=pea_chain_large``. The run routes clean, meets setup and is proved equal to its RTL. Register-to-macro paths of the rescan store end below zero at BC after routing, with the 20 ps hold margin (-28.6 ps) and with 50 ps (-13.6 ps). The flow repairs hold only before detailed routing, and no hold repair runs on the routed design.
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not finished
@@ -85,7 +93,9 @@ Timing not yet closed or not measured:
 - The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
 - ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
 - With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
-- The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
+- Layout results of the final RTL are missing for ``hsl_flt``, ``hsl_seq``, ``hsl_gpf``, ``hsl_tbk`` and the PE row controller (``hsl_pea_row``), whose final RTL had not landed when the layout figures were taken. ``tbk_large`` on the earlier RTL ended at -6.1 ps of hold at BC (synthesis specification, Layout). The PE array is laid out by its parts (``pea_pes_large``, ``pea_row_large``, ``pea_chain_large``), so the edit-distance merge and the glue of ``hsl_pea`` have no layout of their own.
+- Hold at BC is repaired only with the 20 ps margin before detailed routing. After routing ``rmq_large`` keeps +0.6 ps and ``dma_large`` +5.1 ps at BC, and ``pea_chain_large`` and ``tbk_large`` go below zero, so a hold repair of the routed design is needed for sign-off.
+- Unit ports are timed against a port clock that takes the mean insertion delay of the unit's own clock tree (synthesis specification, Layout). This assumes that the registers on the far side of a port sit at the same depth of the whole build's tree, which the layout of a whole build has not yet confirmed.
 - The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
 - The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).

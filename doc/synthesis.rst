@@ -450,15 +450,25 @@ Layout
 
 ``make pnr`` synthesizes each run for layout, takes the netlist through the stock OpenROAD flow scripts on ASAP7 to a routed and filled layout and a merged GDS, reads the reports, and proves the routed netlist equal to its RTL. It then runs the gate-level checks of ``make gls`` (below). It is not part of the per-landing CI. The tools behind each step are listed in ``tools/README.rst``.
 
-The small build is laid out whole (``hsl_top_small``). The large build is too large to lay out whole in the time a run may take, so it is laid out unit by unit at its own parameters (runs ``*_large``), each unit with the same SDC. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures.
+The small build is laid out whole (``hsl_top_small``). The large build is too large to lay out whole in the time a run may take, so it is laid out unit by unit at its own parameters (runs ``*_large``), each unit with the same config and SDC. ``hsl_pea`` of the large build has 1.68 million cells, more than a run can route in a few hours here, so it is laid out by its parts:
+
+- ``pea_pes_large``: one row of 12 PEs (``hsl_pea_array`` with one row). The 16 rows of the array are 16 copies of it, apart from their place in the shift chain.
+- ``pea_row_large``: one row controller (``hsl_pea_row``) with its sequence buffer and four extension lanes. There is one per row.
+- ``pea_chain_large``: the chaining control (``hsl_pea_chain`` with 16 rows) with the rescan lane and the far store.
+
+The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of these runs. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. ``make pnr-runs`` runs the same lines without the gate-level checks. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures, the core count and the wall time of each stage.
 
 Setup
 ~~~~~
 
 - ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization.
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
+- The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` gives that clock the mean insertion delay of the unit's own tree as source latency and then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
 - The reset input is a false path, because it only feeds the reset synchronizer. Until clock tree synthesis only data pins are timed, because the synchronized reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are timed in every later stage and at sign-off.
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because routed parasitics end below the estimate of global routing.
+- Pins are placed on M4 and M5 and may take every track. ``dma_large`` has 2,622 port bits on a core of 108 um, so its pins keep one free track between them and use M6 and M7 as well.
+- Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large`` also keeps its rows 10 um from its four macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in.
+- ``top_small`` has settings of its own to bound its run time, each with its reason in the config: placement that is not timing driven, repair of the worst 5% of violating endpoints in each pass, no last-gasp repair and at most 30 router passes. Its flow has a limit of 14,400 s, and every other run 7,200 s (``PNR_TIMEOUT``).
 - ``syn/layout/final_checks.tcl`` writes the worst setup and hold endpoints at each corner and counts nets of two or more pins without a wire. ``syn/layout/check_layout.py`` reads these reports and the flow's metrics. A missing report or section, or a line it does not understand, fails the run.
 
 A run passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at WC or BC, and the routed netlist is proved equal to its RTL. A run that misses is recorded with its best figures, and its failing paths go to the RTL, never to the clock.
@@ -466,27 +476,52 @@ A run passes when every net is routed, the router reports no DRC violation, no s
 Results
 ~~~~~~~
 
-Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a shared machine. Every row is from ``make pnr PNR_ONLY=<run>``, with the router on 4 cores for ``cmd_large`` and ``prf_large`` and on 2 cores (``PNR_CORES=2``) for ``dma_large`` and ``rmq_large``, which ran beside ``top_small``.
+Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a machine shared with other jobs. Cores is the number the router was given (``PNR_CORES``), and synthesis and equivalence ran on as many threads. Every row is from ``make pnr-runs PNR_ONLY=<run>`` on the config and SDC as committed, unless its note says otherwise.
 
-=========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
-Run        Stage reached      Cells   Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Time (s)
-=========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
-cmd_large  final report       17,833  0       2,232       +259.8    +66.5    +586.2    +18.2    0    0         proved       295
-prf_large  final report       14,334  0       2,148       +117.2    +74.0    +700.7    +23.9    0    0         proved       437
-dma_large  fill (35%)                                                                            388            not run      1,185
-rmq_large  final report       61,578  248     32,748      +259.9    +64.6    +782.2    +15.6    0    0         proved       2,298
-=========  =================  ======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  ========
+===============  =============  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
+Run              Stage reached  Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Cores  Time (s)
+===============  =============  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
+cmd_large        final report   14,850   0       1,992       +310.4    +50.0    +591.2    +16.2    0    0         proved       1      75
+prf_large        final report   15,455   0       2,179       +174.6    +66.8    +746.2    +17.2    0    0         proved       1      77
+dma_large        final report   24,697   4       4,535       +218.3    +65.8    +504.4    +5.1     0    0         proved       1      119
+rmq_large        final report   59,472   248     32,774      +337.4    +52.6    +623.4    +0.6     0    0         proved       1      286
+pea_pes_large    final report   52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1      232
+pea_chain_large  final report   336,767  132     61,456      +121.0    +36.8    +491.4    -28.6    0    0         proved       2      996
+tbk_large        final report   108,296  0       15,619      +219.6    +63.8    +672.2    -6.1     0    0         proved       1      548
+pea_row_large    final report   70,534   2       10,258      +20.7     +71.2    +486.3    +22.6    0    0         proved       1      586
+spad_large       clock tree                                                                                       not run      1      4,810
+glb_large        clock tree                                                                                       not run      2      2,581
+===============  =============  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
 
-Two runs did not finish before the figures were taken at 02:00 UTC.
+The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped, and its figure is the time until then.
 
-- ``top_small`` (the whole small build, 882,047 cells and 478 macros from synthesis) was stopped by its time limit of 6,600 s (``PNR_TIMEOUT``) in clock tree synthesis, so detailed placement is the last stage it completed. Floorplan took 8.7 minutes, macro placement 21.6, global placement 54.2, resizing 5.7 and detailed placement 8.3, on 4 cores of a machine whose load was 25 to 64. After detailed placement, with ideal clocks and before the repair that follows clock tree synthesis, the worst setup slack at WC was -472 ps on 1,662 endpoints, from ``u_glb.rbank_q[3]`` into the write data of the path finder's arc cache macro, about 0.7 ns of it buffered wire. This figure is not a sign-off result.
-- ``spad_large`` was in global placement, after 11.7 minutes of macro placement, and was then stopped to free the shared machine.
+===============  =============  ==========  =============  ==============  ================  ==================  ==========
+Run              floorplan (s)  macros (s)  placement (s)  clock tree (s)  global route (s)  detailed route (s)  finish (s)
+===============  =============  ==========  =============  ==============  ================  ==================  ==========
+cmd_large        3              0           11             6               4                 6                   5
+prf_large        3              0           12             7               4                 6                   4
+dma_large        4              5           21             10              9                 14                  8
+rmq_large        12             38          46             26              27                50                  20
+pea_pes_large    6              1           37             25              18                26                  17
+pea_chain_large  31             27          122            157             65                82                  56
+tbk_large        18             1           134            74              33                43                  47
+pea_row_large    9              11          86             118             32                85                  50
+spad_large       31             635         1,785          1,541           634 (stopped)
+glb_large        16             119         606            447             1,347
+===============  =============  ==========  =============  ==============  ================  ==================  ==========
 
-The remaining units of the large build (``flt_large``, ``tbk_large``, ``seq_large``, ``gpf_large``, ``glb_large`` and ``pea_large``) were not run.
+Notes on the runs:
 
-``cmd_large``, ``prf_large`` and ``rmq_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``) and the carry of a 48-bit counter into its ``high_q`` (``hsl_prf``), the paths that synthesis named, and the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``).
-
-``dma_large`` misses after two attempts. At 50% utilization the router left 533 DRC violations, and at 35% it left 388 (metal spacing, end-of-line and corner spacing on M4 and M5). Nearly all lie at the right edge of the core, in the first 40 um, where about 2,600 pins of the unit's ports sit on every track of M4 and M5. The final report then stops, because extraction finds shorts among them, so the timing and the equivalence of this unit were not measured.
+- ``cmd_large``, ``prf_large`` and ``dma_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``), the input ``cmd_prf_index`` into ``read_high_q`` (``hsl_prf``) and the write splitter's address register into its own upper bits (``hsl_dma``, ``u_wr.u_split.cur_addr_q``). The port clock had 142, 140 and 175 ps of latency in these three.
+- ``dma_large`` took nine attempts. The 394 to 403 violations of the first three lay at the pin edge of one fakeregfile_128x64 macro, not at the unit's ports, and spreading the pins over every second track of M4 to M7 did not move them. With rows 6 um and then 10 um from the macros the router left 2 and then none, until the port clock changed synthesis and the macros were placed again (327). Vias from M5 onto the macro pins then shorted on the one M5 track above them, so ``regfile_pins.tcl`` blocks M5 there. A first version that also blocked M6 left 4,140 violations.
+- ``pea_pes_large`` passes. ``pea_row_large`` passes on the row controller before the item length fix, which is still to land, and it ran with a 50 ps hold margin that was later taken back, so it is a result of neither the final RTL nor the committed config.
+- ``pea_chain_large`` routes with no DRC violation, meets setup at both corners and is proved equal to its RTL, but misses hold at BC by 28.6 ps from the rescan store's row register into its macro (``u_rescan.g_store[4].store_row_q`` into ``u_lane``). Its hold was repaired with the 20 ps margin, and after routing at least 10 endpoints into macros end below zero at BC only. A first attempt with a 50 ps margin on every unit ended at -13.6 ps on the same kind of path (``u_rescan.wr_state_q`` into ``u_state``).
+- ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it routes clean and passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs. Its worst WC setup path is the input ``qry_index`` into ``qry_active_q``.
+- ``tbk_large`` was laid out on the traceback RTL before the item length fix, which is still to land. It routes clean, meets setup at both corners and hold at WC, and is proved equal to its RTL, but ends at -6.1 ps of hold at BC on the end FIFO registers (``g_end[3].u_end``). A 50 ps margin was then tried on every unit and taken back (``rmq_large`` and ``pea_chain_large`` above).
+- ``spad_large`` misses by far. Its 16 row ports reach 160 macros over a die of about 700 um. In the first attempt, with the ideal port clock, clock tree repair ended at -1,456 ps of setup and -861 ps of hold. With the port clock (870.6 ps of latency) it ended at -1,487 ps and -194 ps after 39,098 hold buffers, and global routing was stopped after four of its extra passes with 8.4 million tracks of overflow. The worst path runs from the input ``pea_spad_wdata`` to the write data of a bank macro (-1,348 ps before repair), 71% of the period besides the port delays. These paths cross the die between a port and its bank in one cycle, so they need a register stage near the banks in the RTL, not a layout setting.
+- ``glb_large`` misses. In the first attempt, with the ideal port clock, clock tree repair ended at -1,481 ps of setup and -757 ps of hold, stopped at its limit of 58,966 hold buffers, and global routing failed on congestion (6% of the die over capacity, up to 149%). The worst path runs from a bank's ``row_sel_q`` through the bank read mux to ``rdata`` (-1,459 ps), 71% of the period besides the port delays, across a die of 863 um. The clock tree had 844 to 1,117 ps of latency. A second attempt at a placement density of 0.35 was stopped in global placement after 41 minutes to free cores for the final RTL runs, and that setting was taken back. The row above is the first attempt. A third attempt on the committed config was started on one core and had not finished when these figures were taken.
+- ``flt_large``, ``seq_large`` and ``gpf_large`` were not run, because their final RTL had not landed when the figures were taken.
+- ``top_small`` was not run on the final RTL, because the last units had not landed when these figures were taken. Its run-time settings were tried on the RTL of that time (below).
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
