@@ -237,7 +237,7 @@ The change of linear chaining to the exact maximum over the lookback, with the r
      - The chaining rate rule had been narrowed to generator tiles, with tandem-repeat tiles reported beside the target.
      - medium
      - The rule is the requirement's again: every 2,000-anchor tile. A tile that misses it is listed as a missed target with its figure.
-     - ``perf_lc``, ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles, rate reported)
+     - ``perf_lc_repeat`` (repeat tile held to the target in a row of its own), ``pea_chain_small`` and ``pea_chain_large`` (repeat tiles, rate reported)
    * - CR-4
      - The specification named anchor result fields for the vertex, ``r_end`` and ``q_end`` that the include files did not define, and still described an anchor state table in ``hsl_rmq``.
      - low
@@ -475,8 +475,8 @@ The change of the alignment item walk to an anchor stack with an item buffer was
    * - AW-3
      - An item longer than 4,095 bases on a side (a bridge over a 5,000-base allele) has its lengths saturated to the 12-bit item fields, so the I or D run of the overflowed item and its penalty are short.
      - medium
-     - None in this change. The item fields and their saturation are the same as before the change, and widening them changes the item format that ``hsl_seq``, ``hsl_pea`` and ``hsl_tbk`` share. Listed in ``doc/known_issues.rst``.
-     - none yet. The overflow cases of ``top_long_items`` stay below 4,096 bases.
+     - The item and alignment end carry both sides in 20 bits, as long as a graph distance, without saturation. A row keeps the low 12 bits for its own logic, which never computes an item with a side over 2,048 bases, and passes the whole lengths in its end. The traceback runs of an overflowed item keep their full length, and the item penalty field has 32 bits, so ``gap(q_len) + gap(p_len)`` is never cut.
+     - ``top_long_bridge_large``, ``top_long_bridge_small`` (bridges of 4,095, 4,096 and 5,400 bases, records against the model), ``tbk_*`` (overflowed items with query sides of up to 70,000 bases). No test runs a path side over 65,535 bases.
    * - AW-4
      - The kept link word survives into the next ALIGN. A later tile of the same IR half, whose LC rewrote that word, would take its links from the old tile's copy.
      - medium
@@ -499,3 +499,107 @@ The change of the alignment item walk to an anchor stack with an item buffer was
      - ``flt_s1``, ``flt_s2``, ``flt_stress_s4`` (records of several chains against the model)
 
 Cases worked and judged not to be faults: chains of 1, 63 and 64 anchors fit the stack, and a 65-anchor chain falls back before any of its items is made, so IDs stay in order. One item per cycle is sustained through the two stages and the buffer, and the buffer cannot overflow. Items leave in ID order, each chain's items, then its bridge, then the next chain's. Links left reversed after a fallback are not read again in the tile, and a reversal cut short by a release or reset is harmless because the tile gets no record and its IR half is rewritten by the next LC. The fallback reads up to 64 links before it starts, which is slow but correct.
+
+Edit-distance item supply
+-------------------------
+
+The change that reads edit-distance pairs in passes by query gap class and folds their results in a pair table inside the filter was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Edit-distance items, IR half layout). The reviewer looked for faults in the reader's rate against short items, the use of the filter's port, the order of the passes, a tile that ends with IR_OVERFLOW, the bridge order and results that arrive out of order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ES-1
+     - The reader cannot feed 16 rows on items of 30 cycles. A record takes three cycles and a taken pair word three, so a pair of two paths costs nine cycles for two items (6.7 rows busy at most), and every pass reads every pair word again.
+     - high
+     - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Links between the pair words of one class were built, walked from the last pair of a class to the first, and taken out again: they changed the order of the 23 long items of ``perf_rows_large``, seven of which again waited in second slots behind long items, and edit-distance utilization fell from 94.3% to 73.3%. Item fields handed over by the path finder as it writes each record are listed in the known issues.
+     - ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed). The unit test of the reader's rate with an always-ready scheduler was not written.
+   * - ES-7
+     - Found by ``top_three_path`` on the first RTL, not by the review. With passes by gap class alone, the walkthrough's bubble (query gap 50, class 3) was read after searched pairs of class 2, so its block rows were busy when its paths arrived and S1 and S2 ran on rows 14 and 15.
+     - medium
+     - Seven passes: every pair of class 0, then listed bubbles of classes 1 to 3, then searched pairs of classes 1 to 3. Edit-distance mode on ``perf_rows_large`` fell from 94.3% to 87.3%, still above the target.
+     - ``top_three_path_large``, ``top_three_path_small``, ``perf_rows_large``, ``flt_s1`` (item order of the seven passes against the testbench's own order)
+   * - ES-2
+     - The port cannot carry 0.40 items per cycle: each item costs a record read by the reader and another by the fold, and each pair a pair word read per pass and two accesses of the pair writer.
+     - high
+     - Partly fixed. The fold keeps the path distance and record address of every item in flight in a path table of 64 entries, and the item's pair field names its entry, so a result needs no port access. An item now costs one record read and a pair a pair word read per pass and two accesses of the pair writer. The port held an access in 3% of the edit-distance cycles of ``perf_rows_large`` before this fix and in 20% of those of the short-bubble tile, so it was not the limit there.
+     - ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
+   * - ES-3
+     - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
+     - medium
+     - Not fixed. The specification says that the gap is a proxy, and the known issues list the case. Keying the class on the longest path distance of the pair as well needs that distance in the path finder's pair result.
+     - none yet, listed in the known issues
+   * - ES-4
+     - The text said that a tile ending with IR_OVERFLOW has an empty mask, but pair words of several paths written before the overflow set their class bits.
+     - medium
+     - ``hsl_flt`` hands the reader an empty mask for such a tile whatever was written, as the RTL already gated it. The specification says so, and ``hsl_flt_overflow_chk`` asserts that no edit-distance item is offered while the tile's overflow is set.
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion). The directed top-level case of several bubbles before a pair list overflow is not in the suite.
+   * - ES-5
+     - The restated bridge order compared the edit distances of two overflowed results, which the algorithm specification does not.
+     - low
+     - The specification cites the algorithm's order and says that two overflowed results compare by path distance and rank. The fold already did.
+     - ``flt_s1``, ``flt_stress_s4`` (overflowed results carry a random distance of 0 to 3, and every bridge is checked against the model)
+   * - ES-6
+     - The clients of the filter's port and its arbitration were not stated, so the best-case costs had no bound.
+     - low
+     - The specification lists the EDIT clients (5 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
+     - ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``). The unit test of the port's grant order was not written.
+
+The path table of ES-2 and the seven passes of ES-7 came after the review and were not reviewed again.
+
+Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.
+
+Take-over priority
+------------------
+
+A proposed change that let a waiting edit-distance item take an idle row ahead of the shared queue, with a second feed for an item taken over after its feeds, was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Rows and items). The change measured no better on the row figures and was withdrawn before the review ended (``doc/known_issues.rst``), so the placement rule is the one reviewed under Row placement and traceback dispatch. The findings that also apply to that rule are answered for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ST-1
+     - An item in a second slot is presented to its row and taken over in the cycle in which the row takes it, so it runs on two rows and its pair completes without another path.
+     - high
+     - No change needed. A second-slot item is taken over only while its row shows not ready and has no registered offer, and the hand-over pick clears the placement in the same cycle, so a presented item is never taken over or withdrawn.
+     - ``hsl_seq_sched_chk`` (``a_offer_hold``, ``a_one_offer``) and the record scoreboard in every top-level test, ``seq_large_s1``
+   * - ST-2
+     - A take-over frees the old row's second slot, and alternating fills would give the next placement the slot that the running item uses.
+     - medium
+     - No change needed. A row's fill slot changes only when the row takes an item, so a placement after a take-over gets the slot its moved item had, and the moved item gets the new row's fill slot. The specification now says so (Rows and items).
+     - ``seq_large_s1`` and ``seq_small_s1`` (the testbench keeps every row's slot contents and checks both sides at each take, with 67 and 141 paths off their block row), ``perf_rows_large`` (69 second-slot take-overs, every record equal to the model)
+   * - ST-3
+     - A fed item is taken over and a new item is fed into the freed slot while the row runs one long item, so the feeder writes two items between two takes and the 39-cycle side grant bound of review finding SB-3 can be passed.
+     - medium
+     - Not fixed. The rule takes a fed item over only while the shared queue is empty, so the second feed needs a new item to arrive during the running item. The bound is asserted and was not passed in the runs, and the case is listed in ``doc/known_issues.rst``.
+     - ``hsl_pea_row_sbuf_chk`` (side grant bound) in every top-level test, ``perf_rows_large`` (69 second-slot take-overs)
+   * - ST-4
+     - A second feed of a taken-over item costs both feeder lanes and can leave the old row idle for a feed time.
+     - medium
+     - Withdrawn with the change. Measured as 737 more path feeds in ``perf_rows_large``.
+     - ``perf_rows_large``
+   * - ST-5
+     - The shared queue's placement in the cycle of a take-over was not defined against the other two rules.
+     - low
+     - Withdrawn with the change.
+     - none
+   * - ST-6
+     - The reason given for the priority (waiting items are older than the shared queue's) is false, and the priority can leave a long shared item at the end of the step.
+     - low
+     - Withdrawn with the change. Measured in ``perf_rows_large`` as a longer second tile (41,428 to 46,641 edit-distance cycles).
+     - ``perf_rows_large``
+   * - ST-7
+     - An item taken over between its query and path feeds leaves its path feed aimed at the old slot, which a new item then takes.
+     - medium
+     - No change needed. A feed is formed from the row table when it is issued, a take-over needs no feed of the item in flight or starting, and it clears the old row's feed requests. The specification now says so (Rows and items).
+     - ``seq_large_s1`` and ``seq_small_s1`` (slot contents at each take), ``perf_rows_large`` (69 second-slot take-overs, every record equal to the model)

@@ -38,14 +38,20 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 65.5% (alignment mode 65.0%, edit-distance mode 65.5%)
+     - 89.5% (alignment mode 65.0%, edit-distance mode 91.0%)
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+
+       Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
+
+       Edit-distance mode stands at 91.0% on the current RTL (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
 
        Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
-     - 43.3% (alignment mode 52.5%, edit-distance mode 25.4%)
-     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 66% of the mode cycles. The traceback wait is 113,012 row-cycles, 58% of the busy row-cycles, all of them with an end that traceback does not take, so in alignment mode the rows mostly hold ends that the four walkers have not taken. The path-finder wait is 19,235 cycles. The median item takes 47 cycles from take to end in edit-distance mode and 39 in alignment mode. The small build reaches 91.7% (alignment 92.6%, edit distance 89.5%, traceback wait 42,578 row-cycles, ``perf_rows_short_small``). The cause of the low edit-distance figure was not measured.
+     - 67.5% (alignment mode 87.5%, edit-distance mode 25.1%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 68% of the mode cycles. The traceback wait is 239,436 row-cycles, 75% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 19,235 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 47 in alignment mode. Edit-distance mode stays near 25% in both tiles (25.0% and 25.1%). Its limit is described with the filter's item supply under Throughput limits, and this test does not measure it. The small build reaches 92.5% (alignment 93.9%, edit distance 89.4%, traceback wait 43,456 row-cycles, ``perf_rows_short_small``). Before the anchor-stack item walk and the edit-distance pass order the large build gave 43.3% (alignment 52.5%, edit distance 25.4%).
+
+       A path feed walks the path record, then an entry word and one stretch per vertex with dependent buffer reads, and ends with a flush, so the lane takes 15.2 cycles per feed (2.0 in the record, 2.1 in the entry, 8.2 in the data and 2.0 in the flush, with 53 cycles of grant wait in the whole run). It had a path feed on offer in 9,336 of the 9,549 edit-distance cycles and took 614. At a mean of 63.1 cycles per item that keeps 4.1 rows busy, which is the measured figure. Placed items waiting for their path feed hold 105,101 of the 152,784 edit-distance row-cycles, so the rows' second slots and path queues fill, and a path whose row queue is full holds the scheduler's intake (7,098 cycles, 480 of them with a row idle). That is why the filter's items wait, not a placement rule. Giving waiting items an idle row ahead of the shared queue gave 24.4% (every waiting item), 25.1% (paths and second-slot items not yet fed) and 25.0% (paths alone). With these items 75% needs a path feed every 5.3 cycles, which needs overlapped feeds in the path lane or a second path lane (see the feeder lanes under Throughput limits).
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -83,14 +89,12 @@ Features not yet built
 ----------------------
 
 - The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
-- The model make target is not built.
 
 Known weaknesses
 ----------------
 
 Timing not yet closed or not measured:
 
-- The filter's request for the next path record is formed from the buffer's read data in the cycle it returns. That path has not been through synthesis.
 - ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
 - With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
 - Layout results of the final RTL are missing for ``hsl_flt``, ``hsl_seq``, ``hsl_gpf``, ``hsl_tbk`` and the PE row controller (``hsl_pea_row``), whose final RTL had not landed when the layout figures were taken. ``tbk_large`` on the earlier RTL ended at -6.1 ps of hold at BC (synthesis specification, Layout). The PE array is laid out by its parts (``pea_pes_large``, ``pea_row_large``, ``pea_chain_large``), so the edit-distance merge and the glue of ``hsl_pea`` have no layout of their own.
@@ -161,7 +165,10 @@ Throughput limits:
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` reads the path records of edit-distance items ahead into an item buffer of R entries, from which items leave at one per cycle. The records themselves are still read one after another through the filter's shared buffer port, two cycles each at best, because each record holds the next one's address (review finding RP-4). On tiles dense in short bubbles, whose items run only a few tens of cycles, this chase can still keep rows waiting. ``perf_rows_short_large`` runs such a tile and reaches 25.4% in edit-distance mode, but whether the chase is the cause was not measured.
+- ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
+- The pass order keys on the query gap and on whether the pair is a listed bubble, not on the run time of its items. An item with a short gap and a long path, such as an indel bubble with a 20-base gap and a 108-base allele (at least 2,820 cycles), is read in the last pass and can leave the other rows idle at the end of the step (review finding ES-3). No test has such a pair.
+- An item that waits in the second slot of a busy row, or at the head of its block row's queue, is taken over by an idle row only in a cycle in which the shared queue places nothing on an idle row (microarchitecture specification, Rows and items). While the filter keeps supplying items, a long item can therefore wait behind another long one, which is what left the long tail on ``perf_rows_large``. The pass order hides it on that tile but does not remove it.
+- The result fold's pair table holds 32 pairs and its path table 64 items in flight. With 16 pairs the table was full in 116,305 of the 123,758 edit-distance cycles of ``perf_rows_large``, because pairs of long items hold their entries, and edit-distance mode fell to 93.0% once the fold made no record read. With 32 it was full in 2,300 of 123,694 cycles and the mode was at 94.3%, against 95.0% with the passes alone. With the seven passes it is full in 21 cycles. The order of the items, and with it the tail of long items, still depends on when the reader waits.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 - The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
@@ -169,7 +176,7 @@ Throughput limits:
 
 Verification limits:
 
-- An item longer than 4,095 bases on a side has its lengths saturated to the 12-bit item fields, so the I or D run of that overflowed item and its penalty would be short (design review AW-3). A query gap or a bridge path that long is allowed by the formats, but no test reaches it, and the model was not checked for it.
+- Item sides over 4,095 bases are run at the top level only by ``top_long_bridge``, whose overflowed bridges have 4,096 and 5,400 bases on both sides, and in traceback by the items of ``tbk_*`` with query sides of 4,096 to 70,000 bases, whose penalties pass 65,535 (design review AW-3). No test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows.
 - The length of each round is checked against the microarchitecture specification (PE array, Pass schedule) only on the directed items of ``pea_row_round``, which never miss in the sequence buffer and see no traceback read. On the random items of ``pea_row_s1`` the row test reports the mean interval between passes only. ``pea_sbuf`` checks the lane cycles of every pass without a miss exactly, on the extension lanes alone.
 - ``top_abort`` and ``top_reset_phases`` find a tile's compute phase by polling the counters through the register port, one read every 5 to 10 cycles, so a shorter phase can be missed. The test then fails with "phase not seen" rather than passing without the case.
 - Counter 44 (mode dependency stall) is checked only against the sum of the mode switch gaps, because no unit port shows which cycles of a switch wait on a dependency. Counter 45 is exact only while the completion ring never fills. In ``top_cq_full`` it is held between the 2,000 cycles the host keeps the ring full and the ring-full cycles plus one per CQ_HEAD write, because when an entry turns ready is decided inside ``hsl_cmd``. The other row busy, heap and stall counters are compared exactly with probes at unit ports (test plan, Counter checks).
@@ -182,20 +189,31 @@ Verification limits:
 - The model decides a record area overflow from its own CIGAR runs, while the design counts its own, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently. ``top_record_area`` builds its edge tiles from items with a unique alignment for this reason.
 - The pass round of a row is checked by random items with random traceback reads (``pea_row_s1``, ``pea_row_s2``) and with bursts of traceback reads placed in each cycle of the round (``pea_row_steal``), and by the assertions of ``hsl_pea_chk``. The directed items of review case RR-1 (scores of one, two and three passes and a long run on the second-to-last pass, in both modes) are in ``pea_row_round``, which holds each of their 170 checked rounds to its specified length (``make test``, ``pea_row_round``, seed 1). Rounds with traceback reads or sequence-buffer misses are not held to a length.
 - ``seq_large_s1`` no longer requires a sequential item to be placed while a bubble path waits for its row, because with 16 rows an idle row takes the waiting path over at once. The small build's tests still require it.
+- The 39-cycle side grant bound of a row's sequence buffer (review finding SB-3) assumes one item of feeder writes between two takes. A take-over of a fed second-slot item frees the slot for a new item while the row still runs, so the feeder can write two items there between two takes (review finding ST-3). The rule takes a fed item over only while the shared queue is empty, and ``hsl_pea_row_sbuf_chk`` asserts the bound in every top-level test, which no run has failed, but no test builds the case.
 - ``top_kpaths`` reaches the design's pair results only through the record's path, because the path records in the IR half are not visible at the ports.
 - BAD_ANCHORS over IR_OVERFLOW is checked at the top level only for a record area overflow (``top_record_area``), not for a chain table or pair list overflow.
+- The tests that review findings ES-1, ES-2, ES-4 and ES-6 asked for are not written: a unit test of the edit-distance reader's item rate with an always-ready scheduler, a count of port accesses per item and per pair under load, a top-level tile with several bubbles before a pair list or path record overflow, and a unit test of the filter port's grant order. The overflow case is held by the assertion ``a_overflow_no_edit_item`` in every filter and top-level test.
 - ``top_chain_overflow`` fills the lower IR half with links, chains and pair results within the first half of the chain stream (review finding PF-1). Whether the first entry that finds no room is a chain or a pair result depends on the order in which ``hsl_flt`` writes them, which is not visible at the ports, so the test does not show on its own that the chain table rather than the pair list overflowed.
 - ``top_long_items`` places edits at the 64-base chunk and 128-base word edges of its items, but whether a lane refills its window there is not visible at the ports, so the test checks the records only. The designed items all start at an anchor or a chain end, so their positions in the item are known. Where an indel may be placed at several equal-cost positions, the design can put it elsewhere.
 - ``pea_row_s1`` reports the cycles between passes of one score but does not hold them to the 4-cycle budget of review finding DR-9, which is listed above as a missed target.
 - Review findings DR-10, DR-11 (utilization), DR-12 and CR-3 name tests that run but miss their targets, as listed above.
 - The heap checker's ``a_req_hold`` reported a dropped request about 155,000 cycles into a large-build job of ten 10,000-base generator reads whose tiles all end with IR_OVERFLOW. The design was right. When a path record finds the IR half full, the search is aborted and the heap is cleared for that one cycle, and a clear cancels the request on offer (path finder description, sections Search and Heap). The checker was disabled on clear, but disable iff reads current values from the start of an attempt, by which time the one-cycle clear had fallen, so the attempt that sampled the refused request still ran. The checker now leaves out a request refused in a clear cycle and still requires every other refused request to be held. ``top_long_overflow_large`` runs that job and passes.
 - A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
-- No top-level test runs under Verilator yet, so ``make coverage`` counts the unit testbenches alone and the record covergroup gets no data (``coverage`` in ``dv/known_failures.list``). Verilator reads the whole top-level testbench of the small build without error, but its C++ comes to 99 MB, 97 MB of it the flattened design, and one 5 MB file of it took 13 s of CPU to compile without optimization. The whole build was not finished on the shared machine. Hierarchical Verilation of ``hsl_pea_pe`` is refused with ``--timing`` and delays, and the rows differ by their ``ROW_INDEX`` parameter, so that does not shrink it either.
-- The cover points of the test plan other than record status and mapping quality have no covergroup yet.
-- ``make test`` holds 205 rows. One whole ``bash .ci/run`` from a clean clone with an empty HOME took 40 minutes on this 8-core machine with eight jobs (``make test`` 30 minutes, 196 passed and six listed failures), against the half hour that CI aims at. The three longest parts are the Verilator builds of the unit testbenches, the top-level batch of the large build and the mutant target. A run on two cores was not timed, so whether it stays far under 120 minutes there is not known.
+- The large build's top-level testbench does not run under Verilator. ``make coverage`` takes the large build's points from its translation to C++ alone, and those points are exactly the small build's (the same 4,766 line and branch keys), so no line of ``rtl/`` is reached only by the large build. Its generate loops over 16 rows run in the simulator only.
+- The top-level rows under Verilator run the small build only, 33 of the 50 small-build tests, chosen for the points and cover bins they add per CPU-second (rows ``*_small_vl`` of ``dv/tests.list``). They take their random knobs from Verilator's seed, so they see other tiles than the simulator rows of the same name. In probes with seed 1 on the Verilator build, ``top_abort`` missed the graph chaining and edit distance phases by polling (the polling limit above), and ``perf_rows_small`` reached 0.679, so ``top_abort_small_vl`` runs with seed 2, on which it passes and reaches every abort phase. ``perf_lc_small`` and the ``perf_traffic`` tests fail there as in the simulator and have no Verilator row.
+- The unit testbenches of the whole global buffer (``glb_*``), the array's mode test (``pea_mode``) and its group test (``pea_group``) have no Verilator row.
+- The cover points of the test plan on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup. The covergroups sample the model's view of a tile, so a bin of ``cg_bubble``, ``cg_heap`` or ``cg_fold`` says that the case was in the stimulus, not which unit of the block handled it.
+- Covergroup bins that no test reaches, each excluded in ``dv/coverage_exclusions`` with its reason (``make coverage``):
+
+  - ``cg_heap.cp_cause.node_store`` and ``cg_heap.cp_cause.path_length``: no Verilator row fills the 4,096-node path store before the heap, or finds a path of more than 256 vertices.
+  - ``cg_heap.cp_found.no_path`` and ``cg_heap.cp_heap_max.below_full``: both searches that the Verilator rows truncate (``top_heap_overflow``) had found a path, and both stopped at a full heap.
+  - ``cg_record.cp_unmapped.unmapped``: no Verilator row gives a tile without a local chain.
+- Verilator's line coverage counts procedural blocks and the arms of if and case statements, not continuous assignments. ``hsl_cmd``, ``hsl_dma``, ``hsl_seq``, ``hsl_pea_array``, ``hsl_top`` and the two build tops hold only instances and assignments, so they have no point of their own, and the report marks them "no statement". Their wiring is exercised by the top-level tests but not measured. No toggle coverage was run.
+- ``make test`` holds 236 rows. The last whole ``bash .ci/run`` from a clean clone took 14 min 27 s on this 8-core machine, about 73 CPU-minutes, before the 33 top-level rows under Verilator were added, and an earlier one took 40 minutes with eight jobs. A whole run on two cores (``taskset -c 0,1`` with ``JOBS=2``) was not timed on this branch, so whether it stays within 60 minutes is not known. ``make coverage`` alone from an empty build directory took 37 minutes of wall time and 44 CPU-minutes with ``JOBS=3`` on the shared machine, most of it the 38 Verilator builds (1,678 s of build time, 371 s of it the top-level build). In CI it takes the passing Verilator runs of ``make test`` instead, so its own cost there is the two translations and the report, about 100 CPU-seconds.
 
 Formal limits:
 
+- Mutant m037 (``<`` to ``<=`` in the rank compare of the edit-distance result fold) survives ``flt_s1`` and stands OPEN in the mutant table. It differs only when a result meets its own rank as the best of its pair, which would need one path of a pair to return two results. The ranks of a pair are distinct, which ``hsl_flt_edit_fold_chk`` asserts (``a_rank_once``), so no legal stimulus kills it, and an eqy proof of the module alone cannot use that invariant. Both waivers are taken (m001, m018). The row was drawn in place of m008, whose line went with the result fold.
 - The eqy proof of mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) runs over the whole module from one reset and took 24 minutes (13 minutes of CPU) on the loaded 8-core machine, so ``make mutants-ci`` leaves it out and says so (``MUTANT_EQY_SKIP``). It is run by ``scripts/mutants_eqy.sh m019``. The row was first marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so that earlier proof compared nothing.
 - No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). abc pdr did not close ``tbk_merge_order`` in 5 minutes, and an unbounded proof of the whole read engine was not tried. A depth of 20 for ``dma_rd_order`` had reached only 13 cycles after several minutes. Twelve cycles from reset reach the first beats of a few bursts, not a full reorder buffer of 16 slots.
@@ -209,5 +227,5 @@ Formal limits:
 Code:
 
 - The RAM wrapper picks macros by bit area only, so the range tree's bottom level becomes small register-file macros.
-- The unit testbenches of the array, the rows, the mode test and traceback still repeat their buffer models, watchdogs and instance wiring, and still pack anchor words with literal bit positions instead of the include file's field names. No shared harness was written.
+- The unit testbenches of the array, the rows, the chaining control, the mode test and traceback share a harness in ``dv/unit/common``: ``hsl_unit_pkg`` packs the job context, Execute commands, sequence-buffer words, items, anchors and PE predecessors by the field names of the include files, ``hsl_unit_watchdog`` is their cycle watchdog and ``hsl_unit_rows`` wires row controllers to one scratchpad for ``tb_pea_row`` and ``tb_tbk``. Each of the three item drivers still has its own loop over the words of a slot around the shared word function, because they drive the slot through an interface, an interface array and module signals. ``tb_pea_mode`` keeps its own scratchpad instance and anchor-port buffer model, because its rows sit inside ``hsl_pea``. ``tb_pea_chain`` takes its anchor words, command fields and watchdog from the same harness.
 - The proof harnesses of ``dv/formal`` follow a watched entry with logic that repeats the reference queues of ``hsl_fifo_chk``, ``hsl_skid_chk`` and ``hsl_dma_chk``, because the proofs take only immediate assertions and the checkers keep the concurrent form for the simulator. The FIFO and skid watchers could be one module.
