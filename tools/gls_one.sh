@@ -18,10 +18,15 @@ for model in "$cell_dir"/*RVT*.v "$cell_dir"/empty.v; do
   cells+=(-v "$model")
 done
 [[ -f $netlist ]] || { echo "gls_one.sh: missing netlist $netlist" >&2; exit 2; }
+# NAME=VALUE sets a parameter of the top and +NAME=VALUE is a plusarg.
 overrides=()
 if [[ $parameters != - ]]; then
   for assignment in ${parameters//,/ }; do
-    overrides+=("-G$assignment")
+    if [[ $assignment == +* ]]; then
+      overrides+=("$assignment")
+    else
+      overrides+=("-G$assignment")
+    fi
   done
 fi
 

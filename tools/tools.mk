@@ -128,7 +128,7 @@ gls-runs:
 	fi
 	@mkdir -p $(GLS_DIR)
 	@failed=(); \
-	$(GLS_ONE) top_smoke_small $(GLS_NETLIST) dv/gls/top_smoke_small.f top_smoke LARGE=0 $(GLS_DIR) || failed+=(top_smoke_small); \
+	$(GLS_ONE) top_smoke_small $(GLS_NETLIST) dv/gls/top_smoke_small.f top_tests LARGE=0,+TEST=top_smoke $(GLS_DIR) || failed+=(top_smoke_small); \
 	$(GLS_ONE) reset_x_small $(GLS_NETLIST) dv/gls/reset_x_small.f gls_reset_x - $(GLS_DIR) || failed+=(reset_x_small); \
 	if [[ $${#failed[@]} -gt 0 ]]; then echo "gls: failed: $${failed[*]}"; exit 1; fi; \
 	echo "gls: netlist passed top_smoke_small and the reset check"
