@@ -68,10 +68,10 @@ export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 # clock tree end below the estimate.
 export HOLD_SLACK_MARGIN = 20
 
-# With 20 ps the path finder, traceback and sequencer ended at -14, -11 and
-# -4 ps of hold at BC after routing, on register pairs of the limit unit and of
-# FIFOs, so they are repaired with a wider margin.
-ifneq ($(filter $(PNR_RUN),gpf_large tbk_large seq_large),)
+# With 20 ps the path finder, traceback, sequencer and PE row controller ended
+# at -14, -11, -4 and -5 ps of hold at BC after routing, on register pairs of
+# the limit unit, FIFOs and windows, so they are repaired with a wider margin.
+ifneq ($(filter $(PNR_RUN),gpf_large tbk_large seq_large pea_row_large),)
 export HOLD_SLACK_MARGIN = 60
 endif
 
