@@ -75,15 +75,19 @@ Missed targets
    * - layout of ``hsl_glb`` in the large build
      - every net routed, no negative slack at WC and BC
      - -1,481 ps setup, -757 ps hold after clock tree repair, global routing failed on congestion
-     - first attempt, ``make pnr-runs PNR_ONLY=glb_large``, on the SDC of that time, which timed ports against the ideal clock. The bank read mux drives ``rdata`` from a bank's ``row_sel_q`` across a die of 863 um in one cycle (-1,459 ps). A second attempt was stopped in global placement, and a third on the committed config had not finished. The read data needs a register stage in the RTL.
+     - first attempt, ``make pnr-runs PNR_ONLY=glb_large``, on the SDC of that time, which timed ports against the ideal clock. The bank read mux drives ``rdata`` from a bank's ``row_sel_q`` across a die of 863 um in one cycle (-1,459 ps). A second and a third attempt were stopped in placement to free cores for the final RTL of the other units. The read data needs a register stage in the RTL.
    * - layout of ``hsl_pea_chain`` in the large build
      - no negative hold slack at BC
-     - -28.6 ps
-     - two attempts, ``make pnr-runs PNR_ONLY=pea_chain_large``. The run routes clean, meets setup and is proved equal to its RTL. Register-to-macro paths of the rescan store end below zero at BC after routing, with the 20 ps hold margin (-28.6 ps) and with 50 ps (-13.6 ps). The flow repairs hold only before detailed routing, and no hold repair runs on the routed design.
+     - -23.2 ps
+     - three attempts, ``make pnr-runs PNR_ONLY=pea_chain_large``, the last on the final RTL. The run routes clean, meets setup and is proved equal to its RTL. Register-to-macro paths of the rescan store end below zero at BC after routing, with the 20 ps hold margin (-23.2 ps on the final RTL, -28.6 ps before) and with 50 ps (-13.6 ps), for the reason given below for hold at BC.
+   * - layout of ``hsl_tbk`` in the large build
+     - no negative hold slack at BC
+     - -0.75 ps (one endpoint)
+     - two attempts, ``make pnr-runs PNR_ONLY=tbk_large``. The run routes clean, meets setup and is proved equal to its RTL. With the 20 ps hold margin the end FIFO registers ended at -10.7 ps at BC after routing, and with 60 ps at -0.75 ps on one of them, for the reason given below for hold at BC.
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not finished
-     - the run of ``make pnr PNR_ONLY=top_small`` was stopped by its time limit of 6,600 s in clock tree synthesis, after 21.6 minutes of macro placement and 54 minutes of global placement on 4 cores of a shared machine. No routed figure, DRC count or equivalence check exists for it. After detailed placement, with ideal clocks, it missed setup at WC by 472 ps from ``u_glb.rbank_q`` into the write data of the path finder's arc cache macro (synthesis specification, Layout).
+     - the final RTL landed in the last hour before the figures were taken, and ``make pnr-runs PNR_ONLY=top_small`` on it was still in the resizing step after global placement then (synthesis specification, Layout). No routed figure, DRC count or equivalence check exists for the whole small build. An earlier run on older RTL was stopped by its time limit in clock tree synthesis, after 54 minutes of global placement on 4 cores, and its settings for run time have not yet been tried on a whole run.
 
 Features not yet built
 ----------------------
@@ -97,11 +101,10 @@ Timing not yet closed or not measured:
 
 - ``make synth`` fails on any run that misses the clock by the layout estimate. The unit runs of the PE array and chaining control (``pea_small``, ``pea_large``, ``chain_small``, ``chain_large``, ``array_small``) and of traceback, range tree, path finder, DMA and sequencer were run on their final RTL and meet (synthesis specification, PE array and chaining closure, and Closure of the unit paths). Its time limits for the whole builds (3,600 s for ``top_small``, 7,200 s for ``top_large``) have not yet been exercised by a run.
 - With ideal clocks the PE array and the chaining control still miss, although every run meets by the layout estimate (``make synth SYNTH_ONLY="pea_small pea_large chain_small chain_large array_small"``). ``pea_small`` misses by 269 ps and ``pea_large`` by 311 ps, both on a row's extension lanes, and their worst PE endpoints are -203 ps (the row's ``q_len_q`` into a lane bank) and -282 ps (a PE's owner copy of comparator 3 into its lane bank). ``chain_small`` and ``chain_large`` miss by 125 and 107 ps on the stage 3 multiply of a rescan lane PE, and ``array_small`` by 332 ps from its ``row_q_len`` input after the 500 ps input budget. These are to be checked after layout.
-- Layout results of the final RTL are missing for ``hsl_flt``, ``hsl_seq``, ``hsl_gpf``, ``hsl_tbk`` and the PE row controller (``hsl_pea_row``), whose final RTL had not landed when the layout figures were taken. ``tbk_large`` on the earlier RTL ended at -6.1 ps of hold at BC (synthesis specification, Layout). The PE array is laid out by its parts (``pea_pes_large``, ``pea_row_large``, ``pea_chain_large``), so the edit-distance merge and the glue of ``hsl_pea`` have no layout of their own.
-- Hold at BC is repaired only with the 20 ps margin before detailed routing. After routing ``rmq_large`` keeps +0.6 ps and ``dma_large`` +5.1 ps at BC, and ``pea_chain_large`` and ``tbk_large`` go below zero, so a hold repair of the routed design is needed for sign-off.
+- The PE array is laid out by its parts (``pea_pes_large``, ``pea_row_large``, ``pea_chain_large``), so the edit-distance merge and the glue of ``hsl_pea`` have no layout of their own, and only one of the 16 rows of PEs and row controllers is laid out.
+- Hold at BC is repaired only before detailed routing, with a margin of 20 ps (60 ps for ``gpf_large``, ``seq_large``, ``tbk_large`` and ``pea_row_large``, which missed with 20 ps). The routed and extracted design then ends lower at BC than the estimate of global routing: ``gpf_large`` went from +20.2 ps to -14.1 ps with the 20 ps margin. Of the passing runs ``rmq_large`` keeps +0.6 ps and ``gpf_large`` +1.0 ps at BC, and ``tbk_large`` and ``pea_chain_large`` miss. A hold repair of the routed design, with an incremental route, is needed for sign-off.
 - Unit ports are timed against a port clock that takes the mean insertion delay of the unit's own clock tree (synthesis specification, Layout). This assumes that the registers on the far side of a port sit at the same depth of the whole build's tree, which the layout of a whole build has not yet confirmed.
-- The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
-- The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
+- The gate-level run of ``top_smoke`` on the netlist has no bound checkers, and the probes are compiled but bind to nothing, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 - Under ideal clocks these endpoints outside ``hsl_pea`` missed in ``top_small`` after the top-level fixes, before the merge of the rebuilt rows, and must be checked after layout (``make synth SYNTH_ONLY=top_small``, ``unit_*.rpt``). In the merged run the worst of ``hsl_dma`` is -366 ps (the burst queue from ``head_slot_q``), of ``hsl_tbk`` -153 ps (the walker's ``spad_addr_q``) and of the path finder -312 ps (the arc cache's tag lookup).
 
   - ``hsl_dma``'s AR skid from the ``m_axi_rid`` input (-242 ps), because a freed slot is taken again in the same cycle. The estimate gives that input +498 ps. In ``top_large`` the same path ends in the burst queue from ``head_slot_q`` (-418 ps). The unit runs decide this one (table below).

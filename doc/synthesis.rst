@@ -491,13 +491,13 @@ The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of
 Setup
 ~~~~~
 
-- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization.
+- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization, 35% for ``dma_large`` and 40% for ``rmq_large`` (``syn/layout/runs.list``).
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
 - The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` gives that clock the mean insertion delay of the unit's own tree as source latency and then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
 - The reset input is a false path, because it only feeds the reset synchronizer. Until clock tree synthesis only data pins are timed, because the synchronized reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are timed in every later stage and at sign-off.
-- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because routed parasitics end below the estimate of global routing.
+- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because routed parasitics end below the estimate of global routing. ``gpf_large``, ``seq_large``, ``tbk_large`` and ``pea_row_large`` missed hold at BC after routing with 20 ps, so they use 60 ps. The flow runs no hold repair after detailed routing.
 - Pins are placed on M4 and M5 and may take every track. ``dma_large`` has 2,622 port bits on a core of 108 um, so its pins keep one free track between them and use M6 and M7 as well.
-- Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large`` also keeps its rows 10 um from its four macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in.
+- Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large`` and ``pea_row_large`` keep their rows 10 um from their fakeregfile_128x64 macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in, and only these two runs use the blockage.
 - ``top_small`` has settings of its own to bound its run time, each with its reason in the config: placement that is not timing driven, repair of the worst 5% of violating endpoints in each pass, no last-gasp repair and at most 30 router passes. Its flow has a limit of 14,400 s, and every other run 7,200 s (``PNR_TIMEOUT``).
 - ``syn/layout/final_checks.tcl`` writes the worst setup and hold endpoints at each corner and counts nets of two or more pins without a wire. ``syn/layout/check_layout.py`` reads these reports and the flow's metrics. A missing report or section, or a line it does not understand, fails the run.
 
@@ -508,57 +508,64 @@ Results
 
 Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a machine shared with other jobs. Cores is the number the router was given (``PNR_CORES``), and synthesis and equivalence ran on as many threads. Every row is from ``make pnr-runs PNR_ONLY=<run>`` on the config and SDC as committed, unless its note says otherwise.
 
-===============  =============  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
-Run              Stage reached  Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Cores  Time (s)
-===============  =============  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
-cmd_large        final report   14,850   0       1,992       +310.4    +50.0    +591.2    +16.2    0    0         proved       1      75
-prf_large        final report   15,455   0       2,179       +174.6    +66.8    +746.2    +17.2    0    0         proved       1      77
-dma_large        final report   24,697   4       4,535       +218.3    +65.8    +504.4    +5.1     0    0         proved       1      119
-rmq_large        final report   59,472   248     32,774      +337.4    +52.6    +623.4    +0.6     0    0         proved       1      286
-pea_pes_large    final report   52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1      232
-pea_chain_large  final report   336,767  132     61,456      +121.0    +36.8    +491.4    -28.6    0    0         proved       2      996
-tbk_large        final report   108,296  0       15,619      +219.6    +63.8    +672.2    -6.1     0    0         proved       1      548
-pea_row_large    final report   70,534   2       10,258      +20.7     +71.2    +486.3    +22.6    0    0         proved       1      586
-spad_large       clock tree                                                                                       not run      1      4,810
-glb_large        clock tree                                                                                       not run      2      2,581
-===============  =============  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
+===============  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
+Run              Stage reached     Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Cores  Time (s)
+===============  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
+cmd_large        final report      14,913   0       2,002       +276.1    +65.8    +593.6    +15.6    0    0         proved       1      77
+prf_large        final report      15,455   0       2,179       +174.6    +66.8    +746.2    +17.2    0    0         proved       1      77
+dma_large        final report      24,697   4       4,535       +218.3    +65.8    +504.4    +5.1     0    0         proved       1      119
+rmq_large        final report      59,472   248     32,774      +337.4    +52.6    +623.4    +0.6     0    0         proved       1      286
+flt_large        final report      86,483   10      13,587      +98.0     +39.4    +456.3    +4.3     0    0         proved       1      310
+gpf_large        final report      141,661  7       38,650      +66.8     +59.8    +412.5    +1.0     0    0         proved       1      454
+seq_large        final report      147,032  0       18,243      +83.7     +73.1    +450.9    +4.3     0    0         proved       1      541
+tbk_large        final report      172,709  0       21,428      +123.2    +59.4    +631.5    -0.8     0    0         proved       1      472
+pea_pes_large    final report      52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1      235
+pea_row_large    final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1      292
+pea_chain_large  final report      335,947  132     61,275      +133.0    +49.9    +508.4    -23.2    0    0         proved       2      1,037
+spad_large       clock tree                                                                                          not run      1      4,810
+glb_large        clock tree                                                                                          not run      2      2,581
+top_small        global placement                                                                                    not run      2
+===============  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
 
-The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped, and its figure is the time until then.
+The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped or when the figures were taken, and its figure is the time until then.
 
 ===============  =============  ==========  =============  ==============  ================  ==================  ==========
 Run              floorplan (s)  macros (s)  placement (s)  clock tree (s)  global route (s)  detailed route (s)  finish (s)
 ===============  =============  ==========  =============  ==============  ================  ==================  ==========
-cmd_large        3              0           11             6               4                 6                   5
+cmd_large        2              1           11             5               4                 5                   5
 prf_large        3              0           12             7               4                 6                   4
 dma_large        4              5           21             10              9                 14                  8
 rmq_large        12             38          46             26              27                50                  20
-pea_pes_large    6              1           37             25              18                26                  17
-pea_chain_large  31             27          122            157             65                82                  56
-tbk_large        18             1           134            74              33                43                  47
-pea_row_large    9              11          86             118             32                85                  50
+flt_large        10             6           56             38              27                36                  24
+gpf_large        11             12          82             93              43                50                  27
+seq_large        15             1           108            91              62                58                  31
+tbk_large        14             1           105            70              49                57                  31
+pea_pes_large    7              0           46             28              20                23                  13
+pea_row_large    7              8           44             40              29                37                  17
+pea_chain_large  33             20          145            123             71                88                  52
 spad_large       31             635         1,785          1,541           634 (stopped)
 glb_large        16             119         606            447             1,347
+top_small        151            232         334 (stopped)
 ===============  =============  ==========  =============  ==============  ================  ==================  ==========
 
 Notes on the runs:
 
-- ``cmd_large``, ``prf_large`` and ``dma_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``), the input ``cmd_prf_index`` into ``read_high_q`` (``hsl_prf``) and the write splitter's address register into its own upper bits (``hsl_dma``, ``u_wr.u_split.cur_addr_q``). The port clock had 142, 140 and 175 ps of latency in these three.
+- The rows are of the final RTL of every unit. ``cmd_large``, ``prf_large``, ``dma_large``, ``rmq_large``, ``flt_large``, ``gpf_large``, ``seq_large``, ``pea_pes_large`` and ``pea_row_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``), the input ``cmd_prf_index`` into ``read_high_q`` (``hsl_prf``), the write splitter's address register into its own upper bits (``hsl_dma``, ``u_wr.u_split.cur_addr_q``), the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``), the input ``seq_xcmd`` into the write-back state (``hsl_flt``) and the input ``chain_row_group`` into a PE's lane bank (``hsl_pea_array``). The port clock took 140 to 307 ps of latency in these runs.
 - ``dma_large`` took nine attempts. The 394 to 403 violations of the first three lay at the pin edge of one fakeregfile_128x64 macro, not at the unit's ports, and spreading the pins over every second track of M4 to M7 did not move them. With rows 6 um and then 10 um from the macros the router left 2 and then none, until the port clock changed synthesis and the macros were placed again (327). Vias from M5 onto the macro pins then shorted on the one M5 track above them, so ``regfile_pins.tcl`` blocks M5 there. A first version that also blocked M6 left 4,140 violations.
-- ``pea_pes_large`` passes. ``pea_row_large`` passes on the row controller before the item length fix, which is still to land, and it ran with a 50 ps hold margin that was later taken back, so it is a result of neither the final RTL nor the committed config.
-- ``pea_chain_large`` routes with no DRC violation, meets setup at both corners and is proved equal to its RTL, but misses hold at BC by 28.6 ps from the rescan store's row register into its macro (``u_rescan.g_store[4].store_row_q`` into ``u_lane``). Its hold was repaired with the 20 ps margin, and after routing at least 10 endpoints into macros end below zero at BC only. A first attempt with a 50 ps margin on every unit ended at -13.6 ps on the same kind of path (``u_rescan.wr_state_q`` into ``u_state``).
-- ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it routes clean and passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs. Its worst WC setup path is the input ``qry_index`` into ``qry_active_q``.
-- ``tbk_large`` was laid out on the traceback RTL before the item length fix, which is still to land. It routes clean, meets setup at both corners and hold at WC, and is proved equal to its RTL, but ends at -6.1 ps of hold at BC on the end FIFO registers (``g_end[3].u_end``). A 50 ps margin was then tried on every unit and taken back (``rmq_large`` and ``pea_chain_large`` above).
+- ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
+- ``gpf_large``, ``seq_large`` and ``tbk_large`` route clean, meet setup at both corners and hold at WC, and are proved equal to their RTL, but with the common 20 ps hold margin they ended at -14.1, -4.3 and -10.7 ps of hold at BC, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``), of the scheduler's queues and of the end FIFOs (``g_end[9].u_end``). They are repaired with a 60 ps margin, and their rows are the second attempt. ``gpf_large`` and ``seq_large`` then pass, with +1.0 and +4.3 ps at BC, and ``tbk_large`` misses by 0.75 ps on one endpoint of the same FIFOs, with 172,709 cells against 119,781, most of the difference hold buffers.
+- ``pea_chain_large`` routes clean, meets setup at both corners and hold at WC, and is proved equal to its RTL, but misses hold at BC by 23.2 ps from the rescan store's row register into its macro (``u_rescan.g_store[10].store_row_q`` into ``u_lane``), with at least 10 such endpoints below zero at BC only. Two attempts on the PE RTL before the last change ended at -13.6 ps with a 50 ps hold margin on every unit and at -28.6 ps with 20 ps, on the same kind of path.
+- ``pea_row_large`` passed on the row controller before the item length fix. On the final RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
 - ``spad_large`` misses by far. Its 16 row ports reach 160 macros over a die of about 700 um. In the first attempt, with the ideal port clock, clock tree repair ended at -1,456 ps of setup and -861 ps of hold. With the port clock (870.6 ps of latency) it ended at -1,487 ps and -194 ps after 39,098 hold buffers, and global routing was stopped after four of its extra passes with 8.4 million tracks of overflow. The worst path runs from the input ``pea_spad_wdata`` to the write data of a bank macro (-1,348 ps before repair), 71% of the period besides the port delays. These paths cross the die between a port and its bank in one cycle, so they need a register stage near the banks in the RTL, not a layout setting.
-- ``glb_large`` misses. In the first attempt, with the ideal port clock, clock tree repair ended at -1,481 ps of setup and -757 ps of hold, stopped at its limit of 58,966 hold buffers, and global routing failed on congestion (6% of the die over capacity, up to 149%). The worst path runs from a bank's ``row_sel_q`` through the bank read mux to ``rdata`` (-1,459 ps), 71% of the period besides the port delays, across a die of 863 um. The clock tree had 844 to 1,117 ps of latency. A second attempt at a placement density of 0.35 was stopped in global placement after 41 minutes to free cores for the final RTL runs, and that setting was taken back. The row above is the first attempt. A third attempt on the committed config was started on one core and had not finished when these figures were taken.
-- ``flt_large``, ``seq_large`` and ``gpf_large`` were not run, because their final RTL had not landed when the figures were taken.
-- ``top_small`` was not run on the final RTL, because the last units had not landed when these figures were taken. Its run-time settings were tried on the RTL of that time (below).
+- ``glb_large`` misses. The row above is its first attempt, with the ideal port clock: clock tree repair ended at -1,481 ps of setup and -757 ps of hold, stopped at its limit of 58,966 hold buffers, and global routing failed on congestion (6% of the die over capacity, up to 149%). The worst path runs from a bank's ``row_sel_q`` through the bank read mux to ``rdata`` (-1,459 ps), 71% of the period besides the port delays, across a die of 863 um. The clock tree had 844 to 1,117 ps of latency. A second attempt, at a placement density of 0.35, was stopped in global placement after 41 minutes, and a third on the committed config after resizing (600 s of global placement on one core), both to free cores for the final RTL.
+- ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) runs on the final RTL with the run-time settings of the config. The final RTL of the last units landed at about 07:05 UTC, after which the unit runs above had the cores first. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled. The second start, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``), is the row above: it was in the resizing step after global placement when these figures were taken at 07:55 UTC, so no routed figure, DRC count or equivalence check exists for it, and whether its settings bring a whole run within four hours is not yet known.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
 
 ``make gls`` runs the synthesized netlist of the small build (the netlist that run ``top_small`` lays out) in the simulator, with the ASAP7 cell models, no timing and the behavioural macro models of ``rtl/models/``. Four-state simulation starts every register at X.
 
-- ``top_smoke_small`` is the test ``top_smoke`` on the netlist with the testbench alone (``dv/gls/top_smoke_small.f``). The bound checkers and probes are left out, because they reach into RTL modules that the flat netlist no longer has.
+- ``top_smoke_small`` is the test ``top_smoke`` on the netlist, run through the shared top ``top_tests`` with ``+TEST=top_smoke`` (``dv/gls/top_smoke_small.f``). The bound checkers are left out, because they reach into RTL modules that the flat netlist no longer has. The probes are compiled with the test packages that need them, and their binds find no target in the netlist.
 - ``reset_x_small`` (``dv/gls/gls_reset_x.sv``) starts the netlist with its reset and data inputs unknown, holds reset for 16 cycles with the handshake inputs idle, and checks that the eleven control outputs are known in the last reset cycle and in each of the 32 cycles after it. These are the ready and valid outputs of the register port, the valid and ready outputs of the memory port, and ``irq``. The valid outputs must also be low in reset. A copy of the testbench that leaves the reset unknown fails with 34 errors.
 
-Both passed on the netlist of ``make pnr PNR_ONLY=top_small`` (``make gls``, 95 s and 22 s).
+Both passed on the netlist of the final RTL from run ``top_small`` (``make gls``, 19 s and 6 s). That netlist has 928,675 cells, 170,157 of them registers, and 478 macros, and synthesis for layout took 320 s on one thread.
