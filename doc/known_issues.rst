@@ -68,14 +68,26 @@ Missed targets
      - 0 ps slack
      - -15 ps (``top_large``), +3 ps on the RTL before the last ``hsl_cmd_jobs`` change
      - by the layout estimate, on the far window leaf sums of the chaining control, from ``u_fold.hist_q`` into ``u_far.leaf_score_q`` (28 cells, ``make synth SYNTH_ONLY=top_large``, synthesis specification, Whole builds). The unit run ``chain_large`` meets by 34 ps, and this path met by 8 ps in the run before, so the figure moves by some 20 ps between runs of nearly the same RTL. Two changes were made to the chaining control for the whole large build: the far lanes' scores are registered before the leaf sums, and every two near fold stages read their own copy of the final score (which closed a -13 ps path of the near fold). A further stage in the leaf sums would move the far result a cycle later and was not tried. ``top_small`` meets by 6 ps, and every unit run meets.
-   * - layout of ``hsl_dma`` in the large build
-     - every net routed, no router DRC violation
-     - 388 DRC violations
-     - two attempts, at 50% core utilization (533 violations) and 35% (388), ``make pnr PNR_ONLY=dma_large``. The violations are spacing faults on M4 and M5 at the right edge of the core, where the unit's pins sit on every track. The final report stops on the shorts among them, so timing and equivalence of the routed unit were not measured.
+   * - layout of ``hsl_spad`` in the large build
+     - no negative slack at WC and BC
+     - -1,487 ps setup, -194 ps hold after clock tree repair, global routing stopped
+     - two attempts, ``make pnr-runs PNR_ONLY=spad_large`` (synthesis specification, Layout). Paths from the row ports to the bank macros and back cross a die of about 700 um in one cycle, for example ``pea_spad_wdata`` into a bank macro's write data at -1,348 ps before repair, and global routing was stopped with 8.4 million tracks of overflow after 39,098 hold buffers. A register stage near the banks, in the RTL, is needed.
+   * - layout of ``hsl_glb`` in the large build
+     - every net routed, no negative slack at WC and BC
+     - -1,481 ps setup, -757 ps hold after clock tree repair, global routing failed on congestion
+     - first attempt, ``make pnr-runs PNR_ONLY=glb_large``, on the SDC of that time, which timed ports against the ideal clock. The bank read mux drives ``rdata`` from a bank's ``row_sel_q`` across a die of 863 um in one cycle (-1,459 ps). A second and a third attempt were stopped in placement to free cores for the final RTL of the other units. The read data needs a register stage in the RTL.
+   * - layout of ``hsl_pea_chain`` in the large build
+     - no negative hold slack at BC
+     - -23.2 ps
+     - three attempts, ``make pnr-runs PNR_ONLY=pea_chain_large``, the last on the final RTL. The run routes clean, meets setup and is proved equal to its RTL. Register-to-macro paths of the rescan store end below zero at BC after routing, with the 20 ps hold margin (-23.2 ps on the final RTL, -28.6 ps before) and with 50 ps (-13.6 ps), for the reason given below for hold at BC.
+   * - layout of ``hsl_tbk`` in the large build
+     - no negative hold slack at BC
+     - -0.75 ps (one endpoint)
+     - two attempts, ``make pnr-runs PNR_ONLY=tbk_large``. The run routes clean, meets setup and is proved equal to its RTL. With the 20 ps hold margin the end FIFO registers ended at -10.7 ps at BC after routing, and with 60 ps at -0.75 ps on one of them, for the reason given below for hold at BC.
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not finished
-     - the run of ``make pnr PNR_ONLY=top_small`` was stopped by its time limit of 6,600 s in clock tree synthesis, after 21.6 minutes of macro placement and 54 minutes of global placement on 4 cores of a shared machine. No routed figure, DRC count or equivalence check exists for it. After detailed placement, with ideal clocks, it missed setup at WC by 472 ps from ``u_glb.rbank_q`` into the write data of the path finder's arc cache macro (synthesis specification, Layout).
+     - the final RTL landed in the last hour before the figures were taken, and ``make pnr-runs PNR_ONLY=top_small`` on it was still in the resizing step after global placement then (synthesis specification, Layout). No routed figure, DRC count or equivalence check exists for the whole small build. An earlier run on older RTL was stopped by its time limit in clock tree synthesis, after 54 minutes of global placement on 4 cores, and its settings for run time have not yet been tried on a whole run.
 
 Features not yet built
 ----------------------
@@ -89,9 +101,10 @@ Timing not yet closed or not measured:
 
 - ``make synth`` fails on any run that misses the clock by the layout estimate, so on the final RTL it fails on ``top_large`` alone (above). Every unit line of ``syn/units.list`` meets, and ``top_small`` meets (synthesis specification, Results per unit and Whole builds).
 - With ideal clocks both whole builds miss by about 700 ps, on the rescan store's read address register, which drives 32 register-file macros (-721 ps in ``top_small``), and on the range tree's key register, which drives the write data of 32 level macros (-670 ps). The PE array misses by 415 ps in ``pea_large`` and 225 ps in ``pea_small`` on a row's extension lanes (``make synth SYNTH_ONLY="pea_large pea_small"``). These are fan-outs that the layout buffers, so the routed timing decides them (synthesis specification, Whole builds, Unit endpoints).
-- The layout of the large build's ``hsl_spad`` was stopped in global placement at 02:00 UTC, and ``hsl_flt``, ``hsl_tbk``, ``hsl_seq``, ``hsl_gpf``, ``hsl_glb`` and ``hsl_pea`` (1.68 million cells at synthesis) were not laid out, so their routed timing, DRC and equivalence are not known. ``make pnr`` runs them as listed in ``syn/layout/runs.list``.
-- The netlist of ``top_small`` was synthesized with 50 ps of hold uncertainty, before the layout SDC gave hold 20 ps. Setup constraints were the same, and synthesis does not repair hold.
-- The gate-level run of ``top_smoke`` on the netlist has no bound checkers or probes, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
+- The PE array is laid out by its parts (``pea_pes_large``, ``pea_row_large``, ``pea_chain_large``), so the edit-distance merge and the glue of ``hsl_pea`` have no layout of their own, and only one of the 16 rows of PEs and row controllers is laid out.
+- Hold at BC is repaired only before detailed routing, with a margin of 20 ps (60 ps for ``gpf_large``, ``seq_large``, ``tbk_large`` and ``pea_row_large``, which missed with 20 ps). The routed and extracted design then ends lower at BC than the estimate of global routing: ``gpf_large`` went from +20.2 ps to -14.1 ps with the 20 ps margin. Of the passing runs ``rmq_large`` keeps +0.6 ps and ``gpf_large`` +1.0 ps at BC, and ``tbk_large`` and ``pea_chain_large`` miss. A hold repair of the routed design, with an incremental route, is needed for sign-off.
+- Unit ports are timed against a port clock that takes the mean insertion delay of the unit's own clock tree (synthesis specification, Layout). This assumes that the registers on the far side of a port sit at the same depth of the whole build's tree, which the layout of a whole build has not yet confirmed.
+- The gate-level run of ``top_smoke`` on the netlist has no bound checkers, and the probes are compiled but bind to nothing, because they reach into RTL modules that the flat netlist no longer has. It checks the records and completions of the test only.
 - The ideal-clock endpoints of traceback, the range tree, the path finder's heap and arc cache, ``hsl_dma`` and the sequencer's abort input were decided from each unit's own run on the final RTL (``make synth SYNTH_ONLY="tbk_small tbk_large rmq_small rmq_large gpf_small gpf_large dma_small dma_large seq_small seq_large"``, synthesis specification, Closure of the unit paths). A path whose depth was in logic was changed in the RTL. A path whose time goes mostly into unbuffered nets of many loads was left to the unit's routed timing. Every run meets by the layout estimate. A figure that names one start point was taken by timing the netlist of the run named from that start point, where a worse start of the same endpoint hides it in the run's report.
 
   .. list-table::
