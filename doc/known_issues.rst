@@ -87,7 +87,7 @@ Missed targets
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not finished
-     - the final RTL landed in the last hour before the figures were taken, and ``make pnr-runs PNR_ONLY=top_small`` on it was still in the resizing step after global placement then (synthesis specification, Layout). No routed figure, DRC count or equivalence check exists for the whole small build. An earlier run on older RTL was stopped by its time limit in clock tree synthesis, after 54 minutes of global placement on 4 cores, and its settings for run time have not yet been tried on a whole run.
+     - ``make pnr-runs PNR_ONLY=top_small`` on the final RTL, on 2 cores with the run-time settings of ``syn/layout/config.mk``, passed floorplan and macro placement in 6 minutes, global placement in 5, resizing in 2 and detailed placement in 2, and had been in clock tree synthesis for 11 minutes when it was stopped unfinished (synthesis specification, Layout). No routed figure, DRC count or equivalence check exists for the whole small build. An earlier run on older RTL was stopped by its time limit in clock tree synthesis, after 54 minutes of global placement on 4 cores, and its settings for run time have not yet been tried on a whole run.
 
 Features not yet built
 ----------------------
@@ -203,7 +203,7 @@ Verification limits:
   - ``cg_heap.cp_found.no_path`` and ``cg_heap.cp_heap_max.below_full``: both searches that the Verilator rows truncate (``top_heap_overflow``) had found a path, and both stopped at a full heap.
   - ``cg_record.cp_unmapped.unmapped``: no Verilator row gives a tile without a local chain.
 - Verilator's line coverage counts procedural blocks and the arms of if and case statements, not continuous assignments. ``hsl_cmd``, ``hsl_dma``, ``hsl_seq``, ``hsl_pea_array``, ``hsl_top`` and the two build tops hold only instances and assignments, so they have no point of their own, and the report marks them "no statement". Their wiring is exercised by the top-level tests but not measured. No toggle coverage was run.
-- ``make test`` holds 236 rows. The last whole ``bash .ci/run`` from a clean clone took 14 min 27 s on this 8-core machine, about 73 CPU-minutes, before the 33 top-level rows under Verilator were added, and an earlier one took 40 minutes with eight jobs. A whole run on two cores (``taskset -c 0,1`` with ``JOBS=2``) was not timed on this branch, so whether it stays within 60 minutes is not known. ``make coverage`` alone from an empty build directory took 37 minutes of wall time and 44 CPU-minutes with ``JOBS=3`` on the shared machine, most of it the 38 Verilator builds (1,678 s of build time, 371 s of it the top-level build). In CI it takes the passing Verilator runs of ``make test`` instead, so its own cost there is the two translations and the report, about 100 CPU-seconds.
+- ``make test`` holds 246 rows. A whole ``bash .ci/run`` from a clean clone with an empty HOME, pinned to two cores (``taskset -c 0,1`` with ``JOBS=2``), took 57 minutes for ``make lint`` and ``make test`` alone (``make test`` 55 minutes, 237 passed and the seven listed failures), against the aim of 60 minutes for the whole run, and stopped there, because two rows lost their output while the disk of the machine was full. Layout, synthesis and a second CI run kept the other six cores busy at the time, so the figure is pessimistic, but no quieter run was made. The same ``.ci/run`` pinned to six cores passed in 25 min 5 s. Bringing two cores under the aim needs fewer or shorter top-level rows in CI, for example ``perf_traffic`` and the large build's top-level batch, which was not done. ``make coverage`` alone from an empty build directory took 37 minutes of wall time and 44 CPU-minutes with ``JOBS=3`` on the shared machine, most of it the 38 Verilator builds (1,678 s of build time, 371 s of it the top-level build). In CI it takes the passing Verilator runs of ``make test`` instead, so its own cost there is the two translations and the report, about 100 CPU-seconds.
 
 Formal limits:
 
