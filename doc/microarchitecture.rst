@@ -34,7 +34,7 @@ Global buffer addressing
 
 Global buffer addresses are word addresses of 32 B words. The upper five bits select the physical bank and the lower ``GLB_ROW_W`` bits the word in the bank (10 in the large build, 8 in the small). A job's split gives per half the bank counts A, I, S and T of the anchor, IR, sequence and topology banks, with 2(A+I+S+T) = 32. Banks are assigned in this order, each logical bank taking its two halves back to back: anchor half 0 at bank 0, anchor half 1 at bank A, IR half 0 at 2A, IR half 1 at 2A+I, sequence halves at 2A+2I and 2A+2I+S, topology halves at 2A+2I+2S and 2A+2I+2S+T. A half is therefore a contiguous range of word addresses, and ``hsl_glb_map`` turns a split and a half into a base address and a word count. ``hsl_seq`` hands each unit the bases of its tile's halves in the tile context.
 
-Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, and returns ``rvalid`` with ``rdata`` exactly one cycle after a granted read. A port keeps ``req`` and its payload until ``gnt``. A port may issue a new request every cycle. Among requests to one bank the oldest waiting one wins, so a request waits at most six grants on its bank.
+Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, and returns ``rvalid`` with ``rdata`` exactly ``HSL_GLB_RD_LAT`` (4) cycles after a granted read. A port keeps ``req`` and its payload until ``gnt``. A port may issue a new request every cycle. Among requests to one bank the oldest waiting one wins, so a request waits at most six grants on its bank.
 
 .. list-table:: Global buffer ports
    :header-rows: 1
@@ -64,7 +64,56 @@ Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, an
      - hsl_flt
      - anchor links, chain table, CIGAR runs from hsl_tbk, record assembly
 
-The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data one cycle after the grant as on every port.
+Buffer access pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+The banks are spread over the unit, so no wire runs from a port to a bank and back in one cycle. The bank arbiters sit at the port side of the unit, where ``req`` and ``gnt`` stay short, and ``gnt`` is given in the cycle of the request as before. From there every access takes the same four register stages:
+
+.. list-table:: Stages of one access granted in cycle t
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - t
+     - arbitration, the granted request is registered per bank
+   * - t+1
+     - the registered request reaches its bank, and the bank's macro takes the access at the end of the cycle
+   * - t+2
+     - the macro's read word is registered at the bank
+   * - t+3
+     - the word crosses to the port through the bank select and is registered at the port
+   * - t+4
+     - ``rvalid`` and ``rdata`` at the port
+
+Every bank still completes one access per clock and starts a new one every clock, so each port keeps one access per cycle, and only the read latency seen at a port grows. Reads of one port return in grant order. There is no ready on the return path: a granted read returns its word in cycle t+4 whatever its client is doing, so a client that stops early (abort, RELEASE, a tile end, a mode switch) counts the reads it has in flight and drops their words, and starts no read whose word it could take for an earlier one. Clients with independent reads issue them back to back and size their queues for the latency times their rate, so the latency is paid once per dependent step and not once per read.
+
+Write visibility is set by the grant. Every port reaches every bank through the same stages, so the accesses of one bank take effect in their grant order. A write granted in cycle t is seen by every read of any port granted in cycle t+1 or later, and a read granted before it returns the old word. A unit that hands an area of the buffer to another unit signals the hand-over no earlier than the cycle after the grant of the last write of that area, never when a write is merely accepted into a queue of its own. ``hsl_glb_chk`` keeps a copy of every bank, written at each write grant, and checks every read word against the copy as it stood at the read's grant.
+
+.. list-table:: Hand-overs through the buffer
+   :header-rows: 1
+
+   * - writer (port)
+     - reader (port)
+     - area
+     - signal
+   * - ``hsl_dma`` fill (0)
+     - ``hsl_pea``, ``hsl_gpf``, the feeder, ``hsl_flt``
+     - anchors, query, bin image
+     - ``rd_done_valid`` after the grant of the request's last write
+   * - ``hsl_flt`` (6)
+     - ``hsl_dma`` write source (1)
+     - record body and header
+     - the record write request, issued after the grant of the area's last write
+   * - ``hsl_gpf`` (3)
+     - the feeder (5), ``hsl_flt`` (6)
+     - path records
+     - the pair result, sent after the grant of the record's last write
+   * - ``hsl_flt`` (6)
+     - ``hsl_gpf`` (3)
+     - chain table
+     - ``flt_gpf_chain_count``, which counts a chain word from the cycle after its grant
+
+The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
 DMA clients
 -----------
@@ -723,4 +772,22 @@ W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its reco
 Row bank port
 ~~~~~~~~~~~~~
 
-Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank), and a traceback read of the row holds all five banks for that cycle. Each walker has its own read port and reaches every row. The dispatch rule keeps two walkers off one row, so a row sees at most one traceback read per cycle and needs no arbiter between walkers. ``hsl_spad`` returns a walker's data from the row of its registered request. The scratchpad's checker asserts that no two walker requests or frees name the same row in one cycle. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
+The scratchpad is built as one slice per row (``hsl_spad_slice``), which holds the row's five region banks, its ring and its overflow detection and is placed beside the row's controller. Each row drives its five region banks in the same cycle (``pea_spad_en``, one address and one write word per bank) and keeps one-cycle access, so the pass round is unchanged. Each walker has its own read port and reaches every row through a registered network, because the walkers sit away from the rows:
+
+.. list-table:: Stages of one traceback read issued in cycle t
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - t
+     - the walker's request, registered at the row's slice
+   * - t+1
+     - the registered request takes all five banks of the row, and the row's own request of that cycle gets no grant
+   * - t+2
+     - the read word is registered in the slice
+   * - t+3
+     - the word crosses to the walker through the row select and is registered at the walker
+   * - t+4
+     - ``spad_tbk_rvalid`` and ``spad_tbk_rdata`` at the walker (``HSL_SPAD_TBK_LAT``)
+
+A walker may issue one read every cycle, and its reads return in issue order. A free takes the same first stage and reaches the ring in cycle t+1, so every read a walker issued before its free has taken the banks before the freed words can be allocated again. The dispatch rule keeps two walkers off one row, so a slice sees at most one traceback read per cycle and needs no arbiter between walkers. The scratchpad's checker asserts that no two walker requests or frees name the same row in one cycle. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
