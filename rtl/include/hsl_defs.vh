@@ -46,6 +46,7 @@ localparam integer HSL_GLB_PORT_GPF = 3;
 localparam integer HSL_GLB_PORT_FEED_QUERY = 4;
 localparam integer HSL_GLB_PORT_FEED_PATH = 5;
 localparam integer HSL_GLB_PORT_TBK_FLT = 6;
+localparam integer HSL_GLB_RD_LAT = 4;  // grant cycle to rvalid cycle
 
 // PE ARRAY
 localparam integer HSL_PE_PER_ROW = 12;
@@ -178,6 +179,7 @@ localparam integer HSL_SPAD_REGION_I1 = 1;
 localparam integer HSL_SPAD_REGION_D1 = 2;
 localparam integer HSL_SPAD_REGION_I2 = 3;
 localparam integer HSL_SPAD_REGION_D2 = 4;
+localparam integer HSL_SPAD_TBK_LAT = 4;  // walker request cycle to rvalid cycle
 localparam integer HSL_SPAD_WORD_W = 256;
 localparam integer HSL_TBK_GROUP_ROWS = 4;  // rows served by one traceback walker
 localparam integer HSL_TBK_READS = 5;  // reads of one traceback step
