@@ -603,3 +603,90 @@ A proposed change that let a waiting edit-distance item take an idle row ahead o
      - medium
      - No change needed. A feed is formed from the row table when it is issued, a take-over needs no feed of the item in flight or starting, and it clears the old row's feed requests. The specification now says so (Rows and items).
      - ``seq_large_s1`` and ``seq_small_s1`` (slot contents at each take), ``perf_rows_large`` (69 second-slot take-overs, every record equal to the model)
+
+Pipelined buffer access and scratchpad slices
+---------------------------------------------
+
+The layout revisions were reviewed in two steps. The plan's own review gave findings LR-1 to LR-5 (listed with the changes they concern below and under Walked-run store and path feeds). The pipelined access to the global buffer and the per-row scratchpad slices with their registered traceback network were then reviewed by a reviewer who had not seen the RTL, from the requirements and the changed specification (microarchitecture: Global buffer addressing and Buffer access pipeline, Mode switch, Path finder, Traceback with Row bank port). The cases worked were a read after a write across the new registers, two ports on one bank, a walker read of a row that is writing, an abort or early tile end with reads in the pipeline, the mode switch with reads in flight, the path finder's dependent steps and a reset in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-3
+     - With queued buffer ports, a write accepted into one port's queue can be overtaken by another port's read of the same word (a record header read by the write-source port before the filter's header write reaches the bank), so stale data is written to memory.
+     - data corruption
+     - Request and grant are kept, and every port reaches every bank through the same four stages, so a write is seen by every read granted after it. Hand-overs wait for the grant of the last write (Buffer access pipeline, hand-over table).
+     - COVER_LR3
+   * - LR-4
+     - The path finder's settle is a dependent step, so each arc-cache miss and bubble-index read pays the whole new latency and the search slows below its pace of one extract-min per 9 cycles.
+     - missed target
+     - FIX_LR4
+     - COVER_LR4
+   * - LR-5
+     - The revision dropped the whole small build's layout, which the requirements ask for, and unit-by-unit runs see only SDC budgets for the new registered wires between units.
+     - requirement missed
+     - FIX_LR5
+     - COVER_LR5
+   * - PB-1
+     - The walker's step costs were stated for reads that return two cycles after the address is formed. With the new network a gap step takes 9 cycles and an M step 13 or 14 if its reads are not overlapped, and nothing shows that traceback still keeps R rows at 75% busy.
+     - missed target
+     - FIX_PB1
+     - COVER_PB1
+   * - PB-2
+     - A filter client holds ``req`` during the cycle of its bank grant. If the filter's request register reloads on the grant and the arbiter picks the same client again, the client gets two grants, and a chain write counts one word too many.
+     - data corruption
+     - No change needed. The filter's arbiter masks the client whose request the register holds while the register's request is up, which includes the grant cycle (``hsl_flt_port``), so the register reloads on the grant with another client or nothing. The text of Buffer access pipeline was read against the RTL for this.
+     - COVER_PB2
+   * - PB-3
+     - If ``flt_gpf_chain_closed`` rose in the cycle of the last chain's grant, the path finder would see a count of 0 with closed high and take the tile as having no chain.
+     - data corruption
+     - FIX_PB3
+     - COVER_PB3
+   * - PB-4
+     - Two ports that first request one bank in the same cycle have equal ages, and the text did not say which is granted, while the grant order decides whether a read sees a write.
+     - unclear rule
+     - The specification states that each bank arbiter keeps a total order of its ports by the time since each was last served, starting in port order at reset, so requests never tie (``hsl_arb_age``).
+     - ``make formal`` (``arb_age_wait``, ``glb_grant``), ``glb_*`` unit rows with ``hsl_glb_chk``
+   * - PB-5
+     - A client that is aborted while its request waits for a busy bank has no granted read in flight, but its request is still granted and its word returns after the next tile's first read, which the client then takes for its own.
+     - data corruption
+     - The specification counts a read as in flight from its request, not its grant, because a port keeps ``req`` until ``gnt``. FIX_PB5
+     - COVER_PB5
+   * - PB-6
+     - A walker with reads in flight at RELEASE is handed a queued end, reads its trailer for the word count, and takes a stale word first, so the ring tail moves by a wrong count.
+     - data corruption
+     - The specification states that a walker counts its reads in flight, is idle only when none are left, and drops the words of an abandoned walk before it reads the next trailer. FIX_PB6
+     - COVER_PB6
+   * - PB-7
+     - A chain or pair result that finds no room raises overflow, but the text did not say whether the path finder then stops waiting for a count that will not grow.
+     - hang
+     - FIX_PB7
+     - COVER_PB7
+   * - PB-8
+     - A write granted just before reset may never reach its bank, the checker's copy then disagrees with the bank, and the text said nothing of the contents after reset.
+     - unclear rule
+     - The specification states that reset clears every stage's valid bit, that the contents are undefined after reset and nothing reads an area before writing it, and that the checker marks its copy unknown at reset.
+     - COVER_PB8
+   * - PB-9
+     - With four cycles of read latency, the first anchor of chaining mode can issue no earlier than seven cycles after the array's last row operation, so the 3-cycle mode switch is missed unless the anchor stream reads ahead.
+     - missed target
+     - FIX_PB9
+     - COVER_PB9
+   * - PB-10
+     - The row's request that meets a traceback read was said to get no grant, but no signal or retry was named, and a row going ahead would lose its pass write.
+     - unclear rule
+     - The specification names ``spad_pea_gnt``, low in that cycle, and says that the row holds and repeats its request, so its round slips by one cycle as before.
+     - COVER_PB10
+   * - PB-11
+     - The anchor stream's stall cause still spoke of a read not yet granted, and queue sizes left out the wait for a bank.
+     - minor
+     - Queues are sized for the latency plus at most six grants of waiting (Buffer access pipeline). FIX_PB11
+     - COVER_PB11
+
+Cases worked and judged not to be faults: a write granted in cycle t and a read of any port granted in t+1 or later, a read granted before a write of the same word, a hand-over signalled on the write's grant (a read of that bank cannot be granted in the same cycle), two ports on one bank in consecutive cycles and the six-grant bound, a walker's free against the row's next allocation, a walker read against a row's writes (the walker reads ended items only), the chain count on port 6, the path finder's signals after LC, the switch from chaining to alignment (no buffer read in the path), and an abort of a client whose reads are already granted.

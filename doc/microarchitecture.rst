@@ -85,7 +85,9 @@ The banks are spread over the unit, so no wire runs from a port to a bank and ba
    * - t+4
      - ``rvalid`` and ``rdata`` at the port
 
-Every bank still completes one access per clock and starts a new one every clock, so each port keeps one access per cycle, and only the read latency seen at a port grows. Reads of one port return in grant order. There is no ready on the return path: a granted read returns its word in cycle t+4 whatever its client is doing, so a client that stops early (abort, RELEASE, a tile end, a mode switch) counts the reads it has in flight and drops their words, and starts no read whose word it could take for an earlier one. Clients with independent reads issue them back to back and size their queues for the latency times their rate, so the latency is paid once per dependent step and not once per read.
+Every bank still completes one access per clock and starts a new one every clock, so each port keeps one access per cycle, and only the read latency seen at a port grows. Reads of one port return in grant order. Each bank arbiter keeps a total order of its seven ports by the time since each was last served, starting in port order at reset, so two requests never tie and the oldest is always defined. There is no ready on the return path: a granted read returns its word in cycle t+4 whatever its client is doing, so a client that stops early (abort, RELEASE, a tile end, a mode switch) counts the reads it has in flight and drops their words, and starts no read whose word it could take for an earlier one. A read counts as in flight from its request, not from its grant, because a port keeps ``req`` until ``gnt`` and a request still waiting for its bank will be granted and return a word after the client has stopped. Queues are sized for the latency plus the wait for a bank, which is at most six grants.
+
+Reset clears the valid bits of every stage, so no ``rvalid`` appears for a read granted before reset, and a write granted within the four cycles before reset may or may not reach its bank. The contents of the buffer and the scratchpad are undefined after reset, and no unit reads a word of an area that it has not written, or been handed, since reset. ``hsl_glb_chk`` marks every word of its copy unknown at reset and checks a read only against a known word. Clients with independent reads issue them back to back and size their queues for the latency times their rate, so the latency is paid once per dependent step and not once per read.
 
 Write visibility is set by the grant. Every port reaches every bank through the same stages, so the accesses of one bank take effect in their grant order. A write granted in cycle t is seen by every read of any port granted in cycle t+1 or later, and a read granted before it returns the old word. A unit that hands an area of the buffer to another unit signals the hand-over no earlier than the cycle after the grant of the last write of that area, never when a write is merely accepted into a queue of its own. ``hsl_glb_chk`` keeps a copy of every bank, written at each write grant, and checks every read word against the copy as it stood at the read's grant.
 
@@ -790,4 +792,4 @@ The scratchpad is built as one slice per row (``hsl_spad_slice``), which holds t
    * - t+4
      - ``spad_tbk_rvalid`` and ``spad_tbk_rdata`` at the walker (``HSL_SPAD_TBK_LAT``)
 
-A walker may issue one read every cycle, and its reads return in issue order. A free takes the same first stage and reaches the ring in cycle t+1, so every read a walker issued before its free has taken the banks before the freed words can be allocated again. The dispatch rule keeps two walkers off one row, so a slice sees at most one traceback read per cycle and needs no arbiter between walkers. The scratchpad's checker asserts that no two walker requests or frees name the same row in one cycle. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
+A walker may issue one read every cycle, and its reads return in issue order. A free takes the same first stage and reaches the ring in cycle t+1, so every read a walker issued before its free has taken the banks before the freed words can be allocated again. A row whose request meets a traceback read sees ``spad_pea_gnt`` low in that cycle, holds the request unchanged and repeats it in the next cycle, so its round slips by one cycle, as it did when traceback reads took one cycle. A walker counts its reads in flight and is idle only when none are left. At RELEASE it drops the words of reads issued for the walk it abandons before it reads the trailer of the next end, because a free without a walk takes the item's word count from that trailer. The dispatch rule keeps two walkers off one row, so a slice sees at most one traceback read per cycle and needs no arbiter between walkers. The scratchpad's checker asserts that no two walker requests or frees name the same row in one cycle. A prologue round reads M at s−o1−e1 and the four gap banks in its first slot, M at s−o2−e2 in the second and M at s−x in the third, and skips slots whose source is out of range. A pass writes all five banks in one cycle. The steady round of a score is given under Pass schedule.
