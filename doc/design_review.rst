@@ -646,8 +646,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-3
      - If ``flt_gpf_chain_closed`` rose in the cycle of the last chain's grant, the path finder would see a count of 0 with closed high and take the tile as having no chain.
      - data corruption
-     - FIX_PB3
-     - COVER_PB3
+     - No change needed. ``hsl_flt_lc`` registers closed from the cycle after the last kept chain's grant has emptied its chain queue, so closed rises one cycle after the count shows its final value. The case was read in the RTL.
+     - ``gpf_*`` unit rows (tiles closed with a count of 0 and closed after the path finder waits), ``top_tiles_*``, ``top_partition_small``
    * - PB-4
      - Two ports that first request one bank in the same cycle have equal ages, and the text did not say which is granted, while the grant order decides whether a read sees a write.
      - unclear rule
@@ -666,8 +666,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-7
      - A chain or pair result that finds no room raises overflow, but the text did not say whether the path finder then stops waiting for a count that will not grow.
      - hang
-     - FIX_PB7
-     - COVER_PB7
+     - No change needed. Closed depends only on the end of the array's chain stream and on the grants of the kept chains, which an overflow does not stop, and after an overflow the path finder answers every later pair at once and is done once closed is high (microarchitecture specification, Path finder).
+     - ``gpf_*`` unit rows (filter overflow in the middle of a search), ``top_chain_overflow``, ``top_ir_overflow_small``
    * - PB-8
      - A write granted just before reset may never reach its bank, the checker's copy then disagrees with the bank, and the text said nothing of the contents after reset.
      - unclear rule
