@@ -146,12 +146,15 @@ module hsl_gpf_chk (
   `include "hsl_defs.vh"
   `include "hsl_if.vh"
 
+  logic [HSL_GLB_RD_LAT-1:0] reads_in_flight;
   logic read_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_pending <= 1'b0;
-    else read_pending <= glb_req && glb_gnt && !glb_we;
+    if (!rst_n) reads_in_flight <= '0;
+    else reads_in_flight <= {reads_in_flight[HSL_GLB_RD_LAT-2:0], glb_req && glb_gnt && !glb_we};
   end
+
+  assign read_pending = reads_in_flight[HSL_GLB_RD_LAT-1];
 
   // RESET
   // A run from a random start can take its first edge before any falling
@@ -302,6 +305,8 @@ module hsl_gpf_cache_chk (
     input logic        glb_rvalid
 );
 
+  `include "hsl_defs.vh"
+
   logic waiting;  // a request was taken and not yet answered
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,7 +333,8 @@ module hsl_gpf_cache_chk (
   ));
 
   a_fill_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_gnt |=> glb_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      glb_req && glb_gnt |-> ##HSL_GLB_RD_LAT glb_rvalid);
 
   c_hit :
   cover property (@(posedge clk) disable iff (!rst_n) resp_valid && !glb_rvalid);

@@ -126,6 +126,7 @@ module hsl_gpf_port (
   // ARC CACHE
   wire        fill_req;
   wire [15:0] fill_addr;
+  wire        fill_rvalid;
   wire        glb_pick_rec;
   wire [ 1:0] glb_pick;
 
@@ -143,7 +144,7 @@ module hsl_gpf_port (
       .glb_req   (fill_req),
       .glb_addr  (fill_addr),
       .glb_gnt   (glb_gnt && (glb_pick == PICK_FILL)),
-      .glb_rvalid(glb_rvalid),
+      .glb_rvalid(fill_rvalid),
       .glb_rdata (glb_rdata)
   );
 
@@ -151,9 +152,8 @@ module hsl_gpf_port (
   // A record write and a cache fill can meet because the search runs during
   // a record. The write goes first, then the fill, then a chain read, and a
   // request not yet granted keeps the port.
-  reg        glb_held_q;
-  reg  [1:0] glb_held_pick_q;
-  reg        chain_read_q;
+  reg       glb_held_q;
+  reg [1:0] glb_held_pick_q;
 
   assign glb_pick = glb_held_q ? glb_held_pick_q : rec_glb_req ? PICK_REC :
       fill_req ? PICK_FILL : PICK_CHAIN;
@@ -166,19 +166,36 @@ module hsl_gpf_port (
   assign glb_wdata = rec_glb_wdata;
   assign rec_glb_gnt = glb_gnt && glb_pick_rec;
   assign chain_gnt = glb_gnt && (glb_pick == PICK_CHAIN);
-  assign chain_rvalid = glb_rvalid && chain_read_q;
   assign cache_glb_req = fill_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       glb_held_q      <= 1'b0;
       glb_held_pick_q <= PICK_REC;
-      chain_read_q    <= 1'b0;
     end else begin
       glb_held_q      <= glb_req && !glb_gnt;
       glb_held_pick_q <= glb_pick;
-      chain_read_q    <= chain_gnt;
     end
   end
+
+  // READ OWNERS
+  // One stage per cycle of read latency, so the last stage names the owner
+  // of the word returning in this cycle. A word with no owner (a read in
+  // flight at reset) is dropped.
+  reg [HSL_GLB_RD_LAT-1:0] owner_fill_q;
+  reg [HSL_GLB_RD_LAT-1:0] owner_chain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_fill_q  <= {HSL_GLB_RD_LAT{1'b0}};
+      owner_chain_q <= {HSL_GLB_RD_LAT{1'b0}};
+    end else begin
+      owner_fill_q  <= {owner_fill_q[HSL_GLB_RD_LAT-2:0], glb_gnt && (glb_pick == PICK_FILL)};
+      owner_chain_q <= {owner_chain_q[HSL_GLB_RD_LAT-2:0], chain_gnt};
+    end
+  end
+
+  assign fill_rvalid  = glb_rvalid && owner_fill_q[HSL_GLB_RD_LAT-1];
+  assign chain_rvalid = glb_rvalid && owner_chain_q[HSL_GLB_RD_LAT-1];
 
 endmodule

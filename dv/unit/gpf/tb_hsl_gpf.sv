@@ -657,13 +657,14 @@ endinterface
 
 import tb_hsl_gpf_pkg::*;
 
-// Global buffer port with random grants, one cycle of read latency.
+// Global buffer port with random grants. A read returns the word as it stood
+// at its grant, HSL_GLB_RD_LAT cycles after the grant.
 class gpf_buffer;
   virtual hsl_gpf_if vif;
   bit [255:0] words[int];
   int unsigned grant_pct = 70;
-  bit read_pending;
-  int read_addr;
+  bit read_valid[HSL_GLB_RD_LAT];
+  bit [255:0] read_data[HSL_GLB_RD_LAT];
   int writes = 0;
   int reads = 0;
 
@@ -675,23 +676,31 @@ class gpf_buffer;
     foreach (image.words[addr]) words[addr] = image.words[addr];
   endfunction
 
+  function void flush();
+    foreach (read_valid[n]) read_valid[n] = 0;
+  endfunction
+
   function void sample ();
-    read_pending = 0;
+    for (int n = HSL_GLB_RD_LAT - 1; n > 0; n--) begin
+      read_valid[n] = read_valid[n-1];
+      read_data[n]  = read_data[n-1];
+    end
+    read_valid[0] = 0;
     if (vif.glb_req && vif.glb_gnt) begin
       if (vif.glb_we) begin
         words[int'(vif.glb_addr)] = vif.glb_wdata;
         writes++;
       end else begin
-        read_pending = 1;
-        read_addr = int'(vif.glb_addr);
+        read_valid[0] = 1;
+        read_data[0]  = word(int'(vif.glb_addr));
         reads++;
       end
     end
   endfunction
 
   function void drive();
-    vif.glb_rvalid = read_pending;
-    vif.glb_rdata  = (read_pending && words.exists(read_addr)) ? words[read_addr] : '0;
+    vif.glb_rvalid = read_valid[HSL_GLB_RD_LAT-1];
+    vif.glb_rdata  = read_valid[HSL_GLB_RD_LAT-1] ? read_data[HSL_GLB_RD_LAT-1] : '0;
     vif.glb_gnt    = vif.glb_req && ($urandom_range(99) < grant_pct);
   endfunction
 
@@ -1214,7 +1223,7 @@ module tb_hsl_gpf #(
     gpf_if.rst_n = 1'b0;
     gpf_if.seq_gpf_cmd_valid = 1'b0;
     gpf_if.glb_rvalid = 1'b0;
-    buffer.read_pending = 0;
+    buffer.flush();
     driver.clear();
     scoreboard.expected.delete();
     repeat (cycles) begin
