@@ -16,7 +16,7 @@ Blocks
    * - ``hsl_gpf_limit``
      - gap rule and distance threshold of a pair, pipelined
    * - ``hsl_gpf_port``
-     - arc cache requests of the four requesters, buffer port 3 shared by record writes, fills and chain table reads
+     - arc cache requests of the four requesters, adjacency prefetch, buffer port 3 shared by record writes, fills, prefetch fills and chain table reads, and the owner of every read in flight
    * - ``hsl_gpf_bubble``
      - bubble lookup through the bin image's bubble index, listed alleles into the path buffer
    * - ``hsl_gpf_search``
@@ -30,7 +30,7 @@ Blocks
    * - ``hsl_gpf_dist``
      - settlement count per vertex, tagged with a search epoch
    * - ``hsl_gpf_cache``
-     - arc cache, direct-mapped over topology half words
+     - arc cache, direct-mapped over topology half words, with prefetch probes beside the demand requests
    * - ``hsl_gpf_rec``
      - path buffer and record writer
 
@@ -39,7 +39,7 @@ Normal operation
 
 The unit answers every ``seq_xcmd`` it is given. An LC command starts a tile: the job's k, K_gc, maximum gap, threshold factor and slack are latched from the job slot of the tile context, and the two words of the bin header are read through the arc cache. Any other command is answered at once.
 
-Chains are taken one at a time from the chain table, chain n from word ``chain_base + n``, where ``chain_base = IR_BASE + ceil(T/4)`` is formed from the tile context (T is the tile's anchor count), as in ``hsl_flt``. The next chain is taken only when the pairs of the one before are answered. ``hsl_flt`` never waits for the path finder: it publishes how many chain words are written (``flt_gpf_chain_count``), whether that count is final (``flt_gpf_chain_closed``) and whether its part of the lower half overflowed (``flt_gpf_overflow``), as given in the microarchitecture specification (Path finder). The path finder reads chain n once ``n < flt_gpf_chain_count``. The read is a buffer read of port 3 that bypasses the arc cache, because the IR half is rewritten by every tile. It ranks after a record write and a cache fill and, like them, keeps the port until it is granted. In the state that takes a chain no other requester of port 3 is active, so a chain that is already written is taken in two cycles (request and grant, then the read data) plus the bank's waits. The chain's index is n, and the path finder keeps the vertex, query and reference ends of chain b and the index, vertex, ``q_end`` and ``r_end`` of the K_gc chains before it. Chain n is the tile's last when ``flt_gpf_chain_count`` is n + 1 and ``flt_gpf_chain_closed`` is high. When the path finder has answered the pairs of chain n and the count is still n + 1 with closed low, it waits. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The pair result has no LAST bit, because the path finder may learn that a chain was the last only after its pairs are answered. A tile with one chain has no pair result. A tile with no kept chain closes with a count of 0, and the path finder is done without a chain read or a pair result. ``gpf_seq_done_valid`` rises once ``flt_gpf_chain_closed`` is high and the pairs of every counted chain are reported.
+Chains are taken one at a time from the chain table, chain n from word ``chain_base + n``, where ``chain_base = IR_BASE + ceil(T/4)`` is formed from the tile context (T is the tile's anchor count), as in ``hsl_flt``. The next chain is taken only when the pairs of the one before are answered. ``hsl_flt`` never waits for the path finder: it publishes how many chain words are written (``flt_gpf_chain_count``), whether that count is final (``flt_gpf_chain_closed``) and whether its part of the lower half overflowed (``flt_gpf_overflow``), as given in the microarchitecture specification (Path finder). The path finder reads chain n once ``n < flt_gpf_chain_count``. The read is a buffer read of port 3 that bypasses the arc cache, because the IR half is rewritten by every tile. It ranks after a record write and a cache fill and, like them, keeps the port until it is granted. In the state that takes a chain no other requester of port 3 is active, except a prefetch fill of the search before that is still offered, so a chain that is already written is granted in the cycle of its request, plus the bank's waits, and its word arrives ``HSL_GLB_RD_LAT`` cycles after the grant. The chain's index is n, and the path finder keeps the vertex, query and reference ends of chain b and the index, vertex, ``q_end`` and ``r_end`` of the K_gc chains before it. Chain n is the tile's last when ``flt_gpf_chain_count`` is n + 1 and ``flt_gpf_chain_closed`` is high. When the path finder has answered the pairs of chain n and the count is still n + 1 with closed low, it waits. For each pair the bubble index of the bin image gives, in one read, the bubble table word that holds the bubbles whose entry is ``v_a``. Its two entries are compared with ``v_b`` in one cycle, and a pair that matches neither runs a search. For chain b the pairs are worked in the order a = b-1, b-2, and so on, one pair result each, including pairs that fail the gap rule (they report no path). The pair result has no LAST bit, because the path finder may learn that a chain was the last only after its pairs are answered. A tile with one chain has no pair result. A tile with no kept chain closes with a count of 0, and the path finder is done without a chain read or a pair result. ``gpf_seq_done_valid`` rises once ``flt_gpf_chain_closed`` is high and the pairs of every counted chain are reported.
 
 The path finder looks at ``flt_gpf_chain_count``, ``flt_gpf_chain_closed`` and ``flt_gpf_overflow`` only after its two bin header reads. ``hsl_flt`` clears them in the cycle after it accepts LC, which is the cycle in which the path finder accepts it too, so the path finder never sees the values of the tile before.
 
@@ -85,7 +85,7 @@ When a pop of the target is found, the walk reads the parent links from the node
 
 The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
-Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds a buffer read and a read-back to a read. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (236 inserts) or 3 (654 extract-mins), and the search took one extract-min per 9 cycles with 192 or more entries held, the heap being busy for 5,040 of 9,240 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds the grant, the buffer's read latency and a read-back to a read, about 7 cycles, and the adjacency prefetch (Arc cache) is there so that a pop rarely meets one. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (238 inserts) or 3 (654 extract-mins), and the search took 8.45 cycles per extract-min with 192 or more entries held, the heap being busy for 5,040 of 8,318 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
 
 Heap
 ----
@@ -140,6 +140,21 @@ Arc cache
 ---------
 
 The cache holds 256 words of the topology half, indexed by the low eight bits of the buffer word address and tagged with the rest, so the vertex entries and edge words of a bin of about a thousand vertices stay in it through a search. Vertex entries, edge words, bubble entries and path lists all pass through it. A filled line is read back from the array before it is returned, which costs two cycles per miss and keeps buffer read data out of the requesters' logic. ``seq_gpf_swap`` clears every valid bit, and a fill that is in flight during the swap is not kept.
+
+The cache serves its requesters one at a time, and every buffer read of port 3 has an owner (demand fill, prefetch fill or chain read) in a shift register of ``HSL_GLB_RD_LAT`` stages, so a returning word goes only to the read it belongs to. A word that has no owner, such as one granted before a reset, is dropped.
+
+Adjacency prefetch
+~~~~~~~~~~~~~~~~~~
+
+A pop's settle is a dependent step: its vertex entry names its edge words, and its edge words give the inserts. With the buffer's read latency a cold search pays about 7 cycles for each of these reads, and on the dense bin of ``gpf_rates`` the search slowed from 9.39 to 10.2 cycles per extract-min before we added the prefetch. The vertex and edge words of that bin missed 280 times, almost all on first use, so a larger cache would not have helped. We fetch the lists of the next pops into the cache while the current pop runs.
+
+- The heap's root and level 1 hold its two smallest keys, which are the next two pops unless a smaller key is inserted first. When either names a vertex other than the last two probed, the port probes the cache for that vertex's entry word.
+- A probe compares its tag in the cycle it is held. A miss starts a prefetch fill on port 3, which ranks after record writes and demand fills and, like them, keeps the port until it is granted. The returning word is written into the array in its own cycle, and a demand access waits for the next one.
+- A vertex probe wants its line. Once the line is in the array it is read in a cycle in which the array is free (a peek), and the entry's edge start and degree give the first edge word of the list and, when the list crosses a word, the next one. These edge probes go ahead of new vertex probes, because their pop comes first.
+- The bubble index word of a pair is probed while the gap rule of the pair is worked out.
+- A demand miss on a word whose prefetch fill is offered or in flight waits for that fill and reads the line again, so the word is read once.
+
+A prefetch only adds lines of the active topology half, so the demand side sees the same data as before and keeps its own order. A heap clear (start, stop or abort) and a swap drop the probes, peeks and edge probes that wait. A prefetch fill already offered or granted still completes, because the buffer has no ready on its return path. After a swap its word is written but its line stays invalid, and a peek whose line was replaced in the meantime is dropped. Since the probed lists belong to the next one or two pops, a prefetch seldom evicts a line that is about to be used. On the dense bin the misses fell to 50.
 
 Bubble lookup
 -------------
@@ -197,6 +212,6 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - ``tb_hsl_gpf``
      - every pair result and path record on generated bins, against a shortest-k reference with the same heap and node limits, and against exhaustive enumeration of paths (distance order and the backward tie-break) where the search was not truncated
    * - ``tb_hsl_gpf`` (``SELECT=5``)
-     - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, and the pair results against the reference
+     - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, the search pace (at most 9 cycles per extract-min with 192 or more entries held) and the pair results against the reference
 
-The testbench writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search finishes, every later pair is answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
+The testbench's buffer grants a request with a probability of 70% in each cycle and returns a read's word, as it stood at the grant, ``HSL_GLB_RD_LAT`` cycles after the grant. It writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search finishes, every later pair is answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. Every other random tile also gets a swap in 2% of its cycles, with the same bin loaded, so swaps meet demand and prefetch fills in flight. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.

@@ -10,6 +10,8 @@ module hsl_gpf_heap_chk (
     input logic [47:0] top_key,
     input logic [47:0] level1_key,
     input logic [ 8:0] level1_count,
+    input logic [47:0] second_key,
+    input logic        second_valid,
     input logic [ 8:0] occupancy,
     input logic        empty,
     input logic        full,
@@ -100,6 +102,14 @@ module hsl_gpf_heap_chk (
   a_root_below_child :
   assert property (@(posedge clk) disable iff (!rst_n)
       (level1_count != 0) |-> top_key <= level1_key);
+
+  // The second key feeds the prefetch, so it must be known whenever it is
+  // offered, including in the first search after reset.
+  a_second_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_valid |-> level1_count != 0 && second_key == level1_key && !$isunknown(
+      second_key
+  ));
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -302,7 +312,20 @@ module hsl_gpf_cache_chk (
     input logic        glb_req,
     input logic [15:0] glb_addr,
     input logic        glb_gnt,
-    input logic        glb_rvalid
+    input logic        glb_rvalid,
+    input logic        probe_valid,
+    input logic        probe_ready,
+    input logic        probe_resp_valid,
+    input logic        pf_glb_req,
+    input logic [15:0] pf_glb_addr,
+    input logic        pf_glb_gnt,
+    input logic        pf_glb_rvalid,
+    input logic        pf_write,
+    input logic        fill_done,
+    input logic        accept,
+    input logic        reread,
+    input logic        peek,
+    input logic        merging
 );
 
   `include "hsl_defs.vh"
@@ -338,6 +361,49 @@ module hsl_gpf_cache_chk (
 
   c_hit :
   cover property (@(posedge clk) disable iff (!rst_n) resp_valid && !glb_rvalid);
+
+  // PREFETCH
+  a_prefetch_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_glb_req && !pf_glb_gnt |=> pf_glb_req && $stable(
+      pf_glb_addr
+  ));
+
+  a_prefetch_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pf_glb_req && pf_glb_gnt |-> ##HSL_GLB_RD_LAT pf_glb_rvalid);
+
+  a_prefetch_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_glb_rvalid == pf_write);
+
+  a_prefetch_no_demand_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pf_glb_rvalid && glb_rvalid));
+
+  // The data array takes one access per cycle.
+  a_array_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {pf_write, fill_done, accept || reread, peek}
+  ));
+
+  a_prefetch_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {probe_ready, probe_resp_valid, pf_glb_req, pf_write, peek, merging}
+  ));
+
+  a_probe_resp_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_resp_valid |-> !resp_valid);
+
+  c_probe :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_valid && probe_ready);
+
+  c_probe_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) probe_resp_valid);
+
+  c_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) merging);
+
+  c_invalidate_prefetch :
+  cover property (@(posedge clk) disable iff (!rst_n) invalidate && pf_glb_req);
 
   c_invalidate_busy :
   cover property (@(posedge clk) disable iff (!rst_n) invalidate && waiting);
@@ -413,6 +479,8 @@ bind hsl_gpf_heap hsl_gpf_heap_chk u_hsl_gpf_heap_chk (
     .top_key     (top_key),
     .level1_key  (level1_key),
     .level1_count(tree_count[0]),
+    .second_key  (second_key),
+    .second_valid(second_valid),
     .occupancy   (occupancy),
     .empty       (empty),
     .full        (full),
@@ -462,7 +530,20 @@ bind hsl_gpf_cache hsl_gpf_cache_chk u_hsl_gpf_cache_chk (
     .glb_req   (glb_req),
     .glb_addr  (glb_addr),
     .glb_gnt   (glb_gnt),
-    .glb_rvalid(glb_rvalid)
+    .glb_rvalid(glb_rvalid),
+    .probe_valid(probe_valid),
+    .probe_ready(probe_ready),
+    .probe_resp_valid(probe_resp_valid),
+    .pf_glb_req(pf_glb_req),
+    .pf_glb_addr(pf_glb_addr),
+    .pf_glb_gnt(pf_glb_gnt),
+    .pf_glb_rvalid(pf_glb_rvalid),
+    .pf_write(pf_write),
+    .fill_done(fill_done),
+    .accept(accept),
+    .reread(reread),
+    .peek(peek),
+    .merging(state_q == 3'd5)
 );
 
 bind hsl_gpf_search hsl_gpf_search_chk u_hsl_gpf_search_chk (

@@ -194,6 +194,10 @@ module hsl_gpf #(
   wire [HSL_VERTEX_W-1:0] search_path_vertex;
   wire search_cache_valid;
   wire [GA-1:0] search_cache_addr;
+  wire hint_flush;
+  wire [1:0] hint_valid;
+  wire [HSL_VERTEX_W-1:0] hint_first;
+  wire [HSL_VERTEX_W-1:0] hint_second;
 
   wire main_cache_valid;
   wire [GA-1:0] main_cache_addr;
@@ -593,6 +597,14 @@ module hsl_gpf #(
       .rec_valid    (rec_cache_valid),
       .rec_addr     (rec_cache_addr),
       .rec_ready    (rec_cache_ready),
+      .hint_flush   (hint_flush),
+      .hint_valid   (hint_valid),
+      .hint_first   (hint_first),
+      .hint_second  (hint_second),
+      .pair_hint_valid(limit_start_q),
+      .pair_hint_addr(index_base_q + {4'd0, a_vertex_q[15:4]}),
+      .vertex_base  (vertex_base_q),
+      .edge_base    (edge_base_q),
       .resp_valid   (cache_resp_valid),
       .resp_data    (cache_resp_data),
       .rec_glb_req  (rec_glb_req),
@@ -713,6 +725,10 @@ module hsl_gpf #(
       .cache_req_addr  (search_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data),
+      .hint_flush      (hint_flush),
+      .hint_valid      (hint_valid),
+      .hint_first      (hint_first),
+      .hint_second     (hint_second),
       .heap_occupancy  (gpf_prf_heap_occ),
       .heap_full       (gpf_prf_heap_full)
   );

@@ -10,6 +10,8 @@ module hsl_gpf_heap #(
     req_extract,
     req_key,
     top_key,
+    second_key,
+    second_valid,
     occupancy,
     empty,
     full,
@@ -26,6 +28,8 @@ module hsl_gpf_heap #(
   input wire req_extract;
   input wire [KEY_W-1:0] req_key;
   output wire [KEY_W-1:0] top_key;
+  output wire [KEY_W-1:0] second_key;  // level 1, the smallest key below the root
+  output wire second_valid;
   output wire [HSL_HEAP_OCC_W-1:0] occupancy;
   output wire empty;
   output wire full;
@@ -364,10 +368,12 @@ module hsl_gpf_heap #(
   endgenerate
 
   // OUTPUTS
-  assign top_key   = root_key_q;
-  assign occupancy = root_count_q;
-  assign empty     = root_empty;
-  assign full      = root_full;
-  assign drop      = accept_insert && root_full;
+  assign top_key      = root_key_q;
+  assign second_key   = level1_key;
+  assign second_valid = (tree_count[0] != {COUNT_W{1'b0}});
+  assign occupancy    = root_count_q;
+  assign empty        = root_empty;
+  assign full         = root_full;
+  assign drop         = accept_insert && root_full;
 
 endmodule

@@ -17,6 +17,14 @@ module hsl_gpf_port (
     rec_valid,
     rec_addr,
     rec_ready,
+    hint_flush,
+    hint_valid,
+    hint_first,
+    hint_second,
+    pair_hint_valid,
+    pair_hint_addr,
+    vertex_base,
+    edge_base,
     resp_valid,
     resp_data,
     rec_glb_req,
@@ -38,6 +46,7 @@ module hsl_gpf_port (
 );
 
   `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
 
   input wire clk;
   input wire rst_n;
@@ -58,6 +67,16 @@ module hsl_gpf_port (
   input wire rec_valid;
   input wire [HSL_GLB_ADDR_W-1:0] rec_addr;
   output wire rec_ready;
+
+  // ADJACENCY HINTS
+  input wire hint_flush;
+  input wire [1:0] hint_valid;
+  input wire [HSL_VERTEX_W-1:0] hint_first;
+  input wire [HSL_VERTEX_W-1:0] hint_second;
+  input wire pair_hint_valid;  // bubble index word of the next lookup
+  input wire [HSL_GLB_ADDR_W-1:0] pair_hint_addr;
+  input wire [HSL_GLB_ADDR_W-1:0] vertex_base;
+  input wire [HSL_GLB_ADDR_W-1:0] edge_base;
 
   // CACHE DATA (to whichever requester waits)
   output wire resp_valid;
@@ -89,6 +108,7 @@ module hsl_gpf_port (
   localparam [1:0] PICK_REC = 2'd0;
   localparam [1:0] PICK_FILL = 2'd1;
   localparam [1:0] PICK_CHAIN = 2'd2;
+  localparam [1:0] PICK_PREFETCH = 2'd3;
 
   // CACHE REQUEST SELECT
   // The search goes first, so the record of its last path never holds up
@@ -127,26 +147,119 @@ module hsl_gpf_port (
   wire        fill_req;
   wire [15:0] fill_addr;
   wire        fill_rvalid;
+  wire        probe_valid;
+  wire        probe_ready;
+  wire [15:0] probe_addr;
+  wire        probe_want;
+  wire [ 1:0] probe_tag;
+  wire        probe_resp_valid;
+  wire [ 1:0] probe_resp_tag;
+  wire        prefetch_req;
+  wire [15:0] prefetch_addr;
+  wire        prefetch_rvalid;
   wire        glb_pick_rec;
   wire [ 1:0] glb_pick;
 
   hsl_gpf_cache #(
       .LINES(256)
   ) u_cache (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .invalidate(invalidate),
-      .req_valid (cache_req_valid),
-      .req_ready (cache_req_ready),
-      .req_addr  (cache_req_addr),
-      .resp_valid(resp_valid),
-      .resp_data (resp_data),
-      .glb_req   (fill_req),
-      .glb_addr  (fill_addr),
-      .glb_gnt   (glb_gnt && (glb_pick == PICK_FILL)),
-      .glb_rvalid(fill_rvalid),
-      .glb_rdata (glb_rdata)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .invalidate      (invalidate),
+      .req_valid       (cache_req_valid),
+      .req_ready       (cache_req_ready),
+      .req_addr        (cache_req_addr),
+      .resp_valid      (resp_valid),
+      .resp_data       (resp_data),
+      .glb_req         (fill_req),
+      .glb_addr        (fill_addr),
+      .glb_gnt         (glb_gnt && (glb_pick == PICK_FILL)),
+      .glb_rvalid      (fill_rvalid),
+      .glb_rdata       (glb_rdata),
+      .probe_flush     (hint_flush),
+      .probe_valid     (probe_valid),
+      .probe_ready     (probe_ready),
+      .probe_addr      (probe_addr),
+      .probe_want      (probe_want),
+      .probe_tag       (probe_tag),
+      .probe_resp_valid(probe_resp_valid),
+      .probe_resp_tag  (probe_resp_tag),
+      .pf_glb_req      (prefetch_req),
+      .pf_glb_addr     (prefetch_addr),
+      .pf_glb_gnt      (glb_gnt && (glb_pick == PICK_PREFETCH)),
+      .pf_glb_rvalid   (prefetch_rvalid)
   );
+
+  // ADJACENCY PREFETCH
+  // A new vertex at the heap's root or level 1 is probed for its vertex
+  // entry, and the entry that comes back is probed for the first two words
+  // of its edge list. Edge probes go first, because their pop is closer. The
+  // bubble index word of a pair is probed while its gap rule is worked out.
+  reg [HSL_VERTEX_W-1:0] probed_q[0:1];
+  reg [1:0] probed_valid_q;
+  reg [1:0] edge_pending_q;
+  reg [HSL_GLB_ADDR_W-1:0] edge_addr_q[0:1];
+  wire [1:0] hint_new;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HSL_VX_W-1:0] probe_entry;  // edge start and degree only
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] probe_edge_first;
+  wire [7:0] probe_degree;
+  wire [8:0] probe_edge_span;
+  wire edge_pick;
+  wire vertex_pick;
+  wire [HSL_VERTEX_W-1:0] vertex_probe;
+
+  assign hint_new[0] = hint_valid[0] &&
+      !(probed_valid_q[0] && (probed_q[0] == hint_first)) &&
+      !(probed_valid_q[1] && (probed_q[1] == hint_first));
+  assign hint_new[1] = hint_valid[1] &&
+      !(probed_valid_q[0] && (probed_q[0] == hint_second)) &&
+      !(probed_valid_q[1] && (probed_q[1] == hint_second));
+  assign edge_pick = |edge_pending_q;
+  assign vertex_pick = !edge_pick && (|hint_new);
+  assign vertex_probe = hint_new[0] ? hint_first : hint_second;
+
+  assign probe_valid = edge_pick || vertex_pick || pair_hint_valid;
+  assign probe_addr = edge_pick ? (edge_pending_q[0] ? edge_addr_q[0] : edge_addr_q[1]) :
+      vertex_pick ? vertex_base + {2'd0, vertex_probe[15:2]} : pair_hint_addr;
+  assign probe_want = vertex_pick;
+  assign probe_tag = vertex_probe[1:0];
+
+  assign probe_entry = resp_data[probe_resp_tag*HSL_VX_W+:HSL_VX_W];
+  assign probe_edge_first = probe_entry[HSL_VX_EDGE_START_LSB+:HSL_VX_EDGE_START_W];
+  assign probe_degree = probe_entry[HSL_VX_DEGREE_LSB+:HSL_VX_DEGREE_W];
+  assign probe_edge_span = {6'd0, probe_edge_first[2:0]} + {1'b0, probe_degree};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probed_valid_q <= 2'b00;
+      edge_pending_q <= 2'b00;
+    end else if (hint_flush || invalidate) begin
+      probed_valid_q <= 2'b00;
+      edge_pending_q <= 2'b00;
+    end else begin
+      if (probe_resp_valid) begin
+        edge_pending_q <= {probe_edge_span > 9'd8, probe_degree != 8'd0};
+      end else if (probe_ready && edge_pick) begin
+        edge_pending_q <= edge_pending_q[0] ? {edge_pending_q[1], 1'b0} : 2'b00;
+      end
+      if (probe_ready && vertex_pick) begin
+        probed_valid_q <= {probed_valid_q[0], 1'b1};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (probe_resp_valid) begin
+      edge_addr_q[0] <= edge_base + {3'd0, probe_edge_first[15:3]};
+      edge_addr_q[1] <= edge_base + {3'd0, probe_edge_first[15:3]} + 16'd1;
+    end
+    if (probe_ready && vertex_pick) begin
+      probed_q[0] <= vertex_probe;
+      probed_q[1] <= probed_q[0];
+    end
+  end
 
   // BUFFER PORT
   // A record write and a cache fill can meet because the search runs during
@@ -156,17 +269,19 @@ module hsl_gpf_port (
   reg [1:0] glb_held_pick_q;
 
   assign glb_pick = glb_held_q ? glb_held_pick_q : rec_glb_req ? PICK_REC :
-      fill_req ? PICK_FILL : PICK_CHAIN;
+      fill_req ? PICK_FILL : prefetch_req ? PICK_PREFETCH : PICK_CHAIN;
   assign glb_pick_rec = (glb_pick == PICK_REC);
   assign glb_req = (glb_pick == PICK_REC) ? rec_glb_req :
-      (glb_pick == PICK_FILL) ? fill_req : chain_valid;
+      (glb_pick == PICK_FILL) ? fill_req : (glb_pick == PICK_PREFETCH) ? prefetch_req :
+      chain_valid;
   assign glb_we = glb_pick_rec;
   assign glb_addr = (glb_pick == PICK_REC) ? rec_glb_addr :
-      (glb_pick == PICK_FILL) ? fill_addr : chain_addr;
+      (glb_pick == PICK_FILL) ? fill_addr : (glb_pick == PICK_PREFETCH) ? prefetch_addr :
+      chain_addr;
   assign glb_wdata = rec_glb_wdata;
   assign rec_glb_gnt = glb_gnt && glb_pick_rec;
   assign chain_gnt = glb_gnt && (glb_pick == PICK_CHAIN);
-  assign cache_glb_req = fill_req;
+  assign cache_glb_req = fill_req || prefetch_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,19 +298,25 @@ module hsl_gpf_port (
   // of the word returning in this cycle. A word with no owner (a read in
   // flight at reset) is dropped.
   reg [HSL_GLB_RD_LAT-1:0] owner_fill_q;
+  reg [HSL_GLB_RD_LAT-1:0] owner_prefetch_q;
   reg [HSL_GLB_RD_LAT-1:0] owner_chain_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owner_fill_q  <= {HSL_GLB_RD_LAT{1'b0}};
-      owner_chain_q <= {HSL_GLB_RD_LAT{1'b0}};
+      owner_fill_q     <= {HSL_GLB_RD_LAT{1'b0}};
+      owner_prefetch_q <= {HSL_GLB_RD_LAT{1'b0}};
+      owner_chain_q    <= {HSL_GLB_RD_LAT{1'b0}};
     end else begin
-      owner_fill_q  <= {owner_fill_q[HSL_GLB_RD_LAT-2:0], glb_gnt && (glb_pick == PICK_FILL)};
+      owner_fill_q <= {owner_fill_q[HSL_GLB_RD_LAT-2:0], glb_gnt && (glb_pick == PICK_FILL)};
+      owner_prefetch_q <= {
+        owner_prefetch_q[HSL_GLB_RD_LAT-2:0], glb_gnt && (glb_pick == PICK_PREFETCH)
+      };
       owner_chain_q <= {owner_chain_q[HSL_GLB_RD_LAT-2:0], chain_gnt};
     end
   end
 
-  assign fill_rvalid  = glb_rvalid && owner_fill_q[HSL_GLB_RD_LAT-1];
-  assign chain_rvalid = glb_rvalid && owner_chain_q[HSL_GLB_RD_LAT-1];
+  assign fill_rvalid     = glb_rvalid && owner_fill_q[HSL_GLB_RD_LAT-1];
+  assign prefetch_rvalid = glb_rvalid && owner_prefetch_q[HSL_GLB_RD_LAT-1];
+  assign chain_rvalid    = glb_rvalid && owner_chain_q[HSL_GLB_RD_LAT-1];
 
 endmodule

@@ -28,6 +28,10 @@ module hsl_gpf_search #(
     cache_req_addr,
     cache_resp_valid,
     cache_resp_data,
+    hint_flush,
+    hint_valid,
+    hint_first,
+    hint_second,
     heap_occupancy,
     heap_full
 );
@@ -68,6 +72,12 @@ module hsl_gpf_search #(
   output wire [HSL_GLB_ADDR_W-1:0] cache_req_addr;
   input wire cache_resp_valid;
   input wire [HSL_DATA_W-1:0] cache_resp_data;
+
+  // ADJACENCY HINTS (root and level 1 of the heap)
+  output wire hint_flush;
+  output wire [1:0] hint_valid;
+  output wire [HSL_VERTEX_W-1:0] hint_first;
+  output wire [HSL_VERTEX_W-1:0] hint_second;
 
   // HEAP COUNTERS
   output wire [HSL_HEAP_OCC_W-1:0] heap_occupancy;
@@ -130,6 +140,10 @@ module hsl_gpf_search #(
   wire heap_extract;
   wire [KEY_W-1:0] heap_key;
   wire [KEY_W-1:0] heap_top;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [KEY_W-1:0] heap_second;  // vertex field only
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire heap_second_valid;
   wire heap_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   wire heap_drop;  // never set, the search count keeps the heap below full
@@ -513,18 +527,20 @@ module hsl_gpf_search #(
   hsl_gpf_heap #(
       .KEY_W(KEY_W)
   ) u_heap (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (heap_clear),
-      .req_valid  (heap_valid),
-      .req_ready  (heap_ready),
-      .req_extract(heap_extract),
-      .req_key    (heap_key),
-      .top_key    (heap_top),
-      .occupancy  (heap_occupancy),
-      .empty      (heap_empty),
-      .full       (heap_full),
-      .drop       (heap_drop)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (heap_clear),
+      .req_valid   (heap_valid),
+      .req_ready   (heap_ready),
+      .req_extract (heap_extract),
+      .req_key     (heap_key),
+      .top_key     (heap_top),
+      .second_key  (heap_second),
+      .second_valid(heap_second_valid),
+      .occupancy   (heap_occupancy),
+      .empty       (heap_empty),
+      .full        (heap_full),
+      .drop        (heap_drop)
   );
 
   // RELAXATION AND INSERT QUEUE
@@ -637,9 +653,36 @@ module hsl_gpf_search #(
     end
   end
 
+  // ADJACENCY HINTS
+  // The two smallest keys of the heap are the next pops unless a smaller
+  // key is inserted first, so their lists are prefetched.
+  // The level 1 key is registered for the prefetch, because the heap's own
+  // paths from it are its critical ones.
+  reg hint_second_valid_q;
+  reg [HSL_VERTEX_W-1:0] hint_second_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_second_valid_q <= 1'b0;
+    end else begin
+      hint_second_valid_q <= (state_q == ST_RUN) && heap_second_valid && !heap_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    hint_second_q <= heap_second[HSL_PATH_NODE_W+:HSL_VERTEX_W];
+  end
+
+  assign hint_flush = heap_clear;
+  assign hint_valid = {
+    hint_second_valid_q && !heap_clear, (state_q == ST_RUN) && !heap_empty && !heap_clear
+  };
+  assign hint_first = top_vertex;
+  assign hint_second = hint_second_q;
+
   // OUTPUTS
-  assign done      = (state_q == ST_DONE);
+  assign done = (state_q == ST_DONE);
   assign truncated = truncated_q;
-  assign found     = found_q;
+  assign found = found_q;
 
 endmodule

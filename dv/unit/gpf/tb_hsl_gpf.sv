@@ -986,6 +986,7 @@ module tb_hsl_gpf #(
   localparam int CASE_RATES = 5;
   localparam int RATE_OCCUPANCY = 192;
   localparam int RATE_MIN_INTERVALS = 64;
+  localparam int RATE_PACE_CYCLES = 9;  // search cycles per extract-min on the dense bin
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int TILE_CYCLES = 400000;
@@ -1718,11 +1719,12 @@ module tb_hsl_gpf #(
         "gpf rates: largest measured interval %0d (insert) and %0d (extract-min), heap busy %0d of %0d cycles",
         rate_worst[0], rate_worst[1], rate_busy_cycles, rate_cycles);
     if (rate_accepted[1] != 0)
-      $display(
-          "gpf rates: %0d cycles per extract-min with %0d or more entries",
-          rate_cycles / rate_accepted[1],
-          RATE_OCCUPANCY
-      );
+      $display("gpf rates: %.2f cycles per extract-min with %0d or more entries",
+               real'(rate_cycles) / rate_accepted[1], RATE_OCCUPANCY);
+    if (rate_accepted[1] == 0 || rate_cycles > RATE_PACE_CYCLES * rate_accepted[1]) begin
+      $display("FAIL: the search is slower than one extract-min per %0d cycles", RATE_PACE_CYCLES);
+      errors++;
+    end
     if (rate_measured[0] < RATE_MIN_INTERVALS || rate_measured[1] < RATE_MIN_INTERVALS) begin
       $display("FAIL: fewer than %0d measured intervals of a kind", RATE_MIN_INTERVALS);
       errors++;

@@ -147,6 +147,8 @@ module tb_hsl_gpf_heap;
       .req_extract(heap_if.req_extract),
       .req_key    (heap_if.req_key),
       .top_key    (heap_if.top_key),
+      .second_key (),
+      .second_valid(),
       .occupancy  (heap_if.occupancy),
       .empty      (heap_if.empty),
       .full       (heap_if.full),
