@@ -10,8 +10,11 @@ module hsl_glb_chk #(
     input logic [7*256-1:0] wdata,
     input logic [      6:0] gnt,
     input logic [      6:0] rvalid,
+    input logic [7*256-1:0] rdata,
     input logic             glb_prf_conflict
 );
+
+  `include "hsl_defs.vh"
 
   localparam int PORTS = 7;
   localparam int BANK_LSB = GLB_ROW_W;
@@ -32,6 +35,81 @@ module hsl_glb_chk #(
     return mates;
   endfunction
 
+  // READ GRANTS IN FLIGHT
+  logic [HSL_GLB_RD_LAT-1:0][PORTS-1:0] read_grants_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_grants_q <= '0;
+    end else begin
+      read_grants_q <= {read_grants_q[HSL_GLB_RD_LAT-2:0], gnt & ~we};
+    end
+  end
+
+  // SHADOW BANKS
+  // Every write grant updates the shadow, and every read grant queues the
+  // shadow's word as it stands before the writes of its own cycle. A write
+  // granted in the last cycle before a reset may or may not reach its bank,
+  // so its word is forgotten at the reset.
+  logic [255:0] shadow[logic [15:0]];
+  logic [15:0] last_writes[$];
+  logic [256:0] expected[PORTS][$];  // known flag and word
+  int unsigned reads_compared;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (last_writes[w]) shadow.delete(last_writes[w]);
+      last_writes.delete();
+      for (int p = 0; p < PORTS; p++) expected[p].delete();
+    end else begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (rvalid[p]) begin
+          logic [256:0] entry;
+          a_read_expected :
+          assert (expected[p].size() != 0)
+          else $error("hsl_glb_chk: port %0d returned a word nobody asked for", p);
+          if (expected[p].size() != 0) begin
+            entry = expected[p].pop_front();
+            if (entry[256]) begin
+              a_read_matches_grant_order :
+              assert (rdata[p*256+:256] === entry[255:0])
+              else
+                $error(
+                    "hsl_glb_chk: port %0d read %h, the shadow held %h at the grant",
+                    p,
+                    rdata[p*256+:32],
+                    entry[31:0]
+                );
+              reads_compared++;
+            end
+          end
+        end
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        logic [15:0] word;
+        word = addr[p*16+:16];
+        if (gnt[p] && !we[p]) begin
+          expected[p].push_back(shadow.exists(word) ? {1'b1, shadow[word]} : '0);
+        end
+      end
+      last_writes.delete();
+      for (int p = 0; p < PORTS; p++) begin
+        if (gnt[p] && we[p]) begin
+          shadow[addr[p*16+:16]] = wdata[p*256+:256];
+          last_writes.push_back(addr[p*16+:16]);
+        end
+      end
+    end
+  end
+
+  final begin
+    for (int p = 0; p < PORTS; p++) begin
+      a_reads_returned :
+      assert (expected[p].size() <= HSL_GLB_RD_LAT)
+      else $error("hsl_glb_chk: port %0d ended with %0d reads unreturned", p, expected[p].size());
+    end
+  end
+
   // BOUNDED WAIT STATE
   // Grants of the same bank to other ports while a request waits.
   logic [PORTS-1:0][3:0] waited;
@@ -41,7 +119,7 @@ module hsl_glb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0);
 
   a_rvalid_after_read_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rvalid == $past(gnt & ~we));
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid == read_grants_q[HSL_GLB_RD_LAT-1]);
 
   a_conflict_flag :
   assert property (@(posedge clk) disable iff (!rst_n) glb_prf_conflict == |(req & ~gnt));
@@ -115,5 +193,6 @@ bind hsl_glb hsl_glb_chk #(
     .wdata           (wdata),
     .gnt             (gnt),
     .rvalid          (rvalid),
+    .rdata           (rdata),
     .glb_prf_conflict(glb_prf_conflict)
 );
