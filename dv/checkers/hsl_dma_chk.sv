@@ -66,6 +66,8 @@ module hsl_dma_chk (
     input logic         dma_prf_wr_beat
 );
 
+  `include "hsl_defs.vh"
+
   localparam int REQ_W = 90;
 
   wire  ar_fire = m_axi_arvalid && m_axi_arready;
@@ -240,12 +242,20 @@ module hsl_dma_chk (
       glb_src_addr
   ));
 
+  // Source reads granted in the last HSL_GLB_RD_LAT cycles
+  logic [HSL_GLB_RD_LAT-1:0] src_grants_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      src_grants_q <= '0;
+    end else begin
+      src_grants_q <= {src_grants_q[HSL_GLB_RD_LAT-2:0], glb_src_req && glb_src_gnt};
+    end
+  end
+
   a_src_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> glb_src_rvalid == $past(
-      glb_src_req && glb_src_gnt
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      glb_src_rvalid == src_grants_q[HSL_GLB_RD_LAT-1]);
 
   a_prf_rd :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -301,13 +311,13 @@ module hsl_dma_chk (
     logic [18:0] beats;
   } order_t;
 
-  order_t rd_order     [4] [$];
-  order_t wr_order     [2] [$];
-  int     rd_beat_count[2];
-  logic   rd_head_valid[2];
-  logic [3:0] rd_head_tag[2];
-  logic [18:0] rd_head_beats[2];
-  int     rd_head_next[2];
+  order_t        rd_order     [4] [$];
+  order_t        wr_order     [2] [$];
+  int            rd_beat_count[2];
+  logic          rd_head_valid[2];
+  logic   [ 3:0] rd_head_tag  [2];
+  logic   [18:0] rd_head_beats[2];
+  int            rd_head_next [2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -594,29 +604,29 @@ bind hsl_dma hsl_dma_chk u_hsl_dma_chk (
 );
 
 bind hsl_dma_rd hsl_dma_rd_chk u_hsl_dma_rd_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .used_q        (used_q),
-    .pend_q        (pend_q),
-    .out_in_ready  (out_in_ready),
-    .alloc         (alloc),
-    .free          (free),
-    .beat_valid_q  (beat_valid_q),
-    .beat_slot_q   (beat_slot_q),
-    .head_slot_q   (head_slot_q),
-    .alloc_slot_q  (alloc_slot_q),
-    .drain         (drain),
-    .bypass        (bypass),
-    .drain_ram     (drain_ram),
-    .rob_rd_addr   (rob_rd_addr),
-    .rob_wr_addr   (rob_wr_addr),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready),
-    .m_axi_rid     (m_axi_rid),
-    .head_beat_q   (head_beat_q),
+    .clk(clk),
+    .rst_n(rst_n),
+    .used_q(used_q),
+    .pend_q(pend_q),
+    .out_in_ready(out_in_ready),
+    .alloc(alloc),
+    .free(free),
+    .beat_valid_q(beat_valid_q),
+    .beat_slot_q(beat_slot_q),
+    .head_slot_q(head_slot_q),
+    .alloc_slot_q(alloc_slot_q),
+    .drain(drain),
+    .bypass(bypass),
+    .drain_ram(drain_ram),
+    .rob_rd_addr(rob_rd_addr),
+    .rob_wr_addr(rob_wr_addr),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rid(m_axi_rid),
+    .head_beat_q(head_beat_q),
     .head_pending_q(head_pending_q),
-    .head_last_q   (head_last_q),
-    .head_arrived  (arrived_q[head_slot_q]),
+    .head_last_q(head_last_q),
+    .head_arrived(arrived_q[head_slot_q]),
     // a burst allocated in the last cycle is still in the table's stage
     .head_len      ((stage_valid_q && stage_slot_q == head_slot_q) ? stage_len_q :
                     table_len_q[head_slot_q])

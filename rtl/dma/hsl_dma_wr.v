@@ -56,8 +56,12 @@ module hsl_dma_wr #(
   localparam integer QUEUE_COUNT_W = 4;
   localparam integer INLINE_DEPTH = 2;
   localparam integer INLINE_COUNT_W = 2;
-  localparam integer PREFETCH_DEPTH = 4;
-  localparam integer PREFETCH_COUNT_W = 3;
+  // A source read holds its credit from its grant until its word leaves the
+  // prefetch FIFO, HSL_GLB_RD_LAT + 2 cycles at best, and one more cycle
+  // passes before the FIFO's count drops.
+  localparam integer PREFETCH_DEPTH = HSL_GLB_RD_LAT + 4;
+  localparam integer PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
+  localparam integer WAIT_W = $clog2(HSL_GLB_RD_LAT + 1);
   localparam [PREFETCH_COUNT_W:0] PREFETCH_LIMIT = PREFETCH_DEPTH[PREFETCH_COUNT_W:0];
   localparam integer DONE_DEPTH = 2;
   localparam integer DONE_COUNT_W = 2;
@@ -344,7 +348,7 @@ module hsl_dma_wr #(
   reg                         src_req_q;
   reg  [      GLB_USED_W-1:0] src_addr_q;
   reg  [           LEN_W-1:0] src_offset_q;
-  reg                         src_pend_q;
+  reg  [          WAIT_W-1:0] src_wait_q;  // granted, word not yet returned
   wire [PREFETCH_COUNT_W-1:0] prefetch_count;
   wire                        src_slot_free;
   wire                        src_in_flight;
@@ -354,7 +358,7 @@ module hsl_dma_wr #(
   assign src_slot_free = !src_req_q || glb_src_gnt;
   assign src_in_flight = src_req_q && glb_src_gnt;
   assign src_issue = src_slot_free && src_cmd_valid &&
-      (({1'b0, prefetch_count} + {{PREFETCH_COUNT_W{1'b0}}, src_pend_q}
+      (({1'b0, prefetch_count} + {{(PREFETCH_COUNT_W + 1 - WAIT_W) {1'b0}}, src_wait_q}
         + {{PREFETCH_COUNT_W{1'b0}}, src_in_flight}) < PREFETCH_LIMIT);
   assign src_cmd_end = (src_offset_q == src_cmd[SRC_LEN_LSB+:LEN_W]);
   assign src_cmd_ready = src_issue && src_cmd_end;
@@ -363,9 +367,13 @@ module hsl_dma_wr #(
     if (!rst_n) begin
       src_req_q    <= 1'b0;
       src_offset_q <= {LEN_W{1'b0}};
-      src_pend_q   <= 1'b0;
+      src_wait_q   <= {WAIT_W{1'b0}};
     end else begin
-      src_pend_q <= src_in_flight;
+      if (src_in_flight && !glb_src_rvalid) begin
+        src_wait_q <= src_wait_q + 1'b1;
+      end else if (!src_in_flight && glb_src_rvalid) begin
+        src_wait_q <= src_wait_q - 1'b1;
+      end
       if (src_slot_free) begin
         src_req_q <= src_issue;
       end

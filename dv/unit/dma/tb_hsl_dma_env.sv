@@ -79,6 +79,7 @@ interface hsl_dma_if (
 endinterface
 
 package tb_hsl_dma_pkg;
+  `include "hsl_defs.vh"
 
   // CONTENT FUNCTIONS
   // Memory and buffer contents and the injected errors are functions of the
@@ -184,6 +185,7 @@ package tb_hsl_dma_pkg;
     int unsigned             glb;
     logic            [255:0] inline_data;
     int unsigned             done_beats;  // beats delivered or written so far
+    time                     last_fill_time;  // sampling time of the last fill write grant
     logic            [  1:0] worst;
 
     function logic [89:0] pack();
@@ -318,6 +320,7 @@ package tb_hsl_dma_pkg;
       req.worst =
           dma_content::worst(req.worst, dma_content::resp_of(req.first_beat() + req.done_beats, 0));
       req.done_beats++;
+      req.last_fill_time = $time;
     endfunction
 
     function void check_done(dma_req req, logic [11:0] done);
@@ -339,6 +342,8 @@ package tb_hsl_dma_pkg;
       req = rd_q[c].pop_front();
       if (req.done_beats != req.beats)
         fail($sformatf("%s done after %0d beats", req.name(), req.done_beats));
+      else if (req.last_fill_time == $time)
+        fail($sformatf("%s done in the cycle of its last write grant", req.name()));
       check_done(req, done);
       rd_requests_done++;
     endfunction
@@ -610,11 +615,10 @@ package tb_hsl_dma_pkg;
 
   // GLOBAL BUFFER PORTS
   class glb_model;
-    virtual hsl_dma_if        vif;
-    dma_knobs                 knobs;
-    dma_scoreboard            sb;
-    bit                       src_pending       = 0;
-    logic              [15:0] src_pending_addr;
+    virtual hsl_dma_if vif;
+    dma_knobs          knobs;
+    dma_scoreboard     sb;
+    int                src_returns[$];  // source read addresses, -1 for no read
 
     function new(virtual hsl_dma_if vif, dma_knobs knobs, dma_scoreboard sb);
       this.vif = vif;
@@ -627,22 +631,26 @@ package tb_hsl_dma_pkg;
         if (!vif.fill_we) sb.fail("fill port request without write enable");
         sb.fill_write(vif.fill_addr, vif.fill_wdata);
       end
-      src_pending = vif.src_req && vif.src_gnt;
-      if (src_pending) begin
+      if (vif.src_req && vif.src_gnt) begin
         if (vif.src_we) sb.fail("source port request with write enable");
-        src_pending_addr = vif.src_addr;
+        src_returns.push_back(int'(vif.src_addr));
+      end else begin
+        src_returns.push_back(-1);
       end
     endfunction
 
+    // A read granted in one cycle returns HSL_GLB_RD_LAT cycles later.
     function void drive();
+      int returning = -1;
+      if (src_returns.size() >= HSL_GLB_RD_LAT) returning = src_returns.pop_front();
       vif.fill_gnt   = vif.fill_req && chance(knobs.fill_gnt_pct);
       vif.src_gnt    = vif.src_req && chance(knobs.src_gnt_pct);
-      vif.src_rvalid = src_pending;
-      vif.src_rdata  = src_pending ? dma_content::glb_word(src_pending_addr) : {8{$urandom()}};
+      vif.src_rvalid = returning >= 0;
+      vif.src_rdata  = returning >= 0 ? dma_content::glb_word(returning) : {8{$urandom()}};
     endfunction
 
     function void flush();
-      src_pending = 0;
+      src_returns.delete();
     endfunction
   endclass
 
