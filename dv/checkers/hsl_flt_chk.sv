@@ -79,6 +79,8 @@ module hsl_flt_chk (
     input logic        edit_read
 );
 
+  `include "hsl_defs.vh"
+
   localparam logic [2:0] OP_LC = 3'd0;
   localparam logic [2:0] OP_ALIGN = 3'd3;
   localparam logic [2:0] OP_WRITEBACK = 3'd4;
@@ -129,13 +131,14 @@ module hsl_flt_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (client_gnt != '0) == (glb_req && glb_gnt));
 
   a_glb_read_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) glb_req && glb_gnt && !glb_we |=> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      glb_req && glb_gnt && !glb_we |-> ##HSL_GLB_RD_LAT glb_rvalid && $onehot(
       client_rvalid
-  ) || !glb_rvalid);
+  ));
 
   a_glb_no_stray_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(glb_req && glb_gnt && !glb_we) |=> client_rvalid == '0);
+      !(glb_req && glb_gnt && !glb_we) |-> ##HSL_GLB_RD_LAT client_rvalid == '0);
 
   // HANDSHAKES IN (obligations of the neighbours)
   a_anchor_in_hold :
@@ -186,12 +189,16 @@ module hsl_flt_chk (
   // only grows within a tile and is final once closed.
   a_chain_count_grows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !start_lc |=> start_lc || flt_gpf_chain_count >= $past(flt_gpf_chain_count));
+      !start_lc |=> start_lc || flt_gpf_chain_count >= $past(
+      flt_gpf_chain_count
+  ));
 
   a_chain_count_final :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_gpf_chain_closed && !start_lc |=> start_lc ||
-      (flt_gpf_chain_closed && $stable(flt_gpf_chain_count)));
+      (flt_gpf_chain_closed && $stable(
+      flt_gpf_chain_count
+  )));
 
   a_chain_count_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -401,8 +408,9 @@ module hsl_flt_edit_chk (
 
   // Passes run in order, each at most once per step.
   a_pass_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reading && !start |=> pass_q >= $past(pass_q) || em_state_q == EM_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) reading && !start |=> pass_q >= $past(
+      pass_q
+  ) || em_state_q == EM_IDLE);
 
   a_pass_has_pairs :
   assert property (@(posedge clk) disable iff (!rst_n) passing |-> passes_q[pass_q]);
@@ -431,35 +439,33 @@ bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
 module hsl_flt_edit_fold_chk #(
     parameter int ENTRIES = 16
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               start,
-    input logic               alloc_valid,
-    input logic               table_room,
-    input logic [ENTRIES-1:0] used_q,
-    input logic [ENTRIES-1:0] writing_q,
-    input logic [       15:0] entry_pair_q [ENTRIES],
-    input logic               head_valid,
-    input logic [       15:0] head_id,
-    input logic [       63:0] tag_used_q,
-    input logic               path_valid,
-    input logic               path_room,
-    input logic [        5:0] head_tag,
-    input logic               fold_valid_q,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       start,
+    input logic                       alloc_valid,
+    input logic                       table_room,
+    input logic [        ENTRIES-1:0] used_q,
+    input logic [        ENTRIES-1:0] writing_q,
+    input logic [               15:0] entry_pair_q[ENTRIES],
+    input logic                       head_valid,
+    input logic [               15:0] head_id,
+    input logic [               63:0] tag_used_q,
+    input logic                       path_valid,
+    input logic                       path_room,
+    input logic [                5:0] head_tag,
+    input logic                       fold_valid_q,
     input logic [$clog2(ENTRIES)-1:0] fold_entry_q,
-    input logic [        4:0] fold_rank_q,
-    input logic [ENTRIES-1:0] best_valid_q,
-    input logic [        4:0] best_rank_q  [ENTRIES],
-    input logic               pair_req,
-    input logic               pair_gnt,
-    input logic               pair_we,
-    input logic               busy
+    input logic [                4:0] fold_rank_q,
+    input logic [        ENTRIES-1:0] best_valid_q,
+    input logic [                4:0] best_rank_q [ENTRIES],
+    input logic                       pair_req,
+    input logic                       pair_gnt,
+    input logic                       pair_we,
+    input logic                       busy
 );
   logic [ENTRIES-1:0] hits;
 
-  always_comb
-    foreach (hits[e])
-    hits[e] = used_q[e] && entry_pair_q[e] == head_id;
+  always_comb foreach (hits[e]) hits[e] = used_q[e] && entry_pair_q[e] == head_id;
 
   // Every result finds exactly one entry in use for its pair.
   a_result_entry :
@@ -494,7 +500,9 @@ module hsl_flt_edit_fold_chk #(
 
   a_pair_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pair_req && !pair_gnt |=> pair_req && $stable(pair_we));
+      pair_req && !pair_gnt |=> pair_req && $stable(
+      pair_we
+  ));
 endmodule
 
 bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(

@@ -44,7 +44,6 @@ module hsl_flt_port #(
   // arbiter and the bank arbiter never fall in one cycle. A client keeps its
   // request until its grant, which comes at least one cycle after the request.
   reg  [N-1:0] owner_q;
-  reg  [N-1:0] read_owner_q;
   wire [N-1:0] arb_req;
   wire [N-1:0] arb_grant;
   wire         load;
@@ -85,17 +84,27 @@ module hsl_flt_port #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      glb_req      <= 1'b0;
-      glb_we       <= 1'b0;
-      owner_q      <= {N{1'b0}};
-      read_owner_q <= {N{1'b0}};
+      glb_req <= 1'b0;
+      glb_we  <= 1'b0;
+      owner_q <= {N{1'b0}};
+    end else if (load) begin
+      glb_req <= (arb_req != {N{1'b0}});
+      glb_we  <= pick_we;
+      owner_q <= arb_grant;
+    end
+  end
+
+  // READ OWNERS
+  // The owner of every granted read travels with it to the return.
+  localparam integer LAT = HSL_GLB_RD_LAT;
+
+  reg [LAT*N-1:0] read_owner_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_owner_q <= {(LAT * N) {1'b0}};
     end else begin
-      if (load) begin
-        glb_req <= (arb_req != {N{1'b0}});
-        glb_we  <= pick_we;
-        owner_q <= arb_grant;
-      end
-      read_owner_q <= (issue && !glb_we) ? owner_q : {N{1'b0}};
+      read_owner_q <= {read_owner_q[(LAT-1)*N-1:0], (issue && !glb_we) ? owner_q : {N{1'b0}}};
     end
   end
 
@@ -107,6 +116,6 @@ module hsl_flt_port #(
   end
 
   assign client_gnt    = owner_q & {N{issue}};
-  assign client_rvalid = read_owner_q & {N{glb_rvalid}};
+  assign client_rvalid = read_owner_q[(LAT-1)*N+:N] & {N{glb_rvalid}};
 
 endmodule

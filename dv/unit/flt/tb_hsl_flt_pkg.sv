@@ -728,8 +728,7 @@ package tb_hsl_flt_pkg;
     flt_env env;
     bit [255:0] mem[int];
     int gnt_pct = 70;
-    bit read_pending;
-    int read_addr;
+    bit [256:0] returns[$];  // valid and word of each cycle's read, oldest first
     bit rvalid;
     bit [255:0] rdata;
     int writes;
@@ -760,8 +759,10 @@ package tb_hsl_flt_pkg;
       return 0;
     endfunction
 
+    // A read takes the word of its grant cycle and returns it HSL_GLB_RD_LAT
+    // cycles later.
     function void sample (bit req, bit we, int addr, bit [255:0] wdata, bit gnt);
-      read_pending = 0;
+      returns.push_back((req && gnt && !we) ? {1'b1, word(addr)} : '0);
       if (!(req && gnt)) return;
       if (we) begin
         writes++;
@@ -771,15 +772,14 @@ package tb_hsl_flt_pkg;
         if (!in_tile_half(addr))
           flt_log::error($sformatf("buffer write at %h outside the IR half of its tile", addr));
         mem[addr] = wdata;
-      end else begin
-        read_pending = 1;
-        read_addr = addr;
       end
     endfunction
 
     function void drive();
-      rvalid = read_pending;
-      rdata  = read_pending ? word(read_addr) : noise();
+      bit [256:0] returning = '0;
+      if (returns.size() >= HSL_GLB_RD_LAT) returning = returns.pop_front();
+      rvalid = returning[256];
+      rdata  = rvalid ? returning[255:0] : noise();
     endfunction
 
     function bit grant(bit req);
