@@ -40,7 +40,9 @@ module hsl_pea_chain_feed (
   output wire [HSL_AN_W-1:0] anchor;
   input wire anchor_take;
 
-  localparam integer DEPTH = 8;
+  // Words in flight take HSL_GLB_RD_LAT entries, and seven more keep the
+  // stream going while the anchor bank serves other ports.
+  localparam integer DEPTH = HSL_GLB_RD_LAT + 7;
   localparam integer COUNT_W = 4;
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ONE = 1;
@@ -99,8 +101,9 @@ module hsl_pea_chain_feed (
   /* verilator lint_on UNUSEDSIGNAL */
 
   hsl_fifo #(
-      .WIDTH(256),
-      .DEPTH(DEPTH)
+      .WIDTH  (256),
+      .DEPTH  (DEPTH),
+      .COUNT_W(COUNT_W)
   ) u_words (
       .clk      (clk),
       .rst_n    (rst_n),
