@@ -48,18 +48,15 @@ module hsl_glb_chk #(
 
   // SHADOW BANKS
   // Every write grant updates the shadow, and every read grant queues the
-  // shadow's word as it stands before the writes of its own cycle. A write
-  // granted in the last cycle before a reset may or may not reach its bank,
-  // so its word is forgotten at the reset.
+  // shadow's word as it stands before the writes of its own cycle. The
+  // buffer's contents are undefined after reset, so the shadow starts empty.
   logic [255:0] shadow[logic [15:0]];
-  logic [15:0] last_writes[$];
   logic [256:0] expected[PORTS][$];  // known flag and word
   int unsigned reads_compared;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      foreach (last_writes[w]) shadow.delete(last_writes[w]);
-      last_writes.delete();
+      shadow.delete();
       for (int p = 0; p < PORTS; p++) expected[p].delete();
     end else begin
       for (int p = 0; p < PORTS; p++) begin
@@ -92,12 +89,8 @@ module hsl_glb_chk #(
           expected[p].push_back(shadow.exists(word) ? {1'b1, shadow[word]} : '0);
         end
       end
-      last_writes.delete();
       for (int p = 0; p < PORTS; p++) begin
-        if (gnt[p] && we[p]) begin
-          shadow[addr[p*16+:16]] = wdata[p*256+:256];
-          last_writes.push_back(addr[p*16+:16]);
-        end
+        if (gnt[p] && we[p]) shadow[addr[p*16+:16]] = wdata[p*256+:256];
       end
     end
   end

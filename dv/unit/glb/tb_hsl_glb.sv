@@ -138,7 +138,6 @@ module tb_hsl_glb #(
   bit [GLB_PORTS-1:0] last_granted;
   bit [GLB_PORTS-1:0] last_returned;
   bit [255:0] last_rdata[GLB_PORTS];
-  bit [15:0] last_writes[$];
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -242,11 +241,9 @@ module tb_hsl_glb #(
         in_flight[p].push_back(read);
       end
     end
-    last_writes.delete();
     for (int p = 0; p < GLB_PORTS; p++) begin
       if (granted[p] && drivers[p].cur.we) begin
         model.write(drivers[p].cur.addr, drivers[p].cur.wdata);
-        last_writes.push_back(drivers[p].cur.addr);
         writes_done++;
       end
     end
@@ -261,8 +258,8 @@ module tb_hsl_glb #(
     steps++;
   endtask
 
-  // The cycle in progress completes first. Its writes may or may not reach
-  // their banks before the reset, so the model forgets their words.
+  // The cycle in progress completes first. The contents are undefined after
+  // reset, so the model starts empty.
   task automatic apply_reset();
     if (rst_n === 1'b1) begin
       @(posedge clk);
@@ -273,8 +270,7 @@ module tb_hsl_glb #(
     we = '0;
     addr = '0;
     wdata = '0;
-    foreach (last_writes[w]) model.mem.delete(last_writes[w]);
-    last_writes.delete();
+    model.mem.delete();
     for (int p = 0; p < GLB_PORTS; p++) begin
       drivers[p].cur.active = 0;
       in_flight[p].delete();
@@ -412,7 +408,6 @@ module tb_hsl_glb #(
     for (int p = 0; p < GLB_PORTS; p++) drivers[p].rows_used = 16;
 
     // RESET UNDER TRAFFIC
-    // Memory contents survive a reset, so the model is kept.
     apply_reset();
     for (int p = 0; p < GLB_PORTS; p++) begin
       drivers[p].idle_pct  = 10;
