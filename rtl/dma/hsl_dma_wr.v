@@ -56,10 +56,11 @@ module hsl_dma_wr #(
   localparam integer QUEUE_COUNT_W = 4;
   localparam integer INLINE_DEPTH = 2;
   localparam integer INLINE_COUNT_W = 2;
-  // A source read holds its credit from its grant until its word leaves the
-  // prefetch FIFO, HSL_GLB_RD_LAT + 2 cycles at best, and one more cycle
-  // passes before the FIFO's count drops.
-  localparam integer PREFETCH_DEPTH = HSL_GLB_RD_LAT + 4;
+  // A source read holds its credit from its issue until its word leaves the
+  // prefetch FIFO, HSL_GLB_RD_LAT + 3 cycles at best, so HSL_GLB_RD_LAT + 4
+  // words keep one beat per cycle. The rest lets the reads run ahead by the
+  // longest wait for a bank.
+  localparam integer PREFETCH_DEPTH = HSL_GLB_RD_LAT + 4 + HSL_GLB_PORTS - 1;
   localparam integer PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam integer WAIT_W = $clog2(HSL_GLB_RD_LAT + 1);
   localparam [PREFETCH_COUNT_W:0] PREFETCH_LIMIT = PREFETCH_DEPTH[PREFETCH_COUNT_W:0];

@@ -40,9 +40,9 @@ module hsl_pea_chain_feed (
   output wire [HSL_AN_W-1:0] anchor;
   input wire anchor_take;
 
-  // Words in flight take HSL_GLB_RD_LAT entries, and seven more keep the
-  // stream going while the anchor bank serves other ports.
-  localparam integer DEPTH = HSL_GLB_RD_LAT + 7;
+  // Words in flight take HSL_GLB_RD_LAT entries. The rest covers the longest
+  // wait for the anchor bank, six grants, and one word being unpacked.
+  localparam integer DEPTH = HSL_GLB_RD_LAT + HSL_GLB_PORTS;
   localparam integer COUNT_W = 4;
   localparam [COUNT_W-1:0] DEPTH_COUNT = DEPTH[COUNT_W-1:0];
   localparam [COUNT_W-1:0] ONE = 1;
