@@ -622,7 +622,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - With queued buffer ports, a write accepted into one port's queue can be overtaken by another port's read of the same word (a record header read by the write-source port before the filter's header write reaches the bank), so stale data is written to memory.
      - data corruption
      - Request and grant are kept, and every port reaches every bank through the same four stages, so a write is seen by every read granted after it. Hand-overs wait for the grant of the last write (Buffer access pipeline, hand-over table).
-     - COVER_LR3
+     - ``glb_s1`` and ``glb_small_s2`` (24 hand-overs each way behind five ports on the same bank: a read granted in the cycle after the write's grant returns the new word, one granted in the cycle before returns the old), ``hsl_glb_chk`` (a shadow of every bank, every read checked against it at its grant) in every unit and top-level test, ``dma_all_s1`` (a fill's done after the grant of its last write)
    * - LR-4
      - The path finder's settle is a dependent step, so each arc-cache miss and bubble-index read pays the whole new latency and the search slows below its pace of one extract-min per 9 cycles.
      - missed target
@@ -642,12 +642,12 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - A filter client holds ``req`` during the cycle of its bank grant. If the filter's request register reloads on the grant and the arbiter picks the same client again, the client gets two grants, and a chain write counts one word too many.
      - data corruption
      - No change needed. The filter's arbiter masks the client whose request the register holds while the register's request is up, which includes the grant cycle (``hsl_flt_port``), so the register reloads on the grant with another client or nothing. The text of Buffer access pipeline was read against the RTL for this.
-     - COVER_PB2
+     - ``a_glb_grant_once`` of ``hsl_flt_chk`` in the ``flt_*`` rows and every top-level test. With the mask removed, ``flt_s1`` fails on it and on the chain table check.
    * - PB-3
      - If ``flt_gpf_chain_closed`` rose in the cycle of the last chain's grant, the path finder would see a count of 0 with closed high and take the tile as having no chain.
      - data corruption
-     - FIX_PB3
-     - COVER_PB3
+     - No change needed. The count takes a word in the cycle after its grant, and closed rises a cycle later, once the write queue is empty (``hsl_flt_lc``).
+     - ``a_chain_closed_after_count`` of ``hsl_flt_chk`` in the ``flt_*`` rows and every top-level test
    * - PB-4
      - Two ports that first request one bank in the same cycle have equal ages, and the text did not say which is granted, while the grant order decides whether a read sees a write.
      - unclear rule
@@ -672,7 +672,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - A write granted just before reset may never reach its bank, the checker's copy then disagrees with the bank, and the text said nothing of the contents after reset.
      - unclear rule
      - The specification states that reset clears every stage's valid bit, that the contents are undefined after reset and nothing reads an area before writing it, and that the checker marks its copy unknown at reset.
-     - COVER_PB8
+     - ``glb_s1`` and ``glb_small_s2`` (a reset under traffic on all seven ports and traffic from the first cycle after each reset, checked by the testbench and by ``hsl_glb_chk``)
    * - PB-9
      - With four cycles of read latency, the first anchor of chaining mode can issue no earlier than seven cycles after the array's last row operation, so the 3-cycle mode switch is missed unless the anchor stream reads ahead.
      - missed target
@@ -686,7 +686,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-11
      - The anchor stream's stall cause still spoke of a read not yet granted, and queue sizes left out the wait for a bank.
      - minor
-     - Queues are sized for the latency plus at most six grants of waiting (Buffer access pipeline). FIX_PB11
-     - COVER_PB11
+     - Queues are sized for the latency plus at most six grants of waiting (Buffer access pipeline). The anchor queue holds ``HSL_GLB_RD_LAT`` + 7 words and the write source's prefetch ``HSL_GLB_RD_LAT`` + 10, and the pace of the anchor stream names the first word of a tile and a wait beyond the queue as its only buffer stalls (Path finder).
+     - ``perf_lc_large`` and ``perf_lc_small`` (1.000 anchors per cycle on every generator tile), ``dma_all_s1`` (1.000 write beats per cycle)
 
 Cases worked and judged not to be faults: a write granted in cycle t and a read of any port granted in t+1 or later, a read granted before a write of the same word, a hand-over signalled on the write's grant (a read of that bank cannot be granted in the same cycle), two ports on one bank in consecutive cycles and the six-grant bound, a walker's free against the row's next allocation, a walker read against a row's writes (the walker reads ended items only), the chain count on port 6, the path finder's signals after LC, the switch from chaining to alignment (no buffer read in the path), and an abort of a client whose reads are already granted.

@@ -117,6 +117,8 @@ Write visibility is set by the grant. Every port reaches every bank through the 
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. Each of the filter's readers (the pair and record reads of EDIT, the chain and pair reads of GC and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
+
 DMA clients
 -----------
 
@@ -155,6 +157,8 @@ A request carries the memory address (32 B aligned), the byte count (a multiple 
      - ``wr_done_valid[1]`` after every B response of the request, with the worst response
 
 Responses are delivered to each client in the order of its requests. Read data leaves the reorder buffer in issue order.
+
+Fill writes keep port 0 busy at one word per cycle, and ``rd_done_valid`` of a fill request rises in the cycle after the grant of its last write. The write engine reads the record body and header through port 1 back to back, one word per cycle. A read holds a credit from its issue until its word leaves the prefetch FIFO. The FIFO holds ``HSL_GLB_RD_LAT`` + 10 words: four more than the latency cover that loop at one beat per cycle, and six more let the reads run ahead by the longest wait for a bank. A read is issued only with a free credit, and a returning word always finds room.
 
 Job and tile flow
 -----------------
@@ -599,7 +603,7 @@ The path finder reads chain n through port 3 once ``n < flt_gpf_chain_count`` an
 Pace of the anchor stream. Within LC the anchor stream of ``hsl_pea`` stalls only
 
 * for a rescan (at most 68 cycles per anchor in the large build and 77 in the small, section Linear chaining and the range query),
-* for a read of the anchor half that port 2 has not yet been granted,
+* for the first anchor word of the tile, which arrives ``HSL_GLB_RD_LAT`` + 2 cycles after LC is taken, and for a wait of port 2 on the anchor bank that outlasts the anchor queue. The queue holds ``HSL_GLB_RD_LAT`` + 7 words, the words in flight, six grants of waiting and the word being unpacked, so a wait within the six-grant bound never stalls a running stream,
 * for an anchor result whose link word cannot be taken, or a chain whose chain-table word cannot be taken, because the two-entry write queue of that table in ``hsl_flt`` waits for a grant of port 6.
 
 ``flt_pea_chain_ready`` therefore depends only on the filter's chain write queue, and no signal of the path finder reaches the anchor stream.

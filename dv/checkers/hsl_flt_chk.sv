@@ -130,6 +130,13 @@ module hsl_flt_chk (
   a_glb_grant_follows_port :
   assert property (@(posedge clk) disable iff (!rst_n) (client_gnt != '0) == (glb_req && glb_gnt));
 
+  // The port register never takes a client again in the cycle of its grant,
+  // so one request gets one grant.
+  a_glb_grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n) client_gnt != '0 |=> (client_gnt & $past(
+      client_gnt
+  )) == '0);
+
   a_glb_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       glb_req && glb_gnt && !glb_we |-> ##HSL_GLB_RD_LAT glb_rvalid && $onehot(
@@ -199,6 +206,15 @@ module hsl_flt_chk (
       (flt_gpf_chain_closed && $stable(
       flt_gpf_chain_count
   )));
+
+  // Closed never rises with the count, so the last word is in the count
+  // before the path finder can see the tile as closed.
+  a_chain_closed_after_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      flt_gpf_chain_closed
+  ) |-> $stable(
+      flt_gpf_chain_count
+  ));
 
   a_chain_count_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
