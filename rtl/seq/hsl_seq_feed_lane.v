@@ -72,18 +72,21 @@ module hsl_seq_feed_lane #(
   localparam integer BASE_OFF_W = 7;
   localparam integer COUNT_W = 8;
   localparam integer TOTAL_W = 12;
-  localparam integer FIFO_DEPTH = 8;
-  localparam integer FIFO_COUNT_W = 4;
+  localparam integer LAT = HSL_GLB_RD_LAT;
+  // Room for every read that can be in flight, with the request, the align
+  // stage and a spare for the registered ready of the queue.
+  localparam integer FIFO_DEPTH = LAT + 6;
+  localparam integer FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam integer OUT_W = TAG_W + 2 + 4 + HSL_DATA_W;
   localparam integer ENTRY_IDX_W = 9;
   localparam [TOTAL_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[TOTAL_W-1:0];
   localparam [COUNT_W-1:0] WORD_BASES = 8'd128;
   localparam [4:0] CREDIT_LIMIT = FIFO_DEPTH[4:0] - 5'd1;
+  localparam integer PIPE_W = 2 + 7 + 8;  // kind, offset and count of a read
 
   // STATES
   localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_HEADER = 3'd1;
-  localparam [2:0] ST_RECORD = 3'd2;
+  localparam [2:0] ST_PREFIX = 3'd1;
   localparam [2:0] ST_ENTRY = 3'd3;
   localparam [2:0] ST_DATA = 3'd4;
   localparam [2:0] ST_FLUSH = 3'd5;
@@ -116,10 +119,13 @@ module hsl_seq_feed_lane #(
   reg                       req_q;
   reg  [HSL_GLB_ADDR_W-1:0] addr_q;
   reg  [               1:0] kind_q;
-  reg                       wait_q;
-  reg  [               1:0] rd_kind_q;
-  reg  [    BASE_OFF_W-1:0] rd_off_q;
-  reg  [       COUNT_W-1:0] rd_count_q;
+  reg                       need_record_q;
+  reg                       need_entry_q;
+  reg                       header_stale_q;
+
+  // reads in flight, stage LAT-1 returns in this cycle
+  reg  [           LAT-1:0] rd_valid_q;
+  reg  [    LAT*PIPE_W-1:0] rd_info_q;
 
   // current stretch
   reg                       stretch_q;
@@ -137,6 +143,11 @@ module hsl_seq_feed_lane #(
 
   wire                      read_fire;
   wire                      rdata_here;
+  wire [               1:0] rd_kind;
+  wire [    BASE_OFF_W-1:0] rd_off;
+  wire [       COUNT_W-1:0] rd_count;
+  wire [               2:0] data_in_flight;
+  wire                      reads_idle;
   wire [       COUNT_W-1:0] step_room;
   wire [       COUNT_W-1:0] step_count;
   wire [  FIFO_COUNT_W-1:0] fifo_count;
@@ -149,14 +160,33 @@ module hsl_seq_feed_lane #(
   wire                      pipe_empty;
 
   assign read_fire = req_q && glb_gnt;
-  assign rdata_here = glb_rvalid && wait_q;
+  assign rdata_here = glb_rvalid && rd_valid_q[LAT-1];
+  assign rd_kind = rd_info_q[(LAT-1)*PIPE_W+15+:2];
+  assign rd_off = rd_info_q[(LAT-1)*PIPE_W+8+:BASE_OFF_W];
+  assign rd_count = rd_info_q[(LAT-1)*PIPE_W+:COUNT_W];
+  assign reads_idle = (rd_valid_q == {LAT{1'b0}});
   assign step_room = WORD_BASES - {1'b0, cur_off_q};
   assign step_count = (cur_left_q < {4'd0, step_room}) ? cur_left_q[COUNT_W-1:0] : step_room;
-  assign tokens = {2'd0, req_q && (kind_q == RD_DATA)} +
-      {2'd0, wait_q && (rd_kind_q == RD_DATA)} + {2'd0, align_valid_q};
-  assign credit = ({1'b0, fifo_count} + {2'd0, tokens}) < CREDIT_LIMIT;
-  assign credit_more = ({1'b0, fifo_count} + {2'd0, tokens} + 5'd1) < CREDIT_LIMIT;
-  assign pipe_empty = !req_q && !wait_q && !align_valid_q;
+
+  // DATA READS IN FLIGHT
+  reg [2:0] data_count;
+  integer stage;
+
+  always @(*) begin
+    data_count = 3'd0;
+    for (stage = 0; stage < LAT; stage = stage + 1) begin
+      if (rd_valid_q[stage] && (rd_info_q[stage*PIPE_W+15+:2] == RD_DATA)) begin
+        data_count = data_count + 3'd1;
+      end
+    end
+  end
+
+  assign data_in_flight = data_count;
+  assign tokens = {2'd0, req_q && (kind_q == RD_DATA)} + data_in_flight + {2'd0, align_valid_q};
+  assign credit = ({{(5 - FIFO_COUNT_W) {1'b0}}, fifo_count} + {2'd0, tokens}) < CREDIT_LIMIT;
+  assign credit_more = ({{(5 - FIFO_COUNT_W) {1'b0}}, fifo_count} + {2'd0, tokens} + 5'd1) <
+      CREDIT_LIMIT;
+  assign pipe_empty = !req_q && reads_idle && !align_valid_q;
 
   // FIELDS OF THE ARRIVING WORD
   // Only the sequence offset of the bin header and the sequence stretch of a
@@ -193,38 +223,39 @@ module hsl_seq_feed_lane #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= ST_IDLE;
-      use_path_q    <= 1'b0;
-      topo_q        <= 1'b0;
-      path_addr_q   <= {HSL_GLB_ADDR_W{1'b0}};
-      area_q        <= {HSL_GLB_ADDR_W{1'b0}};
-      start_q       <= {HSL_QPOS_W{1'b0}};
-      total_q       <= {TOTAL_W{1'b0}};
-      entries_q     <= {ENTRY_IDX_W{1'b0}};
-      entry_q       <= {ENTRY_IDX_W{1'b0}};
-      entry_word_q  <= {HSL_DATA_W{1'b0}};
-      cache_valid_q <= 1'b0;
-      cache_words_q <= {HSL_GLB_ADDR_W{1'b0}};
-      tag_q         <= {TAG_W{1'b0}};
-      req_q         <= 1'b0;
-      addr_q        <= {HSL_GLB_ADDR_W{1'b0}};
-      kind_q        <= RD_DATA;
-      wait_q        <= 1'b0;
-      rd_kind_q     <= RD_DATA;
-      rd_off_q      <= {BASE_OFF_W{1'b0}};
-      rd_count_q    <= {COUNT_W{1'b0}};
-      stretch_q     <= 1'b0;
-      cur_addr_q    <= {HSL_GLB_ADDR_W{1'b0}};
-      cur_off_q     <= {BASE_OFF_W{1'b0}};
-      cur_left_q    <= {TOTAL_W{1'b0}};
+      state_q        <= ST_IDLE;
+      use_path_q     <= 1'b0;
+      topo_q         <= 1'b0;
+      path_addr_q    <= {HSL_GLB_ADDR_W{1'b0}};
+      area_q         <= {HSL_GLB_ADDR_W{1'b0}};
+      start_q        <= {HSL_QPOS_W{1'b0}};
+      total_q        <= {TOTAL_W{1'b0}};
+      entries_q      <= {ENTRY_IDX_W{1'b0}};
+      entry_q        <= {ENTRY_IDX_W{1'b0}};
+      entry_word_q   <= {HSL_DATA_W{1'b0}};
+      cache_valid_q  <= 1'b0;
+      cache_words_q  <= {HSL_GLB_ADDR_W{1'b0}};
+      tag_q          <= {TAG_W{1'b0}};
+      req_q          <= 1'b0;
+      addr_q         <= {HSL_GLB_ADDR_W{1'b0}};
+      kind_q         <= RD_DATA;
+      need_record_q  <= 1'b0;
+      need_entry_q   <= 1'b0;
+      header_stale_q <= 1'b0;
+      rd_valid_q     <= {LAT{1'b0}};
+      rd_info_q      <= {(LAT * PIPE_W) {1'b0}};
+      stretch_q      <= 1'b0;
+      cur_addr_q     <= {HSL_GLB_ADDR_W{1'b0}};
+      cur_off_q      <= {BASE_OFF_W{1'b0}};
+      cur_left_q     <= {TOTAL_W{1'b0}};
     end else begin
-      // read tracking, data returns the cycle after the grant
-      wait_q <= read_fire;
+      // read tracking
+      // Every granted read returns LAT cycles later and nothing stops it, so
+      // each one is followed through a shift register in grant order.
+      rd_valid_q <= {rd_valid_q[LAT-2:0], read_fire};
+      rd_info_q  <= {rd_info_q[(LAT-1)*PIPE_W-1:0], kind_q, cur_off_q, step_count};
       if (read_fire) begin
-        rd_kind_q  <= kind_q;
-        rd_off_q   <= cur_off_q;
-        rd_count_q <= step_count;
-        req_q      <= 1'b0;
+        req_q <= 1'b0;
       end
 
       case (state_q)
@@ -238,55 +269,72 @@ module hsl_seq_feed_lane #(
             total_q <= cmd_total;
             tag_q <= cmd_tag;
             entry_q <= {ENTRY_IDX_W{1'b0}};
+            header_stale_q <= 1'b0;
             if (cmd_total == {TOTAL_W{1'b0}}) begin
               state_q <= ST_FLUSH;
             end else if (cmd_topo && !cache_valid_q) begin
-              req_q   <= 1'b1;
-              addr_q  <= topo_base;
-              kind_q  <= RD_HEADER;
-              state_q <= ST_HEADER;
+              req_q <= 1'b1;
+              addr_q <= topo_base;
+              kind_q <= RD_HEADER;
+              need_record_q <= cmd_use_path;
+              need_entry_q <= cmd_use_path;
+              state_q <= ST_PREFIX;
             end else if (cmd_use_path) begin
-              req_q   <= 1'b1;
-              addr_q  <= cmd_path_addr;
-              kind_q  <= RD_RECORD;
-              state_q <= ST_RECORD;
+              req_q <= 1'b1;
+              addr_q <= cmd_path_addr;
+              kind_q <= RD_RECORD;
+              need_entry_q <= 1'b1;
+              state_q <= ST_PREFIX;
             end else begin
               state_q <= ST_DATA;
             end
           end
         end
 
-        ST_HEADER: begin
-          if (rdata_here) begin
-            cache_valid_q <= 1'b1;
-            cache_words_q <= header_words;
-            if (use_path_q) begin
-              req_q   <= 1'b1;
-              addr_q  <= path_addr_q;
-              kind_q  <= RD_RECORD;
-              state_q <= ST_RECORD;
-            end else begin
-              state_q <= ST_DATA;
+        // The header, the record and the first entry word have independent
+        // addresses, so they are read back to back, each one asked for in
+        // the grant cycle of the one before.
+        ST_PREFIX: begin
+          if (read_fire) begin
+            if (need_record_q) begin
+              req_q <= 1'b1;
+              addr_q <= path_addr_q;
+              kind_q <= RD_RECORD;
+              need_record_q <= 1'b0;
+            end else if (need_entry_q) begin
+              req_q <= 1'b1;
+              addr_q <= path_addr_q + 1'b1;
+              kind_q <= RD_ENTRY;
+              need_entry_q <= 1'b0;
             end
           end
-        end
 
-        ST_RECORD: begin
           if (rdata_here) begin
-            entries_q <= record_entries;
-            if (record_entries == {ENTRY_IDX_W{1'b0}}) begin
+            case (rd_kind)
+              RD_HEADER: begin
+                cache_valid_q <= !header_stale_q;
+                cache_words_q <= header_words;
+              end
+              RD_RECORD: begin
+                entries_q <= record_entries;
+              end
+              default: begin
+                entry_word_q <= glb_rdata;
+              end
+            endcase
+          end
+
+          if (!req_q && reads_idle) begin
+            if (use_path_q && (entries_q == {ENTRY_IDX_W{1'b0}})) begin
               state_q <= ST_FLUSH;
             end else begin
-              req_q   <= 1'b1;
-              addr_q  <= path_addr_q + 1'b1;
-              kind_q  <= RD_ENTRY;
-              state_q <= ST_ENTRY;
+              state_q <= ST_DATA;
             end
           end
         end
 
         ST_ENTRY: begin
-          if (rdata_here) begin
+          if (rdata_here && (rd_kind == RD_ENTRY)) begin
             entry_word_q <= glb_rdata;
             state_q      <= ST_DATA;
           end
@@ -352,20 +400,21 @@ module hsl_seq_feed_lane #(
         end
       endcase
 
+      // A header read granted before a clear belongs to the old half.
       if (topo_clear) begin
-        cache_valid_q <= 1'b0;
+        cache_valid_q  <= 1'b0;
+        header_stale_q <= 1'b1;
       end
     end
   end
-
 
   // ALIGN STAGE
   wire [HSL_DATA_W-1:0] shifted;
   wire [HSL_DATA_W-1:0] keep_mask;
 
-  assign shifted = glb_rdata >> {rd_off_q, 1'b0};
-  assign keep_mask = (rd_count_q[7]) ? {HSL_DATA_W{1'b1}} :
-      ~({HSL_DATA_W{1'b1}} << {rd_count_q[6:0], 1'b0});
+  assign shifted = glb_rdata >> {rd_off, 1'b0};
+  assign keep_mask = (rd_count[7]) ? {HSL_DATA_W{1'b1}} :
+      ~({HSL_DATA_W{1'b1}} << {rd_count[6:0], 1'b0});
 
   // ACCUMULATE STAGE
   wire [2*HSL_DATA_W-1:0] combined;
@@ -388,9 +437,9 @@ module hsl_seq_feed_lane #(
       fill_q        <= {COUNT_W{1'b0}};
       word_q        <= 4'd0;
     end else begin
-      align_valid_q <= rdata_here && (rd_kind_q == RD_DATA);
+      align_valid_q <= rdata_here && (rd_kind == RD_DATA);
       if (rdata_here) begin
-        align_count_q <= rd_count_q;
+        align_count_q <= rd_count;
       end
 
       if (align_valid_q) begin

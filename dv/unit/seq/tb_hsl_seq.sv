@@ -183,6 +183,7 @@ module tb_hsl_seq #(
   import seq_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
+  localparam int GLB_RD_LAT = 4;  // buffer grant to read data
   localparam longint BANK_BYTES = 64'd32 << GLB_ROW_W;
 
   logic clk = 1'b0;
@@ -474,37 +475,49 @@ module tb_hsl_seq #(
     endfunction
   endclass
 
-  // Grants and read data of feeder ports 4 and 5.
+  // Grants and read data of feeder ports 4 and 5. A granted read takes its word at the
+  // grant and returns it GLB_RD_LAT cycles later, whatever the feeder does meanwhile.
   class glb_model;
     virtual hsl_seq_if #(ROWS) vif;
     memory_model mem;
-    bit query_read;
-    bit path_read;
-    int query_addr;
-    int path_addr;
+    bit query_valid[GLB_RD_LAT];
+    bit path_valid[GLB_RD_LAT];
+    logic [255:0] query_word[GLB_RD_LAT];
+    logic [255:0] path_word[GLB_RD_LAT];
 
     function new(virtual hsl_seq_if #(ROWS) vif, memory_model mem);
       this.vif = vif;
       this.mem = mem;
+      flush();
     endfunction
 
     function void flush();
-      query_read = 1'b0;
-      path_read  = 1'b0;
+      foreach (query_valid[n]) begin
+        query_valid[n] = 1'b0;
+        path_valid[n]  = 1'b0;
+        query_word[n]  = '0;
+        path_word[n]   = '0;
+      end
     endfunction
 
     function void sample ();
-      query_read = vif.glb_query_req && vif.glb_query_gnt;
-      path_read  = vif.glb_path_req && vif.glb_path_gnt;
-      query_addr = int'(vif.glb_query_addr);
-      path_addr  = int'(vif.glb_path_addr);
+      for (int n = GLB_RD_LAT - 1; n > 0; n--) begin
+        query_valid[n] = query_valid[n-1];
+        query_word[n]  = query_word[n-1];
+        path_valid[n]  = path_valid[n-1];
+        path_word[n]   = path_word[n-1];
+      end
+      query_valid[0] = vif.glb_query_req && vif.glb_query_gnt;
+      path_valid[0]  = vif.glb_path_req && vif.glb_path_gnt;
+      query_word[0]  = query_valid[0] ? mem.glb_word(int'(vif.glb_query_addr)) : '0;
+      path_word[0]   = path_valid[0] ? mem.glb_word(int'(vif.glb_path_addr)) : '0;
     endfunction
 
     function void drive();
-      vif.glb_query_rvalid = query_read;
-      vif.glb_query_rdata = query_read ? mem.glb_word(query_addr) : '0;
-      vif.glb_path_rvalid = path_read;
-      vif.glb_path_rdata = path_read ? mem.glb_word(path_addr) : '0;
+      vif.glb_query_rvalid = query_valid[GLB_RD_LAT-1];
+      vif.glb_query_rdata = query_word[GLB_RD_LAT-1];
+      vif.glb_path_rvalid = path_valid[GLB_RD_LAT-1];
+      vif.glb_path_rdata = path_word[GLB_RD_LAT-1];
       vif.glb_query_gnt = vif.glb_query_req && ($urandom_range(99) < 60);
       vif.glb_path_gnt = vif.glb_path_req && ($urandom_range(99) < 60);
     endfunction
