@@ -198,7 +198,7 @@ A tile that never runs (a header-only record) has no use for the topology base o
 Rows and items
 --------------
 
-Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. A row is idle when it holds no item and none is placed on it, and its second slot is free when no item is placed on it beyond the one it runs.
+Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. A row is idle when it holds no item and none is placed on it, and its second slot is free when no item is placed on it beyond the one it runs. Both follow the placements of the scheduler, not the row's item handshake. A row with an item placed but not yet taken, for example one still waiting for its path feed, is therefore not idle, and its second slot is taken. This is also what idle means for a bubble path: a path queued for such a block row may run on another row, and a check of a path that left its block counts the block row's placed items as well as the items it has taken.
 
 The block of a bubble is where its paths start, not where they must run. The block is ``rows = min(paths, R)`` rows from the bubble's first row, wrapping past row R−1 to row 0. The first row is taken modulo R (its low log2 R bits, because R is a power of two), so every value of the field names a row. The paths of a bubble arrive in rank order, so the scheduler finds a path's block row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``.
 
@@ -214,7 +214,7 @@ A waiting edit-distance item therefore goes to the first row that turns idle, it
 
 The row table of the scheduler (one entry per row, the item placed on it and its sequence slot) records the row each path took. The row returns the item's ID, pair field and rank with its edit-distance result, so every result reaches ``hsl_flt`` with its pair and rank wherever the path ran. The filter finds the path distance through the pair field and selects the bridge from the result, the rank and that distance. The row is seen nowhere outside ``hsl_seq`` and ``hsl_pea``.
 
-The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. The fill slot changes only when the row takes an item, so a placement after a take-over gets the slot that the moved item had. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to one row at a time.
+The query gap of a bubble can be written to several rows at once (a multicast). When the feeder issues a query feed, its group is every row that has an item placed and not yet fed with the same query range, job slot and parity, whose fill slot is the same. The group is fixed when the feed is issued, and a row placed later gets its own full feed. A row fills its two slots alternately, from slot 0 after reset, so rows share a feed only when their fill slots agree. The fill slot changes only when the row takes an item, so a placement after a take-over gets the slot that the moved item had. Items leave the filter one per cycle, so the paths of a wave share a feed when they are placed while the query port is busy with an earlier feed. A path that runs off its block, or an item that is taken over, joins a group only by these same conditions. Path bases are written to each row on its own, because the paths of a bubble differ after the entry vertex (section Feeder).
 
 Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad words per score step, reports its end to ``hsl_tbk`` and takes its next item at once. ``hsl_tbk`` reads the row's wavefronts with priority, frees the words and sends CIGAR runs in item order.
 
@@ -223,7 +223,7 @@ Edit-distance items
 
 ``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
 
-A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (Known issues, Known weaknesses). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
+Every edit-distance item needs a path feed of its own, so on short items the feeder's path rate, not the rows, can set the pace (section Feed rate). A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (Known issues, Known weaknesses). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
 
 .. list-table::
    :header-rows: 1
@@ -297,6 +297,46 @@ The walk starts after the back-pointer walk of the best graph chain and the reco
 A released tile makes no further item. The items already in the pipeline and the buffer (at most four) still go to the scheduler with their IDs, so that no handshake is broken, and the rows run them and ``hsl_tbk`` frees them under its own RELEASE. Once the buffer is empty ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
 
 The items, their IDs and their fields are the same as those of the single forward walk, so records do not change. In alignment mode the pace is set by traceback, which merges the items in ID order, and the walk only has to keep the scheduler supplied (Known issues, Missed targets).
+
+Feeder
+~~~~~~
+
+The feeder has a query lane on buffer port 4 and two path lanes that share port 5. The scheduler hands a query feed with its group of rows to the query lane, and a path feed for one row to a path lane that can take a command, lane 0 first. All lanes write through the one sequence-buffer write port of the array, one word per cycle, in a fixed rotation when several have a word. A feed is done in the cycle its last word is written.
+
+Each lane is a pipeline, so that the reads of the next feed overlap the data of the current one:
+
+* Fetch. For a path feed the lane reads the first entry word of the path record (record address plus one) as soon as it takes the command, and queues the word with the command. It can hold two feeds ahead of the walk.
+* Walk. The walk takes the queued feeds in order. It turns each stretch into one slot per buffer word, at one slot per cycle. A stretch is a record entry, or the item's own range for a query feed and for a path without a record. An entry of length 0 costs one cycle and no slot. Each further entry word of a path of more than four vertices is read when the walk reaches it, and the walk waits for it. A feed ends with an end slot, which writes the last, partly filled word or a bare end mark.
+* Merge. Every slot follows the reads through a delay of ``HSL_GLB_RD_LAT`` cycles, in grant order, and is then shifted and merged into sequence-buffer words.
+
+The walk ends a path when the item's path length is used up. The path length of an item is the DIST of its record, the sum of the entries' lengths, so the record's header word is never read. Trailing entries of length 0 are not visited.
+
+Each path lane keeps the last four topology words it read in a word store, with their buffer addresses. The walk looks up the word of every slot, and only a word that is not held is read from the buffer. A word whose read is still in flight counts as held, because the slot that takes it from the store follows that read through the same delay. A word is replaced, oldest first, only by a later read, whose data reaches the store after every earlier slot has taken its copy. The paths of a bubble all begin with the suffix of the entry vertex and end with the prefix of the exit vertex, and short alleles lie in a few words between them, so each lane reads a bubble's words once and forms every path of the bubble from them, each row at its own offsets. Every row still gets its own words, since a sequence-buffer word holds the path's bases from its first base on. The store is cleared when the topology half changes, and the query lane keeps none.
+
+A lane orders its own requests as follows: the bin header (while the lane holds no valid header), an entry word of the walk, the fetch's entry word, then the walk's data reads. A request is held until it is granted. A granted read always returns, and the feeder never abandons a feed once the scheduler has issued it, including feeds of a released or aborted tile, so no read is dropped. A lane's output queue holds ``HSL_GLB_RD_LAT + 6`` words, and the walk issues a slot only while the queue has room for every slot in flight. A bin header whose read was granted before a topology change is not kept.
+
+Feed rate
+~~~~~~~~~
+
+A path lane spends w + z + 1 cycles of walk on a feed whose stretches cover w buffer words and which has z entries of length 0, plus ``HSL_GLB_RD_LAT`` + 1 cycles for each further entry word. Port 5 serves one read per feed for the first entry word and one for each word that no lane store holds. To keep a utilization U, R rows running items of c cycles need one path feed every c / (U × R) cycles.
+
+.. list-table:: Path feed interval needed for 75% utilization
+   :header-rows: 1
+
+   * - build
+     - rows
+     - items of 63 cycles
+     - items of 46 cycles
+   * - large
+     - 16
+     - 5.3 cycles
+     - 3.8 cycles
+   * - small
+     - 4
+     - 21.0 cycles
+     - 15.3 cycles
+
+The feeder must complete a path feed every 3.0 cycles or fewer, averaged over back-to-back feeds of short bubble paths (three stretches of at most one buffer word each, the paths of each bubble in rank order, a buffer that grants every request and returns its data ``HSL_GLB_RD_LAT`` cycles later). A stream of such paths keeps both path lanes busy at four cycles of walk per feed, and costs port 5 one or two reads per feed.
 
 PE array
 --------
