@@ -1104,10 +1104,16 @@ module tb_hsl_seq #(
     if (vif.glb_path_req && vif.glb_path_gnt && path_granted_last) path_back_to_back++;
     query_granted_last = vif.glb_query_req && vif.glb_query_gnt;
     path_granted_last = vif.glb_path_req && vif.glb_path_gnt;
-    if ((dut.u_feed.u_query_lane.out_valid && dut.u_feed.u_query_lane.state_q != 0 &&
-         dut.u_feed.u_query_lane.out_tag != dut.u_feed.u_query_lane.tag_q) ||
-        (dut.u_feed.u_path_lane.out_valid && dut.u_feed.u_path_lane.state_q != 0 &&
-         dut.u_feed.u_path_lane.out_tag != dut.u_feed.u_path_lane.tag_q))
+    if ((dut.u_feed.u_query_lane.out_valid && dut.u_feed.u_query_lane.walk_busy_q &&
+         dut.u_feed.u_query_lane.out_tag != dut.u_feed.u_query_lane.walk_tag_q) ||
+        (dut.u_feed.g_path_lane[0].u_path_lane.out_valid &&
+         dut.u_feed.g_path_lane[0].u_path_lane.walk_busy_q &&
+         dut.u_feed.g_path_lane[0].u_path_lane.out_tag !=
+         dut.u_feed.g_path_lane[0].u_path_lane.walk_tag_q) ||
+        (dut.u_feed.g_path_lane[1].u_path_lane.out_valid &&
+         dut.u_feed.g_path_lane[1].u_path_lane.walk_busy_q &&
+         dut.u_feed.g_path_lane[1].u_path_lane.out_tag !=
+         dut.u_feed.g_path_lane[1].u_path_lane.walk_tag_q))
       lane_overlap++;
 
     // mode switch figure
