@@ -22,7 +22,7 @@ package hsl_tb_sched_pkg;
   longint path_held;  // cycles with a path feed command offered and not taken
   longint query_fires;
   longint path_fires;
-  longint lane_state[8];  // path lane cycles by lane state
+  longint lane_state[8];  // path lane cycles by walk state
   longint lane_grant_wait;  // path lane cycles with a buffer read waiting for its grant
   longint lane_reads;  // path lane buffer reads granted
 endpackage
@@ -105,11 +105,11 @@ module hsl_tb_sched_probe #(
       $display("sched probe: %0d path take-overs, %0d second-slot take-overs",
                hsl_tb_sched_pkg::takes, hsl_tb_sched_pkg::moves);
       $display(
-          "sched probe: path lane %0d reads, %0d cycles waiting for a grant, cycles idle %0d, header %0d, record %0d, entry %0d, data %0d, flush %0d",
+          "sched probe: path lanes %0d reads, %0d cycles waiting for a grant, walk cycles idle %0d, waiting for an entry word %0d, held by the slot %0d, end %0d, stepping %0d",
           hsl_tb_sched_pkg::lane_reads, hsl_tb_sched_pkg::lane_grant_wait,
           hsl_tb_sched_pkg::lane_state[0], hsl_tb_sched_pkg::lane_state[1],
           hsl_tb_sched_pkg::lane_state[2], hsl_tb_sched_pkg::lane_state[3],
-          hsl_tb_sched_pkg::lane_state[4], hsl_tb_sched_pkg::lane_state[5]);
+          hsl_tb_sched_pkg::lane_state[4]);
       for (int n = 0; n <= 16; n++)
       if (hsl_tb_sched_pkg::busy_rows[n] != 0)
         $display(
@@ -144,28 +144,37 @@ bind hsl_seq_sched hsl_tb_sched_probe #(
     .path_cmd_ready  (path_cmd_ready)
 );
 
-// States and buffer reads of the feeder's path lane in edit-distance mode.
+// Walk states and buffer reads of the feeder's path lanes in edit-distance mode.
 module hsl_tb_feed_lane_probe (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       cmd_topo,
-    input logic [2:0] state_q,
-    input logic       glb_req,
-    input logic       glb_gnt
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_topo,
+    input logic walk_busy_q,
+    input logic walk_wait_q,
+    input logic walk_end_q,
+    input logic slot_free,
+    input logic glb_req,
+    input logic glb_gnt
 );
   always @(posedge clk)
     if (rst_n && cmd_topo && hsl_tb_row_pkg::current_mode == 2) begin
-      hsl_tb_sched_pkg::lane_state[state_q]++;
+      automatic
+      int
+      state = !walk_busy_q ? 0 : walk_wait_q ? 1 : !slot_free ? 2 : walk_end_q ? 3 : 4;
+      hsl_tb_sched_pkg::lane_state[state]++;
       hsl_tb_sched_pkg::lane_grant_wait += glb_req && !glb_gnt;
       hsl_tb_sched_pkg::lane_reads += glb_req && glb_gnt;
     end
 endmodule
 
 bind hsl_seq_feed_lane hsl_tb_feed_lane_probe u_hsl_tb_feed_lane_probe (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cmd_topo(cmd_topo),
-    .state_q (state_q),
-    .glb_req (glb_req),
-    .glb_gnt (glb_gnt)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cmd_topo   (cmd_topo),
+    .walk_busy_q(walk_busy_q),
+    .walk_wait_q(walk_wait_q),
+    .walk_end_q (walk_end_q),
+    .slot_free  (slot_free),
+    .glb_req    (glb_req),
+    .glb_gnt    (glb_gnt)
 );
