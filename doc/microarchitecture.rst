@@ -198,7 +198,7 @@ A tile that never runs (a header-only record) has no use for the topology base o
 Rows and items
 --------------
 
-Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. A row is idle when it holds no item and none is placed on it, and its second slot is free when no item is placed on it beyond the one it runs. Both follow the placements of the scheduler, not the row's item handshake. A row with an item placed but not yet taken, for example one still waiting for its path feed, is therefore not idle, and its second slot is taken. This is also what idle means for a bubble path: a path queued for such a block row may run on another row, and a check of a path that left its block counts the block row's placed items as well as the items it has taken.
+Items (``HSL_ITEM_*``) come from ``hsl_flt`` and are placed on rows by ``hsl_seq``. The feeder loads the query bases and the path bases of an item into one of the row's two sequence slots (``seq_pea_sbuf_*``, 128 bases per word, at most 2,048 bases per side), then presents the item to the row with ``seq_pea_item_valid[r]``. A slot is written only while the row is not using it. A row is idle when it holds no item and none is placed on it, and its second slot is free when no item is placed on it beyond the one it runs. Both follow the placements of the scheduler, not the row's item handshake. A row with an item placed but not yet taken, for example one still waiting for its path feed, is therefore not idle, and its second slot is taken. This is also what idle means for a bubble path: a path queued for such a block row may run on another row, and a check of a path that left its block looks at the block row in the cycle the path was placed on the other row, counting the block row's placed items as well as the items it has taken.
 
 The block of a bubble is where its paths start, not where they must run. The block is ``rows = min(paths, R)`` rows from the bubble's first row, wrapping past row R−1 to row 0. The first row is taken modulo R (its low log2 R bits, because R is a power of two), so every value of the field names a row. The paths of a bubble arrive in rank order, so the scheduler finds a path's block row without a divider: rank 0 goes to ``first_row`` and each later path to the row after the previous one's, back to ``first_row`` after the last row of the block. This gives row ``(first_row + (rank mod rows)) mod R``.
 
