@@ -25,6 +25,30 @@ package hsl_tb_sched_pkg;
   longint lane_state[8];  // path lane cycles by walk state
   longint lane_grant_wait;  // path lane cycles with a buffer read waiting for its grant
   longint lane_reads;  // path lane buffer reads granted
+
+  // Cycles in which each row had an item placed and not yet taken, on the count of
+  // hsl_tb_row_pkg::cycle, in all modes. An open interval ends at -1.
+  longint placed_from[16][$];
+  longint placed_to[16][$];
+
+  // True when the row had an item placed within a cycle of the given one. The two
+  // probes count the same edge in either order, hence the cycle of slack.
+  function automatic bit row_placed(int row, longint cycle);
+    for (int n = 0; n < placed_from[row].size(); n++) begin
+      automatic longint taken_at = placed_to[row][n];
+      if (placed_from[row][n] <= cycle + 1 && (taken_at < 0 || taken_at + 1 >= cycle)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The cycle the item that the row took at the given cycle was placed on it, or -1.
+  function automatic longint placed_at(int row, longint taken);
+    for (int n = placed_to[row].size() - 1; n >= 0; n--) begin
+      automatic longint ended = placed_to[row][n];
+      if (ended >= 0 && ended <= taken + 1 && ended + 1 >= taken) return placed_from[row][n];
+    end
+    return -1;
+  endfunction
 endpackage
 
 module hsl_tb_sched_probe #(
@@ -52,6 +76,19 @@ module hsl_tb_sched_probe #(
     input logic            path_cmd_ready,
     input logic            move_fire
 );
+  always @(posedge clk)
+    if (rst_n)
+      for (int r = 0; r < ROWS; r++) begin
+        automatic int last = hsl_tb_sched_pkg::placed_to[r].size() - 1;
+        automatic bit still = (last >= 0) && (hsl_tb_sched_pkg::placed_to[r][last] < 0);
+        if (pend_q[r] && !still) begin
+          hsl_tb_sched_pkg::placed_from[r].push_back(hsl_tb_row_pkg::cycle);
+          hsl_tb_sched_pkg::placed_to[r].push_back(-1);
+        end else if (!pend_q[r] && still) begin
+          hsl_tb_sched_pkg::placed_to[r][last] = hsl_tb_row_pkg::cycle;
+        end
+      end
+
   always @(posedge clk)
     if (rst_n && hsl_tb_row_pkg::current_mode == 2) begin
       automatic bit any_idle = ((~pend_q & ~pea_seq_row_busy) != '0);

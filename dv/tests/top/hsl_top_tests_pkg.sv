@@ -160,8 +160,10 @@ package hsl_top_tests_pkg;
   // Path rank n of a listed bubble is offered to its block row (first_row + n mod rows) mod R,
   // with rows = min(paths, R) and the first row taken modulo R. It runs there, or on another
   // row only when its block row is taken, in which case it goes to the first row that turns
-  // idle. A path that leaves its block must therefore find its block row holding an item.
-  // With on_block set every path must run on its block row.
+  // idle. A row is idle only when it holds no item and has none placed, so a path that leaves
+  // its block must find its block row holding an item or with one placed, for example one
+  // still waiting for its feed, in the cycle the path is placed on the other row. With
+  // on_block set every path must run on its block row.
   function automatic void check_bubble_rows(hsl_bin_graph graph, hsl_tb_item_group group,
                                             int rows_in_build, string name, bit on_block = 0);
     hsl_bubble bubble = graph.bubbles[group.pair.bubble_index];
@@ -172,6 +174,7 @@ package hsl_top_tests_pkg;
     foreach (group.by_rank[rank]) begin
       hsl_tb_row_pkg::hsl_tb_row_item item = group.by_rank[rank];
       int block_row = (first_row + rank % block) % rows_in_build;
+      longint placed;
       string where = $sformatf(
           "%s: bubble (%0d, %0d) path rank %0d", name, bubble.entry_vertex, bubble.exit_vertex, rank
       );
@@ -179,12 +182,17 @@ package hsl_top_tests_pkg;
       hsl_tb_log::equal(item.rows, block, {where, ": rows of the item"});
       if (item.row == block_row) continue;
       moved++;
-      $display("%s: runs on row %0d, block row %0d", where, item.row, block_row);
-      hsl_tb_log::check(!on_block && row_held(block_row, item.taken), $sformatf(
-                        "%s: on row %0d at cycle %0d while its block row %0d is free",
+      placed = hsl_tb_sched_pkg::placed_at(item.row, item.taken);
+      $display("%s: runs on row %0d, placed at cycle %0d, block row %0d", where, item.row, placed,
+               block_row);
+      hsl_tb_log::check(!on_block && placed >= 0 &&
+                        (row_held(block_row, placed) ||
+                         hsl_tb_sched_pkg::row_placed(block_row, placed)),
+                        $sformatf(
+                        "%s: placed on row %0d at cycle %0d while its block row %0d is free",
                         where,
                         item.row,
-                        item.taken,
+                        placed,
                         block_row
                         ));
     end
