@@ -627,7 +627,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - The path finder's settle is a dependent step, so each arc-cache miss and bubble-index read pays the whole new latency and the search slows below its pace of one extract-min per 9 cycles.
      - missed target
      - The path finder prefetches the lists of its next pops into the arc cache. A new vertex at the heap's root or level 1 is probed for its entry word, the entry is read back and its first two edge words are probed, and a pair's bubble index word is probed during its gap rule. Prefetch fills rank after demand fills, and a demand miss on a word being prefetched waits for it (path finder: Adjacency prefetch).
-     - ``gpf_rates`` (8.45 cycles per extract-min, fails above 9), ``gpf_heap`` (2- and 3-cycle intervals), ``hsl_gpf_cache_chk`` (prefetch hold, return and array assertions) in every path finder test
+     - ``gpf_rates`` (8.41 cycles per extract-min, fails above 9), ``gpf_heap`` (2- and 3-cycle intervals), ``hsl_gpf_cache_chk`` (prefetch hold, return and array assertions) in every path finder test
    * - LR-5
      - The revision dropped the whole small build's layout, which the requirements ask for, and unit-by-unit runs see only SDC budgets for the new registered wires between units.
      - requirement missed

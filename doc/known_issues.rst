@@ -156,7 +156,7 @@ Timing not yet closed or not measured:
 Throughput limits:
 
 - A tile's Execute starts only after the Execute of the tile before it has ended, so in the two-tile job of ``perf_lc`` the second tile's anchors, loaded while the path finder works on the first, start chaining some 36,600 cycles after the first tile's last anchor result (``make test``, ``perf_lc_large`` and ``perf_lc_small``). Chaining of one tile does not overlap the graph chaining of the tile before.
-- During a search the path finder takes one extract-min per 8.45 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 238 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 8,318 such cycles.
+- During a search the path finder takes one extract-min per 8.41 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 238 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 8,278 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
 - ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.

@@ -85,7 +85,7 @@ When a pop of the target is found, the walk reads the parent links from the node
 
 The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
-Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds the grant, the buffer's read latency and a read-back to a read, about 7 cycles, and the adjacency prefetch (Arc cache) is there so that a pop rarely meets one. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (238 inserts) or 3 (654 extract-mins), and the search took 8.45 cycles per extract-min with 192 or more entries held, the heap being busy for 5,040 of 8,318 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds the grant, the buffer's read latency and a read-back to a read, about 7 cycles, and the adjacency prefetch (Arc cache) is there so that a pop rarely meets one. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (238 inserts) or 3 (654 extract-mins), and the search took 8.41 cycles per extract-min with 192 or more entries held, the heap being busy for 5,040 of 8,278 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
 
 Heap
 ----
@@ -152,7 +152,7 @@ A pop's settle is a dependent step: its vertex entry names its edge words, and i
 - A probe compares its tag in the cycle it is held. A miss starts a prefetch fill on port 3, which ranks after record writes and demand fills and, like them, keeps the port until it is granted. The returning word is written into the array in its own cycle, and a demand access waits for the next one.
 - A vertex probe wants its line. Once the line is in the array it is read in a cycle in which the array is free (a peek), and the entry's edge start and degree give the first edge word of the list and, when the list crosses a word, the next one. These edge probes go ahead of new vertex probes, because their pop comes first.
 - The bubble index word of a pair is probed while the gap rule of the pair is worked out.
-- A demand miss on a word whose prefetch fill is offered or in flight waits for that fill and reads the line again, so the word is read once.
+- A demand miss on a word whose prefetch fill is offered or in flight waits for that fill and reads the line again, and a probe that misses on a word that any fill already reads waits until the word is written, so the word is read once.
 
 A prefetch only adds lines of the active topology half, so the demand side sees the same data as before and keeps its own order. A heap clear (start, stop or abort) and a swap drop the probes, peeks and edge probes that wait. A prefetch fill already offered or granted still completes, because the buffer has no ready on its return path. After a swap its word is written but its line stays invalid, and a peek whose line was replaced in the meantime is dropped. Since the probed lists belong to the next one or two pops, a prefetch seldom evicts a line that is about to be used. On the dense bin the misses fell to 50.
 

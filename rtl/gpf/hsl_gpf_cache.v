@@ -242,13 +242,17 @@ module hsl_gpf_cache #(
   // PROBE CHECK
   // A probe compares its tag in the cycle it is held. A hit that wants the
   // line waits for a peek slot, a miss for the fill slot, and either holds
-  // the probe stage meanwhile.
+  // the probe stage meanwhile. A miss on a word that a fill already reads
+  // waits until the word is written and then hits, so no word is read twice
+  // and a demand miss merged with a prefetch is not held up by a new one.
   reg                probe_held_q;
   reg  [       15:0] probe_addr_q;
   reg                probe_want_q;
   reg  [        1:0] probe_tag_q;
   wire [INDEX_W-1:0] probe_index;
   wire               probe_hit;
+  wire               probe_pending;
+  wire [    LAT-1:0] probe_flight_match;
   wire               probe_done;
   wire               peek_hit_load;
   wire               issue_load;
@@ -264,7 +268,10 @@ module hsl_gpf_cache #(
   assign probe_index = probe_addr_q[INDEX_W-1:0];
   assign probe_hit = line_valid_q[probe_index] && (line_tag_q[probe_index] == probe_addr_q[15:INDEX_W]);
   assign peek_hit_load = probe_held_q && probe_hit && probe_want_q && !peek_hit_q;
-  assign issue_load = probe_held_q && !probe_hit && (!issue_q || pf_glb_gnt);
+  assign probe_pending = (|probe_flight_match) || (issue_q && (issue_addr_q == probe_addr_q)) ||
+      (((state_q == ST_FILL) || (state_q == ST_WAIT) || (state_q == ST_REREAD)) &&
+       (addr_q == probe_addr_q));
+  assign issue_load = probe_held_q && !probe_hit && !probe_pending && (!issue_q || pf_glb_gnt);
   assign probe_done = probe_held_q && ((probe_hit && !probe_want_q) || peek_hit_load || issue_load);
   assign probe_ready = !probe_held_q || probe_done;
 
@@ -368,6 +375,8 @@ module hsl_gpf_cache #(
     for (match_stage = 0; match_stage < LAT; match_stage = match_stage + 1) begin : g_match
       assign flight_match[match_stage] = flight_valid_q[match_stage] &&
           (flight_addr_q[match_stage] == addr_q);
+      assign probe_flight_match[match_stage] = flight_valid_q[match_stage] &&
+          (flight_addr_q[match_stage] == probe_addr_q);
     end
   endgenerate
 
