@@ -146,7 +146,7 @@ The cache serves its requesters one at a time, and every buffer read of port 3 h
 Adjacency prefetch
 ~~~~~~~~~~~~~~~~~~
 
-A pop's settle is a dependent step: its vertex entry names its edge words, and its edge words give the inserts. With the buffer's read latency a cold search pays about 7 cycles for each of these reads, and on the dense bin of ``gpf_rates`` the search slowed from 9.39 to 10.2 cycles per extract-min before we added the prefetch. The vertex and edge words of that bin missed 280 times, almost all on first use, so a larger cache would not have helped. We fetch the lists of the next pops into the cache while the current pop runs.
+A pop's settle is a dependent step, because its vertex entry names its edge words and its edge words give the inserts. With the buffer's read latency each of these reads that misses costs about 7 cycles, and on the dense bin of ``gpf_rates`` (``make test``) the search slowed from 9.39 to 10.2 cycles per extract-min before we added the prefetch. A probe bound to the cache for one run of that test counted 280 misses, almost all on the first use of a word, so a larger cache would not have helped. We fetch the lists of the next pops into the cache while the current pop runs.
 
 - The heap's root and level 1 hold its two smallest keys, which are the next two pops unless a smaller key is inserted first. When either names a vertex other than the last two probed, the port probes the cache for that vertex's entry word.
 - A probe compares its tag in the cycle it is held. A miss starts a prefetch fill on port 3, which ranks after record writes and demand fills and, like them, keeps the port until it is granted. The returning word is written into the array in its own cycle, and a demand access waits for the next one.
@@ -154,7 +154,7 @@ A pop's settle is a dependent step: its vertex entry names its edge words, and i
 - The bubble index word of a pair is probed while the gap rule of the pair is worked out.
 - A demand miss on a word whose prefetch fill is offered or in flight waits for that fill and reads the line again, and a probe that misses on a word that any fill already reads waits until the word is written, so the word is read once.
 
-A prefetch only adds lines of the active topology half, so the demand side sees the same data as before and keeps its own order. A heap clear (start, stop or abort) and a swap drop the probes, peeks and edge probes that wait. A prefetch fill already offered or granted still completes, because the buffer has no ready on its return path. After a swap its word is written but its line stays invalid, and a peek whose line was replaced in the meantime is dropped. Since the probed lists belong to the next one or two pops, a prefetch seldom evicts a line that is about to be used. On the dense bin the misses fell to 50.
+A prefetch only adds lines of the active topology half, so the demand side sees the same data as before and keeps its own order. A heap clear (start, stop or abort) and a swap drop the probes, peeks and edge probes that wait. A prefetch fill already offered or granted still completes, because the buffer has no ready on its return path. After a swap its word is written but its line stays invalid, and a peek whose line was replaced in the meantime is dropped. Since the probed lists belong to the next one or two pops, a prefetch seldom evicts a line that is about to be used. With the prefetch the same probe counted 50 demand misses on the dense bin.
 
 Bubble lookup
 -------------

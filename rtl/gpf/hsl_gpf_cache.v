@@ -199,12 +199,10 @@ module hsl_gpf_cache #(
           end
         end
         ST_LOOKUP: begin
-          if (hit) begin
-            state_q <= ST_IDLE;
-          end else if (merge_match) begin
-            state_q <= ST_MERGE;
+          if (!hit) begin
+            state_q <= merge_match ? ST_MERGE : ST_FILL;
           end else begin
-            state_q <= ST_FILL;
+            state_q <= ST_IDLE;
           end
         end
         ST_FILL: begin

@@ -263,8 +263,8 @@ module hsl_gpf_port (
 
   // BUFFER PORT
   // A record write and a cache fill can meet because the search runs during
-  // a record. The write goes first, then the fill, then a chain read, and a
-  // request not yet granted keeps the port.
+  // a record. The write goes first, then the demand fill, then a prefetch
+  // fill, then a chain read, and a request not yet granted keeps the port.
   reg       glb_held_q;
   reg [1:0] glb_held_pick_q;
 
