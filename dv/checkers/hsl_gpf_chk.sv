@@ -316,11 +316,11 @@ module hsl_gpf_cache_chk (
     input logic        probe_valid,
     input logic        probe_ready,
     input logic        probe_resp_valid,
-    input logic        pf_glb_req,
-    input logic [15:0] pf_glb_addr,
-    input logic        pf_glb_gnt,
-    input logic        pf_glb_rvalid,
-    input logic        pf_write,
+    input logic        prefetch_glb_req,
+    input logic [15:0] prefetch_glb_addr,
+    input logic        prefetch_glb_gnt,
+    input logic        prefetch_glb_rvalid,
+    input logic        prefetch_write,
     input logic        fill_done,
     input logic        accept,
     input logic        reread,
@@ -365,29 +365,29 @@ module hsl_gpf_cache_chk (
   // PREFETCH
   a_prefetch_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pf_glb_req && !pf_glb_gnt |=> pf_glb_req && $stable(
-      pf_glb_addr
+      prefetch_glb_req && !prefetch_glb_gnt |=> prefetch_glb_req && $stable(
+      prefetch_glb_addr
   ));
 
   a_prefetch_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pf_glb_req && pf_glb_gnt |-> ##HSL_GLB_RD_LAT pf_glb_rvalid);
+      prefetch_glb_req && prefetch_glb_gnt |-> ##HSL_GLB_RD_LAT prefetch_glb_rvalid);
 
   a_prefetch_return_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) pf_glb_rvalid == pf_write);
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_glb_rvalid == prefetch_write);
 
   a_prefetch_no_demand_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pf_glb_rvalid && glb_rvalid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(prefetch_glb_rvalid && glb_rvalid));
 
   // The data array takes one access per cycle.
   a_array_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {pf_write, fill_done, accept || reread, peek}
+      {prefetch_write, fill_done, accept || reread, peek}
   ));
 
   a_prefetch_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {probe_ready, probe_resp_valid, pf_glb_req, pf_write, peek, merging}
+      {probe_ready, probe_resp_valid, prefetch_glb_req, prefetch_write, peek, merging}
   ));
 
   a_probe_resp_idle :
@@ -403,7 +403,7 @@ module hsl_gpf_cache_chk (
   cover property (@(posedge clk) disable iff (!rst_n) merging);
 
   c_invalidate_prefetch :
-  cover property (@(posedge clk) disable iff (!rst_n) invalidate && pf_glb_req);
+  cover property (@(posedge clk) disable iff (!rst_n) invalidate && prefetch_glb_req);
 
   c_invalidate_busy :
   cover property (@(posedge clk) disable iff (!rst_n) invalidate && waiting);
@@ -520,30 +520,30 @@ bind hsl_gpf hsl_gpf_chk u_hsl_gpf_chk (
 );
 
 bind hsl_gpf_cache hsl_gpf_cache_chk u_hsl_gpf_cache_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .invalidate(invalidate),
-    .req_valid (req_valid),
-    .req_ready (req_ready),
-    .req_addr  (req_addr),
-    .resp_valid(resp_valid),
-    .glb_req   (glb_req),
-    .glb_addr  (glb_addr),
-    .glb_gnt   (glb_gnt),
-    .glb_rvalid(glb_rvalid),
-    .probe_valid(probe_valid),
-    .probe_ready(probe_ready),
-    .probe_resp_valid(probe_resp_valid),
-    .pf_glb_req(pf_glb_req),
-    .pf_glb_addr(pf_glb_addr),
-    .pf_glb_gnt(pf_glb_gnt),
-    .pf_glb_rvalid(pf_glb_rvalid),
-    .pf_write(pf_write),
-    .fill_done(fill_done),
-    .accept(accept),
-    .reread(reread),
-    .peek(peek),
-    .merging(state_q == 3'd5)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .invalidate         (invalidate),
+    .req_valid          (req_valid),
+    .req_ready          (req_ready),
+    .req_addr           (req_addr),
+    .resp_valid         (resp_valid),
+    .glb_req            (glb_req),
+    .glb_addr           (glb_addr),
+    .glb_gnt            (glb_gnt),
+    .glb_rvalid         (glb_rvalid),
+    .probe_valid        (probe_valid),
+    .probe_ready        (probe_ready),
+    .probe_resp_valid   (probe_resp_valid),
+    .prefetch_glb_req   (prefetch_glb_req),
+    .prefetch_glb_addr  (prefetch_glb_addr),
+    .prefetch_glb_gnt   (prefetch_glb_gnt),
+    .prefetch_glb_rvalid(prefetch_glb_rvalid),
+    .prefetch_write     (prefetch_write),
+    .fill_done          (fill_done),
+    .accept             (accept),
+    .reread             (reread),
+    .peek               (peek),
+    .merging            (state_q == 3'd5)
 );
 
 bind hsl_gpf_search hsl_gpf_search_chk u_hsl_gpf_search_chk (

@@ -23,10 +23,10 @@ module hsl_gpf_cache #(
     probe_tag,
     probe_resp_valid,
     probe_resp_tag,
-    pf_glb_req,
-    pf_glb_addr,
-    pf_glb_gnt,
-    pf_glb_rvalid
+    prefetch_glb_req,
+    prefetch_glb_addr,
+    prefetch_glb_gnt,
+    prefetch_glb_rvalid
 );
 
   `include "hsl_defs.vh"
@@ -54,11 +54,11 @@ module hsl_gpf_cache #(
   input wire [1:0] probe_tag;
   output wire probe_resp_valid;
   output wire [1:0] probe_resp_tag;
-  output wire pf_glb_req;
-  output wire [HSL_GLB_ADDR_W-1:0] pf_glb_addr;
-  input wire pf_glb_gnt;
+  output wire prefetch_glb_req;
+  output wire [HSL_GLB_ADDR_W-1:0] prefetch_glb_addr;
+  input wire prefetch_glb_gnt;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire pf_glb_rvalid;  // seen by the bound checker only
+  input wire prefetch_glb_rvalid;  // seen by the bound checker only
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam integer INDEX_W = $clog2(LINES);
@@ -76,7 +76,7 @@ module hsl_gpf_cache #(
   reg  [        2:0] state_q;
   reg  [       15:0] addr_q;
   reg  [  LINES-1:0] line_valid_q;
-  reg  [  TAG_W-1:0] line_tag_q     [0:LINES-1];
+  reg  [  TAG_W-1:0] line_tag_q           [0:LINES-1];
   reg                fill_stale_q;
 
   wire [INDEX_W-1:0] req_index;
@@ -90,10 +90,10 @@ module hsl_gpf_cache #(
   wire [      255:0] ram_rdata;
 
   // PREFETCH WIRES
-  wire               pf_write;
-  wire [INDEX_W-1:0] pf_write_index;
-  wire [  TAG_W-1:0] pf_write_tag;
-  wire               pf_write_keep;
+  wire               prefetch_write;
+  wire [INDEX_W-1:0] prefetch_write_index;
+  wire [  TAG_W-1:0] prefetch_write_tag;
+  wire               prefetch_write_keep;
   wire               peek;
   wire [INDEX_W-1:0] peek_index;
 
@@ -110,16 +110,16 @@ module hsl_gpf_cache #(
   assign hit       = look_valid_q && (look_tag_q == tag) && !invalidate;
   // A returning prefetch owns the array in its cycle, so a demand access
   // waits for the next one.
-  assign accept    = req_valid && (state_q == ST_IDLE) && !pf_write;
+  assign accept    = req_valid && (state_q == ST_IDLE) && !prefetch_write;
   assign fill_done = (state_q == ST_WAIT) && glb_rvalid;
-  assign reread    = (state_q == ST_REREAD) && !pf_write;
+  assign reread    = (state_q == ST_REREAD) && !prefetch_write;
 
   // DATA ARRAY
   wire               ram_en;
   wire [INDEX_W-1:0] ram_addr;
 
-  assign ram_en = accept || fill_done || reread || pf_write || peek;
-  assign ram_addr = pf_write ? pf_write_index : peek ? peek_index :
+  assign ram_en = accept || fill_done || reread || prefetch_write || peek;
+  assign ram_addr = prefetch_write ? prefetch_write_index : peek ? peek_index :
       (state_q == ST_IDLE) ? req_index : index;
 
   hsl_ram_1p #(
@@ -129,7 +129,7 @@ module hsl_gpf_cache #(
   ) u_data (
       .clk  (clk),
       .en   (ram_en),
-      .we   (fill_done || pf_write),
+      .we   (fill_done || prefetch_write),
       .addr (ram_addr),
       .wdata(glb_rdata),
       .rdata(ram_rdata)
@@ -165,8 +165,8 @@ module hsl_gpf_cache #(
         line_valid_q <= {LINES{1'b0}};
       end else if (fill_done && !fill_stale_q) begin
         line_valid_q[index] <= 1'b1;
-      end else if (pf_write) begin
-        line_valid_q[pf_write_index] <= pf_write_keep;
+      end else if (prefetch_write) begin
+        line_valid_q[prefetch_write_index] <= prefetch_write_keep;
       end
 
       if (state_q == ST_LOOKUP) begin
@@ -180,8 +180,8 @@ module hsl_gpf_cache #(
   always @(posedge clk) begin
     if (fill_done) begin
       line_tag_q[index] <= tag;
-    end else if (pf_write) begin
-      line_tag_q[pf_write_index] <= pf_write_tag;
+    end else if (prefetch_write) begin
+      line_tag_q[prefetch_write_index] <= prefetch_write_tag;
     end
   end
 
@@ -229,7 +229,7 @@ module hsl_gpf_cache #(
     end
   end
 
-  assign req_ready  = (state_q == ST_IDLE) && !pf_write;
+  assign req_ready  = (state_q == ST_IDLE) && !prefetch_write;
   // A filled line is read back from the array rather than passed through, so
   // that buffer read data does not reach the requester's logic in its cycle.
   assign resp_valid = (state_q == ST_LOOKUP) && hit;
@@ -269,7 +269,7 @@ module hsl_gpf_cache #(
   assign probe_pending = (|probe_flight_match) || (issue_q && (issue_addr_q == probe_addr_q)) ||
       (((state_q == ST_FILL) || (state_q == ST_WAIT) || (state_q == ST_REREAD)) &&
        (addr_q == probe_addr_q));
-  assign issue_load = probe_held_q && !probe_hit && !probe_pending && (!issue_q || pf_glb_gnt);
+  assign issue_load = probe_held_q && !probe_hit && !probe_pending && (!issue_q || prefetch_glb_gnt);
   assign probe_done = probe_held_q && ((probe_hit && !probe_want_q) || peek_hit_load || issue_load);
   assign probe_ready = !probe_held_q || probe_done;
 
@@ -302,11 +302,11 @@ module hsl_gpf_cache #(
       if (issue_load && !probe_flush && !invalidate) begin
         issue_q       <= 1'b1;
         issue_stale_q <= 1'b0;
-      end else if (pf_glb_gnt) begin
+      end else if (prefetch_glb_gnt) begin
         issue_q <= 1'b0;
       end
 
-      if (invalidate && issue_q && !pf_glb_gnt) begin
+      if (invalidate && issue_q && !prefetch_glb_gnt) begin
         issue_stale_q <= 1'b1;
       end
     end
@@ -320,8 +320,8 @@ module hsl_gpf_cache #(
     end
   end
 
-  assign pf_glb_req  = issue_q;
-  assign pf_glb_addr = issue_addr_q;
+  assign prefetch_glb_req  = issue_q;
+  assign prefetch_glb_addr = issue_addr_q;
 
   // PREFETCH FILLS IN FLIGHT
   // One stage per cycle of read latency, so the last stage is the word on
@@ -339,14 +339,14 @@ module hsl_gpf_cache #(
       flight_keep_q  <= {LAT{1'b0}};
       flight_want_q  <= {LAT{1'b0}};
     end else begin
-      flight_valid_q <= {flight_valid_q[LAT-2:0], pf_glb_gnt};
+      flight_valid_q <= {flight_valid_q[LAT-2:0], prefetch_glb_gnt};
       flight_keep_q <= {
         flight_keep_q[LAT-2:0] & {(LAT - 1) {!invalidate}},
-        pf_glb_gnt && !issue_stale_q && !invalidate
+        prefetch_glb_gnt && !issue_stale_q && !invalidate
       };
       flight_want_q <= {
         flight_want_q[LAT-2:0] & {(LAT - 1) {!probe_flush && !invalidate}},
-        pf_glb_gnt && issue_want_q && !probe_flush && !invalidate
+        prefetch_glb_gnt && issue_want_q && !probe_flush && !invalidate
       };
     end
   end
@@ -361,10 +361,10 @@ module hsl_gpf_cache #(
     end
   end
 
-  assign pf_write       = flight_valid_q[LAT-1];
-  assign pf_write_index = flight_addr_q[LAT-1][INDEX_W-1:0];
-  assign pf_write_tag   = flight_addr_q[LAT-1][15:INDEX_W];
-  assign pf_write_keep  = flight_keep_q[LAT-1] && !invalidate;
+  assign prefetch_write       = flight_valid_q[LAT-1];
+  assign prefetch_write_index = flight_addr_q[LAT-1][INDEX_W-1:0];
+  assign prefetch_write_tag   = flight_addr_q[LAT-1][15:INDEX_W];
+  assign prefetch_write_keep  = flight_keep_q[LAT-1] && !invalidate;
 
   // A demand miss on a word that a prefetch is fetching waits for it and
   // then reads the line again, rather than fetching the word twice.
@@ -398,7 +398,7 @@ module hsl_gpf_cache #(
   wire [INDEX_W-1:0] peek_check_index;
   wire peek_live;
 
-  assign peek_free = !(accept || fill_done || reread || pf_write);
+  assign peek_free = !(accept || fill_done || reread || prefetch_write);
   assign peek_fill = peek_fill_q;
   assign peek_addr = peek_fill ? peek_fill_addr_q : peek_hit_addr_q;
   assign peek_index = peek_addr[INDEX_W-1:0];
@@ -418,7 +418,7 @@ module hsl_gpf_cache #(
       peek_q      <= 1'b0;
     end else begin
       peek_q <= peek;
-      if (pf_write && flight_want_q[LAT-1] && flight_keep_q[LAT-1]) begin
+      if (prefetch_write && flight_want_q[LAT-1] && flight_keep_q[LAT-1]) begin
         peek_fill_q <= 1'b1;
       end else if (peek_free && peek_fill_q) begin
         peek_fill_q <= 1'b0;
@@ -432,7 +432,7 @@ module hsl_gpf_cache #(
   end
 
   always @(posedge clk) begin
-    if (pf_write && flight_want_q[LAT-1]) begin
+    if (prefetch_write && flight_want_q[LAT-1]) begin
       peek_fill_addr_q <= flight_addr_q[LAT-1];
       peek_fill_tag_q  <= flight_tag_q[LAT-1];
     end

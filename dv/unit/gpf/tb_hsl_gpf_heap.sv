@@ -139,20 +139,20 @@ module tb_hsl_gpf_heap;
   hsl_gpf_heap #(
       .KEY_W(48)
   ) dut (
-      .clk        (clk),
-      .rst_n      (heap_if.rst_n),
-      .clear      (heap_if.clear),
-      .req_valid  (heap_if.req_valid),
-      .req_ready  (heap_if.req_ready),
-      .req_extract(heap_if.req_extract),
-      .req_key    (heap_if.req_key),
-      .top_key    (heap_if.top_key),
-      .second_key (),
+      .clk         (clk),
+      .rst_n       (heap_if.rst_n),
+      .clear       (heap_if.clear),
+      .req_valid   (heap_if.req_valid),
+      .req_ready   (heap_if.req_ready),
+      .req_extract (heap_if.req_extract),
+      .req_key     (heap_if.req_key),
+      .top_key     (heap_if.top_key),
+      .second_key  (),
       .second_valid(),
-      .occupancy  (heap_if.occupancy),
-      .empty      (heap_if.empty),
-      .full       (heap_if.full),
-      .drop       (heap_if.drop)
+      .occupancy   (heap_if.occupancy),
+      .empty       (heap_if.empty),
+      .full        (heap_if.full),
+      .drop        (heap_if.drop)
   );
 
   heap_scoreboard scoreboard;
