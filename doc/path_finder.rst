@@ -214,4 +214,4 @@ The tests are in ``dv/unit/gpf`` and the assertions in ``dv/checkers/hsl_gpf_chk
    * - ``tb_hsl_gpf`` (``SELECT=5``)
      - heap rates during a real search on a dense bin (vertices of out-degree 2 to 4, more than 192 heap entries held), by the rule of the algorithm specification, the search pace (at most 9 cycles per extract-min with 192 or more entries held) and the pair results against the reference
 
-The testbench's buffer grants a request with a probability of 70% in each cycle and returns a read's word, as it stood at the grant, ``HSL_GLB_RD_LAT`` cycles after the grant. It writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search finishes, every later pair is answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. Every other random tile also gets a swap in 2% of its cycles, with the same bin loaded, so swaps meet demand and prefetch fills in flight. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
+The testbench's buffer grants a request with a probability of 70% in each cycle and returns a read's word, as it stood at the grant, ``HSL_GLB_RD_LAT`` cycles after the grant. The testbench writes each tile's kept chains into its buffer model at the chain table and raises ``flt_gpf_chain_count`` and ``flt_gpf_chain_closed`` as a filter would, with random gaps, and in some tiles only after the path finder has waited for the next chain (chain intake at the path finder's pace, the count running ahead by the whole table or by none). ``tb_hsl_gpf`` runs these directed cases before the random tiles: the three-path bubble of the reference paper with its two diamonds, a bubble of 20 alleles, two bins with the same vertex IDs and other edges with swaps between them, tiles with no chain (closed with a count of 0, and closed only some cycles after the path finder waits) and one chain, a last chain whose closing comes after its pairs are answered, a filter overflow raised in the middle of a search with chains not yet taken (the search finishes, every later pair is answered at once with zero fields, done after the closing), heap overflow in the middle of a search, a search where a vertex popped after its k settlements would overflow the heap, a search that fills the node store, and resets in the middle of a tile followed at once by another tile, a record region that fills in the middle of a bubble's alleles and one that fills in the middle of a search (both end the tile with the overflow flag and no later record), and a bin with seven listed bubbles, two sharing an entry vertex and one padding entry. Every other random tile also gets a swap in 2% of its cycles, with the same bin loaded, so swaps meet demand and prefetch fills in flight. The parameter ``SELECT`` runs one group (1 bubbles, 2 swap, 3 limits, 4 random). ``SELECT=5`` runs the dense-bin rate case alone, which the other settings leave out.
