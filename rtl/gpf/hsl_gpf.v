@@ -194,6 +194,10 @@ module hsl_gpf #(
   wire [HSL_VERTEX_W-1:0] search_path_vertex;
   wire search_cache_valid;
   wire [GA-1:0] search_cache_addr;
+  wire hint_flush;
+  wire [1:0] hint_valid;
+  wire [HSL_VERTEX_W-1:0] hint_first;
+  wire [HSL_VERTEX_W-1:0] hint_second;
 
   wire main_cache_valid;
   wire [GA-1:0] main_cache_addr;
@@ -576,41 +580,49 @@ module hsl_gpf #(
   assign main_cache_addr = (state_q == ST_INDEX_HEADER) ? topo_base_q + 16'd1 : topo_base_q;
 
   hsl_gpf_port u_port (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .invalidate   (seq_gpf_swap),
-      .main_valid   (main_cache_valid),
-      .main_addr    (main_cache_addr),
-      .main_ready   (main_cache_ready),
-      .bubble_phase (bubble_phase),
-      .bubble_valid (bubble_cache_valid),
-      .bubble_addr  (bubble_cache_addr),
-      .bubble_ready (bubble_cache_ready),
-      .search_valid (search_cache_valid),
-      .search_addr  (search_cache_addr),
-      .search_ready (search_cache_ready),
-      .rec_busy     (rec_busy),
-      .rec_valid    (rec_cache_valid),
-      .rec_addr     (rec_cache_addr),
-      .rec_ready    (rec_cache_ready),
-      .resp_valid   (cache_resp_valid),
-      .resp_data    (cache_resp_data),
-      .rec_glb_req  (rec_glb_req),
-      .rec_glb_addr (rec_glb_addr),
-      .rec_glb_wdata(rec_glb_wdata),
-      .rec_glb_gnt  (rec_glb_gnt),
-      .chain_valid  ((state_q == ST_CHAIN) && chain_ready),
-      .chain_addr   (chain_base_q + {3'd0, next_chain_q}),
-      .chain_gnt    (chain_read_gnt),
-      .chain_rvalid (chain_read_valid),
-      .cache_glb_req(cache_glb_req),
-      .glb_req      (glb_req),
-      .glb_we       (glb_we),
-      .glb_addr     (glb_addr),
-      .glb_wdata    (glb_wdata),
-      .glb_gnt      (glb_gnt),
-      .glb_rvalid   (glb_rvalid),
-      .glb_rdata    (glb_rdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .invalidate     (seq_gpf_swap),
+      .main_valid     (main_cache_valid),
+      .main_addr      (main_cache_addr),
+      .main_ready     (main_cache_ready),
+      .bubble_phase   (bubble_phase),
+      .bubble_valid   (bubble_cache_valid),
+      .bubble_addr    (bubble_cache_addr),
+      .bubble_ready   (bubble_cache_ready),
+      .search_valid   (search_cache_valid),
+      .search_addr    (search_cache_addr),
+      .search_ready   (search_cache_ready),
+      .rec_busy       (rec_busy),
+      .rec_valid      (rec_cache_valid),
+      .rec_addr       (rec_cache_addr),
+      .rec_ready      (rec_cache_ready),
+      .hint_flush     (hint_flush),
+      .hint_valid     (hint_valid),
+      .hint_first     (hint_first),
+      .hint_second    (hint_second),
+      .pair_hint_valid(limit_start_q),
+      .pair_hint_addr (index_base_q + {4'd0, a_vertex_q[15:4]}),
+      .vertex_base    (vertex_base_q),
+      .edge_base      (edge_base_q),
+      .resp_valid     (cache_resp_valid),
+      .resp_data      (cache_resp_data),
+      .rec_glb_req    (rec_glb_req),
+      .rec_glb_addr   (rec_glb_addr),
+      .rec_glb_wdata  (rec_glb_wdata),
+      .rec_glb_gnt    (rec_glb_gnt),
+      .chain_valid    ((state_q == ST_CHAIN) && chain_ready),
+      .chain_addr     (chain_base_q + {3'd0, next_chain_q}),
+      .chain_gnt      (chain_read_gnt),
+      .chain_rvalid   (chain_read_valid),
+      .cache_glb_req  (cache_glb_req),
+      .glb_req        (glb_req),
+      .glb_we         (glb_we),
+      .glb_addr       (glb_addr),
+      .glb_wdata      (glb_wdata),
+      .glb_gnt        (glb_gnt),
+      .glb_rvalid     (glb_rvalid),
+      .glb_rdata      (glb_rdata)
   );
 
   // BUBBLE LOOKUP
@@ -713,6 +725,10 @@ module hsl_gpf #(
       .cache_req_addr  (search_cache_addr),
       .cache_resp_valid(cache_resp_valid),
       .cache_resp_data (cache_resp_data),
+      .hint_flush      (hint_flush),
+      .hint_valid      (hint_valid),
+      .hint_first      (hint_first),
+      .hint_second     (hint_second),
       .heap_occupancy  (gpf_prf_heap_occ),
       .heap_full       (gpf_prf_heap_full)
   );

@@ -657,13 +657,14 @@ endinterface
 
 import tb_hsl_gpf_pkg::*;
 
-// Global buffer port with random grants, one cycle of read latency.
+// Global buffer port with random grants. A read returns the word as it stood
+// at its grant, HSL_GLB_RD_LAT cycles after the grant.
 class gpf_buffer;
   virtual hsl_gpf_if vif;
   bit [255:0] words[int];
   int unsigned grant_pct = 70;
-  bit read_pending;
-  int read_addr;
+  bit read_valid[HSL_GLB_RD_LAT];
+  bit [255:0] read_data[HSL_GLB_RD_LAT];
   int writes = 0;
   int reads = 0;
 
@@ -675,23 +676,31 @@ class gpf_buffer;
     foreach (image.words[addr]) words[addr] = image.words[addr];
   endfunction
 
+  function void flush();
+    foreach (read_valid[n]) read_valid[n] = 0;
+  endfunction
+
   function void sample ();
-    read_pending = 0;
+    for (int n = HSL_GLB_RD_LAT - 1; n > 0; n--) begin
+      read_valid[n] = read_valid[n-1];
+      read_data[n]  = read_data[n-1];
+    end
+    read_valid[0] = 0;
     if (vif.glb_req && vif.glb_gnt) begin
       if (vif.glb_we) begin
         words[int'(vif.glb_addr)] = vif.glb_wdata;
         writes++;
       end else begin
-        read_pending = 1;
-        read_addr = int'(vif.glb_addr);
+        read_valid[0] = 1;
+        read_data[0]  = word(int'(vif.glb_addr));
         reads++;
       end
     end
   endfunction
 
   function void drive();
-    vif.glb_rvalid = read_pending;
-    vif.glb_rdata  = (read_pending && words.exists(read_addr)) ? words[read_addr] : '0;
+    vif.glb_rvalid = read_valid[HSL_GLB_RD_LAT-1];
+    vif.glb_rdata  = read_valid[HSL_GLB_RD_LAT-1] ? read_data[HSL_GLB_RD_LAT-1] : '0;
     vif.glb_gnt    = vif.glb_req && ($urandom_range(99) < grant_pct);
   endfunction
 
@@ -977,6 +986,7 @@ module tb_hsl_gpf #(
   localparam int CASE_RATES = 5;
   localparam int RATE_OCCUPANCY = 192;
   localparam int RATE_MIN_INTERVALS = 64;
+  localparam int RATE_PACE_CYCLES = 9;  // search cycles per extract-min on the dense bin
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int TILE_CYCLES = 400000;
@@ -1214,7 +1224,7 @@ module tb_hsl_gpf #(
     gpf_if.rst_n = 1'b0;
     gpf_if.seq_gpf_cmd_valid = 1'b0;
     gpf_if.glb_rvalid = 1'b0;
-    buffer.read_pending = 0;
+    buffer.flush();
     driver.clear();
     scoreboard.expected.delete();
     repeat (cycles) begin
@@ -1709,11 +1719,12 @@ module tb_hsl_gpf #(
         "gpf rates: largest measured interval %0d (insert) and %0d (extract-min), heap busy %0d of %0d cycles",
         rate_worst[0], rate_worst[1], rate_busy_cycles, rate_cycles);
     if (rate_accepted[1] != 0)
-      $display(
-          "gpf rates: %0d cycles per extract-min with %0d or more entries",
-          rate_cycles / rate_accepted[1],
-          RATE_OCCUPANCY
-      );
+      $display("gpf rates: %.2f cycles per extract-min with %0d or more entries",
+               real'(rate_cycles) / rate_accepted[1], RATE_OCCUPANCY);
+    if (rate_accepted[1] == 0 || rate_cycles > RATE_PACE_CYCLES * rate_accepted[1]) begin
+      $display("FAIL: the search is slower than one extract-min per %0d cycles", RATE_PACE_CYCLES);
+      errors++;
+    end
     if (rate_measured[0] < RATE_MIN_INTERVALS || rate_measured[1] < RATE_MIN_INTERVALS) begin
       $display("FAIL: fewer than %0d measured intervals of a kind", RATE_MIN_INTERVALS);
       errors++;
