@@ -1,0 +1,690 @@
+// Edit-distance item rate and buffer port use of hsl_flt, with the filter unit test's neighbours.
+`timescale 1ns / 1ps
+
+module tb_hsl_flt_edit #(
+    parameter int ROWS = 16,
+    parameter int GLB_ROW_W = 10,
+    parameter int LOAD = 0,  // 1 holds the buffer, the rows and the results back at random
+    parameter int PAIRS = 120,  // SNP bubbles of the rate tile
+    parameter int RANDOM_TILES = 12
+);
+
+  import hsl_model_pkg::*;
+  import tb_hsl_flt_pkg::*;
+
+  `include "hsl_defs.vh"
+  `include "hsl_formats.vh"
+  `include "hsl_if.vh"
+
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int OP_CYCLES = 200000;
+
+  // Reader costs at best (microarchitecture specification, Edit-distance items)
+  localparam int RECORD_CYCLES = 3;
+  localparam int TAKEN_PAIR_CYCLES = 3;
+  localparam int SKIPPED_PAIR_CYCLES = 2;
+  localparam int PAIR_WRITER_ACCESSES = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [HSL_NUM_SLOTS*HSL_JCTX_W-1:0] cmd_job_ctx = '0;
+  logic [HSL_XCMD_W-1:0] seq_xcmd = '0;
+  logic seq_flt_cmd_valid = 1'b0;
+  logic flt_seq_cmd_ready;
+  logic flt_seq_done_valid;
+  logic seq_flt_done_ready = 1'b1;
+  logic [2:0] flt_seq_done_op;
+  logic flt_seq_item_valid;
+  logic seq_flt_item_ready = 1'b0;
+  logic [HSL_ITEM_W-1:0] flt_seq_item;
+  logic flt_seq_tile_valid;
+  logic seq_flt_tile_ready = 1'b0;
+  logic [HSL_TRES_W-1:0] flt_seq_tile;
+  logic pea_flt_anchor_valid = 1'b0;
+  logic flt_pea_anchor_ready;
+  logic [HSL_ARES_W-1:0] pea_flt_anchor = '0;
+  logic pea_flt_chain_valid = 1'b0;
+  logic flt_pea_chain_ready;
+  logic [HSL_CHAIN_W-1:0] pea_flt_chain = '0;
+  logic pea_flt_lc_last = 1'b0;
+  logic flt_pea_gc_valid;
+  logic pea_flt_gc_ready = 1'b0;
+  logic [HSL_GCI_W-1:0] flt_pea_gc;
+  logic pea_flt_gcr_valid = 1'b0;
+  logic flt_pea_gcr_ready;
+  logic [HSL_GCR_W-1:0] pea_flt_gcr = '0;
+  logic pea_flt_ed_valid = 1'b0;
+  logic flt_pea_ed_ready;
+  logic [HSL_EDR_W-1:0] pea_flt_ed = '0;
+  logic [12:0] flt_gpf_chain_count;
+  logic flt_gpf_chain_closed;
+  logic flt_gpf_overflow;
+  logic gpf_flt_pair_valid = 1'b0;
+  logic flt_gpf_pair_ready;
+  logic [HSL_PAIR_W-1:0] gpf_flt_pair = '0;
+  logic tbk_flt_run_valid = 1'b0;
+  logic flt_tbk_run_ready;
+  logic [2*HSL_CRUN_W-1:0] tbk_flt_run = '0;
+  logic tbk_flt_pen_valid = 1'b0;
+  logic flt_tbk_pen_ready;
+  logic [HSL_IPEN_W-1:0] tbk_flt_pen = '0;
+  logic glb_req;
+  logic glb_we;
+  logic [15:0] glb_addr;
+  logic [255:0] glb_wdata;
+  logic glb_gnt = 1'b0;
+  logic glb_rvalid = 1'b0;
+  logic [255:0] glb_rdata = '0;
+  logic flt_dma_wr_req_valid;
+  logic dma_flt_wr_req_ready = 1'b0;
+  logic [HSL_DREQ_W-1:0] flt_dma_wr_req;
+  logic dma_flt_wr_done_valid = 1'b0;
+  logic flt_dma_wr_done_ready;
+  logic [HSL_DDONE_W-1:0] dma_wr_done = '0;
+
+  hsl_flt #(
+      .ROWS     (ROWS),
+      .GLB_ROW_W(GLB_ROW_W)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_job_ctx          (cmd_job_ctx),
+      .seq_xcmd             (seq_xcmd),
+      .seq_flt_cmd_valid    (seq_flt_cmd_valid),
+      .flt_seq_cmd_ready    (flt_seq_cmd_ready),
+      .flt_seq_done_valid   (flt_seq_done_valid),
+      .seq_flt_done_ready   (seq_flt_done_ready),
+      .flt_seq_done_op      (flt_seq_done_op),
+      .flt_seq_item_valid   (flt_seq_item_valid),
+      .seq_flt_item_ready   (seq_flt_item_ready),
+      .flt_seq_item         (flt_seq_item),
+      .flt_seq_tile_valid   (flt_seq_tile_valid),
+      .seq_flt_tile_ready   (seq_flt_tile_ready),
+      .flt_seq_tile         (flt_seq_tile),
+      .pea_flt_anchor_valid (pea_flt_anchor_valid),
+      .flt_pea_anchor_ready (flt_pea_anchor_ready),
+      .pea_flt_anchor       (pea_flt_anchor),
+      .pea_flt_chain_valid  (pea_flt_chain_valid),
+      .flt_pea_chain_ready  (flt_pea_chain_ready),
+      .pea_flt_chain        (pea_flt_chain),
+      .pea_flt_lc_last      (pea_flt_lc_last),
+      .flt_pea_gc_valid     (flt_pea_gc_valid),
+      .pea_flt_gc_ready     (pea_flt_gc_ready),
+      .flt_pea_gc           (flt_pea_gc),
+      .pea_flt_gcr_valid    (pea_flt_gcr_valid),
+      .flt_pea_gcr_ready    (flt_pea_gcr_ready),
+      .pea_flt_gcr          (pea_flt_gcr),
+      .pea_flt_ed_valid     (pea_flt_ed_valid),
+      .flt_pea_ed_ready     (flt_pea_ed_ready),
+      .pea_flt_ed           (pea_flt_ed),
+      .flt_gpf_chain_count  (flt_gpf_chain_count),
+      .flt_gpf_chain_closed (flt_gpf_chain_closed),
+      .flt_gpf_overflow     (flt_gpf_overflow),
+      .gpf_flt_pair_valid   (gpf_flt_pair_valid),
+      .flt_gpf_pair_ready   (flt_gpf_pair_ready),
+      .gpf_flt_pair         (gpf_flt_pair),
+      .gpf_flt_overflow     (1'b0),
+      .tbk_flt_run_valid    (tbk_flt_run_valid),
+      .flt_tbk_run_ready    (flt_tbk_run_ready),
+      .tbk_flt_run          (tbk_flt_run),
+      .tbk_flt_pen_valid    (tbk_flt_pen_valid),
+      .flt_tbk_pen_ready    (flt_tbk_pen_ready),
+      .tbk_flt_pen          (tbk_flt_pen),
+      .glb_req              (glb_req),
+      .glb_we               (glb_we),
+      .glb_addr             (glb_addr),
+      .glb_wdata            (glb_wdata),
+      .glb_gnt              (glb_gnt),
+      .glb_rvalid           (glb_rvalid),
+      .glb_rdata            (glb_rdata),
+      .flt_dma_wr_req_valid (flt_dma_wr_req_valid),
+      .dma_flt_wr_req_ready (dma_flt_wr_req_ready),
+      .flt_dma_wr_req       (flt_dma_wr_req),
+      .dma_flt_wr_done_valid(dma_flt_wr_done_valid),
+      .flt_dma_wr_done_ready(flt_dma_wr_done_ready),
+      .dma_wr_done          (dma_wr_done)
+  );
+
+  // PIPELINED BUFFER PORT
+  // The word is taken at the grant and returned HSL_GLB_RD_LAT cycles later, so a write
+  // granted later never reaches a read granted before it.
+  class flt_pipe_buffer extends flt_buffer;
+    int due[$];
+    bit [255:0] words[$];
+
+    function void sample (bit req, bit we, int addr, bit [255:0] wdata, bit gnt);
+      super.sample(req, we, addr, wdata, gnt);
+      if (read_pending) begin
+        due.push_back(env.cycle + HSL_GLB_RD_LAT - 1);
+        words.push_back(word(read_addr));
+      end
+    endfunction
+
+    function void drive();
+      rvalid = (due.size() != 0 && due[0] == env.cycle);
+      if (rvalid) begin
+        rdata = words.pop_front();
+        void'(due.pop_front());
+      end else rdata = noise();
+    endfunction
+  endclass
+
+  // EDIT ACCESSES OF THE EXECUTING TILE
+  class edit_port_count;
+    int record_reads[int];
+    int pair_reads[int];
+    int pair_writes[int];
+    int other;  // accesses to the tile's IR half that are neither
+    int outside;  // accesses to other halves, by a writeback in flight
+    int accesses;
+    int late_results;  // pair result writes of LC still queued when EDIT was taken
+    bit read_seen;
+
+    function void clear();
+      record_reads.delete();
+      pair_reads.delete();
+      pair_writes.delete();
+      other = 0;
+      outside = 0;
+      accesses = 0;
+      late_results = 0;
+      read_seen = 0;
+    endfunction
+  endclass
+
+  // ENVIRONMENT
+  flt_env env;
+  flt_gen gen;
+  flt_pipe_buffer buffer;
+  flt_pea_model pea;
+  flt_gpf_model gpf;
+  flt_tbk_model tbk;
+  flt_sink sink;
+  flt_dma_model dma;
+  edit_port_count port;
+  bit cmd_fired;
+  bit in_edit;
+  int item_ready_pct;
+  int tile_ready_pct;
+  int gc_ready_pct;
+  int tiles_run;
+  int tiles_counted;
+  int edit_item_cycles[$];  // cycle of every edit item handshake of the step in flight
+  int edit_issue_cycle;
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (env != null && env.cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", env.cycle);
+      $finish;
+    end
+  end
+
+  // CLOCKED NEIGHBOURS
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (env != null && rst_n) begin
+        env.cycle++;
+        sample_all();
+        #1;
+        drive_all();
+        #1;
+        glb_gnt = buffer.grant(glb_req);
+      end
+    end
+  end
+
+  function automatic void count_access();
+    flt_case c = env.exec;
+    int top;
+    int pairs;
+    if (!in_edit || c == null || !(glb_req && glb_gnt)) return;
+    port.accesses++;
+    if (!c.in_ir_half(glb_addr)) begin
+      port.outside++;
+      return;
+    end
+    top   = c.ir_base() + c.ir_words / 2;
+    pairs = c.pair_list.size();
+    if (!glb_we) port.read_seen = 1;
+    if (glb_addr >= top && !glb_we) begin
+      if (!port.record_reads.exists(glb_addr)) port.record_reads[glb_addr] = 0;
+      port.record_reads[glb_addr]++;
+    end else if (glb_addr < top && glb_addr >= top - pairs) begin
+      if (glb_we && !port.pair_reads.exists(glb_addr)) begin
+        // The pair writer reads a word before it writes it, so this is a pair result of LC.
+        port.late_results++;
+        if (port.read_seen)
+          flt_log::error($sformatf("%s: pair result written at %h after the first EDIT read",
+                                   c.name, glb_addr));
+      end else if (glb_we) begin
+        if (!port.pair_writes.exists(glb_addr)) port.pair_writes[glb_addr] = 0;
+        port.pair_writes[glb_addr]++;
+      end else begin
+        if (!port.pair_reads.exists(glb_addr)) port.pair_reads[glb_addr] = 0;
+        port.pair_reads[glb_addr]++;
+      end
+    end else begin
+      port.other++;
+    end
+  endfunction
+
+  function automatic void sample_all();
+    cmd_fired = seq_flt_cmd_valid && flt_seq_cmd_ready;
+    count_access();
+    buffer.sample(glb_req, glb_we, glb_addr, glb_wdata, glb_gnt);
+    void'(pea.ares.sample(flt_pea_anchor_ready));
+    void'(pea.chains.sample(flt_pea_chain_ready));
+    void'(pea.gcr.sample(flt_pea_gcr_ready));
+    if (flt_pea_gc_valid && pea_flt_gc_ready) pea.on_gci(flt_pea_gc);
+    gpf.poll(flt_gpf_chain_count, flt_gpf_chain_closed);
+    if (cmd_fired && seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] == HSL_OP_LC) gpf.open = 1;
+    void'(gpf.pairs.sample(flt_gpf_pair_ready));
+    if (flt_seq_item_valid && seq_flt_item_ready) begin
+      if (flt_seq_item[HSL_ITEM_EDIT_BIT]) edit_item_cycles.push_back(env.cycle);
+      sink.on_item(flt_seq_item);
+    end
+    void'(sink.sample_edr(flt_pea_ed_ready));
+    void'(tbk.runs.sample(flt_tbk_run_ready));
+    void'(tbk.pens.sample(flt_tbk_pen_ready));
+    if (flt_dma_wr_req_valid && dma_flt_wr_req_ready) dma.on_req(flt_dma_wr_req);
+    void'(dma.done.sample(flt_dma_wr_done_ready));
+    if (flt_seq_done_valid && seq_flt_done_ready) env.done_ops.push_back(flt_seq_done_op);
+    if (flt_seq_tile_valid && seq_flt_tile_ready) check_tile(flt_seq_tile);
+  endfunction
+
+  function automatic void drive_all();
+    buffer.drive();
+    glb_rvalid = buffer.rvalid;
+    glb_rdata  = buffer.rdata;
+    pea.ares.drive();
+    pea_flt_anchor_valid = pea.ares.valid;
+    pea_flt_anchor = pea.ares.data;
+    pea.chains.drive();
+    pea_flt_chain_valid = pea.chains.valid;
+    pea_flt_chain = pea.chains.data[HSL_CHAIN_W-1:0];
+    pea_flt_lc_last = pea.chains.valid && pea.chains.data[HSL_CHAIN_W];
+    pea_flt_gc_ready = ($urandom_range(99) < gc_ready_pct);
+    pea.gcr.drive();
+    pea_flt_gcr_valid = pea.gcr.valid;
+    pea_flt_gcr = pea.gcr.data;
+    gpf.pairs.drive();
+    gpf_flt_pair_valid = gpf.pairs.valid;
+    gpf_flt_pair = gpf.pairs.data;
+    seq_flt_item_ready = ($urandom_range(99) < item_ready_pct);
+    sink.drive_edr();
+    pea_flt_ed_valid = sink.edr_valid;
+    pea_flt_ed = sink.edr_data;
+    tbk.runs.drive();
+    tbk_flt_run_valid = tbk.runs.valid;
+    tbk_flt_run = tbk.runs.data;
+    tbk.pens.drive();
+    tbk_flt_pen_valid = tbk.pens.valid;
+    tbk_flt_pen = tbk.pens.data;
+    dma_flt_wr_req_ready = ($urandom_range(99) < dma.ready_pct);
+    dma.tick();
+    dma.done.drive();
+    dma_flt_wr_done_valid = dma.done.valid;
+    dma_wr_done = dma.done.data;
+    seq_flt_tile_ready = ($urandom_range(99) < tile_ready_pct);
+  endfunction
+
+  // ==========================================================================
+  // SEQUENCER MODEL
+  // ==========================================================================
+
+  task automatic step();
+    @(posedge clk);
+    #3;
+  endtask
+
+  task automatic issue(int op, flt_case c);
+    seq_xcmd = '0;
+    seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = op;
+    seq_xcmd[HSL_XCMD_TCTX_LSB+:HSL_TCTX_W] = c.tctx();
+    seq_xcmd[HSL_XCMD_STATUS_LSB+:HSL_STATUS_W] = c.status_in;
+    seq_flt_cmd_valid = 1'b1;
+    do step(); while (!cmd_fired);
+    seq_flt_cmd_valid = 1'b0;
+    seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] = HSL_OP_RELEASE + 1;
+  endtask
+
+  task automatic wait_exec(int op, flt_case c, string what);
+    int waited = 0;
+    forever begin
+      int found = -1;
+      foreach (env.done_ops[n]) if (env.done_ops[n] != HSL_OP_WRITEBACK) found = n;
+      if (found >= 0) begin
+        flt_log::equal(env.done_ops[found], op, {c.name, ": done operation of ", what});
+        env.done_ops.delete(found);
+        break;
+      end
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: no done for %s after %0d cycles", c.name, what, OP_CYCLES);
+        $finish;
+      end
+      step();
+    end
+  endtask
+
+  task automatic run_tile(flt_case c, bit measure);
+    int waited = 0;
+    while (env.wb_busy[c.parity] != 0) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: writeback of IR half %0d never finished", c.parity);
+        $finish;
+      end
+      step();
+    end
+    cmd_job_ctx[c.slot*HSL_JCTX_W+:HSL_JCTX_W] = c.job();
+    buffer.load(c);
+    env.exec = c;
+    env.lc_done_seen = 0;
+    gpf.start(c, 0);
+    pea.start_lc(c);
+    issue(HSL_OP_LC, c);
+    waited = 0;
+    while (!pea.lc_idle()) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: anchor results or chains never taken", c.name);
+        $finish;
+      end
+      step();
+    end
+    buffer.scribble(c.anchor_base(), (c.tile_data.anchors.size() + 1) / 2);
+    wait_exec(HSL_OP_LC, c, "LC");
+    env.lc_done_seen = 1;
+    waited = 0;
+    while (!gpf.done()) begin
+      if (++waited > OP_CYCLES) begin
+        $display("FAIL: %s: the path finder never got its last chain", c.name);
+        $finish;
+      end
+      step();
+    end
+
+    // EDIT, with the port counted from the command to its done
+    repeat (3) step();
+    sink.start_edit(c);
+    port.clear();
+    edit_item_cycles.delete();
+    in_edit = 1;
+    issue(HSL_OP_EDIT, c);
+    edit_issue_cycle = env.cycle;
+    wait_exec(HSL_OP_EDIT, c, "EDIT");
+    in_edit = 0;
+    if (!c.ir_overflow) flt_log::equal(sink.edit_pos, sink.edit_expect.size(), {c.name, ": edit items"});
+    check_port(c);
+    if (measure) check_rate(c);
+
+    repeat (3) step();
+    pea.start_gc();
+    issue(HSL_OP_GC, c);
+    wait_exec(HSL_OP_GC, c, "GC");
+    repeat (3) step();
+    sink.start_align();
+    issue(HSL_OP_ALIGN, c);
+    wait_exec(HSL_OP_ALIGN, c, "ALIGN");
+    env.exec = null;
+    env.wb_busy[c.parity]++;
+    if (env.writebacks.size() == 0) dma.start_record();
+    env.writebacks.push_back(c);
+    issue(HSL_OP_WRITEBACK, c);
+    tiles_run++;
+  endtask
+
+  function automatic void check_tile(bit [HSL_TRES_W-1:0] tres);
+    flt_case c;
+    int status;
+    if (env.writebacks.size() == 0) begin
+      flt_log::error("tile result with no writeback in flight");
+      return;
+    end
+    c = env.writebacks.pop_front();
+    env.wb_busy[c.parity]--;
+    status = c.ir_overflow ? HSL_REC_IR_OVERFLOW : dma.truncated(c) ? HSL_REC_TRUNCATED : HSL_REC_OK;
+    flt_log::equal(tres[HSL_TRES_INDEX_LSB+:16], c.tile, {c.name, ": tile result index"});
+    flt_log::equal(tres[HSL_TRES_STATUS_LSB+:8], status, {c.name, ": tile result status"});
+    if (env.writebacks.size() != 0) dma.start_record();
+  endfunction
+
+  // ==========================================================================
+  // PORT USE PER ITEM AND PER PAIR
+  // ==========================================================================
+
+  // Every pass whose bit is set reads the whole pair list. Each item reads its path record
+  // once, and the pair writer reads and writes the word of every pair of several paths.
+  function automatic void check_port(flt_case c);
+    int top = c.ir_base() + c.ir_words / 2;
+    bit pass_set[7];
+    int passes = 0;
+    int items = 0;
+    int taken = 0;
+    string where = $sformatf("%s: EDIT accesses", c.name);
+    if (c.ir_overflow) begin
+      flt_log::equal(port.accesses, 0, {where, " of a tile that ended with IR_OVERFLOW"});
+      return;
+    end
+    foreach (c.pair_list[n]) begin
+      hsl_pair pair = c.pair_list[n].pair;
+      if (pair != null && pair.paths.size() > 1) pass_set[flt_sink::edit_pass(pair.bubble, pair.dq)] = 1;
+    end
+    foreach (pass_set[p]) passes += pass_set[p];
+
+    foreach (c.pair_list[n]) begin
+      flt_pair_slot entry = c.pair_list[n];
+      int addr = top - 1 - n;
+      bit several = entry.pair != null && entry.pair.paths.size() > 1;
+      int reads = port.pair_reads.exists(addr) ? port.pair_reads[addr] : 0;
+      int writes = port.pair_writes.exists(addr) ? port.pair_writes[addr] : 0;
+      flt_log::equal(reads, passes + (several ? 1 : 0), $sformatf("%s: reads of pair word %0d", where, n));
+      flt_log::equal(writes, several ? 1 : 0, $sformatf("%s: writes of pair word %0d", where, n));
+      if (!several) continue;
+      taken++;
+      foreach (entry.addr[p]) begin
+        int record_reads = port.record_reads.exists(entry.addr[p]) ? port.record_reads[entry.addr[p]] : 0;
+        flt_log::equal(record_reads, 1, $sformatf("%s: reads of the path record of pair %0d rank %0d",
+                                                  where, n, p));
+        items++;
+      end
+    end
+    begin
+      int record_total = 0;
+      foreach (port.record_reads[a]) record_total += port.record_reads[a];
+      flt_log::equal(record_total, items, {where, ": path record reads"});
+    end
+    flt_log::equal(port.other, 0, {where, ": other accesses in the tile's IR half"});
+    tiles_counted++;
+    $display("%s: %0d pair words, %0d of several paths, %0d items, %0d passes, %0d accesses (%0d outside the half, %0d pair results of LC)",
+             where, c.pair_list.size(), taken, items, passes, port.accesses, port.outside,
+             port.late_results);
+  endfunction
+
+  // ==========================================================================
+  // ITEM RATE
+  // ==========================================================================
+
+  // Every pair of the rate tile has two paths and falls in one pass, so the reader takes a
+  // pair word and reads two records per pair and skips nothing. The pair writer's two
+  // accesses per pair may each hold one request of the reader for a cycle.
+  function automatic void check_rate(flt_case c);
+    int pairs = c.pair_list.size();
+    int spacing_min = 0;
+    int first = edit_item_cycles[0];
+    int last_pair_first;
+    real per_pair;
+    real best = 2 * RECORD_CYCLES + TAKEN_PAIR_CYCLES;
+    real worst = best + PAIR_WRITER_ACCESSES;
+    if (edit_item_cycles.size() != 2 * pairs) begin
+      flt_log::error($sformatf("%s: %0d edit items for %0d pairs of two paths", c.name,
+                               edit_item_cycles.size(), pairs));
+      return;
+    end
+    for (int n = 1; n < edit_item_cycles.size(); n++) begin
+      int gap = edit_item_cycles[n] - edit_item_cycles[n-1];
+      if (n == 1 || gap < spacing_min) spacing_min = gap;
+    end
+    last_pair_first = edit_item_cycles[2*(pairs-1)];
+    per_pair = real'(last_pair_first - first) / (pairs - 1);
+    $display("%s: %0d items in %0d cycles from the EDIT command, first after %0d cycles", c.name,
+             2 * pairs, edit_item_cycles[$] - edit_issue_cycle, first - edit_issue_cycle);
+    $display("%s: %.2f cycles per pair of two paths (%.3f items per cycle), closest items %0d cycles apart",
+             c.name, per_pair, 2.0 / per_pair, spacing_min);
+    $display("%s: the specification's costs give %.1f cycles per pair at best and %.1f with the pair writer",
+             c.name, best, worst);
+    if (spacing_min < RECORD_CYCLES)
+      flt_log::error($sformatf("%s: two items %0d cycles apart, at most one per %0d cycles was given",
+                               c.name, spacing_min, RECORD_CYCLES));
+    if (per_pair < best - 0.01 || per_pair > worst + 0.01)
+      flt_log::error($sformatf("%s: %.2f cycles per pair of two paths, the specification gives %.1f to %.1f",
+                               c.name, per_pair, best, worst));
+  endfunction
+
+  // A backbone of vertices with an anchor each, joined by listed SNP bubbles of two one-base
+  // alleles, read along the first allele. At K_gc 1 every pair spans one bubble, has two
+  // paths and a query gap of one base, so every pair falls in pass 3.
+  function automatic flt_case rate_tile();
+    flt_case c = new();
+    hsl_bin_graph g = new();
+    hsl_tile t = new();
+    int entry;
+    c.name = "rate";
+    c.tile = gen.tiles;
+    c.slot = gen.tiles % 3;
+    c.parity = gen.tiles % 2;
+    c.record_addr = 40'h20_0000 + gen.tiles * 40'h4000;
+    gen.tiles++;
+    c.params = new();
+    c.params.rows = ROWS;
+    c.params.k = 2;
+    c.params.kgc = 1;
+    c.params.min_score = 0;
+    c.params.job_tag = $urandom();
+    entry = gen.new_vertex(g, 20, 20);
+    t.query = g.vertices[entry].bases;
+    t.add_anchor(entry, 20, t.query.size(), 20);
+    for (int n = 0; n < PAIRS; n++) begin
+      byte unsigned base = gen.base();
+      int first = g.add_vertex('{base});
+      int second = g.add_vertex('{byte'((base + 1) % 4)});
+      int exit_vertex = gen.new_vertex(g, 20, 20);
+      hsl_bubble bubble = g.add_bubble(entry, exit_vertex, $urandom_range(ROWS - 1));
+      g.add_edge(entry, first);
+      g.add_edge(entry, second);
+      g.add_edge(first, exit_vertex);
+      g.add_edge(second, exit_vertex);
+      bubble.add_path('{first});
+      bubble.add_path('{second});
+      t.query.push_back(base);
+      foreach (g.vertices[exit_vertex].bases[b]) t.query.push_back(g.vertices[exit_vertex].bases[b]);
+      t.add_anchor(exit_vertex, 20, t.query.size(), 20);
+      entry = exit_vertex;
+    end
+    t.read_id = $urandom();
+    t.tile_index = c.tile;
+    c.graph = g;
+    c.tile_data = t;
+    return c;
+  endfunction
+
+  // ==========================================================================
+  // TEST
+  // ==========================================================================
+
+  initial begin
+    flt_case cases[$];
+    flt_case rate;
+
+    env = new();
+    gen = new();
+    gen.rows = ROWS;
+    buffer = new();
+    buffer.env = env;
+    pea = new();
+    pea.env = env;
+    gpf = new();
+    gpf.env = env;
+    gpf.buffer = buffer;
+    tbk = new();
+    sink = new();
+    sink.env = env;
+    sink.buffer = buffer;
+    sink.tbk = tbk;
+    sink.rows = ROWS;
+    dma = new();
+    dma.env = env;
+    dma.buffer = buffer;
+    port = new();
+
+    // an always-ready scheduler, a buffer that always grants and prompt results
+    item_ready_pct = 100;
+    tile_ready_pct = 100;
+    gc_ready_pct = 100;
+    buffer.gnt_pct = 100;
+    sink.edr_max_delay = 2;
+    if (LOAD) begin
+      item_ready_pct = 50;
+      tile_ready_pct = 40;
+      gc_ready_pct = 50;
+      buffer.gnt_pct = 40;
+      sink.edr_max_delay = 80;
+      gpf.pairs.pct = 50;
+      dma.ready_pct = 40;
+    end
+
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #3;
+
+    rate = rate_tile();
+    rate.compute();
+    begin
+      automatic int several = 0;
+      foreach (rate.pair_list[n]) begin
+        automatic hsl_pair pair = rate.pair_list[n].pair;
+        if (pair != null && pair.paths.size() == 2 && flt_sink::edit_pass(pair.bubble, pair.dq) == 3)
+          several++;
+      end
+      flt_log::equal(rate.pair_list.size(), PAIRS, "pair words of the rate tile");
+      flt_log::equal(several, PAIRS, "pairs of two paths in pass 3 of the rate tile");
+    end
+    cases.push_back(rate);
+    if (LOAD) begin
+      flt_case c;
+      for (int n = 0; n < RANDOM_TILES; n++) begin
+        c = gen.make($sformatf("random_%0d", n), $urandom_range(10, 3), $urandom_range(50, 20));
+        cases.push_back(c);
+      end
+      c = gen.make("ir_overflow", 6, 40);
+      c.params.min_score = 0;
+      c.compute();
+      if (c.rec.chains.size() >= 2) begin
+        c.shrink_ir();
+        cases.push_back(c);
+      end
+    end
+
+    foreach (cases[n]) begin
+      cases[n].compute();
+      run_tile(cases[n], !LOAD && n == 0);
+    end
+    begin
+      automatic int waited = 0;
+      while (env.writebacks.size() != 0 && waited++ < OP_CYCLES) step();
+      if (env.writebacks.size() != 0) flt_log::error("writebacks still open at the end");
+    end
+
+    if (tiles_counted < 1) flt_log::error("no tile had its EDIT accesses counted");
+    $display("tb_hsl_flt_edit: %0d tiles, %0d edit items, %0d checks, %0d cycles", tiles_run,
+             env.edit_items, flt_log::checks, env.cycle);
+    if (flt_log::errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", flt_log::errors);
+    $finish;
+  end
+
+endmodule
