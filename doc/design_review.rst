@@ -518,7 +518,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The reader cannot feed 16 rows on items of 30 cycles. A record takes three cycles and a taken pair word three, so a pair of two paths costs nine cycles for two items (6.7 rows busy at most), and every pass reads every pair word again.
      - high
      - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Links between the pair words of one class were built, walked from the last pair of a class to the first, and taken out again: they changed the order of the 23 long items of ``perf_rows_large``, seven of which again waited in second slots behind long items, and edit-distance utilization fell from 94.3% to 73.3%. Item fields handed over by the path finder as it writes each record are listed in the known issues.
-     - ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed). The unit test of the reader's rate with an always-ready scheduler was not written.
+     - ``flt_edit_rate`` (the reader's rate with an always-ready scheduler against these costs), ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed)
    * - ES-7
      - Found by ``top_three_path`` on the first RTL, not by the review. With passes by gap class alone, the walkthrough's bubble (query gap 50, class 3) was read after searched pairs of class 2, so its block rows were busy when its paths arrived and S1 and S2 ran on rows 14 and 15.
      - medium
@@ -528,7 +528,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The port cannot carry 0.40 items per cycle: each item costs a record read by the reader and another by the fold, and each pair a pair word read per pass and two accesses of the pair writer.
      - high
      - Partly fixed. The fold keeps the path distance and record address of every item in flight in a path table of 64 entries, and the item's pair field names its entry, so a result needs no port access. An item now costs one record read and a pair a pair word read per pass and two accesses of the pair writer. The port held an access in 3% of the edit-distance cycles of ``perf_rows_large`` before this fix and in 20% of those of the short-bubble tile, so it was not the limit there.
-     - ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
+     - ``flt_edit_port_s3`` and ``flt_edit_rate`` (accesses per item and per pair counted at the filter's buffer port), ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
    * - ES-3
      - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
      - medium
@@ -538,7 +538,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The text said that a tile ending with IR_OVERFLOW has an empty mask, but pair words of several paths written before the overflow set their class bits.
      - medium
      - ``hsl_flt`` hands the reader an empty mask for such a tile whatever was written, as the RTL already gated it. The specification says so, and ``hsl_flt_overflow_chk`` asserts that no edit-distance item is offered while the tile's overflow is set.
-     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion). The directed top-level case of several bubbles before a pair list overflow is not in the suite.
+     - ``top_overflow_after_bubbles_small`` and ``top_overflow_after_bubbles_large`` (bubbles before a pair list and before a path record overflow, no edit-distance item taken), ``flt_edit_port_s3`` (no EDIT access), ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion)
    * - ES-5
      - The restated bridge order compared the edit distances of two overflowed results, which the algorithm specification does not.
      - low
@@ -548,11 +548,31 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The clients of the filter's port and its arbitration were not stated, so the best-case costs had no bound.
      - low
      - The specification lists the EDIT clients (5 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
-     - ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``). The unit test of the port's grant order was not written.
+     - ``flt_port_s1`` and ``flt_port_three_s2`` (grant order against a least-recently-served reference), ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``)
 
 The path table of ES-2 and the seven passes of ES-7 came after the review and were not reviewed again.
 
 Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.
+
+Layout and row utilization revisions
+------------------------------------
+
+The pipelined buffer access, the scratchpad slices and the other revisions for layout and row utilization were reviewed in the same way, from the requirements and the revised plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-3
+     - With queued buffer ports, a write accepted into one port's queue can be overtaken by another port's read of the same word (a record header read by the write source before the filter's header write reaches the bank), so stale data is written to memory.
+     - data corruption
+     - Every port reaches every bank through the same register depth, and a write is seen by every read granted after it. A hand-over between units waits for the write's grant, never for its acceptance into a queue (microarchitecture specification, Buffer access pipeline).
+     - ``top_ir_one_bank_small`` and ``top_ir_one_bank_large`` (IR halves of one bank, filter writes and feeder reads that waited for the bank, records against the model). Path record writes waited for their bank only in the large build (8 of 3,081), because the path finder writes them during LC, when only the filter shares the bank.
 
 Take-over priority
 ------------------

@@ -20,6 +20,10 @@ Failing tests
      - missed PE-row utilization on tiles of short bubbles in the large build (below). Every record of the test equals the model. ``perf_rows_short_small`` passes.
    * - ``perf_traffic_large_b10``, ``perf_traffic_large_b50``, ``perf_traffic_small_b10``, ``perf_traffic_small_b50``
      - missed traffic target (below). Every record of the test equals the model.
+   * - ``flt_port_s1``, ``flt_port_three_s2``
+     - the filter's port returns ``client_rvalid`` one cycle after the buffer grant, where the buffer now returns its word ``HSL_GLB_RD_LAT`` (4) cycles after it. The grant order, the payload and the client grants equal the least-recently-served reference.
+   * - ``flt_edit_rate``, ``flt_edit_port_s3``
+     - with a buffer port that returns its word ``HSL_GLB_RD_LAT`` (4) cycles after the grant, the filter's EDIT never ends, because its reader still takes the word one cycle after the grant.
 
 Missed targets
 --------------

@@ -133,6 +133,14 @@ Directed tests
      - one IR bank per half and one job of six tiles on a line of 1,000-base vertices (two in the small build, eight in the large), each read with a substitution every 6 bases over its first part and one anchor per exact stretch, so that the CIGAR runs fill the record area of the lower half. The number of substitutions is searched on the model for the largest record that fits and the smallest that does not, and the model must put IR_OVERFLOW on the second only. Then a record 40 substitutions further with a result capacity of 2 units must be IR_OVERFLOW rather than TRUNCATED, the same read with two anchors swapped must be BAD_ANCHORS, and a clean tile must run. Every step item holds one substitution in six bases, so its optimal alignment and run count are unique. Records and the completion against the model.
    * - ``top_many_items``
      - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
+   * - ``top_overflow_after_bubbles``
+     - one IR bank per half and two jobs whose reads first cross four listed SNP bubbles, so that pair words and path records of several paths are written before the tile overflows (review case ES-4). In one job a line of one-anchor vertices at K_gc 7 then fills the lower half with links, chains and pair words (24 vertices in the small build, 80 in the large), and in the other a listed bubble of one-base vertices fills the upper half with path records (25 alleles of 14 vertices in the small build, 32 of 64 in the large). The model must end both tiles with IR_OVERFLOW, and must not with the bubbles alone. The records and completions must equal the model, and ``hsl_tb_row_probe`` must see no edit-distance item taken by a row.
+   * - ``top_ir_one_bank``
+     - a bin of 40 bubbles (70% listed) and two jobs of eight tiles (small build) or four (large) with the split 4, 1, 2 and 9 banks (A, I, S, T), so that each IR half is one bank and the filter's record writes, the write source's reads, the path records and the reads of the feeder and the filter all meet on it (review case LR-3). K_gc is 4, k is 3 and reads of 250 to 700 bases (small build) or 800 to 2,400 (large) carry a 12-base anchor every 6 bases. Tiles are drawn until the model gives enough per job that fit the IR half and have a pair of several paths. Every record and completion is checked against the model. ``hsl_tb_glb_wait_probe`` counts per buffer port the accesses that waited for their bank, and the test fails unless a write of the filter and a path read of the feeder waited. The path finder writes its records during LC, when only the filter's port shares the bank, so its waits are printed and not required (8 of 3,081 path record writes waited in the large build and none in the small).
+   * - ``flt_port_s1``, ``flt_port_three_s2``
+     - ``hsl_flt_port`` with 12 and 3 clients that raise random reads and writes and hold them until their grant, against a buffer that refuses grants at random, in phases of light and heavy load (review case ES-6). A reference port in the testbench registers one request per cycle from the clients that ask, leaving out the one whose request the register still holds, and picks the least recently served, with clients never served taken in any order. Each cycle the port's request and payload, the client grants and the client read returns are compared with it, and a read must return to its client exactly ``HSL_GLB_RD_LAT`` cycles after the buffer grant. No request may wait for more than one pick of each other client. The test fails unless every client is served, the buffer refuses a grant, a client asks again in the cycle after its grant and a request waits for every other client.
+   * - ``flt_edit_port_s3``
+     - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate`` and 12 random tiles, with a buffer port that returns read words ``HSL_GLB_RD_LAT`` cycles after a grant it gives in 40% of the cycles and a scheduler, results and DMA that hold back at random (review case ES-2). From the EDIT command to its done the accesses of the tile's IR half at the filter's buffer port are counted by address: every path record of a pair of several paths must be read exactly once, every pair word once per pass whose bit is set, and once more and written once when its pair has several paths, and nothing else of the half may be touched. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
 
 Random tests
 ------------
@@ -185,6 +193,8 @@ Measurements
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``pea_row_s1``
      - cycles per pass of a row (one pass per 4 cycles)
+   * - ``flt_edit_rate``
+     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler, a buffer port that grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later, and results that return within 2 cycles (review case ES-1). The tile is a line of 121 vertices with one 20-base anchor each, joined by 120 listed SNP bubbles of two one-base alleles, read along the first allele at K_gc 1, so that each pair has two paths, falls in pass 3 and is taken, and no pair word is skipped. The test checks the sentence of the microarchitecture specification (Edit-distance items) that gives three cycles per record and per taken pair word at best, so nine cycles for a pair of two paths and at most one item per three cycles. No two items may leave closer than three cycles, and the cycles per pair between the first items of the first and the last pair must lie from 9 to 11, because the pair writer's two accesses per pair may each hold a request of the reader for one cycle. The items are also checked field by field as in ``flt_s1``.
    * - ``pea_mode``
      - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``rmq_small``, ``rmq_large``
@@ -371,3 +381,13 @@ Review cases
      - ``perf_rows`` (traceback wait) and ``top_many_items``
    * - chain stream after an IR overflow (PF-1)
      - ``top_chain_overflow``, ``gpf_limits``
+   * - ES-1
+     - ``flt_edit_rate``
+   * - ES-2
+     - ``flt_edit_port_s3``, ``flt_edit_rate``
+   * - ES-4
+     - ``top_overflow_after_bubbles_small``, ``top_overflow_after_bubbles_large``, ``flt_edit_port_s3``
+   * - ES-6
+     - ``flt_port_s1``, ``flt_port_three_s2``
+   * - LR-3
+     - ``top_ir_one_bank_small``, ``top_ir_one_bank_large``

@@ -123,6 +123,14 @@ module top_tests #(
         automatic hsl_top_item_tests_pkg::top_record_area selected = new();
         test = selected;
       end
+      "top_overflow_after_bubbles": begin
+        automatic hsl_top_buffer_tests_pkg::top_overflow_after_bubbles selected = new();
+        test = selected;
+      end
+      "top_ir_one_bank": begin
+        automatic hsl_top_buffer_tests_pkg::top_ir_one_bank selected = new();
+        test = selected;
+      end
       "top_record_errors": begin
         automatic hsl_top_error_tests_pkg::top_record_errors selected = new();
         test = selected;
