@@ -554,26 +554,6 @@ The path table of ES-2 and the seven passes of ES-7 came after the review and we
 
 Cases worked and judged not to be faults: a bubble of 32 paths takes one entry, more than 16 pairs in flight stop the reader while results free entries, a pair with one path gets no entry, a zero-length allele is an item with an empty path side, gaps of exactly 64, 256 and 1,024 fall in classes 2, 1 and 0, a tile of one class takes one pass, IR overflow cannot start during EDIT, an abort lets EDIT run to its end, results in any order give the same bridge, no item can name a pair without an entry, and the pair writer and the reader may meet on one pair word because the reader uses no bridge field.
 
-Layout and row utilization revisions
-------------------------------------
-
-The pipelined buffer access, the scratchpad slices and the other revisions for layout and row utilization were reviewed in the same way, from the requirements and the revised plan.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 30 22
-
-   * - id
-     - failing case
-     - severity
-     - fix
-     - covered by
-   * - LR-3
-     - With queued buffer ports, a write accepted into one port's queue can be overtaken by another port's read of the same word (a record header read by the write source before the filter's header write reaches the bank), so stale data is written to memory.
-     - data corruption
-     - Every port reaches every bank through the same register depth, and a write is seen by every read granted after it. A hand-over between units waits for the write's grant, never for its acceptance into a queue (microarchitecture specification, Buffer access pipeline).
-     - ``top_ir_one_bank_small`` and ``top_ir_one_bank_large`` (IR halves of one bank, filter writes and feeder reads that waited for the bank, records against the model). Path record writes waited for their bank only in the large build (8 of 3,081), because the path finder writes them during LC, when only the filter shares the bank.
-
 Take-over priority
 ------------------
 
@@ -642,7 +622,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - With queued buffer ports, a write accepted into one port's queue can be overtaken by another port's read of the same word (a record header read by the write-source port before the filter's header write reaches the bank), so stale data is written to memory.
      - data corruption
      - Request and grant are kept, and every port reaches every bank through the same four stages, so a write is seen by every read granted after it. Hand-overs wait for the grant of the last write (Buffer access pipeline, hand-over table).
-     - COVER_LR3
+     - ``top_ir_one_bank_small`` and ``top_ir_one_bank_large`` (IR halves of one bank, filter writes and feeder path reads that waited for the bank, every record and completion against the model). Path record writes waited for their bank only in the large build (8 of 3,081), because the path finder writes them during LC, when only the filter shares the bank.
    * - LR-4
      - The path finder's settle is a dependent step, so each arc-cache miss and bubble-index read pays the whole new latency and the search slows below its pace of one extract-min per 9 cycles.
      - missed target
@@ -662,7 +642,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - A filter client holds ``req`` during the cycle of its bank grant. If the filter's request register reloads on the grant and the arbiter picks the same client again, the client gets two grants, and a chain write counts one word too many.
      - data corruption
      - No change needed. The filter's arbiter masks the client whose request the register holds while the register's request is up, which includes the grant cycle (``hsl_flt_port``), so the register reloads on the grant with another client or nothing. The text of Buffer access pipeline was read against the RTL for this.
-     - COVER_PB2
+     - ``flt_port_s1`` and ``flt_port_three_s2`` (the register's client left out of the pick up to its grant, every grant against a least-recently-served reference)
    * - PB-3
      - If ``flt_gpf_chain_closed`` rose in the cycle of the last chain's grant, the path finder would see a count of 0 with closed high and take the tile as having no chain.
      - data corruption
