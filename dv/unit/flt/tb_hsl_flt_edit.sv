@@ -156,11 +156,18 @@ module tb_hsl_flt_edit #(
     bit [255:0] words[$];
 
     function void sample (bit req, bit we, int addr, bit [255:0] wdata, bit gnt);
-      super.sample(req, we, addr, wdata, gnt);
-      if (read_pending) begin
+      if (!(req && gnt)) return;
+      if (!we) begin
         due.push_back(env.cycle + HSL_GLB_RD_LAT - 1);
-        words.push_back(word(read_addr));
+        words.push_back(word(addr));
+        return;
       end
+      writes++;
+      if (!in_filter_half(addr))
+        flt_log::error($sformatf("buffer write at %h outside the filter's half of an IR half", addr));
+      if (!in_tile_half(addr))
+        flt_log::error($sformatf("buffer write at %h outside the IR half of its tile", addr));
+      mem[addr] = wdata;
     endfunction
 
     function void drive();
