@@ -136,7 +136,7 @@ Directed tests
    * - ``top_overflow_after_bubbles``
      - one IR bank per half and two jobs whose reads first cross four listed SNP bubbles, so that pair words and path records of several paths are written before the tile overflows (review case ES-4). In one job a line of one-anchor vertices at K_gc 7 then fills the lower half with links, chains and pair words (24 vertices in the small build, 80 in the large), and in the other a listed bubble of one-base vertices fills the upper half with path records (25 alleles of 14 vertices in the small build, 32 of 64 in the large). The model must end both tiles with IR_OVERFLOW, and must not with the bubbles alone. The records and completions must equal the model, and ``hsl_tb_row_probe`` must see no edit-distance item taken by a row.
    * - ``top_ir_one_bank``
-     - a bin of 40 bubbles (70% listed) and two jobs of eight tiles (small build) or four (large) with the split 4, 1, 2 and 9 banks (A, I, S, T), so that each IR half is one bank and the filter's record writes, the write source's reads, the path records and the reads of the feeder and the filter all meet on it (review case LR-3). K_gc is 4, k is 3 and reads of 250 to 700 bases (small build) or 800 to 2,400 (large) carry a 12-base anchor every 6 bases. Tiles are drawn until the model gives enough per job that fit the IR half and have a pair of several paths. Every record and completion is checked against the model. ``hsl_tb_glb_wait_probe`` counts per buffer port the accesses that waited for their bank, and the test fails unless a write of the filter and a path read of the feeder waited. The path finder writes its records during LC, when only the filter's port shares the bank, so its waits are printed and not required (8 of 3,081 path record writes waited in the large build and none in the small).
+     - a bin of 40 bubbles (70% listed) and two jobs of eight tiles (small build) or four (large) with the split 4, 1, 2 and 9 banks (A, I, S, T), so that each IR half is one bank and the filter's record writes, the write source's reads, the path records and the reads of the feeder and the filter all meet on it (review case LR-3). K_gc is 4, k is 3 and reads of 250 to 700 bases (small build) or 800 to 2,400 (large) carry a 12-base anchor every 6 bases. Tiles are drawn until the model gives enough per job that fit the IR half and have a pair of several paths. Every record and completion is checked against the model. ``hsl_tb_glb_wait_probe`` counts per buffer port the accesses that waited for their bank, and the test fails unless a write of the filter and a path read of the feeder waited and the write source read a word within 16 cycles of the filter's write of it. The path finder writes its records during LC, when only the filter's port shares the bank, so its waits are printed and not required (8 of 3,081 path record writes waited in the large build and none in the small).
    * - ``flt_port_s1``, ``flt_port_three_s2``
      - ``hsl_flt_port`` with 12 and 3 clients that raise random reads and writes and hold them until their grant, against a buffer that refuses grants at random, in phases of light and heavy load (review case ES-6). A reference port in the testbench registers one request per cycle from the clients that ask, leaving out the one whose request the register still holds, and picks the least recently served, with clients never served taken in any order. Each cycle the port's request and payload, the client grants and the client read returns are compared with it, and a read must return to its client exactly ``HSL_GLB_RD_LAT`` cycles after the buffer grant. No request may wait for more than one pick of each other client. The test fails unless every client is served, the buffer refuses a grant, a client asks again in the cycle after its grant and a request waits for every other client.
    * - ``flt_edit_port_s3``

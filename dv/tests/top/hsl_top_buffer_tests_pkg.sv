@@ -255,8 +255,8 @@ package hsl_top_buffer_tests_pkg;
                         name, ": no write of the filter waited for its bank"});
       hsl_tb_log::check(hsl_tb_glb_wait_pkg::delayed_reads[5] > 0, {
                         name, ": no path read of the feeder waited for its bank"});
-      hsl_tb_log::check(hsl_tb_glb_wait_pkg::reads[1] > 0, {
-                        name, ": no record read by the write source"});
+      hsl_tb_log::check(hsl_tb_glb_wait_pkg::close_reads[6][1] > 0, {
+                        name, ": no read of the write source closely followed a write of the filter"});
     endtask
   endclass
 
