@@ -139,7 +139,7 @@ Directed tests
      - a bin of 40 bubbles (70% listed) and two jobs of eight tiles (small build) or four (large) with the split 4, 1, 2 and 9 banks (A, I, S, T), so that each IR half is one bank and the filter's record writes, the write source's reads, the path records and the reads of the feeder and the filter all meet on it (review case LR-3). K_gc is 4, k is 3 and reads of 250 to 700 bases (small build) or 800 to 2,400 (large) carry a 12-base anchor every 6 bases. Tiles are drawn until the model gives enough per job that fit the IR half and have a pair of several paths. Every record and completion is checked against the model. ``hsl_tb_glb_wait_probe`` counts per buffer port the accesses that waited for their bank, and the test fails unless a write of the filter and a path read of the feeder waited and the write source read a word within 16 cycles of the filter's write of it. The path finder writes its records during LC, when only the filter's port shares the bank, so its waits are printed and not required (8 of 3,081 path record writes waited in the large build and none in the small).
    * - ``flt_port_s1``, ``flt_port_three_s2``
      - ``hsl_flt_port`` with 12 and 3 clients that raise random reads and writes and hold them until their grant, against a buffer that refuses grants at random, in phases of light and heavy load (review case ES-6). A reference port in the testbench registers one request per cycle from the clients that ask, leaving out the one whose request the register still holds, and picks the least recently served, with clients never served taken in any order. Each cycle the port's request and payload, the client grants and the client read returns are compared with it, and a read must return to its client exactly ``HSL_GLB_RD_LAT`` cycles after the buffer grant. No request may wait for more than one pick of each other client. The test fails unless every client is served, the buffer refuses a grant, a client asks again in the cycle after its grant and a request waits for every other client.
-   * - ``flt_edit_port_s3``
+   * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate`` and 12 random tiles, with a buffer port that returns read words ``HSL_GLB_RD_LAT`` cycles after a grant it gives in 40% of the cycles and a scheduler, results and DMA that hold back at random (review case ES-2). From the EDIT command to its done the accesses of the tile's IR half at the filter's buffer port are counted by address: every path record of a pair of several paths must be read exactly once, every pair word once per pass whose bit is set, and once more and written once when its pair has several paths, and nothing else of the half may be touched. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
 
 Random tests
@@ -193,8 +193,8 @@ Measurements
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``pea_row_s1``
      - cycles per pass of a row (one pass per 4 cycles)
-   * - ``flt_edit_rate``
-     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler, a buffer port that grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later, and results that return within 2 cycles (review case ES-1). The tile is a line of 121 vertices with one 20-base anchor each, joined by 120 listed SNP bubbles of two one-base alleles, read along the first allele at K_gc 1, so that each pair has two paths, falls in pass 3 and is taken, and no pair word is skipped. The test checks the sentence of the microarchitecture specification (Edit-distance items) that gives three cycles per record and per taken pair word at best, so nine cycles for a pair of two paths and at most one item per three cycles. No two items may leave closer than three cycles, and the cycles per pair between the first items of the first and the last pair must lie from 9 to 11, because the pair writer's two accesses per pair may each hold a request of the reader for one cycle. The items are also checked field by field as in ``flt_s1``.
+   * - ``flt_edit_rate``, ``flt_edit_rate_small``
+     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler, a buffer port that grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later, and results that return within 2 cycles (review case ES-1). The tile is a line of 121 vertices with one 20-base anchor each, joined by 120 listed SNP bubbles of two one-base alleles, read along the first allele at K_gc 1, so that each pair has two paths, falls in pass 3 and is taken, and no pair word is skipped. The test checks the sentence of the microarchitecture specification (Edit-distance items) that gives three cycles per record and per taken pair word at best, so nine cycles for a pair of two paths and at most one item per three cycles. No two items may leave closer than three cycles, and the cycles per pair between the first items of the first and the last pair must lie from 9 to 11, because the pair writer's two accesses per pair may each hold a request of the reader for one cycle. The items are also checked field by field as in ``flt_s1``. The ``_small`` rows run the small build's filter (4 rows, bank rows of 8 bits).
    * - ``pea_mode``
      - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``rmq_small``, ``rmq_large``
@@ -382,9 +382,9 @@ Review cases
    * - chain stream after an IR overflow (PF-1)
      - ``top_chain_overflow``, ``gpf_limits``
    * - ES-1
-     - ``flt_edit_rate``
+     - ``flt_edit_rate``, ``flt_edit_rate_small``
    * - ES-2
-     - ``flt_edit_port_s3``, ``flt_edit_rate``
+     - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``, ``flt_edit_rate``
    * - ES-4
      - ``top_overflow_after_bubbles_small``, ``top_overflow_after_bubbles_large``, ``flt_edit_port_s3``
    * - ES-6
