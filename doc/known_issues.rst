@@ -25,7 +25,7 @@ Failing tests
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - with a buffer port that returns its word ``HSL_GLB_RD_LAT`` (4) cycles after the grant, the filter's EDIT never ends, because its reader still takes the word one cycle after the grant.
    * - ``flt_edit_rate``, ``flt_edit_rate_small``
-     - as ``flt_edit_port_s3`` on the filter that takes its word one cycle after the grant. With the filter's clients that wait for the pipelined buffer's word, the reader took 19.3 cycles per pair of two paths (0.104 items per cycle, ``make test``, ``flt_edit_rate``) and left two items at least 6 cycles apart, where the microarchitecture specification (Edit-distance items) gives three cycles per record and per taken pair word at best, so 9 to 11 cycles per pair with the pair writer's accesses. Each record and taken pair word is a dependent read, which now waits ``HSL_GLB_RD_LAT`` cycles. Every access count per item and per pair still equals the specification's.
+     - as ``flt_edit_port_s3`` on the filter that takes its word one cycle after the grant. With the pipelined buffer and the filter's clients that wait for its word, the reader took 14.97 cycles per pair of two paths (0.134 items per cycle, ``make test``, ``flt_edit_rate`` and ``flt_edit_rate_small``) and left two items at least 6 cycles apart, where the microarchitecture specification (Edit-distance items) gives three cycles per record and per taken pair word at best, so 9 to 11 cycles per pair with the pair writer's accesses. Each record is a dependent read, which now waits ``HSL_GLB_RD_LAT`` cycles. Every access count per item and per pair still equals the specification's (``flt_edit_port_s3``, ``flt_edit_port_small_s5``).
 
 Missed targets
 --------------
