@@ -518,7 +518,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The reader cannot feed 16 rows on items of 30 cycles. A record takes three cycles and a taken pair word three, so a pair of two paths costs nine cycles for two items (6.7 rows busy at most), and every pass reads every pair word again.
      - high
      - Not fixed. The specification now gives these costs. On the two tiles measured the reader was not the limit: on ``perf_rows_large`` the loss was a tail of long items taken last, which the passes removed, and on the short-bubble tile the scheduler refused an offered item in 5,627 of 9,520 edit-distance cycles. Links between the pair words of one class were built, walked from the last pair of a class to the first, and taken out again: they changed the order of the 23 long items of ``perf_rows_large``, seven of which again waited in second slots behind long items, and edit-distance utilization fell from 94.3% to 73.3%. Item fields handed over by the path finder as it writes each record are listed in the known issues.
-     - ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed). The unit test of the reader's rate with an always-ready scheduler was not written.
+     - ``flt_edit_rate`` (the reader's rate with an always-ready scheduler against these costs), ``perf_rows_large`` (edit-distance utilization and the filter's item stream printed)
    * - ES-7
      - Found by ``top_three_path`` on the first RTL, not by the review. With passes by gap class alone, the walkthrough's bubble (query gap 50, class 3) was read after searched pairs of class 2, so its block rows were busy when its paths arrived and S1 and S2 ran on rows 14 and 15.
      - medium
@@ -528,7 +528,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The port cannot carry 0.40 items per cycle: each item costs a record read by the reader and another by the fold, and each pair a pair word read per pass and two accesses of the pair writer.
      - high
      - Partly fixed. The fold keeps the path distance and record address of every item in flight in a path table of 64 entries, and the item's pair field names its entry, so a result needs no port access. An item now costs one record read and a pair a pair word read per pass and two accesses of the pair writer. The port held an access in 3% of the edit-distance cycles of ``perf_rows_large`` before this fix and in 20% of those of the short-bubble tile, so it was not the limit there.
-     - ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
+     - ``flt_edit_port_s3`` and ``flt_edit_rate`` (accesses per item and per pair counted at the filter's buffer port), ``perf_rows_large`` (accesses and held cycles of clients 5 and 11 printed), ``flt_s1``, ``flt_stress_s4`` (bridges against the model), ``hsl_flt_edit_fold_chk`` (``a_result_path``)
    * - ES-3
      - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
      - medium
@@ -538,7 +538,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The text said that a tile ending with IR_OVERFLOW has an empty mask, but pair words of several paths written before the overflow set their class bits.
      - medium
      - ``hsl_flt`` hands the reader an empty mask for such a tile whatever was written, as the RTL already gated it. The specification says so, and ``hsl_flt_overflow_chk`` asserts that no edit-distance item is offered while the tile's overflow is set.
-     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion). The directed top-level case of several bubbles before a pair list overflow is not in the suite.
+     - ``top_overflow_after_bubbles_small`` and ``top_overflow_after_bubbles_large`` (bubbles before a pair list and before a path record overflow, no edit-distance item taken), ``flt_edit_port_s3`` (no EDIT access), ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``top_ir_overflow_small`` (assertion)
    * - ES-5
      - The restated bridge order compared the edit distances of two overflowed results, which the algorithm specification does not.
      - low
@@ -548,7 +548,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The clients of the filter's port and its arbitration were not stated, so the best-case costs had no bound.
      - low
      - The specification lists the EDIT clients (5 and 11), one request per client at a time, and the least recently served arbiter, which bounds a wait to one access of each other client.
-     - ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``). The unit test of the port's grant order was not written.
+     - ``flt_port_s1`` and ``flt_port_three_s2`` (grant order against a least-recently-served reference), ``hsl_flt_chk`` (grant and hold assertions) in every filter and top-level test, ``make formal`` (``arb_age_wait``)
 
 The path table of ES-2 and the seven passes of ES-7 came after the review and were not reviewed again.
 
@@ -622,7 +622,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - With queued buffer ports, a write accepted into one port's queue can be overtaken by another port's read of the same word (a record header read by the write-source port before the filter's header write reaches the bank), so stale data is written to memory.
      - data corruption
      - Request and grant are kept, and every port reaches every bank through the same four stages, so a write is seen by every read granted after it. Hand-overs wait for the grant of the last write (Buffer access pipeline, hand-over table).
-     - ``glb_s1`` and ``glb_small_s2`` (24 hand-overs each way behind five ports on the same bank: a read granted in the cycle after the write's grant returns the new word, one granted in the cycle before returns the old), ``hsl_glb_chk`` (a shadow of every bank, every read checked against it at its grant) in every unit and top-level test, ``dma_all_s1`` (a fill's done after the grant of its last write)
+     - ``glb_s1`` and ``glb_small_s2`` (24 hand-overs each way behind five ports on the same bank: a read granted in the cycle after the write's grant returns the new word, one granted in the cycle before returns the old), ``hsl_glb_chk`` (a shadow of every bank, every read checked against it at its grant) in every unit and top-level test, ``dma_all_s1`` (a fill's done after the grant of its last write), ``top_ir_one_bank_small`` and ``top_ir_one_bank_large`` (IR halves of one bank, filter writes and feeder path reads that waited for the bank, every record and completion against the model). Path record writes waited for their bank only in the large build (8 of 3,081), because the path finder writes them during LC, when only the filter shares the bank.
    * - LR-4
      - The path finder's settle is a dependent step, so each arc-cache miss and bubble-index read pays the whole new latency and the search slows below its pace of one extract-min per 9 cycles.
      - missed target
@@ -642,7 +642,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - A filter client holds ``req`` during the cycle of its bank grant. If the filter's request register reloads on the grant and the arbiter picks the same client again, the client gets two grants, and a chain write counts one word too many.
      - data corruption
      - No change needed. The filter's arbiter masks the client whose request the register holds while the register's request is up, which includes the grant cycle (``hsl_flt_port``), so the register reloads on the grant with another client or nothing. The text of Buffer access pipeline was read against the RTL for this.
-     - ``a_glb_grant_once`` of ``hsl_flt_chk`` in the ``flt_*`` rows and every top-level test. With the mask removed, ``flt_s1`` fails on it and on the chain table check.
+     - ``a_glb_grant_once`` of ``hsl_flt_chk`` in the ``flt_*`` rows and every top-level test. With the mask removed, ``flt_s1`` fails on it and on the chain table check., ``flt_port_s1`` and ``flt_port_three_s2`` (the register's client left out of the pick up to its grant, every grant against a least-recently-served reference)
    * - PB-3
      - If ``flt_gpf_chain_closed`` rose in the cycle of the last chain's grant, the path finder would see a count of 0 with closed high and take the tile as having no chain.
      - data corruption
