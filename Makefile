@@ -12,7 +12,7 @@ include tools/tools.mk
 
 export JOBS
 
-.PHONY: all lint lint-rtl lint-dv test elab mutants-ci coverage formal synth pnr gls
+.PHONY: all lint lint-rtl lint-dv test test-long elab mutants-ci coverage formal synth pnr gls
 
 all: lint test elab
 
@@ -36,7 +36,7 @@ lint-dv:
 	  echo "+ slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f -f dv/checkers.f $$(echo $$tops)"; \
 	  slang -q -Werror -f rtl/hsl_$$build.f -f rtl/models.f -f dv/checkers.f $$tops; \
 	done
-	@awk '!/^#/ && NF { print $$3, $$4 }' dv/tests.list | sort -u \
+	@awk '!/^#/ && NF { print $$3, $$4 }' dv/tests.list dv/tests_long.list | sort -u \
 	  | awk '{ tops[$$1] = tops[$$1] " --top " $$2 } END { for (list in tops) print list tops[list] }' \
 	  | sort | while read -r list tops; do \
 	  echo "+ slang -q -Werror --timescale 1ns/1ps -f $$list $$tops"; \
@@ -51,6 +51,12 @@ export VERILATOR_BUILDS := $(BUILD_DIR)/verilator
 test:
 	@echo "+ scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'"
 	@scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'
+
+# The longest rows, which repeat a figure that make test measures on a
+# shorter workload, run outside the per-landing CI.
+test-long:
+	@echo "+ TEST_LIST=dv/tests_long.list scripts/run_tests.sh $(BUILD_DIR)/tests-long '$(TEST_FILTER)'"
+	@TEST_LIST=dv/tests_long.list scripts/run_tests.sh $(BUILD_DIR)/tests-long '$(TEST_FILTER)'
 
 # ELABORATION FOR SYNTHESIS
 elab:
