@@ -690,3 +690,63 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - ``perf_lc_large`` and ``perf_lc_small`` (1.000 anchors per cycle on every generator tile), ``dma_all_s1`` (1.000 write beats per cycle)
 
 Cases worked and judged not to be faults: a write granted in cycle t and a read of any port granted in t+1 or later, a read granted before a write of the same word, a hand-over signalled on the write's grant (a read of that bank cannot be granted in the same cycle), two ports on one bank in consecutive cycles and the six-grant bound, a walker's free against the row's next allocation, a walker read against a row's writes (the walker reads ended items only), the chain count on port 6, the path finder's signals after LC, the switch from chaining to alignment (no buffer read in the path), and an abort of a client whose reads are already granted.
+
+Review of the walked-run store and the path feeds
+-------------------------------------------------
+
+The walked-run store and the pipelined path lanes were reviewed by a reviewer who had not seen the RTL, from the requirements and the changed specification (microarchitecture: Rows and items, Edit-distance items, Feeder, Feed rate, Traceback with Item order, Walk, Walked-run store, Overflow and release). The cases worked were a full store behind the slowest item, an item that becomes the expected one while it is written, a release with items in the store and in walkers, the 128-item window, the tile's last item from the store, back-to-back short bubbles, a bubble wider than R, a zero-length allele, a path off its block, the word stores across a topology change, a release with feeds issued and the feed rate against the rows' need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RS-1
+     - RELEASE is taken while a walker is in the middle of a walk. Its stack is emptied, but if the walk goes on, pushes runs and offers entries to a store that takes no write until the next ALIGN, the walker never turns idle and RELEASE is never answered.
+     - hang
+     - FIX_RS1
+     - COVER_RS1
+   * - RS-2
+     - A stored item of one entry frees its slot when that entry is read. A waiting walker takes the slot in the next cycle and writes its own penalty and last-item flag, and the merger then reads the item RAM for the first item and sends the wrong penalty or an early TILE_END.
+     - data corruption
+     - FIX_RS2
+     - COVER_RS2
+   * - RS-3
+     - The walker's step times and the store's size were stated for reads that return two cycles after the address is formed. With four cycles a gap step takes at least 8 cycles and an M step 12 or 13.
+     - missed target
+     - The step times of Walk were restated for ``HSL_SPAD_TBK_LAT`` (8 cycles for a gap step, 12 or 13 for an M step, the reads of a step issued back to back). FIX_RS3
+     - COVER_RS3
+   * - RS-4
+     - With one walker, as in the small build, only the lowest item not yet walked can be dispatched, so every walked item is already the merger's and the store is never written.
+     - minor
+     - FIX_RS4
+     - COVER_RS4
+   * - PF2-1
+     - The edit-distance reader follows each path record's next field, so with four cycles of read latency records are at least six cycles apart and the reader, not the feeder, caps the large build's edit-distance utilization on short items.
+     - missed target
+     - FIX_PF21
+     - COVER_PF21
+   * - PF2-2
+     - The two path lanes keep private word stores. When the paths of one bubble go to both lanes, each lane reads the bubble's words again, so port 5 serves more reads per feed than the feed rate states.
+     - missed target
+     - FIX_PF22
+     - COVER_PF22
+   * - PF2-3
+     - An abort during ALIGN leaves an item placed on a row but not yet taken, because its feed waits behind a long feed. If traceback answers RELEASE from the rows' own busy flags, the row then takes the old tile's item and its end reaches the next tile's queues.
+     - data corruption
+     - FIX_PF23
+     - COVER_PF23
+   * - PF2-4
+     - A bubble path longer than the 2,048 bases of a sequence slot is walked to its full length, and its words overrun the slot that the row may be using.
+     - data corruption
+     - FIX_PF24
+     - COVER_PF24
+   * - PF2-5
+     - If the pipelined query lane takes a new command while its walk is busy, each path of a wave gets a query feed of its own and the multicast never forms.
+     - minor
+     - FIX_PF25
+     - COVER_PF25
