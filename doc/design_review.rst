@@ -708,13 +708,13 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - RS-1
      - RELEASE is taken while a walker is in the middle of a walk. Its stack is emptied, but if the walk goes on, pushes runs and offers entries to a store that takes no write until the next ALIGN, the walker never turns idle and RELEASE is never answered.
      - hang
-     - FIX_RS1
-     - COVER_RS1
+     - No change needed. A walk that was dispatched before RELEASE runs to its end, which its item's length bounds, and frees its words. Under RELEASE the walker's stack and the store drain every entry they are offered instead of holding it (``discard``), so the walker turns idle and RELEASE is answered. The case was read in the RTL.
+     - ``tbk_store_s1`` and ``tbk_store_s2`` (RELEASE with the store full and walkers busy), ``top_abort_*`` and ``top_reset_phases_*`` (aborts in alignment), the cycle watchdog of every test
    * - RS-2
      - A stored item of one entry frees its slot when that entry is read. A waiting walker takes the slot in the next cycle and writes its own penalty and last-item flag, and the merger then reads the item RAM for the first item and sends the wrong penalty or an early TILE_END.
      - data corruption
-     - FIX_RS2
-     - COVER_RS2
+     - No change needed. The store reads an item's penalty and last flag from the item RAM together with its first entry and carries them through the output queue with the entries, so a slot freed at the item's last read can be taken at once. The specification now says so (Walked-run store, Reading).
+     - ``tbk_store_s1``, ``tbk_store_s2`` and ``tbk_store_vl`` (items of one entry behind a full store, every penalty and TILE_END checked against the reference)
    * - RS-3
      - The walker's step times and the store's size were stated for reads that return two cycles after the address is formed. With four cycles a gap step takes at least 8 cycles and an M step 12 or 13.
      - missed target
@@ -738,13 +738,13 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - PF2-3
      - An abort during ALIGN leaves an item placed on a row but not yet taken, because its feed waits behind a long feed. If traceback answers RELEASE from the rows' own busy flags, the row then takes the old tile's item and its end reaches the next tile's queues.
      - data corruption
-     - FIX_PF23
-     - COVER_PF23
+     - No change needed. The scheduler counts an item as held until its row takes it (``pend_q`` and its offer), so step 2 of a release waits until every placed item has been taken, whatever its feed waits on (``hsl_seq_sched``, read for this case).
+     - ``top_abort_*``, ``top_abort_late_*`` and ``top_reset_phases_*`` (aborts in alignment), ``hsl_seq_sched_chk``
    * - PF2-4
      - A bubble path longer than the 2,048 bases of a sequence slot is walked to its full length, and its words overrun the slot that the row may be using.
      - data corruption
-     - FIX_PF24
-     - COVER_PF24
+     - No change needed. Each lane clips a feed's length to the 2,048 bases of a slot (``HSL_ITEM_MAX_BASES``), and a row ends an item with a longer side at intake, so no feed writes past its slot.
+     - ``top_long_bridge_small`` (bridges of 4,096 and 5,400 bases on both sides beside running items), ``hsl_pea_row_sbuf_chk``
    * - PF2-5
      - If the pipelined query lane takes a new command while its walk is busy, each path of a wave gets a query feed of its own and the multicast never forms.
      - minor
