@@ -33,6 +33,7 @@ module hsl_glb #(
   localparam integer ADDR_W = HSL_GLB_ADDR_W;
   localparam integer DATA_W = HSL_DATA_W;
   localparam integer DEPTH = 1 << GLB_ROW_W;
+  localparam [PORTS-1:0] ONE_PORT = 1;
 
   // Stages of a read between the grant and the port register.
   localparam integer SELECT_STAGES = HSL_GLB_RD_LAT - 1;
@@ -43,6 +44,7 @@ module hsl_glb #(
 
   // BANK VIEW
   wire [   PORTS-1:0] bank_req  [0:BANKS-1];
+  wire [   BANKS-1:0] bank_shared;
   wire [   PORTS-1:0] bank_grant[0:BANKS-1];
   wire [  DATA_W-1:0] bank_word [0:BANKS-1];
 
@@ -96,6 +98,7 @@ module hsl_glb #(
       );
 
       assign grant_any = |bank_req[bank];
+      assign bank_shared[bank] = |(bank_req[bank] & (bank_req[bank] - ONE_PORT));
 
       // Grant is one-hot, so the winner's payload is an AND-OR.
       assign we_pick[0]    = 1'b0;
@@ -162,7 +165,9 @@ module hsl_glb #(
     end
   endgenerate
 
-  assign glb_prf_conflict = |(req & ~gnt);
+  // A bank with two or more requests leaves one of them without a grant, so
+  // the flag is taken from the requests and stays off the arbiters' path.
+  assign glb_prf_conflict = |bank_shared;
 
   // READ RETURN
   // Each read carries its bank select down the same stages as the bank
