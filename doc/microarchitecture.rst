@@ -261,7 +261,7 @@ The pairs are read in seven passes:
 
 Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each pass whose bit is set, in pass order. In each pass it takes only the pairs of that pass and skips the others. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
-Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
+Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes ``HSL_GLB_RD_LAT`` + 2 cycles (six), a pair word that is skipped five and a pair word that is taken six, and each pass reads every pair word again. A pair of two paths therefore costs 18 cycles for its two items, so the reader supplies at most one item per six cycles, and one per nine cycles on pairs of two paths.
 
 Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 
@@ -292,7 +292,7 @@ The links point backward, so each chain is walked twice:
 * Back. From the chain's end anchor the walk follows the predecessor links to the chain's first anchor and pushes each anchor's ``q_end`` and ``r_end`` onto an anchor stack of 64 entries.
 * Forward. The walk pops the stack, which gives the anchors in forward order, and forms one item per cycle.
 
-A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of three cycles, because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
+A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of ``HSL_GLB_RD_LAT`` + 2 cycles (six), because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
 
 A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack. The reversal takes no link from a kept word. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order, so two links of one word are never reversed from a stale copy.
 
