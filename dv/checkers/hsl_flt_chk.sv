@@ -397,10 +397,10 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .chain_count          (chain_count),
     .pair_count           (pair_count),
     .pair_write_pending   (u_lc.pair_out_valid || u_lc.pair_in_valid),
-    .edit_read            (client_req[HSL_FLT_PORT_EMIT])
+    .edit_read            (client_req[HSL_FLT_PORT_EMIT] || client_req[HSL_FLT_PORT_EDIT_LIST])
 );
 
-// Pass order of the edit-distance reader.
+// Pass order and pair list reads of the edit-distance reader.
 module hsl_flt_edit_chk (
     input logic       clk,
     input logic       rst_n,
@@ -408,15 +408,19 @@ module hsl_flt_edit_chk (
     input logic [2:0] em_state_q,
     input logic [2:0] pass_q,
     input logic [7:0] passes_q,
-    input logic       emit_rvalid,
-    input logic       read_taken,
+    input logic       list_active_q,
+    input logic       list_gnt,
+    input logic       list_rvalid,
+    input logic       tag_valid,
+    input logic       tag_in_ready,
+    input logic [2:0] tag_pass,
+    input logic       taken_push,
+    input logic       taken_in_ready,
     input logic       buffer_push
 );
   localparam logic [2:0] EM_IDLE = 3'd0;
   localparam logic [2:0] EM_DRAIN = 3'd1;
-  localparam logic [2:0] EM_PAIR_WAIT = 3'd3;
   localparam logic [2:0] EM_ITEM = 3'd6;
-
   localparam logic [2:0] EM_COLLECT = 3'd7;
 
   wire reading = (em_state_q != EM_IDLE) && (em_state_q != EM_DRAIN);
@@ -432,23 +436,41 @@ module hsl_flt_edit_chk (
   assert property (@(posedge clk) disable iff (!rst_n) passing |-> passes_q[pass_q]);
 
   a_pair_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      em_state_q == EM_PAIR_WAIT && emit_rvalid && read_taken |-> passes_q[pass_q]);
+  assert property (@(posedge clk) disable iff (!rst_n) taken_push |-> passes_q[tag_pass]);
+
+  // Every list read has its tag, and every taken word finds room.
+  a_list_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) list_gnt |-> tag_in_ready);
+
+  a_list_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) list_rvalid |-> tag_valid);
+
+  a_list_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_push |-> taken_in_ready);
+
+  a_list_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) list_active_q |-> passing);
 
   a_push_from_item :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> em_state_q == EM_ITEM);
 endmodule
 
 bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .start      (start),
-    .em_state_q (em_state_q),
-    .pass_q     (pass_q),
-    .passes_q   (passes_q),
-    .emit_rvalid(emit_rvalid),
-    .read_taken (read_taken),
-    .buffer_push(buffer_push)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start),
+    .em_state_q    (em_state_q),
+    .pass_q        (pass_q),
+    .passes_q      (passes_q),
+    .list_active_q (list_active_q),
+    .list_gnt      (list_gnt),
+    .list_rvalid   (list_rvalid),
+    .tag_valid     (tag_valid),
+    .tag_in_ready  (tag_in_ready),
+    .tag_pass      (tag_pass),
+    .taken_push    (taken_push),
+    .taken_in_ready(taken_in_ready),
+    .buffer_push   (buffer_push)
 );
 
 // Pair table of the edit-distance result fold.

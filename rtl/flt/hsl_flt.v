@@ -397,6 +397,10 @@ module hsl_flt #(
       .pea_flt_ed_valid(pea_flt_ed_valid),
       .flt_pea_ed_ready(flt_pea_ed_ready),
       .pea_flt_ed      (pea_flt_ed),
+      .list_req        (client_req[HSL_FLT_PORT_EDIT_LIST]),
+      .list_addr       (client_addr[HSL_FLT_PORT_EDIT_LIST*GA+:GA]),
+      .list_gnt        (client_gnt[HSL_FLT_PORT_EDIT_LIST]),
+      .list_rvalid     (client_rvalid[HSL_FLT_PORT_EDIT_LIST]),
       .emit_req        (client_req[HSL_FLT_PORT_EMIT]),
       .emit_addr       (client_addr[HSL_FLT_PORT_EMIT*GA+:GA]),
       .emit_gnt        (client_gnt[HSL_FLT_PORT_EMIT]),
@@ -411,10 +415,8 @@ module hsl_flt #(
   );
 
   assign client_we[HSL_FLT_PORT_EMIT] = 1'b0;
-  assign client_req[HSL_FLT_PORT_EDR] = 1'b0;
-  assign client_we[HSL_FLT_PORT_EDR] = 1'b0;
-  assign client_addr[HSL_FLT_PORT_EDR*GA+:GA] = {GA{1'b0}};
-  assign client_wdata[HSL_FLT_PORT_EDR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
+  assign client_we[HSL_FLT_PORT_EDIT_LIST] = 1'b0;
+  assign client_wdata[HSL_FLT_PORT_EDIT_LIST*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
   assign client_wdata[HSL_FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // GRAPH CHAINING

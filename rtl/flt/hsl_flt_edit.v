@@ -18,6 +18,10 @@ module hsl_flt_edit #(
     pea_flt_ed_valid,
     flt_pea_ed_ready,
     pea_flt_ed,
+    list_req,
+    list_addr,
+    list_gnt,
+    list_rvalid,
     emit_req,
     emit_addr,
     emit_gnt,
@@ -57,7 +61,11 @@ module hsl_flt_edit #(
   output wire flt_pea_ed_ready;
   input wire [HSL_EDR_W-1:0] pea_flt_ed;
 
-  // BUFFER CLIENTS (reader, pair updates)
+  // BUFFER CLIENTS (pair list, path records, pair updates)
+  output wire list_req;
+  output wire [HSL_GLB_ADDR_W-1:0] list_addr;
+  input wire list_gnt;
+  input wire list_rvalid;
   output wire emit_req;
   output wire [HSL_GLB_ADDR_W-1:0] emit_addr;
   input wire emit_gnt;
@@ -79,15 +87,23 @@ module hsl_flt_edit #(
   localparam [2:0] EM_IDLE = 3'd0;
   localparam [2:0] EM_DRAIN = 3'd1;
   localparam [2:0] EM_PAIR = 3'd2;
-  localparam [2:0] EM_PAIR_WAIT = 3'd3;
   localparam [2:0] EM_RECORD = 3'd4;
   localparam [2:0] EM_RECORD_WAIT = 3'd5;
   localparam [2:0] EM_ITEM = 3'd6;
   localparam [2:0] EM_COLLECT = 3'd7;
 
+  // The fields the reader uses lie below the bridge fields of a pair word.
+  localparam integer KEEP_W = HSL_FLT_PW_BEST_VALID_BIT;
+  localparam integer TAKEN_W = 16 + KEEP_W;
+  localparam integer TAG_W = HSL_FLT_PASS_W + 16;
+  localparam integer LIST_DEPTH = HSL_GLB_RD_LAT + 2;
+  localparam integer LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
+  localparam [LIST_COUNT_W-1:0] LIST_FULL = LIST_DEPTH[LIST_COUNT_W-1:0];
+  localparam [LIST_COUNT_W-1:0] LIST_ONE = 1;
+
   reg     [                   2:0] em_state_q;
   reg     [                  15:0] pair_q;
-  reg     [        HSL_DATA_W-1:0] pair_word_q;
+  reg     [            KEEP_W-1:0] pair_word_q;
   reg     [                  15:0] items_q;
   wire    [                  15:0] results_q;
   wire                             table_room;
@@ -130,8 +146,6 @@ module hsl_flt_edit #(
   // one path: listed bubbles first, then searched pairs, each by gap class
   // with the longest gaps first, so that the longest items start early and
   // short ones fill the rows at the end of the step.
-  assign read_taken = (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) &&
-      (glb_rdata[HSL_FLT_PW_PASS_LSB+:HSL_FLT_PASS_W] == pass_q);
   assign later_passes = passes_q & ({{(HSL_FLT_PASSES - 1) {1'b1}}, 1'b0} << pass_q);
 
   always @(*) begin
@@ -147,6 +161,104 @@ module hsl_flt_edit #(
     end
   end
 
+  // PAIR LIST READS
+  // The pair words are independent of each other, so they are read back to
+  // back on a client of their own. A read holds a credit from its grant until
+  // its word is dropped or leaves the taken queue, so every returning word
+  // finds room.
+  reg                       list_active_q;
+  reg  [              15:0] list_index_q;
+  reg  [  LIST_COUNT_W-1:0] list_flight_q;
+  wire [  LIST_COUNT_W-1:0] taken_count;
+  wire                      list_last;
+  wire [         TAG_W-1:0] tag;
+  wire [HSL_FLT_PASS_W-1:0] tag_pass;
+  wire [              15:0] tag_index;
+  wire                      taken_push;
+  wire                      taken_valid;
+  wire                      taken_pop;
+  wire [       TAKEN_W-1:0] taken;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      tag_valid;  // observed by the bound checker
+  wire                      tag_in_ready;
+  wire                      taken_in_ready;
+  wire [  LIST_COUNT_W-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign list_last = (list_index_q + 16'd1 == pair_count);
+  assign list_req  = list_active_q && (list_flight_q + taken_count < LIST_FULL);
+  assign list_addr = region_top - 16'd1 - list_index_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_active_q <= 1'b0;
+      list_index_q  <= 16'd0;
+      list_flight_q <= {LIST_COUNT_W{1'b0}};
+      pass_q        <= {HSL_FLT_PASS_W{1'b0}};
+      passes_q      <= {HSL_FLT_PASSES{1'b0}};
+    end else begin
+      if (list_gnt && !list_rvalid) begin
+        list_flight_q <= list_flight_q + LIST_ONE;
+      end else if (!list_gnt && list_rvalid) begin
+        list_flight_q <= list_flight_q - LIST_ONE;
+      end
+      if ((em_state_q == EM_DRAIN) && pairs_written) begin
+        list_active_q <= (pair_passes != {HSL_FLT_PASSES{1'b0}});
+        list_index_q  <= 16'd0;
+        pass_q        <= first_pass;
+        passes_q      <= pair_passes;
+      end else if (list_gnt) begin
+        list_index_q <= list_last ? 16'd0 : list_index_q + 16'd1;
+        if (list_last && (later_passes != {HSL_FLT_PASSES{1'b0}})) begin
+          pass_q <= next_pass;
+        end else if (list_last) begin
+          list_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  hsl_fifo #(
+      .WIDTH  (TAG_W),
+      .DEPTH  (LIST_DEPTH),
+      .COUNT_W(LIST_COUNT_W)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (list_gnt),
+      .in_ready (tag_in_ready),
+      .in_data  ({pass_q, list_index_q}),
+      .out_valid(tag_valid),
+      .out_ready(list_rvalid),
+      .out_data (tag),
+      .count    (tag_count)
+  );
+
+  assign tag_pass = tag[16+:HSL_FLT_PASS_W];
+  assign tag_index = tag[0+:16];
+  assign read_taken = (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W] > 6'd1) &&
+      (glb_rdata[HSL_FLT_PW_PASS_LSB+:HSL_FLT_PASS_W] == tag_pass);
+  assign taken_push = list_rvalid && read_taken;
+
+  hsl_fifo #(
+      .WIDTH  (TAKEN_W),
+      .DEPTH  (LIST_DEPTH),
+      .COUNT_W(LIST_COUNT_W)
+  ) u_taken (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (taken_push),
+      .in_ready (taken_in_ready),
+      .in_data  ({tag_index, glb_rdata[KEEP_W-1:0]}),
+      .out_valid(taken_valid),
+      .out_ready(taken_pop),
+      .out_data (taken),
+      .count    (taken_count)
+  );
+
+  // The fold takes a pair only while its pair table has a free entry.
+  assign taken_pop = (em_state_q == EM_PAIR) && taken_valid && table_room;
+
   // A bubble's paths are verified in waves of up to R rows from its first
   // row, wrapping past the last row of the array to row 0.
   assign block_rows = !pair_bubble ? 5'd0 :
@@ -156,7 +268,7 @@ module hsl_flt_edit #(
     if (!rst_n) begin
       em_state_q    <= EM_IDLE;
       pair_q        <= 16'd0;
-      pair_word_q   <= {HSL_DATA_W{1'b0}};
+      pair_word_q   <= {KEEP_W{1'b0}};
       items_q       <= 16'd0;
       path_q        <= 6'd0;
       record_q      <= {GA{1'b0}};
@@ -164,55 +276,35 @@ module hsl_flt_edit #(
       record_rank_q <= 5'd0;
       record_next_q <= {GA{1'b0}};
       done_q        <= 1'b0;
-      pass_q        <= {HSL_FLT_PASS_W{1'b0}};
-      passes_q      <= {HSL_FLT_PASSES{1'b0}};
     end else begin
       done_q <= 1'b0;
       if (buffer_push) begin
         items_q  <= items_q + 16'd1;
         path_q   <= path_q + 6'd1;
         record_q <= record_next_q;
-        if (path_end) begin
-          pair_q <= pair_q + 16'd1;
-        end
       end
 
       case (em_state_q)
         EM_IDLE: begin
           if (start) begin
-            pair_q     <= 16'd0;
             items_q    <= 16'd0;
             em_state_q <= EM_DRAIN;
           end
         end
         EM_DRAIN: begin
           if (pairs_written) begin
-            pass_q     <= first_pass;
-            passes_q   <= pair_passes;
             em_state_q <= (pair_passes == {HSL_FLT_PASSES{1'b0}}) ? EM_COLLECT : EM_PAIR;
           end
         end
         EM_PAIR: begin
-          if ((pair_q == pair_count) && (later_passes != {HSL_FLT_PASSES{1'b0}})) begin
-            pair_q <= 16'd0;
-            pass_q <= next_pass;
-          end else if (pair_q == pair_count) begin
-            em_state_q <= EM_COLLECT;
-          end else if (emit_gnt) begin
-            em_state_q <= EM_PAIR_WAIT;
-          end
-        end
-        EM_PAIR_WAIT: begin
-          if (emit_rvalid) begin
-            pair_word_q <= glb_rdata;
-            record_q    <= glb_rdata[HSL_FLT_PW_REC_ADDR_LSB+:GA];
+          if (taken_pop) begin
+            pair_q      <= taken[KEEP_W+:16];
+            pair_word_q <= taken[KEEP_W-1:0];
+            record_q    <= taken[HSL_FLT_PW_REC_ADDR_LSB+:GA];
             path_q      <= 6'd0;
-            if (read_taken) begin
-              em_state_q <= EM_RECORD;
-            end else begin
-              pair_q     <= pair_q + 16'd1;
-              em_state_q <= EM_PAIR;
-            end
+            em_state_q  <= EM_RECORD;
+          end else if (!list_active_q && (list_flight_q == {LIST_COUNT_W{1'b0}}) && !taken_valid) begin
+            em_state_q <= EM_COLLECT;
           end
         end
         EM_RECORD: begin
@@ -244,12 +336,10 @@ module hsl_flt_edit #(
   end
 
   // The next record is asked for as the item leaves for the buffer, with
-  // the address registered from the record before, so a record takes three
-  // cycles. The port cannot grant a request in its first cycle.
-  assign emit_req = ((em_state_q == EM_PAIR) && (pair_q != pair_count) && table_room) ||
-      (em_state_q == EM_RECORD) || (buffer_push && !path_end);
-  assign emit_addr = (em_state_q == EM_PAIR) ? region_top - 16'd1 - pair_q :
-      (em_state_q == EM_ITEM) ? record_next_q : record_q;
+  // the address registered from the record before. The port cannot grant a
+  // request in its first cycle.
+  assign emit_req = (em_state_q == EM_RECORD) || (buffer_push && !path_end);
+  assign emit_addr = (em_state_q == EM_ITEM) ? record_next_q : record_q;
   assign done = done_q;
 
   // ITEM BUFFER
@@ -302,8 +392,6 @@ module hsl_flt_edit #(
   assign buffer_item[HSL_ITEM_LAST_BIT] = 1'b0;
 
   // RESULT FOLD
-  // The reader asks for a pair word only while the pair table has a free
-  // entry, and nothing else takes one, so a taken pair always finds one.
   hsl_flt_edit_fold #(
       .ENTRIES(HSL_FLT_EDIT_PAIRS)
   ) u_fold (
@@ -311,9 +399,9 @@ module hsl_flt_edit #(
       .rst_n           (rst_n),
       .start           (start),
       .region_top      (region_top),
-      .alloc_valid     ((em_state_q == EM_PAIR_WAIT) && emit_rvalid && read_taken),
-      .alloc_pair      (pair_q),
-      .alloc_paths     (glb_rdata[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W]),
+      .alloc_valid     (taken_pop),
+      .alloc_pair      (taken[KEEP_W+:16]),
+      .alloc_paths     (taken[HSL_FLT_PW_PATHS_LSB+:HSL_PAIR_PATHS_W]),
       .table_room      (table_room),
       .path_valid      (buffer_push),
       .path_dist       (record_dist_q),
