@@ -473,6 +473,65 @@ bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
     .buffer_push   (buffer_push)
 );
 
+// Chain and pair streams of the graph chaining sender.
+module hsl_flt_gc_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] sd_state_q,
+    input logic       send_rvalid,
+    input logic       kind_valid,
+    input logic       kind_in_ready,
+    input logic       send_gnt,
+    input logic       chain_back,
+    input logic       chain_in_ready,
+    input logic       pair_back,
+    input logic       pair_in_ready,
+    input logic       read_req_q,
+    input logic [2:0] chain_flight_q,
+    input logic [2:0] pair_flight_q,
+    input logic       chain_word_valid,
+    input logic       pair_word_valid
+);
+  localparam logic [2:0] SD_IDLE = 3'd0;
+
+  a_stream_kind_room :
+  assert property (@(posedge clk) disable iff (!rst_n) send_gnt |-> kind_in_ready);
+
+  a_stream_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n) send_rvalid |-> kind_valid);
+
+  a_stream_chain_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_back |-> chain_in_ready);
+
+  a_stream_pair_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_back |-> pair_in_ready);
+
+  // Every word read for a step is used by it, so nothing is left for the next.
+  a_streams_empty_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sd_state_q == SD_IDLE |-> !read_req_q && chain_flight_q == '0 && pair_flight_q == '0 &&
+      !chain_word_valid && !pair_word_valid);
+endmodule
+
+bind hsl_flt_gc hsl_flt_gc_chk u_hsl_flt_gc_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sd_state_q      (sd_state_q),
+    .send_rvalid     (send_rvalid),
+    .kind_valid      (kind_valid),
+    .kind_in_ready   (kind_in_ready),
+    .send_gnt        (send_gnt),
+    .chain_back      (chain_back),
+    .chain_in_ready  (chain_in_ready),
+    .pair_back       (pair_back),
+    .pair_in_ready   (pair_in_ready),
+    .read_req_q      (read_req_q),
+    .chain_flight_q  (chain_flight_q),
+    .pair_flight_q   (pair_flight_q),
+    .chain_word_valid(chain_word_valid),
+    .pair_word_valid (pair_word_valid)
+);
+
 // Pair table of the edit-distance result fold.
 module hsl_flt_edit_fold_chk #(
     parameter int ENTRIES = 16

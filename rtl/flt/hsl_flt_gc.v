@@ -80,14 +80,19 @@ module hsl_flt_gc (
   localparam integer PEND_DEPTH = 1 << $clog2(PEND_ITEMS + 1);
   localparam integer PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam [15:0] D_MAX = 16'hFFFF;
+  localparam integer STREAM_DEPTH = HSL_GLB_RD_LAT;
+  localparam integer STREAM_COUNT_W = $clog2(STREAM_DEPTH + 1);
+  localparam integer KIND_COUNT_W = $clog2(2 * STREAM_DEPTH + 1);
+  localparam [STREAM_COUNT_W-1:0] STREAM_FULL = STREAM_DEPTH[STREAM_COUNT_W-1:0];
+  localparam [STREAM_COUNT_W-1:0] STREAM_ONE = 1;
+  // The fields the sender uses lie below the pass field of a pair word.
+  localparam integer PAIR_KEEP_W = HSL_FLT_PW_PASS_LSB;
 
   // SEND STATES
   localparam [2:0] SD_IDLE = 3'd0;
   localparam [2:0] SD_CHAIN = 3'd1;
-  localparam [2:0] SD_CHAIN_WAIT = 3'd2;
   localparam [2:0] SD_MATCH = 3'd3;
   localparam [2:0] SD_PAIR = 3'd4;
-  localparam [2:0] SD_PAIR_WAIT = 3'd5;
   localparam [2:0] SD_SLOT = 3'd6;
   localparam [2:0] SD_SEND = 3'd7;
 
@@ -96,7 +101,7 @@ module hsl_flt_gc (
   reg  [              15:0] pair_q;
   reg  [   HSL_CHAIN_W-1:0] chain_word_q;
   reg                       peek_valid_q;
-  reg  [    HSL_DATA_W-1:0] peek_q;
+  reg  [   PAIR_KEEP_W-1:0] peek_q;
   reg  [         SLOTS-1:0] cand_valid_q;
   reg  [      SLOTS*16-1:0] cand_d_q;
   reg  [SLOTS*BRIDGE_W-1:0] cand_bridge_q;
@@ -145,6 +150,166 @@ module hsl_flt_gc (
 
   assign last_chain = (chain_q + 13'd1 == chain_count);
 
+  // CHAIN AND PAIR STREAMS
+  // Chain words and pair words are each read in order and independently of
+  // the data, so both are read ahead on the one client into queues of their
+  // own. The held request has its kind, and a read holds a credit of its
+  // stream from its request until its word leaves the queue.
+
+  reg                       read_req_q;
+  reg                       read_pair_q;  // kind of the held request
+  reg  [            GA-1:0] send_addr_q;
+  reg  [              12:0] chain_read_q;
+  reg  [              15:0] pair_read_q;
+  reg  [STREAM_COUNT_W-1:0] chain_flight_q;
+  reg  [STREAM_COUNT_W-1:0] pair_flight_q;
+  reg                       prefer_pair_q;
+  wire [STREAM_COUNT_W-1:0] chain_queued;
+  wire [STREAM_COUNT_W-1:0] pair_queued;
+  wire [STREAM_COUNT_W-1:0] chain_used;
+  wire [STREAM_COUNT_W-1:0] pair_used;
+  wire                      chain_want;
+  wire                      pair_want;
+  wire                      read_load;
+  wire                      chain_sent;
+  wire                      pair_sent;
+  wire                      chain_back;
+  wire                      pair_back;
+  wire                      issue_chain;
+  wire                      issue_pair;
+  wire                      kind_pair;
+  wire                      chain_word_valid;
+  wire [   HSL_CHAIN_W-1:0] chain_word;
+  wire                      chain_take;
+  wire                      pair_word_valid;
+  wire [   PAIR_KEEP_W-1:0] pair_word;
+  wire                      pair_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      kind_valid;  // observed by the bound checker
+  wire                      kind_in_ready;
+  wire                      chain_in_ready;
+  wire                      pair_in_ready;
+  wire [  KIND_COUNT_W-1:0] kind_count;
+  wire [    HSL_DATA_W-1:0] unused_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_rdata = glb_rdata;
+  assign chain_used = chain_flight_q + chain_queued +
+      ((read_req_q && !read_pair_q) ? STREAM_ONE : {STREAM_COUNT_W{1'b0}});
+  assign pair_used = pair_flight_q + pair_queued +
+      ((read_req_q && read_pair_q) ? STREAM_ONE : {STREAM_COUNT_W{1'b0}});
+  assign chain_want = (sd_state_q != SD_IDLE) && (chain_read_q != chain_count) &&
+      (chain_used < STREAM_FULL);
+  assign pair_want = (sd_state_q != SD_IDLE) && (pair_read_q != pair_count) &&
+      (pair_used < STREAM_FULL);
+  assign read_load = !read_req_q || send_gnt;
+  assign chain_sent = send_gnt && !read_pair_q;
+  assign pair_sent = send_gnt && read_pair_q;
+  assign chain_back = send_rvalid && !kind_pair;
+  assign pair_back = send_rvalid && kind_pair;
+  assign issue_pair = read_load && pair_want && (prefer_pair_q || !chain_want);
+  assign issue_chain = read_load && chain_want && !issue_pair;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_req_q     <= 1'b0;
+      read_pair_q    <= 1'b0;
+      chain_read_q   <= 13'd0;
+      pair_read_q    <= 16'd0;
+      chain_flight_q <= {STREAM_COUNT_W{1'b0}};
+      pair_flight_q  <= {STREAM_COUNT_W{1'b0}};
+      prefer_pair_q  <= 1'b0;
+    end else begin
+      if ((sd_state_q == SD_IDLE) && start) begin
+        chain_read_q <= 13'd0;
+        pair_read_q  <= 16'd0;
+      end else begin
+        if (issue_chain) begin
+          chain_read_q <= chain_read_q + 13'd1;
+        end
+        if (issue_pair) begin
+          pair_read_q <= pair_read_q + 16'd1;
+        end
+      end
+      if (read_load) begin
+        read_req_q  <= issue_chain || issue_pair;
+        read_pair_q <= issue_pair;
+      end
+      if (issue_chain || issue_pair) begin
+        prefer_pair_q <= issue_chain;
+      end
+      if (chain_sent && !chain_back) begin
+        chain_flight_q <= chain_flight_q + STREAM_ONE;
+      end else if (!chain_sent && chain_back) begin
+        chain_flight_q <= chain_flight_q - STREAM_ONE;
+      end
+      if (pair_sent && !pair_back) begin
+        pair_flight_q <= pair_flight_q + STREAM_ONE;
+      end else if (!pair_sent && pair_back) begin
+        pair_flight_q <= pair_flight_q - STREAM_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_chain) begin
+      send_addr_q <= chain_base + {3'd0, chain_read_q};
+    end else if (issue_pair) begin
+      send_addr_q <= region_top - 16'd1 - pair_read_q;
+    end
+  end
+
+  hsl_fifo #(
+      .WIDTH  (1),
+      .DEPTH  (2 * STREAM_DEPTH),
+      .COUNT_W(KIND_COUNT_W)
+  ) u_kinds (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (send_gnt),
+      .in_ready (kind_in_ready),
+      .in_data  (read_pair_q),
+      .out_valid(kind_valid),
+      .out_ready(send_rvalid),
+      .out_data (kind_pair),
+      .count    (kind_count)
+  );
+
+  hsl_fifo #(
+      .WIDTH  (HSL_CHAIN_W),
+      .DEPTH  (STREAM_DEPTH),
+      .COUNT_W(STREAM_COUNT_W)
+  ) u_chain_words (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chain_back),
+      .in_ready (chain_in_ready),
+      .in_data  (glb_rdata[HSL_CHAIN_W-1:0]),
+      .out_valid(chain_word_valid),
+      .out_ready(chain_take),
+      .out_data (chain_word),
+      .count    (chain_queued)
+  );
+
+  hsl_fifo #(
+      .WIDTH  (PAIR_KEEP_W),
+      .DEPTH  (STREAM_DEPTH),
+      .COUNT_W(STREAM_COUNT_W)
+  ) u_pair_words (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pair_back),
+      .in_ready (pair_in_ready),
+      .in_data  (glb_rdata[PAIR_KEEP_W-1:0]),
+      .out_valid(pair_word_valid),
+      .out_ready(pair_take),
+      .out_data (pair_word),
+      .count    (pair_queued)
+  );
+
+  assign chain_take = (sd_state_q == SD_CHAIN) && chain_word_valid;
+  assign pair_take  = (sd_state_q == SD_PAIR) && pair_word_valid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sd_state_q    <= SD_IDLE;
@@ -152,7 +317,7 @@ module hsl_flt_gc (
       pair_q        <= 16'd0;
       chain_word_q  <= {HSL_CHAIN_W{1'b0}};
       peek_valid_q  <= 1'b0;
-      peek_q        <= {HSL_DATA_W{1'b0}};
+      peek_q        <= {PAIR_KEEP_W{1'b0}};
       cand_valid_q  <= {SLOTS{1'b0}};
       cand_d_q      <= {(SLOTS * 16) {1'b0}};
       cand_bridge_q <= {(SLOTS * BRIDGE_W) {1'b0}};
@@ -173,13 +338,8 @@ module hsl_flt_gc (
           end
         end
         SD_CHAIN: begin
-          if (send_gnt) begin
-            sd_state_q <= SD_CHAIN_WAIT;
-          end
-        end
-        SD_CHAIN_WAIT: begin
-          if (send_rvalid) begin
-            chain_word_q <= glb_rdata[HSL_CHAIN_W-1:0];
+          if (chain_take) begin
+            chain_word_q <= chain_word;
             cand_valid_q <= {SLOTS{1'b0}};
             sd_state_q   <= SD_MATCH;
           end
@@ -194,13 +354,8 @@ module hsl_flt_gc (
           end
         end
         SD_PAIR: begin
-          if (send_gnt) begin
-            sd_state_q <= SD_PAIR_WAIT;
-          end
-        end
-        SD_PAIR_WAIT: begin
-          if (send_rvalid) begin
-            peek_q       <= glb_rdata;
+          if (pair_take) begin
+            peek_q       <= pair_word;
             peek_valid_q <= 1'b1;
             pair_q       <= pair_q + 16'd1;
             sd_state_q   <= SD_MATCH;
@@ -232,9 +387,8 @@ module hsl_flt_gc (
     end
   end
 
-  assign send_req = (sd_state_q == SD_CHAIN) || (sd_state_q == SD_PAIR);
-  assign send_addr = (sd_state_q == SD_CHAIN) ? chain_base + {3'd0, chain_q} :
-      region_top - 16'd1 - pair_q;
+  assign send_req  = read_req_q;
+  assign send_addr = send_addr_q;
 
   // ITEM
   genvar s;
