@@ -159,7 +159,7 @@ Throughput limits:
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
 - The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` supplies at most one edit-distance item per six cycles, and one per seven cycles on pairs of two paths, because each path record holds the next one's address and each record read waits ``HSL_GLB_RD_LAT`` cycles for its word. Every pass reads every pair word again (review finding ES-1), back to back and ahead of the records. The sender of GC still reads its chain and pair words one at a time. Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 100 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
+- ``hsl_flt_edit`` supplies at most one edit-distance item per six cycles, and one per seven cycles on pairs of two paths, because each path record holds the next one's address and each record read waits ``HSL_GLB_RD_LAT`` cycles for its word. Every pass reads every pair word again (review finding ES-1), back to back and ahead of the records. Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 100 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
 - The pass order keys on the query gap and on whether the pair is a listed bubble, not on the run time of its items. An item with a short gap and a long path, such as an indel bubble with a 20-base gap and a 108-base allele (at least 2,820 cycles), is read in the last pass and can leave the other rows idle at the end of the step (review finding ES-3). No test has such a pair.
 - An item that waits in the second slot of a busy row, or at the head of its block row's queue, is taken over by an idle row only in a cycle in which the shared queue places nothing on an idle row (microarchitecture specification, Rows and items). While the filter keeps supplying items, a long item can therefore wait behind another long one, which is what left the long tail on ``perf_rows_large``. The pass order hides it on that tile but does not remove it.
 - The result fold's pair table holds 32 pairs and its path table 64 items in flight. With 16 pairs the table was full in 116,305 of the 123,758 edit-distance cycles of ``perf_rows_large``, because pairs of long items hold their entries, and edit-distance mode fell to 93.0% once the fold made no record read. With 32 it was full in 2,300 of 123,694 cycles and the mode was at 94.3%, against 95.0% with the passes alone. With the seven passes it is full in 21 cycles. The order of the items, and with it the tail of long items, still depends on when the reader waits.

@@ -117,7 +117,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
-The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT run back to back within their credits (Edit-distance items). Every other reader of the filter (the record reads of EDIT, the chain and pair reads of GC and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. Every other reader of the filter (the record reads of EDIT and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
 
 DMA clients
 -----------
@@ -664,7 +664,7 @@ A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. 
 
 A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of a chain of more than 64 anchors on the best graph chain are reversed in place, so the predecessor field then points at the successor (section Alignment items). Other links keep their predecessor.
 
-Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
+The sender of GC reads the chain words and the pair words in order as two streams on one client, back to back and ahead of their use, with ``HSL_GLB_RD_LAT`` credits each, and takes a queued word in one cycle. A chain word is read before its item is sent and its result is written after that, so no read ahead meets a result write. Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
 
 The best chain and the second-best score are kept as the graph chaining results arrive in chain order, so the chain table is never scanned. For each chain b the filter forms ``off(b)``, the largest g among chains up to b that are not on b's own graph chain:
 
