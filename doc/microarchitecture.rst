@@ -117,7 +117,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
-The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. Each of the filter's readers (the pair and record reads of EDIT, the chain and pair reads of GC and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. Every other reader of the filter (the record reads of EDIT and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
 
 DMA clients
 -----------
@@ -261,7 +261,7 @@ The pairs are read in seven passes:
 
 Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each pass whose bit is set, in pass order. In each pass it takes only the pairs of that pass and skips the others. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
-Every request of the reader carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes three cycles, a pair word that is skipped two and a pair word that is taken three, and each pass reads every pair word again. A pair of two paths therefore costs nine cycles for its two items, so the reader supplies at most one item per three cycles, and one per 4.5 cycles on pairs of two paths.
+The reader reads the pair list on a client of its own, back to back, and keeps the words of taken pairs in a queue. A list read holds a credit from its grant until its word is dropped or leaves the queue, and the reader has ``HSL_GLB_RD_LAT`` + 2 credits, so a returning word always finds room. The path records are read on a second client. Every request carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes ``HSL_GLB_RD_LAT`` + 2 cycles (six) and the take of a queued pair one more, and each pass reads every pair word again at one word per two cycles, ahead of the records. A pair of two paths therefore costs 14 cycles for its two items, so the reader supplies at most one item per six cycles, and one per seven cycles on pairs of two paths.
 
 Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 
@@ -275,12 +275,15 @@ The filter's port (``hsl_flt_port``) registers one request per cycle from its cl
      - accesses
    * - 5
      - reader
-     - pair word reads and path record reads
+     - path record reads
+   * - 6
+     - reader
+     - pair word reads
    * - 11
      - pair writer
      - one pair word read and one write per pair
 
-Clients 0 to 4 and 6 to 10 belong to the filter's other steps. An item thus costs one port access and a pair two more, besides the pair word reads of the passes. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
+Clients 0 to 4 and 7 to 10 belong to the filter's other steps. An item thus costs one port access and a pair two more, besides the pair word reads of the passes. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
 
 Alignment items
 ~~~~~~~~~~~~~~~
@@ -292,7 +295,7 @@ The links point backward, so each chain is walked twice:
 * Back. From the chain's end anchor the walk follows the predecessor links to the chain's first anchor and pushes each anchor's ``q_end`` and ``r_end`` onto an anchor stack of 64 entries.
 * Forward. The walk pops the stack, which gives the anchors in forward order, and forms one item per cycle.
 
-A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of three cycles, because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
+A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of ``HSL_GLB_RD_LAT`` + 2 cycles (six), because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
 
 A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack. The reversal takes no link from a kept word. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order, so two links of one word are never reversed from a stale copy.
 
@@ -701,7 +704,7 @@ A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. 
 
 A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of a chain of more than 64 anchors on the best graph chain are reversed in place, so the predecessor field then points at the successor (section Alignment items). Other links keep their predecessor.
 
-Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
+The sender of GC reads the chain words and the pair words in order as two streams on one client, back to back and ahead of their use, with ``HSL_GLB_RD_LAT`` credits each, and takes a queued word in one cycle. A chain word is read before its item is sent and its result is written after that, so no read ahead meets a result write. Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
 
 The best chain and the second-best score are kept as the graph chaining results arrive in chain order, so the chain table is never scanned. For each chain b the filter forms ``off(b)``, the largest g among chains up to b that are not on b's own graph chain:
 
