@@ -656,8 +656,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-5
      - A client that is aborted while its request waits for a busy bank has no granted read in flight, but its request is still granted and its word returns after the next tile's first read, which the client then takes for its own.
      - data corruption
-     - The specification counts a read as in flight from its request, not its grant, because a port keeps ``req`` until ``gnt``. FIX_PB5
-     - COVER_PB5
+     - The specification counts a read as in flight from its request, not its grant, because a port keeps ``req`` until ``gnt``. No client withdraws a request before its grant, and each port's clients tag every read with its owner at the grant (``hsl_flt_port``, ``hsl_gpf_port``, the feeder lanes, the write source of ``hsl_dma`` and the anchor queue), so a late word goes to the read that asked for it and is dropped there if its client has stopped.
+     - ``top_abort_*``, ``top_abort_late_*`` and ``top_reset_phases_*`` (aborts and resets in every phase), ``flt_port_s1``, ``hsl_glb_chk`` and ``hsl_gpf_chk`` (every word returned to its read)
    * - PB-6
      - A walker with reads in flight at RELEASE is handed a queued end, reads its trailer for the word count, and takes a stale word first, so the ring tail moves by a wrong count.
      - data corruption
@@ -676,8 +676,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-9
      - With four cycles of read latency, the first anchor of chaining mode can issue no earlier than seven cycles after the array's last row operation, so the 3-cycle mode switch is missed unless the anchor stream reads ahead.
      - missed target
-     - FIX_PB9
-     - COVER_PB9
+     - Not fixed. The switch is measured from the array's last old-mode issue to the array's first new-mode command, as the specification states, and holds 3 cycles. The first anchor of the new LC issues ``HSL_GLB_RD_LAT`` + 2 cycles after the command is taken, because the anchor stream starts its reads only then. Reading the first anchor words ahead of the command would remove the wait and is listed in the known issues.
+     - ``perf_mode_large`` and ``perf_mode_small`` (3 cycles at every switch), listed in ``doc/known_issues.rst``
    * - PB-10
      - The row's request that meets a traceback read was said to get no grant, but no signal or retry was named, and a row going ahead would lose its pass write.
      - unclear rule
