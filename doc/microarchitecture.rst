@@ -543,7 +543,7 @@ The switch from rows to chaining cannot overlap, because a busy row holds its PE
 Linear chaining and the range query
 -----------------------------------
 
-``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The chaining control registers the stage 5 scores of these far lanes before it adds them to the history, so every leaf sum starts from a register of its own unit. The tree's winner is then delayed one stage less and still meets the fold in the last stage. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
+``hsl_pea`` streams the anchors of a tile from the anchor half (two per word on port 2), one anchor per cycle into a pipeline of ``FINAL + 1`` stages. The window is scored by the array: every PE slot holds one of the last W anchors and scores it against the incoming anchor in the five-stage arithmetic. Window predecessors up to ``NEAR`` places back are folded into the anchor's best one per stage as their own scores become final, and farther window predecessors meet in a maximum tree. The chaining control registers the stage 5 scores of these far lanes before it adds them to the history, so every leaf sum starts from a register of its own unit. The raw leaf sum is registered once more before its clamp to the score maximum and its sign test. The tree's winner is delayed two stages less for these two registers, so it still meets the fold in the last stage and the rescan decision and its stall bound do not change. The anchor's final score, predecessor and chain state leave the last stage, go to ``hsl_flt`` and update ``hsl_rmq`` and the far store.
 
 Range bound. For each anchor ``hsl_pea`` sends ``hsl_rmq`` a query with its index and the index of the first anchor of its vertex. ``hsl_rmq`` is a segment tree over the last 1,024 anchors whose nodes hold the maxima of the three keys of the algorithm specification (``a``, ``b`` and ``c``, each maximized on its own). It answers after ``HSL_RMQ_LATENCY`` cycles with whether the far range is empty and, if not, the three maxima. It holds no anchor state. The bound lane forms the three sums and their minimum ``B_i`` in two stages. The window W = 12R must cover the chaining latency plus the tree's update and query latency, so that every anchor of the far range is final when the query issues. An anchor's update leaves ``hsl_pea`` from registers two cycles after stage ``FINAL``, because the unit registers the keys after their subtraction and clamp, and the tree shows it to queries one cycle later. The newest anchor of a far range entered W + 1 cycles before the query, so W must be at least ``FINAL + 2`` = 24, which leaves 24 cycles in the small build. A bound checker asserts this margin. Answers wait in a 16-entry FIFO of the bound lane while the pipeline stalls, because the tree keeps its fixed latency.
 

@@ -160,7 +160,7 @@ module hsl_pea_chain #(
   localparam integer NEAR = FINAL - FOLD_FIRST + 1;
   localparam integer FAR = WINDOW - NEAR;
   localparam integer TREE_LEVELS = $clog2(FAR);
-  localparam integer PICK = FOLD_FIRST + TREE_LEVELS + 1;
+  localparam integer PICK = FOLD_FIRST + TREE_LEVELS + 2;
   localparam integer GC_SLOTS = HSL_KGC_MAX;
   localparam integer LANES = HSL_PE_PER_ROW;
   localparam [23:0] SCORE_MAX = 24'h7F_FFFF;

@@ -3,7 +3,7 @@ module hsl_pea_chain_far #(
     parameter integer FAR    = 32,
     parameter integer LEVELS = 5,   // log2 of FAR rounded up
     parameter integer NEAR   = 16,
-    parameter integer DELAY  = 9
+    parameter integer DELAY  = 8
 ) (
     clk,
     rst_n,
@@ -46,6 +46,7 @@ module hsl_pea_chain_far #(
 
   localparam integer TAG_W = LEVELS;
   localparam integer BEST_W = 24 + 12 + 73;
+  localparam [23:0] SCORE_MAX = 24'h7F_FFFF;
 
   genvar lane;
   genvar stage;
@@ -70,40 +71,43 @@ module hsl_pea_chain_far #(
     end
   end
 
-  // LEAVES
-  // Far PE q scores the predecessor NEAR + 1 + q places ahead.
+  // LEAF SUMS
+  // Far PE q scores the predecessor NEAR + 1 + q places ahead. The raw sum is
+  // registered before the clamp and the sign test, because the add from the
+  // history registers alone fills most of a cycle in the large build.
+  reg  [   FAR-1:0] sum_valid_q;
+  reg  [FAR*27-1:0] sum_q;
   reg  [   FAR-1:0] leaf_valid_q;
   reg  [FAR*24-1:0] leaf_score_q;
 
   generate
     for (lane = 0; lane < FAR; lane = lane + 1) begin : g_leaf
-      wire        nonnegative;
-      wire [23:0] sum;
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire        wins;  // nothing is held here, only the sum is used
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [26:0] pred;
+      wire signed [26:0] link;
+      wire signed [26:0] sum;
+      wire signed [26:0] held_sum;
+      wire               over;
 
-      hsl_pea_chain_acs u_sum (
-          .held       (24'd0),
-          .strict     (1'b0),
-          .pred_score (hist_score[lane*24+:24]),
-          .link_score (lane_score_q[lane*26+:26]),
-          .wins       (wins),
-          .nonnegative(nonnegative),
-          .sum        (sum)
-      );
+      assign pred = {3'b0, hist_score[lane*24+:24]};
+      assign link = {lane_score_q[lane*26+25], lane_score_q[lane*26+:26]};
+      assign sum = pred + link;
+      assign held_sum = sum_q[lane*27+:27];
+      assign over = held_sum > $signed({3'b0, SCORE_MAX});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          sum_valid_q[lane]  <= 1'b0;
           leaf_valid_q[lane] <= 1'b0;
         end else if (advance) begin
-          leaf_valid_q[lane] <= lane_valid_q[lane] && nonnegative;
+          sum_valid_q[lane]  <= lane_valid_q[lane];
+          leaf_valid_q[lane] <= sum_valid_q[lane] && !held_sum[26];
         end
       end
 
       always @(posedge clk) begin
         if (advance) begin
-          leaf_score_q[lane*24+:24] <= sum;
+          sum_q[lane*27+:27]        <= sum;
+          leaf_score_q[lane*24+:24] <= over ? SCORE_MAX : held_sum[23:0];
         end
       end
     end

@@ -66,9 +66,9 @@ module hsl_pea_chain_fold #(
   localparam integer NEAR = FINAL - FOLD_FIRST + 1;
   localparam integer FAR = WINDOW - NEAR;
   localparam integer TREE_LEVELS = $clog2(FAR);
-  localparam integer PICK = FOLD_FIRST + TREE_LEVELS + 1;  // one stage for the lane score registers
-  localparam integer HIST = FAR + TREE_LEVELS + 2;
-  localparam integer PICK_OFFSET = TREE_LEVELS + 2;
+  localparam integer PICK = FOLD_FIRST + TREE_LEVELS + 2;  // lane score and raw sum registers
+  localparam integer HIST = FAR + TREE_LEVELS + 3;
+  localparam integer PICK_OFFSET = TREE_LEVELS + 3;
   localparam integer CST_W = HSL_CHN_CST_W;
   localparam integer WIN_W = HSL_CHN_WIN_W;
   localparam integer HIST_W = HSL_CHN_HIST_W;
