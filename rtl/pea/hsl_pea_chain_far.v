@@ -73,8 +73,13 @@ module hsl_pea_chain_far #(
 
   // LEAF SUMS
   // Far PE q scores the predecessor NEAR + 1 + q places ahead. The raw sum is
-  // registered before the clamp and the sign test, because the add from the
-  // history registers alone fills most of a cycle in the large build.
+  // registered before the clamp and the sign test. Its upper half is formed
+  // for both carries beside the lower half and picked by the lower carry,
+  // because one carry chain through all 27 bits from the history registers
+  // leaves too little of the cycle in the large build.
+  localparam integer LOW_W = 12;
+  localparam integer HIGH_W = 27 - LOW_W;
+
   reg  [   FAR-1:0] sum_valid_q;
   reg  [FAR*27-1:0] sum_q;
   reg  [   FAR-1:0] leaf_valid_q;
@@ -82,15 +87,21 @@ module hsl_pea_chain_far #(
 
   generate
     for (lane = 0; lane < FAR; lane = lane + 1) begin : g_leaf
-      wire signed [26:0] pred;
-      wire signed [26:0] link;
-      wire signed [26:0] sum;
-      wire signed [26:0] held_sum;
-      wire               over;
+      wire        [      26:0] pred;
+      wire        [      26:0] link;
+      wire        [   LOW_W:0] low;
+      wire        [HIGH_W-1:0] high;
+      wire        [HIGH_W-1:0] high_carry;
+      wire        [      26:0] sum;
+      wire signed [      26:0] held_sum;
+      wire                     over;
 
       assign pred = {3'b0, hist_score[lane*24+:24]};
       assign link = {lane_score_q[lane*26+25], lane_score_q[lane*26+:26]};
-      assign sum = pred + link;
+      assign low = {1'b0, pred[LOW_W-1:0]} + {1'b0, link[LOW_W-1:0]};
+      assign high = pred[26:LOW_W] + link[26:LOW_W];
+      assign high_carry = pred[26:LOW_W] + link[26:LOW_W] + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      assign sum = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
       assign held_sum = sum_q[lane*27+:27];
       assign over = held_sum > $signed({3'b0, SCORE_MAX});
 
