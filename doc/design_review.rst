@@ -139,10 +139,10 @@ The change to one PE array for the three modes was reviewed in the same way, fro
    * - AR-2
      - A parallel load of older predecessors into a row overwrites twelve window entries and drops the one shifted in. The loaded values then travel through the later rows, so anchors lose window predecessors and an older anchor can win in a window lane.
      - high
-     - Loads go to a group bank outside the shift chain, and a group operation scores it without shifting the window.
-     - ``pea_chain_small``, ``pea_chain_large`` (every anchor against the model), ``pea_group`` (group operations on one row against equation 1). The chaining control does not use the group bank yet.
+     - The array is never loaded. Older predecessors are scored by the rescan lane's own 16 PEs, which take them from their direct ports.
+     - ``pea_chain_small``, ``pea_chain_large`` (every anchor against the model), ``pea_group`` (the lane's direct PEs against equation 1).
    * - AR-3
-     - The rows take the array back two cycles after the last anchor, while the chaining control may still need the PEs for group operations after the range answer.
+     - The rows take the array back two cycles after the last anchor, while the chaining control may still need the PEs after the range answer.
      - medium
      - The chaining control marks the last operation of its command that enters the PEs (``chain_pe_last``), and the switch counts from it.
      - ``pea_mode_small``, ``pea_mode_large``

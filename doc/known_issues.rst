@@ -89,11 +89,6 @@ Missed targets
      - not finished
      - ``make pnr-runs PNR_ONLY=top_small`` on the final RTL, on 2 cores with the run-time settings of ``syn/layout/config.mk``, passed floorplan and macro placement in 6 minutes, global placement in 5, resizing in 2 and detailed placement in 2, and had been in clock tree synthesis for 11 minutes when it was stopped unfinished (synthesis specification, Layout). No routed figure, DRC count or equivalence check exists for the whole small build. An earlier run on older RTL was stopped by its time limit in clock tree synthesis, after 54 minutes of global placement on 4 cores, and its settings for run time have not yet been tried on a whole run.
 
-Features not yet built
-----------------------
-
-- The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
-
 Known weaknesses
 ----------------
 
@@ -195,7 +190,7 @@ Verification limits:
 - A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
 - The large build's top-level testbench does not run under Verilator. ``make coverage`` takes the large build's points from its translation to C++ alone, and those points are exactly the small build's (the same 4,766 line and branch keys), so no line of ``rtl/`` is reached only by the large build. Its generate loops over 16 rows run in the simulator only.
 - The top-level rows under Verilator run the small build only, 33 of the 50 small-build tests, chosen for the points and cover bins they add per CPU-second (rows ``*_small_vl`` of ``dv/tests.list``). They take their random knobs from Verilator's seed, so they see other tiles than the simulator rows of the same name. In probes with seed 1 on the Verilator build, ``top_abort`` missed the graph chaining and edit distance phases by polling (the polling limit above), and ``perf_rows_small`` reached 0.679, so ``top_abort_small_vl`` runs with seed 2, on which it passes and reaches every abort phase. ``perf_lc_small`` and the ``perf_traffic`` tests fail there as in the simulator and have no Verilator row.
-- The unit testbenches of the whole global buffer (``glb_*``), the array's mode test (``pea_mode``) and its group test (``pea_group``) have no Verilator row.
+- The unit testbenches of the whole global buffer (``glb_*``), the array's mode test (``pea_mode``) and the rescan lane's PE test (``pea_group``) have no Verilator row.
 - The cover points of the test plan on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup. The covergroups sample the model's view of a tile, so a bin of ``cg_bubble``, ``cg_heap`` or ``cg_fold`` says that the case was in the stimulus, not which unit of the block handled it.
 - Covergroup bins that no test reaches, each excluded in ``dv/coverage_exclusions`` with its reason (``make coverage``):
 

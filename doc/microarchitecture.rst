@@ -372,20 +372,15 @@ The registers of a PE are shared between the modes as well. They fall in three b
      - the finished pass waiting for its scratchpad slot: 5 × 16 and the diagonal
      - M, I1, D1 and the diagonal
      - stage 3 (68) and stage 5 (26)
-   * - group
-     - 64
-     - 
-     - 
-     - a loaded predecessor outside the window (vertex, ``r_end``, ``q_end``)
    * - control
-     - 22
+     - 21
      - 15 copies of the bank owner
      - 15 copies of the bank owner
-     - 15 copies of the bank owner, window and group predecessor valids, stage valids 1 to 5
+     - 15 copies of the bank owner, window predecessor valid, stage valids 1 to 5
 
-A PE therefore holds 388 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). The group bank is the only one that serves a single mode, because a loaded predecessor must not take the place of a window entry (see below).
+A PE therefore holds 323 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). Every bank serves every mode.
 
-Synthesis of the unit maps each PE to 323 flops, because the chaining control leaves the group bank idle and synthesis removes it. The array then holds 15,504 PE flops and 64 flops of gamma in the small build, in a unit of 559,060 cells and 90,632 flops (``make synth``, run ``pea_small``). In the large build the array holds 62,016 PE flops and 256 of gamma, in a unit of 1,758,309 cells and 253,836 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 187,795 cells and 18,688 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
+Synthesis of the unit maps each PE to its 323 flops. The array then holds 15,504 PE flops and 64 flops of gamma in the small build, in a unit of 559,060 cells and 90,632 flops (``make synth``, run ``pea_small``). In the large build the array holds 62,016 PE flops and 256 of gamma, in a unit of 1,758,309 cells and 253,836 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 187,795 cells and 18,688 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~
@@ -412,10 +407,6 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
      - R
      - 0
      - shifts the window predecessors of the row by one PE
-   * - ``chain_row_group``
-     - R
-     - 1
-     - the operation of the row scores the group bank instead of the window
    * - ``chain_row_clear``
      - R
      - 0
@@ -444,10 +435,6 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
      - 17 × ``HSL_KGC_MAX``
      - 1
      - valid and distance of the graph chaining candidates, slot n on PE n
-   * - ``chain_load``, ``chain_load_pred``
-     - R, 65 × 12
-     - 0
-     - parallel load of the twelve group predecessors of a row
    * - ``chain_pe_last``
      - 1
      - 1
@@ -457,14 +444,13 @@ In chaining mode PE (r, p) holds the predecessor of window lane 12r + p. The pre
      - 5
      - transition scores, slot 12r + p in PE (r, p)
 
-The load port lets the chaining control score predecessors other than the window, such as a group of older predecessors of one anchor. A loaded predecessor must never replace a window entry, because the window lanes are scored for the next W anchors and their order gives the tie rule. The load therefore writes the group bank of each PE, which is outside the shift chain.
+The array scores the window only. Predecessors older than the window are scored by the rescan lane of the chaining control (Far store and rescan lane), whose 16 PEs are ``hsl_pea_pe`` in its direct form (``DIRECT_PRED = 1``):
 
-* A row with ``chain_load`` asserted takes the twelve values of ``chain_load_pred`` into its group bank (a slot with valid 0 is empty). Loads never touch the window.
-* An operation presented with ``chain_row_group`` set scores the group bank of that row. Its scores leave stage 5 like any other, and the chaining control tells them from window scores by the flag it keeps with the operation.
-* A group operation is an extra operation in the pipeline. The chaining control advances the stages for it but does not shift the window, so the window still holds the W anchors before the next anchor that it issues.
-* Predecessors loaded in cycle t are scored by a group operation whose fields the row presents in cycle t + 1 or later.
+* A direct PE scores the predecessor on its ``direct_valid`` and ``direct_pred`` ports, presented in the same cycle as the anchor fields. It holds no predecessor of its own, and its window entry stays empty.
+* Its owner copies are constants, so synthesis removes its wavefront logic.
+* The PEs of the array tie the direct ports to zero and score their window entry.
 
-Which rows are loaded, and when, is the chaining control's choice. The order of the window lanes is not checked by an assertion, because a PE does not hold the anchor index. The chaining tests compare every anchor result with the model, which catches a lane out of place.
+The order of the window lanes is not checked by an assertion, because a PE does not hold the anchor index. The chaining tests compare every anchor result with the model, which catches a lane out of place.
 
 Alignment on the array
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -535,7 +521,7 @@ Mode switch
 Each row has a mode register that sets the operand selects of its PEs. The array has one owner, either the chaining control or the rows.
 
 * The chaining control takes the array with its LC or GC command. ``pea_seq_cmd_ready`` is asserted only in a cycle in which no row is busy and no row takes an item, and every row's mode becomes chaining with the command. While the chaining control owns the array, ``pea_seq_item_ready`` is low on every row.
-* The chaining control marks the last operation of its command that enters the PEs (``chain_pe_last``), which is the issue of the last anchor or graph chaining item unless group operations follow it. Two cycles later the owner returns to the rows, and a row may take an item in the third cycle, so a row takes its first item at the earliest 3 cycles after the last chaining issue. A row's mode follows the item it takes (alignment or edit distance).
+* The chaining control marks the last operation of its command that enters the PEs (``chain_pe_last``), which is the issue of the last anchor or graph chaining item. Two cycles later the owner returns to the rows, and a row may take an item in the third cycle, so a row takes its first item at the earliest 3 cycles after the last chaining issue. A row's mode follows the item it takes (alignment or edit distance).
 * A row's first write of a PE bank (the source-bank load that ends its first prologue) comes at least seven cycles after it takes an item, and the last chaining operation has left the PEs seven cycles after its issue unless the pipeline is held. The source bank is also the window bank of stage 0, so when the chaining pipeline is held, the row waits with its first source-bank load until no stage of its PEs holds a chaining operation. ``hsl_pea_chk`` asserts that no PE bank is written by its row while a stage of that PE holds a chaining operation.
 
 The switch from rows to chaining cannot overlap, because a busy row holds its PEs. ``hsl_seq`` issues LC and GC only after the edit-distance and alignment operations before them are done, so the rows are idle in normal operation and the command is accepted in its first cycle. After an abort the command waits for the rows to end. Those cycles are data-dependency stalls of the switch. The array's 3-cycle rule is therefore measured from the last chaining issue to the first item taken, and from the cycle the last busy row ends to the acceptance of the chaining command (at most 3 cycles each). The mode-switch test ``pea_mode`` measures both on the array.
@@ -554,7 +540,7 @@ Far store and rescan lane (``hsl_pea_chain_rescan``). Every final anchor writes 
 1. cycle ``c``: the anchor's index, far range ends, ``r_end``, ``q_end``, span and the offsets of the three sums are captured,
 2. cycle ``c+1``: every row's summaries are tested against the window result ``w_i`` (each sum as one three-input compare) and a 64-bit row mask is kept, with the split row of the algorithm specification added,
 3. cycle ``c+2``: the lowest row of the mask is picked, or the rescan ends if the mask is empty,
-4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by 16 PEs of the array's design in chaining mode, each taking its predecessor from its load port, with indices outside the far range masked (their owner copies are constants, so synthesis removes their wavefront logic),
+4. from cycle ``c+3``: one row of the mask is read per cycle from all 16 lane memories, lowest row first, and its 16 predecessors are scored by the lane's 16 direct PEs, each taking its predecessor from its direct port, with indices outside the far range masked,
 5. each row's sums ``sat(f + s)`` meet in a four-level tree keyed by score and then index, and a running best is kept,
 6. 12 cycles after the last read, the far best replaces the anchor's result if its score exceeds ``w_i``, with the chain state read from the state table in the next cycle.
 
@@ -562,7 +548,7 @@ Each row is picked in the cycle before its read, the first from the mask of step
 
 The stall clears one cycle before the result is written, so the next anchor enters in that cycle and reads the new score one cycle later. With an empty mask the stall clears at the end of cycle ``c+2``.
 
-Longest rescan stall. An anchor's rescan holds the anchor stream (``hold`` of the chaining control, the start cycle ``c`` and every cycle of the stall) for 3 cycles with an empty mask and for ``15 + n`` cycles when n rows are read, from ``c`` to ``c + 14 + n``. The far range of anchor i holds at most ``1024 - W`` anchors, so it touches at most ``(1024 - W)/16 + 1`` rows of the far store, the split row included: n is at most 53 in the large build (W = 192) and 62 in the small (W = 48). No anchor therefore stalls more than 68 cycles (large) or 77 cycles (small) for its rescan, and an anchor is rescanned at most once. ``hsl_pea_chain_chk`` asserts the bound from the build's W on every rescan (``a_rescan_stall_max``), and ``pea_chain_small`` and ``pea_chain_large`` run it. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array rather than scoring the far anchors in the array's group banks. A group operation advances the PE stages of the whole array, and during a rescan those stages still hold the window scores of the anchors that wait behind the stalled one, so a group operation would need the array's stage registers to hold two operations at once. The far store delivers 16 predecessors per cycle, which the lane matches.
+Longest rescan stall. An anchor's rescan holds the anchor stream (``hold`` of the chaining control, the start cycle ``c`` and every cycle of the stall) for 3 cycles with an empty mask and for ``15 + n`` cycles when n rows are read, from ``c`` to ``c + 14 + n``. The far range of anchor i holds at most ``1024 - W`` anchors, so it touches at most ``(1024 - W)/16 + 1`` rows of the far store, the split row included: n is at most 53 in the large build (W = 192) and 62 in the small (W = 48). No anchor therefore stalls more than 68 cycles (large) or 77 cycles (small) for its rescan, and an anchor is rescanned at most once. ``hsl_pea_chain_chk`` asserts the bound from the build's W on every rescan (``a_rescan_stall_max``), and ``pea_chain_small`` and ``pea_chain_large`` run it. The order in which rows are read does not matter, because the tie order comes from the index alone. The lane has its own 16 PEs beside the array. During a rescan the array's PE stages still hold the window scores of the anchors that wait behind the stalled one, so they cannot take the far predecessors as well. The far store delivers 16 predecessors per cycle, which the lane matches.
 
 Anchor results to the filter. Each anchor result carries the anchor's vertex, ``r_end`` and ``q_end`` along with its index, score and predecessor (``HSL_ARES_*``). ``hsl_flt`` writes the link records from these fields and checks the anchor order (vertex, then ``r_end``, then ``q_end``, nondescending) on consecutive results, so it does not read the anchor half. Port 2 is then the only reader of the anchor half during LC.
 

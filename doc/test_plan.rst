@@ -70,7 +70,7 @@ Directed tests
    * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
    * - ``pea_group``
-     - group operations on one row of the PE array: twelve loaded predecessors scored against one anchor with the window left alone, valid flags and transition scores against equation 1 of the chaining reference.
+     - the 16 direct PEs of the rescan lane, as the lane connects them: random anchors and jobs, each held for a run of up to 12 rows of far predecessors streamed one row per cycle with gaps. Valid flags and transition scores of every row are checked five cycles after it enters against equation 1 of the chaining reference.
    * - ``top_heap_overflow``
      - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops the last 144 of its 200 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_ir_overflow``

@@ -228,7 +228,6 @@ module hsl_pea #(
   wire [                   ROWS-1:0] chain_row_valid;
   wire [                   ROWS-1:0] chain_row_shift;
   wire [                   ROWS-1:0] chain_row_clear;
-  wire [                   ROWS-1:0] chain_row_group;
   wire [       HSL_GAMMA_W*ROWS-1:0] chain_row_gamma;
   wire [         HSL_GAP_W*ROWS-1:0] chain_row_max_gap;
   wire [          ANCHOR_W*ROWS-1:0] chain_row_anchor;
@@ -236,8 +235,6 @@ module hsl_pea #(
   wire [       HSL_SCORE_W*ROWS-1:0] chain_row_base;
   wire [               ANCHOR_W-1:0] chain_entry_pred;
   wire [HSL_GCAND_W*HSL_KGC_MAX-1:0] chain_gc_cand;
-  wire [                   ROWS-1:0] chain_load;
-  wire [           ANCHOR_W*PES-1:0] chain_load_pred;
   wire [                  SLOTS-1:0] array_chain_valid;
   wire [          SCORE_W*SLOTS-1:0] array_chain_score;
   wire [                   ROWS-1:0] array_chain_busy;
@@ -290,7 +287,6 @@ module hsl_pea #(
       .chain_row_valid     (chain_row_valid),
       .chain_row_shift     (chain_row_shift),
       .chain_row_clear     (chain_row_clear),
-      .chain_row_group     (chain_row_group),
       .chain_row_gamma     (chain_row_gamma),
       .chain_row_max_gap   (chain_row_max_gap),
       .chain_row_anchor    (chain_row_anchor),
@@ -298,8 +294,6 @@ module hsl_pea #(
       .chain_row_base      (chain_row_base),
       .chain_entry_pred    (chain_entry_pred),
       .chain_gc_cand       (chain_gc_cand),
-      .chain_load          (chain_load),
-      .chain_load_pred     (chain_load_pred),
       .chain_pe_last       (chain_pe_last),
       .array_chain_valid   (array_chain_valid),
       .array_chain_score   (array_chain_score)
@@ -357,7 +351,6 @@ module hsl_pea #(
       .chain_row_valid  (chain_row_valid),
       .chain_row_shift  (chain_row_shift),
       .chain_row_clear  (chain_row_clear),
-      .chain_row_group  (chain_row_group),
       .chain_row_gamma  (chain_row_gamma),
       .chain_row_max_gap(chain_row_max_gap),
       .chain_row_anchor (chain_row_anchor),
@@ -365,8 +358,6 @@ module hsl_pea #(
       .chain_row_base   (chain_row_base),
       .chain_entry_pred (chain_entry_pred),
       .chain_gc_cand    (chain_gc_cand),
-      .chain_load       (chain_load),
-      .chain_load_pred  (chain_load_pred),
       .array_chain_valid(array_chain_valid),
       .array_chain_score(array_chain_score),
       .array_chain_busy (array_chain_busy),

@@ -8,7 +8,6 @@ module hsl_pea_array #(
     chain_row_valid,
     chain_row_shift,
     chain_row_clear,
-    chain_row_group,
     chain_row_gamma,
     chain_row_max_gap,
     chain_row_anchor,
@@ -16,8 +15,6 @@ module hsl_pea_array #(
     chain_row_base,
     chain_entry_pred,
     chain_gc_cand,
-    chain_load,
-    chain_load_pred,
     array_chain_valid,
     array_chain_score,
     array_chain_busy,
@@ -61,7 +58,6 @@ module hsl_pea_array #(
   input wire [ROWS-1:0] chain_row_valid;
   input wire [ROWS-1:0] chain_row_shift;
   input wire [ROWS-1:0] chain_row_clear;
-  input wire [ROWS-1:0] chain_row_group;
   input wire [HSL_GAMMA_W*ROWS-1:0] chain_row_gamma;
   input wire [HSL_GAP_W*ROWS-1:0] chain_row_max_gap;
   input wire [ANCHOR_W*ROWS-1:0] chain_row_anchor;
@@ -69,8 +65,6 @@ module hsl_pea_array #(
   input wire [HSL_SCORE_W*ROWS-1:0] chain_row_base;
   input wire [ANCHOR_W-1:0] chain_entry_pred;
   input wire [HSL_GCAND_W*GC_SLOTS-1:0] chain_gc_cand;
-  input wire [ROWS-1:0] chain_load;
-  input wire [(PRED_W+1)*PES-1:0] chain_load_pred;
   output wire [SLOTS-1:0] array_chain_valid;
   output wire [SCORE_W*SLOTS-1:0] array_chain_score;
   output wire [ROWS-1:0] array_chain_busy;
@@ -144,7 +138,6 @@ module hsl_pea_array #(
             .op_valid       (chain_row_valid[row]),
             .shift          (chain_row_shift[row]),
             .clear          (chain_row_clear[row]),
-            .group          (chain_row_group[row]),
             .gamma          (gamma_q),
             .max_gap        (chain_row_max_gap[row*HSL_GAP_W+:HSL_GAP_W]),
             .cur_gc         (anchor[HSL_PE_ANCHOR_GC_BIT]),
@@ -159,9 +152,8 @@ module hsl_pea_array #(
             .shift_in_pred  (chain_pred[SLOT]),
             .shift_out_valid(chain_valid[SLOT+1]),
             .shift_out_pred (chain_pred[SLOT+1]),
-            .load           (chain_load[row]),
-            .load_valid     (chain_load_pred[lane*(PRED_W+1)]),
-            .load_pred      (chain_load_pred[lane*(PRED_W+1)+1+:PRED_W]),
+            .direct_valid   (1'b0),
+            .direct_pred    ({PRED_W{1'b0}}),
             .score_valid    (array_chain_valid[SLOT]),
             .score          (array_chain_score[SLOT*SCORE_W+:SCORE_W]),
             .chain_busy     (pe_busy[SLOT]),

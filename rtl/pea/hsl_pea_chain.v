@@ -47,7 +47,6 @@ module hsl_pea_chain #(
     chain_row_valid,
     chain_row_shift,
     chain_row_clear,
-    chain_row_group,
     chain_row_gamma,
     chain_row_max_gap,
     chain_row_anchor,
@@ -55,8 +54,6 @@ module hsl_pea_chain #(
     chain_row_base,
     chain_entry_pred,
     chain_gc_cand,
-    chain_load,
-    chain_load_pred,
     chain_pe_last,
     array_chain_valid,
     array_chain_score
@@ -121,7 +118,6 @@ module hsl_pea_chain #(
   output wire [ROWS-1:0] chain_row_valid;
   output wire [ROWS-1:0] chain_row_shift;
   output wire [ROWS-1:0] chain_row_clear;
-  output wire [ROWS-1:0] chain_row_group;
   output wire [HSL_GAMMA_W*ROWS-1:0] chain_row_gamma;
   output wire [HSL_GAP_W*ROWS-1:0] chain_row_max_gap;
   output wire [HSL_PE_ANCHOR_W*ROWS-1:0] chain_row_anchor;
@@ -129,8 +125,6 @@ module hsl_pea_chain #(
   output wire [HSL_SCORE_W*ROWS-1:0] chain_row_base;
   output wire [HSL_PE_ANCHOR_W-1:0] chain_entry_pred;
   output wire [HSL_GCAND_W*HSL_KGC_MAX-1:0] chain_gc_cand;
-  output wire [ROWS-1:0] chain_load;
-  output wire [(HSL_PE_PRED_W+1)*HSL_PE_PER_ROW-1:0] chain_load_pred;
   output wire chain_pe_last;
   input wire [HSL_PE_PER_ROW*ROWS-1:0] array_chain_valid;
   input wire [HSL_PE_PER_ROW*HSL_PE_SCORE_W*ROWS-1:0] array_chain_score;
@@ -412,8 +406,6 @@ module hsl_pea_chain #(
     op_valid_q[0] && !op_q[0][HSL_CHN_OP_GC]
   };
   assign chain_gc_cand = gc_cand_q;
-  assign chain_load = {ROWS{1'b0}};
-  assign chain_load_pred = 780'd0;
   assign chain_pe_last = slot_valid_q && slot_op_q[HSL_CHN_OP_LAST];
 
   genvar row;
@@ -487,7 +479,6 @@ module hsl_pea_chain #(
       assign chain_row_valid[row] = row_valid_q;
       assign chain_row_shift[row] = row_advance_q;
       assign chain_row_clear[row] = start_lc;
-      assign chain_row_group[row] = 1'b0;
       assign chain_row_gamma[row*16+:16] = row_gamma_q;
       assign chain_row_max_gap[row*16+:16] = row_max_gap_q;
       assign chain_row_anchor[row*65+:65] = {row_q_end_q, row_r_end_q, row_vertex_q, row_gc_q};

@@ -575,11 +575,11 @@ module hsl_pea_chain_rescan #(
       assign in_range = row_valid_q && ((row_q[1] != lo_row) || lo_lanes_q[lane]) &&
           ((row_q[1] != hi_row) || hi_lanes_q[lane]);
 
-      // The slot scores its predecessor straight from the load port, and
+      // The slot scores its predecessor straight from the direct port, and
       // its wavefront side is unused.
       /* verilator lint_off PINCONNECTEMPTY */
       hsl_pea_pe #(
-          .DIRECT_GROUP(1)
+          .DIRECT_PRED(1)
       ) u_pe (
           .clk(clk),
           .rst_n(rst_n),
@@ -588,7 +588,6 @@ module hsl_pea_chain_rescan #(
           .op_valid(1'b1),
           .shift(1'b0),
           .clear(1'b0),
-          .group(1'b1),
           .gamma(gamma),
           .max_gap(max_gap),
           .cur_gc(1'b0),
@@ -603,9 +602,8 @@ module hsl_pea_chain_rescan #(
           .shift_in_pred(64'd0),
           .shift_out_valid(),
           .shift_out_pred(),
-          .load(1'b1),
-          .load_valid(in_range),
-          .load_pred({
+          .direct_valid(in_range),
+          .direct_pred({
             entry[lane][HSL_CHN_FAR_Q_END+:32], entry[lane][HSL_CHN_FAR_R_END+:16], 16'd0
           }),
           .score_valid(slot_valid[lane]),

@@ -3,7 +3,7 @@ module hsl_pea_pe #(
     parameter integer OFF_W = 16,
     parameter integer DIAG_W = 14,
     parameter integer LEN_W = 12,
-    parameter integer DIRECT_GROUP = 0  // score the load port itself, for a scorer outside the array
+    parameter integer DIRECT_PRED = 0  // score the predecessor port, as the rescan lane does
 ) (
     clk,
     rst_n,
@@ -12,7 +12,6 @@ module hsl_pea_pe #(
     op_valid,
     shift,
     clear,
-    group,
     gamma,
     max_gap,
     cur_gc,
@@ -27,9 +26,8 @@ module hsl_pea_pe #(
     shift_in_pred,
     shift_out_valid,
     shift_out_pred,
-    load,
-    load_valid,
-    load_pred,
+    direct_valid,
+    direct_pred,
     score_valid,
     score,
     chain_busy,
@@ -73,7 +71,6 @@ module hsl_pea_pe #(
   input wire op_valid;  // an operation is in stage 0
   input wire shift;
   input wire clear;
-  input wire group;
   input wire [HSL_GAMMA_W-1:0] gamma;
   input wire [HSL_GAP_W-1:0] max_gap;
   input wire cur_gc;
@@ -88,9 +85,8 @@ module hsl_pea_pe #(
   input wire [HSL_PE_PRED_W-1:0] shift_in_pred;  // q_end, r_end, vertex
   output wire shift_out_valid;
   output wire [HSL_PE_PRED_W-1:0] shift_out_pred;
-  input wire load;
-  input wire load_valid;
-  input wire [HSL_PE_PRED_W-1:0] load_pred;
+  input wire direct_valid;
+  input wire [HSL_PE_PRED_W-1:0] direct_pred;
   output wire score_valid;
   output wire [HSL_PE_SCORE_W-1:0] score;
   output wire chain_busy;
@@ -188,7 +184,7 @@ module hsl_pea_pe #(
 
   genvar copy;
   generate
-    if (DIRECT_GROUP != 0) begin : g_chain_only
+    if (DIRECT_PRED != 0) begin : g_chain_only
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_row_own = row_own;
       /* verilator lint_on UNUSEDSIGNAL */
@@ -219,33 +215,22 @@ module hsl_pea_pe #(
   wire        pred_valid;
   wire [63:0] pred;
 
+  // A PE of the array scores its window entry. The rescan lane's PE scores
+  // the far store entry on its port in the same cycle and holds none.
   generate
-    if (DIRECT_GROUP != 0) begin : g_direct
-      assign pred_valid = group ? (load && load_valid) : win_valid_q;
-      assign pred = group ? load_pred : src_q[63:0];
-    end else begin : g_banked
-      // GROUP BANK
-      reg [63:0] group_q;
-      reg        group_valid_q;
+    if (DIRECT_PRED != 0) begin : g_direct
+      assign pred_valid = direct_valid;
+      assign pred = direct_pred;
+    end else begin : g_window
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [HSL_PE_PRED_W:0] unused_direct = {direct_valid, direct_pred};
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          group_valid_q <= 1'b0;
-        end else if (load) begin
-          group_valid_q <= load_valid;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (load) begin
-          group_q <= load_pred;
-        end
-      end
-
-      assign pred_valid = group ? group_valid_q : win_valid_q;
-      assign pred = group ? group_q : src_q[63:0];
+      assign pred_valid = win_valid_q;
+      assign pred = src_q[63:0];
     end
   endgenerate
+
   assign shift_out_valid = win_valid_q;
   assign shift_out_pred  = src_q[63:0];
 

@@ -69,7 +69,6 @@ module tb_pea_chain #(
   logic [       ROWS-1:0] row_valid;
   logic [       ROWS-1:0] row_shift;
   logic [       ROWS-1:0] row_clear;
-  logic [       ROWS-1:0] row_group;
   logic [    16*ROWS-1:0] row_gamma;
   logic [    16*ROWS-1:0] row_max_gap;
   logic [    65*ROWS-1:0] row_anchor;
@@ -77,8 +76,6 @@ module tb_pea_chain #(
   logic [    24*ROWS-1:0] row_base;
   logic [           64:0] entry_pred;
   logic [          135:0] gc_cand;
-  logic [       ROWS-1:0] load;
-  logic [          779:0] load_pred;
   logic                   pe_last;
   logic [    12*ROWS-1:0] score_valid;
   logic [12*26*ROWS-1:0] score;
@@ -131,7 +128,6 @@ module tb_pea_chain #(
       .chain_row_valid     (row_valid),
       .chain_row_shift     (row_shift),
       .chain_row_clear     (row_clear),
-      .chain_row_group     (row_group),
       .chain_row_gamma     (row_gamma),
       .chain_row_max_gap   (row_max_gap),
       .chain_row_anchor    (row_anchor),
@@ -139,8 +135,6 @@ module tb_pea_chain #(
       .chain_row_base      (row_base),
       .chain_entry_pred    (entry_pred),
       .chain_gc_cand       (gc_cand),
-      .chain_load          (load),
-      .chain_load_pred     (load_pred),
       .chain_pe_last       (pe_last),
       .array_chain_valid   (score_valid),
       .array_chain_score   (score)
@@ -156,7 +150,6 @@ module tb_pea_chain #(
       .chain_row_valid  (row_valid),
       .chain_row_shift  (row_shift),
       .chain_row_clear  (row_clear),
-      .chain_row_group  (row_group),
       .chain_row_gamma  (row_gamma),
       .chain_row_max_gap(row_max_gap),
       .chain_row_anchor (row_anchor),
@@ -164,8 +157,6 @@ module tb_pea_chain #(
       .chain_row_base   (row_base),
       .chain_entry_pred (entry_pred),
       .chain_gc_cand    (gc_cand),
-      .chain_load       (load),
-      .chain_load_pred  (load_pred),
       .array_chain_valid(score_valid),
       .array_chain_score(score),
       .array_chain_busy (),
