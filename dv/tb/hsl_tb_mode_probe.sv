@@ -8,7 +8,8 @@ package hsl_tb_mode_pkg;
 endpackage
 
 module hsl_tb_mode_probe #(
-    parameter int ROWS = 16
+    parameter int ROWS = 16,
+    parameter int ITEM_W  // HSL_ITEM_W of the bound unit
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -16,7 +17,7 @@ module hsl_tb_mode_probe #(
     input logic            pea_seq_cmd_ready,
     input logic [ROWS-1:0] seq_pea_item_valid,
     input logic [ROWS-1:0] pea_seq_item_ready,
-    input logic [   159:0] seq_pea_item,
+    input logic [ITEM_W-1:0] seq_pea_item,
     input logic [     5:0] seq_prf_stall
 );
   localparam int MODE_CHAIN = 0;
@@ -66,7 +67,8 @@ module hsl_tb_mode_probe #(
 endmodule
 
 bind hsl_seq hsl_tb_mode_probe #(
-    .ROWS(ROWS)
+    .ROWS  (ROWS),
+    .ITEM_W(HSL_ITEM_W)
 ) u_hsl_tb_mode_probe (
     .clk               (clk),
     .rst_n             (rst_n),

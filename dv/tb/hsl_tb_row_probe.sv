@@ -131,13 +131,14 @@ endpackage
 // An alignment item ends with its handshake on the row's end stream and an edit-distance
 // item with the handshake of its result into the array's result merge.
 module hsl_tb_row_probe #(
-    parameter int ROWS = 16
+    parameter int ROWS = 16,
+    parameter int ITEM_W  // HSL_ITEM_W of the bound unit
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic [       ROWS-1:0] seq_pea_item_valid,
     input logic [       ROWS-1:0] pea_seq_item_ready,
-    input logic [          159:0] seq_pea_item,
+    input logic [     ITEM_W-1:0] seq_pea_item,
     input logic [       ROWS-1:0] pea_tbk_end_valid,
     input logic [       ROWS-1:0] tbk_pea_end_ready,
     input logic [       ROWS-1:0] pea_spad_alloc_valid,
@@ -214,14 +215,15 @@ endmodule
 
 // Supply of alignment items at the scheduler, and the rows left idle in alignment mode.
 module hsl_tb_row_align_probe #(
-    parameter int ROWS = 16
+    parameter int ROWS = 16,
+    parameter int ITEM_W  // HSL_ITEM_W of the bound unit
 ) (
     input logic            clk,
     input logic            rst_n,
     input logic [     1:0] seq_pea_mode,
     input logic            flt_seq_item_valid,
     input logic            seq_flt_item_ready,
-    input logic [   159:0] flt_seq_item,
+    input logic [ITEM_W-1:0] flt_seq_item,
     input logic [ROWS-1:0] pea_seq_row_busy,
     input logic            items_idle
 );
@@ -250,7 +252,8 @@ module hsl_tb_row_align_probe #(
 endmodule
 
 bind hsl_pea hsl_tb_row_probe #(
-    .ROWS(ROWS)
+    .ROWS  (ROWS),
+    .ITEM_W(HSL_ITEM_W)
 ) u_hsl_tb_row_probe (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -274,7 +277,8 @@ bind hsl_pea_merge hsl_tb_row_merge_probe #(
 );
 
 bind hsl_seq hsl_tb_row_align_probe #(
-    .ROWS(ROWS)
+    .ROWS  (ROWS),
+    .ITEM_W(HSL_ITEM_W)
 ) u_hsl_tb_row_align_probe (
     .clk               (clk),
     .rst_n             (rst_n),

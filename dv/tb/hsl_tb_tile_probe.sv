@@ -46,13 +46,14 @@ package hsl_tb_tile_pkg;
 endpackage
 
 module hsl_tb_tile_probe #(
-    parameter int ROWS = 16
+    parameter int ROWS = 16,
+    parameter int ITEM_W  // HSL_ITEM_W of the bound unit
 ) (
     input logic            clk,
     input logic            rst_n,
     input logic [ROWS-1:0] seq_pea_item_valid,
     input logic [ROWS-1:0] pea_seq_item_ready,
-    input logic [   159:0] seq_pea_item,
+    input logic [ITEM_W-1:0] seq_pea_item,
     input logic [ROWS-1:0] pea_spad_alloc_valid,
     input logic [ROWS-1:0] spad_pea_alloc_ready,
     input logic [     1:0] pea_prf_mode
@@ -103,7 +104,8 @@ module hsl_tb_tile_probe #(
 endmodule
 
 bind hsl_pea hsl_tb_tile_probe #(
-    .ROWS(ROWS)
+    .ROWS  (ROWS),
+    .ITEM_W(HSL_ITEM_W)
 ) u_hsl_tb_tile_probe (
     .clk                 (clk),
     .rst_n               (rst_n),

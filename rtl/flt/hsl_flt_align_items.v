@@ -307,11 +307,11 @@ module hsl_flt_align_items (
   assign offer[HSL_ITEM_P_LEN_LSB+:LEN_W] = p_len_sat;
   assign offer[HSL_ITEM_PATH_ADDR_LSB+:GA] = s2_path_addr_q;
   assign offer[HSL_ITEM_USE_PATH_BIT] = s2_use_path_q;
-  assign offer[HSL_ITEM_REF_BASE_LSB+:24] = s2_ref_base_q;
-  assign offer[HSL_ITEM_FIRST_ROW_LSB+:4] = 4'd0;
-  assign offer[HSL_ITEM_ROWS_LSB+:5] = 5'd0;
-  assign offer[HSL_ITEM_RANK_LSB+:5] = 5'd0;
-  assign offer[HSL_ITEM_PAIR_LSB+:12] = 12'd0;
+  assign offer[HSL_ITEM_REF_BASE_LSB+:HSL_ITEM_REF_BASE_W] = s2_ref_base_q;
+  assign offer[HSL_ITEM_FIRST_ROW_LSB+:HSL_ITEM_FIRST_ROW_W] = {HSL_ITEM_FIRST_ROW_W{1'b0}};
+  assign offer[HSL_ITEM_ROWS_LSB+:HSL_ITEM_ROWS_W] = {HSL_ITEM_ROWS_W{1'b0}};
+  assign offer[HSL_ITEM_RANK_LSB+:HSL_ITEM_RANK_W] = {HSL_ITEM_RANK_W{1'b0}};
+  assign offer[HSL_ITEM_PAIR_LSB+:HSL_ITEM_PAIR_W] = {HSL_ITEM_PAIR_W{1'b0}};
   assign offer[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
   assign offer[HSL_ITEM_PARITY_BIT] = parity;
   assign offer[HSL_ITEM_LAST_BIT] = s2_last_q;

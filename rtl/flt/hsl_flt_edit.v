@@ -285,18 +285,20 @@ module hsl_flt_edit #(
   assign path_len = record_dist_q;
 
   // The pair field names the item's entry in the fold's path table.
-  assign buffer_item[HSL_ITEM_ID_LSB+:16] = pair_q;
+  assign buffer_item[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W] = pair_q;
   assign buffer_item[HSL_ITEM_EDIT_BIT] = 1'b1;
   assign buffer_item[HSL_ITEM_Q_START_LSB+:HSL_QPOS_W] = pair_q_end_a;
   assign buffer_item[HSL_ITEM_Q_LEN_LSB+:LEN_W] = query_len;
   assign buffer_item[HSL_ITEM_P_LEN_LSB+:LEN_W] = path_len;
   assign buffer_item[HSL_ITEM_PATH_ADDR_LSB+:GA] = record_q;
   assign buffer_item[HSL_ITEM_USE_PATH_BIT] = 1'b1;
-  assign buffer_item[HSL_ITEM_REF_BASE_LSB+:24] = 24'd0;
-  assign buffer_item[HSL_ITEM_FIRST_ROW_LSB+:4] = pair_first_row;
-  assign buffer_item[HSL_ITEM_ROWS_LSB+:5] = block_rows;
-  assign buffer_item[HSL_ITEM_RANK_LSB+:5] = record_rank_q;
-  assign buffer_item[HSL_ITEM_PAIR_LSB+:12] = {{(12 - HSL_FLT_EDIT_TAG_W) {1'b0}}, path_tag};
+  assign buffer_item[HSL_ITEM_REF_BASE_LSB+:HSL_ITEM_REF_BASE_W] = {HSL_ITEM_REF_BASE_W{1'b0}};
+  assign buffer_item[HSL_ITEM_FIRST_ROW_LSB+:HSL_ITEM_FIRST_ROW_W] = pair_first_row;
+  assign buffer_item[HSL_ITEM_ROWS_LSB+:HSL_ITEM_ROWS_W] = block_rows;
+  assign buffer_item[HSL_ITEM_RANK_LSB+:HSL_ITEM_RANK_W] = record_rank_q;
+  assign buffer_item[HSL_ITEM_PAIR_LSB+:HSL_ITEM_PAIR_W] = {
+    {(HSL_ITEM_PAIR_W - HSL_FLT_EDIT_TAG_W) {1'b0}}, path_tag
+  };
   assign buffer_item[HSL_ITEM_SLOT_LSB+:HSL_SLOT_W] = slot;
   assign buffer_item[HSL_ITEM_PARITY_BIT] = parity;
   assign buffer_item[HSL_ITEM_LAST_BIT] = 1'b0;

@@ -556,14 +556,14 @@ module hsl_pea_row #(
         // ITEM START
         HSL_ROW_ST_IDLE: begin
           if (item_take) begin
-            item_id_q     <= item[HSL_ITEM_ID_LSB+:16];
+            item_id_q     <= item[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W];
             item_edit_q   <= item[HSL_ITEM_EDIT_BIT];
             q_len_q       <= item_q_row;
             p_len_q       <= item_p_row;
             end_q_len_q   <= item_q_len;
             end_p_len_q   <= item_p_len;
-            item_pair_q   <= item[HSL_ITEM_PAIR_LSB+:12];
-            item_rank_q   <= item[HSL_ITEM_RANK_LSB+:5];
+            item_pair_q   <= item[HSL_ITEM_PAIR_LSB+:HSL_ITEM_PAIR_W];
+            item_rank_q   <= item[HSL_ITEM_RANK_LSB+:HSL_ITEM_RANK_W];
             item_last_q   <= item[HSL_ITEM_LAST_BIT];
             score_q       <= {SCORE_W{1'b0}};
             overflow_q    <= item_too_long;

@@ -1,5 +1,7 @@
 // Row controllers on their own array rows, sharing one scratchpad with the traceback walkers.
-module hsl_unit_rows #(
+module hsl_unit_rows
+  import hsl_unit_pkg::*;
+#(
     parameter int ROWS = 1,
     parameter int WALKERS = 1
 ) (
@@ -8,7 +10,7 @@ module hsl_unit_rows #(
     input  logic [         1583:0] cmd_job_ctx,
     input  logic [       ROWS-1:0] item_valid,
     output logic [       ROWS-1:0] item_ready,
-    input  logic [   160*ROWS-1:0] item,
+    input  logic [HSL_ITEM_W*ROWS-1:0] item,
     input  logic [       ROWS-1:0] sbuf_we,
     input  logic [       ROWS-1:0] sbuf_path,
     input  logic [       ROWS-1:0] sbuf_slot,
@@ -20,7 +22,7 @@ module hsl_unit_rows #(
     output logic [    50*ROWS-1:0] ed,
     output logic [       ROWS-1:0] end_valid,
     input  logic [       ROWS-1:0] end_ready,
-    output logic [    78*ROWS-1:0] end_data,
+    output logic [HSL_AEND_W*ROWS-1:0] end_data,
     output logic [       ROWS-1:0] alloc_valid,
     output logic [       ROWS-1:0] alloc_ready,
     output logic [       ROWS-1:0] alloc_overflow,
@@ -58,7 +60,7 @@ module hsl_unit_rows #(
         .cmd_job_ctx   (cmd_job_ctx),
         .item_valid    (item_valid[r]),
         .item_ready    (item_ready[r]),
-        .item          (item[r*160+:160]),
+        .item          (item[r*HSL_ITEM_W+:HSL_ITEM_W]),
         .sbuf_we       (sbuf_we[r]),
         .sbuf_path     (sbuf_path[r]),
         .sbuf_slot     (sbuf_slot[r]),
@@ -84,7 +86,7 @@ module hsl_unit_rows #(
         .ed            (ed[r*50+:50]),
         .end_valid     (end_valid[r]),
         .end_ready     (end_ready[r]),
-        .end_data      (end_data[r*78+:78])
+        .end_data      (end_data[r*HSL_AEND_W+:HSL_AEND_W])
     );
     assign m_write[r]   = spad_req[r] && spad_we[r] && spad_gnt[r] && spad_en[r*5];
     assign slot_lost[r] = spad_req[r] && !spad_gnt[r];

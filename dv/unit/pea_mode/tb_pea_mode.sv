@@ -36,7 +36,7 @@ module tb_pea_mode #(
   logic [          1:0]   mode;
   logic [     ROWS-1:0]   item_valid;
   logic [     ROWS-1:0]   item_ready;
-  logic [        159:0]   item;
+  logic [ HSL_ITEM_W-1:0]   item;
   logic [     ROWS-1:0]   sbuf_we;
   logic                   sbuf_path;
   logic                   sbuf_slot;
@@ -108,7 +108,7 @@ module tb_pea_mode #(
   // TRACEBACK AND COUNTERS
   logic [     ROWS-1:0]   end_valid;
   logic [     ROWS-1:0]   end_ready;
-  logic [  78*ROWS-1:0]   end_data;
+  logic [HSL_AEND_W*ROWS-1:0]   end_data;
   logic [     ROWS-1:0]   prf_row_busy;
   logic                   prf_lc_anchor;
   logic [          1:0]   prf_mode;
