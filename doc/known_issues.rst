@@ -202,7 +202,7 @@ Verification limits:
 
 Formal limits:
 
-- Mutant m037 (``<`` to ``<=`` in the rank compare of the edit-distance result fold) survives ``flt_s1`` and stands OPEN in the mutant table. It differs only when a result meets its own rank as the best of its pair, which would need one path of a pair to return two results. The ranks of a pair are distinct, which ``hsl_flt_edit_fold_chk`` asserts (``a_rank_once``), so no legal stimulus kills it, and an eqy proof of the module alone cannot use that invariant. Both waivers are taken (m001, m018). The row was drawn in place of m008, whose line went with the result fold.
+- Mutant m037 (``<`` to ``<=`` in the rank compare of the edit-distance result fold) survives ``flt_s1``, because it differs only when a result meets its own rank as the best of its pair. It is proved equivalent under the fold's legal inputs by the miter ``flt_fold_rank``, but only to a depth of 10 cycles, with two pair entries, four pair indices and four paths in flight. An unbounded proof with abc pdr on the same miter did not end within 20 minutes. Both waivers are taken (m001, m018). The row was drawn in place of m008, whose line went with the result fold.
 - The eqy proof of mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) runs over the whole module from one reset and took 24 minutes (13 minutes of CPU) on the loaded 8-core machine, so ``make mutants-ci`` leaves it out and says so (``MUTANT_EQY_SKIP``). It is run by ``scripts/mutants_eqy.sh m019``. The row was first marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so that earlier proof compared nothing.
 - No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). abc pdr did not close ``tbk_merge_order`` in 5 minutes, and an unbounded proof of the whole read engine was not tried. A depth of 20 for ``dma_rd_order`` had reached only 13 cycles after several minutes. Twelve cycles from reset reach the first beats of a few bursts, not a full reorder buffer of 16 slots.

@@ -309,6 +309,8 @@ Mutants
 
 ``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED rows are listed with their reasons without a run. ``MUTANT_EQY_SKIP`` names m019 by default, because its proof takes far longer than CI allows. An OPEN row, a survivor that has neither a killing test nor a proof, would be listed the same way and stand in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
 
+A fault that only illegal inputs can reach is proved by SymbiYosys on a miter in ``dv/formal`` that the row names. The miter holds the module and the faulty copy from one reset, drives both with the same inputs under the interface rules written as assumptions, and asserts that every output agrees. Flops without reset start at zero in both copies. m037 uses ``flt_fold_rank``, in which the results of one pair carry distinct ranks. We checked that the same miter without that rule fails in 9 steps, so the rule is what the proof rests on.
+
 Coverage
 --------
 

@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Usage: mutants_ci.sh OUTROOT
 # Runs the mutants of the units listed in mutants/ci_units.list. A drawn row
-# must be killed by its test. An EQUIVALENT row is proved again by eqy unless
-# its proof is listed in MUTANT_EQY_SKIP. A WAIVED row, and an OPEN row (a
-# survivor listed in doc/known_issues.rst), is reported with its reason.
+# must be killed by its test. An EQUIVALENT row is proved again by eqy, or by
+# SymbiYosys on the miter it names, unless its proof is listed in
+# MUTANT_EQY_SKIP. A WAIVED row, and an OPEN row (a survivor listed in
+# doc/known_issues.rst), is reported with its reason.
 # A survivor, a failed proof or an ERROR fails the run.
 set -euo pipefail
 
@@ -45,7 +46,7 @@ fi
 echo "running ${#tests[@]} mutant tests and ${#proofs[@]} equivalence proofs on ${JOBS:-$(nproc)} jobs"
 results=$(
   {
-    printf 'test %s\n' "${tests[@]}"
+    [[ ${#tests[@]} -eq 0 ]] || printf 'test %s\n' "${tests[@]}"
     [[ ${#proofs[@]} -eq 0 ]] || printf 'proof %s\n' "${proofs[@]}"
   } | xargs -P "${JOBS:-$(nproc)}" -L 1 bash -c '
     if [[ $0 == test ]]; then

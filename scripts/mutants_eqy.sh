@@ -4,7 +4,8 @@
 # read before and after the fault, as the top module of that file, by eqy.
 # A row whose status says "whole module" is proved from one reset over the
 # whole module, without cut points, for faults that differ only before a
-# register is first loaded.
+# register is first loaded. A row that names a miter of dv/formal is proved
+# by SymbiYosys on that miter.
 set -euo pipefail
 
 id=$1
@@ -33,6 +34,32 @@ OLD=$old NEW=$new LINE=$line perl -i -pe '
 top=$(basename "$file" .v)
 cells=$(ls "$root"/rtl/common/*.v "$root"/rtl/models/*.v "$root/$(dirname "$file")"/*.v |
   grep -v "/$(basename "$file")\$" | tr '\n' ' ')
+
+if [[ $status == *"miter dv/formal/"* ]]; then
+  # A fault that only illegal inputs reach is proved by SymbiYosys on the
+  # miter of dv/formal that the row names. The miter holds the module and the
+  # faulty copy, renamed with the suffix _mutant, under its own assumptions
+  # on the inputs. The row gives a depth, or says unbounded.
+  harness=$root/$(grep -oE 'dv/formal/[A-Za-z0-9_]+\.sv' <<<"$status" | head -1)
+  sed -i -E "s/^module $top\b/module ${top}_mutant/" "$work/gate.v"
+  if [[ $status == *unbounded* ]]; then
+    settings='mode prove\n\n[engines]\nabc pdr'
+  else
+    depth=$(grep -oE 'depth [0-9]+' <<<"$status" | head -1 | cut -d' ' -f2)
+    settings="mode bmc\ndepth ${depth:?no depth in the row}\n\n[engines]\nabc bmc3"
+  fi
+  printf '[options]\n%b\n\n[script]\nread_verilog -sv -I%s/rtl/include %s %s/gold.v %s/gate.v\nread_verilog -formal -I%s/rtl/include %s\nprep -top %s\nmemory_map\nasync2sync\nzinit -all\n' \
+    "$settings" "$root" "$cells" "$(realpath "$work")" "$(realpath "$work")" "$root" "$harness" \
+    "$(basename "$harness" .sv)" >"$work/$id.sby"
+  cd "$work"
+  if sby -f "$id.sby" >sby.log 2>&1; then
+    echo "$id EQUIVALENT"
+  else
+    echo "$id NOT PROVED (see $work/sby.log)"
+    exit 1
+  fi
+  exit 0
+fi
 
 if [[ $status == *"whole module"* ]]; then
   # A wrapper starts the module from one reset and shows its outputs from the
