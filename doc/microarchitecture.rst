@@ -380,7 +380,7 @@ The registers of a PE are shared between the modes as well. They fall in three b
 
 A PE therefore holds 323 register bits. A separate chaining PE with its window entry would need 272 and a separate wavefront lane 302, 574 per PE position in all. The chaining stages need 202 data bits, which fit in the lane and write banks (206 bits). Every bank serves every mode.
 
-Synthesis of the unit maps each PE to its 323 flops. The array then holds 15,504 PE flops and 64 flops of gamma in the small build, in a unit of 559,060 cells and 90,632 flops (``make synth``, run ``pea_small``). In the large build the array holds 62,016 PE flops and 256 of gamma, in a unit of 1,758,309 cells and 253,836 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, with the group bank kept because its load port is a unit input, the small build's array takes 187,795 cells and 18,688 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
+Synthesis of the unit maps each PE to its 323 flops. The array then holds 15,504 PE flops and 64 flops of gamma in the small build, in a unit of 559,060 cells and 90,632 flops (``make synth``, run ``pea_small``). In the large build the array holds 62,016 PE flops and 256 of gamma, in a unit of 1,758,309 cells and 253,836 flops (run ``pea_large``). The flattened netlist does not keep the array's other cells apart from the rest of the unit. Synthesized alone, the small build's array takes 168,877 cells and 15,568 flops (run ``array_small``). The large build's array was not synthesized alone, because that run did not finish within the time limit of one run.
 
 Chaining on the array
 ~~~~~~~~~~~~~~~~~~~~~

@@ -56,11 +56,11 @@ flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288     
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
 chain_small  ROWS=4                    180,351    45,450     132     37,976      15          32
-chain_large  ROWS=16                   269,571    73,288     132     53,056      34          32
-array_small  ROWS=4                    187,795    18,688     0       23,634      37          29
+chain_large  ROWS=16                   288,679    78,179     132     55,580      29          27
+array_small  ROWS=4                    168,877    15,568     0       21,143      23          31
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``. The rows of ``chain_large`` and ``array_small`` come from later runs, ``make synth SYNTH_ONLY=chain_large`` and ``make synth SYNTH_ONLY=array_small`` on 2 threads, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums, below). The rows of ``pea_small`` and ``pea_large`` were not run again on that RTL.
 
 
 Failing paths
@@ -261,6 +261,34 @@ The figures below are from ``make synth`` on 1 thread of a shared machine, with 
    * - ``pea_small``
      - +43 ps
      - -229 ps
+
+Far window leaf sums
+--------------------
+
+``top_large`` missed by 15 ps on the far window of the chaining control (Whole builds). Each leaf sum added a history register's score to the registered score of its far lane in one 27-bit carry chain and clamped it to the score maximum in the same cycle. We changed ``hsl_pea_chain_far`` as follows.
+
+- The raw sum is registered (``sum_q``) before the clamp and the sign test, which now fill the next stage into ``leaf_score_q``.
+- The upper 15 bits of the sum are formed for both carries beside the lower 12 bits and picked by the lower carry.
+
+The tree's winner is delayed two stages less than before these registers, so the far result meets the last fold stage in the same cycle as before. The rescan decision and its stall bound are unchanged. ``pea_chain_small`` and ``pea_chain_large`` give the same rates (0.082 and 0.688 anchors per cycle on the period-11 tile, 1.000 on the generator tiles), rescan counts and longest stalls (77 and 68 cycles) as before (``make test``). The figures below come from ``make synth SYNTH_ONLY=chain_large`` on 2 threads of a heavily loaded machine. Ideal is the worst endpoint with ideal clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - estimate
+     - ideal
+     - far window
+   * - raw sum registered, one carry chain
+     - +39 ps
+     - -104 ps
+     - ``sum_q`` from ``u_fold.hist_q`` at -29 ps with ideal clocks
+   * - raw sum registered, upper half for both carries
+     - +29 ps
+     - -150 ps
+     - no far window endpoint among the 162 that fail with ideal clocks
+
+In both runs the latest path by the estimate is the chaining gamma into a rescan lane PE's stage 3 multiply, which this change does not touch. The second register adds one 27-bit sum and its valid to each far lane, and ``chain_large`` holds 78,179 registers against 73,288 before.
 
 Whole builds
 ------------
