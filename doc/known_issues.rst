@@ -66,8 +66,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for the whole large build
      - 0 ps slack
-     - -15 ps (``top_large``), +3 ps on the RTL before the last ``hsl_cmd_jobs`` change
-     - by the layout estimate, on the far window leaf sums of the chaining control, from ``u_fold.hist_q`` into ``u_far.leaf_score_q`` (28 cells, ``make synth SYNTH_ONLY=top_large``, synthesis specification, Whole builds). The unit run ``chain_large`` meets by 34 ps, and this path met by 8 ps in the run before, so the figure moves by some 20 ps between runs of nearly the same RTL. Two changes were made to the chaining control for the whole large build: the far lanes' scores are registered before the leaf sums, and every two near fold stages read their own copy of the final score (which closed a -13 ps path of the near fold). A further stage in the leaf sums would move the far result a cycle later and was not tried. ``top_small`` meets by 6 ps, and every unit run meets.
+     - -123 ps (``top_large``)
+     - by the layout estimate, on the filter's pair path, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells, ``make synth SYNTH_ONLY=top_large``, synthesis specification, Whole builds). Synthesis built the subtract as one ripple chain. Its upper half, formed for both borrows beside the lower half and picked by the lower borrow as in ``hsl_cmd_jobs``, has not been tried. The run before, on the RTL without the far window's second leaf stage, missed by 15 ps on the far window leaf sums, which now take two stages (synthesis specification, Far window leaf sums). ``top_small`` met by 6 ps before these changes and was not run again.
    * - layout of ``hsl_spad`` in the large build
      - no negative slack at WC and BC
      - -1,487 ps setup, -194 ps hold after clock tree repair, global routing stopped

@@ -66,7 +66,7 @@ The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``h
 Failing paths
 -------------
 
-No run of the table above, and neither whole build (Whole builds, below), misses the clock by the layout estimate.
+No run of the table above misses the clock by the layout estimate. The large build misses when it is synthesized whole (Whole builds, below).
 
 Close paths
 -----------
@@ -77,7 +77,6 @@ These latest paths of the final runs meet the clock by less than 10 ps by the la
 - ``rtl/gpf/hsl_gpf_bubble.v``: ``allele_area_q`` from the arc cache's macro row select (+3 ps, 28 cells, ``gpf_large``).
 - ``rtl/tbk/hsl_tbk_ovf.v``: the overflow penalty multiply ``high_q`` from the walker's copy of the extension penalty (+5 ps, 29 cells, ``tbk_small``).
 - ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``).
-- ``rtl/pea/hsl_pea_chain_far.v``: the far window's leaf sums from the history registers (+8 ps, 29 cells, ``top_large``).
 - ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` from ``ratio_sum_q`` (+9 ps, 27 cells, ``seq_small``).
 - ``rtl/cmd/hsl_cmd_jobs.v``: a job's record byte sum ``bytes_q``, which missed by 24 ps in ``top_small`` as one 32-bit add built as a ripple chain. Its upper half is now summed for both carries beside the lower half and picked by the lower carry (+9 ps in ``cmd_large``, +30 ps with ideal clocks in ``top_small``).
 
@@ -299,10 +298,10 @@ Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``m
 Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)  Time (s)
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 top_small  925,520    169,919    478     331,477     +6          32     -721        343
-top_large  2,305,565  363,428    721     992,107     -15         28     -670        542
+top_large  2,321,167  368,343    721     993,500     -123        33     -670        3,353
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
-The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). ``top_large`` misses by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The same run on the RTL before the last change, which differed only in ``hsl_cmd_jobs``, met by 3 ps with the 32-bit item penalty sum of ``hsl_flt_runs`` as its latest path, and the far window leaf sums at +8 ps. ``chain_large`` alone meets by 34 ps. The miss is listed in the known issues.
+The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). The ``top_large`` row comes from a later run on 3 threads of a heavily loaded machine, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums). The run before it, on the RTL without those changes, missed by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The later run misses by 123 ps on the filter's pair path instead, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells), which synthesis built as one ripple chain. That RTL did not change between the two runs. The far window is not among the four latest paths of the later run, the fourth of which is at -85 ps, and with ideal clocks every one of its 200 reported endpoints is on the range tree's key fan-out at -670 ps. ``top_small`` was not run again. The miss is listed in the known issues.
 
 Three paths that only the whole builds showed were changed in the RTL on the way to these runs:
 
