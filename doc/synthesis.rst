@@ -301,7 +301,7 @@ top_small  925,520    169,919    478     331,477     +6          32     -721    
 top_large  2,321,167  368,343    721     993,500     -123        33     -670        3,353
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
-The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). The ``top_large`` row comes from a later run on 3 threads of a heavily loaded machine, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums). The run before it, on the RTL without those changes, missed by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The later run misses by 123 ps on the filter's pair path instead, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells), which synthesis built as one ripple chain. That RTL did not change between the two runs. The far window is not among the four latest paths of the later run, the fourth of which is at -85 ps, and with ideal clocks every one of its 200 reported endpoints is on the range tree's key fan-out at -670 ps. ``top_small`` was not run again. The miss is listed in the known issues.
+The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). The ``top_large`` row comes from a later run on 3 threads of a heavily loaded machine, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums). The run before it, on the RTL without those changes, missed by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The later run misses by 123 ps on the filter's pair path instead, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells), which synthesis built as one ripple chain. That RTL did not change between the two runs. The far window is not among the four latest paths of the later run, the fourth of which is at -85 ps, and with ideal clocks every one of its 200 reported endpoints is on the range tree's key fan-out at -670 ps. A second run on the same RTL ended after 1,727 s without a result, so the spread of this figure between runs was not measured. ``top_small`` was not run again. The miss is listed in the known issues.
 
 Three paths that only the whole builds showed were changed in the RTL on the way to these runs:
 
