@@ -72,8 +72,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles (``make test``, ``dma_all_s1``)
    * - 575 MHz for the whole large build
      - 0 ps slack
-     - -15 ps (``top_large``), +3 ps on the RTL before the last ``hsl_cmd_jobs`` change
-     - by the layout estimate, on the far window leaf sums of the chaining control, from ``u_fold.hist_q`` into ``u_far.leaf_score_q`` (28 cells, ``make synth SYNTH_ONLY=top_large``, synthesis specification, Whole builds). The unit run ``chain_large`` meets by 34 ps, and this path met by 8 ps in the run before, so the figure moves by some 20 ps between runs of nearly the same RTL. Two changes were made to the chaining control for the whole large build: the far lanes' scores are registered before the leaf sums, and every two near fold stages read their own copy of the final score (which closed a -13 ps path of the near fold). A further stage in the leaf sums would move the far result a cycle later and was not tried. ``top_small`` meets by 6 ps, and every unit run meets.
+     - -123 ps (``top_large``)
+     - by the layout estimate, on the filter's pair path, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells, ``make synth SYNTH_ONLY=top_large``, synthesis specification, Whole builds). Synthesis built the subtract as one ripple chain. Its upper half, formed for both borrows beside the lower half and picked by the lower borrow as in ``hsl_cmd_jobs``, has not been tried. The run before, on the RTL without the far window's second leaf stage, missed by 15 ps on the far window leaf sums, which now take two stages (synthesis specification, Far window leaf sums). ``top_small`` met by 6 ps before these changes and was not run again.
    * - layout of ``hsl_spad`` in the large build
      - no negative slack at WC and BC
      - -1,487 ps setup, -194 ps hold after clock tree repair, global routing stopped
@@ -94,11 +94,6 @@ Missed targets
      - routed, with no negative slack at WC and BC
      - not finished
      - ``make pnr-runs PNR_ONLY=top_small`` on the final RTL, on 2 cores with the run-time settings of ``syn/layout/config.mk``, passed floorplan and macro placement in 6 minutes, global placement in 5, resizing in 2 and detailed placement in 2, and had been in clock tree synthesis for 11 minutes when it was stopped unfinished (synthesis specification, Layout). No routed figure, DRC count or equivalence check exists for the whole small build. An earlier run on older RTL was stopped by its time limit in clock tree synthesis, after 54 minutes of global placement on 4 cores, and its settings for run time have not yet been tried on a whole run.
-
-Features not yet built
-----------------------
-
-- The far-range rescan of linear chaining runs in its own lane of 16 PEs (``hsl_pea_pe`` in chaining mode) beside the array, so the chaining arithmetic is duplicated there. The group bank and load port of the array's PEs are built and checked against equation 1 (``pea_group``), but the chaining control drives them idle, because a group operation would advance the PE stages that still hold the window scores of the anchors waiting behind the stalled one.
 
 Known weaknesses
 ----------------
@@ -201,7 +196,7 @@ Verification limits:
 - A Verilator build has a wall-clock limit of its own (``BUILD_TIMEOUT``, 3,600 s) apart from the limit of each run (``TEST_TIMEOUT``, 1,200 s), both in ``scripts/run_tests.py``. The build and run of ``tbk_vl`` together passed 1,200 s on the shared machine when one limit held both. With the compiler cache its build took 205 s and its run 14 s (``make test``, ``JOBS=4``). The testbench's own cycle watchdog is unchanged.
 - The large build's top-level testbench does not run under Verilator. ``make coverage`` takes the large build's points from its translation to C++ alone, and those points are exactly the small build's (the same 4,766 line and branch keys), so no line of ``rtl/`` is reached only by the large build. Its generate loops over 16 rows run in the simulator only.
 - The top-level rows under Verilator run the small build only, 33 of the 50 small-build tests, chosen for the points and cover bins they add per CPU-second (rows ``*_small_vl`` of ``dv/tests.list``). They take their random knobs from Verilator's seed, so they see other tiles than the simulator rows of the same name. In probes with seed 1 on the Verilator build, ``top_abort`` missed the graph chaining and edit distance phases by polling (the polling limit above), and ``perf_rows_small`` reached 0.679, so ``top_abort_small_vl`` runs with seed 2, on which it passes and reaches every abort phase. ``perf_lc_small`` and the ``perf_traffic`` tests fail there as in the simulator and have no Verilator row.
-- The unit testbenches of the whole global buffer (``glb_*``), the array's mode test (``pea_mode``) and its group test (``pea_group``) have no Verilator row.
+- The unit testbenches of the whole global buffer (``glb_*``), the array's mode test (``pea_mode``) and the rescan lane's PE test (``pea_group``) have no Verilator row.
 - The cover points of the test plan on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup. The covergroups sample the model's view of a tile, so a bin of ``cg_bubble``, ``cg_heap`` or ``cg_fold`` says that the case was in the stimulus, not which unit of the block handled it.
 - Covergroup bins that no test reaches, each excluded in ``dv/coverage_exclusions`` with its reason (``make coverage``):
 
@@ -213,7 +208,7 @@ Verification limits:
 
 Formal limits:
 
-- Mutant m037 (``<`` to ``<=`` in the rank compare of the edit-distance result fold) survives ``flt_s1`` and stands OPEN in the mutant table. It differs only when a result meets its own rank as the best of its pair, which would need one path of a pair to return two results. The ranks of a pair are distinct, which ``hsl_flt_edit_fold_chk`` asserts (``a_rank_once``), so no legal stimulus kills it, and an eqy proof of the module alone cannot use that invariant. Both waivers are taken (m001, m018). The row was drawn in place of m008, whose line went with the result fold.
+- Mutant m037 (``<`` to ``<=`` in the rank compare of the edit-distance result fold) survives ``flt_s1``, because it differs only when a result meets its own rank as the best of its pair. It is proved equivalent under the fold's legal inputs by the miter ``flt_fold_rank``, but only to a depth of 10 cycles, with two pair entries, four pair indices and four paths in flight. An unbounded proof with abc pdr on the same miter did not end within 20 minutes. Both waivers are taken (m001, m018). The row was drawn in place of m008, whose line went with the result fold.
 - The eqy proof of mutant m019 (reset value of ``r_start_b_q`` in ``hsl_gpf_rec``) runs over the whole module from one reset and took 24 minutes (13 minutes of CPU) on the loaded 8-core machine, so ``make mutants-ci`` leaves it out and says so (``MUTANT_EQY_SKIP``). It is run by ``scripts/mutants_eqy.sh m019``. The row was first marked equivalent by a whole-module miter that found no ports in a module whose ports are declared in its body, so that earlier proof compared nothing.
 - No proof covers the owner of the PE array between the chaining control and the rows. The owner register sits in ``hsl_pea``, which is too large for the engines at any size that keeps its rules, and no sub-module holds the property alone. It is checked in simulation only (``hsl_pea_owner_chk``).
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded, at 12 and 16 cycles (``make formal``). abc pdr did not close ``tbk_merge_order`` in 5 minutes, and an unbounded proof of the whole read engine was not tried. A depth of 20 for ``dma_rd_order`` had reached only 13 cycles after several minutes. Twelve cycles from reset reach the first beats of a few bursts, not a full reorder buffer of 16 slots.

@@ -56,17 +56,17 @@ flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288     
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
 chain_small  ROWS=4                    180,351    45,450     132     37,976      15          32
-chain_large  ROWS=16                   269,571    73,288     132     53,056      34          32
-array_small  ROWS=4                    187,795    18,688     0       23,634      37          29
+chain_large  ROWS=16                   288,679    78,179     132     55,580      29          27
+array_small  ROWS=4                    168,877    15,568     0       21,143      23          31
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``. The rows of ``chain_large`` and ``array_small`` come from later runs, ``make synth SYNTH_ONLY=chain_large`` and ``make synth SYNTH_ONLY=array_small`` on 2 threads, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums, below). The rows of ``pea_small`` and ``pea_large`` were not run again on that RTL.
 
 
 Failing paths
 -------------
 
-No run of the table above, and neither whole build (Whole builds, below), misses the clock by the layout estimate.
+No run of the table above misses the clock by the layout estimate. The large build misses when it is synthesized whole (Whole builds, below).
 
 Close paths
 -----------
@@ -77,7 +77,6 @@ These latest paths of the final runs meet the clock by less than 10 ps by the la
 - ``rtl/gpf/hsl_gpf_bubble.v``: ``allele_area_q`` from the arc cache's macro row select (+3 ps, 28 cells, ``gpf_large``).
 - ``rtl/tbk/hsl_tbk_ovf.v``: the overflow penalty multiply ``high_q`` from the walker's copy of the extension penalty (+5 ps, 29 cells, ``tbk_small``).
 - ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``).
-- ``rtl/pea/hsl_pea_chain_far.v``: the far window's leaf sums from the history registers (+8 ps, 29 cells, ``top_large``).
 - ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` from ``ratio_sum_q`` (+9 ps, 27 cells, ``seq_small``).
 - ``rtl/cmd/hsl_cmd_jobs.v``: a job's record byte sum ``bytes_q``, which missed by 24 ps in ``top_small`` as one 32-bit add built as a ripple chain. Its upper half is now summed for both carries beside the lower half and picked by the lower carry (+9 ps in ``cmd_large``, +30 ps with ideal clocks in ``top_small``).
 
@@ -262,6 +261,34 @@ The figures below are from ``make synth`` on 1 thread of a shared machine, with 
      - +43 ps
      - -229 ps
 
+Far window leaf sums
+--------------------
+
+``top_large`` missed by 15 ps on the far window of the chaining control (Whole builds). Each leaf sum added a history register's score to the registered score of its far lane in one 27-bit carry chain and clamped it to the score maximum in the same cycle. We changed ``hsl_pea_chain_far`` as follows.
+
+- The raw sum is registered (``sum_q``) before the clamp and the sign test, which now fill the next stage into ``leaf_score_q``.
+- The upper 15 bits of the sum are formed for both carries beside the lower 12 bits and picked by the lower carry.
+
+The tree's winner is delayed two stages less than before these registers, so the far result meets the last fold stage in the same cycle as before. The rescan decision and its stall bound are unchanged. ``pea_chain_small`` and ``pea_chain_large`` give the same rates (0.082 and 0.688 anchors per cycle on the period-11 tile, 1.000 on the generator tiles), rescan counts and longest stalls (77 and 68 cycles) as before (``make test``). The figures below come from ``make synth SYNTH_ONLY=chain_large`` on 2 threads of a heavily loaded machine. Ideal is the worst endpoint with ideal clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - estimate
+     - ideal
+     - far window
+   * - raw sum registered, one carry chain
+     - +39 ps
+     - -104 ps
+     - ``sum_q`` from ``u_fold.hist_q`` at -29 ps with ideal clocks
+   * - raw sum registered, upper half for both carries
+     - +29 ps
+     - -150 ps
+     - no far window endpoint among the 162 that fail with ideal clocks
+
+In both runs the latest path by the estimate is the chaining gamma into a rescan lane PE's stage 3 multiply, which this change does not touch. The second register adds one 27-bit sum and its valid to each far lane, and ``chain_large`` holds 78,179 registers against 73,288 before.
+
 Whole builds
 ------------
 
@@ -271,10 +298,10 @@ Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``m
 Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)  Time (s)
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 top_small  925,520    169,919    478     331,477     +6          32     -721        343
-top_large  2,305,565  363,428    721     992,107     -15         28     -670        542
+top_large  2,321,167  368,343    721     993,500     -123        33     -670        3,353
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
-The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). ``top_large`` misses by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The same run on the RTL before the last change, which differed only in ``hsl_cmd_jobs``, met by 3 ps with the 32-bit item penalty sum of ``hsl_flt_runs`` as its latest path, and the far window leaf sums at +8 ps. ``chain_large`` alone meets by 34 ps. The miss is listed in the known issues.
+The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). The ``top_large`` row comes from a later run on 3 threads of a heavily loaded machine, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums). The run before it, on the RTL without those changes, missed by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The later run misses by 123 ps on the filter's pair path instead, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells), which synthesis built as one ripple chain. That RTL did not change between the two runs. The far window is not among the four latest paths of the later run, the fourth of which is at -85 ps, and with ideal clocks every one of its 200 reported endpoints is on the range tree's key fan-out at -670 ps. A second run on the same RTL ended after 1,727 s without a result, so the spread of this figure between runs was not measured. ``top_small`` was not run again. The miss is listed in the known issues.
 
 Three paths that only the whole builds showed were changed in the RTL on the way to these runs:
 

@@ -70,7 +70,7 @@ Directed tests
    * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
    * - ``pea_group``
-     - group operations on one row of the PE array: twelve loaded predecessors scored against one anchor with the window left alone, valid flags and transition scores against equation 1 of the chaining reference.
+     - the 16 direct PEs of the rescan lane, as the lane connects them: random anchors and jobs, each held for a run of up to 12 rows of far predecessors streamed one row per cycle with gaps. Valid flags and transition scores of every row are checked five cycles after it enters against equation 1 of the chaining reference.
    * - ``top_heap_overflow``
      - two vertices of 1 and 2 bases after the source, each with an edge to the same 200 poly-A vertices (an out-degree of 300 does not fit the vertex entry). The second fan fills the heap to 256 entries and drops the last 144 of its 200 inserts while entries remain to pop. The test confirms on the model that the heap fills and that the search still finds k paths, then checks the record (PATH_TRUNCATED included) and its path.
    * - ``top_ir_overflow``
@@ -320,6 +320,8 @@ Mutants
 -------
 
 ``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED rows are listed with their reasons without a run. ``MUTANT_EQY_SKIP`` names m019 by default, because its proof takes far longer than CI allows. An OPEN row, a survivor that has neither a killing test nor a proof, would be listed the same way and stand in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
+
+A fault that only illegal inputs can reach is proved by SymbiYosys on a miter in ``dv/formal`` that the row names. The miter holds the module and the faulty copy from one reset, drives both with the same inputs under the interface rules written as assumptions, and asserts that every output agrees. Flops without reset start at zero in both copies. m037 uses ``flt_fold_rank``, in which the results of one pair carry distinct ranks. We checked that the same miter without that rule fails in 9 steps, so the rule is what the proof rests on.
 
 Coverage
 --------
