@@ -493,7 +493,9 @@ module hsl_seq_feed_lane #(
             walk_addr_q  <= step_addr + 1'b1;
             walk_off_q   <= {BASE_OFF_W{1'b0}};
             walk_left_q  <= step_left - {{(TOTAL_W - COUNT_W) {1'b0}}, step_count};
-          end else if (total_after == {TOTAL_W{1'b0}}) begin
+          end else if ((total_after == {TOTAL_W{1'b0}}) || entry_next[ENTRY_IDX_W-1]) begin
+            // A record has at most 256 entries, so a path length beyond its
+            // entries ends the feed instead of walking past the record.
             walk_end_q <= 1'b1;
           end else begin
             // A further entry word holds entries 4k to 4k+3 and lies k words
