@@ -690,3 +690,23 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - COVER_PB11
 
 Cases worked and judged not to be faults: a write granted in cycle t and a read of any port granted in t+1 or later, a read granted before a write of the same word, a hand-over signalled on the write's grant (a read of that bank cannot be granted in the same cycle), two ports on one bank in consecutive cycles and the six-grant bound, a walker's free against the row's next allocation, a walker read against a row's writes (the walker reads ended items only), the chain count on port 6, the path finder's signals after LC, the switch from chaining to alignment (no buffer read in the path), and an abort of a client whose reads are already granted.
+
+Walked-run store and path feeds
+-------------------------------
+
+The path feed change (microarchitecture: Rows and items, Edit-distance items, Feeder, Feed rate) answers finding LR-1 of the plan's own review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-1
+     - On the short-bubble tile of ``perf_rows_short_large`` edit-distance mode stays at 25.1%. The feeder's path lane takes 15.2 cycles per feed (record 2.0, entry 2.1, data 8.2, flush 2.0), while items of 63 cycles on 16 rows need a path feed every 5.3 cycles for 75%, and fewer on shorter items. One feed per path that chases its record in dependent reads cannot reach that, and at four cycles of read latency it would be slower still.
+     - missed target
+     - Each path lane fetches the first entry word of the next feed while it walks the current one, walks one buffer word per cycle, and keeps the last four topology words it read, so the shared words of a bubble's paths are read once per lane and every row's path is formed from them at its own offsets. The record header is no longer read, because the item's path length ends the walk. Two path lanes share port 5, so the buffer keeps seven requesters. The specification states the rate each build needs and the rate the feeder must reach (Feed rate), and what idle means for a bubble path (Rows and items).
+     - ``seq_feed_rate`` (2.75 cycles per path feed against 3.0, every base checked), ``seq_feed_small``, ``seq_*``, ``top_bubble_wide_*`` (off-block check at the placement cycle), ``perf_rows_short_large`` (edit-distance mode from 18.2% to 38.2% at the same buffer latency, now held by the filter's item supply)

@@ -38,20 +38,22 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 89.5% (alignment mode 65.0%, edit-distance mode 91.0%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+     - 87.0% (alignment mode 57.4%, edit-distance mode 88.5%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 85.4% (alignment 91.0%, edit distance 85.1%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+
+       These figures are measured with the four-cycle buffer latency in the buffer, the path finder and the filter's port, before the scratchpad slices and the walked-run store. At that latency the earlier feeder gave 91.2% (alignment 59.8%, edit distance 93.3%), and the pipelined path lanes give 87.0%. The first tile gained (edit-distance mode 93.9% to 98.0%) and the second lost (92.0% to 71.7%), where one long item ran alone for 9,997 cycles at the end of edit-distance mode. The faster feeds change which rows the items wait on, and second-slot take-overs rose from 94 to 164, so a long item again waited behind another (the take-over rule under Throughput limits). The figures before the latency change are kept below.
 
        Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
 
-       Edit-distance mode stands at 91.0% on the current RTL (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
+       Edit-distance mode stood at 91.0% before the latency change (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
 
-       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
+       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which was the figure of the design at one cycle of buffer latency. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed its off-block check, so that change was taken out again. The check was later found stricter than the specification and now follows its definition of idle (microarchitecture specification, Rows and items). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
-     - 67.5% (alignment mode 87.5%, edit-distance mode 25.1%)
-     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 68% of the mode cycles. The traceback wait is 239,436 row-cycles, 75% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 19,235 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 47 in alignment mode. Edit-distance mode stays near 25% in both tiles (25.0% and 25.1%). Its limit is described with the filter's item supply under Throughput limits, and this test does not measure it. The small build reaches 92.5% (alignment 93.9%, edit distance 89.4%, traceback wait 43,456 row-cycles, ``perf_rows_short_small``). Before the anchor-stack item walk and the edit-distance pass order the large build gave 43.3% (alignment 52.5%, edit distance 25.4%).
+     - 73.6% (alignment mode 85.5%, edit-distance mode 38.2%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 75% of the mode cycles. The traceback wait is 212,939 row-cycles, 72% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 21,347 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 153 in alignment mode, where the time an end waits for traceback is included. The small build reaches 93.9% (alignment 94.2%, edit distance 93.3%, traceback wait 42,609 row-cycles, ``perf_rows_short_small``). These figures are measured with the four-cycle buffer latency in the buffer, the path finder and the filter's port, before the scratchpad slices and the walked-run store.
 
-       A path feed walks the path record, then an entry word and one stretch per vertex with dependent buffer reads, and ends with a flush, so the lane takes 15.2 cycles per feed (2.0 in the record, 2.1 in the entry, 8.2 in the data and 2.0 in the flush, with 53 cycles of grant wait in the whole run). It had a path feed on offer in 9,336 of the 9,549 edit-distance cycles and took 614. At a mean of 63.1 cycles per item that keeps 4.1 rows busy, which is the measured figure. Placed items waiting for their path feed hold 105,101 of the 152,784 edit-distance row-cycles, so the rows' second slots and path queues fill, and a path whose row queue is full holds the scheduler's intake (7,098 cycles, 480 of them with a row idle). That is why the filter's items wait, not a placement rule. Giving waiting items an idle row ahead of the shared queue gave 24.4% (every waiting item), 25.1% (paths and second-slot items not yet fed) and 25.0% (paths alone). With these items 75% needs a path feed every 5.3 cycles, which needs overlapped feeds in the path lane or a second path lane (see the feeder lanes under Throughput limits).
+       Edit-distance mode was held by the feeder's path lane (review finding LR-1). At one cycle of buffer latency the lane took 15.2 cycles per feed and the figure was 67.5% (alignment 87.5%, edit distance 25.1%). At four cycles the same lane gave 59.1% (alignment 84.7%, edit distance 18.2%). The pipelined path lanes (microarchitecture specification, Feeder) took all 770 path commands of the run without holding one, with 945 reads on port 5 and 5 cycles of grant wait, and the edit-distance cycles fell from 13,126 to 6,275. The limit is now the filter's item supply: the filter offered no item in 5,666 of the 6,275 edit-distance cycles, and the rows were idle with nothing waiting in 42,385 of their 100,400 row-cycles. The 607 items came one per 10.3 cycles, where 75% needs one per 5.3 (Feed rate), because each record the filter chases now pays the four-cycle latency (see the filter's item supply under Throughput limits). ``seq_feed_rate`` holds the feeder alone to the specified path feed rate.
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -158,15 +160,15 @@ Throughput limits:
 - A tile's Execute starts only after the Execute of the tile before it has ended, so in the two-tile job of ``perf_lc`` the second tile's anchors, loaded while the path finder works on the first, start chaining some 36,600 cycles after the first tile's last anchor result (``make test``, ``perf_lc_large`` and ``perf_lc_small``). Chaining of one tile does not overlap the graph chaining of the tile before.
 - During a search the path finder takes one extract-min per 9 cycles with 192 or more heap entries held, on the dense bin of ``gpf_rates`` (``make test``). This is the pace of the search, not the heap's rate target: the heap takes every waiting extract-min 3 cycles and every waiting insert 2 cycles after the request before it, both alone (``gpf_heap``, 64 of each at 192 or more entries) and during that search (``gpf_rates``, 654 extract-mins and 236 inserts, every interval exactly 3 or 2). The search takes one pop at a time from its extract to the admission of its batch, and on that bin most inserts are dropped at a full heap, so most pops have fewer than two kept inserts and the heap is busy for 5,040 of 9,240 such cycles.
 - A lane window of the sequence buffer holds two chunks of each side, so a lane whose compare lies outside them stops for a refill, for one cycle per RAM read while the read port is free. On the random items of ``pea_row_s1`` a probe bound to the buffer for one run counted 68,713 misses in 27,898 passes, served by 52,426 reads. 55,215 of the misses were on the first compare of a pass, where a lane's first diagonal lies in other chunks than its previous pass left, and 10,485 on the first compare of the second or third diagonal. The first diagonal's positions reach the lanes only in the first extension cycle, so its refill cannot be started earlier. Asking early for the second and third diagonals into a second window per lane side was not built, because it would hide at most those 10,485 misses for 2,048 more flops per row. A move down a side is always a jump, and no chunk is read ahead (design review SB-5). On ``perf_rows_small`` the same probe counted 5,274 misses in 83,517 passes over the four rows. Items of at most 128 bases per side never miss.
-- The feeder's two lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
-- ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
+- The feeder's three lanes share the one sequence-buffer write port of the array, so the rows take at most one word per cycle even though each lane reads one word per cycle.
+- ``hsl_flt_edit`` supplies at most one edit-distance item per three cycles, and one per 4.5 cycles on pairs of two paths, because each path record holds the next one's address and every pass reads every pair word again (review finding ES-1). Each item also costs a read of its path record on the filter's port, and each pair a pair word read per pass and a read and write by the pair writer (ES-2). Sixteen rows are therefore kept fed only on items of about 48 cycles or more. On the short-bubble tile of the verification engineer (``perf_rows_short_large``, items of 20 to 104 cycles, median 46), run on this RTL in a copy outside the suite, edit-distance mode reached 25.0% (25.4% before the change). The scheduler refused an offered item in 7,064 of the 9,583 edit-distance cycles, the filter offered none in 1,916 and the filter's port was idle in 8,193, so the scheduler's intake is the first limit there. The small build's run of the same tile gave 89.4% (89.5% before). With the four-cycle buffer latency and the pipelined path lanes the scheduler refused no item on that tile and the filter offered none in 5,666 of the 6,275 edit-distance cycles, so the filter's supply is now the first limit. The next step for the filter is to have the path finder hand over the item fields as it writes each record, so that no path record is chased. Linking the pair words of one class so that a pass reads only its own pairs was built and taken out, because walking each class from its last pair changed the order of the long items on ``perf_rows_large`` and edit-distance mode fell to 73.3%.
 - The pass order keys on the query gap and on whether the pair is a listed bubble, not on the run time of its items. An item with a short gap and a long path, such as an indel bubble with a 20-base gap and a 108-base allele (at least 2,820 cycles), is read in the last pass and can leave the other rows idle at the end of the step (review finding ES-3). No test has such a pair.
 - An item that waits in the second slot of a busy row, or at the head of its block row's queue, is taken over by an idle row only in a cycle in which the shared queue places nothing on an idle row (microarchitecture specification, Rows and items). While the filter keeps supplying items, a long item can therefore wait behind another long one, which is what left the long tail on ``perf_rows_large``. The pass order hides it on that tile but does not remove it.
 - The result fold's pair table holds 32 pairs and its path table 64 items in flight. With 16 pairs the table was full in 116,305 of the 123,758 edit-distance cycles of ``perf_rows_large``, because pairs of long items hold their entries, and edit-distance mode fell to 93.0% once the fold made no record read. With 32 it was full in 2,300 of 123,694 cycles and the mode was at 94.3%, against 95.0% with the passes alone. With the seven passes it is full in 21 cycles. The order of the items, and with it the tail of long items, still depends on when the reader waits.
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 - The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
-- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design, because ``top_bubble_wide_large`` then failed its off-block check. A bubble path was taken on another row in the cycle in which its block row held no taken item, but that block row had an item placed whose path feed waited 66 cycles behind the feeds of lower rows, so by the specification's definition it was not idle. The check counts only taken items, and the feeder serves the lowest row first.
+- Each path lane keeps its own word store, and a path feed goes to lane 0 whenever it can take one, so the paths of a bubble are spread over both lanes and each lane reads the bubble's shared words. On the short bubbles of ``seq_feed_rate`` that is 130 port reads for 64 feeds, 2.75 cycles per feed. A store shared by both lanes would read each word once. The query lane takes a feed only when its walk is free, so that the paths of a bubble placed meanwhile share the query feed.
 
 Verification limits:
 
