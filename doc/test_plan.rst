@@ -52,7 +52,7 @@ Directed tests
    * - ``top_three_path``
      - the three-path bubble with its sequential region, with the read along S1 (a substitution every 5 bases inside V1 and V2), so that S3, the longest allele, runs longest. The record and its path are checked against the model and the haplotype. ``hsl_tb_row_probe``, bound to ``hsl_pea``, records the row, cycle and fields of every item taken (``seq_pea_item_valid[r]`` and ``pea_seq_item_ready[r]``, with ``seq_pea_item``) and the end of each item, on the row's end stream to ``hsl_tbk`` (``pea_tbk_end_valid[r]`` and ``tbk_pea_end_ready[r]``) or, for an edit-distance item, into the array's result merge (``in_valid[r]`` and ``in_ready[r]`` of ``hsl_pea_merge``). The edit-distance items are grouped by item ID and matched to the model's pairs of more than one path by their query gap, every path rank must be taken once and every item must end. S1, S2 and S3 must start on rows 0, 1 and 2 (row ``(first_row + rank mod rows) mod R`` with ``rows = min(paths, R)``) and carry the bubble's first row and block size, S1 and S2 must end before S3, the first sequential item must go to an idle row outside rows 0 to 2 (row 3 in the small build, one of rows 3 to 15 in the large build), and no sequential item may start on row 2 while it holds S3 (from the cycle after its take to its end). In the small build, where row 3 is the only idle row when the sequential items arrive, rows 0 and 1 must each take a sequential item while row 2 still holds S3. The large build has idle rows to spare, so which rows take the later sequential items there depends on the run lengths and is printed, not checked.
    * - ``top_bubble_wide``
-     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), read along allele 20, which lies in the second wave of either build. Two jobs, run one after the other, put the bubble's first row at 0 and at R/2. The record is checked. With ``hsl_tb_row_probe`` as in ``top_three_path``, every path must carry the bubble's first row (modulo R) and a block of R rows, and run on its block row ``(first_row + rank mod R) mod R``, or on another row only while its block row holds an item (algorithm specification, Bubble table). The number of paths that ran off their block row is printed.
+     - a listed bubble with 24 alternative paths (more than the small build's 4 rows and the large build's 16), read along allele 20, which lies in the second wave of either build. Two jobs, run one after the other, put the bubble's first row at 0 and at R/2. The record is checked. With ``hsl_tb_row_probe`` as in ``top_three_path``, every path must carry the bubble's first row (modulo R) and a block of R rows, and run on its block row ``(first_row + rank mod R) mod R``, or on another row only if, in the cycle the path was placed there, its block row held an item or had one placed (microarchitecture specification, Rows and items). ``hsl_tb_sched_probe`` records every row's placements for this. The number of paths that ran off their block row is printed.
    * - ``top_bubble_k``
      - 17 listed alleles of 4 to 36 bases in shuffled order with k = 4, read along the tenth shortest (review case SR-3)
    * - ``top_zero_allele``
