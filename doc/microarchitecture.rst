@@ -315,7 +315,7 @@ The walk ends a path when the item's path length is used up. The path length of 
 
 Each path lane keeps the last four topology words it read in a word store, with their buffer addresses. The walk looks up the word of every slot, and only a word that is not held is read from the buffer. A word whose read is still in flight counts as held, because the slot that takes it from the store follows that read through the same delay. A word is replaced, oldest first, only by a later read, whose data reaches the store after every earlier slot has taken its copy. The paths of a bubble all begin with the suffix of the entry vertex and end with the prefix of the exit vertex, and short alleles lie in a few words between them, so each lane reads a bubble's words once and forms every path of the bubble from them, each row at its own offsets. Every row still gets its own words, since a sequence-buffer word holds the path's bases from its first base on. The store is cleared when the topology half changes, and the query lane keeps none.
 
-A lane orders its own requests as follows: the bin header (while the lane holds no valid header), an entry word of the walk, the fetch's entry word, then the walk's data reads. A request is held until it is granted. A granted read always returns, and the feeder never abandons a feed once the scheduler has issued it, including feeds of a released or aborted tile, so no read is dropped. A lane's output queue holds ``HSL_GLB_RD_LAT + 6`` words, and the walk issues a slot only while the queue has room for every slot in flight. A bin header whose read was granted before a topology change is not kept.
+A lane orders its own requests as follows: the bin header (while the lane holds no valid header), an entry word of the walk, the fetch's entry word, then the walk's data reads. A request is held until it is granted. The two path lanes take turns on port 5, and a lane whose request is shown keeps the port until it is granted. Each lane follows only its own grants, so it takes ``rvalid`` only in the cycles its own reads return. A granted read always returns, and the feeder never abandons a feed once the scheduler has issued it, including feeds of a released or aborted tile, so no read is dropped. A lane's output queue holds ``HSL_GLB_RD_LAT + 6`` words, and the walk issues a slot only while the queue has room for every slot in flight. A bin header whose read was granted before a topology change is not kept.
 
 Feed rate
 ~~~~~~~~~
