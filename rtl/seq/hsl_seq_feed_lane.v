@@ -279,6 +279,7 @@ module hsl_seq_feed_lane #(
   reg walk_fresh_q;
   reg walk_use_path_q;
   reg [GA-1:0] walk_base_q;
+  reg [GA-1:0] walk_stretch_addr_q[0:3];  // first word of each entry of the entry word
   reg [GA-1:0] walk_path_addr_q;
   // Bases past the 16-bit word address of a half cannot occur, so the top
   // bits of a start position are not used.
@@ -319,7 +320,9 @@ module hsl_seq_feed_lane #(
   assign stretch_take = !walk_use_path_q ? walk_total_q :
       (entry_length > {4'd0, walk_total_q}) ? walk_total_q : entry_length[TOTAL_W-1:0];
 
-  assign step_addr = walk_fresh_q ? walk_base_q + stretch_start[BASE_OFF_W+:GA] : walk_addr_q;
+  // The first word of every entry is added up when the entry word arrives,
+  // which keeps an adder out of the store lookup.
+  assign step_addr = walk_fresh_q ? walk_stretch_addr_q[walk_entry_q[1:0]] : walk_addr_q;
   assign step_off = walk_fresh_q ? stretch_start[BASE_OFF_W-1:0] : walk_off_q;
   assign step_left = walk_fresh_q ? stretch_take : walk_left_q;
   assign step_room = WORD_BASES - {1'b0, step_off};
@@ -339,6 +342,25 @@ module hsl_seq_feed_lane #(
   assign cmd_ready = info_in_ready && !fetch_need_q &&
       ((AHEAD != 0) || (!info_valid && !walk_busy_q));
   assign header_need = info_valid && info_topo && !header_valid_q && !header_flight_q;
+
+  // ENTRY ADDRESSES
+  wire [GA-1:0] load_base;
+  reg [GA-1:0] load_entry_addr[0:3];
+  reg [GA-1:0] more_entry_addr[0:3];
+  integer k;
+  integer e;
+
+  assign load_base = info_topo ? topo_base + header_words_q : info_area;
+
+  always @(*) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      load_entry_addr[k] = load_base + (info_use_path ?
+          word_head[k*HSL_PENT_W+HSL_PENT_SEQ_BASE_LSB+BASE_OFF_W+:GA] :
+          info_start[BASE_OFF_W+:GA]);
+      more_entry_addr[k] = walk_base_q +
+          glb_rdata[k*HSL_PENT_W+HSL_PENT_SEQ_BASE_LSB+BASE_OFF_W+:GA];
+    end
+  end
 
   // STORE LOOKUP
   // The slot ahead may still be waiting for its read, which will take the
@@ -399,15 +421,18 @@ module hsl_seq_feed_lane #(
       walk_fresh_q      <= 1'b0;
       walk_use_path_q   <= 1'b0;
       walk_base_q       <= {GA{1'b0}};
-      walk_path_addr_q  <= {GA{1'b0}};
-      walk_start_q      <= {HSL_QPOS_W{1'b0}};
-      walk_total_q      <= {TOTAL_W{1'b0}};
-      walk_entry_q      <= {ENTRY_IDX_W{1'b0}};
-      walk_word_q       <= {HSL_DATA_W{1'b0}};
-      walk_tag_q        <= {TAG_W{1'b0}};
-      walk_addr_q       <= {GA{1'b0}};
-      walk_off_q        <= {BASE_OFF_W{1'b0}};
-      walk_left_q       <= {TOTAL_W{1'b0}};
+      for (e = 0; e < 4; e = e + 1) begin
+        walk_stretch_addr_q[e] <= {GA{1'b0}};
+      end
+      walk_path_addr_q <= {GA{1'b0}};
+      walk_start_q     <= {HSL_QPOS_W{1'b0}};
+      walk_total_q     <= {TOTAL_W{1'b0}};
+      walk_entry_q     <= {ENTRY_IDX_W{1'b0}};
+      walk_word_q      <= {HSL_DATA_W{1'b0}};
+      walk_tag_q       <= {TAG_W{1'b0}};
+      walk_addr_q      <= {GA{1'b0}};
+      walk_off_q       <= {BASE_OFF_W{1'b0}};
+      walk_left_q      <= {TOTAL_W{1'b0}};
     end else begin
       // fetch
       if (cmd_fire && cmd_word) begin
@@ -445,6 +470,9 @@ module hsl_seq_feed_lane #(
       if (rdata_here && (rd_kind == RD_ENTRY)) begin
         walk_word_q <= glb_rdata;
         walk_wait_q <= 1'b0;
+        for (e = 0; e < 4; e = e + 1) begin
+          walk_stretch_addr_q[e] <= more_entry_addr[e];
+        end
       end
 
       // store allocation
@@ -518,7 +546,10 @@ module hsl_seq_feed_lane #(
         walk_end_q <= (info_total == {TOTAL_W{1'b0}});
         walk_fresh_q <= 1'b1;
         walk_use_path_q <= info_use_path;
-        walk_base_q <= info_topo ? topo_base + header_words_q : info_area;
+        walk_base_q <= load_base;
+        for (e = 0; e < 4; e = e + 1) begin
+          walk_stretch_addr_q[e] <= load_entry_addr[e];
+        end
         walk_path_addr_q <= info_path_addr;
         walk_start_q <= info_start;
         walk_total_q <= info_total;
