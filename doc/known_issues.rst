@@ -153,7 +153,7 @@ Timing not yet closed or not measured:
        - -144 ps (``seq_small``), -114 ps (``seq_large``)
        - left to routed timing. In ``seq_small`` the kill reaches the command register after 600 ps of logic and then nets of 88, 113 and 78 loads, which take 587 ps unbuffered. In ``seq_large`` it reaches the fill slot through nets of 33 and 127 loads (339 ps). At the top the input comes from a register in ``hsl_cmd``, not after a 500 ps budget. ``hsl_seq_sched`` was not changed here.
 
-- These ideal-clock endpoints of the same runs are left to routed timing, and the files that hold them were not changed here unless named: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through the root compare and nets of 47 and 46 loads, in ``hsl_gpf_heap``, whose change did not touch that path. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
+- These ideal-clock endpoints of the same runs are left to routed timing, and the files that hold them were not changed here unless named: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through the root compare and nets of 47 and 46 loads, in ``hsl_gpf_heap``, whose change did not touch that path. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state. With the pipelined path lanes of the feeder the worst ideal-clock endpoint of ``seq_small`` is -107 ps, in the query lane's walk (``walk_left_q`` from ``walk_fresh_q``), and that of ``seq_large`` -172 ps, in ``hsl_seq_topo`` from the job order. By the layout estimate both runs meet the clock (+9 ps and +8 ps).
 
 Throughput limits:
 

@@ -39,8 +39,8 @@ cmd_small    ROWS=4, GLB_ROW_W=8       12,141     3,362      0       1,760      
 cmd_large    ROWS=16, GLB_ROW_W=10     12,126     3,362      0       1,759       9           31
 glb_small    GLB_ROW_W=8               79,833     746        32      97,626      5           14
 glb_large    GLB_ROW_W=10              87,577     778        128     363,338     1           12
-seq_small    ROWS=4, GLB_ROW_W=8       57,198     12,840     0       8,300       9           29
-seq_large    ROWS=16, GLB_ROW_W=10     88,374     20,926     0       13,268      32          28
+seq_small    ROWS=4, GLB_ROW_W=8       90,769     21,042     0       13,301      9           34
+seq_large    ROWS=16, GLB_ROW_W=10     125,464    29,584     0       18,587      8           35
 rmq_small    WINDOW=48                 38,035     9,464      248     25,968      12          23
 rmq_large    WINDOW=192                37,995     9,464      248     25,966      12          23
 pea_small    ROWS=4                    555,900    90,792     140     93,876      10          30
@@ -60,7 +60,7 @@ chain_large  ROWS=16                   269,571    73,288     132     53,056     
 array_small  ROWS=4                    187,795    18,688     0       23,634      37          29
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. The ``hsl_seq`` rows were measured again with the pipelined path lanes of the feeder, by ``make synth SYNTH_ONLY="seq_small seq_large"`` on 2 threads. The lanes added about 8,200 registers in either build (57,198 cells and 8,300 um2 before in ``seq_small``, 88,374 cells and 13,268 um2 in ``seq_large``), mostly in the output queues, the word stores and the entry word queues of the two path lanes. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
 
 Failing paths
