@@ -44,20 +44,22 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 89.5% (alignment mode 65.0%, edit-distance mode 91.0%)
-     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+     - 87.0% (alignment mode 57.4%, edit-distance mode 88.5%)
+     - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 85.4% (alignment 91.0%, edit distance 85.1%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
+
+       These figures are measured with the four-cycle buffer latency in the buffer, the path finder and the filter's port, before the scratchpad slices and the walked-run store. At that latency the earlier feeder gave 91.2% (alignment 59.8%, edit distance 93.3%), and the pipelined path lanes give 87.0%. The first tile gained (edit-distance mode 93.9% to 98.0%) and the second lost (92.0% to 71.7%), where one long item ran alone for 9,997 cycles at the end of edit-distance mode. The faster feeds change which rows the items wait on, and second-slot take-overs rose from 94 to 164, so a long item again waited behind another (the take-over rule under Throughput limits). The figures before the latency change are kept below.
 
        Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
 
-       Edit-distance mode stands at 91.0% on the current RTL (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
+       Edit-distance mode stood at 91.0% before the latency change (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
 
-       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
+       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which was the figure of the design at one cycle of buffer latency. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed its off-block check, so that change was taken out again. The check was later found stricter than the specification and now follows its definition of idle (microarchitecture specification, Rows and items). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
-     - 67.5% (alignment mode 87.5%, edit-distance mode 25.1%)
-     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 68% of the mode cycles. The traceback wait is 239,436 row-cycles, 75% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 19,235 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 47 in alignment mode. Edit-distance mode stays near 25% in both tiles (25.0% and 25.1%). Its limit is described with the filter's item supply under Throughput limits, and this test does not measure it. The small build reaches 92.5% (alignment 93.9%, edit distance 89.4%, traceback wait 43,456 row-cycles, ``perf_rows_short_small``). Before the anchor-stack item walk and the edit-distance pass order the large build gave 43.3% (alignment 52.5%, edit distance 25.4%).
+     - 73.6% (alignment mode 85.5%, edit-distance mode 38.2%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 75% of the mode cycles. The traceback wait is 212,939 row-cycles, 72% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 21,347 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 153 in alignment mode, where the time an end waits for traceback is included. The small build reaches 93.9% (alignment 94.2%, edit distance 93.3%, traceback wait 42,609 row-cycles, ``perf_rows_short_small``). These figures are measured with the four-cycle buffer latency in the buffer, the path finder and the filter's port, before the scratchpad slices and the walked-run store.
 
-       A path feed walks the path record, then an entry word and one stretch per vertex with dependent buffer reads, and ends with a flush, so the lane takes 15.2 cycles per feed (2.0 in the record, 2.1 in the entry, 8.2 in the data and 2.0 in the flush, with 53 cycles of grant wait in the whole run). It had a path feed on offer in 9,336 of the 9,549 edit-distance cycles and took 614. At a mean of 63.1 cycles per item that keeps 4.1 rows busy, which is the measured figure. Placed items waiting for their path feed hold 105,101 of the 152,784 edit-distance row-cycles, so the rows' second slots and path queues fill, and a path whose row queue is full holds the scheduler's intake (7,098 cycles, 480 of them with a row idle). That is why the filter's items wait, not a placement rule. Giving waiting items an idle row ahead of the shared queue gave 24.4% (every waiting item), 25.1% (paths and second-slot items not yet fed) and 25.0% (paths alone). With these items 75% needs a path feed every 5.3 cycles, which needs overlapped feeds in the path lane or a second path lane (see the feeder lanes under Throughput limits).
+       Edit-distance mode was held by the feeder's path lane (review finding LR-1). At one cycle of buffer latency the lane took 15.2 cycles per feed and the figure was 67.5% (alignment 87.5%, edit distance 25.1%). At four cycles the same lane gave 59.1% (alignment 84.7%, edit distance 18.2%). The pipelined path lanes (microarchitecture specification, Feeder) took all 770 path commands of the run without holding one, with 945 reads on port 5 and 5 cycles of grant wait, and the edit-distance cycles fell from 13,126 to 6,275. The limit is now the filter's item supply: the filter offered no item in 5,666 of the 6,275 edit-distance cycles, and the rows were idle with nothing waiting in 42,385 of their 100,400 row-cycles. The 607 items came one per 10.3 cycles, where 75% needs one per 5.3 (Feed rate), because each record the filter chases now pays the four-cycle latency (see the filter's item supply under Throughput limits). ``seq_feed_rate`` holds the feeder alone to the specified path feed rate.
    * - AXI bytes against equation 5 as written
      - within 5%
      - large build 22.1% above at β = 10 (reads of 10,000 bases) and 28.0% at β = 50 (2,000 bases), small build 23.0% at β = 10 (4,000 bases) and 28.2% at β = 50 (1,000 bases)
@@ -152,7 +154,7 @@ Timing not yet closed or not measured:
        - -144 ps (``seq_small``), -114 ps (``seq_large``)
        - left to routed timing. In ``seq_small`` the kill reaches the command register after 600 ps of logic and then nets of 88, 113 and 78 loads, which take 587 ps unbuffered. In ``seq_large`` it reaches the fill slot through nets of 33 and 127 loads (339 ps). At the top the input comes from a register in ``hsl_cmd``, not after a 500 ps budget. ``hsl_seq_sched`` was not changed here.
 
-- These ideal-clock endpoints of the same runs are left to routed timing, and the files that hold them were not changed here unless named: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through the root compare and nets of 47 and 46 loads, in ``hsl_gpf_heap``, whose change did not touch that path. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state.
+- These ideal-clock endpoints of the same runs are left to routed timing, and the files that hold them were not changed here unless named: ``tbk_small`` misses by 176 ps from the ``seq_xcmd`` input into the merger's output register, through nets of 35, 70 and 33 loads after the ALIGN decode, and ``gpf_large`` by 86 ps from the ``seq_gpf_swap`` input into the path record buffer of ``hsl_gpf_rec``. ``gpf_large`` also misses by 24 ps on the heap's level 1 key from the insert queue, through the root compare and nets of 47 and 46 loads, in ``hsl_gpf_heap``, whose change did not touch that path. The worst endpoints of ``seq_small`` (-169 ps) and ``seq_large`` (-236 ps) lie in ``hsl_seq_exec`` and ``hsl_seq_sched`` from the array's item ready input and the scheduler's own state. With the pipelined path lanes of the feeder the worst ideal-clock endpoint of ``seq_small`` is -107 ps, in the query lane's walk (``walk_left_q`` from ``walk_fresh_q``), and that of ``seq_large`` -172 ps, in ``hsl_seq_topo`` from the job order. By the layout estimate both runs meet the clock (+9 ps and +8 ps).
 
 Throughput limits:
 
@@ -167,7 +169,7 @@ Throughput limits:
 - An alignment item placed in the second slot of a busy row is never taken over by a row that turns idle, because traceback needs every row's ends in item order (review finding RP-7). Only edit-distance items move.
 - Traceback's end-queue wait has no counter in ``hsl_prf``. ``perf_rows`` counts it with a probe bound to ``hsl_tbk``.
 - The scheduler gives the feeder the lowest row that needs a feed, not the oldest item, so in alignment mode the item that traceback merges next can wait behind feeds of later items. This was not measured apart.
-- Each feeder lane finishes one feed, including its last word's trip through the lane, before it takes the next, so a one-word feed holds a lane for about seven cycles. Overlapping the feeds of a lane raised both mode figures of ``perf_rows_large`` (above) but is not in the design, because ``top_bubble_wide_large`` then failed its off-block check. A bubble path was taken on another row in the cycle in which its block row held no taken item, but that block row had an item placed whose path feed waited 66 cycles behind the feeds of lower rows, so by the specification's definition it was not idle. The check counts only taken items, and the feeder serves the lowest row first.
+- Each path lane keeps its own word store, and a path feed goes to lane 0 whenever it can take one, so the paths of a bubble are spread over both lanes and each lane reads the bubble's shared words. On the short bubbles of ``seq_feed_rate`` that is 130 port reads for 64 feeds, 2.75 cycles per feed. A store shared by both lanes would read each word once. The query lane takes a feed only when its walk is free, so that the paths of a bubble placed meanwhile share the query feed.
 
 Verification limits:
 
