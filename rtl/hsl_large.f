@@ -48,6 +48,8 @@ rtl/pea/hsl_pea_row.v
 rtl/pea/hsl_pea_row_sbuf.v
 rtl/spad/hsl_spad.v
 rtl/spad/hsl_spad_ring.v
+rtl/spad/hsl_spad_slice.v
+rtl/spad/hsl_spad_net.v
 rtl/gpf/hsl_gpf.v
 rtl/gpf/hsl_gpf_bubble.v
 rtl/gpf/hsl_gpf_cache.v

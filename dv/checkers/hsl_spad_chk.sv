@@ -77,7 +77,8 @@ bind hsl_spad_ring hsl_spad_ring_chk u_hsl_spad_ring_chk (
 
 module hsl_spad_chk #(
     parameter int ROWS    = 16,
-    parameter int WALKERS = 4
+    parameter int WALKERS = 4,
+    parameter int TBK_LAT = 4
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -104,11 +105,12 @@ module hsl_spad_chk #(
 
   for (genvar w = 0; w < WALKERS; w++) begin : g_walker
     a_tbk_latency :
-    assert property (@(posedge clk) disable iff (!rst_n) tbk_spad_req[w] |=> spad_tbk_rvalid[w]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbk_spad_req[w] |-> ##TBK_LAT spad_tbk_rvalid[w]);
 
     a_tbk_no_extra :
     assert property (@(posedge clk) disable iff (!rst_n)
-        spad_tbk_rvalid[w] |-> $past(tbk_spad_req[w]));
+        spad_tbk_rvalid[w] |-> $past(tbk_spad_req[w], TBK_LAT));
 
     a_tbk_row :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,13 +134,28 @@ module hsl_spad_chk #(
   end
 
   // ROW SCHEDULE
+  // A traceback read takes its row's banks in the cycle after its request.
+  logic [  WALKERS-1:0] tbk_req_q;
+  logic [4*WALKERS-1:0] tbk_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbk_req_q <= '0;
+      tbk_row_q <= '0;
+    end else begin
+      tbk_req_q <= tbk_spad_req;
+      tbk_row_q <= tbk_spad_row;
+    end
+  end
+
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     a_traceback_first :
-    assert property (@(posedge clk) disable iff (!rst_n) tbk_on_row(tbk_spad_req, tbk_spad_row, row) |-> !spad_pea_gnt[row]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tbk_on_row(tbk_req_q, tbk_row_q, row) |-> !spad_pea_gnt[row]);
 
     a_row_served :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pea_spad_req[row] && !tbk_on_row(tbk_spad_req, tbk_spad_row, row) |-> spad_pea_gnt[row]);
+        pea_spad_req[row] && !tbk_on_row(tbk_req_q, tbk_row_q, row) |-> spad_pea_gnt[row]);
 
     a_gnt_needs_req :
     assert property (@(posedge clk) disable iff (!rst_n) spad_pea_gnt[row] |-> pea_spad_req[row]);
@@ -155,7 +172,8 @@ endmodule
 
 bind hsl_spad hsl_spad_chk #(
     .ROWS   (ROWS),
-    .WALKERS(WALKERS)
+    .WALKERS(WALKERS),
+    .TBK_LAT(HSL_SPAD_TBK_LAT)
 ) u_hsl_spad_chk (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -2,7 +2,8 @@
 `timescale 1ns / 1ps
 
 interface spad_if #(
-    parameter int ROWS = 2
+    parameter int ROWS    = 2,
+    parameter int WALKERS = 1
 ) (
     input logic clk
 );
@@ -21,15 +22,15 @@ interface spad_if #(
   logic [     ROWS-1:0] alloc_ready;
   logic [     ROWS-1:0] overflow;
   logic [   7*ROWS-1:0] alloc_base;
-  logic                 tbk_req;
-  logic [          3:0] tbk_row;
-  logic [          2:0] tbk_region;
-  logic [          6:0] tbk_addr;
-  logic                 tbk_rvalid;
-  logic [        255:0] tbk_rdata;
-  logic                 free_valid;
-  logic [          3:0] free_row;
-  logic [          8:0] free_words;
+  logic [  WALKERS-1:0] tbk_req;
+  logic [4*WALKERS-1:0] tbk_row;
+  logic [3*WALKERS-1:0] tbk_region;
+  logic [7*WALKERS-1:0] tbk_addr;
+  logic [  WALKERS-1:0] tbk_rvalid;
+  logic [256*WALKERS-1:0] tbk_rdata;
+  logic [  WALKERS-1:0] free_valid;
+  logic [4*WALKERS-1:0] free_row;
+  logic [9*WALKERS-1:0] free_words;
   logic                 ring_wait;
 endinterface
 
@@ -63,16 +64,25 @@ class spad_row_model;
   endfunction
 endclass
 
-module tb_spad;
+module tb_spad #(
+    parameter int ROWS = 2
+);
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int ROWS = 2;
+  `include "hsl_defs.vh"
+
+  localparam int WALKERS = (ROWS + 3) / 4;
   localparam int CYCLES = 40000;
 
   logic clk = 1'b0;
   always #0.87 clk = !clk;
 
-  spad_if #(.ROWS(ROWS)) vif (.clk(clk));
+  spad_if #(
+      .ROWS   (ROWS),
+      .WALKERS(WALKERS)
+  ) vif (
+      .clk(clk)
+  );
 
   hsl_spad #(
       .ROWS(ROWS)
@@ -112,6 +122,8 @@ module tb_spad;
   int            overflows = 0;
   int            full_waits = 0;
   int            first_waits = 0;
+  int            tbk_reads = 0;
+  int            tbk_back_to_back = 0;
 
   // Expected ring wait flag, registered one cycle after the request.
   bit            ring_wait_expect_q;
@@ -121,9 +133,25 @@ module tb_spad;
   bit            row_read_q    [ROWS][5];
   logic [255:0]  row_expect_q  [ROWS][5];
   bit            row_known_q   [ROWS][5];
-  bit            tbk_read_q;
-  logic [255:0]  tbk_expect_q;
-  bit            tbk_known_q;
+
+  // Traceback reads in flight, one entry per cycle and walker, oldest first.
+  // A read issued in cycle t takes its row's banks in t+1.
+  typedef struct {
+    bit           valid;
+    bit           known;
+    logic [255:0] data;
+  } tbk_read_t;
+
+  tbk_read_t     tbk_flight    [WALKERS][$];
+  bit            tbk_prev_req  [WALKERS];
+  int            tbk_prev_row  [WALKERS];
+  int            tbk_prev_region[WALKERS];
+  int            tbk_prev_addr [WALKERS];
+
+  // Frees reach the ring a cycle after they are issued.
+  bit            free_prev     [WALKERS];
+  int            free_prev_row [WALKERS];
+  int            free_prev_words[WALKERS];
 
   // Per-row item state for the stimulus.
   int            item_live     [ROWS];
@@ -135,10 +163,23 @@ module tb_spad;
     errors++;
   endfunction
 
+  function bit tbk_on_row(int row);
+    for (int w = 0; w < WALKERS; w++) begin
+      if (tbk_prev_req[w] && tbk_prev_row[w] == row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   initial begin
     for (int r = 0; r < ROWS; r++) begin
       model[r] = new();
       item_first[r] = 1;
+    end
+    for (int w = 0; w < WALKERS; w++) begin
+      tbk_prev_req[w] = 0;
+      free_prev[w] = 0;
+      for (int stage = 0; stage < HSL_SPAD_TBK_LAT - 1; stage++)
+        tbk_flight[w].push_back('{valid: 0, known: 0, data: '0});
     end
     vif.rst_n       = 1'b0;
     vif.req         = '0;
@@ -149,11 +190,11 @@ module tb_spad;
     vif.alloc_valid = '0;
     vif.alloc_first = '0;
     vif.alloc_words = '0;
-    vif.tbk_req     = 1'b0;
+    vif.tbk_req     = '0;
     vif.tbk_row     = '0;
     vif.tbk_region  = '0;
     vif.tbk_addr    = '0;
-    vif.free_valid  = 1'b0;
+    vif.free_valid  = '0;
     vif.free_row    = '0;
     vif.free_words  = '0;
     repeat (4) @(posedge clk);
@@ -165,7 +206,7 @@ module tb_spad;
       // CHECK THE CYCLE THAT JUST ENDED
       for (int r = 0; r < ROWS; r++) begin
         bit expect_gnt;
-        expect_gnt = vif.req[r] && !(vif.tbk_req && vif.tbk_row == r);
+        expect_gnt = vif.req[r] && !tbk_on_row(r);
         checks++;
         if (vif.gnt[r] !== expect_gnt) fail($sformatf("row %0d grant %b", r, vif.gnt[r]));
         begin
@@ -181,17 +222,36 @@ module tb_spad;
         end
         if (vif.req[r] && !expect_gnt) stalls++;
       end
-      if (vif.tbk_rvalid !== tbk_read_q) fail("traceback rvalid");
-      if (tbk_read_q && tbk_known_q && vif.tbk_rdata !== tbk_expect_q) fail("traceback read data");
+      for (int w = 0; w < WALKERS; w++) begin
+        tbk_read_t oldest;
+        oldest = tbk_flight[w].pop_front();
+        if (vif.tbk_rvalid[w] !== oldest.valid) fail($sformatf("walker %0d rvalid", w));
+        if (oldest.valid && oldest.known && vif.tbk_rdata[w*256+:256] !== oldest.data)
+          fail($sformatf("walker %0d read data", w));
+      end
       if (vif.ring_wait !== ring_wait_expect_q)
         fail($sformatf("ring wait %b, expected %b", vif.ring_wait, ring_wait_expect_q));
 
-      // Reads issued in the cycle that just ended return in the next one.
-      tbk_read_q = vif.tbk_req;
-      if (vif.tbk_req) begin
-        tbk_known_q  = model[vif.tbk_row].written[vif.tbk_region][vif.tbk_addr];
-        tbk_expect_q = model[vif.tbk_row].bank[vif.tbk_region][vif.tbk_addr];
+      // Traceback reads of the cycle before take the banks in this one, ahead
+      // of the row's writes, which they hold off.
+      for (int w = 0; w < WALKERS; w++) begin
+        tbk_read_t read;
+        read.valid = tbk_prev_req[w];
+        read.known = 0;
+        read.data  = '0;
+        if (tbk_prev_req[w]) begin
+          read.known = model[tbk_prev_row[w]].written[tbk_prev_region[w]][tbk_prev_addr[w]];
+          read.data  = model[tbk_prev_row[w]].bank[tbk_prev_region[w]][tbk_prev_addr[w]];
+          tbk_reads++;
+        end
+        tbk_flight[w].push_back(read);
+        if (tbk_prev_req[w] && vif.tbk_req[w]) tbk_back_to_back++;
+        tbk_prev_req[w]    = vif.tbk_req[w];
+        tbk_prev_row[w]    = vif.tbk_row[w*4+:4];
+        tbk_prev_region[w] = vif.tbk_region[w*3+:3];
+        tbk_prev_addr[w]   = vif.tbk_addr[w*7+:7];
       end
+
       // Every enabled bank of a granted row is accessed in the same cycle.
       for (int r = 0; r < ROWS; r++) begin
         for (int g = 0; g < 5; g++) begin
@@ -235,12 +295,17 @@ module tb_spad;
           if (over) overflows++;
         end
       end
-      if (vif.free_valid) model[vif.free_row].free(vif.free_words);
+      for (int w = 0; w < WALKERS; w++) begin
+        if (free_prev[w]) model[free_prev_row[w]].free(free_prev_words[w]);
+        free_prev[w]       = vif.free_valid[w];
+        free_prev_row[w]   = vif.free_row[w*4+:4];
+        free_prev_words[w] = vif.free_words[w*9+:9];
+      end
       ring_wait_expect_q = ring_wait_now;
       if (ring_wait_now) first_waits++;
 
       // NEXT STIMULUS
-      vif.free_valid <= 1'b0;
+      vif.free_valid <= '0;
       vif.alloc_valid <= '0;
       for (int r = 0; r < ROWS; r++) begin
         // A row holds its access until granted, as a PE row does.
@@ -264,26 +329,58 @@ module tb_spad;
         end
         if ($urandom_range(0, 30) == 0) item_first[r] = 1;
       end
-      vif.tbk_req    <= ($urandom_range(0, 4) == 0);
-      vif.tbk_row    <= $urandom_range(0, ROWS - 1);
-      vif.tbk_region <= $urandom_range(0, 4);
-      vif.tbk_addr   <= $urandom_range(0, 127);
 
-      // Free the oldest live allocation of a random row, as traceback would.
+      // Each walker reads and frees rows of its own, as the dispatch rule
+      // keeps two walkers off one row. A walker often stays on its row for
+      // several reads in a row, as in a traceback step.
       begin
-        int r;
-        r = $urandom_range(0, ROWS - 1);
-        if (item_alloc[r].size() != 0 && $urandom_range(0, 3) == 0) begin
-          vif.free_valid <= 1'b1;
-          vif.free_row   <= r;
-          vif.free_words <= item_alloc[r].pop_front();
+        int order[ROWS];
+        int read_rows[WALKERS];
+        bit taken[ROWS];
+        int next;
+        foreach (order[r]) order[r] = r;
+        order.shuffle();
+        foreach (taken[r]) taken[r] = 0;
+        for (int w = 0; w < WALKERS; w++) begin
+          read_rows[w] = -1;
+          if (vif.tbk_req[w] && $urandom_range(0, 3) != 0) begin
+            read_rows[w] = vif.tbk_row[w*4+:4];
+            taken[read_rows[w]] = 1;
+          end
+        end
+        next = 0;
+        for (int w = 0; w < WALKERS; w++) begin
+          if (read_rows[w] < 0) begin
+            while (taken[order[next]]) next++;
+            read_rows[w] = order[next];
+            taken[order[next]] = 1;
+          end
+        end
+        for (int w = 0; w < WALKERS; w++) begin
+          vif.tbk_req[w] <= ($urandom_range(0, 2) == 0) || (vif.tbk_req[w] && $urandom_range(0, 1));
+          vif.tbk_row[w*4+:4] <= read_rows[w];
+          vif.tbk_region[w*3+:3] <= $urandom_range(0, 4);
+          vif.tbk_addr[w*7+:7] <= $urandom_range(0, 127);
+        end
+
+        // Free the oldest live allocation of a row, as traceback would.
+        order.shuffle();
+        for (int w = 0; w < WALKERS; w++) begin
+          int r;
+          r = order[w];
+          if (item_alloc[r].size() != 0 && $urandom_range(0, 3) == 0) begin
+            vif.free_valid[w]       <= 1'b1;
+            vif.free_row[w*4+:4]    <= r;
+            vif.free_words[w*9+:9]  <= item_alloc[r].pop_front();
+          end
         end
       end
     end
 
-    $display("spad: %0d checks, %0d row stalls behind traceback, %0d ring-full waits (%0d cycles of a first allocation), %0d overflows",
-             checks, stalls, full_waits, first_waits, overflows);
-    if (overflows == 0 || full_waits == 0 || first_waits == 0 || stalls == 0)
+    $display("spad: %0d checks, %0d traceback reads (%0d back to back), %0d row stalls behind traceback, %0d ring-full waits (%0d cycles of a first allocation), %0d overflows",
+             checks, tbk_reads, tbk_back_to_back, stalls, full_waits, first_waits, overflows);
+    if (overflows == 0 || full_waits == 0 || first_waits == 0 || stalls == 0 ||
+        tbk_back_to_back == 0)
       fail("stimulus missed a case");
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
