@@ -1,13 +1,16 @@
 // Bound assertions for a traceback walker.
-module hsl_tbk_walk_chk (
+module hsl_tbk_walk_chk #(
+    parameter int TBK_LAT = 4
+) (
     input logic       clk,
     input logic       rst_n,
     input logic       item_take,
     input logic [4:0] wk_state_q,
+    input logic       wk_m_step,
     input logic       spad_req,
     input logic       spad_rvalid,
     input logic       free_valid,
-    input logic       rd_pend_q,
+    input logic       rd_pend,
     input logic [4:0] cand_pick,
     input logic       gap_ext,
     input logic       gap_open,
@@ -15,6 +18,8 @@ module hsl_tbk_walk_chk (
     input logic [7:0] stack_depth
 );
 
+  localparam logic [4:0] WK_IDLE = 5'd0;
+  localparam logic [4:0] WK_STEP = 5'd5;
   localparam logic [4:0] WK_PICK = 5'd9;
   localparam logic [4:0] WK_GAP_PICK = 5'd11;
   localparam logic [4:0] WK_FREE = 5'd18;
@@ -43,10 +48,14 @@ module hsl_tbk_walk_chk (
 
   // WALK
   a_read_served :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_pend_q |-> spad_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pend |-> spad_rvalid);
 
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) spad_req |=> spad_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) spad_req |-> ##TBK_LAT spad_rvalid);
+
+  a_no_stray_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_rvalid |-> $past(spad_req, TBK_LAT));
 
   a_m_source_found :
   assert property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_PICK |-> cand_pick != 5'd0);
@@ -54,6 +63,43 @@ module hsl_tbk_walk_chk (
   a_gap_source_found :
   assert property (@(posedge clk) disable iff (!rst_n)
       wk_state_q == WK_GAP_PICK |-> gap_ext || gap_open);
+
+  // STEP CYCLES
+  // From one step to the next: the step state, five or two issues, the
+  // flight of the last read, two cycles of running maximum and the pick,
+  // and for an M step that ends on a mismatch one more for the X.
+  localparam int M_STEP_CYCLES = 9 + TBK_LAT;
+  localparam int GAP_STEP_CYCLES = 5 + TBK_LAT;
+
+  logic       step_open_q;
+  logic       step_m_q;
+  logic [5:0] step_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_open_q   <= 1'b0;
+      step_m_q      <= 1'b0;
+      step_cycles_q <= '0;
+    end else if (wk_state_q == WK_STEP) begin
+      step_open_q   <= 1'b1;
+      step_m_q      <= wk_m_step;
+      step_cycles_q <= 6'd1;
+    end else if (wk_state_q == WK_IDLE) begin
+      step_open_q <= 1'b0;
+    end else if (step_cycles_q != 6'h3f) begin
+      step_cycles_q <= step_cycles_q + 6'd1;
+    end
+  end
+
+  a_step_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wk_state_q == WK_STEP && step_open_q |->
+      (step_m_q ? (step_cycles_q == 6'(M_STEP_CYCLES) || step_cycles_q == 6'(M_STEP_CYCLES + 1)) :
+                  step_cycles_q == 6'(GAP_STEP_CYCLES)));
+
+  c_m_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wk_state_q == WK_STEP && step_open_q && step_m_q);
 
   a_stack_room :
   assert property (@(posedge clk) disable iff (!rst_n) stack_push_new |-> stack_depth < 8'd128);
@@ -63,15 +109,18 @@ module hsl_tbk_walk_chk (
 
 endmodule
 
-bind hsl_tbk_walk hsl_tbk_walk_chk u_hsl_tbk_walk_chk (
+bind hsl_tbk_walk hsl_tbk_walk_chk #(
+    .TBK_LAT(HSL_SPAD_TBK_LAT)
+) u_hsl_tbk_walk_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .item_take     (item_take),
     .wk_state_q    (wk_state_q),
+    .wk_m_step     (wk_m_step),
     .spad_req      (spad_req),
     .spad_rvalid   (spad_rvalid),
     .free_valid    (free_valid),
-    .rd_pend_q     (rd_pend_q),
+    .rd_pend       (rd_pend),
     .cand_pick     (cand_pick),
     .gap_ext       (gap_ext),
     .gap_open      (gap_open),

@@ -92,6 +92,12 @@ module hsl_tbk_walk (
   localparam [SEL_W-1:0] LAST_M_READ = LAST_M[SEL_W-1:0];
   localparam [SEL_W-1:0] LAST_GAP_READ = 1;  // a gap reads its extension and its opening
   localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
+  localparam integer FLIGHT = HSL_SPAD_TBK_LAT;  // cycles from a request to its data
+  localparam integer WAIT_W = $clog2(FLIGHT + 1);
+  localparam integer DATA_WAIT_CYCLES = FLIGHT - 1;
+  localparam integer PICK_WAIT_CYCLES = FLIGHT - 2;
+  localparam [WAIT_W-1:0] DATA_WAIT = DATA_WAIT_CYCLES[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] PICK_WAIT = PICK_WAIT_CYCLES[WAIT_W-1:0];
 
   // COMPONENTS
   localparam [REGION_W-1:0] COMP_M = HSL_SPAD_REGION_M[REGION_W-1:0];
@@ -125,6 +131,7 @@ module hsl_tbk_walk (
   localparam [4:0] WK_END_WAIT = 5'd21;
   localparam [4:0] WK_WAIT_LAST = 5'd22;
   localparam [4:0] WK_OVF_TOTAL = 5'd23;
+  localparam [4:0] WK_FLIGHT = 5'd24;
 
   // WALKER
   reg        [             4:0] wk_state_q;
@@ -146,6 +153,7 @@ module hsl_tbk_walk (
   reg        [       SEL_W-1:0] wk_issue_q;
   reg        [       SEL_W-1:0] wk_issue_last_q;
   reg        [       PEN_W-1:0] wk_penalty_q;
+  reg        [      WAIT_W-1:0] wk_wait_q;
 
   reg        [       READS-1:0] rd_ok_q;
   reg        [          AW-1:0] rd_base_q        [0:READS-1];
@@ -153,12 +161,14 @@ module hsl_tbk_walk (
   reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
   reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
   reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
-  reg                           rd_sent_q;
-  reg        [       SEL_W-1:0] rd_sent_index_q;
-  reg        [      LANE_W-1:0] rd_sent_lane_q;
-  reg                           rd_pend_q;
-  reg        [       SEL_W-1:0] rd_pend_index_q;
-  reg        [      LANE_W-1:0] rd_pend_lane_q;
+  // Stage n of the flight registers follows a step read n cycles after its
+  // request left, so the last stage meets its data.
+  reg        [        FLIGHT:0] rd_flight_q;
+  reg        [       SEL_W-1:0] rd_flight_index_q[ 0:FLIGHT];
+  reg        [      LANE_W-1:0] rd_flight_lane_q [ 0:FLIGHT];
+  wire                          rd_pend;
+  wire       [       SEL_W-1:0] rd_pend_index;
+  wire       [      LANE_W-1:0] rd_pend_lane;
 
   reg signed [         OFF_W:0] best_q;
   reg signed [         OFF_W:0] front_q;
@@ -234,8 +244,9 @@ module hsl_tbk_walk (
   end
 
   // The request is registered before it leaves, because the lane arithmetic
-  // of a source address and the bank's address mux do not fit one cycle.
-  // Read data therefore returns two cycles after the state that asks for it.
+  // of a source address and the wire to the far slice do not fit one cycle.
+  // Read data therefore returns FLIGHT + 1 cycles after the state that asks
+  // for it.
   reg                spad_req_q;
   reg [REGION_W-1:0] spad_region_q;
   reg [      AW-1:0] spad_addr_q;
@@ -262,13 +273,16 @@ module hsl_tbk_walk (
   wire signed [ OFF_W-1:0] return_value;
   wire        [SIDE_W-1:0] return_side;
 
-  assign return_value = spad_rdata[rd_pend_lane_q*OFF_W+:OFF_W];
-  assign return_side  = spad_rdata[HSL_SWORD_OFFSETS_W+:SIDE_W];
+  assign rd_pend       = rd_flight_q[FLIGHT];
+  assign rd_pend_index = rd_flight_index_q[FLIGHT];
+  assign rd_pend_lane  = rd_flight_lane_q[FLIGHT];
+  assign return_value  = spad_rdata[rd_pend_lane*OFF_W+:OFF_W];
+  assign return_side   = spad_rdata[HSL_SWORD_OFFSETS_W+:SIDE_W];
 
   always @(posedge clk) begin
-    if (rd_pend_q && spad_rvalid) begin
-      rd_value_q[rd_pend_index_q] <= return_value;
-      rd_side_q[rd_pend_index_q]  <= return_side;
+    if (rd_pend && spad_rvalid) begin
+      rd_value_q[rd_pend_index] <= return_value;
+      rd_side_q[rd_pend_index]  <= return_side;
     end
     if (wk_state_q == WK_ISSUE) begin
       rd_base_q[wk_issue_q] <= issue_base;
@@ -398,6 +412,8 @@ module hsl_tbk_walk (
   );
 
   // WALKER CONTROL
+  integer stage;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_state_q      <= WK_IDLE;
@@ -420,25 +436,26 @@ module hsl_tbk_walk (
       wk_issue_q      <= {SEL_W{1'b0}};
       wk_issue_last_q <= {SEL_W{1'b0}};
       wk_penalty_q    <= {PEN_W{1'b0}};
+      wk_wait_q       <= {WAIT_W{1'b0}};
       rd_ok_q         <= {READS{1'b0}};
-      rd_sent_q       <= 1'b0;
-      rd_sent_index_q <= {SEL_W{1'b0}};
-      rd_sent_lane_q  <= {LANE_W{1'b0}};
-      rd_pend_q       <= 1'b0;
-      rd_pend_index_q <= {SEL_W{1'b0}};
-      rd_pend_lane_q  <= {LANE_W{1'b0}};
-      best_q          <= {(OFF_W + 1) {1'b0}};
-      pick_q          <= {READS{1'b0}};
-      front_q         <= {(OFF_W + 1) {1'b0}};
-      part_q          <= {(OFF_W + 1) {1'b0}};
-      match_len_q     <= {TRACE_W{1'b0}};
+      rd_flight_q     <= {(FLIGHT + 1) {1'b0}};
+      for (stage = 0; stage <= FLIGHT; stage = stage + 1) begin
+        rd_flight_index_q[stage] <= {SEL_W{1'b0}};
+        rd_flight_lane_q[stage]  <= {LANE_W{1'b0}};
+      end
+      best_q      <= {(OFF_W + 1) {1'b0}};
+      pick_q      <= {READS{1'b0}};
+      front_q     <= {(OFF_W + 1) {1'b0}};
+      part_q      <= {(OFF_W + 1) {1'b0}};
+      match_len_q <= {TRACE_W{1'b0}};
     end else begin
-      rd_sent_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
-      rd_sent_index_q <= wk_issue_q;
-      rd_sent_lane_q  <= issue_lane;
-      rd_pend_q       <= rd_sent_q;
-      rd_pend_index_q <= rd_sent_index_q;
-      rd_pend_lane_q  <= rd_sent_lane_q;
+      rd_flight_q <= {rd_flight_q[FLIGHT-1:0], (wk_state_q == WK_ISSUE) && issue_ok};
+      rd_flight_index_q[0] <= wk_issue_q;
+      rd_flight_lane_q[0] <= issue_lane;
+      for (stage = 1; stage <= FLIGHT; stage = stage + 1) begin
+        rd_flight_index_q[stage] <= rd_flight_index_q[stage-1];
+        rd_flight_lane_q[stage]  <= rd_flight_lane_q[stage-1];
+      end
 
       case (wk_state_q)
 
@@ -466,11 +483,15 @@ module hsl_tbk_walk (
 
         // TRAILER
         WK_TRAIL: begin
+          wk_wait_q  <= DATA_WAIT;
           wk_state_q <= WK_TRAIL_WAIT;
         end
 
         WK_TRAIL_WAIT: begin
-          wk_state_q <= WK_TRAIL_DATA;
+          wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          if (wk_wait_q == {WAIT_W{1'b0}}) begin
+            wk_state_q <= WK_TRAIL_DATA;
+          end
         end
 
         WK_TRAIL_DATA: begin
@@ -491,11 +512,15 @@ module hsl_tbk_walk (
 
         // END CELL
         WK_END_READ: begin
+          wk_wait_q  <= DATA_WAIT;
           wk_state_q <= WK_END_WAIT;
         end
 
         WK_END_WAIT: begin
-          wk_state_q <= WK_END_DATA;
+          wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          if (wk_wait_q == {WAIT_W{1'b0}}) begin
+            wk_state_q <= WK_END_DATA;
+          end
         end
 
         WK_END_DATA: begin
@@ -519,6 +544,16 @@ module hsl_tbk_walk (
           rd_ok_q[wk_issue_q] <= issue_ok;
           wk_issue_q          <= wk_issue_q + {{(SEL_W - 1) {1'b0}}, 1'b1};
           if (wk_issue_q == wk_issue_last_q) begin
+            wk_wait_q  <= PICK_WAIT;
+            wk_state_q <= WK_FLIGHT;
+          end
+        end
+
+        // The maximum is built as the reads come back, one per cycle, and
+        // starts on the cycle that reads 0 and 1 are both in.
+        WK_FLIGHT: begin
+          wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          if (wk_wait_q == {WAIT_W{1'b0}}) begin
             part_q     <= max_first;
             wk_state_q <= WK_WAIT;
           end
