@@ -22,9 +22,33 @@ package hsl_tb_sched_pkg;
   longint path_held;  // cycles with a path feed command offered and not taken
   longint query_fires;
   longint path_fires;
-  longint lane_state[8];  // path lane cycles by lane state
+  longint lane_state[8];  // path lane cycles by walk state
   longint lane_grant_wait;  // path lane cycles with a buffer read waiting for its grant
   longint lane_reads;  // path lane buffer reads granted
+
+  // Cycles in which each row had an item placed and not yet taken, on the count of
+  // hsl_tb_row_pkg::cycle, in all modes. An open interval ends at -1.
+  longint placed_from[16][$];
+  longint placed_to[16][$];
+
+  // True when the row had an item placed within a cycle of the given one. The two
+  // probes count the same edge in either order, hence the cycle of slack.
+  function automatic bit row_placed(int row, longint cycle);
+    for (int n = 0; n < placed_from[row].size(); n++) begin
+      automatic longint taken_at = placed_to[row][n];
+      if (placed_from[row][n] <= cycle + 1 && (taken_at < 0 || taken_at + 1 >= cycle)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The cycle the item that the row took at the given cycle was placed on it, or -1.
+  function automatic longint placed_at(int row, longint taken);
+    for (int n = placed_to[row].size() - 1; n >= 0; n--) begin
+      automatic longint ended = placed_to[row][n];
+      if (ended >= 0 && ended <= taken + 1 && ended + 1 >= taken) return placed_from[row][n];
+    end
+    return -1;
+  endfunction
 endpackage
 
 module hsl_tb_sched_probe #(
@@ -52,6 +76,19 @@ module hsl_tb_sched_probe #(
     input logic            path_cmd_ready,
     input logic            move_fire
 );
+  always @(posedge clk)
+    if (rst_n)
+      for (int r = 0; r < ROWS; r++) begin
+        automatic int last = hsl_tb_sched_pkg::placed_to[r].size() - 1;
+        automatic bit still = (last >= 0) && (hsl_tb_sched_pkg::placed_to[r][last] < 0);
+        if (pend_q[r] && !still) begin
+          hsl_tb_sched_pkg::placed_from[r].push_back(hsl_tb_row_pkg::cycle);
+          hsl_tb_sched_pkg::placed_to[r].push_back(-1);
+        end else if (!pend_q[r] && still) begin
+          hsl_tb_sched_pkg::placed_to[r][last] = hsl_tb_row_pkg::cycle;
+        end
+      end
+
   always @(posedge clk)
     if (rst_n && hsl_tb_row_pkg::current_mode == 2) begin
       automatic bit any_idle = ((~pend_q & ~pea_seq_row_busy) != '0);
@@ -105,11 +142,11 @@ module hsl_tb_sched_probe #(
       $display("sched probe: %0d path take-overs, %0d second-slot take-overs",
                hsl_tb_sched_pkg::takes, hsl_tb_sched_pkg::moves);
       $display(
-          "sched probe: path lane %0d reads, %0d cycles waiting for a grant, cycles idle %0d, header %0d, record %0d, entry %0d, data %0d, flush %0d",
+          "sched probe: path lanes %0d reads, %0d cycles waiting for a grant, walk cycles idle %0d, waiting for an entry word %0d, held by the slot %0d, end %0d, stepping %0d",
           hsl_tb_sched_pkg::lane_reads, hsl_tb_sched_pkg::lane_grant_wait,
           hsl_tb_sched_pkg::lane_state[0], hsl_tb_sched_pkg::lane_state[1],
           hsl_tb_sched_pkg::lane_state[2], hsl_tb_sched_pkg::lane_state[3],
-          hsl_tb_sched_pkg::lane_state[4], hsl_tb_sched_pkg::lane_state[5]);
+          hsl_tb_sched_pkg::lane_state[4]);
       for (int n = 0; n <= 16; n++)
       if (hsl_tb_sched_pkg::busy_rows[n] != 0)
         $display(
@@ -144,28 +181,37 @@ bind hsl_seq_sched hsl_tb_sched_probe #(
     .path_cmd_ready  (path_cmd_ready)
 );
 
-// States and buffer reads of the feeder's path lane in edit-distance mode.
+// Walk states and buffer reads of the feeder's path lanes in edit-distance mode.
 module hsl_tb_feed_lane_probe (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       cmd_topo,
-    input logic [2:0] state_q,
-    input logic       glb_req,
-    input logic       glb_gnt
+    input logic clk,
+    input logic rst_n,
+    input logic cmd_topo,
+    input logic walk_busy_q,
+    input logic walk_wait_q,
+    input logic walk_end_q,
+    input logic slot_free,
+    input logic glb_req,
+    input logic glb_gnt
 );
   always @(posedge clk)
     if (rst_n && cmd_topo && hsl_tb_row_pkg::current_mode == 2) begin
-      hsl_tb_sched_pkg::lane_state[state_q]++;
+      automatic
+      int
+      state = !walk_busy_q ? 0 : walk_wait_q ? 1 : !slot_free ? 2 : walk_end_q ? 3 : 4;
+      hsl_tb_sched_pkg::lane_state[state]++;
       hsl_tb_sched_pkg::lane_grant_wait += glb_req && !glb_gnt;
       hsl_tb_sched_pkg::lane_reads += glb_req && glb_gnt;
     end
 endmodule
 
 bind hsl_seq_feed_lane hsl_tb_feed_lane_probe u_hsl_tb_feed_lane_probe (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .cmd_topo(cmd_topo),
-    .state_q (state_q),
-    .glb_req (glb_req),
-    .glb_gnt (glb_gnt)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cmd_topo   (cmd_topo),
+    .walk_busy_q(walk_busy_q),
+    .walk_wait_q(walk_wait_q),
+    .walk_end_q (walk_end_q),
+    .slot_free  (slot_free),
+    .glb_req    (glb_req),
+    .glb_gnt    (glb_gnt)
 );
