@@ -20,6 +20,8 @@ module hsl_tbk_walk_chk #(
 
   localparam logic [4:0] WK_IDLE = 5'd0;
   localparam logic [4:0] WK_STEP = 5'd5;
+  localparam logic [4:0] WK_TRAIL_DATA = 5'd2;
+  localparam logic [4:0] WK_END_DATA = 5'd4;
   localparam logic [4:0] WK_PICK = 5'd9;
   localparam logic [4:0] WK_GAP_PICK = 5'd11;
   localparam logic [4:0] WK_FREE = 5'd18;
@@ -56,6 +58,26 @@ module hsl_tbk_walk_chk #(
   a_no_stray_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       spad_rvalid |-> $past(spad_req, TBK_LAT));
+
+  a_data_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spad_rvalid |-> rd_pend || wk_state_q == WK_TRAIL_DATA || wk_state_q == WK_END_DATA);
+
+  // A walker takes its next item only with no read left in flight, so the
+  // trailer of that item is the first word it gets back.
+  logic [TBK_LAT-1:0] flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= {flight_q[TBK_LAT-2:0], spad_req};
+    end
+  end
+
+  a_idle_no_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wk_state_q == WK_IDLE |-> !spad_req && flight_q == '0);
 
   a_m_source_found :
   assert property (@(posedge clk) disable iff (!rst_n) wk_state_q == WK_PICK |-> cand_pick != 5'd0);
