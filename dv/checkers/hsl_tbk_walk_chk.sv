@@ -7,6 +7,7 @@ module hsl_tbk_walk_chk #(
     input logic       item_take,
     input logic [4:0] wk_state_q,
     input logic       wk_m_step,
+    input logic [2:0] wk_issue_q,
     input logic       spad_req,
     input logic       spad_rvalid,
     input logic       free_valid,
@@ -19,7 +20,7 @@ module hsl_tbk_walk_chk #(
 );
 
   localparam logic [4:0] WK_IDLE = 5'd0;
-  localparam logic [4:0] WK_STEP = 5'd5;
+  localparam logic [4:0] WK_ISSUE = 5'd6;
   localparam logic [4:0] WK_TRAIL_DATA = 5'd2;
   localparam logic [4:0] WK_END_DATA = 5'd4;
   localparam logic [4:0] WK_PICK = 5'd9;
@@ -87,11 +88,16 @@ module hsl_tbk_walk_chk #(
       wk_state_q == WK_GAP_PICK |-> gap_ext || gap_open);
 
   // STEP CYCLES
-  // From one step to the next: the step state, five or two issues, the
-  // flight of the last read, two cycles of running maximum and the pick,
-  // and for an M step that ends on a mismatch one more for the X.
-  localparam int M_STEP_CYCLES = 9 + TBK_LAT;
-  localparam int GAP_STEP_CYCLES = 5 + TBK_LAT;
+  // From the first issue of one step to that of the next: five or two
+  // issues, the last read's wait for its word, two cycles of running
+  // maximum, the maximum of an M step, the pick, and one more for the X of
+  // an M step that ends on a mismatch.
+  localparam int M_STEP_CYCLES = 8 + TBK_LAT;
+  localparam int GAP_STEP_CYCLES = 4 + TBK_LAT;
+
+  logic step_start;
+
+  assign step_start = wk_state_q == WK_ISSUE && wk_issue_q == 3'd0;
 
   logic       step_open_q;
   logic       step_m_q;
@@ -102,7 +108,7 @@ module hsl_tbk_walk_chk #(
       step_open_q   <= 1'b0;
       step_m_q      <= 1'b0;
       step_cycles_q <= '0;
-    end else if (wk_state_q == WK_STEP) begin
+    end else if (step_start) begin
       step_open_q   <= 1'b1;
       step_m_q      <= wk_m_step;
       step_cycles_q <= 6'd1;
@@ -115,13 +121,13 @@ module hsl_tbk_walk_chk #(
 
   a_step_cycles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wk_state_q == WK_STEP && step_open_q |->
+      step_start && step_open_q |->
       (step_m_q ? (step_cycles_q == 6'(M_STEP_CYCLES) || step_cycles_q == 6'(M_STEP_CYCLES + 1)) :
                   step_cycles_q == 6'(GAP_STEP_CYCLES)));
 
   c_m_step :
   cover property (@(posedge clk) disable iff (!rst_n)
-      wk_state_q == WK_STEP && step_open_q && step_m_q);
+      step_start && step_open_q && step_m_q);
 
   a_stack_room :
   assert property (@(posedge clk) disable iff (!rst_n) stack_push_new |-> stack_depth < 8'd128);
@@ -139,6 +145,7 @@ bind hsl_tbk_walk hsl_tbk_walk_chk #(
     .item_take     (item_take),
     .wk_state_q    (wk_state_q),
     .wk_m_step     (wk_m_step),
+    .wk_issue_q    (wk_issue_q),
     .spad_req      (spad_req),
     .spad_rvalid   (spad_rvalid),
     .free_valid    (free_valid),

@@ -112,7 +112,6 @@ module hsl_tbk_walk (
   localparam [4:0] WK_TRAIL_DATA = 5'd2;
   localparam [4:0] WK_END_READ = 5'd3;
   localparam [4:0] WK_END_DATA = 5'd4;
-  localparam [4:0] WK_STEP = 5'd5;
   localparam [4:0] WK_ISSUE = 5'd6;
   localparam [4:0] WK_WAIT = 5'd7;
   localparam [4:0] WK_MAX = 5'd8;
@@ -151,7 +150,6 @@ module hsl_tbk_walk (
   reg signed [         OFF_W:0] wk_value_q;
   reg        [      SIDE_W-1:0] wk_side_q;
   reg        [       SEL_W-1:0] wk_issue_q;
-  reg        [       SEL_W-1:0] wk_issue_last_q;
   reg        [       PEN_W-1:0] wk_penalty_q;
   reg        [      WAIT_W-1:0] wk_wait_q;
 
@@ -181,6 +179,8 @@ module hsl_tbk_walk (
   wire                          too_long;
   wire                          wk_gap_is_delete;
   wire                          wk_m_step;
+  wire                          wk_origin;
+  wire       [       SEL_W-1:0] wk_issue_last;
 
   assign in_ready = (wk_state_q == WK_IDLE) && runs_idle;
   assign item_take = in_ready && in_valid;
@@ -188,6 +188,8 @@ module hsl_tbk_walk (
       (in_end[HSL_AEND_P_LEN_LSB+:LEN_W] > MAX_BASES);
   assign wk_gap_is_delete = (wk_comp_q == COMP_D1) || (wk_comp_q == COMP_D2);
   assign wk_m_step = (wk_comp_q == COMP_M);
+  assign wk_origin = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
+  assign wk_issue_last = wk_m_step ? LAST_M_READ : LAST_GAP_READ;
 
   // READ ISSUE
   wire                issue_ok;
@@ -215,7 +217,12 @@ module hsl_tbk_walk (
   );
 
   // SCRATCHPAD PORT
-  reg                spad_req_now;
+  // A walk ends at the origin cell, where the first issue cycle sends nothing.
+  wire issue_send;
+  reg  spad_req_now;
+
+  assign issue_send = issue_ok && !wk_origin;
+
   reg [REGION_W-1:0] spad_region_now;
   reg [      AW-1:0] spad_addr_now;
 
@@ -233,7 +240,7 @@ module hsl_tbk_walk (
         spad_req_now = 1'b1;
       end
       WK_ISSUE: begin
-        spad_req_now    = issue_ok;
+        spad_req_now    = issue_send;
         spad_region_now = issue_region;
         spad_addr_now   = issue_addr;
       end
@@ -347,8 +354,8 @@ module hsl_tbk_walk (
     push_op    = HSL_CIGAR_EQ;
     push_len   = {LEN_W{1'b0}};
     case (wk_state_q)
-      WK_STEP: begin
-        push_valid = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
+      WK_ISSUE: begin
+        push_valid = wk_origin;
         push_len   = {{(LEN_W - TRACE_W) {1'b0}}, wk_value_q[TRACE_W-1:0]};
       end
       WK_PICK: begin
@@ -416,29 +423,28 @@ module hsl_tbk_walk (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_state_q      <= WK_IDLE;
-      wk_row_q        <= {HSL_ROW_ID_W{1'b0}};
-      wk_tail_q       <= {AW{1'b0}};
-      wk_id_q         <= {ID_W{1'b0}};
-      wk_last_q       <= 1'b0;
-      wk_overflow_q   <= 1'b0;
-      wk_release_q    <= 1'b0;
-      wk_score_q      <= {SCORE_W{1'b0}};
-      wk_q_len_q      <= {LEN_W{1'b0}};
-      wk_p_len_q      <= {LEN_W{1'b0}};
-      wk_words_q      <= {WORDS_W{1'b0}};
-      wk_comp_q       <= COMP_M;
-      wk_base_q       <= {AW{1'b0}};
-      wk_pass_q       <= {PASS_W{1'b0}};
-      wk_lane_q       <= {LANE_W{1'b0}};
-      wk_value_q      <= {(OFF_W + 1) {1'b0}};
-      wk_side_q       <= {SIDE_W{1'b0}};
-      wk_issue_q      <= {SEL_W{1'b0}};
-      wk_issue_last_q <= {SEL_W{1'b0}};
-      wk_penalty_q    <= {PEN_W{1'b0}};
-      wk_wait_q       <= {WAIT_W{1'b0}};
-      rd_ok_q         <= {READS{1'b0}};
-      rd_flight_q     <= {(FLIGHT + 1) {1'b0}};
+      wk_state_q    <= WK_IDLE;
+      wk_row_q      <= {HSL_ROW_ID_W{1'b0}};
+      wk_tail_q     <= {AW{1'b0}};
+      wk_id_q       <= {ID_W{1'b0}};
+      wk_last_q     <= 1'b0;
+      wk_overflow_q <= 1'b0;
+      wk_release_q  <= 1'b0;
+      wk_score_q    <= {SCORE_W{1'b0}};
+      wk_q_len_q    <= {LEN_W{1'b0}};
+      wk_p_len_q    <= {LEN_W{1'b0}};
+      wk_words_q    <= {WORDS_W{1'b0}};
+      wk_comp_q     <= COMP_M;
+      wk_base_q     <= {AW{1'b0}};
+      wk_pass_q     <= {PASS_W{1'b0}};
+      wk_lane_q     <= {LANE_W{1'b0}};
+      wk_value_q    <= {(OFF_W + 1) {1'b0}};
+      wk_side_q     <= {SIDE_W{1'b0}};
+      wk_issue_q    <= {SEL_W{1'b0}};
+      wk_penalty_q  <= {PEN_W{1'b0}};
+      wk_wait_q     <= {WAIT_W{1'b0}};
+      rd_ok_q       <= {READS{1'b0}};
+      rd_flight_q   <= {(FLIGHT + 1) {1'b0}};
       for (stage = 0; stage <= FLIGHT; stage = stage + 1) begin
         rd_flight_index_q[stage] <= {SEL_W{1'b0}};
         rd_flight_lane_q[stage]  <= {LANE_W{1'b0}};
@@ -449,7 +455,7 @@ module hsl_tbk_walk (
       part_q      <= {(OFF_W + 1) {1'b0}};
       match_len_q <= {TRACE_W{1'b0}};
     end else begin
-      rd_flight_q <= {rd_flight_q[FLIGHT-1:0], (wk_state_q == WK_ISSUE) && issue_ok};
+      rd_flight_q <= {rd_flight_q[FLIGHT-1:0], (wk_state_q == WK_ISSUE) && issue_send};
       rd_flight_index_q[0] <= wk_issue_q;
       rd_flight_lane_q[0] <= issue_lane;
       for (stage = 1; stage <= FLIGHT; stage = stage + 1) begin
@@ -525,25 +531,20 @@ module hsl_tbk_walk (
 
         WK_END_DATA: begin
           wk_side_q  <= return_side;
-          wk_state_q <= WK_STEP;
+          wk_issue_q <= {SEL_W{1'b0}};
+          rd_ok_q    <= {READS{1'b0}};
+          wk_state_q <= WK_ISSUE;
         end
 
         // ONE STEP BACK
-        WK_STEP: begin
-          wk_issue_q <= {SEL_W{1'b0}};
-          rd_ok_q    <= {READS{1'b0}};
-          if (wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W]) begin
-            wk_state_q <= WK_FREE;
-          end else begin
-            wk_issue_last_q <= wk_m_step ? LAST_M_READ : LAST_GAP_READ;
-            wk_state_q      <= WK_ISSUE;
-          end
-        end
-
+        // Every state that ends a step clears the issue index and the read
+        // flags, so the next step starts issuing at once.
         WK_ISSUE: begin
           rd_ok_q[wk_issue_q] <= issue_ok;
           wk_issue_q          <= wk_issue_q + {{(SEL_W - 1) {1'b0}}, 1'b1};
-          if (wk_issue_q == wk_issue_last_q) begin
+          if (wk_origin) begin
+            wk_state_q <= WK_FREE;
+          end else if (wk_issue_q == wk_issue_last) begin
             wk_wait_q  <= PICK_WAIT;
             wk_state_q <= WK_FLIGHT;
           end
@@ -579,7 +580,9 @@ module hsl_tbk_walk (
 
         WK_PICK: begin
           wk_value_q <= best_q;
-          wk_state_q <= WK_STEP;
+          wk_issue_q <= {SEL_W{1'b0}};
+          rd_ok_q    <= {READS{1'b0}};
+          wk_state_q <= WK_ISSUE;
           if (pick_q[0]) begin
             wk_base_q  <= rd_base_q[0];
             wk_pass_q  <= rd_pass_q[0];
@@ -605,13 +608,15 @@ module hsl_tbk_walk (
         end
 
         WK_PUSH_X: begin
-          wk_state_q <= WK_STEP;
+          wk_state_q <= WK_ISSUE;
         end
 
         // GAP CELL
         WK_GAP_PICK: begin
           wk_value_q <= gap_target;
-          wk_state_q <= WK_STEP;
+          wk_issue_q <= {SEL_W{1'b0}};
+          rd_ok_q    <= {READS{1'b0}};
+          wk_state_q <= WK_ISSUE;
           if (gap_ext) begin
             wk_base_q <= rd_base_q[0];
             wk_pass_q <= rd_pass_q[0];
