@@ -636,8 +636,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-1
      - The walker's step costs were stated for reads that return two cycles after the address is formed. With the new network a gap step takes 9 cycles and an M step 13 or 14 if its reads are not overlapped, and nothing shows that traceback still keeps R rows at 75% busy.
      - missed target
-     - FIX_PB1
-     - COVER_PB1
+     - The walker issues the reads of a step in consecutive cycles and folds the M candidates into a running maximum as they return, so a step pays the latency once. The pick that ends a step starts the next one without a separate step cycle. An M step takes 12 or 13 cycles and a gap step 8, which ``a_step_cycles`` of ``hsl_tbk_walk_chk`` asserts. Each item also costs two dependent reads (trailer and end cell) before its first step.
+     - ``perf_rows_small``: whole 85.5%, alignment mode 90.2%, edit distance 85.1%, so the target holds on the small build, which has one walker for its four rows. Against the RTL before the change the alignment mode of its two tiles grew from 8,599 to 10,797 cycles and the traceback wait from 12,807 to 20,924 row-cycles. ``perf_rows_large`` was not run.
    * - PB-2
      - A filter client holds ``req`` during the cycle of its bank grant. If the filter's request register reloads on the grant and the arbiter picks the same client again, the client gets two grants, and a chain write counts one word too many.
      - data corruption
@@ -661,8 +661,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-6
      - A walker with reads in flight at RELEASE is handed a queued end, reads its trailer for the word count, and takes a stale word first, so the ring tail moves by a wrong count.
      - data corruption
-     - The specification states that a walker counts its reads in flight, is idle only when none are left, and drops the words of an abandoned walk before it reads the next trailer. FIX_PB6
-     - COVER_PB6
+     - The specification states that a walker counts its reads in flight, is idle only when none are left, and drops the words of an abandoned walk before it reads the next trailer. The walker never abandons a walk. One that holds an item at RELEASE finishes it, every read of a step returns before the pick, and the trailer and end-cell reads are waited for, so the walker reaches idle with no read in flight.
+     - ``tbk_*`` unit rows and ``top_abort_small`` (RELEASE during ALIGN), with ``a_idle_no_reads`` and ``a_data_taken`` of ``hsl_tbk_walk_chk``
    * - PB-7
      - A chain or pair result that finds no room raises overflow, but the text did not say whether the path finder then stops waiting for a count that will not grow.
      - hang
@@ -682,7 +682,7 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
      - The row's request that meets a traceback read was said to get no grant, but no signal or retry was named, and a row going ahead would lose its pass write.
      - unclear rule
      - The specification names ``spad_pea_gnt``, low in that cycle, and says that the row holds and repeats its request, so its round slips by one cycle as before.
-     - COVER_PB10
+     - ``spad_s1`` and ``spad_eight_s2`` (refused requests held and checked against the reference model), ``tbk_*`` unit rows (real rows against the walkers), with ``a_traceback_first`` and ``a_row_served`` of ``hsl_spad_chk``
    * - PB-11
      - The anchor stream's stall cause still spoke of a read not yet granted, and queue sizes left out the wait for a bank.
      - minor

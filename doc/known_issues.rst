@@ -71,7 +71,7 @@ Missed targets
    * - layout of ``hsl_spad`` in the large build
      - no negative slack at WC and BC
      - -1,487 ps setup, -194 ps hold after clock tree repair, global routing stopped
-     - two attempts, ``make pnr-runs PNR_ONLY=spad_large`` (synthesis specification, Layout). Paths from the row ports to the bank macros and back cross a die of about 700 um in one cycle, for example ``pea_spad_wdata`` into a bank macro's write data at -1,348 ps before repair, and global routing was stopped with 8.4 million tracks of overflow after 39,098 hold buffers. A register stage near the banks, in the RTL, is needed.
+     - two attempts, ``make pnr-runs PNR_ONLY=spad_large`` (synthesis specification, Layout). Paths from the row ports to the bank macros and back cross a die of about 700 um in one cycle, for example ``pea_spad_wdata`` into a bank macro's write data at -1,348 ps before repair, and global routing was stopped with 8.4 million tracks of overflow after 39,098 hold buffers. The scratchpad is now built as one slice per row, to be placed beside the row's controller, and traceback reaches the slices through a registered network (microarchitecture specification, Row bank port). The slice (``hsl_spad_slice``) and the network (``hsl_spad_net``, ROWS=16) have not been laid out yet.
    * - layout of ``hsl_glb`` in the large build
      - every net routed, no negative slack at WC and BC
      - -1,481 ps setup, -757 ps hold after clock tree repair, global routing failed on congestion
@@ -116,7 +116,7 @@ Timing not yet closed or not measured:
        - outcome
      * - traceback walker's select of its read word from any of R rows
        - not synthesized
-       - left as it is, because it meets. The select sits in ``hsl_spad``. In ``make synth SYNTH_ONLY=spad_large`` its output meets its 500 ps output budget by 63 ps, most of the path being the fan-out of the walker's row register (nets of 85 and 157 loads), and in the netlist of ``tbk_large`` the walker takes 257 ps from that input to ``rd_value_q``, so the register-to-register path has about 295 ps to spare with ideal clocks. No registered tree was built, because it would cost a cycle per read and 256 flops per walker.
+       - replaced. The select now sits in ``hsl_spad_net`` between the word register of each slice and a register beside the walker, as part of the registered traceback network (microarchitecture specification, Row bank port).
      * - walker's pick of the M candidate (``front_q``, ``match_len_q``, ``wk_side_q``)
        - 0 ps (``tbk_large``), down to -105 ps in runs before the last change
        - fixed. The maximum of reads 0 to 3 is built as the reads return, one compare per cycle, the pick is registered with ``best_q`` and matched against ``front_q``, and both differences for the match run are formed beside the compare of read 4.
