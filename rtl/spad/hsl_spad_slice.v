@@ -57,7 +57,7 @@ module hsl_spad_slice (
   input wire tbk_spad_req;
   input wire [REGION_W-1:0] tbk_spad_region;
   input wire [AW-1:0] tbk_spad_addr;
-  output wire [DW-1:0] spad_tbk_rdata;  // two cycles after the request stage
+  output wire [DW-1:0] spad_tbk_rdata;  // held from three cycles after the request
   input wire tbk_spad_free_valid;
   input wire [HSL_SPAD_ALLOC_W-1:0] tbk_spad_free_words;
 

@@ -217,14 +217,13 @@ module hsl_tbk_walk (
   );
 
   // SCRATCHPAD PORT
+  wire                issue_send;
+  reg                 spad_req_now;
+  reg  [REGION_W-1:0] spad_region_now;
+  reg  [      AW-1:0] spad_addr_now;
+
   // A walk ends at the origin cell, where the first issue cycle sends nothing.
-  wire issue_send;
-  reg  spad_req_now;
-
   assign issue_send = issue_ok && !wk_origin;
-
-  reg [REGION_W-1:0] spad_region_now;
-  reg [      AW-1:0] spad_addr_now;
 
   always @(*) begin
     spad_req_now    = 1'b0;
