@@ -764,7 +764,7 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 * At an I cell it reads the same component at s−e and M at s−o−e on diagonal k+1 and follows the one that equals h, extension first. A D cell uses diagonal k−1 and h−1. Each step pushes one I or D.
 * The M cell with the score-0 flag pushes its value as the final match run.
 
-An M step takes 12 or 13 cycles and a gap step 8. The walker registers each request before it leaves, and the read returns ``HSL_SPAD_TBK_LAT`` cycles later (Row bank port), so its data arrives five cycles after the walker forms the address and is compared in the cycle after that. The reads of one step do not depend on each other and are issued one per cycle, so a step pays the latency once. The candidates of an M step are folded into a running maximum as their words come back. The pick that ends a step also starts the next one, and at the origin cell the walk ends without a read.
+An M step takes 12 or 13 cycles and a gap step 8. The walker registers each request before it leaves, and the read returns ``HSL_SPAD_TBK_LAT`` cycles later (Row bank port), so its data arrives five cycles after the walker forms the address and is compared in the cycle after that. The reads of one step do not depend on each other and are issued one per cycle, so a step pays the latency once. The candidates of an M step are folded into a running maximum as their words come back. The pick that ends a step also starts the next one, and at the origin cell the walk ends without a read. The end cell is read in the cycle the trailer returns, so an item takes 12 cycles from its take to its first step.
 
 Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
 

@@ -125,6 +125,26 @@ module hsl_tbk_walk_chk #(
       (step_m_q ? (step_cycles_q == 6'(M_STEP_CYCLES) || step_cycles_q == 6'(M_STEP_CYCLES + 1)) :
                   step_cycles_q == 6'(GAP_STEP_CYCLES)));
 
+  // From the take of an item to its first step: the trailer read, the end
+  // cell read that leaves in the cycle the trailer returns, and its wait.
+  localparam int START_CYCLES = 2 * TBK_LAT + 4;
+
+  logic [5:0] take_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_cycles_q <= '0;
+    end else if (item_take) begin
+      take_cycles_q <= 6'd1;
+    end else if (take_cycles_q != 6'h3f) begin
+      take_cycles_q <= take_cycles_q + 6'd1;
+    end
+  end
+
+  a_start_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_start && !step_open_q |-> take_cycles_q == 6'(START_CYCLES));
+
   c_m_step :
   cover property (@(posedge clk) disable iff (!rst_n)
       step_start && step_open_q && step_m_q);

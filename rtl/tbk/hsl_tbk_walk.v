@@ -110,7 +110,6 @@ module hsl_tbk_walk (
   localparam [4:0] WK_IDLE = 5'd0;
   localparam [4:0] WK_TRAIL = 5'd1;
   localparam [4:0] WK_TRAIL_DATA = 5'd2;
-  localparam [4:0] WK_END_READ = 5'd3;
   localparam [4:0] WK_END_DATA = 5'd4;
   localparam [4:0] WK_ISSUE = 5'd6;
   localparam [4:0] WK_WAIT = 5'd7;
@@ -217,10 +216,17 @@ module hsl_tbk_walk (
   );
 
   // SCRATCHPAD PORT
+  wire [      AW-1:0] trail_end_base;
+  wire [  PASS_W-1:0] trail_end_pass;
   wire                issue_send;
   reg                 spad_req_now;
   reg  [REGION_W-1:0] spad_region_now;
   reg  [      AW-1:0] spad_addr_now;
+
+  // The end cell is read in the cycle the trailer returns, straight from the
+  // word that the network holds beside the walker.
+  assign trail_end_base = spad_rdata[HSL_STRAIL_END_BASE_LSB+:AW];
+  assign trail_end_pass = spad_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
 
   // A walk ends at the origin cell, where the first issue cycle sends nothing.
   assign issue_send = issue_ok && !wk_origin;
@@ -235,8 +241,9 @@ module hsl_tbk_walk (
         spad_region_now = HSL_SPAD_REGION_I1[REGION_W-1:0];
         spad_addr_now   = wk_tail_q;
       end
-      WK_END_READ: begin
-        spad_req_now = 1'b1;
+      WK_TRAIL_DATA: begin
+        spad_req_now  = !wk_release_q && !wk_overflow_q;
+        spad_addr_now = trail_end_base + trail_end_pass[AW-1:0];
       end
       WK_ISSUE: begin
         spad_req_now    = issue_send;
@@ -501,8 +508,8 @@ module hsl_tbk_walk (
 
         WK_TRAIL_DATA: begin
           wk_words_q <= spad_rdata[HSL_STRAIL_WORDS_LSB+:WORDS_W];
-          wk_base_q  <= spad_rdata[HSL_STRAIL_END_BASE_LSB+:AW];
-          wk_pass_q  <= spad_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
+          wk_base_q  <= trail_end_base;
+          wk_pass_q  <= trail_end_pass;
           wk_lane_q  <= spad_rdata[HSL_STRAIL_END_LANE_LSB+:LANE_W];
           wk_comp_q  <= COMP_M;
           wk_value_q <= {{(OFF_W + 1 - TRACE_W) {1'b0}}, wk_p_len_q[TRACE_W-1:0]};
@@ -511,16 +518,12 @@ module hsl_tbk_walk (
           end else if (wk_overflow_q) begin
             wk_state_q <= WK_OVF_D;
           end else begin
-            wk_state_q <= WK_END_READ;
+            wk_wait_q  <= DATA_WAIT;
+            wk_state_q <= WK_END_WAIT;
           end
         end
 
         // END CELL
-        WK_END_READ: begin
-          wk_wait_q  <= DATA_WAIT;
-          wk_state_q <= WK_END_WAIT;
-        end
-
         WK_END_WAIT: begin
           wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
           if (wk_wait_q == {WAIT_W{1'b0}}) begin
