@@ -636,8 +636,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - PB-1
      - The walker's step costs were stated for reads that return two cycles after the address is formed. With the new network a gap step takes 9 cycles and an M step 13 or 14 if its reads are not overlapped, and nothing shows that traceback still keeps R rows at 75% busy.
      - missed target
-     - The walker issues the reads of a step in consecutive cycles and folds the M candidates into a running maximum as they return, so a step pays the latency once. The pick that ends a step starts the next one without a separate step cycle. An M step takes 12 or 13 cycles and a gap step 8, which ``a_step_cycles`` of ``hsl_tbk_walk_chk`` asserts. Each item also costs two dependent reads (trailer and end cell) before its first step.
-     - ``perf_rows_small``: whole 85.5%, alignment mode 90.2%, edit distance 85.1%, so the target holds on the small build, which has one walker for its four rows. Against the RTL before the change the alignment mode of its two tiles grew from 8,599 to 10,797 cycles and the traceback wait from 12,807 to 20,924 row-cycles. ``perf_rows_large`` was not run.
+     - The walker issues the reads of a step in consecutive cycles and folds the M candidates into a running maximum as they return, so a step pays the latency once. The pick that ends a step starts the next one without a separate step cycle, and the end cell is read in the cycle the trailer returns. An M step takes 12 or 13 cycles, a gap step 8 and the start of an item 12, which ``a_step_cycles`` and ``a_start_cycles`` of ``hsl_tbk_walk_chk`` assert.
+     - ``perf_rows_small``: whole 85.5%, alignment mode 90.5%, edit distance 85.1%, so the target holds on the small build, which has one walker for its four rows. Against the RTL before the change the alignment mode of its two tiles grew from 8,599 to 10,309 cycles and the traceback wait from 12,807 to 19,289 row-cycles. ``perf_rows_large``, a known failure, gave 61.0% in alignment mode (65.0% before) with a traceback wait of 73,288 row-cycles, on the RTL before the end cell read was moved and with the buffer, path finder and feeder changes of the same revision.
    * - PB-2
      - A filter client holds ``req`` during the cycle of its bank grant. If the filter's request register reloads on the grant and the arbiter picks the same client again, the client gets two grants, and a chain write counts one word too many.
      - data corruption

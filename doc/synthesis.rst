@@ -51,8 +51,8 @@ spad_slice   -                         2,939      311        10      15,565     
 spad_net     ROWS=16                   10,310     1,088      0       1,581       301         7
 gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
 gpf_large    ROWS=16                   92,012     23,119     7       33,922      3           32
-tbk_small    ROWS=4                    27,744     6,979      0       4,132       4           29
-tbk_large    ROWS=16                   109,348    27,184     0       16,222      34          29
+tbk_small    ROWS=4                    27,867     6,979      0       4,131       0           30
+tbk_large    ROWS=16                   109,152    27,184     0       16,196      6           32
 flt_small    ROWS=4, GLB_ROW_W=8       69,392     17,796     10      11,474      23          34
 flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288      31          33
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
@@ -64,7 +64,7 @@ array_small  ROWS=4                    187,795    18,688     0       23,634     
 
 The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
-The ``hsl_spad`` and ``hsl_tbk`` rows were measured again after the scratchpad was split into slices behind a registered traceback network (microarchitecture specification, Row bank port), with ``make synth SYNTH_ONLY=<run>`` on 2 threads of a shared machine. ``spad_slice`` is the slice of one row and ``spad_net`` the network of the large build, which are the units that the layout takes for the scratchpad of the large build. The worst ideal endpoints of the scratchpad runs are in the ring, from ``pea_spad_alloc_words`` into ``head_q`` and ``free_q`` (-330 ps in ``spad_large``, -175 ps in ``spad_slice``), through logic that the split did not change.
+The ``hsl_spad`` and ``hsl_tbk`` rows were measured again after the scratchpad was split into slices behind a registered traceback network (microarchitecture specification, Row bank port), with ``make synth SYNTH_ONLY=<run>`` on 2 threads of a shared machine. ``spad_slice`` is the slice of one row and ``spad_net`` the network of the large build, which are the units that the layout takes for the scratchpad of the large build. The worst ideal endpoints of the scratchpad runs are in the ring, from ``pea_spad_alloc_words`` into ``head_q`` and ``free_q`` (-330 ps in ``spad_large``, -175 ps in ``spad_slice``), through logic that the split did not change. Those of the traceback runs are in the overflow penalty multiplies of ``hsl_tbk_ovf`` (-54 ps in ``tbk_small``, -90 ps in ``tbk_large``), which the change did not touch either.
 
 
 Failing paths
