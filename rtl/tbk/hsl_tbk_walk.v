@@ -92,6 +92,12 @@ module hsl_tbk_walk (
   localparam [SEL_W-1:0] LAST_M_READ = LAST_M[SEL_W-1:0];
   localparam [SEL_W-1:0] LAST_GAP_READ = 1;  // a gap reads its extension and its opening
   localparam [LEN_W-1:0] MAX_BASES = HSL_ITEM_MAX_BASES[LEN_W-1:0];
+  localparam integer FLIGHT = HSL_SPAD_TBK_LAT;  // cycles from a request to its data
+  localparam integer WAIT_W = $clog2(FLIGHT + 1);
+  localparam integer DATA_WAIT_CYCLES = FLIGHT - 1;
+  localparam integer PICK_WAIT_CYCLES = FLIGHT - 2;
+  localparam [WAIT_W-1:0] DATA_WAIT = DATA_WAIT_CYCLES[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] PICK_WAIT = PICK_WAIT_CYCLES[WAIT_W-1:0];
 
   // COMPONENTS
   localparam [REGION_W-1:0] COMP_M = HSL_SPAD_REGION_M[REGION_W-1:0];
@@ -104,9 +110,7 @@ module hsl_tbk_walk (
   localparam [4:0] WK_IDLE = 5'd0;
   localparam [4:0] WK_TRAIL = 5'd1;
   localparam [4:0] WK_TRAIL_DATA = 5'd2;
-  localparam [4:0] WK_END_READ = 5'd3;
   localparam [4:0] WK_END_DATA = 5'd4;
-  localparam [4:0] WK_STEP = 5'd5;
   localparam [4:0] WK_ISSUE = 5'd6;
   localparam [4:0] WK_WAIT = 5'd7;
   localparam [4:0] WK_MAX = 5'd8;
@@ -125,6 +129,7 @@ module hsl_tbk_walk (
   localparam [4:0] WK_END_WAIT = 5'd21;
   localparam [4:0] WK_WAIT_LAST = 5'd22;
   localparam [4:0] WK_OVF_TOTAL = 5'd23;
+  localparam [4:0] WK_FLIGHT = 5'd24;
 
   // WALKER
   reg        [             4:0] wk_state_q;
@@ -144,8 +149,8 @@ module hsl_tbk_walk (
   reg signed [         OFF_W:0] wk_value_q;
   reg        [      SIDE_W-1:0] wk_side_q;
   reg        [       SEL_W-1:0] wk_issue_q;
-  reg        [       SEL_W-1:0] wk_issue_last_q;
   reg        [       PEN_W-1:0] wk_penalty_q;
+  reg        [      WAIT_W-1:0] wk_wait_q;
 
   reg        [       READS-1:0] rd_ok_q;
   reg        [          AW-1:0] rd_base_q        [0:READS-1];
@@ -153,12 +158,14 @@ module hsl_tbk_walk (
   reg        [      LANE_W-1:0] rd_lane_q        [0:READS-1];
   reg signed [       OFF_W-1:0] rd_value_q       [0:READS-1];
   reg        [      SIDE_W-1:0] rd_side_q        [0:READS-1];
-  reg                           rd_sent_q;
-  reg        [       SEL_W-1:0] rd_sent_index_q;
-  reg        [      LANE_W-1:0] rd_sent_lane_q;
-  reg                           rd_pend_q;
-  reg        [       SEL_W-1:0] rd_pend_index_q;
-  reg        [      LANE_W-1:0] rd_pend_lane_q;
+  // Stage n of the flight registers follows a step read n cycles after its
+  // request left, so the last stage meets its data.
+  reg        [        FLIGHT:0] rd_flight_q;
+  reg        [       SEL_W-1:0] rd_flight_index_q[ 0:FLIGHT];
+  reg        [      LANE_W-1:0] rd_flight_lane_q [ 0:FLIGHT];
+  wire                          rd_pend;
+  wire       [       SEL_W-1:0] rd_pend_index;
+  wire       [      LANE_W-1:0] rd_pend_lane;
 
   reg signed [         OFF_W:0] best_q;
   reg signed [         OFF_W:0] front_q;
@@ -171,6 +178,8 @@ module hsl_tbk_walk (
   wire                          too_long;
   wire                          wk_gap_is_delete;
   wire                          wk_m_step;
+  wire                          wk_origin;
+  wire       [       SEL_W-1:0] wk_issue_last;
 
   assign in_ready = (wk_state_q == WK_IDLE) && runs_idle;
   assign item_take = in_ready && in_valid;
@@ -178,6 +187,8 @@ module hsl_tbk_walk (
       (in_end[HSL_AEND_P_LEN_LSB+:LEN_W] > MAX_BASES);
   assign wk_gap_is_delete = (wk_comp_q == COMP_D1) || (wk_comp_q == COMP_D2);
   assign wk_m_step = (wk_comp_q == COMP_M);
+  assign wk_origin = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
+  assign wk_issue_last = wk_m_step ? LAST_M_READ : LAST_GAP_READ;
 
   // READ ISSUE
   wire                issue_ok;
@@ -205,9 +216,20 @@ module hsl_tbk_walk (
   );
 
   // SCRATCHPAD PORT
-  reg                spad_req_now;
-  reg [REGION_W-1:0] spad_region_now;
-  reg [      AW-1:0] spad_addr_now;
+  wire [      AW-1:0] trail_end_base;
+  wire [  PASS_W-1:0] trail_end_pass;
+  wire                issue_send;
+  reg                 spad_req_now;
+  reg  [REGION_W-1:0] spad_region_now;
+  reg  [      AW-1:0] spad_addr_now;
+
+  // The end cell is read in the cycle the trailer returns, straight from the
+  // word that the network holds beside the walker.
+  assign trail_end_base = spad_rdata[HSL_STRAIL_END_BASE_LSB+:AW];
+  assign trail_end_pass = spad_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
+
+  // A walk ends at the origin cell, where the first issue cycle sends nothing.
+  assign issue_send = issue_ok && !wk_origin;
 
   always @(*) begin
     spad_req_now    = 1'b0;
@@ -219,11 +241,12 @@ module hsl_tbk_walk (
         spad_region_now = HSL_SPAD_REGION_I1[REGION_W-1:0];
         spad_addr_now   = wk_tail_q;
       end
-      WK_END_READ: begin
-        spad_req_now = 1'b1;
+      WK_TRAIL_DATA: begin
+        spad_req_now  = !wk_release_q && !wk_overflow_q;
+        spad_addr_now = trail_end_base + trail_end_pass[AW-1:0];
       end
       WK_ISSUE: begin
-        spad_req_now    = issue_ok;
+        spad_req_now    = issue_send;
         spad_region_now = issue_region;
         spad_addr_now   = issue_addr;
       end
@@ -234,8 +257,9 @@ module hsl_tbk_walk (
   end
 
   // The request is registered before it leaves, because the lane arithmetic
-  // of a source address and the bank's address mux do not fit one cycle.
-  // Read data therefore returns two cycles after the state that asks for it.
+  // of a source address and the wire to the far slice do not fit one cycle.
+  // Read data therefore returns FLIGHT + 1 cycles after the state that asks
+  // for it.
   reg                spad_req_q;
   reg [REGION_W-1:0] spad_region_q;
   reg [      AW-1:0] spad_addr_q;
@@ -262,13 +286,16 @@ module hsl_tbk_walk (
   wire signed [ OFF_W-1:0] return_value;
   wire        [SIDE_W-1:0] return_side;
 
-  assign return_value = spad_rdata[rd_pend_lane_q*OFF_W+:OFF_W];
-  assign return_side  = spad_rdata[HSL_SWORD_OFFSETS_W+:SIDE_W];
+  assign rd_pend       = rd_flight_q[FLIGHT];
+  assign rd_pend_index = rd_flight_index_q[FLIGHT];
+  assign rd_pend_lane  = rd_flight_lane_q[FLIGHT];
+  assign return_value  = spad_rdata[rd_pend_lane*OFF_W+:OFF_W];
+  assign return_side   = spad_rdata[HSL_SWORD_OFFSETS_W+:SIDE_W];
 
   always @(posedge clk) begin
-    if (rd_pend_q && spad_rvalid) begin
-      rd_value_q[rd_pend_index_q] <= return_value;
-      rd_side_q[rd_pend_index_q]  <= return_side;
+    if (rd_pend && spad_rvalid) begin
+      rd_value_q[rd_pend_index] <= return_value;
+      rd_side_q[rd_pend_index]  <= return_side;
     end
     if (wk_state_q == WK_ISSUE) begin
       rd_base_q[wk_issue_q] <= issue_base;
@@ -333,8 +360,8 @@ module hsl_tbk_walk (
     push_op    = HSL_CIGAR_EQ;
     push_len   = {LEN_W{1'b0}};
     case (wk_state_q)
-      WK_STEP: begin
-        push_valid = wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W];
+      WK_ISSUE: begin
+        push_valid = wk_origin;
         push_len   = {{(LEN_W - TRACE_W) {1'b0}}, wk_value_q[TRACE_W-1:0]};
       end
       WK_PICK: begin
@@ -398,47 +425,49 @@ module hsl_tbk_walk (
   );
 
   // WALKER CONTROL
+  integer stage;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wk_state_q      <= WK_IDLE;
-      wk_row_q        <= {HSL_ROW_ID_W{1'b0}};
-      wk_tail_q       <= {AW{1'b0}};
-      wk_id_q         <= {ID_W{1'b0}};
-      wk_last_q       <= 1'b0;
-      wk_overflow_q   <= 1'b0;
-      wk_release_q    <= 1'b0;
-      wk_score_q      <= {SCORE_W{1'b0}};
-      wk_q_len_q      <= {LEN_W{1'b0}};
-      wk_p_len_q      <= {LEN_W{1'b0}};
-      wk_words_q      <= {WORDS_W{1'b0}};
-      wk_comp_q       <= COMP_M;
-      wk_base_q       <= {AW{1'b0}};
-      wk_pass_q       <= {PASS_W{1'b0}};
-      wk_lane_q       <= {LANE_W{1'b0}};
-      wk_value_q      <= {(OFF_W + 1) {1'b0}};
-      wk_side_q       <= {SIDE_W{1'b0}};
-      wk_issue_q      <= {SEL_W{1'b0}};
-      wk_issue_last_q <= {SEL_W{1'b0}};
-      wk_penalty_q    <= {PEN_W{1'b0}};
-      rd_ok_q         <= {READS{1'b0}};
-      rd_sent_q       <= 1'b0;
-      rd_sent_index_q <= {SEL_W{1'b0}};
-      rd_sent_lane_q  <= {LANE_W{1'b0}};
-      rd_pend_q       <= 1'b0;
-      rd_pend_index_q <= {SEL_W{1'b0}};
-      rd_pend_lane_q  <= {LANE_W{1'b0}};
-      best_q          <= {(OFF_W + 1) {1'b0}};
-      pick_q          <= {READS{1'b0}};
-      front_q         <= {(OFF_W + 1) {1'b0}};
-      part_q          <= {(OFF_W + 1) {1'b0}};
-      match_len_q     <= {TRACE_W{1'b0}};
+      wk_state_q    <= WK_IDLE;
+      wk_row_q      <= {HSL_ROW_ID_W{1'b0}};
+      wk_tail_q     <= {AW{1'b0}};
+      wk_id_q       <= {ID_W{1'b0}};
+      wk_last_q     <= 1'b0;
+      wk_overflow_q <= 1'b0;
+      wk_release_q  <= 1'b0;
+      wk_score_q    <= {SCORE_W{1'b0}};
+      wk_q_len_q    <= {LEN_W{1'b0}};
+      wk_p_len_q    <= {LEN_W{1'b0}};
+      wk_words_q    <= {WORDS_W{1'b0}};
+      wk_comp_q     <= COMP_M;
+      wk_base_q     <= {AW{1'b0}};
+      wk_pass_q     <= {PASS_W{1'b0}};
+      wk_lane_q     <= {LANE_W{1'b0}};
+      wk_value_q    <= {(OFF_W + 1) {1'b0}};
+      wk_side_q     <= {SIDE_W{1'b0}};
+      wk_issue_q    <= {SEL_W{1'b0}};
+      wk_penalty_q  <= {PEN_W{1'b0}};
+      wk_wait_q     <= {WAIT_W{1'b0}};
+      rd_ok_q       <= {READS{1'b0}};
+      rd_flight_q   <= {(FLIGHT + 1) {1'b0}};
+      for (stage = 0; stage <= FLIGHT; stage = stage + 1) begin
+        rd_flight_index_q[stage] <= {SEL_W{1'b0}};
+        rd_flight_lane_q[stage]  <= {LANE_W{1'b0}};
+      end
+      best_q      <= {(OFF_W + 1) {1'b0}};
+      pick_q      <= {READS{1'b0}};
+      front_q     <= {(OFF_W + 1) {1'b0}};
+      part_q      <= {(OFF_W + 1) {1'b0}};
+      match_len_q <= {TRACE_W{1'b0}};
     end else begin
-      rd_sent_q       <= (wk_state_q == WK_ISSUE) && issue_ok;
-      rd_sent_index_q <= wk_issue_q;
-      rd_sent_lane_q  <= issue_lane;
-      rd_pend_q       <= rd_sent_q;
-      rd_pend_index_q <= rd_sent_index_q;
-      rd_pend_lane_q  <= rd_sent_lane_q;
+      rd_flight_q <= {rd_flight_q[FLIGHT-1:0], (wk_state_q == WK_ISSUE) && issue_send};
+      rd_flight_index_q[0] <= wk_issue_q;
+      rd_flight_lane_q[0] <= issue_lane;
+      for (stage = 1; stage <= FLIGHT; stage = stage + 1) begin
+        rd_flight_index_q[stage] <= rd_flight_index_q[stage-1];
+        rd_flight_lane_q[stage]  <= rd_flight_lane_q[stage-1];
+      end
 
       case (wk_state_q)
 
@@ -466,17 +495,21 @@ module hsl_tbk_walk (
 
         // TRAILER
         WK_TRAIL: begin
+          wk_wait_q  <= DATA_WAIT;
           wk_state_q <= WK_TRAIL_WAIT;
         end
 
         WK_TRAIL_WAIT: begin
-          wk_state_q <= WK_TRAIL_DATA;
+          wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          if (wk_wait_q == {WAIT_W{1'b0}}) begin
+            wk_state_q <= WK_TRAIL_DATA;
+          end
         end
 
         WK_TRAIL_DATA: begin
           wk_words_q <= spad_rdata[HSL_STRAIL_WORDS_LSB+:WORDS_W];
-          wk_base_q  <= spad_rdata[HSL_STRAIL_END_BASE_LSB+:AW];
-          wk_pass_q  <= spad_rdata[HSL_STRAIL_END_PASS_LSB+:PASS_W];
+          wk_base_q  <= trail_end_base;
+          wk_pass_q  <= trail_end_pass;
           wk_lane_q  <= spad_rdata[HSL_STRAIL_END_LANE_LSB+:LANE_W];
           wk_comp_q  <= COMP_M;
           wk_value_q <= {{(OFF_W + 1 - TRACE_W) {1'b0}}, wk_p_len_q[TRACE_W-1:0]};
@@ -485,40 +518,45 @@ module hsl_tbk_walk (
           end else if (wk_overflow_q) begin
             wk_state_q <= WK_OVF_D;
           end else begin
-            wk_state_q <= WK_END_READ;
+            wk_wait_q  <= DATA_WAIT;
+            wk_state_q <= WK_END_WAIT;
           end
         end
 
         // END CELL
-        WK_END_READ: begin
-          wk_state_q <= WK_END_WAIT;
-        end
-
         WK_END_WAIT: begin
-          wk_state_q <= WK_END_DATA;
+          wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          if (wk_wait_q == {WAIT_W{1'b0}}) begin
+            wk_state_q <= WK_END_DATA;
+          end
         end
 
         WK_END_DATA: begin
           wk_side_q  <= return_side;
-          wk_state_q <= WK_STEP;
+          wk_issue_q <= {SEL_W{1'b0}};
+          rd_ok_q    <= {READS{1'b0}};
+          wk_state_q <= WK_ISSUE;
         end
 
         // ONE STEP BACK
-        WK_STEP: begin
-          wk_issue_q <= {SEL_W{1'b0}};
-          rd_ok_q    <= {READS{1'b0}};
-          if (wk_m_step && wk_side_q[HSL_SWORD_ORIGIN_BIT-HSL_SWORD_OFFSETS_W]) begin
-            wk_state_q <= WK_FREE;
-          end else begin
-            wk_issue_last_q <= wk_m_step ? LAST_M_READ : LAST_GAP_READ;
-            wk_state_q      <= WK_ISSUE;
-          end
-        end
-
+        // Every state that ends a step clears the issue index and the read
+        // flags, so the next step starts issuing at once.
         WK_ISSUE: begin
           rd_ok_q[wk_issue_q] <= issue_ok;
           wk_issue_q          <= wk_issue_q + {{(SEL_W - 1) {1'b0}}, 1'b1};
-          if (wk_issue_q == wk_issue_last_q) begin
+          if (wk_origin) begin
+            wk_state_q <= WK_FREE;
+          end else if (wk_issue_q == wk_issue_last) begin
+            wk_wait_q  <= PICK_WAIT;
+            wk_state_q <= WK_FLIGHT;
+          end
+        end
+
+        // The maximum is built as the reads come back, one per cycle, and
+        // starts on the cycle that reads 0 and 1 are both in.
+        WK_FLIGHT: begin
+          wk_wait_q <= wk_wait_q - {{(WAIT_W - 1) {1'b0}}, 1'b1};
+          if (wk_wait_q == {WAIT_W{1'b0}}) begin
             part_q     <= max_first;
             wk_state_q <= WK_WAIT;
           end
@@ -544,7 +582,9 @@ module hsl_tbk_walk (
 
         WK_PICK: begin
           wk_value_q <= best_q;
-          wk_state_q <= WK_STEP;
+          wk_issue_q <= {SEL_W{1'b0}};
+          rd_ok_q    <= {READS{1'b0}};
+          wk_state_q <= WK_ISSUE;
           if (pick_q[0]) begin
             wk_base_q  <= rd_base_q[0];
             wk_pass_q  <= rd_pass_q[0];
@@ -570,13 +610,15 @@ module hsl_tbk_walk (
         end
 
         WK_PUSH_X: begin
-          wk_state_q <= WK_STEP;
+          wk_state_q <= WK_ISSUE;
         end
 
         // GAP CELL
         WK_GAP_PICK: begin
           wk_value_q <= gap_target;
-          wk_state_q <= WK_STEP;
+          wk_issue_q <= {SEL_W{1'b0}};
+          rd_ok_q    <= {READS{1'b0}};
+          wk_state_q <= WK_ISSUE;
           if (gap_ext) begin
             wk_base_q <= rd_base_q[0];
             wk_pass_q <= rd_pass_q[0];
