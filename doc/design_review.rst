@@ -748,13 +748,13 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - PF2-1
      - The edit-distance reader follows each path record's next field, so with four cycles of read latency records are at least six cycles apart and the reader, not the feeder, caps the large build's edit-distance utilization on short items.
      - missed target
-     - FIX_PF21
-     - COVER_PF21
+     - Not fixed. The pair list is now read back to back on a client of its own, so a pair of two paths costs 14 cycles instead of 18, but each path record still waits for its word before the next is known. Handing the item fields over from the path finder as it writes each record would remove the chase. Listed in the known issues.
+     - ``flt_edit_rate`` and ``flt_edit_rate_small`` (the reader's rate with an always-ready scheduler), ``perf_rows_short_large`` (edit-distance mode, listed)
    * - PF2-2
      - The two path lanes keep private word stores. When the paths of one bubble go to both lanes, each lane reads the bubble's words again, so port 5 serves more reads per feed than the feed rate states.
      - missed target
-     - FIX_PF22
-     - COVER_PF22
+     - Not fixed. Each lane keeps its own store, and Feed rate counts the reads per lane, so a bubble whose paths go to both lanes reads its shared words once in each. ``seq_feed_rate`` measures 2.75 cycles per feed, within the 3.0 the specification sets, with 130 reads of port 5 for 64 feeds. One store for both lanes was not built.
+     - ``seq_feed_rate``, ``seq_feed_small``
    * - PF2-3
      - An abort during ALIGN leaves an item placed on a row but not yet taken, because its feed waits behind a long feed. If traceback answers RELEASE from the rows' own busy flags, the row then takes the old tile's item and its end reaches the next tile's queues.
      - data corruption
@@ -768,5 +768,5 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - PF2-5
      - If the pipelined query lane takes a new command while its walk is busy, each path of a wave gets a query feed of its own and the multicast never forms.
      - minor
-     - FIX_PF25
-     - COVER_PF25
+     - No change needed. The query lane takes a new command only when its walk is free, so a feed's group is fixed when the lane starts it and the paths placed meanwhile join one feed (Feeder).
+     - ``seq_small_s1`` (multicast groups of the small build), ``top_three_path_*``
