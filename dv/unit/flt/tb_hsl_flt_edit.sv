@@ -20,8 +20,8 @@ module tb_hsl_flt_edit #(
   localparam int OP_CYCLES = 200000;
 
   // Reader costs at best (microarchitecture specification, Edit-distance items)
-  localparam int RECORD_CYCLES = 3;
-  localparam int TAKEN_PAIR_CYCLES = 3;
+  localparam int RECORD_CYCLES = HSL_GLB_RD_LAT + 2;
+  localparam int TAKEN_PAIR_CYCLES = 2;
   localparam int SKIPPED_PAIR_CYCLES = 2;
   localparam int PAIR_WRITER_ACCESSES = 2;
 
