@@ -696,16 +696,17 @@ When an item ends, the row writes the trailer over the I1 word of score 0 before
 Item order
 ~~~~~~~~~~
 
-Traceback has one walker per four rows, so the large build has four walkers and the small build one. Every walker reads every row. Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the head of a row's queue is its oldest untraced end. The dispatcher looks only at the heads and hands one end per cycle to the lowest free walker. A head may go when both of these hold:
+Traceback has one walker per four rows, so the large build has four walkers and the small build one. Every walker reads every row. Rows finish out of order, so each row has its own end stream (``pea_tbk_end_valid[r]``) into a four-entry queue in ``hsl_tbk``. A row's ends arrive in item order, so the head of a row's queue is its oldest untraced end. The dispatcher looks only at the heads and hands one end per cycle to the lowest free walker. A head may go when all of these hold:
 
 * no walker holds an item of its row, from the dispatch of that item to the cycle in which the walker frees its words (so walkers never meet on a row, and a row's items are walked and freed in ring order),
-* it is the item that the merger expects next, or at least two walkers are free.
+* it is the lowest item not yet walked, or at least two walkers are free,
+* its ID is less than 128 above the lowest item not yet walked.
 
-Among the heads that may go, the one the merger expects goes first, and otherwise the lowest row. A row's end therefore waits only while every walker is busy, while another walker walks an item of the same row, or, for an end that is not the next in item order, while a single walker is free. That last walker is kept for the next item, because a walker that has finished an item holds its runs until the merger takes them.
+Among the heads that may go, the lowest item not yet walked goes first, and otherwise the lowest row. A row's end therefore waits only while every walker is busy, while another walker walks an item of the same row, or, for any other end, while a single walker is free. That last walker is kept for the lowest item not yet walked, because the merger can need it next while every other walker holds a later item that waits for room in the store.
 
-This cannot deadlock. At most W − 1 walkers ever hold items other than the one the merger expects, because a later item takes a walker only while two are free. The expected item, once it ends, is at the head of its row's queue (its row's earlier items are merged and freed), no walker holds an item of its row, and a walker is free for it. When it is merged its walker frees, and the next item finds the same conditions. The item that the merger expects is the ID of the item it takes or waits for (0 at ALIGN). Whether the walkers keep up with R rows at 75% utilization, as the traceback budget of the algorithm specification asks, is measured by the traceback wait of ``perf_rows``.
+The dispatcher keeps a window of 128 dispatch flags, indexed by the low 7 bits of the item ID, that starts at the lowest item not yet walked (``L``, 0 at ALIGN). A dispatch sets the flag of its item. While the flag of ``L`` is set, it is cleared and ``L`` moves on by one, one item per cycle. ``L`` can therefore lag for a few cycles behind a run of dispatched items. While it lags, no head matches it, which only delays later items. The third rule keeps every dispatched item inside the window.
 
-A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. The merger takes the items in item order from whichever walker holds them (see Walk).
+A row whose end is queued takes its next item at once, and a row whose queue is full waits in its end state. The merger takes the items in item order from the walked-run store or from the walker that holds them (see Walked-run store).
 
 ``hsl_tbk`` keeps its own copy of each row's ring tail, which is where the next item of that row starts, and hands it to the walker with the end. The copy moves on by the item's word count when the walker frees the item, which is before the next end of that row can be dispatched.
 
@@ -720,9 +721,51 @@ The walker reads the trailer, then the M word of the end cell, and then takes on
 
 An M step takes 10 or 11 cycles and a gap step 6. Traceback reads take priority in the bank schedule and return the cycle after they reach the scratchpad. The walker registers each request before it leaves, so its data returns two cycles after the walker forms the address.
 
-Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then waits until the merger asks for that item and hands it out two runs per cycle, newest first, and the walker takes its next item once the stack is empty.
+Each walker pushes runs onto its own stack. The newest run stays in a register, so a gap built one base at a time uses one entry, and the run before it waits in a second register until a third run pushes both into a stack word of two runs. The stack has 128 words, enough for the 255 runs of the longest item (128 scores, at most two runs each). The walker frees the item's words as soon as the walk ends. The stack then hands the item out as entries of two runs, one entry per cycle, newest first, so the runs leave in forward order. An entry goes to the walked-run store, or straight to the merger when the item is the one the merger expects. The walker takes its next item once the stack is empty. Two runs of one entry never have the same operation.
 
-The merger takes the items in item order, two runs per cycle. It looks at the item at the head of every walker's stack and takes from the one that holds the next ID. Walkers may hold items in any order, so the ID, not the walker, decides, and two walkers never hold the same ID. Two runs of one stack word never have the same operation, so only the first run of a word can join the run held from the item before. The merger joins runs of one operation across item boundaries, holds the last run until the next item shows whether it continues, and sends up to two runs per transfer to ``hsl_flt``. The run that ends the last item carries ``TILE_END`` and always leaves alone. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's last word.
+Walked-run store
+~~~~~~~~~~~~~~~~
+
+A walker that finishes an item ahead of the merger writes the item's entries into the walked-run store (``hsl_tbk_store``) and takes its next end at once. The store is sized from the pile-up behind the slowest item of ``perf_rows_large``, measured by the traceback checker (``make test TEST_FILTER='perf_rows_large$'``), and is the same in both builds.
+
+.. list-table:: Walked-run store
+   :header-rows: 1
+
+   * - part
+     - size
+     - contents
+   * - entry RAM (``hsl_ram_1r1w``)
+     - 256 × 49 bits
+     - one entry of the stack (two runs and the end mark) per word, in 64 pages of four words
+   * - item directory (flops)
+     - 64 slots
+     - valid, item ID, entries written, end written, first page
+   * - item RAM (``hsl_ram_1r1w``)
+     - 64 × 50 bits
+     - the item penalty (``HSL_IPEN``) and the last-item flag, by slot
+   * - page links (flops)
+     - 64 × 6 bits
+     - the page that follows each page of an item
+
+Writing
+  One walker at a time owns the write port, from the first entry of its item to the end entry. An item's first entry needs a free slot and a free page, and an entry that starts a new page needs a free page. The owner waits while none is free. The owner changes only between items, and among walkers that wait, the lowest walker takes the port. A walker never writes the item the merger expects. If the owner's item becomes the one the merger expects, it stops at once and gives up the port, and its remaining entries go straight to the merger.
+
+Reading
+  The store reads only the item the merger expects. When the directory holds that ID, the store reads its entries in order, one per cycle, from the first page and through the page links, into a three-entry queue, as long as entries written remain and the queue has room for every read in flight. A page is freed when the last of its entries is read, and the slot when the last entry written is read. The read of an item's first entry is issued in the cycle after the merger takes the end entry of the item before, so the merger takes a stored item's first entry three cycles after that end entry.
+
+Merger input
+  The merger takes the item it expects from the store while the store holds any entry of it (a directory hit, an entry in the queue or a read in flight). Otherwise it takes it from the walker that holds it. An item that became the expected one while it was being written therefore comes first from the store and then from its walker, in order.
+
+The merger takes one entry per cycle. Only the first run of an entry can join the run held from the item before. The merger joins runs of one operation across item boundaries, holds the last run until the next item shows whether it continues, and sends up to two runs per transfer to ``hsl_flt``. The run that ends the last item carries ``TILE_END`` and always leaves alone. The item penalty (``HSL_IPEN``) is the end score, sent once per item in item order when the merger takes the item's end entry.
+
+Two rules keep a full store from deadlocking, and both are needed:
+
+* One walker is kept for the lowest item not yet walked (Item order). Without it, every walker can hold a later item that waits for room while the merger's item ends with no walker free.
+* The merger takes its next item straight from the walker that holds it when the store holds none of it. Without it, the merger's next item can sit in a walker that waits for room that only the merger frees.
+
+With both, the merger always progresses. The item it expects (``N``) is in one of three places. If the store holds entries of ``N``, the store reads them, because reading needs no room. If a walker holds ``N`` and the store holds none of it, the merger takes it from the walker. Otherwise ``N`` is not yet walked, so it is ``L``. At most W − 1 walkers hold items that were not ``L`` when they were dispatched, because such an item takes a walker only while two are free, and every item dispatched as ``L`` is below ``N`` and already merged. A walker is therefore free for ``N``. Its row's earlier items are merged, so their words are freed and ``N`` is at the head of its row's queue once it ends, within the window.
+
+The item that the merger expects is the ID of the item it takes or waits for (0 at ALIGN). The store changes only when runs are merged, not the order of walks within a row, so a row's items are still walked and freed in ring order and a row's ring never waits on words that a later item holds. Whether the walkers keep up with R rows at 75% utilization, as the traceback budget of the algorithm specification asks, is measured by the traceback wait of ``perf_rows``.
 
 Overflow and release
 ~~~~~~~~~~~~~~~~~~~~
@@ -731,7 +774,7 @@ An overflowed item gives one I run of its query length and one D run of its path
 
 A row never computes an item with a side over 2,048 bases. Such an item ends at intake, so the row keeps only the low 12 bits of each length (``HSL_ITEM_ROW_LEN_W``) for its lanes and bounds, and holds the whole lengths in two registers that feed only its end. For the same reason a run stack word keeps 12 bits of each run length. The two runs of an overflowed item stay in the stack's top and half registers and never reach a stack word, so they keep their full length.
 
-RELEASE can arrive while ALIGN is still open. Traceback then drops every run and penalty still in flight and empties every stack, and the dispatcher hands every queued end to a free walker in any order, which frees it without a walk. The rule that no two walkers hold items of one row still holds, so a row's items are freed in ring order. The rule of the expected item does not apply, because nothing is merged. It answers RELEASE once no row is busy, every end queue is empty and every walker is idle. The next ALIGN starts again at item 0.
+RELEASE can arrive while ALIGN is still open. An abort or an IR_OVERFLOW during alignment reaches traceback the same way. Traceback then drops every run and penalty still in flight, empties every stack and drops every item of the walked-run store. The store clears its directory, frees every page and empties its queue in the cycle RELEASE is taken, and takes no write until the next ALIGN, which clears it again, so no run of the ended tile reaches the next tile's merge. The dispatcher hands every queued end to a free walker in any order, which frees it without a walk. The rule that no two walkers hold items of one row still holds, so a row's items are freed in ring order. The rule of the lowest item not yet walked and the window do not apply, because nothing is merged. It answers RELEASE once no row is busy, every end queue is empty and every walker is idle. The next ALIGN starts again at item 0.
 
 A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
 
@@ -767,7 +810,7 @@ Ports
      - ``HSL_IPEN_W``
      - item penalties to ``hsl_flt``
 
-W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its record word in one cycle, and a run that finds the word full opens the next one. The unit test reports the walkers' busy share, the cycles in which several walkers work at once, the transfers that carried two runs, the row-cycles spent waiting on a full end queue, the cycles in which two or more rows hand over an end and the items taken ahead of the merger (``tbk_large_s1`` for four walkers). It fails if the ends of two rows never wait at once or, with several walkers, if no item is taken ahead of the merger.
+W is the number of walkers. ``hsl_flt`` adds both runs of a transfer to its record word in one cycle, and a run that finds the word full opens the next one. The unit test reports the walkers' busy share, the cycles in which several walkers work at once, the transfers that carried two runs, the row-cycles spent waiting on a full end queue, the cycles in which two or more rows hand over an end, the items taken ahead of the merger and the most items and entries held in the walked-run store (``tbk_large_s1`` for four walkers). It fails if the ends of two rows never wait at once or, with several walkers, if no item is taken ahead of the merger.
 
 Row bank port
 ~~~~~~~~~~~~~
