@@ -61,6 +61,7 @@ rtl/gpf/hsl_gpf_search.v
 rtl/gpf/hsl_gpf_walk.v
 rtl/tbk/hsl_tbk.v
 rtl/tbk/hsl_tbk_runs.v
+rtl/tbk/hsl_tbk_store.v
 rtl/tbk/hsl_tbk_issue.v
 rtl/tbk/hsl_tbk_pick.v
 rtl/tbk/hsl_tbk_ovf.v

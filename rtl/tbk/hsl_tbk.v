@@ -36,6 +36,7 @@ module hsl_tbk #(
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
   `include "hsl_spad_word.vh"
+  `include "hsl_tbk_store.vh"
 
   input wire clk;
   input wire rst_n;
@@ -84,6 +85,8 @@ module hsl_tbk #(
   localparam integer RUN_ENTRY_W = 2 * (HSL_CIGAR_OP_W + HSL_ITEM_LEN_W) + 1;
   localparam integer END_DEPTH = 4;
   localparam integer END_COUNT_W = $clog2(END_DEPTH + 1);
+  localparam integer ID_W = HSL_ITEM_ID_W;
+  localparam integer WINDOW_W = HSL_TBK_WINDOW_W;
 
   integer                     i;
 
@@ -144,7 +147,13 @@ module hsl_tbk #(
   wire                       item_take;
   wire [  HSL_ITEM_ID_W-1:0] merge_next_id;
   wire [           ROWS-1:0] row_held;
-  reg  [           ROWS-1:0] head_next;
+  reg  [           ROWS-1:0] head_low;
+  reg  [           ROWS-1:0] head_in_window;
+  reg  [           ID_W-1:0] head_id;
+  // Only the bits above the window decide.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [           ID_W-1:0] head_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [     WALK_SEL_W-1:0] walk_free_pick;
   reg  [     WALK_SEL_W+1:0] walk_free_count;
   wire                       walk_spare;
@@ -174,12 +183,44 @@ module hsl_tbk #(
     end
   endgenerate
 
+  // LOWEST ITEM NOT YET WALKED
+  // A dispatch sets its item's flag, and the pointer passes one set flag per
+  // cycle. While it lags, no head matches it, which is safe because the
+  // reserved walker then only waits longer.
+  reg  [HSL_TBK_WINDOW-1:0] walked_q;
+  reg  [          ID_W-1:0] low_q;
+  wire [      WINDOW_W-1:0] low_index;
+  wire [      WINDOW_W-1:0] pick_index;
+  wire                      window_clear;
+
+  assign low_index = low_q[WINDOW_W-1:0];
+  assign pick_index = pick_end[HSL_AEND_ID_LSB+:WINDOW_W];
+  assign window_clear = release_q || release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= {HSL_TBK_WINDOW{1'b0}};
+      low_q    <= {ID_W{1'b0}};
+    end else if (window_clear) begin
+      walked_q <= {HSL_TBK_WINDOW{1'b0}};
+      low_q    <= {ID_W{1'b0}};
+    end else begin
+      if (walked_q[low_index]) begin
+        walked_q[low_index] <= 1'b0;
+        low_q               <= low_q + {{(ID_W - 1) {1'b0}}, 1'b1};
+      end
+      if (item_take) begin
+        walked_q[pick_index] <= 1'b1;
+      end
+    end
+  end
+
   // ITEM DISPATCH
-  // Any free walker takes the end of any row that no walker holds. The end
-  // the merger waits for goes first. Any other end needs two free walkers,
-  // so one walker stays for the next item while finished walkers hold their
-  // runs for the merger. In RELEASE every queued end goes in any order and is
-  // freed without a walk.
+  // Any free walker takes the end of any row that no walker holds. The
+  // lowest item not yet walked goes first. Any other end needs two free
+  // walkers, so one walker stays for that item while the others hold later
+  // items that wait for room in the store. In RELEASE every queued end goes
+  // in any order and is freed without a walk.
   always @(*) begin
     walk_free_pick  = {WALK_SEL_W{1'b0}};
     walk_free_count = {(WALK_SEL_W + 2) {1'b0}};
@@ -195,9 +236,12 @@ module hsl_tbk #(
 
   always @(*) begin
     for (i = 0; i < ROWS; i = i + 1) begin
-      head_next[i] = head_valid[i] && !row_held[i] &&
-          (head_data[i*HSL_AEND_W+HSL_AEND_ID_LSB+:HSL_ITEM_ID_W] == merge_next_id);
-      slot_hit[i] = head_valid[i] && !row_held[i] && (release_q || walk_spare);
+      head_id = head_data[i*HSL_AEND_W+HSL_AEND_ID_LSB+:ID_W];
+      head_ahead = head_id - low_q;
+      head_low[i] = head_valid[i] && !row_held[i] && (head_id == low_q);
+      head_in_window[i] = (head_ahead[ID_W-1:WINDOW_W] == {(ID_W - WINDOW_W) {1'b0}});
+      slot_hit[i] = head_valid[i] && !row_held[i] &&
+          (release_q || (walk_spare && head_in_window[i]));
     end
     pick_row = {ROW_SEL_W{1'b0}};
     pick_any = 1'b0;
@@ -209,7 +253,7 @@ module hsl_tbk #(
     end
     if (!release_q) begin
       for (i = ROWS - 1; i >= 0; i = i - 1) begin
-        if (head_next[i]) begin
+        if (head_low[i]) begin
           pick_row = i[ROW_SEL_W-1:0];
           pick_any = 1'b1;
         end
@@ -317,20 +361,64 @@ module hsl_tbk #(
     end
   endgenerate
 
-  // MERGER
-  hsl_tbk_merge #(
+  // WALKED-RUN STORE
+  // A walker's item goes to the merger straight only while the store holds
+  // none of it, so a partly stored item leaves in order.
+  wire                     store_out_valid;
+  wire                     store_out_ready;
+  wire [  RUN_ENTRY_W-1:0] store_out_run;
+  wire [HSL_ITEM_ID_W-1:0] store_out_item;
+  wire                     store_out_last;
+  wire [   HSL_IPEN_W-1:0] store_out_pen;
+  wire                     store_holds_next;
+  wire                     store_idle;
+  wire [      WALKERS-1:0] store_walk_ready;
+  wire [      WALKERS-1:0] merge_walk_ready;
+  wire                     merge_clear;
+
+  assign merge_clear = release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN));
+
+  hsl_tbk_store #(
       .WALKERS(WALKERS)
+  ) u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .discard   (release_q),
+      .clear     (merge_clear),
+      .next_id   (merge_next_id),
+      .walk_valid(walk_out_valid),
+      .walk_ready(store_walk_ready),
+      .walk_runs (walk_out_run),
+      .walk_item (walk_out_item),
+      .walk_last (walk_out_last),
+      .walk_pen  (walk_out_pen),
+      .out_valid (store_out_valid),
+      .out_ready (store_out_ready),
+      .out_runs  (store_out_run),
+      .out_item  (store_out_item),
+      .out_last  (store_out_last),
+      .out_pen   (store_out_pen),
+      .holds_next(store_holds_next),
+      .idle      (store_idle)
+  );
+
+  assign walk_out_ready = store_walk_ready | merge_walk_ready;
+
+  // MERGER
+  // Input 0 is the store, and input w + 1 is walker w.
+  hsl_tbk_merge #(
+      .WALKERS(WALKERS + 1)
   ) u_merge (
       .clk      (clk),
       .rst_n    (rst_n),
       .discard  (release_q),
-      .clear    (release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN))),
-      .in_valid (walk_out_valid),
-      .in_ready (walk_out_ready),
-      .in_runs  (walk_out_run),
-      .in_item  (walk_out_item),
-      .in_last  (walk_out_last),
-      .in_pen   (walk_out_pen),
+      .clear    (merge_clear),
+      .in_valid ({walk_out_valid & {WALKERS{!store_holds_next}}, store_out_valid}),
+      .in_ready ({merge_walk_ready, store_out_ready}),
+      .in_runs  ({walk_out_run, store_out_run}),
+      .in_item  ({walk_out_item, store_out_item}),
+      .in_last  ({walk_out_last, store_out_last}),
+      .in_pen   ({walk_out_pen, store_out_pen}),
       .tile_end (merge_tile_end),
       .next_id  (merge_next_id),
       .run_valid(tbk_flt_run_valid),
@@ -342,7 +430,7 @@ module hsl_tbk #(
   );
 
   // COMMAND STATE
-  assign release_done = release_q && walkers_idle && !pick_any &&
+  assign release_done = release_q && walkers_idle && store_idle && !pick_any &&
       (head_valid == {ROWS{1'b0}}) && (pea_tbk_end_valid == {ROWS{1'b0}}) &&
       (pea_tbk_row_busy == {ROWS{1'b0}});
 
