@@ -221,3 +221,207 @@ bind hsl_tbk_merge hsl_tbk_merge_chk #(
     .run_ready(run_ready),
     .run      (run)
 );
+
+// Bound assertions for the walked-run store and the merger's input.
+module hsl_tbk_store_chk #(
+    parameter int ROWS           = 16,
+    parameter int WALKERS        = 4,
+    parameter int ITEMS          = 64,
+    parameter int PAGES          = 64,
+    parameter int PROGRESS_BOUND = 4096
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  clear,
+    input logic                  release_q,
+    input logic                  align_open_q,
+    input logic [      ROWS-1:0] pea_tbk_end_valid,
+    input logic [      ROWS-1:0] tbk_pea_end_ready,
+    input logic [   78*ROWS-1:0] pea_tbk_end,
+    input logic                  flt_tbk_run_ready,
+    input logic                  flt_tbk_pen_ready,
+    input logic [          15:0] next_id,
+    input logic [   WALKERS-1:0] walk_valid,
+    input logic [   WALKERS-1:0] store_ready,
+    input logic [   WALKERS-1:0] merge_ready,
+    input logic [WALKERS*49-1:0] walk_runs,
+    input logic [WALKERS*16-1:0] walk_item,
+    input logic                  store_valid,
+    input logic                  store_take,
+    input logic [          48:0] store_runs,
+    input logic                  holds_next,
+    input logic [     ITEMS-1:0] dir_valid,
+    input logic [     PAGES-1:0] free_pages,
+    input logic                  spare_valid
+);
+
+  // SCOREBOARD
+  // Entries written to the store must come back to the merger in the order
+  // written, with the same data, once each, and before any entry of the same
+  // item that the merger takes from its walker.
+  logic [48:0] stored           [int] [$];
+  bit          walked_end       [int];
+  bit          taken_direct     [int];
+  bit          ended            [int];
+  int          entries_held = 0;
+  int          items_peak = 0;
+  int          entries_peak = 0;
+  int          pages_peak = 0;
+  int          direct_items = 0;
+  int          stored_items = 0;
+  int          wait_q = 0;
+  logic [15:0] wait_id = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear || release_q) begin
+      if (rst_n && clear && !release_q && stored.num() != 0) begin
+        $error("hsl_tbk_store_chk: %0d items left in the store at the end of the tile",
+               stored.num());
+      end
+      stored.delete();
+      walked_end.delete();
+      taken_direct.delete();
+      ended.delete();
+      entries_held <= 0;
+      wait_q       <= 0;
+    end else begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (pea_tbk_end_valid[r]) ended[int'(pea_tbk_end[r*78+:16])] = 1'b1;
+      end
+
+      for (int w = 0; w < WALKERS; w++) begin
+        automatic int          id = int'(walk_item[w*16+:16]);
+        automatic logic [48:0] entry = walk_runs[w*49+:49];
+        if (walk_valid[w] && store_ready[w]) begin
+          a_store_not_next :
+          assert (id != int'(next_id))
+          else $error("hsl_tbk_store_chk: item %0d written while the merger expects it", id);
+          a_store_not_merged :
+          assert (id > int'(next_id))
+          else $error("hsl_tbk_store_chk: item %0d written after the merger passed it", id);
+          a_store_once :
+          assert (!walked_end.exists(id) && !taken_direct.exists(id))
+          else $error("hsl_tbk_store_chk: item %0d written twice", id);
+          if (!stored.exists(id)) stored_items++;
+          stored[id].push_back(entry);
+          entries_held++;
+          if (entry[48]) walked_end[id] = 1'b1;
+        end
+        if (walk_valid[w] && merge_ready[w]) begin
+          a_direct_after_store :
+          assert (!stored.exists(id) || stored[id].size() == 0)
+          else
+            $error(
+                "hsl_tbk_store_chk: item %0d taken from its walker with %0d entries stored",
+                id,
+                stored[id].size()
+            );
+          if (!taken_direct.exists(id)) direct_items++;
+          taken_direct[id] = 1'b1;
+          if (entry[48] && stored.exists(id)) stored.delete(id);
+        end
+      end
+
+      if (store_valid && store_take) begin
+        automatic int id = int'(next_id);
+        a_store_out_known :
+        assert (stored.exists(id) && stored[id].size() != 0)
+        else $error("hsl_tbk_store_chk: item %0d leaves the store but was not written", id);
+        if (stored.exists(id) && stored[id].size() != 0) begin
+          a_store_out_data :
+          assert (stored[id][0] == store_runs)
+          else
+            $error(
+                "hsl_tbk_store_chk: item %0d entry %h leaves, %h was written",
+                id,
+                store_runs,
+                stored[id][0]
+            );
+          void'(stored[id].pop_front());
+          entries_held--;
+          if (store_runs[48]) begin
+            a_store_item_whole :
+            assert (stored[id].size() == 0)
+            else $error("hsl_tbk_store_chk: item %0d ends with entries still stored", id);
+            stored.delete(id);
+          end
+        end
+      end
+
+      if ($countones(dir_valid) > items_peak) items_peak = $countones(dir_valid);
+      if (entries_held > entries_peak) entries_peak = entries_held;
+      if (PAGES - $countones(free_pages) - int'(spare_valid) > pages_peak)
+        pages_peak = PAGES - $countones(free_pages) - int'(spare_valid);
+
+      // PROGRESS
+      // Cycles in which the merger's item has ended and the filter takes
+      // every transfer, counted until the merger moves on.
+      if (next_id != wait_id) begin
+        wait_q <= 0;
+      end else if (align_open_q && ended.exists(
+              int'(next_id)
+          ) && flt_tbk_run_ready && flt_tbk_pen_ready) begin
+        wait_q <= wait_q + 1;
+      end
+    end
+    wait_id <= next_id;
+  end
+
+  // The store holds the merger's item only while it is stored, queued or read.
+  a_holds_next_served :
+  assert property (@(posedge clk) disable iff (!rst_n || release_q || clear)
+      holds_next |-> ##[0:3] (store_valid || !holds_next || release_q || clear));
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store_valid && store_take && merge_ready != '0));
+
+  a_store_write_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store_ready));
+
+  a_merge_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_q < PROGRESS_BOUND);
+
+  c_store_items_full :
+  cover property (@(posedge clk) disable iff (!rst_n) dir_valid == '1);
+
+  c_store_pages_full :
+  cover property (@(posedge clk) disable iff (!rst_n) free_pages == '0 && !spare_valid);
+
+  final begin
+    $display(
+        "hsl_tbk: walked-run store held at most %0d items, %0d entries and %0d pages, %0d items stored and %0d taken from a walker",
+        items_peak, entries_peak, pages_peak, stored_items, direct_items);
+  end
+
+endmodule
+
+bind hsl_tbk hsl_tbk_store_chk #(
+    .ROWS   (ROWS),
+    .WALKERS(WALKERS),
+    .ITEMS  (HSL_TBK_STORE_ITEMS),
+    .PAGES  (HSL_TBK_STORE_PAGES)
+) u_hsl_tbk_store_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear            (merge_clear),
+    .release_q        (release_q),
+    .align_open_q     (align_open_q),
+    .pea_tbk_end_valid(pea_tbk_end_valid),
+    .tbk_pea_end_ready(tbk_pea_end_ready),
+    .pea_tbk_end      (pea_tbk_end),
+    .flt_tbk_run_ready(flt_tbk_run_ready),
+    .flt_tbk_pen_ready(flt_tbk_pen_ready),
+    .next_id          (merge_next_id),
+    .walk_valid       (walk_out_valid),
+    .store_ready      (store_walk_ready),
+    .merge_ready      (merge_walk_ready),
+    .walk_runs        (walk_out_run),
+    .walk_item        (walk_out_item),
+    .store_valid      (store_out_valid),
+    .store_take       (store_out_ready),
+    .store_runs       (store_out_run),
+    .holds_next       (store_holds_next),
+    .dir_valid        (u_store.dir_valid_q),
+    .free_pages       (u_store.free_q),
+    .spare_valid      (u_store.spare_valid_q)
+);

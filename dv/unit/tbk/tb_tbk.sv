@@ -29,6 +29,8 @@ interface tbk_if #(
   logic         pen_valid;
   logic         pen_ready;
   logic [ 48:0] pen;
+  logic         store_full;
+  logic         hold_release;
 endinterface
 
 // One alignment item of a tile with its expected result.
@@ -39,6 +41,7 @@ class tbk_item;
   byte unsigned      path    [$];
   longint            penalty;
   bit                overflow;
+  int                hold;  // 1 until the store has been full a while, 2 until RELEASE
 
   // Random path, query mutated from it, and now and then a long random tail.
   function void build(int path_len, int sub_pct, int indel_pct, int tail_len);
@@ -90,6 +93,7 @@ class tbk_row_driver;
   int            row;
   bit            slot;
   bit            idle;
+  bit            holding;
   mailbox #(tbk_item) items;
   int            job_slot;
 
@@ -98,6 +102,7 @@ class tbk_row_driver;
     this.row   = row;
     this.slot  = 0;
     this.idle  = 1;
+    this.holding = 0;
     this.items = new(1);
   endfunction
 
@@ -114,12 +119,29 @@ class tbk_row_driver;
     vif.sbuf_we[row] <= 1'b0;
   endtask
 
+  // Keeps a held item off its row until the store has stayed full for a
+  // while, RELEASE has been sent, or a cap runs out.
+  task hold_back(bit until_release);
+    int full_cycles;
+    int waited;
+    full_cycles = 0;
+    waited = 0;
+    holding = 1;
+    while ((until_release || full_cycles < 300) && !vif.hold_release && waited < 60000) begin
+      @(posedge vif.clk);
+      waited++;
+      if (vif.store_full) full_cycles++;
+    end
+    holding = 0;
+  endtask
+
   task run();
     forever begin
       tbk_item item;
       items.get(item);
       write_side(1'b0, item.query);
       write_side(1'b1, item.path);
+      if (item.hold != 0) hold_back(item.hold == 2);
       @(posedge vif.clk);
       vif.item_valid[row] <= 1'b1;
       vif.item[row] <= hsl_unit_pkg::item_word(
@@ -262,7 +284,8 @@ class tbk_scoreboard;
 endclass
 
 module tb_tbk #(
-    parameter int ROWS = 4
+    parameter int ROWS = 4,
+    parameter bit HOLD = 0  // hold one item of most tiles back until the store is full
 );
   timeunit 1ns; timeprecision 1ps;
   import hsl_unit_pkg::*;
@@ -402,6 +425,10 @@ module tb_tbk #(
   int          double_end_cycles = 0;  // cycles in which two or more rows hand over an end
   int          early_takes = 0;
   int          multi_head_cycles = 0;  // cycles in which ends of two or more rows wait at once
+  int          items_full_cycles = 0;  // every directory slot of the store taken
+  int          pages_full_cycles = 0;  // every page of the store taken
+  int          store_items_peak = 0;
+  int          full_releases = 0;  // RELEASE taken while the store was full
   bit          finished = 0;
 
   hsl_unit_watchdog #(
@@ -435,6 +462,12 @@ module tb_tbk #(
       if ($countones(~u_tbk.walk_idle) > 1) parallel_cycles++;
       if ($countones(end_valid & end_ready) > 1) double_end_cycles++;
       if ($countones(u_tbk.head_valid) > 1) multi_head_cycles++;
+      if (vif.cmd_valid && vif.cmd_ready && vif.xcmd[2:0] == 3'd5 && vif.store_full)
+        full_releases++;
+      if (u_tbk.u_store.dir_valid_q == '1) items_full_cycles++;
+      if (u_tbk.u_store.free_q == '0 && !u_tbk.u_store.spare_valid_q) pages_full_cycles++;
+      if ($countones(u_tbk.u_store.dir_valid_q) > store_items_peak)
+        store_items_peak = $countones(u_tbk.u_store.dir_valid_q);
       // A walker that takes an item other than the one the merger waits for.
       if (u_tbk.item_take && !u_tbk.release_q &&
           u_tbk.pick_end[15:0] != u_tbk.merge_next_id)
@@ -444,7 +477,15 @@ module tb_tbk #(
     end
   end
 
+  assign vif.store_full = (u_tbk.u_store.dir_valid_q == '1) ||
+      (u_tbk.u_store.free_q == '0 && !u_tbk.u_store.spare_valid_q);
+
   // TEST
+  localparam int FILL_ANY = 0;
+  localparam int FILL_ITEMS = 1;  // one-entry items behind the held one
+  localparam int FILL_PAGES = 2;  // items of many runs behind the held one
+  localparam int HELD_ITEM = 2;
+
   hsl_model_pkg::hsl_job_params params    [3];
   hsl_model_pkg::hsl_model      models    [3];
   tbk_row_driver                drivers   [ROWS];
@@ -470,13 +511,17 @@ module tb_tbk #(
     while (dones < count) @(posedge clk);
   endtask
 
-  function automatic tbk_item make_item(int id, hsl_model_pkg::hsl_model model);
+  function automatic tbk_item make_item(int id, hsl_model_pkg::hsl_model model, int fill = FILL_ANY);
     tbk_item it;
     int      roll;
     it = new();
     it.id = id;
     roll = $urandom_range(0, 99);
-    if (roll < 2) begin
+    if (fill == FILL_ITEMS && id > HELD_ITEM) begin
+      it.build($urandom_range(1, 3), 0, 0, 0);
+    end else if (fill == FILL_PAGES && id > HELD_ITEM) begin
+      it.build($urandom_range(40, 90), 14, 4, 0);
+    end else if (roll < 2) begin
       // a tail past the row's 12-bit lengths now and then
       it.build($urandom_range(1, 30), 5, 2, $urandom_range(0, 1) ? $urandom_range(4096, 70000) :
                2100);
@@ -493,8 +538,9 @@ module tb_tbk #(
     return it;
   endfunction
 
-  // Hands items in order to whichever row driver is free first.
-  task automatic dispatch(tbk_item items[$], int slot, int count);
+  // Hands items in order to whichever row driver is free first, and waits
+  // until every item but a held one is on its row.
+  task automatic dispatch(tbk_item items[$], int slot, int count, bit skip_held = 1'b0);
     for (int n = 0; n < count; n++) begin
       int chosen;
       chosen = -1;
@@ -510,14 +556,15 @@ module tb_tbk #(
       @(posedge clk);
     end
     for (int r = 0; r < ROWS; r++) begin
-      while (!drivers[r].idle) @(posedge clk);
+      while (!drivers[r].idle && !(skip_held && drivers[r].holding)) @(posedge clk);
     end
   endtask
 
-  task automatic run_tile(int tile, int slot, int count);
+  task automatic run_tile(int tile, int slot, int count, int fill = FILL_ANY);
     tbk_item items[$];
     int      start_dones;
-    for (int n = 0; n < count; n++) items.push_back(make_item(n, models[slot]));
+    for (int n = 0; n < count; n++) items.push_back(make_item(n, models[slot], fill));
+    if (fill != FILL_ANY) items[HELD_ITEM].hold = 1;
     items[count-1].last = 1'b1;
     runs_got.delete();
     pens_got.delete();
@@ -570,6 +617,66 @@ module tb_tbk #(
              pens_got.size());
   endtask
 
+  // RELEASE while the store is full and the merger waits for the held item.
+  // Every item is on a row when RELEASE is sent, as the sequencer ensures,
+  // so the held item goes to its row first and RELEASE follows at once.
+  task automatic run_held_release_tile(int tile, int slot, int count);
+    tbk_item items[$];
+    int      start_dones;
+    int      full_cycles;
+    int      waited;
+    bit      handed;
+    for (int n = 0; n < count; n++) items.push_back(make_item(n, models[slot], FILL_ITEMS));
+    items[HELD_ITEM].build($urandom_range(80, 160), 10, 4, 0);
+    items[HELD_ITEM].expect_from(models[slot]);
+    items[HELD_ITEM].hold = 2;
+    runs_got.delete();
+    pens_got.delete();
+    start_dones = dones;
+    handed = 0;
+    command(3'd3, slot);
+    fork
+      begin
+        dispatch(items, slot, count, 1'b1);
+        handed = 1;
+      end
+    join_none
+    while (!handed) @(posedge clk);
+    full_cycles = 0;
+    waited = 0;
+    while (full_cycles < 100 && waited < 60000) begin
+      @(posedge clk);
+      waited++;
+      if (vif.store_full) full_cycles++;
+    end
+    vif.hold_release = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      while (!drivers[r].idle) @(posedge clk);
+    end
+    command(3'd5, slot);
+    wait_dones(start_dones + 2);
+    vif.hold_release = 1'b0;
+    repeat (5) @(posedge clk);
+    if (ring_live != '0 || row_busy != '0) begin
+      $display("FAIL: rows busy or ring words left after release of tile %0d", tile);
+      errors++;
+    end
+    if (u_tbk.u_store.dir_valid_q != '0 || !u_tbk.u_store.idle) begin
+      $display("FAIL: store not empty after release of tile %0d", tile);
+      errors++;
+    end
+    foreach (pens_got[n]) begin
+      if (pens_got[n][HSL_IPEN_ID_LSB+:16] != n) begin
+        $display("FAIL: released tile %0d penalty %0d has id %0d", tile, n,
+                 pens_got[n][HSL_IPEN_ID_LSB+:16]);
+        errors++;
+      end
+    end
+    releases++;
+    $display("tile %0d: released after the store was full for %0d cycles, %0d penalties out",
+             tile, full_cycles, pens_got.size());
+  endtask
+
   initial begin
     for (int s = 0; s < 3; s++) begin
       params[s] = new();
@@ -594,6 +701,7 @@ module tb_tbk #(
     vif.done_ready = 1'b1;
     vif.run_ready  = 1'b1;
     vif.pen_ready  = 1'b1;
+    vif.hold_release = 1'b0;
     for (int r = 0; r < ROWS; r++) begin
       vif.item_valid[r] = 1'b0;
       vif.item[r]       = '0;
@@ -616,7 +724,14 @@ module tb_tbk #(
     for (int t = 0; t < TILES; t++) begin
       int slot;
       slot = t % 3;
-      if (t == 4 || t == 9) run_killed_tile(t, slot, 30, $urandom_range(3, 12));
+      if (HOLD) begin
+        case (t % 4)
+          1: run_tile(t, slot, 160, FILL_ITEMS);
+          2: run_tile(t, slot, 120, FILL_PAGES);
+          3: run_held_release_tile(t, slot, 72);
+          default: run_tile(t, slot, (t == 0) ? 1 : $urandom_range(10, 40));
+        endcase
+      end else if (t == 4 || t == 9) run_killed_tile(t, slot, 30, $urandom_range(3, 12));
       else run_tile(t, slot, (t == 0) ? 1 : $urandom_range(10, 40));
     end
 
@@ -638,6 +753,14 @@ module tb_tbk #(
     if (WALKERS > 1 && early_takes == 0) begin
       $display("FAIL: no walker took an item ahead of the merger");
       errors++;
+    end
+    if (HOLD) begin
+      $display("tbk: store full of items in %0d cycles and of pages in %0d cycles, at most %0d items, %0d releases with the store full",
+               items_full_cycles, pages_full_cycles, store_items_peak, full_releases);
+      if (WALKERS > 1 && (items_full_cycles == 0 || pages_full_cycles == 0 || full_releases == 0)) begin
+        $display("FAIL: the held items never filled the store's slots and pages, or no RELEASE met a full store");
+        errors++;
+      end
     end
     if (pair_transfers == 0) begin
       $display("FAIL: the merger never sent two runs in one transfer");
