@@ -603,3 +603,23 @@ A proposed change that let a waiting edit-distance item take an idle row ahead o
      - medium
      - No change needed. A feed is formed from the row table when it is issued, a take-over needs no feed of the item in flight or starting, and it clears the old row's feed requests. The specification now says so (Rows and items).
      - ``seq_large_s1`` and ``seq_small_s1`` (slot contents at each take), ``perf_rows_large`` (69 second-slot take-overs, every record equal to the model)
+
+Walked-run store and path feeds
+-------------------------------
+
+Finding LR-2 of the plan's review of the layout revisions concerns the walked-run store of traceback (microarchitecture specification, Item order and Walked-run store).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-2
+     - A full store hangs traceback unless two rules hold together. With only a store room kept back, every walker can hold a later item that waits for room while the merger's item ends with no walker free. With only a walker kept back, the merger's next item can sit in a walker that waits for room that only the merger frees.
+     - hang
+     - Both rules are in the specification and the RTL. One walker is kept for the lowest item not yet walked, and the merger takes its next item straight from the walker that holds it when the store holds none of it (microarchitecture specification, Item order and Walked-run store).
+     - ``tbk_store_s1``, ``tbk_store_s2`` and ``tbk_store_vl`` (store full of items and of pages behind a held item, RELEASE with the store full), ``tbk_store_progress`` (bounded progress at 2 walkers and 3 rows), ``a_merge_progress`` (``hsl_tbk_store_chk``) in every test that instances ``hsl_tbk``

@@ -38,14 +38,16 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 89.5% (alignment mode 65.0%, edit-distance mode 91.0%)
+     - 89.4% (alignment mode 44.4%, edit-distance mode 91.0%)
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
 
        Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
 
        Edit-distance mode stands at 91.0% on the current RTL (``perf_rows_large``), and only 1 to 3 rows compute in 10,357 of its 128,203 cycles (``hsl_tb_sched_probe``). Giving waiting edit-distance items an idle row ahead of the shared queue, so that a long item behind a busy row starts while the filter still supplies, did not remove that tail. It gave 84.0% with every waiting item first, 87.7% with paths and second-slot items not yet fed first, and 90.7% with paths alone first, measured by ``perf_rows_large`` on RTL that was not kept. A second-slot item taken over after its path feed has ended is fed again, which raised the path feeds from 1,190 to 1,927 in the first attempt, and in the second the shared queue's items waited in second slots behind long items instead, so the second tile's edit-distance mode grew from 41,428 to 46,641 cycles. The placement rule of the microarchitecture specification (Rows and items) is therefore unchanged.
 
-       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which is the figure of this design. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
+       Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which was the figure before the walked-run store. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
+
+       The walked-run store of traceback (microarchitecture specification, Walked-run store) now takes the later items while the slow one computes. In ``perf_rows_large`` it cut alignment mode from 7,678 to 4,376 cycles and the traceback wait from 61,884 to 13,063 row-cycles, and each tile now ends 491 and 531 cycles after its last item enters. The figure fell to 44.4%, because a row that holds an end no longer counts as busy for long. Busy row-cycles fell from 79,896 to 31,084, of which 18,021 compute, and the rows now wait for items: alignment mode has 33,482 idle row-cycles while the scheduler holds an item and 5,450 while it holds none, and items enter every 7.6 and 7.9 cycles. The next limit is therefore the item intake and the feeds of the rows, not traceback. The small build has one walker, which the store does not change (``perf_rows_small``, alignment mode 89.7% in 8,599 cycles before and after).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
      - 67.5% (alignment mode 87.5%, edit-distance mode 25.1%)

@@ -69,6 +69,8 @@ Directed tests
      - twelve directed items on one row, six per mode, of 120 bases with a substitution every 4 to 10 bases and one match of 24 to 72 bases, with no traceback read (review case RR-1). Their scores take one, two, three and more passes, and the long match lies on the main diagonal, which is the second-to-last pass of a score of two or three passes. A wavefront model in the testbench, written from the extent rules of the algorithm specification, gives the offsets and runs of every pass, and the cycles from each compute to the next compute of the same score must equal ``max(4, 1 + L)`` of the microarchitecture specification (Pass schedule). The pass after the one that holds the end cell is computed and dropped, and its round is not checked. The test fails unless each mode has checked rounds in scores of two and of three passes and a round longer than 4 on a second-to-last pass.
    * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
+   * - ``tbk_store_s1``, ``tbk_store_s2``, ``tbk_store_small_s1``, ``tbk_store_vl``
+     - the traceback unit testbench (rows, scratchpad and ``hsl_tbk``) with item 2 of a tile kept off its row until the walked-run store has been full for 300 cycles, behind 157 items of one entry (every slot taken) or behind 117 items of 40 to 90 bases with 14% substitutions (every page taken). In a third kind of tile of 72 items the held item enters its row once the store has been full for 100 cycles and RELEASE follows while it computes. Every run and penalty is checked against the reference model, ``hsl_tbk_store_chk`` checks every stored entry back in order, and the cycle watchdog ends a hang. The 16-row rows fail unless the store was full of items and of pages and a RELEASE met a full store. The small build has one walker, which only ever takes the lowest item not yet walked, so its store stays empty and the row checks that nothing hangs.
    * - ``pea_group``
      - group operations on one row of the PE array: twelve loaded predecessors scored against one anchor with the window left alone, valid flags and transition scores against equation 1 of the chaining reference.
    * - ``top_heap_overflow``
@@ -291,6 +293,10 @@ Formal proofs
      - ``hsl_tbk_merge``, 2 walkers
      - only the walker holding the next item is taken, one at a time, and the items of the runs that leave never decrease and never pass the next item
      - 16 cycles (BMC)
+   * - ``tbk_store_progress``
+     - ``hsl_tbk``, 3 rows and 2 walkers, the store cut to 1 slot and 2 pages of 2 entries and the window to 4 items, walkers replaced by a stand-in that walks for 1 or 2 cycles and hands out 1 to 3 entries
+     - once the row of the merger's next item has offered its end, the item's penalty leaves within 14 cycles
+     - 28 cycles (BMC)
    * - ``cmd_complete_order``
      - ``hsl_cmd_jobs``, 3 job slots
      - completion entries are written in the order the jobs landed, each carrying its own submission ring index, and never without a landed job
@@ -300,9 +306,9 @@ Formal proofs
      - an allocation starts at the end of the live words and fits the free words, so no live word is handed out twice, and a request that fits is taken
      - unbounded (abc pdr)
 
-The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, and a row that frees only its live words, oldest first. ``dma_rd_order`` also limits requests to 8 beats so that its counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers.
+The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, a row that frees only its live words, oldest first, and for ``tbk_store_progress`` items that enter the rows in ID order, two at most per row, and a filter that takes every transfer. ``dma_rd_order`` also limits requests to 8 beats so that its counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers. ``tbk_store_progress`` does the same and reads its own store sizes in place of ``rtl/include/hsl_tbk_store.vh``. Its depth covers a full store, both walkers holding later items and the merger's item ending after them. With either rule of the walked-run store taken out of the RTL the proof fails within that depth, at cycle 27 without the kept walker and at cycle 21 without the merger's take from a walker.
 
-The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank`` and ``a_conflict_flag`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
+The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank`` and ``a_conflict_flag`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
 
 Mutants
 -------
