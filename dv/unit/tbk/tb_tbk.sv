@@ -323,6 +323,11 @@ module tb_tbk #(
   logic [    4*WALKERS-1:0] free_row;
   logic [    9*WALKERS-1:0] free_words;
   logic [         ROWS-1:0] ring_live;
+  logic [         ROWS-1:0] alloc_valid;
+  logic [         ROWS-1:0] alloc_ready;
+  logic [         ROWS-1:0] alloc_overflow;
+  logic [       8*ROWS-1:0] alloc_words;
+  int                       ring_words   [ROWS];  // words allocated and not yet freed
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     assign item_valid[r] = vif.item_valid[r];
@@ -334,8 +339,7 @@ module tb_tbk #(
     assign sbuf_addr[r*4+:4] = vif.sbuf_addr[r];
     assign sbuf_data[r*256+:256] = vif.sbuf_data[r];
     assign vif.row_busy[r] = row_busy[r];
-    assign ring_live[r] = u_rows.u_spad.g_row[r].u_ring.head_q
-        != u_rows.u_spad.g_row[r].u_ring.tail_q;
+    assign ring_live[r] = (ring_words[r] != 0);
   end
 
   hsl_unit_rows #(
@@ -360,10 +364,10 @@ module tb_tbk #(
       .end_valid     (end_valid),
       .end_ready     (end_ready),
       .end_data      (end_data),
-      .alloc_valid   (),
-      .alloc_ready   (),
-      .alloc_overflow(),
-      .alloc_words   (),
+      .alloc_valid   (alloc_valid),
+      .alloc_ready   (alloc_ready),
+      .alloc_overflow(alloc_overflow),
+      .alloc_words   (alloc_words),
       .m_write       (),
       .slot_lost     (),
       .tbk_req       (tbk_req),
@@ -376,6 +380,23 @@ module tb_tbk #(
       .free_row      (free_row),
       .free_words    (free_words)
   );
+
+  // RING WORDS
+  // Counted at the ports, so the check does not depend on where the ring
+  // sits inside the scratchpad.
+  initial for (int r = 0; r < ROWS; r++) ring_words[r] = 0;
+
+  always @(posedge clk) begin
+    if (vif.rst_n) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (alloc_valid[r] && alloc_ready[r] && !alloc_overflow[r])
+          ring_words[r] += int'(alloc_words[r*8+:8]);
+      end
+      for (int w = 0; w < WALKERS; w++) begin
+        if (free_valid[w]) ring_words[free_row[w*4+:4]] -= int'(free_words[w*9+:9]);
+      end
+    end
+  end
 
   // TRACEBACK
   hsl_tbk #(
