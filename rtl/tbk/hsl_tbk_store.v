@@ -126,6 +126,7 @@ module hsl_tbk_store #(
   wire                  need_page;
   wire                  write_room;
   wire                  write;
+  wire [    SLOT_W-1:0] write_slot;
   wire [   ENTRY_W-1:0] writer_runs;
   wire                  writer_end;
   wire [    PAGE_W-1:0] write_page;
@@ -153,6 +154,7 @@ module hsl_tbk_store #(
   assign write = writer_valid && write_room;
   assign writer_runs = walk_runs[writer*ENTRY_W+:ENTRY_W];
   assign writer_end = writer_runs[ENTRY_W-1];
+  assign write_slot = open_item ? slot_pick : owner_slot_q;
   assign write_page = need_page ? spare_q : owner_page_q;
   assign write_offset = need_page ? {OFFSET_W{1'b0}} : owner_offset_q[OFFSET_W-1:0];
   assign walk_ready = write ? ({{(WALKERS - 1) {1'b0}}, 1'b1} << writer) : {WALKERS{1'b0}};
@@ -171,6 +173,8 @@ module hsl_tbk_store #(
 
   reg  [    SLOT_W-1:0] look_slot;
   reg                   look_hit;
+  reg  [     ITEMS-1:0] look_match;
+  reg  [     ITEMS-1:0] dir_single_q;  // slots with exactly one entry written
   wire [           1:0] queue_count;
   wire                  queue_room;
   wire                  rd_go;
@@ -185,7 +189,8 @@ module hsl_tbk_store #(
     look_slot = {SLOT_W{1'b0}};
     look_hit  = 1'b0;
     for (i = ITEMS - 1; i >= 0; i = i - 1) begin
-      if (dir_valid_q[i] && (dir_id_q[i] == next_id)) begin
+      look_match[i] = dir_valid_q[i] && (dir_id_q[i] == next_id);
+      if (look_match[i]) begin
         look_slot = i[SLOT_W-1:0];
         look_hit  = 1'b1;
       end
@@ -199,7 +204,11 @@ module hsl_tbk_store #(
   assign rd_page = !rd_active_q ? dir_first_q[look_slot] : rd_cross ? link_q[rd_page_q] : rd_page_q;
   assign rd_offset = (!rd_active_q || rd_cross) ? {OFFSET_W{1'b0}} : rd_offset_q[OFFSET_W-1:0];
   assign rd_index = rd_active_q ? (rd_index_q + COUNT_ONE) : COUNT_ONE;
-  assign rd_finish = rd_go && (rd_index == dir_count_q[rd_slot]);
+  // At the first read the count of the looked-up slot is not muxed in,
+  // because the lookup already fills the cycle, and a flag per slot tells
+  // whether that read is the last.
+  assign rd_finish = rd_go && (rd_active_q ? (rd_index == dir_count_q[rd_slot_q]) :
+      ((look_match & dir_single_q) != {ITEMS{1'b0}}));
 
   // ENTRY AND ITEM RAMS
   wire [ENTRY_W-1:0] entry_rdata;
@@ -359,8 +368,8 @@ module hsl_tbk_store #(
       dir_first_q[slot_pick] <= spare_q;
     end
     if (write && !clear && !discard) begin
-      dir_count_q[open_item ? slot_pick : owner_slot_q] <=
-          open_item ? COUNT_ONE : (dir_count_q[owner_slot_q] + COUNT_ONE);
+      dir_count_q[write_slot]  <= open_item ? COUNT_ONE : (dir_count_q[owner_slot_q] + COUNT_ONE);
+      dir_single_q[write_slot] <= open_item;
     end
     if (rd_start_q) begin
       rd_last_q <= item_rdata[ITEM_W-1];
