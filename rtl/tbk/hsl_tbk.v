@@ -375,6 +375,7 @@ module hsl_tbk #(
   wire [      WALKERS-1:0] store_walk_ready;
   wire [      WALKERS-1:0] merge_walk_ready;
   wire                     merge_clear;
+  wire                     merge_item_done;
 
   assign merge_clear = release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN));
 
@@ -386,6 +387,7 @@ module hsl_tbk #(
       .discard   (release_q),
       .clear     (merge_clear),
       .next_id   (merge_next_id),
+      .item_done (merge_item_done),
       .walk_valid(walk_out_valid),
       .walk_ready(store_walk_ready),
       .walk_runs (walk_out_run),
@@ -421,6 +423,7 @@ module hsl_tbk #(
       .in_pen   ({walk_out_pen, store_out_pen}),
       .tile_end (merge_tile_end),
       .next_id  (merge_next_id),
+      .item_done(merge_item_done),
       .run_valid(tbk_flt_run_valid),
       .run_ready(flt_tbk_run_ready),
       .run      (tbk_flt_run),

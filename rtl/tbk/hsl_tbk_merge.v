@@ -14,6 +14,7 @@ module hsl_tbk_merge #(
     in_pen,
     tile_end,
     next_id,
+    item_done,
     run_valid,
     run_ready,
     run,
@@ -49,6 +50,7 @@ module hsl_tbk_merge #(
   input wire [WALKERS*HSL_IPEN_W-1:0] in_pen;
   output wire tile_end;
   output wire [HSL_ITEM_ID_W-1:0] next_id;  // the item the merger takes or waits for
+  output wire item_done;  // the end entry of next_id is taken
 
   // CIGAR RUNS, TWO A TRANSFER, AND ITEM PENALTIES
   output wire run_valid;
@@ -246,5 +248,6 @@ module hsl_tbk_merge #(
   assign pen = pen_q;
   assign tile_end = flush_fire;
   assign next_id = next_id_q;
+  assign item_done = take && entry_end;
 
 endmodule

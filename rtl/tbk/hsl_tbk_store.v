@@ -7,6 +7,7 @@ module hsl_tbk_store #(
     discard,
     clear,
     next_id,
+    item_done,
     walk_valid,
     walk_ready,
     walk_runs,
@@ -38,6 +39,7 @@ module hsl_tbk_store #(
   localparam integer ITEM_W = HSL_IPEN_W + 1;
   localparam integer WALK_SEL_W = (WALKERS > 1) ? $clog2(WALKERS) : 1;
   localparam integer QUEUE_DEPTH = 3;
+  localparam integer QUEUE_W = HSL_ITEM_ID_W + ITEM_W + ENTRY_W;
   localparam [OFFSET_W:0] PAGE_END = HSL_TBK_STORE_PAGE_WORDS[OFFSET_W:0];
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
 
@@ -48,6 +50,7 @@ module hsl_tbk_store #(
   input wire discard;
   input wire clear;
   input wire [HSL_ITEM_ID_W-1:0] next_id;  // the item the merger takes or waits for
+  input wire item_done;  // the merger takes the end entry of next_id
 
   // WALKED ITEMS
   input wire [WALKERS-1:0] walk_valid;
@@ -161,35 +164,39 @@ module hsl_tbk_store #(
 
   // READER
   // Only the merger's next item is read, in order, through its page links.
-  reg                   rd_active_q;
-  reg  [    SLOT_W-1:0] rd_slot_q;
-  reg  [    PAGE_W-1:0] rd_page_q;
-  reg  [    OFFSET_W:0] rd_offset_q;
-  reg  [   COUNT_W-1:0] rd_index_q;
-  reg                   rd_inflight_q;
-  reg                   rd_start_q;
-  reg                   rd_last_q;
-  reg  [HSL_IPEN_W-1:0] rd_pen_q;
+  reg                      rd_active_q;
+  reg  [       SLOT_W-1:0] rd_slot_q;
+  reg  [       PAGE_W-1:0] rd_page_q;
+  reg  [       OFFSET_W:0] rd_offset_q;
+  reg  [      COUNT_W-1:0] rd_index_q;
+  reg                      rd_inflight_q;
+  reg                      rd_start_q;
+  reg  [HSL_ITEM_ID_W-1:0] rd_item_q;  // the item read, or looked up next
+  reg  [HSL_ITEM_ID_W-1:0] rd_inflight_item_q;
+  reg  [       ITEM_W-1:0] arrive_item_q;  // last flag and penalty of the words arriving
 
-  reg  [    SLOT_W-1:0] look_slot;
-  reg                   look_hit;
-  reg  [     ITEMS-1:0] look_match;
-  reg  [     ITEMS-1:0] dir_single_q;  // slots with exactly one entry written
-  wire [           1:0] queue_count;
-  wire                  queue_room;
-  wire                  rd_go;
-  wire [    SLOT_W-1:0] rd_slot;
-  wire                  rd_cross;
-  wire [    PAGE_W-1:0] rd_page;
-  wire [  OFFSET_W-1:0] rd_offset;
-  wire [   COUNT_W-1:0] rd_index;
-  wire                  rd_finish;
+  reg  [       SLOT_W-1:0] look_slot;
+  reg                      look_hit;
+  reg  [        ITEMS-1:0] look_match;
+  reg  [        ITEMS-1:0] dir_single_q;  // slots with exactly one entry written
+  reg  [        ITEMS-1:0] dir_done_q;  // slots whose end entry is written
+  wire [              1:0] queue_count;
+  wire                     queue_room;
+  wire                     rd_go;
+  wire [       SLOT_W-1:0] rd_slot;
+  wire                     rd_cross;
+  wire [       PAGE_W-1:0] rd_page;
+  wire [     OFFSET_W-1:0] rd_offset;
+  wire [      COUNT_W-1:0] rd_index;
+  wire                     rd_finish;
+  wire                     rd_is_next;
+  wire                     rd_start_ok;
 
   always @(*) begin
     look_slot = {SLOT_W{1'b0}};
     look_hit  = 1'b0;
     for (i = ITEMS - 1; i >= 0; i = i - 1) begin
-      look_match[i] = dir_valid_q[i] && (dir_id_q[i] == next_id);
+      look_match[i] = dir_valid_q[i] && (dir_id_q[i] == rd_item_q);
       if (look_match[i]) begin
         look_slot = i[SLOT_W-1:0];
         look_hit  = 1'b1;
@@ -198,7 +205,12 @@ module hsl_tbk_store #(
   end
 
   assign queue_room = ({1'b0, queue_count} + {2'b00, rd_inflight_q}) < QUEUE_DEPTH[2:0];
-  assign rd_go = !discard && queue_room && (rd_active_q || look_hit);
+  // The reader runs ahead of the merger over items whose end entry is
+  // written. An item still being written is read only once the merger
+  // expects it, because its walker then stops writing.
+  assign rd_is_next = (rd_item_q == next_id);
+  assign rd_start_ok = look_hit && (rd_is_next || ((look_match & dir_done_q) != {ITEMS{1'b0}}));
+  assign rd_go = !discard && queue_room && (rd_active_q || rd_start_ok);
   assign rd_slot = rd_active_q ? rd_slot_q : look_slot;
   assign rd_cross = rd_active_q && (rd_offset_q == PAGE_END);
   assign rd_page = !rd_active_q ? dir_first_q[look_slot] : rd_cross ? link_q[rd_page_q] : rd_page_q;
@@ -244,30 +256,39 @@ module hsl_tbk_store #(
   // Words read during RELEASE are dropped, and the queue drains itself.
   // Every read has a place reserved by queue_room.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire queue_in_ready;
+  wire               queue_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire queue_out_valid;
+  wire               queue_out_valid;
+  wire [QUEUE_W-1:0] queue_in_data;
+  wire [QUEUE_W-1:0] queue_out_data;
+  wire [ ITEM_W-1:0] arrive_item;
+
+  assign arrive_item   = rd_start_q ? item_rdata : arrive_item_q;
+  assign queue_in_data = {rd_inflight_item_q, arrive_item, entry_rdata};
 
   hsl_fifo #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(QUEUE_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (rd_inflight_q && !discard),
       .in_ready (queue_in_ready),
-      .in_data  (entry_rdata),
+      .in_data  (queue_in_data),
       .out_valid(queue_out_valid),
       .out_ready(out_ready || discard),
-      .out_data (out_runs),
+      .out_data (queue_out_data),
       .count    (queue_count)
   );
 
   assign out_valid = queue_out_valid && !discard;
-  assign out_item = next_id;
-  assign out_last = rd_last_q;
-  assign out_pen = rd_pen_q;
-  assign holds_next = look_hit || rd_active_q || rd_inflight_q || (queue_count != 2'd0);
+  assign {out_item, out_last, out_pen, out_runs} = queue_out_data;
+
+  // Queued items are in item order, so only the head and the word in
+  // flight can be the merger's next item.
+  assign holds_next = (rd_is_next && (look_hit || rd_active_q)) ||
+      (rd_inflight_q && (rd_inflight_item_q == next_id)) ||
+      (queue_out_valid && (out_item == next_id));
   assign idle = !rd_inflight_q && (queue_count == 2'd0);
 
   // PAGES FREED BY THE READER
@@ -308,6 +329,7 @@ module hsl_tbk_store #(
       rd_index_q     <= {COUNT_W{1'b0}};
       rd_inflight_q  <= 1'b0;
       rd_start_q     <= 1'b0;
+      rd_item_q      <= {HSL_ITEM_ID_W{1'b0}};
     end else if (clear || discard) begin
       dir_valid_q   <= {ITEMS{1'b0}};
       free_q        <= {PAGES{1'b1}};
@@ -316,6 +338,7 @@ module hsl_tbk_store #(
       rd_active_q   <= 1'b0;
       rd_inflight_q <= 1'b0;
       rd_start_q    <= 1'b0;
+      rd_item_q     <= {HSL_ITEM_ID_W{1'b0}};
     end else begin
       // spare page
       free_q <= free_q | freed;
@@ -347,7 +370,11 @@ module hsl_tbk_store #(
       rd_start_q    <= rd_go && !rd_active_q;
       if (rd_finish) begin
         rd_active_q          <= 1'b0;
+        rd_item_q            <= rd_item_q + {{(HSL_ITEM_ID_W - 1) {1'b0}}, 1'b1};
         dir_valid_q[rd_slot] <= 1'b0;
+      end else if (!rd_active_q && rd_is_next && item_done) begin
+        // the merger took the item from its walker
+        rd_item_q <= rd_item_q + {{(HSL_ITEM_ID_W - 1) {1'b0}}, 1'b1};
       end else if (rd_go) begin
         rd_active_q <= 1'b1;
         rd_slot_q   <= rd_slot;
@@ -370,10 +397,11 @@ module hsl_tbk_store #(
     if (write && !clear && !discard) begin
       dir_count_q[write_slot]  <= open_item ? COUNT_ONE : (dir_count_q[owner_slot_q] + COUNT_ONE);
       dir_single_q[write_slot] <= open_item;
+      dir_done_q[write_slot]   <= writer_end;
     end
+    rd_inflight_item_q <= rd_item_q;
     if (rd_start_q) begin
-      rd_last_q <= item_rdata[ITEM_W-1];
-      rd_pen_q  <= item_rdata[HSL_IPEN_W-1:0];
+      arrive_item_q <= item_rdata;
     end
   end
 
