@@ -252,7 +252,8 @@ module hsl_tbk_store_chk #(
     input logic                  holds_next,
     input logic [     ITEMS-1:0] dir_valid,
     input logic [     PAGES-1:0] free_pages,
-    input logic                  spare_valid
+    input logic                  spare_valid,
+    input logic [          15:0] rd_item
 );
 
   // SCOREBOARD
@@ -375,6 +376,11 @@ module hsl_tbk_store_chk #(
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_valid && store_take && merge_ready != '0));
 
+  // The reader never falls behind the merger, so a stored part of the
+  // merger's item is always found before its walker is taken.
+  a_reader_not_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) release_q || rd_item >= next_id);
+
   a_store_write_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store_ready));
 
@@ -423,5 +429,6 @@ bind hsl_tbk hsl_tbk_store_chk #(
     .holds_next       (store_holds_next),
     .dir_valid        (u_store.dir_valid_q),
     .free_pages       (u_store.free_q),
-    .spare_valid      (u_store.spare_valid_q)
+    .spare_valid      (u_store.spare_valid_q),
+    .rd_item          (u_store.rd_item_q)
 );
