@@ -38,7 +38,7 @@ Missed targets
      - most anchors of a repeat have valid far predecessors that the bound cannot exclude, so they stall for a rescan of 15 + n cycles, or 3 cycles when no row of the far store passes (``make test``). The longest stall of one anchor is 68 cycles in the large build and 77 in the small, which ``pea_chain_large`` and ``pea_chain_small`` reach and assert (``a_rescan_stall_max``). In the large build the best predecessor of the ``perf_lc_repeat`` tile lies in the window, and the tile meets the target. Chain scores stay exact.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75%
-     - 89.4% (alignment mode 44.4%, edit-distance mode 91.0%)
+     - 86.0% (alignment mode 45.1%, edit-distance mode 87.3%)
      - two 4,000-base reads on a bin of 40 listed bubbles (``make test``, ``perf_rows_large``). Edit-distance mode takes 96% of the mode cycles. Bubble paths run off their block on the first row that turns idle, ends go to any free walker and the filter reads path records ahead, which raised the figure from 56.7%. The traceback wait is 35,767 row-cycles (22,318 before these changes), all of them with an end that traceback does not take. A probe bound to the scheduler for one run, not committed, found the rows idle for 32% of the edit-distance row-cycles, nearly all of them while the scheduler held no item, so the filter does not supply items fast enough. Each item needs a record read on the filter's shared port 6 and each result three more accesses there (pair word, path record, pair word write), which we take to be the limit, but the port's share was not measured. The small build reaches 84.4% (alignment 89.7%, edit distance 84.0%, ``perf_rows_small``). The mode figures come from a probe that adds each cycle's busy rows to the array's mode of that cycle.
 
        Edit-distance mode was at 65.5% before its item order changed. The filter port probe of ``perf_rows`` then found the port holding an access in only 3% of the edit-distance cycles, so the port was not the limit. A trace of one run, not committed, showed all 16 rows busy until the filter had emitted its last item, and then five rows and later one for 67,000 cycles, running items of 1,600 to 2,000 query bases that had waited in a second slot behind other long items and were taken last. Reading the pairs in four passes by query gap class, the longest first, raised edit-distance mode to 95.0%, and 94.3% with the result fold. Reading listed bubbles before the searched pairs of the three shorter classes, which the three-path walkthrough needs (microarchitecture specification, Edit-distance items), gave 87.3% with the earlier item walk, and reading every listed bubble first gave 70.6%.
@@ -47,11 +47,11 @@ Missed targets
 
        Alignment mode had two attempts. The anchor stack of the item walk raised it from 48.6% to 65.0% (65.5% for both modes together), which was the figure before the walked-run store. Overlapped feeder lanes then gave 67.8% in alignment mode and 69.3% in edit-distance mode, but with them ``top_bubble_wide_large`` failed, so that change was taken out again (see the feeder lanes under Throughput limits). Each tile has about 220 items, 13.8 per row, so the item count is not the cause. The cause is one slow item at a time in ID order. In the second tile item 64 (54 query and 55 path bases) computes for 721 cycles, and 40 later items end before it. Traceback merges in ID order, so their ends fill the rows' four-entry end queues, the rows then hold their next ends (61,884 of the 79,896 busy row-cycles of alignment mode, against 18,012 computing), and the scheduler's shared queue waits behind rows whose two slots are taken, so items enter only every 9.5 and 10.6 cycles. Once the slow item ends, the walkers that took later items ahead hold them until they are merged, which leaves one walker for the next item, so traceback merges about one item per 12-cycle walk until it catches up. Each tile stays in alignment mode for another 1,784 and 1,548 cycles after its last item enters (``perf_rows`` prints these figures per tile). The walk and merge times come from a probe bound to ``hsl_tbk`` for one run with the overlapped lanes, not committed. Raising the figure needs either later items that do not wait for the slow one in traceback, or a slow item started earlier, and both change the item order rule of traceback (Item order).
 
-       The walked-run store of traceback (microarchitecture specification, Walked-run store) now takes the later items while the slow one computes. In ``perf_rows_large`` it cut alignment mode from 7,678 to 4,376 cycles and the traceback wait from 61,884 to 13,063 row-cycles, and each tile now ends 491 and 531 cycles after its last item enters. The figure fell to 44.4%, because a row that holds an end no longer counts as busy for long. Busy row-cycles fell from 79,896 to 31,084, of which 18,021 compute, and the rows now wait for items: alignment mode has 33,482 idle row-cycles while the scheduler holds an item and 5,450 while it holds none, and items enter every 7.6 and 7.9 cycles. The next limit is therefore the item intake and the feeds of the rows, not traceback. The small build has one walker, which the store does not change (``perf_rows_small``, alignment mode 89.7% in 8,599 cycles before and after).
+       The walked-run store of traceback (microarchitecture specification, Walked-run store) now takes the later items while the slow one computes. In ``perf_rows_large`` it cut alignment mode from 7,678 to 4,303 cycles and the traceback wait from 61,884 to 13,009 row-cycles, and each tile now ends 445 and 499 cycles after its last item enters. The figure fell to 45.1%, because a row that holds an end no longer counts as busy for long. Busy row-cycles fell from 79,896 to 31,040, of which 18,031 compute, and the rows now wait for items: alignment mode has 33,809 idle row-cycles while the scheduler holds an item and 3,999 while it holds none, and items enter every 7.7 and 7.9 cycles. The next limit is therefore the item intake and the feeds of the rows, not traceback. Edit-distance mode moved from 91.0% to 87.3% in the same run, all of it in the second tile (41,428 to 46,785 cycles). Traceback plays no part in that mode, and its second tile has moved by as much before with the start time of its items (Take-over priority in the design review). With the first store, which read an item only once the merger expected it, alignment mode took 4,376 cycles and edit-distance mode stayed at 91.0%. The small build has one walker, which the store does not change (``perf_rows_small``, alignment mode 89.7% in 8,599 cycles before and after).
    * - PE-row utilization on tiles of short bubbles, large build
      - 75%
-     - 67.5% (alignment mode 87.5%, edit-distance mode 25.1%)
-     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). Alignment mode takes 68% of the mode cycles. The traceback wait is 239,436 row-cycles, 75% of the busy row-cycles, all of them with an end that traceback does not take. The path-finder wait is 19,235 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 47 in alignment mode. Edit-distance mode stays near 25% in both tiles (25.0% and 25.1%). Its limit is described with the filter's item supply under Throughput limits, and this test does not measure it. The small build reaches 92.5% (alignment 93.9%, edit distance 89.4%, traceback wait 43,456 row-cycles, ``perf_rows_short_small``). Before the anchor-stack item walk and the edit-distance pass order the large build gave 43.3% (alignment 52.5%, edit distance 25.4%).
+     - 40.0% (alignment mode 51.1%, edit-distance mode 24.9%)
+     - two 4,000-base reads on a bin of 130 listed bubbles of alleles of 1 to 14 bases, with every pair spanning one bubble (``make test``, ``perf_rows_short_large``). With the walked-run store alignment mode takes 12,885 cycles (20,173 before) and the traceback wait is 62,297 row-cycles (239,436 before, 75% of the busy row-cycles then), all of them with an end that traceback does not take, because the slowest item holds 117 later items in the first tile and the store's 64 slots fill. The rows then wait for items (96,271 idle row-cycles in alignment mode with an item held by the scheduler), so the figure fell from 67.5% (alignment 87.5%) although the mode takes 36% fewer cycles. The path-finder wait is 19,235 cycles. The median item takes 46 cycles from take to end in edit-distance mode and 47 in alignment mode. Edit-distance mode stays near 25% in both tiles (25.0% and 25.1%). Its limit is described with the filter's item supply under Throughput limits, and this test does not measure it. The small build reaches 92.5% (alignment 93.9%, edit distance 89.4%, traceback wait 43,456 row-cycles, ``perf_rows_short_small``). Before the anchor-stack item walk and the edit-distance pass order the large build gave 43.3% (alignment 52.5%, edit distance 25.4%).
 
        A path feed walks the path record, then an entry word and one stretch per vertex with dependent buffer reads, and ends with a flush, so the lane takes 15.2 cycles per feed (2.0 in the record, 2.1 in the entry, 8.2 in the data and 2.0 in the flush, with 53 cycles of grant wait in the whole run). It had a path feed on offer in 9,336 of the 9,549 edit-distance cycles and took 614. At a mean of 63.1 cycles per item that keeps 4.1 rows busy, which is the measured figure. Placed items waiting for their path feed hold 105,101 of the 152,784 edit-distance row-cycles, so the rows' second slots and path queues fill, and a path whose row queue is full holds the scheduler's intake (7,098 cycles, 480 of them with a row idle). That is why the filter's items wait, not a placement rule. Giving waiting items an idle row ahead of the shared queue gave 24.4% (every waiting item), 25.1% (paths and second-slot items not yet fed) and 25.0% (paths alone). With these items 75% needs a path feed every 5.3 cycles, which needs overlapped feeds in the path lane or a second path lane (see the feeder lanes under Throughput limits).
    * - AXI bytes against equation 5 as written
