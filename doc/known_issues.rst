@@ -128,6 +128,9 @@ Timing not yet closed or not measured:
      * - push of a run onto the walker's stack
        - -24 ps (``tbk_large``)
        - fixed. The stack's address is picked by its state, because it writes only while filling and reads only while popping.
+     * - traceback dispatch from the lowest item not yet walked (``low_q`` to a walker's ``wk_state_q``)
+       - -25 ps (``tbk_large``, with the walked-run store)
+       - left as it is, because it meets by the layout estimate (+55 ps for the run, ``make synth SYNTH_ONLY="tbk_small tbk_large"``). Each row's head is compared with ``low_q`` and checked against the window, and the pick starts a walker in the same cycle. A window flag registered with each head would take the subtraction off the path.
      * - overflow penalty multiply (``cost_q``)
        - -50 ps (``tbk_small``)
        - fixed. The 12 by 8 multiplies are split over the two first steps of the penalty.

@@ -49,8 +49,8 @@ spad_small   ROWS=4                    8,661      135        40      61,775     
 spad_large   ROWS=16                   34,212     533        160     247,158     8           24
 gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
 gpf_large    ROWS=16                   92,012     23,119     7       33,922      3           32
-tbk_small    ROWS=4                    27,801     6,954      0       4,122       5           29
-tbk_large    ROWS=16                   109,335    27,084     0       16,176      10          29
+tbk_small    ROWS=4                    52,123     13,255     2       8,268       26          33
+tbk_large    ROWS=16                   137,042    33,387     2       20,592      55          31
 flt_small    ROWS=4, GLB_ROW_W=8       69,392     17,796     10      11,474      23          34
 flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288      31          33
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
@@ -60,7 +60,7 @@ chain_large  ROWS=16                   269,571    73,288     132     53,056     
 array_small  ROWS=4                    187,795    18,688     0       23,634      37          29
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
+The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. The ``hsl_tbk`` rows were measured again with the walked-run store in one run of ``make synth SYNTH_ONLY="tbk_small tbk_large"`` on 2 threads. The store adds two register-file macros and about 6,000 registers to each build, most of them in its directory and item RAM. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``.
 
 
 Failing paths
