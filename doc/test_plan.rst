@@ -255,7 +255,7 @@ Formal proofs
 
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys, in parallel up to ``JOBS``. Each proof has its own harness, which instances the smallest module that holds the property, drives its inputs freely under the interface rules written as assumptions, and states the property as immediate assertions. Ordering and loss are checked on abstract data: the harness marks one push or request chosen by the solver, counts the entries ahead of it and checks its data when it leaves. Each harness starts from one reset. A proof passes only when the engine ends in PASS, so a failed, undecided or timed-out proof fails the target.
 
-``make formal JOBS=1`` took 4 minutes 53 seconds (2 minutes 48 seconds of CPU) on the 8-core machine while its load average stood near 60. The longest proof, ``spad_ring_owner``, took 87 seconds, so with eight jobs the target is bounded by that proof. That run came before ``tbk_store_progress``, which took 124 seconds alone (``scripts/formal.sh`` with the name filter ``tbk_`` and one job), so it now bounds the target, and the whole target was not timed again.
+``make formal JOBS=1`` took 4 minutes 53 seconds (2 minutes 48 seconds of CPU) on the 8-core machine while its load average stood near 60. The longest proof, ``spad_ring_owner``, took 87 seconds, so with eight jobs the target is bounded by that proof. That run came before ``tbk_store_progress``, which took 79 seconds alone (``scripts/formal.sh`` with the name filter ``tbk_`` and one job), so it now bounds the target, and the whole target was not timed again.
 
 .. list-table::
    :header-rows: 1
