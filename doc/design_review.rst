@@ -694,7 +694,7 @@ Cases worked and judged not to be faults: a write granted in cycle t and a read 
 Walked-run store and path feeds
 -------------------------------
 
-The path feed change (microarchitecture: Rows and items, Edit-distance items, Feeder, Feed rate) answers finding LR-1 of the plan's own review.
+The path feed change (microarchitecture: Rows and items, Edit-distance items, Feeder, Feed rate) answers finding LR-1 of the plan's own review. Finding LR-2 of the plan's review of the layout revisions concerns the walked-run store of traceback (microarchitecture specification, Item order and Walked-run store).
 
 .. list-table::
    :header-rows: 1
@@ -710,6 +710,11 @@ The path feed change (microarchitecture: Rows and items, Edit-distance items, Fe
      - missed target
      - Each path lane fetches the first entry word of the next feed while it walks the current one, walks one buffer word per cycle, and keeps the last four topology words it read, so the shared words of a bubble's paths are read once per lane and every row's path is formed from them at its own offsets. The record header is no longer read, because the item's path length ends the walk. Two path lanes share port 5, so the buffer keeps seven requesters. The specification states the rate each build needs and the rate the feeder must reach (Feed rate), and what idle means for a bubble path (Rows and items).
      - ``seq_feed_rate`` (2.75 cycles per path feed against 3.0, every base checked), ``seq_feed_small``, ``seq_*``, ``top_bubble_wide_*`` (off-block check at the placement cycle), ``perf_rows_short_large`` (edit-distance mode from 18.2% to 38.2% at the same buffer latency, now held by the filter's item supply)
+   * - LR-2
+     - A full store hangs traceback unless two rules hold together. With only a store room kept back, every walker can hold a later item that waits for room while the merger's item ends with no walker free. With only a walker kept back, the merger's next item can sit in a walker that waits for room that only the merger frees.
+     - hang
+     - Both rules are in the specification and the RTL. One walker is kept for the lowest item not yet walked, and the merger takes its next item straight from the walker that holds it when the store holds none of it (microarchitecture specification, Item order and Walked-run store).
+     - ``tbk_store_s1``, ``tbk_store_s2`` and ``tbk_store_vl`` (store full of items and of pages behind a held item, RELEASE with the store full), ``tbk_store_progress`` (bounded progress at 2 walkers and 3 rows), ``a_merge_progress`` (``hsl_tbk_store_chk``) in every test that instances ``hsl_tbk``
 
 Review of the walked-run store and the path feeds
 -------------------------------------------------

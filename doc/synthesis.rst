@@ -51,8 +51,8 @@ spad_slice   -                         2,939      311        10      15,565     
 spad_net     ROWS=16                   10,310     1,088      0       1,581       301         7
 gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
 gpf_large    ROWS=16                   92,012     23,119     7       33,922      3           32
-tbk_small    ROWS=4                    27,867     6,979      0       4,131       0           30
-tbk_large    ROWS=16                   109,152    27,184     0       16,196      6           32
+tbk_small    ROWS=4                    52,123     13,255     2       8,268       26          33
+tbk_large    ROWS=16                   137,042    33,387     2       20,592      55          31
 flt_small    ROWS=4, GLB_ROW_W=8       69,392     17,796     10      11,474      23          34
 flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288      31          33
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
