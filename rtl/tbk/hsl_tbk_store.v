@@ -148,14 +148,46 @@ module hsl_tbk_store #(
     end
   end
 
-  assign owner_is_next = owner_valid_q && (walk_item[owner_q*HSL_ITEM_ID_W+:HSL_ITEM_ID_W] == next_id);
+  // WALKER SELECTS
+  // The selects compare the walker number instead of indexing, so a build of
+  // one walker never reads past its ports.
+  reg     [HSL_ITEM_ID_W-1:0] owner_item;
+  reg                         owner_writable;
+  reg     [HSL_ITEM_ID_W-1:0] writer_item;
+  reg     [      ENTRY_W-1:0] writer_pick;
+  reg                         writer_last;
+  reg     [   HSL_IPEN_W-1:0] writer_pen;
+  integer                     walker;
+
+  always @(*) begin
+    owner_item     = {HSL_ITEM_ID_W{1'b0}};
+    owner_writable = 1'b0;
+    writer_item    = {HSL_ITEM_ID_W{1'b0}};
+    writer_pick    = {ENTRY_W{1'b0}};
+    writer_last    = 1'b0;
+    writer_pen     = {HSL_IPEN_W{1'b0}};
+    for (walker = 0; walker < WALKERS; walker = walker + 1) begin
+      if (owner_q == walker[WALK_SEL_W-1:0]) begin
+        owner_item     = walk_item[walker*HSL_ITEM_ID_W+:HSL_ITEM_ID_W];
+        owner_writable = writable[walker];
+      end
+      if (writer == walker[WALK_SEL_W-1:0]) begin
+        writer_item = walk_item[walker*HSL_ITEM_ID_W+:HSL_ITEM_ID_W];
+        writer_pick = walk_runs[walker*ENTRY_W+:ENTRY_W];
+        writer_last = walk_last[walker];
+        writer_pen  = walk_pen[walker*HSL_IPEN_W+:HSL_IPEN_W];
+      end
+    end
+  end
+
+  assign owner_is_next = owner_valid_q && (owner_item == next_id);
   assign writer = owner_valid_q ? owner_q : first_writer;
-  assign writer_valid = owner_valid_q ? writable[owner_q] : first_any;
+  assign writer_valid = owner_valid_q ? owner_writable : first_any;
   assign open_item = !owner_valid_q;
   assign need_page = open_item || (owner_offset_q == PAGE_END);
   assign write_room = (!need_page || spare_valid_q) && (!open_item || slot_any);
   assign write = writer_valid && write_room;
-  assign writer_runs = walk_runs[writer*ENTRY_W+:ENTRY_W];
+  assign writer_runs = writer_pick;
   assign writer_end = writer_runs[ENTRY_W-1];
   assign write_slot = open_item ? slot_pick : owner_slot_q;
   assign write_page = need_page ? spare_q : owner_page_q;
@@ -249,7 +281,7 @@ module hsl_tbk_store #(
       .rd_data(item_rdata),
       .wr_en  (write && open_item),
       .wr_addr(slot_pick),
-      .wr_data({walk_last[writer], walk_pen[writer*HSL_IPEN_W+:HSL_IPEN_W]})
+      .wr_data({writer_last, writer_pen})
   );
 
   // OUTPUT QUEUE
@@ -391,7 +423,7 @@ module hsl_tbk_store #(
       link_q[owner_page_q] <= spare_q;
     end
     if (write && open_item && !clear && !discard) begin
-      dir_id_q[slot_pick]    <= walk_item[writer*HSL_ITEM_ID_W+:HSL_ITEM_ID_W];
+      dir_id_q[slot_pick]    <= writer_item;
       dir_first_q[slot_pick] <= spare_q;
     end
     if (write && !clear && !discard) begin
