@@ -743,13 +743,13 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - RS-3
      - The walker's step times and the store's size were stated for reads that return two cycles after the address is formed. With four cycles a gap step takes at least 8 cycles and an M step 12 or 13.
      - missed target
-     - The step times of Walk were restated for ``HSL_SPAD_TBK_LAT`` (8 cycles for a gap step, 12 or 13 for an M step, the reads of a step issued back to back). FIX_RS3
-     - COVER_RS3
+     - The step times of Walk were restated for ``HSL_SPAD_TBK_LAT`` (8 cycles for a gap step, 12 or 13 for an M step, the reads of a step issued back to back). The store was sized from the pile-up that ``perf_rows_large`` measures with the store in place, and a trial with 128 slots did not shorten alignment mode, because item intake is then the limit (Walked-run store).
+     - ``perf_rows_large`` (alignment-mode cycles and the store's peak from ``hsl_tbk_store_chk``), ``hsl_tbk_walk_chk`` (step cycles)
    * - RS-4
      - With one walker, as in the small build, only the lowest item not yet walked can be dispatched, so every walked item is already the merger's and the store is never written.
      - minor
-     - FIX_RS4
-     - COVER_RS4
+     - Not fixed. The store is built in both builds, so the small build carries its two RAMs and about 6,000 registers unused. Leaving it out when W = 1 needs the store's checker and the traceback testbench to follow the generate, and is listed in the known issues.
+     - ``tbk_store_small_s1`` (one walker, the store stays empty), listed in ``doc/known_issues.rst``
    * - PF2-1
      - The edit-distance reader follows each path record's next field, so with four cycles of read latency records are at least six cycles apart and the reader, not the feeder, caps the large build's edit-distance utilization on short items.
      - missed target
