@@ -788,7 +788,7 @@ Writing
   One walker at a time owns the write port, from the first entry of its item to the end entry. An item's first entry needs a free slot and a free page, and an entry that starts a new page needs a free page. The owner waits while none is free. The owner changes only between items, and among walkers that wait, the lowest walker takes the port. A walker never writes the item the merger expects. If the owner's item becomes the one the merger expects, it stops at once and gives up the port, and its remaining entries go straight to the merger.
 
 Reading
-  The store reads its items in item order, one entry per cycle, from the first page and through the page links, into a three-entry queue, as long as the queue has room for every read in flight. The queue carries each entry's item ID, penalty and last flag. The reader runs ahead of the merger over items whose end entry is written. It reads an item whose end is not yet written only once the merger expects it, because its walker then stops writing it, so the count of entries is final. A page is freed when the last of its entries is read, and the slot when the last entry written is read. When the merger takes an item's end from its walker, the reader moves past that item in the same cycle, so it is never behind the merger. A stored item whose end is written therefore reaches the merger right behind the item before it. An item that is read only once it is expected reaches the merger three cycles after the merger took the end entry of the item before.
+  The store reads its items in item order, one entry per cycle, from the first page and through the page links, into a three-entry queue, as long as the queue has room for every read in flight. The queue carries each entry's item ID, penalty and last flag, which are read from the item RAM with the item's first entry, so a slot freed at the item's last read can be written again at once. The reader runs ahead of the merger over items whose end entry is written. It reads an item whose end is not yet written only once the merger expects it, because its walker then stops writing it, so the count of entries is final. A page is freed when the last of its entries is read, and the slot when the last entry written is read. When the merger takes an item's end from its walker, the reader moves past that item in the same cycle, so it is never behind the merger. A stored item whose end is written therefore reaches the merger right behind the item before it. An item that is read only once it is expected reaches the merger three cycles after the merger took the end entry of the item before.
 
 Merger input
   The merger takes the item it expects from the store while the store holds any entry of it (a directory hit, an entry in the queue or a read in flight). Otherwise it takes it from the walker that holds it. An item that became the expected one while it was being written therefore comes first from the store and then from its walker, in order.
