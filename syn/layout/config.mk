@@ -68,12 +68,17 @@ export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 # clock tree end below the estimate.
 export HOLD_SLACK_MARGIN = 20
 
-# With 20 ps the path finder, traceback, sequencer and PE row controller ended
-# at -14, -11, -4 and -5 ps of hold at BC after routing, on register pairs of
-# the limit unit, FIFOs and windows, so they are repaired with a wider margin.
-ifneq ($(filter $(PNR_RUN),gpf_large tbk_large seq_large pea_row_large),)
+# With 20 ps the path finder, sequencer and PE row controller ended at -14, -4
+# and -5 ps of hold at BC after routing, on register pairs of the limit unit,
+# FIFOs and windows. They passed with a 60 ps margin before hold was repaired
+# after routing, and keep it.
+ifneq ($(filter $(PNR_RUN),gpf_large seq_large pea_row_large),)
 export HOLD_SLACK_MARGIN = 60
 endif
+
+# Hold is repaired once more on the extracted wires of the routed design,
+# because the estimate of global routing does not bound the routed hold slack.
+export POST_DETAIL_ROUTE_TCL = $(LAYOUT_DIR)/routed_hold.tcl
 
 # Per-corner reports and the count of unrouted nets for the report check.
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
