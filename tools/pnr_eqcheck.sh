@@ -23,6 +23,12 @@ for lib in $SYNTH_MACRO_LIBS; do
   macro_args+=(--lib "$lib_dir/$lib")
 done
 
+# Hardened blocks are compared at their pins, as the macros are, and each is
+# proved in its own run.
+for module in ${PNR_BLOCK_MODULES:-}; do
+  macro_args+=(--blackbox "$module")
+done
+
 # The checker refuses paths through links and inputs in its own folder, so it
 # runs in the real folder with its inputs one folder below.
 rm -rf "$eq_dir"

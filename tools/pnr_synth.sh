@@ -36,12 +36,22 @@ if [[ $parameters != - ]]; then
   done
 fi
 
+# HARDENED BLOCKS
+# Each block stays an instance, timed by its WC model after the macro libraries.
+block_args=()
+for module in ${PNR_BLOCK_MODULES:-}; do
+  block_args+=(--blackbox "$module")
+done
+for view in ${PNR_BLOCK_VIEWS:-}; do
+  lib_args+=(--lib "${view}_WC.lib")
+done
+
 # RUN
 rm -rf "$out_dir"
 mkdir -p "$out_dir"
 log=$out_dir/synth.log
 command=(gatesyn --top "$top" "${param_args[@]}" --language 1364-2005 -f "$file_list"
-  "${lib_args[@]}" "${dont_use_args[@]}" --sdc "$PNR_SDC" --reset rst_n --same-polarity
+  "${block_args[@]}" "${lib_args[@]}" "${dont_use_args[@]}" --sdc "$PNR_SDC" --reset rst_n --same-polarity
   --effort "$SYNTH_EFFORT" --threads "$PNR_THREADS" --stages "$out_dir/stages" -o "$out_dir/netlist.v")
 echo "+ gatesyn --top $top ${param_args[*]} -f $file_list --sdc $PNR_SDC --stages $out_dir/stages -o $out_dir/netlist.v > $log"
 echo "${command[*]}" >"$out_dir/command"
@@ -54,3 +64,15 @@ if [[ $status -ne 0 ]]; then
   grep -iE '^(error|fatal)' "$log" | head -20 >&2 || true
   exit 1
 fi
+
+# A block was laid out at the parameters of its own line, so its instances are
+# written without them (OUT-019) and name the block's abstract. A block that
+# the top instantiates with two sets of parameters cannot be one layout.
+for module in ${PNR_BLOCK_MODULES:-}; do
+  sets=$(grep -oE "^\s*$module #\(.*\) " "$out_dir/netlist.v" | sed -E 's/^\s*//' | sort -u | wc -l)
+  if [[ $sets -gt 1 ]]; then
+    echo "pnr_synth.sh: block $module is instantiated with $sets sets of parameters" >&2
+    exit 1
+  fi
+  sed -i -E "s/^(\s*$module) #\(.*\) /\1 /" "$out_dir/netlist.v"
+done

@@ -64,6 +64,8 @@ synth-runs:
 # Synthesis with the layout SDC, the stock flow on the router, the report check
 # and the equivalence check of the routed netlist, one run per line of PNR_LIST.
 # PNR_KEEP_SYNTH=1 lays out the netlist that an earlier run left, if there is one.
+# A run named in the blocks column of another line is laid out as a block and
+# leaves its abstract, which that line places as a macro.
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_LIST ?= syn/layout/runs.list
 PNR_ONLY ?=
@@ -77,32 +79,23 @@ PNR_THREADS ?= 4
 PNR_TIMEOUT ?= 7200
 PNR_TIMEOUT_top_small ?= 14400
 PNR_SYNTH := tools/pnr_synth.sh
-PNR_LAYOUT := tools/pnr_layout.sh
-PNR_EQCHECK := tools/pnr_eqcheck.sh
+PNR_RUN := tools/pnr_run.sh
 
-export PNR_CONFIG PNR_SDC PNR_CORES PNR_THREADS PNR_TIMEOUT_top_small
+export PNR_DIR PNR_LIST PNR_KEEP_SYNTH PNR_CONFIG PNR_SDC PNR_REPORT PNR_CORES PNR_THREADS PNR_TIMEOUT_top_small
 
 .PHONY: pnr-runs
 pnr-runs:
 	@mkdir -p $(PNR_DIR)
 	@failed=(); runs=(); \
-	while read -r name top parameters file_list utilization; do \
+	block_runs=" $$(grep -v '^#' $(PNR_LIST) | awk 'NF >= 6 && $$6 != "-" {gsub(",", " ", $$6); print $$6}' | tr '\n' ' ') "; \
+	while read -r name top parameters file_list utilization blocks; do \
 	  if [[ -n "$(PNR_ONLY)" && " $(PNR_ONLY) " != *" $$name "* ]]; then continue; fi; \
 	  runs+=("$(PNR_DIR)/$$name"); dir=$(PNR_DIR)/$$name; \
-	  results=$$dir/flow/results/asap7/$$name/base; \
 	  start=$$(date +%s); \
 	  limit=PNR_TIMEOUT_$$name; limit=$${!limit:-$(PNR_TIMEOUT)}; \
-	  if { [[ -n "$(PNR_KEEP_SYNTH)" && -f $$dir/synth/netlist.v ]] && echo "pnr: $$name keeps its netlist"; } \
-	    || $(PNR_SYNTH) $$top $$parameters $$file_list $$dir/synth; then synthesized=1; else synthesized=0; fi; \
-	  mkdir -p $$dir; echo "$(PNR_CORES)" > $$dir/cores; \
-	  if [[ $$synthesized == 1 ]] && PNR_TIMEOUT=$$limit PNR_UTILIZATION=$$utilization $(PNR_LAYOUT) $$name $$top $$dir/synth/netlist.v $$dir/flow; then \
-	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || failed+=("$$name:signoff"); \
-	    $(PNR_EQCHECK) $$top $$parameters $$file_list $$results/6_final.v $$dir/synth/stages $$dir/eq \
-	      || failed+=("$$name:eqcheck"); \
-	  else \
-	    failed+=("$$name:flow"); \
-	    python3 $(PNR_REPORT) run $$name $$dir/flow $$dir/layout.json || true; \
-	  fi; \
+	  block=0; [[ $$block_runs == *" $$name "* ]] && block=1; \
+	  PNR_TIMEOUT=$$limit PNR_BLOCK=$$block $(PNR_RUN) $$name $$top $$parameters $$file_list $$utilization $${blocks:--} $$dir \
+	    || failed+=("$$(cat $$dir/failed 2>/dev/null || echo $$name)"); \
 	  echo "$$(( $$(date +%s) - start ))" > $$dir/elapsed_s; \
 	done < <(grep -v '^#' $(PNR_LIST) | grep .); \
 	[[ $${#runs[@]} -gt 0 ]] || { echo "pnr: no run matches '$(PNR_ONLY)'"; exit 1; }; \
