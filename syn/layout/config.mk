@@ -17,16 +17,41 @@ export SDC_FILE = $(LAYOUT_DIR)/hsl_layout.sdc
 # MACROS
 # Every SRAM and register file that the RAM wrapper can map to, as modelled in rtl/models.
 LAYOUT_MACROS := $(sort $(basename $(notdir $(wildcard $(PROJECT_DIR)/rtl/models/fake*.v))))
-export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+LAYOUT_MACRO_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(LAYOUT_MACRO_LIBS) $(BLOCK_WC_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LAYOUT_MACRO_LIBS) $(BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LAYOUT_MACRO_LIBS) $(BLOCK_BC_LIBS)
+
+# HARDENED BLOCKS
+# A unit that a parent run places as a block (PNR_BLOCK=1) keeps its supply
+# grid and its signals on M5 and below. The parent's M6 straps reach its M5
+# supply pins across it, and the parent's signals pass over it on M6 and M7.
+ifeq ($(PNR_BLOCK),1)
+export PDN_TCL = $(LAYOUT_DIR)/block_pdn.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# A run with blocks gets the path stem of each block's abstract in
+# PNR_BLOCK_VIEWS (results folder and module), with the LEF, the timing model
+# of each corner and the GDS of the routed block beside it.
+ifneq ($(strip $(PNR_BLOCK_VIEWS)),)
+BLOCK_LEFS = $(addsuffix .lef,$(PNR_BLOCK_VIEWS))
+BLOCK_WC_LIBS = $(addsuffix _WC.lib,$(PNR_BLOCK_VIEWS))
+BLOCK_BC_LIBS = $(addsuffix _BC.lib,$(PNR_BLOCK_VIEWS))
+export ADDITIONAL_GDS = $(foreach view,$(PNR_BLOCK_VIEWS),$(dir $(view))6_final.gds)
+export PDN_TCL = $(LAYOUT_DIR)/top_pdn.tcl
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 5
+export MACRO_PLACE_HALO = 5 5
+export CORE_MARGIN = 4
+endif
 
 # FLOORPLAN
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),50)
