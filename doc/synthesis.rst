@@ -464,13 +464,13 @@ Layout
 
 ``make pnr`` synthesizes each run for layout, takes the netlist through the stock OpenROAD flow scripts on ASAP7 to a routed and filled layout and a merged GDS, reads the reports, and proves the routed netlist equal to its RTL. It then runs the gate-level checks of ``make gls`` (below). It is not part of the per-landing CI. The tools behind each step are listed in ``tools/README.rst``.
 
-The small build is laid out whole (``hsl_top_small``). The large build is too large to lay out whole in the time a run may take, so it is laid out unit by unit at its own parameters (runs ``*_large``), each unit with the same config and SDC. ``hsl_pea`` of the large build has 1.68 million cells, more than a run can route in a few hours here, so it is laid out by its parts:
+The small build is laid out whole (``hsl_top_small``), and a hierarchical layout from its units as hardened blocks is prepared (Whole small build, below). The large build is too large to lay out whole in the time a run may take, so it is laid out unit by unit at its own parameters (runs ``*_large``), each unit with the same config and SDC. ``hsl_pea`` of the large build has 1.68 million cells, more than a run can route in a few hours here, so it is laid out by its parts:
 
 - ``pea_pes_large``: one row of 12 PEs (``hsl_pea_array`` with one row). The 16 rows of the array are 16 copies of it, apart from their place in the shift chain.
 - ``pea_row_large``: one row controller (``hsl_pea_row``) with its sequence buffer and four extension lanes. There is one per row.
 - ``pea_chain_large``: the chaining control (``hsl_pea_chain`` with 16 rows) with the rescan lane and the far store.
 
-The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of these runs. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. ``make pnr-runs`` runs the same lines without the gate-level checks. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures, the core count and the wall time of each stage.
+The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of these runs. Line ``pea_glue_small`` lays them out at the small build's four rows, around the chaining control and the PE array as hardened blocks (Hardened blocks, below). ``hsl_pea_chain`` does not elaborate with one row, and the PE array of 16 rows is too large for a block run here, so the glue has no large-build line. ``hsl_spad`` of the large build places its 16 row slices as blocks (``spad_slice_large``) around the traceback network. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. ``make pnr-runs`` runs the same lines without the gate-level checks. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures, the core count and the wall time of each stage.
 
 Setup
 ~~~~~
@@ -479,7 +479,8 @@ Setup
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
 - The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` gives that clock the mean insertion delay of the unit's own tree as source latency and then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
 - The reset input is a false path, because it only feeds the reset synchronizer. Until clock tree synthesis only data pins are timed, because the synchronized reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are timed in every later stage and at sign-off.
-- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``), because routed parasitics end below the estimate of global routing. ``gpf_large``, ``seq_large``, ``tbk_large`` and ``pea_row_large`` missed hold at BC after routing with 20 ps, so they use 60 ps. The flow runs no hold repair after detailed routing.
+- Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis and after global routing. ``gpf_large``, ``seq_large`` and ``pea_row_large`` missed hold at BC after routing with 20 ps, and they keep the 60 ps with which they passed.
+- Hold is repaired once more on the routed design, because the estimate of global routing does not bound the routed hold slack. ``syn/layout/routed_hold.tcl`` runs after detailed routing. It extracts the routed wires, and if either corner misses hold it repairs hold to a 5 ps margin, places the new cells, updates the global routes of the nets it touched and routes them again in detail. It repeats this up to three times and stops as soon as both corners meet. A run that meets hold after routing is left as it was.
 - Pins are placed on M4 and M5 and may take every track. ``dma_large`` has 2,622 port bits on a core of 108 um, so its pins keep one free track between them and use M6 and M7 as well.
 - Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large`` and ``pea_row_large`` keep their rows 10 um from their fakeregfile_128x64 macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in, and only these two runs use the blockage.
 - ``top_small`` has settings of its own to bound its run time, each with its reason in the config: placement that is not timing driven, repair of the worst 5% of violating endpoints in each pass, no last-gasp repair and at most 30 router passes. Its flow has a limit of 14,400 s, and every other run 7,200 s (``PNR_TIMEOUT``).
@@ -492,57 +493,89 @@ Results
 
 Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a machine shared with other jobs. Cores is the number the router was given (``PNR_CORES``), and synthesis and equivalence ran on as many threads. Every row is from ``make pnr-runs PNR_ONLY=<run>`` on the config and SDC as committed, unless its note says otherwise.
 
-===============  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
-Run              Stage reached     Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Cores  Time (s)
-===============  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
-cmd_large        final report      14,913   0       2,002       +276.1    +65.8    +593.6    +15.6    0    0         proved       1      77
-prf_large        final report      15,455   0       2,179       +174.6    +66.8    +746.2    +17.2    0    0         proved       1      77
-dma_large        final report      24,697   4       4,535       +218.3    +65.8    +504.4    +5.1     0    0         proved       1      119
-rmq_large        final report      59,472   248     32,774      +337.4    +52.6    +623.4    +0.6     0    0         proved       1      286
-flt_large        final report      86,483   10      13,587      +98.0     +39.4    +456.3    +4.3     0    0         proved       1      310
-gpf_large        final report      141,661  7       38,650      +66.8     +59.8    +412.5    +1.0     0    0         proved       1      454
-seq_large        final report      147,032  0       18,243      +83.7     +73.1    +450.9    +4.3     0    0         proved       1      541
-tbk_large        final report      172,709  0       21,428      +123.2    +59.4    +631.5    -0.8     0    0         proved       1      472
-pea_pes_large    final report      52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1      235
-pea_row_large    final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1      292
-pea_chain_large  final report      335,947  132     61,275      +133.0    +49.9    +508.4    -23.2    0    0         proved       2      1,037
-spad_large       clock tree                                                                                          not run      1      4,810
-glb_large        clock tree                                                                                          not run      2      2,581
-top_small        global placement                                                                                    not run      2
-===============  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =====  ========
+The RTL column tells which RTL a row was made on. Rows marked 1-cycle are on the RTL with one-cycle buffer reads and one scratchpad, before the pipelined global buffer, the scratchpad slices, traceback's walked-run store, the feeder's multicast path feeds and the register stage in the far window's leaf sums. Rows marked pipelined are on that RTL with the pipelined global buffer and the scratchpad slices. Rows of 1-cycle units that were not run again keep their figures from before the hold repair after routing.
 
-The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped or when the figures were taken, and its figure is the time until then.
+================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
+Run               Stage reached     Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  RTL        Cores  Time (s)
+================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
+cmd_large         final report      14,913   0       2,002       +276.1    +65.8    +593.6    +15.6    0    0         proved       1-cycle    1      311
+prf_large         final report      15,455   0       2,179       +174.6    +66.8    +746.2    +17.2    0    0         proved       1-cycle    1      77
+dma_large         final report      24,697   4       4,535       +218.3    +65.8    +504.4    +5.1     0    0         proved       1-cycle    1      119
+rmq_large         final report      59,472   248     32,774      +337.4    +52.6    +623.4    +0.6     0    0         proved       1-cycle    1      286
+flt_large         final report      86,483   10      13,587      +98.0     +39.4    +456.3    +4.3     0    0         proved       1-cycle    1      310
+gpf_large         final report      141,661  7       38,650      +66.8     +59.8    +412.5    +1.0     0    0         proved       1-cycle    1      454
+seq_large         final report      147,032  0       18,243      +83.7     +73.1    +450.9    +4.3     0    0         proved       1-cycle    1      541
+tbk_large         final report      119,837  0       17,281      +175.3    +57.4    +652.2    +18.4    0    0         proved       1-cycle    1      2,259
+pea_pes_large     final report      52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1-cycle    1      235
+pea_row_large     final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1-cycle    1      292
+pea_chain_large   final report      337,392  132     61,320      +132.2    +49.8    +507.7    +13.5    0    0         proved       1-cycle    2      4,569
+GLB_ROW
+SPAD_ROWS
+top_small         global placement                                                                                    not run      1-cycle    2
+================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
 
-===============  =============  ==========  =============  ==============  ================  ==================  ==========
-Run              floorplan (s)  macros (s)  placement (s)  clock tree (s)  global route (s)  detailed route (s)  finish (s)
-===============  =============  ==========  =============  ==============  ================  ==================  ==========
-cmd_large        2              1           11             5               4                 5                   5
-prf_large        3              0           12             7               4                 6                   4
-dma_large        4              5           21             10              9                 14                  8
-rmq_large        12             38          46             26              27                50                  20
-flt_large        10             6           56             38              27                36                  24
-gpf_large        11             12          82             93              43                50                  27
-seq_large        15             1           108            91              62                58                  31
-tbk_large        14             1           105            70              49                57                  31
-pea_pes_large    7              0           46             28              20                23                  13
-pea_row_large    7              8           44             40              29                37                  17
-pea_chain_large  33             20          145            123             71                88                  52
-spad_large       31             635         1,785          1,541           634 (stopped)
-glb_large        16             119         606            447             1,347
-top_small        151            232         334 (stopped)
-===============  =============  ==========  =============  ==============  ================  ==================  ==========
+The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped or when the figures were taken, and its figure is the time until then. The runs of ``cmd_large``, ``tbk_large``, ``pea_chain_large`` and the pipelined units shared the machine at a load of 15 to 34 on 8 cores, so their steps took three to ten times as long as in the earlier runs. Detailed route includes the hold repair after routing.
+
+================  =============  ==========  =============  ==============  ================  ==================  ==========
+Run               floorplan (s)  macros (s)  placement (s)  clock tree (s)  global route (s)  detailed route (s)  finish (s)
+================  =============  ==========  =============  ==============  ================  ==================  ==========
+cmd_large         7              2           41             24              19                40                  19
+prf_large         3              0           12             7               4                 6                   4
+dma_large         4              5           21             10              9                 14                  8
+rmq_large         12             38          46             26              27                50                  20
+flt_large         10             6           56             38              27                36                  24
+gpf_large         11             12          82             93              43                50                  27
+seq_large         15             1           108            91              62                58                  31
+tbk_large         52             3           434            213             216               524                 136
+pea_pes_large     7              0           46             28              20                23                  13
+pea_row_large     7              8           44             40              29                37                  17
+pea_chain_large   175            109         550            491             422               783                 165
+GLB_TIME
+SPAD_TIME
+top_small         151            232         334 (stopped)
+================  =============  ==========  =============  ==============  ================  ==================  ==========
 
 Notes on the runs:
 
-- The rows are of the final RTL of every unit. ``cmd_large``, ``prf_large``, ``dma_large``, ``rmq_large``, ``flt_large``, ``gpf_large``, ``seq_large``, ``pea_pes_large`` and ``pea_row_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``), the input ``cmd_prf_index`` into ``read_high_q`` (``hsl_prf``), the write splitter's address register into its own upper bits (``hsl_dma``, ``u_wr.u_split.cur_addr_q``), the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``), the input ``seq_xcmd`` into the write-back state (``hsl_flt``) and the input ``chain_row_group`` into a PE's lane bank (``hsl_pea_array``). The port clock took 140 to 307 ps of latency in these runs.
+- ``cmd_large``, ``prf_large``, ``dma_large``, ``rmq_large``, ``flt_large``, ``gpf_large``, ``seq_large``, ``pea_pes_large`` and ``pea_row_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``), the input ``cmd_prf_index`` into ``read_high_q`` (``hsl_prf``), the write splitter's address register into its own upper bits (``hsl_dma``, ``u_wr.u_split.cur_addr_q``), the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``), the input ``seq_xcmd`` into the write-back state (``hsl_flt``) and the input ``chain_row_group`` into a PE's lane bank (``hsl_pea_array``). The port clock took 140 to 307 ps of latency in these runs.
+- ``cmd_large`` was run again with the hold repair after routing. Its routed design met hold at both corners before the repair (+15.6 ps at BC), so the step only extracted the wires, and every figure is as before. The other passing rows were not run again. Their final reports, which extract the same wires after the fillers are placed, met hold at both corners, so we expect the step to leave them as they are, but no run has confirmed it.
+- ``tbk_large`` and ``pea_chain_large`` pass with the hold repair after routing. Both were run on the 1-cycle RTL, which is being changed for the walked-run store of traceback and the far window of the chaining control, so their figures show the effect of the flow change and must be measured again on the new RTL. ``tbk_large`` now uses the common 20 ps margin. It ended routing at -11.0 ps of hold at BC with 123 endpoints below zero, at its output ports (``tbk_flt_run``) and in the end FIFOs (``g_end[9].u_end``), and one round with 56 buffers and 459 resized cells brought it to +18.3 ps. It has 119,837 cells, where the 60 ps margin gave 172,709 and still missed by 0.75 ps. ``pea_chain_large`` ended routing at -23.3 ps with 2,204 endpoints below zero, and one round with 1,445 buffers and 3,711 resized cells brought it to +13.4 ps. The worst hold endpoint at BC is still the rescan store, from ``u_rescan.wr_state_q`` into a state macro. Both reroutes left no DRC violation, and the time of ``tbk_large`` adds the 123 s of synthesis of a first start that stopped on a config error.
 - ``dma_large`` took nine attempts. The 394 to 403 violations of the first three lay at the pin edge of one fakeregfile_128x64 macro, not at the unit's ports, and spreading the pins over every second track of M4 to M7 did not move them. With rows 6 um and then 10 um from the macros the router left 2 and then none, until the port clock changed synthesis and the macros were placed again (327). Vias from M5 onto the macro pins then shorted on the one M5 track above them, so ``regfile_pins.tcl`` blocks M5 there. A first version that also blocked M6 left 4,140 violations.
 - ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
-- ``gpf_large``, ``seq_large`` and ``tbk_large`` route clean, meet setup at both corners and hold at WC, and are proved equal to their RTL, but with the common 20 ps hold margin they ended at -14.1, -4.3 and -10.7 ps of hold at BC, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``), of the scheduler's queues and of the end FIFOs (``g_end[9].u_end``). They are repaired with a 60 ps margin, and their rows are the second attempt. ``gpf_large`` and ``seq_large`` then pass, with +1.0 and +4.3 ps at BC, and ``tbk_large`` misses by 0.75 ps on one endpoint of the same FIFOs, with 172,709 cells against 119,781, most of the difference hold buffers.
-- ``pea_chain_large`` routes clean, meets setup at both corners and hold at WC, and is proved equal to its RTL, but misses hold at BC by 23.2 ps from the rescan store's row register into its macro (``u_rescan.g_store[10].store_row_q`` into ``u_lane``), with at least 10 such endpoints below zero at BC only. Two attempts on the PE RTL before the last change ended at -13.6 ps with a 50 ps hold margin on every unit and at -28.6 ps with 20 ps, on the same kind of path.
-- ``pea_row_large`` passed on the row controller before the item length fix. On the final RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-- ``spad_large`` misses by far. Its 16 row ports reach 160 macros over a die of about 700 um. In the first attempt, with the ideal port clock, clock tree repair ended at -1,456 ps of setup and -861 ps of hold. With the port clock (870.6 ps of latency) it ended at -1,487 ps and -194 ps after 39,098 hold buffers, and global routing was stopped after four of its extra passes with 8.4 million tracks of overflow. The worst path runs from the input ``pea_spad_wdata`` to the write data of a bank macro (-1,348 ps before repair), 71% of the period besides the port delays. These paths cross the die between a port and its bank in one cycle, so they need a register stage near the banks in the RTL, not a layout setting.
-- ``glb_large`` misses. The row above is its first attempt, with the ideal port clock: clock tree repair ended at -1,481 ps of setup and -757 ps of hold, stopped at its limit of 58,966 hold buffers, and global routing failed on congestion (6% of the die over capacity, up to 149%). The worst path runs from a bank's ``row_sel_q`` through the bank read mux to ``rdata`` (-1,459 ps), 71% of the period besides the port delays, across a die of 863 um. The clock tree had 844 to 1,117 ps of latency. A second attempt, at a placement density of 0.35, was stopped in global placement after 41 minutes, and a third on the committed config after resizing (600 s of global placement on one core), both to free cores for the final RTL.
-- ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) runs on the final RTL with the run-time settings of the config. The final RTL of the last units landed at about 07:05 UTC, after which the unit runs above had the cores first. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled. The second start, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``), is the row above: it was in the resizing step after global placement when these figures were taken at 07:55 UTC, so no routed figure, DRC count or equivalence check exists for it, and whether its settings bring a whole run within four hours is not yet known.
+- ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
+- ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
+GLB_NOTE
+SPAD_NOTE
+- ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) was started on the 1-cycle RTL with the run-time settings of the config, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``). It was in the resizing step after global placement when it was stopped, so no routed figure, DRC count or equivalence check exists for it. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled.
+
+Hardened blocks
+~~~~~~~~~~~~~~~
+
+A run can place other runs as hardened blocks. The last column of ``syn/layout/runs.list`` names them, and each block is an earlier line of the list laid out with the same config and SDC. ``make pnr-blocks PNR_ONLY=<run>`` lays out the blocks of each named run first and then the run itself, and ``make pnr-runs`` does the same in the order of the list.
+
+- A block keeps its supply grid and its signals on M5 and below (``syn/layout/block_pdn.tcl``, ``MAX_ROUTING_LAYER``). Its M5 stripes and its M4 and M5 ring are pins.
+- After its own checks, the block run writes its abstract with the stock flow's ``generate_abstract`` step: a LEF view that blocks every layer it uses, a timing model at WC and at BC, and its GDS. The timing models include the insertion delay of the block's clock tree, which the parent's clock tree synthesis balances against its own sinks.
+- The parent is synthesized with each block module as a black box, timed by its WC model, and its instances lose their parameters, because the block was laid out at the parameters of its own line. A block module that the parent instantiates with two sets of parameters is refused, because one layout cannot serve both.
+- The parent places the blocks as macros with a halo of 5 um. Its M6 straps run across them and reach their M5 supply pins (``syn/layout/top_pdn.tcl``), and its own signals pass over them on M6 and M7. SRAM and register-file macros in the parent keep their M4 to M5 connection.
+- Equivalence compares the blocks at their pins, and each block is proved in its own run.
+
+Within a block, ports are still timed against the 500 ps budgets of the SDC. In the parent, the real paths between blocks are timed through the models, so a wire between two units is checked once, end to end, and not in two halves.
+
+Whole small build
+~~~~~~~~~~~~~~~~~
+
+The flat run of the whole small build (``top_small``) did not get past clock tree synthesis (Results, below). Line ``top_blocks_small`` lays the build out hierarchically instead, with ``make pnr-blocks PNR_ONLY=top_blocks_small``:
+
+- every unit of the small build is a block at its own parameters (``cmd_small`` to ``glb_small``), and so are the chaining control (``pea_chain_small``) and the PE array (``pea_pes_small``) of ``hsl_pea``;
+- the top level holds the reset synchronizer, the wiring between the units, the glue of ``hsl_pea`` (array owner, range tree update register and edit-distance merge) and the four row controllers of ``hsl_pea``, which stay flat.
+
+The row controllers stay flat because each carries its row index as a parameter (``ROW_INDEX``), so the four rows are four different netlists and cannot share one layout. If the row index were an input port tied in ``hsl_pea``, one block run of ``hsl_pea_row`` would serve all four rows and the top level would shrink to the glue alone.
+
+The blocks are 14 runs of 12,000 to 190,000 cells. Judged by the large build's unit runs, each takes under an hour on 2 cores, and they can run side by side. The top level then holds about 310,000 cells of row controllers, 8 register-file macros and 12 blocks, which is the size of ``pea_chain_large``. None of these runs has been made. The following must be checked when they are:
+
+- The reset input of every unit is a false path in the unit's SDC, so the block models have no arc on ``rst_n`` and the reset net from the synchronizer to the blocks is not timed at the top. The block runs should time ``rst_n`` as a data input before the top level is signed off.
+- The port clock of the top level takes the mean insertion delay of the top's own registers, which are mostly those of the row controllers.
+- The blocks route on four layers (M2 to M5). ``pea_pes_small`` and ``pea_chain_small`` are laid out at 40% utilization for that reason, and a unit that routed with 50% on six layers may need less.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
