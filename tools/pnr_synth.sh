@@ -69,7 +69,7 @@ fi
 # written without them (OUT-019) and name the block's abstract. A block that
 # the top instantiates with two sets of parameters cannot be one layout.
 for module in ${PNR_BLOCK_MODULES:-}; do
-  sets=$(grep -oE "^\s*$module #\(.*\) " "$out_dir/netlist.v" | sed -E 's/^\s*//' | sort -u | wc -l)
+  sets=$({ grep -oE "^\s*$module #\(.*\) " "$out_dir/netlist.v" || true; } | sed -E 's/^\s*//' | sort -u | wc -l)
   if [[ $sets -gt 1 ]]; then
     echo "pnr_synth.sh: block $module is instantiated with $sets sets of parameters" >&2
     exit 1
