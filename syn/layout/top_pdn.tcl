@@ -26,10 +26,21 @@ define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro -cells $block_mast
 add_pdn_connect -grid {blocks} -layers {M5 M6}
 
 # MEMORY MACROS
-# The supply pins of the SRAM and register-file macros are on M4.
-define_pdn_grid -name {macro_upright} -voltage_domains {CORE} -macro \
-  -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid {macro_upright} -layers {M4 M5}
-define_pdn_grid -name {macro_turned} -voltage_domains {CORE} -macro \
-  -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid {macro_turned} -layers {M4 M5}
+# The supply pins of the SRAM and register-file macros are on M4. A grid that
+# no instance takes is not created, so these are defined only where the run
+# places such macros itself.
+set memory_macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock] && [lsearch -exact $block_masters [$master getName]] < 0} {
+    incr memory_macros
+  }
+}
+if {$memory_macros > 0} {
+  define_pdn_grid -name {macro_upright} -voltage_domains {CORE} -macro \
+    -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
+  add_pdn_connect -grid {macro_upright} -layers {M4 M5}
+  define_pdn_grid -name {macro_turned} -voltage_domains {CORE} -macro \
+    -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0} -default
+  add_pdn_connect -grid {macro_turned} -layers {M4 M5}
+}
