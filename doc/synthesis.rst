@@ -509,31 +509,35 @@ tbk_large         final report      119,837  0       17,281      +175.3    +57.4
 pea_pes_large     final report      52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1-cycle    1      235
 pea_row_large     final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1-cycle    1      292
 pea_chain_large   final report      337,392  132     61,320      +132.2    +49.8    +507.7    +13.5    0    0         proved       1-cycle    2      4,569
-GLB_ROW
-SPAD_ROWS
+glb_large         global placement  123,477  128                                                                      not run      pipelined  2      4,070
+spad_slice_large  final report      13,842   10      17,063      +14.4     +32.2    +374.8    +17.4    0    0         proved       pipelined  1      1,464
+spad_net_large    final report      16,967   0       2,109       +387.1    +56.6    +542.4    +19.9    0    0         proved       pipelined  2      159
+spad_large        clock tree        10,507   16                                                                       not run      pipelined  1      2,230
 top_small         global placement                                                                                    not run      1-cycle    2
 ================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
 
 The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped or when the figures were taken, and its figure is the time until then. The runs of ``cmd_large``, ``tbk_large``, ``pea_chain_large`` and the pipelined units shared the machine at a load of 15 to 34 on 8 cores, so their steps took three to ten times as long as in the earlier runs. Detailed route includes the hold repair after routing.
 
-================  =============  ==========  =============  ==============  ================  ==================  ==========
-Run               floorplan (s)  macros (s)  placement (s)  clock tree (s)  global route (s)  detailed route (s)  finish (s)
-================  =============  ==========  =============  ==============  ================  ==================  ==========
-cmd_large         7              2           41             24              19                40                  19
-prf_large         3              0           12             7               4                 6                   4
-dma_large         4              5           21             10              9                 14                  8
-rmq_large         12             38          46             26              27                50                  20
-flt_large         10             6           56             38              27                36                  24
-gpf_large         11             12          82             93              43                50                  27
-seq_large         15             1           108            91              62                58                  31
-tbk_large         52             3           434            213             216               524                 136
-pea_pes_large     7              0           46             28              20                23                  13
-pea_row_large     7              8           44             40              29                37                  17
-pea_chain_large   175            109         550            491             422               783                 165
-GLB_TIME
-SPAD_TIME
+================  =============  ==========  ===============  ==============  ================  ==================  ==========
+Run               floorplan (s)  macros (s)  placement (s)    clock tree (s)  global route (s)  detailed route (s)  finish (s)
+================  =============  ==========  ===============  ==============  ================  ==================  ==========
+cmd_large         7              2           41               24              19                40                  19
+prf_large         3              0           12               7               4                 6                   4
+dma_large         4              5           21               10              9                 14                  8
+rmq_large         12             38          46               26              27                50                  20
+flt_large         10             6           56               38              27                36                  24
+gpf_large         11             12          82               93              43                50                  27
+seq_large         15             1           108              91              62                58                  31
+tbk_large         52             3           434              213             216               524                 136
+pea_pes_large     7              0           46               28              20                23                  13
+pea_row_large     7              8           44               40              29                37                  17
+pea_chain_large   175            109         550              491             422               783                 165
+glb_large         123            579         3,200 (stopped)
+spad_slice_large  17             429         94               60              97                451                 62
+spad_net_large    5              1           27               15              11                19                  9
+spad_large        46             173         1,513            440 (stopped)
 top_small         151            232         334 (stopped)
-================  =============  ==========  =============  ==============  ================  ==================  ==========
+================  =============  ==========  ===============  ==============  ================  ==================  ==========
 
 Notes on the runs:
 
@@ -544,8 +548,10 @@ Notes on the runs:
 - ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
 - ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
 - ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-GLB_NOTE
-SPAD_NOTE
+- ``glb_large`` was run on the pipelined buffer (the glb branch merged for the run, with its unit tests ``glb_s1`` and ``glb_small_s2`` passing). Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps.
+- ``spad_slice_large`` is one row slice of the pipelined scratchpad (the spad branch merged for the run, with ``spad_s1`` and ``spad_eight_s2`` passing), laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
+- ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
+- ``spad_large`` places the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
 - ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) was started on the 1-cycle RTL with the run-time settings of the config, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``). It was in the resizing step after global placement when it was stopped, so no routed figure, DRC count or equivalence check exists for it. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled.
 
 Hardened blocks
@@ -561,6 +567,11 @@ A run can place other runs as hardened blocks. The last column of ``syn/layout/r
 
 Within a block, ports are still timed against the 500 ps budgets of the SDC. In the parent, the real paths between blocks are timed through the models, so a wire between two units is checked once, end to end, and not in two halves.
 
+``spad_large`` is the one parent run made so far. Its flow reached clock tree synthesis with the 16 slice blocks placed and powered, so the abstracts, the black-box synthesis and the supply grids work together, but the run showed two points to settle before the next parent run:
+
+- The core of a parent is sized at its utilization over the whole area of its blocks, so 50% left half of a 1,236 um die empty and stretched every wire from the pins to the blocks. A parent with large blocks needs a higher utilization.
+- The parent's port clock takes the mean insertion delay of every clock pin, and in ``spad_large`` that mean (1,556 ps) came from a tree of 847 to 1,577 ps, which reaches the blocks' own trees through their models.
+
 Whole small build
 ~~~~~~~~~~~~~~~~~
 
@@ -575,7 +586,7 @@ The blocks are 14 runs of 12,000 to 190,000 cells. Judged by the large build's u
 
 - The reset input of every unit is a false path in the unit's SDC, so the block models have no arc on ``rst_n`` and the reset net from the synchronizer to the blocks is not timed at the top. The block runs should time ``rst_n`` as a data input before the top level is signed off.
 - The port clock of the top level takes the mean insertion delay of the top's own registers, which are mostly those of the row controllers.
-- The blocks route on four layers (M2 to M5). ``pea_pes_small`` and ``pea_chain_small`` are laid out at 40% utilization for that reason, and a unit that routed with 50% on six layers may need less.
+- The blocks route on four layers (M2 to M5). ``spad_slice_large`` needed 35% instead of 50% for that reason, ``pea_pes_small`` and ``pea_chain_small`` are set to 40%, and other units that routed at 50% on six layers may need less.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
