@@ -475,7 +475,7 @@ The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of
 Setup
 ~~~~~
 
-- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization, 35% for ``dma_large`` and 40% for ``rmq_large`` (``syn/layout/runs.list``).
+- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization, 35% for ``dma_large`` and ``spad_slice_large``, 40% for ``rmq_large`` and the PE blocks of the small build, and 30% for ``spad_net_large`` (``syn/layout/runs.list``).
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
 - The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` gives that clock the mean insertion delay of the unit's own tree as source latency and then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
 - The reset input is a false path, because it only feeds the reset synchronizer. Until clock tree synthesis only data pins are timed, because the synchronized reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are timed in every later stage and at sign-off.
@@ -548,8 +548,8 @@ Notes on the runs:
 - ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
 - ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
 - ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-- ``glb_large`` was run on the pipelined buffer (the glb branch merged for the run, with its unit tests ``glb_s1`` and ``glb_small_s2`` passing). Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps.
-- ``spad_slice_large`` is one row slice of the pipelined scratchpad (the spad branch merged for the run, with ``spad_s1`` and ``spad_eight_s2`` passing), laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
+- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps.
+- ``spad_slice_large`` is one row slice of the pipelined scratchpad, whose unit tests ``spad_s1`` and ``spad_eight_s2`` pass, laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
 - ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
 - ``spad_large`` places the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
 - ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) was started on the 1-cycle RTL with the run-time settings of the config, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``). It was in the resizing step after global placement when it was stopped, so no routed figure, DRC count or equivalence check exists for it. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled.
@@ -582,7 +582,7 @@ The flat run of the whole small build (``top_small``) did not get past clock tre
 
 The row controllers stay flat because each carries its row index as a parameter (``ROW_INDEX``), so the four rows are four different netlists and cannot share one layout. If the row index were an input port tied in ``hsl_pea``, one block run of ``hsl_pea_row`` would serve all four rows and the top level would shrink to the glue alone.
 
-The blocks are 14 runs of 12,000 to 190,000 cells. Judged by the large build's unit runs, each takes under an hour on 2 cores, and they can run side by side. The top level then holds about 310,000 cells of row controllers, 8 register-file macros and 12 blocks, which is the size of ``pea_chain_large``. None of these runs has been made. The following must be checked when they are:
+The blocks are 14 runs of 12,000 to 190,000 cells. Judged by the large build's unit runs, each takes under an hour on 2 cores, and they can run side by side. The top level then holds about 310,000 cells of row controllers, 8 register-file macros and 12 blocks, which is the size of ``pea_chain_large``. None of these runs has been made, and neither has ``pea_glue_small``, which lays out the glue of ``hsl_pea`` alone around the same two blocks. The following must be checked when they are:
 
 - The reset input of every unit is a false path in the unit's SDC, so the block models have no arc on ``rst_n`` and the reset net from the synchronizer to the blocks is not timed at the top. The block runs should time ``rst_n`` as a data input before the top level is signed off.
 - The port clock of the top level takes the mean insertion delay of the top's own registers, which are mostly those of the row controllers.
