@@ -103,6 +103,17 @@ pnr-runs:
 	if [[ $${#failed[@]} -gt 0 ]]; then echo "pnr: failed: $${failed[*]}"; exit 1; fi; \
 	echo "pnr: $${#runs[@]} runs, table in $(PNR_DIR)/summary.rst"
 
+# The runs of PNR_ONLY, each after the runs that it places as blocks, such as
+# make pnr-blocks PNR_ONLY=top_blocks_small for the small build from its units.
+.PHONY: pnr-blocks
+pnr-blocks:
+	@runs=""; \
+	for run in $(PNR_ONLY); do \
+	  blocks=$$(awk -v run=$$run '$$1 == run && NF >= 6 && $$6 != "-" {gsub(",", " ", $$6); print $$6}' $(PNR_LIST)); \
+	  runs="$$runs $$blocks $$run"; \
+	done; \
+	$(MAKE) --no-print-directory pnr-runs PNR_ONLY="$$runs"
+
 # Table of every run that build/pnr holds, from any number of make calls.
 .PHONY: pnr-table
 pnr-table:
