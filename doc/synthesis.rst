@@ -560,7 +560,7 @@ Hardened blocks
 A run can place other runs as hardened blocks. The last column of ``syn/layout/runs.list`` names them, and each block is an earlier line of the list laid out with the same config and SDC. ``make pnr-blocks PNR_ONLY=<run>`` lays out the blocks of each named run first and then the run itself, and ``make pnr-runs`` does the same in the order of the list.
 
 - A block keeps its supply grid and its signals on M5 and below (``syn/layout/block_pdn.tcl``, ``MAX_ROUTING_LAYER``). Its M5 stripes and its M4 and M5 ring are pins.
-- After its own checks, the block run writes its abstract with the stock flow's ``generate_abstract`` step: a LEF view that blocks every layer it uses, a timing model at WC and at BC, and its GDS. The timing models include the insertion delay of the block's clock tree, which the parent's clock tree synthesis balances against its own sinks.
+- After its own checks, the block run writes its abstract with the stock flow's ``generate_abstract`` step: a LEF view that blocks every layer it uses, a timing model at WC and at BC, and its GDS. The timing models carry the insertion delay of the block's own clock tree.
 - The parent is synthesized with each block module as a black box, timed by its WC model, and its instances lose their parameters, because the block was laid out at the parameters of its own line. A block module that the parent instantiates with two sets of parameters is refused, because one layout cannot serve both.
 - The parent places the blocks as macros with a halo of 5 um. Its M6 straps run across them and reach their M5 supply pins (``syn/layout/top_pdn.tcl``), and its own signals pass over them on M6 and M7. SRAM and register-file macros in the parent keep their M4 to M5 connection.
 - Equivalence compares the blocks at their pins, and each block is proved in its own run.
