@@ -631,8 +631,8 @@ The layout revisions were reviewed in two steps. The plan's own review gave find
    * - LR-5
      - The revision dropped the whole small build's layout, which the requirements ask for, and unit-by-unit runs see only SDC budgets for the new registered wires between units.
      - requirement missed
-     - FIX_LR5
-     - COVER_LR5
+     - The small build stays laid out whole, and because a flat run of about 930,000 cells did not finish in the time a run may take, it is laid out hierarchically: ``make pnr-blocks PNR_ONLY=top_blocks_small`` hardens its ten units and the chaining control and PE rows of ``hsl_pea`` as blocks from the same config and SDC, then places and routes them at the top with the row controllers flat, so the registered wires between units are routed and timed (synthesis specification, Layout). The run has not been made, and the miss is listed in the known issues.
+     - ``make pnr-blocks PNR_ONLY=top_blocks_small``, not yet run. The block flow itself was exercised by ``spad_large`` with its 16 slices as blocks.
    * - PB-1
      - The walker's step costs were stated for reads that return two cycles after the address is formed. With the new network a gap step takes 9 cycles and an M step 13 or 14 if its reads are not overlapped, and nothing shows that traceback still keeps R rows at 75% busy.
      - missed target
