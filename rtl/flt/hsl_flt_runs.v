@@ -69,6 +69,7 @@ module hsl_flt_runs (
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer ENTRY_W = 32;
+  localparam integer PEN_LOW_W = HSL_RH_PENALTY_W / 2;  // lower half of the penalty sum
 
   // STATES
   localparam [2:0] SK_IDLE = 3'd0;
@@ -239,6 +240,27 @@ module hsl_flt_runs (
   assign done = (state_q == SK_DONE);
 
   // PENALTIES
+  // The upper half is summed for both carries beside the lower half and
+  // picked by its carry. Written as one add, synthesis built a ripple chain
+  // from traceback's penalty register that missed the clock in the whole
+  // large build.
+  wire [        HSL_IPEN_PENALTY_W-1:0] item_penalty;
+  wire [                   PEN_LOW_W:0] penalty_low;
+  wire [HSL_RH_PENALTY_W-PEN_LOW_W-1:0] penalty_high;
+  wire [HSL_RH_PENALTY_W-PEN_LOW_W-1:0] penalty_high_up;
+  wire [          HSL_RH_PENALTY_W-1:0] penalty_next;
+
+  assign item_penalty = tbk_flt_pen[HSL_IPEN_PENALTY_LSB+:HSL_IPEN_PENALTY_W];
+  assign penalty_low = {1'b0, penalty[PEN_LOW_W-1:0]} + {1'b0, item_penalty[PEN_LOW_W-1:0]};
+  assign penalty_high = penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W] +
+      item_penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W];
+  assign penalty_high_up = penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W] +
+      item_penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W] +
+      {{(HSL_RH_PENALTY_W - PEN_LOW_W - 1) {1'b0}}, 1'b1};
+  assign penalty_next = {
+    penalty_low[PEN_LOW_W] ? penalty_high_up : penalty_high, penalty_low[PEN_LOW_W-1:0]
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       penalty       <= 32'd0;
@@ -249,7 +271,7 @@ module hsl_flt_runs (
       penalty_count <= 16'd0;
       item_overflow <= 1'b0;
     end else if (tbk_flt_pen_valid) begin
-      penalty       <= penalty + tbk_flt_pen[HSL_IPEN_PENALTY_LSB+:HSL_IPEN_PENALTY_W];
+      penalty       <= penalty_next;
       penalty_count <= penalty_count + 16'd1;
       item_overflow <= item_overflow | tbk_flt_pen[HSL_IPEN_OVERFLOW_BIT];
     end
