@@ -47,8 +47,10 @@ class Group:
         self.top = first.top
         self.seed = first.seed
         self.parameters = first.parameters
+        # A Verilator build spends most of its time in one thread, so a group
+        # of one row takes one job slot, and its C++ compile still runs on two.
         if self.simulator == "verilator":
-            self.want = min(VERILATOR_JOBS, JOBS)
+            self.want = 1 if len(rows) == 1 else min(VERILATOR_JOBS, JOBS)
         else:
             self.want = min(len(rows), JOBS)
 
@@ -248,7 +250,7 @@ def schedule(outdir, groups):
         nonlocal free
         try:
             if group.simulator == "verilator":
-                run_verilator_group(outdir, group, group.want)
+                run_verilator_group(outdir, group, min(VERILATOR_JOBS, JOBS))
             elif group.simulator == "sim":
                 run_sim_group(outdir, group, group.want)
             else:
