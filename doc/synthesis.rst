@@ -38,9 +38,9 @@ dma_large    GLB_ROW_W=10              20,212     5,465      4       4,103      
 cmd_small    ROWS=4, GLB_ROW_W=8       12,141     3,362      0       1,760       33          38
 cmd_large    ROWS=16, GLB_ROW_W=10     12,126     3,362      0       1,759       9           31
 glb_small    GLB_ROW_W=8               79,833     746        32      97,626      5           14
-glb_large    GLB_ROW_W=10              87,577     778        128     363,338     1           12
+glb_large    GLB_ROW_W=10              123,397    19,461     128     370,278     10          13
 seq_small    ROWS=4, GLB_ROW_W=8       90,769     21,042     0       13,301      9           34
-seq_large    ROWS=16, GLB_ROW_W=10     125,464    29,584     0       18,587      8           35
+seq_large    ROWS=16, GLB_ROW_W=10     125,368    29,568     0       18,549      61          25
 rmq_small    WINDOW=48                 38,035     9,464      248     25,968      12          23
 rmq_large    WINDOW=192                37,995     9,464      248     25,966      12          23
 pea_small    ROWS=4                    555,900    90,792     140     93,876      10          30
@@ -50,11 +50,11 @@ spad_large   ROWS=16                   58,092     6,049      160     250,692    
 spad_slice   -                         2,939      311        10      15,565      34          22
 spad_net     ROWS=16                   10,310     1,088      0       1,581       301         7
 gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
-gpf_large    ROWS=16                   92,012     23,119     7       33,922      3           32
+gpf_large    ROWS=16                   96,731     23,392     7       34,555      57          28
 tbk_small    ROWS=4                    52,123     13,255     2       8,268       26          33
-tbk_large    ROWS=16                   137,042    33,387     2       20,592      55          31
-flt_small    ROWS=4, GLB_ROW_W=8       69,392     17,796     10      11,474      23          34
-flt_large    ROWS=16, GLB_ROW_W=10     74,814     19,336     10      12,288      31          33
+tbk_large    ROWS=16                   134,899    33,143     2       20,407      20          36
+flt_small    ROWS=4, GLB_ROW_W=8       71,761     18,627     10      11,877      51          11
+flt_large    ROWS=16, GLB_ROW_W=10     77,476     20,167     10      12,746      10          34
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
 chain_small  ROWS=4                    180,351    45,450     132     37,976      15          32
@@ -66,6 +66,16 @@ The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``h
 
 The ``hsl_spad`` and ``hsl_tbk`` rows were measured again after the scratchpad was split into slices behind a registered traceback network (microarchitecture specification, Row bank port), with ``make synth SYNTH_ONLY=<run>`` on 2 threads of a shared machine. ``spad_slice`` is the slice of one row and ``spad_net`` the network of the large build, which are the units that the layout takes for the scratchpad of the large build. The worst ideal endpoints of the scratchpad runs are in the ring, from ``pea_spad_alloc_words`` into ``head_q`` and ``free_q`` (-330 ps in ``spad_large``, -175 ps in ``spad_slice``), through logic that the split did not change. Those of the traceback runs are in the overflow penalty multiplies of ``hsl_tbk_ovf`` (-54 ps in ``tbk_small``, -90 ps in ``tbk_large``), which the change did not touch either.
 
+The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tbk_large`` come from one ``make synth SYNTH_ONLY="flt_large glb_large gpf_large tbk_large seq_large spad_large"`` on 2 threads, on the RTL of commit f5938ad of branch synth. That RTL holds the pipelined buffer access, the scratchpad slices, the walked-run store, the multicast path feeds, the path finder's prefetch and the carry-select of the filter's query gap. Each of these runs took 62 to 112 s. Their latest paths are these:
+
+- ``glb_large``: the input ``addr`` to the output ``glb_prf_conflict`` (13 cells, within the 690 ps of a port-to-port path).
+- ``seq_large``: the input ``pea_seq_item_ready`` into the scheduler's ``fill_slot_q``.
+- ``spad_large``: the input ``pea_spad_alloc_words`` to the output ``spad_pea_alloc_ready`` (13 cells).
+- ``gpf_large``: the search's ``target_q`` into the arc cache's ``look_tag_q``.
+- ``tbk_large``: ``low_q`` into a walker's ``wk_state_q`` (36 cells).
+
+The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 1 thread, on commit d2a2e22, which adds the split penalty sum (Whole builds, below). Their latest paths are ``u_wb.state_q`` to the output ``flt_dma_wr_req`` and ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``. On f5938ad, ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path, which the split moved to +83 ps. The small rows of the other five units were not run again on this RTL.
+
 
 Failing paths
 -------------
@@ -75,12 +85,14 @@ No run of the table above misses the clock by the layout estimate. The large bui
 Close paths
 -----------
 
-These latest paths of the final runs meet the clock by less than 10 ps by the layout estimate. Synthesis results move by a few tens of picoseconds between runs of nearly the same RTL, so they are the first to watch after layout.
+These latest paths of the final runs meet the clock by 10 ps or less by the layout estimate. Synthesis results move by a few tens of picoseconds between runs of nearly the same RTL, so they are the first to watch after layout.
 
-- ``rtl/flt/hsl_flt_runs.v``: the 32-bit item penalty sum ``penalty`` (+3 ps, 31 cells, ``top_large``).
+- ``rtl/pea/hsl_pea_pe.v``: a PE's lane bank ``lane_q`` from its own ``src_q`` (+4 ps, 36 cells, ``top_large`` on commit f5938ad).
 - ``rtl/gpf/hsl_gpf_bubble.v``: ``allele_area_q`` from the arc cache's macro row select (+3 ps, 28 cells, ``gpf_large``).
 - ``rtl/tbk/hsl_tbk_ovf.v``: the overflow penalty multiply ``high_q`` from the walker's copy of the extension penalty (+5 ps, 29 cells, ``tbk_small``).
-- ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``).
+- ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``), and from ``s1_bridge_q`` (+10 ps, 34 cells, ``flt_large`` on commit d2a2e22).
+- ``rtl/glb/hsl_glb.v``: the input ``addr`` to the output ``glb_prf_conflict`` (+10 ps, 13 cells, ``glb_large``).
+- ``rtl/pea/hsl_pea_chain_far.v``: the far window's leaf sums from the history registers (+8 ps, 29 cells, ``top_large``).
 - ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` from ``ratio_sum_q`` (+9 ps, 27 cells, ``seq_small``).
 - ``rtl/cmd/hsl_cmd_jobs.v``: a job's record byte sum ``bytes_q``, which missed by 24 ps in ``top_small`` as one 32-bit add built as a ripple chain. Its upper half is now summed for both carries beside the lower half and picked by the lower carry (+9 ps in ``cmd_large``, +30 ps with ideal clocks in ``top_small``).
 
@@ -296,44 +308,82 @@ In both runs the latest path by the estimate is the chaining gamma into a rescan
 Whole builds
 ------------
 
-Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small`` and ``make synth SYNTH_ONLY=top_large``. The figures below are from the final RTL, on 2 and 4 threads of a shared machine.
+Each build is synthesized whole with ``make synth SYNTH_ONLY=top_small SYNTH_THREADS=2`` and ``make synth SYNTH_ONLY=top_large SYNTH_THREADS=3``. The final figures below are from commit d43080d of branch synth, which holds the pipelined buffer access, the scratchpad slices, the walked-run store, the multicast path feeds, the path finder's prefetch and the chaining control's two-stage far leaf sums. Both builds meet the clock by the layout estimate.
 
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)  Time (s)
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
-top_small  925,520    169,919    478     331,477     +6          32     -721        343
-top_large  2,321,167  368,343    721     993,500     -123        33     -670        3,353
-=========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
 The latest path of ``top_small`` runs from the fold select of the alignment item walk into the item length register ``s2_q_len_q`` (+6 ps, 32 cells). The ``top_large`` row comes from a later run on 3 threads of a heavily loaded machine, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums). The run before it, on the RTL without those changes, missed by 15 ps on the far window of the chaining control, from a history register of the fold (``u_fold.hist_q``) through the leaf sum into ``u_far.leaf_score_q`` (28 cells). The later run misses by 123 ps on the filter's pair path instead, from the pair skid register of ``hsl_flt_lc`` through the 32-bit query gap subtract into the pair FIFO (33 cells), which synthesis built as one ripple chain. That RTL did not change between the two runs. The far window is not among the four latest paths of the later run, the fourth of which is at -85 ps, and with ideal clocks every one of its 200 reported endpoints is on the range tree's key fan-out at -670 ps. A second run on the same RTL ended after 1,727 s without a result, so the spread of this figure between runs was not measured. ``top_small`` was not run again. The miss is listed in the known issues.
+=======
+top_small  1,053,181  207,702    480     350,887     +13         31     -670        313
+top_large  2,458,915  410,015    723     1,015,859   +28         30     -670        702
+=========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
-Three paths that only the whole builds showed were changed in the RTL on the way to these runs:
+The latest path of ``top_small`` runs from a row's registered gamma (``g_row[2].gamma_q``) into a PE's stage 3 multiply (``wbuf_q``, 31 cells). The latest path of ``top_large`` runs inside the near fold of the chaining control, from ``g_fold[22].near_score_q`` into ``final_q`` and the copies of the final score (30 cells).
 
-- The path finder's pair result reached the filter's pair FIFO through the query gap subtract in the cycle of the handshake (-100 ps in ``top_large``, from ``u_gpf.a_q_end_q``). ``hsl_flt_lc`` now takes the pair into a skid buffer and forms the gap from the registered pair.
+The runs on the way to these figures are listed below. Each row is one ``make synth SYNTH_ONLY=<run>`` with the thread count of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - RTL
+     - estimate
+     - latest path
+     - time (s)
+   * - ``top_large``
+     - f5938ad
+     - -35 ps
+     - traceback's ``u_merge.pen_q`` through the filter's 32-bit penalty sum into ``u_runs.penalty`` (33 cells)
+     - 1,734
+   * - ``top_small``
+     - f5938ad
+     - +30 ps
+     - a row's ``gamma_q`` into a PE's stage 3 multiply (30 cells)
+     - 1,130
+   * - ``top_large``
+     - d2a2e22
+     - 0 ps
+     - the item walk's ``query_end`` through the 32-bit trailing clip subtract into ``trail_clip_q`` of ``hsl_flt`` (30 cells)
+     - 836
+   * - ``top_small``
+     - d2a2e22
+     - +14 ps
+     - a row's ``gamma_q`` into a PE's stage 3 multiply (28 cells)
+     - 407
+
+The first two runs were made while the machine was heavily loaded, which explains their longer times.
+
+Five paths that only the whole builds showed were changed in the RTL on the way to these runs:
+
+- The path finder's pair result reached the filter's pair FIFO through the query gap subtract in the cycle of the handshake (-100 ps in ``top_large``, from ``u_gpf.a_q_end_q``). ``hsl_flt_lc`` now takes the pair into a skid buffer and forms the gap from the registered pair. With the skid buffer alone the path still missed by 123 ps from the skid register in ``make synth SYNTH_ONLY=top_large``, because synthesis built the 32-bit subtract as a ripple chain, so its upper half is now subtracted for both borrows beside the lower half.
+- The filter's item penalty sum in ``hsl_flt_runs`` (-35 ps in ``top_large``, from traceback's ``u_merge.pen_q``), which synthesis built as a ripple chain. Its upper half is now summed for both carries beside the lower half. No cycle is added.
+- The trailing clip of ``hsl_flt`` (0 ps in ``top_large``, from the item walk's ``query_end``), another 32-bit ripple chain. Its upper half is now subtracted for both borrows beside the lower half. No cycle is added.
 - The near fold of the chaining control read one copy of the final score for every four fold stages (-13 ps in ``top_large``, from ``g_pred_copy[3].pred_score_q`` into ``fold_q``). Every two fold stages now have their own copy.
 - A job slot's record byte sum in ``hsl_cmd_jobs`` (-24 ps in ``top_small``), which synthesis built as a ripple chain. Its upper half is now summed for both carries beside the lower half.
 
-With ideal clocks both builds miss by about 700 ps on two fan-outs that the layout buffers. The rescan store's read address register drives 32 register-file macros in ``hsl_pea_chain_rescan`` (-721 ps), and the range tree's key register drives the write data of 32 level macros (-670 ps).
+With ideal clocks both builds miss by 670 ps on a fan-out that the layout buffers: the range tree's key register drives the write data of 32 level macros.
 
 Unit endpoints
 ~~~~~~~~~~~~~~
 
-A whole-build run also writes the ten worst endpoints of each unit with ideal clocks (``build/synth/<run>/unit_*.rpt``). These figures are pessimistic on wide fan-out, so they are a list of paths to watch after layout rather than a pass or fail. The table gives the worst endpoint of each unit in the final run of ``top_small``.
+A whole-build run also writes the ten worst endpoints of each unit with ideal clocks (``build/synth/<run>/unit_*.rpt``). These figures are pessimistic on wide fan-out, so they are a list of paths to watch after layout rather than a pass or fail. The table gives the worst endpoint of each unit in the run of ``top_small`` on commit d43080d. Three of them start at the path finder's ``next_chain_q``, which forms the address of its chain reads, so these paths run through the buffer's arbitration into other units.
 
 ==========  ==========  ===================================================================================
 Unit        Ideal (ps)  Worst endpoint and its start
 ==========  ==========  ===================================================================================
-hsl_cmd     +30         ``u_jobs.g_slot[1].bytes_q`` from ``u_jobs.tile_q``
-hsl_dma     -194        ``u_rd.u_ar_skid`` data from the ``m_axi_rid`` input (a freed slot taken again)
-hsl_flt     -42         ``u_port.glb_wdata`` from ``chain_base_q``
-hsl_glb     +259        a bank macro's address from ``u_gpf.next_chain_q``
-hsl_gpf     -41         the heap's level 7 memory from ``stage_node_q`` of level 7
-hsl_pea     -721        the rescan store's macro read address from ``u_chain.u_rescan.acc_index_q``
-hsl_prf     +172        a counter's ``low_q`` from ``mode_q``
+hsl_cmd     +7          ``u_jobs.g_slot[1].bytes_q`` from ``u_jobs.tile_q``
+hsl_dma     -346        the count of ``u_rd.u_burst_fifo`` from ``u_rd.head_slot_q``
+hsl_flt     -231        ``u_port.glb_addr`` from the path finder's ``next_chain_q``
+hsl_glb     +183        a bank's ``bank_wdata_q`` from the path finder's ``next_chain_q``
+hsl_gpf     -220        the read data of ``u_rec.u_path`` from the sequencer's ``u_jobs.order_q``
+hsl_pea     -300        a PE's ``lane_q`` from its owner copy ``own_chain_q``
+hsl_prf     +203        a counter's ``low_q`` from ``mode_q``
 hsl_rmq     -670        a level macro's write data from ``wr_left_key_q`` (fan-out)
-hsl_seq     -21         ``u_load.ir_product_q`` from ``u_load.ratio_sum_q``
-hsl_spad    +20         ``g_row[1].u_ring.free_q`` from the row's ``cur_words_q``
-hsl_tbk     -51         ``g_walk[0].u_walk.match_len_q`` from ``wk_value_q``
+hsl_seq     -127        a path lane's ``walk_word_q`` from the path finder's ``next_chain_q``
+hsl_spad    +22         ``g_row[1].u_slice.u_ring.free_q`` from the row's ``cur_words_q``
+hsl_tbk     -146        ``g_walk[0].u_walk.u_ovf.cost_q`` from the walker's ``wk_pen_e2_q``
 ==========  ==========  ===================================================================================
 
 Earlier changes at the top
