@@ -53,8 +53,8 @@ gpf_small    ROWS=4                    91,931     23,114     4       25,646     
 gpf_large    ROWS=16                   96,731     23,392     7       34,555      57          28
 tbk_small    ROWS=4                    52,123     13,255     2       8,268       26          33
 tbk_large    ROWS=16                   134,899    33,143     2       20,407      20          36
-flt_small    ROWS=4, GLB_ROW_W=8       71,761     18,627     10      11,877      51          11
-flt_large    ROWS=16, GLB_ROW_W=10     77,476     20,167     10      12,746      10          34
+flt_small    ROWS=4, GLB_ROW_W=8       72,272     18,627     10      11,918      25          35
+flt_large    ROWS=16, GLB_ROW_W=10     77,497     20,167     10      12,728      25          36
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
 chain_small  ROWS=4                    180,351    45,450     132     37,976      15          32
@@ -74,7 +74,7 @@ The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tb
 - ``gpf_large``: the search's ``target_q`` into the arc cache's ``look_tag_q``.
 - ``tbk_large``: ``low_q`` into a walker's ``wk_state_q`` (36 cells).
 
-The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 1 thread, on commit d2a2e22, which adds the split penalty sum (Whole builds, below). Their latest paths are ``u_wb.state_q`` to the output ``flt_dma_wr_req`` and ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``. On f5938ad, ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path, which the split moved to +83 ps. The small rows of the other five units were not run again on this RTL.
+The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 2 threads, on commit d43080d, which adds the split penalty sum and trailing clip (Whole builds, below). Their latest paths are the pair skid register into the pair FIFO through the query gap (``flt_small``) and the query length of ``tctx_q`` through the trailing clip into ``trail_clip_q`` (``flt_large``). After the split that path is still 36 cells deep, with a ripple chain of full adders in each half. On f5938ad ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path. On d2a2e22, with the penalty sum split, it met by 10 ps on ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``, and the penalty sum was at +83 ps. The small rows of the other five units were not run again on this RTL.
 
 
 Failing paths
