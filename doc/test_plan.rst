@@ -192,7 +192,7 @@ Measurements
    * - ``gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
-     - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification
+     - the heap's rates during a real search on a dense bin, by the heap-rate rule of the algorithm specification, and the search pace, at most 9 cycles per extract-min (review finding LR-4)
    * - ``perf_mode``
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``pea_row_s1``
