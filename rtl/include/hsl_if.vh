@@ -151,6 +151,7 @@ localparam integer HSL_PREC_TRUNC_BIT = 65;
 localparam integer HSL_PREC_NEXT_LSB = 66;
 localparam integer HSL_PENT_VERTEX_LSB = 0;
 localparam integer HSL_PENT_SEQ_BASE_LSB = 16;
+localparam integer HSL_PENT_SEQ_BASE_W = 24;
 localparam integer HSL_PENT_SEQ_LEN_LSB = 40;
 localparam integer HSL_PENT_W = 64;
 localparam integer HSL_PATH_MAX_VERTICES = 256;

@@ -316,7 +316,7 @@ module hsl_seq_feed_lane #(
   assign entry = walk_word_q[walk_entry_q[1:0]*HSL_PENT_W+:HSL_PENT_W];
   assign entry_length = entry[HSL_PENT_SEQ_LEN_LSB+:16];
   assign stretch_start = walk_use_path_q ?
-      {{(HSL_QPOS_W - 24) {1'b0}}, entry[HSL_PENT_SEQ_BASE_LSB+:24]} : walk_start_q;
+      {{(HSL_QPOS_W - HSL_PENT_SEQ_BASE_W) {1'b0}}, entry[HSL_PENT_SEQ_BASE_LSB+:HSL_PENT_SEQ_BASE_W]} : walk_start_q;
   assign stretch_take = !walk_use_path_q ? walk_total_q :
       (entry_length > {4'd0, walk_total_q}) ? walk_total_q : entry_length[TOTAL_W-1:0];
 
