@@ -78,7 +78,7 @@ Directed tests
    * - ``top_ir_overflow``
      - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
    * - ``top_long_overflow_large``
-     - the stimulus of ``perf_traffic_large_b10`` (ten generator reads of 10,000 bases on one bin, large build) with K_gc and k as drawn and the default split of 4, 4, 2 and 6 banks (``DRAWN_KNOBS=1``). The path records of a long read do not fit that IR half, so every tile ends with IR_OVERFLOW and its searches are aborted while the heap may hold a request. Every record is checked against the model, and the bound checkers run, ``a_req_hold`` among them. The traffic target and the counter checks are left out, because no tile is aligned.
+     - the stimulus of ``perf_traffic_large_b10`` (ten generator reads of 10,000 bases on one bin, large build) with K_gc and k as drawn and the default split of 4, 4, 2 and 6 banks (``DRAWN_KNOBS=1``). The path records of a long read do not fit that IR half, so every tile ends with IR_OVERFLOW and its searches are aborted while the heap may hold a request. Every record is checked against the model, and the bound checkers run, ``a_req_hold`` among them. The traffic target and the counter checks are left out, because no tile is aligned. It runs in ``make test-long``, outside CI.
    * - ``top_spad_overflow``
      - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
@@ -182,7 +182,7 @@ Measurements
    * - ``perf_lc_repeat``
      - the rule and checks of ``perf_lc`` on one tile of 2,000 anchors on a single tandem-repeat vertex (a 30-base unit repeated 33 times in the vertex and 61 times in the read, one anchor for every pair of copies). It runs as a row of its own so that ``perf_lc`` keeps guarding the generator tiles while the repeat tile misses the target.
    * - ``perf_traffic``
-     - AXI bytes within 5% of equation 5 for one job of β reads on one generated bin, with the query term, both excess figures and the bytes of every request class beside its term reported, and the counters read at the end. Each row runs one batch. The reads are sampled by the read generator at its usual settings (1% substitutions, 0.3% insertions, 0.3% deletions, one exact 17-mer anchor per 17 bases of each error-free run and two spurious anchors), which gives one anchor per 23 bases. The bin gets as many bubbles as it takes for its shortest haplotype to hold a whole read. K_gc and k are capped at 2 and the split is 1, 12, 1 and 2 banks (A, I, S, T), so that the path records of a long read fit the IR half, and the test fails if the model leaves any read without a path and CIGAR. ``perf_traffic_large_b10`` runs 10 reads of 10,000 bases, the reference paper's representative length. ``perf_traffic_large_b50`` runs 50 reads of 2,000 bases, the same 100,000 bases, because the block took 12 cycles per base at β = 50 (6 at β = 10), so 50 reads of 10,000 bases would take about 6 million cycles, several times the 1,200 s that a row may run on a loaded machine. The small build took 15 and 25 cycles per base, so ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` run reads of 4,000 and 1,000 bases. Ten reads of 10,000 bases would take about 1.5 million cycles there, and their bin image (25 KB) would also need four topology banks of 8 KiB, where the split gives two, so the job would fail its descriptor check with BIN_SIZE. Each row took 5 to 8 minutes, two rows at a time, on a heavily loaded 8-core machine.
+     - AXI bytes within 5% of equation 5 for one job of β reads on one generated bin (the large build's rows in ``make test-long``, outside CI), with the query term, both excess figures and the bytes of every request class beside its term reported, and the counters read at the end. Each row runs one batch. The reads are sampled by the read generator at its usual settings (1% substitutions, 0.3% insertions, 0.3% deletions, one exact 17-mer anchor per 17 bases of each error-free run and two spurious anchors), which gives one anchor per 23 bases. The bin gets as many bubbles as it takes for its shortest haplotype to hold a whole read. K_gc and k are capped at 2 and the split is 1, 12, 1 and 2 banks (A, I, S, T), so that the path records of a long read fit the IR half, and the test fails if the model leaves any read without a path and CIGAR. ``perf_traffic_large_b10`` runs 10 reads of 10,000 bases, the reference paper's representative length. ``perf_traffic_large_b50`` runs 50 reads of 2,000 bases, the same 100,000 bases, because the block took 12 cycles per base at β = 50 (6 at β = 10), so 50 reads of 10,000 bases would take about 6 million cycles, several times the 1,200 s that a row may run on a loaded machine. The small build took 15 and 25 cycles per base, so ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` run reads of 4,000 and 1,000 bases. Ten reads of 10,000 bases would take about 1.5 million cycles there, and their bin image (25 KB) would also need four topology banks of 8 KiB, where the split gives two, so the job would fail its descriptor check with BIN_SIZE. Each row took 5 to 8 minutes, two rows at a time, on a heavily loaded 8-core machine.
    * - ``perf_rows``
      - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, in both builds. The whole figure follows the measurement rule from counters 16 to 31, 38 and 39. The figure of each mode comes from ``hsl_tb_row_probe``, which adds the rows busy in each cycle (from the item handshakes and item ends, as ``hsl_tb_prf_row_probe`` counts them) to the array's mode of that cycle (``pea_prf_mode``). Their sum must equal counters 16 to 31. The whole figure and both mode figures must reach 75%. The path-finder wait (counter 40) and the traceback wait are reported beside them. The traceback wait is the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from ``hsl_tb_tbk_probe`` on the end handshake at ``hsl_tbk``, plus the row-cycles in which a row waits for ring words (``pea_spad_alloc_valid[r]`` without ``spad_pea_alloc_ready[r]``, every allocation of an item). Counter 41, which counts only the first allocation and in cycles, is printed as well. The model's edit-distance and alignment item counts of every tile are printed, and the test fails if the model ends a tile with IR_OVERFLOW. The cycles from take to end of every item (median, mean, 10th and 90th percentile) are printed from ``hsl_tb_row_probe``. The same figures of each mode, the path-finder wait and the traceback wait are printed for every tile from ``hsl_tb_tile_probe``, and the mode cycles and busy row-cycles of the tiles must add up to the job's. For each tile ``hsl_tb_row_align_probe`` reports the alignment items against the rows, the cycles over which they enter the scheduler, the cycles of alignment mode after the last one enters, the busy row-cycles spent computing and holding an end, and the item that computes longest with the count of later items that end before it.
    * - ``perf_rows_short``
