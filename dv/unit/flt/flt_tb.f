@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/flt
 -f rtl/models.f
 rtl/common/hsl_arb_age.v
 rtl/common/hsl_fifo.v
