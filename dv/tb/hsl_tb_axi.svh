@@ -9,6 +9,7 @@ class hsl_tb_axi_burst;
   int beat;
   longint due;
   bit [1:0] resp;
+  bit held;  // kept back until the test releases it
 endclass
 
 class hsl_tb_error_range;
@@ -33,6 +34,9 @@ class hsl_tb_axi_slave;
   int valid_percent = 80;
   bit interleave = 1;
   hsl_tb_error_range error_ranges[$];
+  longint hold_byte = -1;  // the first read burst that covers this byte waits for release_hold()
+  longint watch_lo = -1;  // read bursts that start in [watch_lo, watch_hi) are logged as they end
+  longint watch_hi = -1;
 
   // STATE
   longint cycle;
@@ -44,6 +48,10 @@ class hsl_tb_axi_slave;
   bit wlast_queue[$];
   hsl_tb_axi_burst r_shown;
   hsl_tb_axi_burst b_shown;
+  hsl_tb_axi_burst hold_burst;
+  longint watched_address[$];  // start of every watched burst, in the order of its last beat
+  longint watched_cycle[$];  // cycle of that last beat
+  int watched_beats;
 
   // STATISTICS
   int read_bursts;
@@ -82,6 +90,12 @@ class hsl_tb_axi_slave;
 
   function int latency();
     return random.range(min_latency, max_latency);
+  endfunction
+
+  function void release_hold();
+    if (hold_burst == null) return;
+    hold_burst.held = 0;
+    hold_burst.due  = cycle + latency();
   endfunction
 
   function void drop_all();
@@ -137,11 +151,22 @@ class hsl_tb_axi_slave;
       burst.address = vif.araddr;
       burst.len = vif.arlen;
       burst.due = cycle + latency();
+      if (hold_byte >= 0 && hold_burst == null && hold_byte >= burst.address
+          && hold_byte < burst.address + 32 * (burst.len + 1)) begin
+        burst.held = 1;
+        hold_burst = burst;
+      end
       reads.push_back(burst);
       read_bursts++;
     end
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
       r_shown.beat++;
+      if (r_shown.beat > r_shown.len && r_shown.address >= watch_lo && r_shown.address < watch_hi)
+      begin
+        watched_address.push_back(r_shown.address);
+        watched_cycle.push_back(cycle);
+        watched_beats += r_shown.len + 1;
+      end
       if (r_shown.beat > r_shown.len)
         foreach (reads[n])
         if (reads[n] == r_shown) begin
@@ -206,7 +231,7 @@ class hsl_tb_axi_slave;
     foreach (queue[n]) begin
       if (seen[queue[n].id]) continue;
       seen[queue[n].id] = 1'b1;
-      if (queue[n].due <= cycle) picks.push_back(queue[n]);
+      if (queue[n].due <= cycle && !queue[n].held) picks.push_back(queue[n]);
     end
   endfunction
 

@@ -32,6 +32,7 @@ package hsl_tb_row_pkg;
   longint align_intake[$];  // cycle of every alignment item taken from the filter
   int align_intake_id[$];  // its item ID
   longint align_mode_end[$];  // last cycle of every run of alignment mode
+  longint edit_intake[$];  // cycle of every edit-distance item taken from the filter
 
   // Ends the open item of a row that was taken before the cycle of its end.
   function automatic void end_item(int row, bit edit, longint end_cycle);
@@ -246,6 +247,8 @@ module hsl_tb_row_align_probe #(
         hsl_tb_row_pkg::align_intake_id.push_back(
             int'(flt_seq_item[HSL_ITEM_ID_LSB+:HSL_ITEM_ID_W]));
       end
+      if (flt_seq_item_valid && seq_flt_item_ready && flt_seq_item[HSL_ITEM_EDIT_BIT])
+        hsl_tb_row_pkg::edit_intake.push_back(hsl_tb_row_pkg::cycle);
     end
     mode_q <= seq_pea_mode;
   end
