@@ -137,6 +137,14 @@ Directed tests
      - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
    * - ``top_overflow_after_bubbles``
      - one IR bank per half and two jobs whose reads first cross four listed SNP bubbles, so that pair words and path records of several paths are written before the tile overflows (review case ES-4). In one job a line of one-anchor vertices at K_gc 7 then fills the lower half with links, chains and pair words (24 vertices in the small build, 80 in the large), and in the other a listed bubble of one-base vertices fills the upper half with path records (25 alleles of 14 vertices in the small build, 32 of 64 in the large). The model must end both tiles with IR_OVERFLOW, and must not with the bubbles alone. The records and completions must equal the model, and ``hsl_tb_row_probe`` must see no edit-distance item taken by a row.
+   * - ``top_early_end``
+     - tiles that end while the filter's item sources are busy, each followed by a normal tile whose record must equal the model (review finding IS-5). A job of one tile on a bin of 40 listed bubbles of short alleles, read with 15-mer anchors, is aborted once the array is in alignment mode, and again in edit-distance mode, with at least a quarter of the tile's items of that mode handed from the filter to the scheduler (``hsl_tb_row_align_probe``). The test fails unless the abort's register write completed before the filter had handed over the last item of the mode. A record area that fills about halfway through the alignment items follows (one IR bank, a line read with a substitution every 6 bases): the model must put the filling item before 60% of the items, and at least eight items must still be handed over when that item's end is taken. Last, listed bubbles whose path records overflow the upper half of one IR bank after pairs of several paths were written, so that the tile gets no edit-distance item, and a short tile after it in the same job, whose edit-distance items must be the only ones handed over. An IR_OVERFLOW cannot arise in edit-distance mode, because every table of the IR half is settled before EDIT starts.
+   * - ``top_prefetch_late``
+     - a job of one random tile, and once its anchors and query are in, a job on another bin, whose image is then prefetched while the tile computes (review finding IS-4). The memory model holds back the burst that carries the first edge entry of the next job's first search, a burst in the middle of the image, until every other burst of the image has returned and the current job's record header is issued (at most 100,000 cycles), so that the next job's first tile starts as the held words arrive. Reads are delivered in issue order, so the held burst also holds the next job's tile loads. The test fails unless the held burst was read, returned last of the image, does not hold the image's last address and was released before the current job completed. The records of both jobs must equal the model.
+   * - ``top_path_words``
+     - three anchored vertices joined by two ladders of ten SNP diamonds, searched with k = 4 and K_gc 4, so that each of the three pairs has four paths of 22 or 43 vertices, whose path records take 7 or 12 buffer words (review finding IS-3). The read follows the model's last-ranked path on each ladder, so that its bridge has the only edit distance of zero. The model must give these pairs, every path rank must be taken as an edit-distance item, and the record must equal the model.
+   * - ``top_shared_pred``
+     - anchors a0 (20, 20), a1 (40, 40), a2 (40, 41), a3 (60, 60) and a4 (80, 80) of 20 bases on one vertex, where a1 and a2 both take a0 as predecessor and the best chain is a0, a1, a3, a4, then a tile of 99 anchors on the diagonal of a 2,000-base vertex with an anchor one query base off the diagonal beside every third, which takes the same predecessor as its neighbour on the chain (review finding IS-1). The model must give these predecessors, a best chain of more than 65 anchors in the second tile and at least 20 shared predecessors on it, and the records, CIGAR and ranges included, must equal the model.
    * - ``top_ir_one_bank``
      - a bin of 40 bubbles (70% listed) and two jobs of eight tiles (small build) or four (large) with the split 4, 1, 2 and 9 banks (A, I, S, T), so that each IR half is one bank and the filter's record writes, the write source's reads, the path records and the reads of the feeder and the filter all meet on it (review case LR-3). K_gc is 4, k is 3 and reads of 250 to 700 bases (small build) or 800 to 2,400 (large) carry a 12-base anchor every 6 bases. Tiles are drawn until the model gives enough per job that fit the IR half and have a pair of several paths. Every record and completion is checked against the model. ``hsl_tb_glb_wait_probe`` counts per buffer port the accesses that waited for their bank, and the test fails unless a write of the filter and a path read of the feeder waited and the write source read a word within 16 cycles of the filter's write of it. The path finder writes its records during LC, when only the filter's port shares the bank, so its waits are printed and not required (8 of 3,081 path record writes waited in the large build and none in the small).
    * - ``flt_port_s1``, ``flt_port_three_s2``
@@ -401,3 +409,11 @@ Review cases
      - ``flt_port_s1``, ``flt_port_three_s2``
    * - LR-3
      - ``top_ir_one_bank_small``, ``top_ir_one_bank_large``
+   * - IS-1
+     - ``top_shared_pred_small``, ``top_shared_pred_large``
+   * - IS-3
+     - ``top_path_words_small``, ``top_path_words_large``
+   * - IS-4
+     - ``top_prefetch_late_small``, ``top_prefetch_late_large``
+   * - IS-5
+     - ``top_early_end_small``, ``top_early_end_large``

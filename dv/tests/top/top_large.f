@@ -24,4 +24,5 @@ dv/tests/top/hsl_top_path_tests_pkg.sv
 dv/tests/top/hsl_top_error_tests_pkg.sv
 dv/tests/top/hsl_top_item_tests_pkg.sv
 dv/tests/top/hsl_top_buffer_tests_pkg.sv
+dv/tests/top/hsl_top_review_tests_pkg.sv
 dv/tests/top/top_tests.sv

@@ -131,6 +131,22 @@ module top_tests #(
         automatic hsl_top_buffer_tests_pkg::top_ir_one_bank selected = new();
         test = selected;
       end
+      "top_early_end": begin
+        automatic hsl_top_review_tests_pkg::top_early_end selected = new();
+        test = selected;
+      end
+      "top_prefetch_late": begin
+        automatic hsl_top_review_tests_pkg::top_prefetch_late selected = new();
+        test = selected;
+      end
+      "top_path_words": begin
+        automatic hsl_top_review_tests_pkg::top_path_words selected = new();
+        test = selected;
+      end
+      "top_shared_pred": begin
+        automatic hsl_top_review_tests_pkg::top_shared_pred selected = new();
+        test = selected;
+      end
       "top_record_errors": begin
         automatic hsl_top_error_tests_pkg::top_record_errors selected = new();
         test = selected;
