@@ -101,16 +101,17 @@ package hsl_top_review_tests_pkg;
         @(posedge env.ctrl.clk);
         reached = hsl_tb_row_pkg::current_mode == mode && intake(mode) - first >= (items + 3) / 4;
       end
-      hsl_tb_log::check(reached, $sformatf("%s: a quarter of the %0d %s items never handed over",
-                                           where, items, mode_name(mode)));
+      hsl_tb_log::check(
+          reached, $sformatf(
+          "%s: a quarter of the %0d %s items never handed over", where, items, mode_name(mode)));
       handed_before = intake(mode) - first;
       abort(env, job.sq_index);
       handed_after = intake(mode) - first;
       $display("%s: abort written with %0d of %0d items handed over, done with %0d, mode %0d",
                where, handed_before, items, handed_after, hsl_tb_row_pkg::current_mode);
-      hsl_tb_log::check(handed_after < items, $sformatf(
-                        "%s: every %s item was handed over before the abort landed",
-                        where, mode_name(mode)));
+      hsl_tb_log::check(
+          handed_after < items, $sformatf(
+          "%s: every %s item was handed over before the abort landed", where, mode_name(mode)));
     endtask
 
     // Abort of a job of one short-bubble tile in the given mode, then a job of one normal tile.
@@ -182,8 +183,8 @@ package hsl_top_review_tests_pkg;
       int handed = 0;
       repeat ((env.rows == 16) ? 8 : 2) lengths.push_back(1000);
       void'(add_line(env.random, graph, lengths));
-      job = single_job(env, graph, line_read(env, graph, lengths.size() * 1000 / 6 - 1,
-                                             32'h5245_0000), 1, 1);
+      job = single_job(env, graph,
+                       line_read(env, graph, lengths.size() * 1000 / 6 - 1, 32'h5245_0000), 1, 1);
       job.params.rho_c = 0;
       job.params.rho_p = 0;
       job.anchor_banks = 4;
@@ -196,9 +197,10 @@ package hsl_top_review_tests_pkg;
       void'(model_record(job, 1));
       filling = filling_item(job, job.tiles[0], rec);
       $display("%s: item %0d of %0d fills the record area", where, filling, rec.items.size());
-      hsl_tb_log::check(rec.ir_overflow && filling > 0 && filling < rec.items.size() * 6 / 10,
-                        $sformatf("%s: the model fills the record area at item %0d of %0d",
-                                  where, filling, rec.items.size()));
+      hsl_tb_log::check(
+          rec.ir_overflow && filling > 0 && filling < rec.items.size() * 6 / 10, $sformatf(
+          "%s: the model fills the record area at item %0d of %0d", where, filling, rec.items.size()
+          ));
       first = hsl_tb_row_pkg::align_intake.size();
       env.submit('{job});
       env.collect('{job}, where, 4_000_000);
@@ -206,10 +208,10 @@ package hsl_top_review_tests_pkg;
       // the filling item's end against the items handed over by then
       tile_end = hsl_tb_row_pkg::align_intake.size();
       for (int n = first + 1; n < hsl_tb_row_pkg::align_intake.size(); n++)
-      if (hsl_tb_row_pkg::align_intake_id[n] == 0) begin
-        tile_end = n;
-        break;
-      end
+        if (hsl_tb_row_pkg::align_intake_id[n] == 0) begin
+          tile_end = n;
+          break;
+        end
       foreach (hsl_tb_row_pkg::items[n]) begin
         hsl_tb_row_pkg::hsl_tb_row_item item = hsl_tb_row_pkg::items[n];
         if (!item.edit && item.id == filling && item.taken >= hsl_tb_row_pkg::align_intake[first]
@@ -217,14 +219,17 @@ package hsl_top_review_tests_pkg;
           filled_at = item.ended;
       end
       for (int n = first; n < tile_end; n++)
-      if (hsl_tb_row_pkg::align_intake[n] <= filled_at) handed++;
-      $display("%s: item %0d ended at cycle %0d with %0d of %0d items handed over", where,
-               filling, filled_at, handed, tile_end - first);
-      hsl_tb_log::equal(tile_end - first, rec.items.size(), {where,
-                        ": alignment items handed over for the filling tile"});
+        if (hsl_tb_row_pkg::align_intake[n] <= filled_at) handed++;
+      $display("%s: item %0d ended at cycle %0d with %0d of %0d items handed over", where, filling,
+               filled_at, handed, tile_end - first);
+      hsl_tb_log::equal(tile_end - first, rec.items.size(), {
+                        where, ": alignment items handed over for the filling tile"});
       hsl_tb_log::check(filled_at >= 0 && handed + 8 <= rec.items.size(), $sformatf(
                         "%s: %0d of %0d items were handed over when the record area filled",
-                        where, handed, rec.items.size()));
+                        where,
+                        handed,
+                        rec.items.size()
+                        ));
     endtask
 
     // Path records of listed bubbles that overflow the upper half of a one-bank IR half, then a
@@ -248,17 +253,19 @@ package hsl_top_review_tests_pkg;
       rec = model_record(job, 0);
       next_rec = model_record(job, 1);
       foreach (rec.pairs[p]) if (rec.pairs[p].paths.size() > 1) before_overflow++;
-      $display("%s: %0d pairs of several paths in the overflowing tile, %0d edit-distance items in the next",
-               where, before_overflow, edit_items(next_rec));
-      hsl_tb_log::check(rec.ir_overflow && before_overflow > 0, {where,
-                        ": the model does not overflow the path records after pairs of several paths"});
-      hsl_tb_log::check(!next_rec.ir_overflow && edit_items(next_rec) > 0, {where,
-                        ": the next tile has no edit-distance item"});
+      $display(
+          "%s: %0d pairs of several paths in the overflowing tile, %0d edit-distance items in the next",
+          where, before_overflow, edit_items(next_rec));
+      hsl_tb_log::check(
+          rec.ir_overflow && before_overflow > 0, {
+          where, ": the model does not overflow the path records after pairs of several paths"});
+      hsl_tb_log::check(!next_rec.ir_overflow && edit_items(next_rec) > 0, {
+                        where, ": the next tile has no edit-distance item"});
       first = hsl_tb_row_pkg::edit_intake.size();
       env.submit('{job});
       env.collect('{job}, where, 2_000_000);
-      hsl_tb_log::equal(hsl_tb_row_pkg::edit_intake.size() - first, edit_items(next_rec), {where,
-                        ": edit-distance items handed over in the job"});
+      hsl_tb_log::equal(hsl_tb_row_pkg::edit_intake.size() - first, edit_items(next_rec), {
+                        where, ": edit-distance items handed over in the job"});
     endtask
 
     task body(hsl_tb_env env);
@@ -328,6 +335,8 @@ package hsl_top_review_tests_pkg;
       bit current_done;
       bit header_seen;
       longint loads[2];  // anchor and query bytes of the current tile
+      longint burst_back;
+      longint chain_start;
       int progress;
       longint still;
       env.setup(2'b00);
@@ -342,8 +351,9 @@ package hsl_top_review_tests_pkg;
       roomy_split(env, next);
       for (int attempt = 0; attempt < 20 && vertex < 0; attempt++) begin
         hsl_tb_read_gen read_gen = new(env.random);
-        hsl_tb_read read = read_gen.sample(next.graph, env.random.range(300, 500),
-                                           32'h1000 * next.tag);
+        hsl_tb_read read = read_gen.sample(
+            next.graph, env.random.range(300, 500), 32'h1000 * next.tag
+        );
         read.tile.tile_index = 0;
         next.tiles[0] = read.tile;
         next.params.max_gap = next.max_gap;
@@ -364,17 +374,18 @@ package hsl_top_review_tests_pkg;
         hsl_tb_image::pack_bases(current.tiles[0].query, bytes);
         loads[1] = bytes.size();
       end
-      hsl_tb_log::check(vertex >= 0, {name, ": no first tile whose search starts past the first burst"});
+      hsl_tb_log::check(vertex >= 0, {
+                        name, ": no first tile whose search starts past the first burst"});
       if (vertex < 0) return;
       offset = edge_entry(next.graph, vertex);
       last_burst = (next.bin_size - 1) / 256 * 256;
       $display("%s: first search from vertex %0d, edge entry at byte %0d of a %0d-byte image",
                name, vertex, offset, next.bin_size);
-      hsl_tb_log::check(offset / 256 * 256 < last_burst, {name,
-                        ": the searched entry lies in the image's last burst"});
+      hsl_tb_log::check(offset / 256 * 256 < last_burst, {
+                        name, ": the searched entry lies in the image's last burst"});
       env.slave.hold_byte = next.bin_address + offset;
-      env.slave.watch_lo = next.bin_address;
-      env.slave.watch_hi = next.bin_address + next.bin_size;
+      env.slave.watch_lo  = next.bin_address;
+      env.slave.watch_hi  = next.bin_address + next.bin_size;
 
       // the next job goes in once the current tile's anchors and query are in
       env.submit('{current});
@@ -382,8 +393,9 @@ package hsl_top_review_tests_pkg;
       while ((env.monitor.read_bytes[3] < loads[0] || env.monitor.read_bytes[4] < loads[1])
              && env.ctrl.cycle - start < 200_000)
         @(posedge env.ctrl.clk);
-      hsl_tb_log::check(env.monitor.read_bytes[3] >= loads[0] && env.monitor.read_bytes[4]
-                        >= loads[1], {name, ": the current tile's loads never completed"});
+      hsl_tb_log::check(
+          env.monitor.read_bytes[3] >= loads[0] && env.monitor.read_bytes[4] >= loads[1], {
+          name, ": the current tile's loads never completed"});
       env.submit('{next});
 
       // the held burst, then every other burst of the image
@@ -418,25 +430,47 @@ package hsl_top_review_tests_pkg;
       end
       current_done = 0;
       foreach (env.monitor.write_events[n])
-      if (env.monitor.write_events[n].address == completion) current_done = 1;
-      $display("%s: burst at +%0d held from cycle %0d, the other %0d beats back by cycle %0d, released at cycle %0d %s",
-               name, env.slave.hold_burst.address - next.bin_address, held_at,
-               env.slave.watched_beats, others_at, env.monitor.cycle,
-               header_seen ? "with the current job's last header" : "at the hold limit");
-      hsl_tb_log::check(!current_done, {name,
-                        ": the current job completed before the held burst was released"});
+        if (env.monitor.write_events[n].address == completion) current_done = 1;
+      $display(
+          "%s: burst at +%0d held from cycle %0d, the other %0d beats back by cycle %0d, released at cycle %0d %s",
+          name, env.slave.hold_burst.address - next.bin_address, held_at, env.slave.watched_beats,
+          others_at, env.monitor.cycle,
+          header_seen ? "with the current job's last header" : "at the hold limit");
+      hsl_tb_log::check(!current_done, {
+                        name, ": the current job completed before the held burst was released"});
+      hsl_tb_log::check(
+          header_seen, {
+          name, ": the current job's record header was not issued while the burst was held"});
       env.slave.release_hold();
+
+      // the next job's first tile starts chaining only once the held burst is back
+      burst_back = -1;
+      chain_start = -1;
+      start = env.ctrl.cycle;
+      while ((burst_back < 0 || chain_start < 0) && env.ctrl.cycle - start < 200_000) begin
+        @(posedge env.ctrl.clk);
+        if (burst_back < 0 && env.slave.watched_address.size() > 0
+            && env.slave.watched_address[$] == env.slave.hold_burst.address)
+          burst_back = env.monitor.cycle;
+        if (chain_start < 0 && hsl_tb_row_pkg::current_mode == 0) chain_start = env.monitor.cycle;
+      end
+      $display("%s: held burst back at cycle %0d, next job chaining from cycle %0d", name,
+               burst_back, chain_start);
+      hsl_tb_log::check(burst_back >= 0 && chain_start > burst_back, {
+                        name, ": the next job chained before the held burst was back"});
       env.collect('{current, next}, name, 2_000_000);
 
       // the held burst returned last and was not the image's last
-      hsl_tb_log::equal(env.slave.watched_beats, next.bin_size / 32, {name,
-                        ": image beats returned"});
-      hsl_tb_log::check(env.slave.watched_address.size() > 0 && env.slave.watched_address[$]
-                        == env.slave.hold_burst.address, {name,
-                        ": the held burst was not the last of the image to return"});
-      hsl_tb_log::check(env.slave.hold_burst.address + 32 * (env.slave.hold_burst.len + 1)
-                        < next.bin_address + next.bin_size, {name,
-                        ": the held burst holds the image's last address"});
+      hsl_tb_log::equal(env.slave.watched_beats, next.bin_size / 32, {name, ": image beats returned"
+                        });
+      hsl_tb_log::check(
+          env.slave.watched_address.size() > 0 && env.slave.watched_address[$]
+                        == env.slave.hold_burst.address,
+          {name, ": the held burst was not the last of the image to return"});
+      hsl_tb_log::check(
+          env.slave.hold_burst.address + 32 * (env.slave.hold_burst.len + 1)
+                        < next.bin_address + next.bin_size,
+          {name, ": the held burst holds the image's last address"});
       env.slave.hold_byte = -1;
     endtask
   endclass
@@ -473,8 +507,8 @@ package hsl_top_review_tests_pkg;
         second = graph.add_vertex(bases);
         cases.add_vertices(graph, '{(d + 1 < DIAMONDS) ? 4 : 60});
         join_vertex = graph.vertices.size() - 1;
-        cases.add_edges(graph, '{entry, first, entry, second, first, join_vertex, second,
-                                 join_vertex});
+        cases.add_edges(graph,
+                        '{entry, first, entry, second, first, join_vertex, second, join_vertex});
         walk.push_back(first);
         walk.push_back(join_vertex);
         entry = join_vertex;
@@ -517,10 +551,11 @@ package hsl_top_review_tests_pkg;
       rec = model_record(job, 0);
       walk.delete();
       foreach (rec.pairs[p])
-      if (rec.pairs[p].b == rec.pairs[p].a + 1 && rec.pairs[p].paths.size() == 4) begin
-        hsl_path path = rec.pairs[p].paths[3];
-        foreach (path.vertices[n]) if (n > 0 || walk.size() == 0) walk.push_back(path.vertices[n]);
-      end
+        if (rec.pairs[p].b == rec.pairs[p].a + 1 && rec.pairs[p].paths.size() == 4) begin
+          hsl_path path = rec.pairs[p].paths[3];
+          foreach (path.vertices[n])
+          if (n > 0 || walk.size() == 0) walk.push_back(path.vertices[n]);
+        end
       if (walk.size() > 0 && walk[$] == last) begin
         job.tiles[0] = read_of(cases, graph, walk, anchored);
         job.tiles[0].read_id = 32'h5EED_0000 + job.tag;
@@ -538,16 +573,17 @@ package hsl_top_review_tests_pkg;
           if (words >= 3) several++;
           if (words > longest) longest = words;
         end
-        hsl_tb_log::equal(pair.paths.size(), 4, $sformatf("%s: paths of the model's pair %0d",
-                                                          name, p));
+        hsl_tb_log::equal(pair.paths.size(), 4, $sformatf(
+                          "%s: paths of the model's pair %0d", name, p));
       end
-      $display("%s: %0d pairs, %0d paths with records of three words or more, longest %0d words, bridges of rank %0d and %0d",
-               name, rec.pairs.size(), several, longest,
-               (rec.pairs.size() > 0) ? rec.pairs[0].bridge : -1,
-               (rec.pairs.size() > 1) ? rec.pairs[1].bridge : -1);
-      hsl_tb_log::check(rec.pairs.size() == 3 && several == 12 && longest >= 12, $sformatf(
-                        "%s: %0d pairs and %0d long path records in the model", name,
-                        rec.pairs.size(), several));
+      $display(
+          "%s: %0d pairs, %0d paths with records of three words or more, longest %0d words, bridges of rank %0d and %0d",
+          name, rec.pairs.size(), several, longest,
+          (rec.pairs.size() > 0) ? rec.pairs[0].bridge : -1,
+          (rec.pairs.size() > 1) ? rec.pairs[1].bridge : -1);
+      hsl_tb_log::check(
+          rec.pairs.size() == 3 && several == 12 && longest >= 12, $sformatf(
+          "%s: %0d pairs and %0d long path records in the model", name, rec.pairs.size(), several));
 
       first = hsl_tb_row_pkg::items.size();
       env.submit('{job});
@@ -583,8 +619,9 @@ package hsl_top_review_tests_pkg;
       chain_anchors = 0;
       foreach (rec.best_list[c]) begin
         int later = -1;
-        for (int a = rec.chains[rec.best_list[c]].end_anchor; a >= 0;
-             a = rec.anchor_results[a].pred) begin
+        for (
+            int a = rec.chains[rec.best_list[c]].end_anchor; a >= 0; a = rec.anchor_results[a].pred
+        ) begin
           on_chain[a] = 1;
           next_of[a] = later;
           later = a;
@@ -601,7 +638,8 @@ package hsl_top_review_tests_pkg;
 
     function hsl_tile vertex_read(hsl_bin_graph graph, int vertex, int points[$], int offsets[$]);
       hsl_tile tile = new();
-      foreach (graph.vertices[vertex].bases[n]) tile.query.push_back(graph.vertices[vertex].bases[n]);
+      foreach (graph.vertices[vertex].bases[n])
+      tile.query.push_back(graph.vertices[vertex].bases[n]);
       foreach (points[n]) tile.add_anchor(vertex, points[n], points[n] + offsets[n], SPAN);
       return tile;
     endfunction
@@ -640,15 +678,17 @@ package hsl_top_review_tests_pkg;
         hsl_record rec = model_record(job, t);
         int chain_anchors;
         int count = shared(rec, chain_anchors);
-        $display("%s: tile %0d has %0d anchors on the best chain and %0d anchors sharing a predecessor on it",
-                 name, t, chain_anchors, count);
-        hsl_tb_log::check(count >= expected[t] && rec.best_list.size() == 1, $sformatf(
-                          "%s: tile %0d has %0d shared predecessors on the best chain", name, t,
-                          count));
+        $display(
+            "%s: tile %0d has %0d anchors on the best chain and %0d anchors sharing a predecessor on it",
+            name, t, chain_anchors, count);
+        hsl_tb_log::check(
+            count >= expected[t] && rec.best_list.size() == 1, $sformatf(
+            "%s: tile %0d has %0d shared predecessors on the best chain", name, t, count));
         if (t == 0)
-          hsl_tb_log::check(rec.anchor_results[1].pred == 0 && rec.anchor_results[2].pred == 0
-                            && rec.anchor_results[3].pred == 1, {
-                            name, ": a1 and a2 do not both take a0, or a3 does not take a1"});
+          hsl_tb_log::check(
+              rec.anchor_results[1].pred == 0 && rec.anchor_results[2].pred == 0
+                            && rec.anchor_results[3].pred == 1,
+              {name, ": a1 and a2 do not both take a0, or a3 does not take a1"});
         else
           hsl_tb_log::check(chain_anchors > 65, $sformatf(
                             "%s: %0d anchors on the long chain", name, chain_anchors));
