@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Usage: sim_batch.sh WORKDIR FILELIST TOP SEED PARAMETERS JOBS TIMEOUT
-# WORKDIR/rows holds one test a line, its name and then its plusargs. Every
-# test runs on one compile and leaves WORKDIR/NAME.log and WORKDIR/NAME.status,
-# the run's exit code: 90 when the design did not build, 124 after TIMEOUT s.
+# WORKDIR/rows holds one test a line: its name, its seed and then its
+# plusargs. Every test runs on one compile and leaves WORKDIR/NAME.log and
+# WORKDIR/NAME.status, the run's exit code: 90 when the design did not build,
+# 124 after TIMEOUT s. SEED is the seed of the build, which a random start
+# state is drawn from.
 set -uo pipefail
 
 workdir=$1
@@ -30,9 +32,9 @@ common=(--timescale 1ns/1ps -f "$filelist" --top "$top" "${overrides[@]}")
 names=()
 lanes=$workdir/lanes
 : >"$lanes"
-while read -r name plusargs; do
+while read -r name row_seed plusargs; do
   names+=("$name")
-  echo "+ROW=$name $plusargs" >>"$lanes"
+  echo "+ROW=$name $plusargs --seed $row_seed" >>"$lanes"
 done <"$workdir/rows"
 
 # BUILD CHECK
@@ -46,7 +48,7 @@ if ! poppy sim --lint-only "${common[@]}" >>"$workdir/lint.log" 2>&1; then
 fi
 
 # ONE COMPILE, EVERY ROW
-# The seed goes with the compile, so rows of another seed need a batch of their own.
+# A seed in a lane stands for the batch's seed in that row alone.
 rm -rf "$workdir/batch"
 batch=(poppy batch --plain --lanes "$lanes" --out "$workdir/batch" -j "$jobs" --timeout "$limit"
   "${common[@]}" "${start[@]}" --seed "$seed")
