@@ -3,8 +3,10 @@
 # Runs the rows of the test list, each distinct build once, and prints the
 # closing count. Failures listed as known are reported apart and do not set
 # the exit code.
+import heapq
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -12,6 +14,7 @@ import time
 
 TEST_LIST = os.environ.get("TEST_LIST", "dv/tests.list")
 KNOWN_LIST = os.environ.get("KNOWN_LIST", "dv/known_failures.list")
+SECONDS_LIST = os.environ.get("SECONDS_LIST", "dv/test_seconds.list")
 JOBS = max(1, int(os.environ.get("JOBS") or os.cpu_count()))
 TIMEOUT = int(os.environ.get("TEST_TIMEOUT", "1200"))
 BUILD_TIMEOUT = int(os.environ.get("BUILD_TIMEOUT", "3600"))
@@ -22,8 +25,18 @@ VERILATOR_JOBS = 2
 # A Verilator row that passed in this earlier output directory, with the same
 # command on a binary that has not been built again since, is taken from there.
 REUSE = os.environ.get("VERILATOR_REUSE", "")
+# TEST_SEEDS=N runs every row on N further seeds instead, and the large
+# build's top-level rows on TEST_SEEDS_LARGE of them.
+SEEDS = int(os.environ.get("TEST_SEEDS") or 0)
+SEEDS_LARGE = int(os.environ.get("TEST_SEEDS_LARGE") or SEEDS)
+SEED_STEP = 100
+
+# Estimates for rows and builds that the seconds list does not name.
+GUESS_ROW = 60.0
+GUESS_BUILD = 30.0
 
 print_lock = threading.Lock()
+running_groups = set()
 
 
 class Row:
@@ -33,8 +46,16 @@ class Row:
         items = [] if parameters == "-" else parameters.split(",")
         self.plusargs = [item for item in items if item.startswith("+")]
         self.parameters = ",".join(item for item in items if not item.startswith("+")) or "-"
+        self.base = self.name
         self.verdict = None
         self.seconds = None
+        self.cpu = None
+        self.estimate = GUESS_ROW
+
+    # The model self-tests take their seed as a plusarg, every other testbench
+    # from the simulator.
+    def arguments(self):
+        return self.plusargs + [f"+seed={self.seed}"]
 
 
 class Group:
@@ -47,43 +68,69 @@ class Group:
         self.top = first.top
         self.seed = first.seed
         self.parameters = first.parameters
-        # A Verilator build spends most of its time in one thread, so a group
-        # of one row takes one job slot, and its C++ compile still runs on two.
-        if self.simulator == "verilator":
-            self.want = 1 if len(rows) == 1 else min(VERILATOR_JOBS, JOBS)
-        else:
-            self.want = min(len(rows), JOBS)
 
 
+# TEST_LIST may name several lists, separated by spaces.
 def read_rows(pattern):
     rows = []
-    with open(TEST_LIST) as handle:
-        for line in handle:
-            fields = line.split()
-            if not fields or fields[0].startswith("#"):
-                continue
-            row = Row(fields)
-            if re.search(pattern, row.name) and (not SIMULATOR or row.simulator == SIMULATOR):
-                rows.append(row)
+    for path in TEST_LIST.split():
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if not fields or fields[0].startswith("#"):
+                    continue
+                row = Row(fields)
+                if re.search(pattern, row.name) and (not SIMULATOR or row.simulator == SIMULATOR):
+                    rows.append(row)
     return rows
 
 
-def read_known():
-    known = {}
-    with open(KNOWN_LIST) as handle:
+# Each row again on further seeds, none of them a seed of the list.
+def seed_rows(rows):
+    swept = []
+    for row in rows:
+        count = SEEDS_LARGE if row.build == "large" else SEEDS
+        for step in range(1, count + 1):
+            copy = Row([row.name, row.simulator, row.filelist, row.top, row.seed, row.build, "-"])
+            copy.plusargs = list(row.plusargs)
+            copy.parameters = row.parameters
+            copy.seed = str(int(row.seed) + SEED_STEP * step)
+            copy.name = f"{row.name}_seed{copy.seed}"
+            copy.base = row.name
+            swept.append(copy)
+    return swept
+
+
+def read_pairs(path):
+    pairs = {}
+    if not os.path.exists(path):
+        return pairs
+    with open(path) as handle:
         for line in handle:
             fields = line.split(None, 1)
             if fields and not fields[0].startswith("#"):
-                known[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
-    return known
+                pairs[fields[0]] = fields[1].strip() if len(fields) > 1 else ""
+    return pairs
 
 
-# The simulator takes the seed with the compile, Verilator at run time.
+def read_seconds():
+    seconds = {}
+    for name, value in read_pairs(SECONDS_LIST).items():
+        try:
+            seconds[name] = float(value.split()[0])
+        except (ValueError, IndexError):
+            pass
+    return seconds
+
+
+# The simulator builds once per file list, top and parameters, and takes the
+# seed of each row with the run. A random start state is drawn from the seed
+# at build time, so those rows build once per seed.
 def group_rows(rows):
     groups = {}
     for row in rows:
         key = (row.simulator, row.filelist, row.top, row.parameters)
-        if row.simulator != "verilator":
+        if row.simulator == "sim" and "RANDOM_START=" in row.parameters:
             key += (row.seed,)
         groups.setdefault(key, []).append(row)
     return [Group(index, members) for index, members in enumerate(groups.values())]
@@ -114,34 +161,63 @@ def finish(outdir, row, status):
     with open(f"{outdir}/{row.name}.result", "w") as handle:
         handle.write(row.verdict + "\n")
     with print_lock:
-        print(f"{row.name:<28} {row.verdict}  ({row.seconds:.0f} s)", flush=True)
+        print(f"{row.name:<28} {row.verdict}  ({row.seconds:.0f} s, {row.cpu:.0f} s CPU)", flush=True)
 
 
-# SIMULATOR GROUPS
-def run_sim_group(outdir, group, jobs):
-    workdir = f"{outdir}/work/group{group.index}"
+# Runs a command in a process group of its own, so that a time-out ends all of
+# it, and returns the exit status, wall seconds and CPU seconds of the whole tree.
+def run_command(command, output, timeout, environment=None):
+    start = time.time()
+    process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT,
+                               env=environment, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    running_groups.add(process.pid)
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    _, wait_status, usage = os.wait4(process.pid, 0)
+    timer.cancel()
+    running_groups.discard(process.pid)
+    process.returncode = os.waitstatus_to_exitcode(wait_status)
+    status = 124 if expired.is_set() else process.returncode
+    return status, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
+# SIMULATOR BATCHES
+# A batch runs its rows one after another on one compile.
+def run_sim_batch(outdir, group, rows, label):
+    workdir = f"{outdir}/work/{label}"
     os.makedirs(workdir, exist_ok=True)
     with open(f"{workdir}/rows", "w") as handle:
-        for row in group.rows:
-            handle.write(" ".join([row.name] + row.plusargs) + "\n")
+        for row in rows:
+            handle.write(" ".join([row.name, row.seed] + row.arguments()) + "\n")
     command = ["bash", SIM_BATCH, workdir, group.filelist, group.top, group.seed,
-               group.parameters, str(jobs), str(TIMEOUT)]
+               group.parameters, "1", str(TIMEOUT)]
     start = time.time()
-    subprocess.run(command, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    _, wall, cpu = run_command(command, subprocess.DEVNULL, TIMEOUT * len(rows) + 600)
 
-    # A batch gives no time per row. Its rows start in order as runs end, so
-    # each row's start is taken as the end that freed its job slot.
-    finished = []
-    for index in range(len(group.rows)):
+    # A batch gives no time per row. Its rows run in order, so each row's
+    # start is taken as the end of the one before, and the batch's CPU time
+    # is shared out by wall time.
+    begun = 0.0
+    for index, row in enumerate(rows):
         outputs = [f"{workdir}/batch/rows/{index}/{name}" for name in ("stdout", "stderr")]
         times = [os.path.getmtime(path) - start for path in outputs if os.path.exists(path)]
-        finished.append(max(times) if times else time.time() - start)
-    ends = sorted(finished)
-    for index, row in enumerate(group.rows):
-        begun = ends[index - jobs] if index >= jobs else 0.0
-        row.seconds = max(0.0, finished[index] - begun)
+        ended = max(times) if times else time.time() - start
+        row.seconds = max(0.0, ended - begun)
+        begun = max(begun, ended)
+    total = sum(row.seconds for row in rows) or 1.0
+    for row in rows:
+        row.cpu = cpu * row.seconds / total
 
-    for row in group.rows:
+    for row in rows:
         log = f"{workdir}/{row.name}.log"
         try:
             status = int(open(f"{workdir}/{row.name}.status").read())
@@ -153,68 +229,71 @@ def run_sim_group(outdir, group, jobs):
         finish(outdir, row, status)
 
 
-# VERILATOR GROUPS
+# VERILATOR BUILDS AND RUNS
 def build_key(group):
     name = re.sub(r"[^A-Za-z0-9_.=-]+", "_", f"{group.top}_{group.filelist}_{group.parameters}")
     return name.strip("_")
 
 
-def run_verilator_group(outdir, group, jobs):
-    builddir = f"{VERILATOR_BUILDS}/{build_key(group)}"
-    build = ["bash", "scripts/verilator_build.sh", builddir, group.filelist, group.top, group.parameters]
+class VerilatorBuild:
+    def __init__(self, group):
+        self.group = group
+        self.key = build_key(group)
+        self.dir = f"{VERILATOR_BUILDS}/{self.key}"
+        self.binary = f"{self.dir}/obj/{group.top}"
+        self.log = ""
+        self.status = None
+        self.cpu = 0.0
+
+    def run(self):
+        command = ["bash", "scripts/verilator_build.sh", self.dir, self.group.filelist,
+                   self.group.top, self.group.parameters]
+        # A unit testbench compiled without optimization built three times
+        # faster (tb_hsl_seq: 53 s of CPU against 182 s) and ran seven times
+        # slower, which is a few seconds for a unit row. The top-level rows
+        # run for minutes, so their build keeps -O1.
+        optimize = "-O0" if self.group.filelist.startswith("dv/unit/") else "-O1"
+        environment = dict(os.environ, VERILATOR_BUILD_JOBS=str(min(VERILATOR_JOBS, JOBS)),
+                           VERILATOR_OPT_FAST=optimize)
+        log_path = f"{self.dir}.runner.log"
+        os.makedirs(os.path.dirname(log_path), exist_ok=True)
+        with open(log_path, "w") as handle:
+            self.status, wall, self.cpu = run_command(command, handle, BUILD_TIMEOUT, environment)
+        with open(log_path, errors="replace") as handle:
+            self.log = handle.read()
+        if self.status == 124:
+            self.log += f"build still running after {BUILD_TIMEOUT} s\n"
+            self.status = 90
+        with print_lock:
+            print(f"  build {self.dir}: {wall:.0f} s, {self.cpu:.0f} s CPU, exit {self.status}",
+                  flush=True)
+
+
+def run_verilator_row(outdir, build, row):
+    log = f"{outdir}/{row.name}.log"
+    workdir = f"{outdir}/work/{row.name}"
+    os.makedirs(workdir, exist_ok=True)
     start = time.time()
-    environment = dict(os.environ, VERILATOR_BUILD_JOBS=str(jobs))
-    try:
-        result = subprocess.run(build, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                timeout=BUILD_TIMEOUT, env=environment)
-        build_log = result.stdout.decode(errors="replace")
-        build_status = result.returncode
-    except subprocess.TimeoutExpired:
-        build_log = f"build still running after {BUILD_TIMEOUT} s\n"
-        build_status = 90
-    build_seconds = time.time() - start
-    with print_lock:
-        print(f"  build {builddir}: {build_seconds:.0f} s, exit {build_status}", flush=True)
-
-    binary = f"{builddir}/obj/{group.top}"
-
-    def run_row(row):
-        log = f"{outdir}/{row.name}.log"
-        workdir = f"{outdir}/work/{row.name}"
-        os.makedirs(workdir, exist_ok=True)
-        row_start = time.time()
-        arguments = [f"+verilator+seed+{row.seed}", "+verilator+rand+reset+2"] + row.plusargs
-        with open(f"{workdir}/arguments", "w") as handle:
-            handle.write(" ".join(arguments) + "\n")
-        if build_status == 0 and reuse_row(row, binary, arguments, outdir, workdir):
-            row.seconds = time.time() - row_start
-            finish(outdir, row, 0)
-            return
-        with open(log, "w") as handle:
-            handle.write(build_log)
-            if build_status != 0:
-                status = 90
-            else:
-                command = [binary, f"+verilator+coverage+file+{workdir}/coverage.dat"] + arguments
-                handle.write("+ " + " ".join(command) + "\n")
-                handle.flush()
-                try:
-                    status = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                            timeout=TIMEOUT).returncode
-                except subprocess.TimeoutExpired:
-                    status = 124
-        row.seconds = time.time() - row_start
-        finish(outdir, row, status)
-
-    threads = []
-    for row in group.rows:
-        while len([thread for thread in threads if thread.is_alive()]) >= jobs:
-            time.sleep(0.2)
-        thread = threading.Thread(target=run_row, args=(row,))
-        thread.start()
-        threads.append(thread)
-    for thread in threads:
-        thread.join()
+    arguments = [f"+verilator+seed+{row.seed}", "+verilator+rand+reset+2"] + row.arguments()
+    with open(f"{workdir}/arguments", "w") as handle:
+        handle.write(" ".join(arguments) + "\n")
+    if build.status == 0 and reuse_row(row, build.binary, arguments, outdir, workdir):
+        row.seconds = time.time() - start
+        row.cpu = 0.0
+        finish(outdir, row, 0)
+        return
+    with open(log, "w") as handle:
+        handle.write(build.log)
+        row.cpu = 0.0
+        if build.status != 0:
+            status = 90
+        else:
+            command = [build.binary, f"+verilator+coverage+file+{workdir}/coverage.dat"] + arguments
+            handle.write("+ " + " ".join(command) + "\n")
+            handle.flush()
+            status, _, row.cpu = run_command(command, handle, TIMEOUT)
+    row.seconds = time.time() - start
+    finish(outdir, row, status)
 
 
 def reuse_row(row, binary, arguments, outdir, workdir):
@@ -238,71 +317,147 @@ def reuse_row(row, binary, arguments, outdir, workdir):
     return True
 
 
+def fail_unknown(outdir, row):
+    with open(f"{outdir}/{row.name}.log", "w") as handle:
+        handle.write(f"unknown simulator {row.simulator}\n")
+    row.seconds = row.cpu = 0.0
+    finish(outdir, row, 1)
+
+
 # SCHEDULE
-# Groups start in list order once enough job slots are free: Verilator builds
-# first because they are the longest, then the largest simulator batches.
-def schedule(outdir, groups):
-    order = sorted(groups, key=lambda group: (group.simulator != "verilator", -len(group.rows)))
-    free = JOBS
-    condition = threading.Condition()
+# Every task takes one job slot: a Verilator build, one Verilator run, or one
+# batch of simulator rows. The task with the longest expected path to its end
+# starts first, so the longest rows and the builds that many rows wait for
+# begin at once and short rows fill the slots behind them. Simulator rows of
+# one build are put into batches of about the length of the longest rows, so
+# that a short row does not pay for a compile of its own.
+class Scheduler:
+    def __init__(self, outdir):
+        self.outdir = outdir
+        self.ready = []
+        self.count = 0
+        self.running = 0
+        self.condition = threading.Condition()
 
-    def run(group):
-        nonlocal free
+    def add(self, priority, work):
+        with self.condition:
+            heapq.heappush(self.ready, (-priority, self.count, work))
+            self.count += 1
+            self.condition.notify_all()
+
+    def run(self):
+        threads = []
+        while True:
+            with self.condition:
+                self.condition.wait_for(
+                    lambda: (self.ready and self.running < JOBS) or (not self.ready and not self.running))
+                if not self.ready:
+                    break
+                _, _, work = heapq.heappop(self.ready)
+                self.running += 1
+            thread = threading.Thread(target=self.task, args=(work,))
+            thread.start()
+            threads.append(thread)
+        for thread in threads:
+            thread.join()
+
+    def task(self, work):
         try:
-            if group.simulator == "verilator":
-                run_verilator_group(outdir, group, min(VERILATOR_JOBS, JOBS))
-            elif group.simulator == "sim":
-                run_sim_group(outdir, group, group.want)
-            else:
-                for row in group.rows:
-                    with open(f"{outdir}/{row.name}.log", "w") as handle:
-                        handle.write(f"unknown simulator {row.simulator}\n")
-                    row.seconds = 0
-                    finish(outdir, row, 1)
+            work()
         finally:
-            with condition:
-                free += group.want
-                condition.notify_all()
+            with self.condition:
+                self.running -= 1
+                self.condition.notify_all()
 
-    threads = []
-    for group in order:
-        with condition:
-            condition.wait_for(lambda: free >= group.want)
-            free -= group.want
-        thread = threading.Thread(target=run, args=(group,))
-        thread.start()
-        threads.append(thread)
-    for thread in threads:
-        thread.join()
+
+def plan(scheduler, groups, seconds, builds):
+    outdir = scheduler.outdir
+    sim_total = sum(row.estimate for group in groups if group.simulator == "sim" for row in group.rows)
+    longest = max((row.estimate for group in groups for row in group.rows), default=GUESS_ROW)
+    batch_limit = max(60.0, min(longest, sim_total / (3 * JOBS)))
+
+    for group in groups:
+        if group.simulator == "verilator":
+            build = VerilatorBuild(group)
+            builds.append(build)
+            build_estimate = seconds.get(f"build/{build.key}", GUESS_BUILD)
+            rows = sorted(group.rows, key=lambda row: -row.estimate)
+
+            def build_then_rows(build=build, rows=rows):
+                build.run()
+                for row in rows:
+                    scheduler.add(row.estimate,
+                                  lambda row=row, build=build: run_verilator_row(outdir, build, row))
+
+            # A build waited for by many rows counts their work spread over the slots.
+            work = sum(row.estimate for row in rows) / JOBS
+            scheduler.add(build_estimate + max(rows[0].estimate, work), build_then_rows)
+        elif group.simulator == "sim":
+            batches = []
+            for row in sorted(group.rows, key=lambda row: -row.estimate):
+                if batches and batches[-1][0] + row.estimate <= batch_limit:
+                    batches[-1][0] += row.estimate
+                    batches[-1][1].append(row)
+                else:
+                    batches.append([row.estimate, [row]])
+            for number, (estimate, rows) in enumerate(batches):
+                label = f"group{group.index}_{number}"
+                scheduler.add(estimate,
+                              lambda group=group, rows=rows, label=label:
+                              run_sim_batch(outdir, group, rows, label))
+        else:
+            for row in group.rows:
+                scheduler.add(0, lambda row=row: fail_unknown(outdir, row))
+
+
+# Every run is in a process group of its own, so a stopped runner ends them.
+def stop(number, frame):
+    for group in list(running_groups):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + number)
 
 
 def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+    signal.signal(signal.SIGHUP, stop)
     outdir = sys.argv[1]
     pattern = sys.argv[2] if len(sys.argv) > 2 else "."
     subprocess.run(["rm", "-rf", outdir], check=True)
     os.makedirs(outdir)
 
     rows = read_rows(pattern)
+    if SEEDS:
+        rows = seed_rows(rows)
     if not rows:
         print(f"no test matches '{pattern}' in {TEST_LIST}")
         print("0 passed, 1 failed")
         return 1
+    seconds = read_seconds()
+    for row in rows:
+        row.estimate = seconds.get(row.base, GUESS_ROW)
     groups = group_rows(rows)
     print(f"running {len(rows)} tests of {TEST_LIST} in {len(groups)} builds on {JOBS} jobs",
           flush=True)
     start = time.time()
-    schedule(outdir, groups)
+    scheduler = Scheduler(outdir)
+    builds = []
+    plan(scheduler, groups, seconds, builds)
+    scheduler.run()
 
     # SUMMARY
-    known = read_known()
+    known = read_pairs(KNOWN_LIST)
     passed = failed = known_failed = 0
     print("\nSUMMARY")
     for row in rows:
         verdict = row.verdict or "FAIL no result"
-        reason = known.get(row.name)
+        reason = known.get(row.base)
         if verdict == "PASS":
             passed += 1
-            if reason is not None:
+            if reason is not None and not SEEDS:
                 print(f"FIXED {row.name}: listed as known, now passes")
         elif reason is not None:
             known_failed += 1
@@ -311,10 +466,16 @@ def main():
             failed += 1
             print(f"FAIL {row.name}: {verdict} (log {outdir}/{row.name}.log)")
 
+    # CPU seconds of every row and build, in the form of the seconds list.
+    cpu_total = sum(row.cpu or 0 for row in rows) + sum(build.cpu for build in builds)
     with open(f"{outdir}/durations", "w") as handle:
-        for row in sorted(rows, key=lambda row: -(row.seconds or 0)):
-            handle.write(f"{row.name} {row.seconds or 0:.1f}\n")
-    print(f"wall time {time.time() - start:.0f} s, times per row in {outdir}/durations")
+        handle.write(f"# CPU seconds of make test rows and Verilator builds, {JOBS} jobs\n")
+        for build in builds:
+            handle.write(f"build/{build.key} {build.cpu:.1f}\n")
+        for row in sorted(rows, key=lambda row: -(row.cpu or 0)):
+            handle.write(f"{row.name} {row.cpu or 0:.1f} {row.seconds or 0:.1f}\n")
+    print(f"wall time {time.time() - start:.0f} s, {cpu_total / 60:.1f} CPU-minutes, "
+          f"CPU seconds per row and build in {outdir}/durations")
 
     # The closing line counts the failures that fail the run. A listed failure
     # is reported on its own line just above it.

@@ -25,7 +25,8 @@ flock 9
 # random values, so nothing may rely on an initial value. The same build
 # serves the tests and coverage, so it always counts lines, branches and
 # covergroups.
-# The start-up code runs once and is compiled without optimization.
+# The start-up code runs once and is compiled without optimization, and so is
+# the rest when VERILATOR_OPT_FAST says so.
 # VERILATOR_OUTPUT_GROUPS cuts the C++ into more files than build jobs, which
 # a large testbench needs because one file per job made the top-level one a
 # single compile of about 100 MB. Small testbenches build faster without it.
@@ -37,7 +38,7 @@ config=()
 [[ ! -f ${filelist%.f}.vlt ]] || config=("${filelist%.f}.vlt")
 options=(--binary --timing --assert -Wno-fatal --timescale 1ns/1ps
   --x-initial unique --x-assign unique --coverage-line --coverage-user
-  "${groups[@]}" -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+  "${groups[@]}" -MAKEFLAGS OPT_FAST=${VERILATOR_OPT_FAST:--O1} -MAKEFLAGS OPT_SLOW=-O0
   "${config[@]}" -f "$filelist" --top-module "$top" "${overrides[@]}"
   -Mdir "$builddir/obj" -o "$top")
 build=(verilator -j "${VERILATOR_BUILD_JOBS:-2}" "${options[@]}")
