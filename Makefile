@@ -12,7 +12,7 @@ include tools/tools.mk
 
 export JOBS
 
-.PHONY: all lint lint-rtl lint-dv test test-long elab mutants-ci coverage formal synth pnr gls
+.PHONY: all lint lint-rtl lint-dv test test-long test-seeds elab mutants-ci coverage formal synth pnr gls
 
 all: lint test elab
 
@@ -52,11 +52,21 @@ test:
 	@echo "+ scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'"
 	@scripts/run_tests.sh $(BUILD_DIR)/tests '$(TEST_FILTER)'
 
-# The longest rows, which repeat a figure that make test measures on a
-# shorter workload, run outside the per-landing CI.
+# Rows whose figure or check make test also takes on another build or a
+# shorter workload run outside the per-landing CI.
 test-long:
 	@echo "+ TEST_LIST=dv/tests_long.list scripts/run_tests.sh $(BUILD_DIR)/tests-long '$(TEST_FILTER)'"
 	@TEST_LIST=dv/tests_long.list scripts/run_tests.sh $(BUILD_DIR)/tests-long '$(TEST_FILTER)'
+
+# Every row of both lists on further seeds, outside CI. The Verilator builds
+# of make test are shared.
+SEEDS ?= 20
+SEEDS_LARGE ?= 10
+
+test-seeds:
+	@echo "+ TEST_SEEDS=$(SEEDS) TEST_SEEDS_LARGE=$(SEEDS_LARGE) TEST_LIST='dv/tests.list dv/tests_long.list' scripts/run_tests.sh $(BUILD_DIR)/tests-seeds '$(TEST_FILTER)'"
+	@TEST_SEEDS=$(SEEDS) TEST_SEEDS_LARGE=$(SEEDS_LARGE) TEST_LIST='dv/tests.list dv/tests_long.list' \
+	  scripts/run_tests.sh $(BUILD_DIR)/tests-seeds '$(TEST_FILTER)'
 
 # ELABORATION FOR SYNTHESIS
 elab:
@@ -82,28 +92,30 @@ synth: synth-runs
 # The Verilator rows of the test list, unit and top-level, on the builds that
 # make test keeps, merged. A row that passed in make test on the same binary
 # is taken from its run there. Both shipped builds are also translated to C++
-# without a compile, so that every line and branch point of their file lists
-# joins the figures, counted as missed where no run reaches it.
+# without a compile, beside the runs, so that every line and branch point of
+# their file lists joins the figures, counted as missed where no run reaches it.
 COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_POINTS := $(BUILD_DIR)/coverage-points
 COVERAGE_LISTS := rtl/hsl_small.f rtl/hsl_large.f
 
 coverage:
 	@status=0; \
+	rm -rf $(COVERAGE_POINTS); mkdir -p $(COVERAGE_POINTS); \
+	for build in $(BUILDS); do \
+	  echo "+ verilator --cc --coverage-line -f rtl/hsl_$$build.f -f rtl/models.f --top-module hsl_top_$$build -Mdir $(COVERAGE_POINTS)/$$build"; \
+	  { verilator --cc --coverage-line -Wno-fatal -Wno-lint -Wno-style -f rtl/hsl_$$build.f -f rtl/models.f \
+	      --top-module hsl_top_$$build -Mdir $(COVERAGE_POINTS)/$$build \
+	      >$(COVERAGE_POINTS)/$$build.log 2>&1 || { cat $(COVERAGE_POINTS)/$$build.log; exit 1; }; } & \
+	done; \
 	echo "+ scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' (Verilator rows)"; \
 	TEST_SIMULATOR=verilator VERILATOR_REUSE=$(BUILD_DIR)/tests scripts/run_tests.sh $(COVERAGE_DIR) '$(TEST_FILTER)' || status=1; \
-	mkdir -p $(COVERAGE_DIR)/points; \
-	for build in $(BUILDS); do \
-	  echo "+ verilator --cc --coverage-line -f rtl/hsl_$$build.f -f rtl/models.f --top-module hsl_top_$$build -Mdir $(COVERAGE_DIR)/points/$$build"; \
-	  verilator --cc --coverage-line -Wno-fatal -Wno-lint -Wno-style -f rtl/hsl_$$build.f -f rtl/models.f \
-	    --top-module hsl_top_$$build -Mdir $(COVERAGE_DIR)/points/$$build \
-	    >$(COVERAGE_DIR)/points/$$build.log 2>&1 || { cat $(COVERAGE_DIR)/points/$$build.log; status=1; }; \
-	done; \
+	for job in $$(jobs -p); do wait $$job || status=1; done; \
 	echo "+ verilator_coverage --write $(COVERAGE_DIR)/merged.dat"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
 	  $$(find $(COVERAGE_DIR)/work -name coverage.dat | sort) || status=1; \
 	echo "+ scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions --lists $(COVERAGE_LISTS)"; \
 	scripts/coverage_report.py $(COVERAGE_DIR)/merged.dat dv/coverage_exclusions \
-	  --lists $(COVERAGE_LISTS) --points $(addprefix $(COVERAGE_DIR)/points/,$(BUILDS)) \
+	  --lists $(COVERAGE_LISTS) --points $(addprefix $(COVERAGE_POINTS)/,$(BUILDS)) \
 	  | tee $(COVERAGE_DIR)/report.txt || status=1; \
 	exit $$status
 
