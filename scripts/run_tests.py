@@ -248,11 +248,11 @@ class VerilatorBuild:
     def run(self):
         command = ["bash", "scripts/verilator_build.sh", self.dir, self.group.filelist,
                    self.group.top, self.group.parameters]
-        # A unit testbench compiled without optimization built three times
-        # faster (tb_hsl_seq: 53 s of CPU against 182 s) and ran seven times
-        # slower, which is a few seconds for a unit row. The top-level rows
-        # run for minutes, so their build keeps -O1.
-        optimize = "-O0" if self.group.filelist.startswith("dv/unit/") else "-O1"
+        # A testbench compiled without optimization built three times faster
+        # (tb_hsl_seq: 53 s of CPU against 182 s) and ran seven times slower,
+        # which is a few seconds for a unit row. The top-level tests run for
+        # minutes, so their build keeps -O1.
+        optimize = "-O1" if self.group.top == "top_tests" else "-O0"
         environment = dict(os.environ, VERILATOR_BUILD_JOBS=str(min(VERILATOR_JOBS, JOBS)),
                            VERILATOR_OPT_FAST=optimize)
         log_path = f"{self.dir}.runner.log"
@@ -329,8 +329,8 @@ def fail_unknown(outdir, row):
 # batch of simulator rows. The task with the longest expected path to its end
 # starts first, so the longest rows and the builds that many rows wait for
 # begin at once and short rows fill the slots behind them. Simulator rows of
-# one build are put into batches of about the length of the longest rows, so
-# that a short row does not pay for a compile of its own.
+# one build are put into batches of up to half the longest row, so that a
+# short row does not pay for a compile of its own.
 class Scheduler:
     def __init__(self, outdir):
         self.outdir = outdir
@@ -339,9 +339,11 @@ class Scheduler:
         self.running = 0
         self.condition = threading.Condition()
 
-    def add(self, priority, work):
+    # Among tasks of equal length, one long row goes before a batch of short
+    # rows, whose lengths are more often guesses.
+    def add(self, priority, work, rows=1):
         with self.condition:
-            heapq.heappush(self.ready, (-priority, self.count, work))
+            heapq.heappush(self.ready, (-priority, rows, self.count, work))
             self.count += 1
             self.condition.notify_all()
 
@@ -353,7 +355,7 @@ class Scheduler:
                     lambda: (self.ready and self.running < JOBS) or (not self.ready and not self.running))
                 if not self.ready:
                     break
-                _, _, work = heapq.heappop(self.ready)
+                *_, work = heapq.heappop(self.ready)
                 self.running += 1
             thread = threading.Thread(target=self.task, args=(work,))
             thread.start()
@@ -374,7 +376,7 @@ def plan(scheduler, groups, seconds, builds):
     outdir = scheduler.outdir
     sim_total = sum(row.estimate for group in groups if group.simulator == "sim" for row in group.rows)
     longest = max((row.estimate for group in groups for row in group.rows), default=GUESS_ROW)
-    batch_limit = max(60.0, min(longest, sim_total / (3 * JOBS)))
+    batch_limit = max(60.0, min(longest / 2, sim_total / (4 * JOBS)))
 
     for group in groups:
         if group.simulator == "verilator":
@@ -404,7 +406,7 @@ def plan(scheduler, groups, seconds, builds):
                 label = f"group{group.index}_{number}"
                 scheduler.add(estimate,
                               lambda group=group, rows=rows, label=label:
-                              run_sim_batch(outdir, group, rows, label))
+                              run_sim_batch(outdir, group, rows, label), len(rows))
         else:
             for row in group.rows:
                 scheduler.add(0, lambda row=row: fail_unknown(outdir, row))
