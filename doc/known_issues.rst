@@ -15,7 +15,7 @@ Failing tests
    * - ``perf_lc_repeat_small``
      - chaining rate on the tandem-repeat tile below 0.9 anchors per cycle (missed targets). The record equals the model.
    * - ``perf_rows_large``, ``perf_rows_short_large``
-     - PE-row utilization of the large build below 75% in one mode (missed targets). Every record equals the model.
+     - PE-row utilization of the large build below 75% in one mode (missed targets). Every record equals the model. ``perf_rows_short_large`` runs in ``make test-long``.
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
@@ -41,7 +41,7 @@ Missed targets
    * - PE-row utilization on short-bubble tiles, large build
      - 75% in each mode
      - 47.8% whole, alignment mode 45.6%, edit-distance mode 51.9% (8,952 and 4,614 mode cycles, 20,173 and 13,126 before the store and the path lanes)
-     - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1), and in alignment mode the rows wait for items once traceback no longer holds their ends. ``make test`` (``perf_rows_short_large``).
+     - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1), and in alignment mode the rows wait for items once traceback no longer holds their ends. ``make test-long`` (``perf_rows_short_large``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
@@ -72,8 +72,8 @@ Missed targets
      - ``pea_glue_small`` (``hsl_pea`` at 4 rows around ``pea_chain_small`` and ``pea_pes_small`` as blocks) is prepared but was not run. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block.
    * - CI time
      - 30 minutes on 8 cores, 60 on 2
-     - 43 min 22 s and 208 CPU-minutes on 8 cores, not measured on 2
-     - ``make test`` alone took 32 minutes and its rows 140 CPU-minutes, grown by the new tests and by the longer runs at four cycles of buffer latency. On 2 cores the same work needs at least 104 minutes, near CI's limit of 120. Moving the large build's top-level rows that have a small-build twin to ``make test-long``, or shortening the longest workloads, was not done. ``bash .ci/run`` with ``CI=true`` from a clean clone, alone on the machine.
+     - estimated at about 21 minutes on 8 cores and 62 on 2 (123 CPU-minutes), not timed as a whole
+     - the small build's top-level rows (about 43 CPU-minutes) and the Verilator builds that coverage needs (28) stay in ``make test``, and the CPU figures were taken on a loaded machine. The rows still to gain from are ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` (7.7 CPU-minutes, both listed failures) and the Verilator builds of ``tbk_store_vl`` and ``pea_chain_small_vl``. ``README.rst``, CI time.
 
 Weaknesses
 ----------
@@ -128,7 +128,8 @@ Verification:
 - The test plan's cover points on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup, and the covergroups sample the model's view of a tile.
 - Five covergroup bins are reached by no Verilator row and are excluded with reasons in ``dv/coverage_exclusions``.
 - Modules of instances and assignments only (``hsl_cmd``, ``hsl_dma``, ``hsl_seq``, ``hsl_pea_array``, ``hsl_top`` and the build tops) have no line point, because Verilator counts procedural blocks. No toggle coverage was run.
-- ``perf_traffic_large_b10``, ``perf_traffic_large_b50`` and ``top_long_overflow_large`` run only in ``make test-long``, outside CI.
+- The large build's top-level rows other than ``perf_rows_large``, ``perf_lc_large`` and ``top_long_overflow_large`` run only in ``make test-long``, outside CI (test plan, Test runs). Their small-build rows run in CI, and ``perf_lc_repeat_large``, which meets its target, is among them.
+- CI runs every row on one seed. The further seeds of ``make test-seeds`` run outside CI, and their failures are listed above.
 
 Formal:
 

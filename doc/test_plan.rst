@@ -1,6 +1,6 @@
 Test plan
 
-Every test is a class-based SystemVerilog testbench that runs under the simulator and under Verilator, checks itself, has a cycle watchdog and prints PASS or FAIL. Expected values come from the reference model ``hsl_model_pkg`` or from an independent implementation inside the test, never from the design. Random tests run on fixed seeds in CI. Top-level tests run both builds unless a row says otherwise, with assertions on, from a random initial state, and with the memory model adding random latency and backpressure.
+Every test is a class-based SystemVerilog testbench that runs under the simulator and under Verilator, checks itself, has a cycle watchdog and prints PASS or FAIL. Expected values come from the reference model ``hsl_model_pkg`` or from an independent implementation inside the test, never from the design. Random tests run on fixed seeds in CI and on further seeds in ``make test-seeds`` (Test runs). Top-level tests run both builds unless a row says otherwise, with assertions on, from a random initial state, and with the memory model adding random latency and backpressure.
 
 Checks
 ------
@@ -78,7 +78,7 @@ Directed tests
    * - ``top_ir_overflow``
      - small build with one bank per IR half (128 words on each side of the middle): bubbles of 25 and 26 alleles of 14 vertices, whose path records need 125 and 130 words, and a line of 20 chains with G = 0 at K_gc 6 and 7, whose links, chains and pair results need 124 and 137 words. The model must put IR_OVERFLOW exactly on the second of each pair, and the records must match it.
    * - ``top_long_overflow_large``
-     - the stimulus of ``perf_traffic_large_b10`` (ten generator reads of 10,000 bases on one bin, large build) with K_gc and k as drawn and the default split of 4, 4, 2 and 6 banks (``DRAWN_KNOBS=1``). The path records of a long read do not fit that IR half, so every tile ends with IR_OVERFLOW and its searches are aborted while the heap may hold a request. Every record is checked against the model, and the bound checkers run, ``a_req_hold`` among them. The traffic target and the counter checks are left out, because no tile is aligned. It runs in ``make test-long``, outside CI.
+     - the stimulus of ``perf_traffic_large_b10`` (ten generator reads of 10,000 bases on one bin, large build) with K_gc and k as drawn and the default split of 4, 4, 2 and 6 banks (``DRAWN_KNOBS=1``). The path records of a long read do not fit that IR half, so every tile ends with IR_OVERFLOW and its searches are aborted while the heap may hold a request. Every record is checked against the model, and the bound checkers run, ``a_req_hold`` among them. The traffic target and the counter checks are left out, because no tile is aligned. It has no small-build row, so it runs in CI.
    * - ``top_spad_overflow``
      - a bridge whose wavefront needs more than 128 words in a region, and one longer than 2,048 bases on both sides. The record has the I and D runs and the OVERFLOW flag, its status stays OK, and the anchor items after the bridge and a following job run normally.
    * - ``top_rmq_hidden``
@@ -332,11 +332,28 @@ A fault that only illegal inputs can reach is proved by SymbiYosys on a miter in
 Coverage
 --------
 
-``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 33 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are then translated to C++ by Verilator without a compile, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
+``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 33 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
 
 The top-level build reads ``dv/tests/top/top_small.vlt``, which keeps ``hsl_pea_pe``, the rows and their sub-units, and the wrappers that are instanced many times (RAMs, FIFOs, skid buffers, arbiters, PE chaining stages, bank maps, scratchpad rings, counters, feeder lanes, traceback walkers) as classes of their own instead of flattening them into their parents. Its C++ came to 60 MB against 99 MB flattened. The rows still differ by ``ROW_INDEX``, so each row is a class of its own, but their sub-units are shared.
 
 The target fails below 90% of the lines or of the branches, on a covergroup bin that was never hit and is not excluded, on an exclusion that matches no point, on a file of the lists that does not exist and on a build that Verilator could not translate. Every exclusion is a line of ``dv/coverage_exclusions`` that names its lines or its bin and gives the reason. While the figures stay below 90%, ``coverage`` is listed in ``dv/known_failures.list`` and a figure below the minimum is reported as a known failure. Every other failure of the target still fails it.
+
+Test runs
+---------
+
+``make test`` runs every row of ``dv/tests.list`` and CI runs it on every landing. The runner cuts the work into tasks of one job slot each: a Verilator build, one Verilator run, or a batch of simulator rows of one build, which share one compile. Each row of the simulator gets its own seed within its batch. ``dv/test_seconds.list`` holds the CPU seconds of every row and Verilator build from an earlier run, and the runner starts the task with the longest expected path to its end first, so the longest rows and the builds that many rows wait for begin at once and the short rows fill the slots behind them. A row that the list does not name counts as 60 seconds. Every run writes the same figures to ``build/tests/durations``, from which the list is refreshed when rows are added or grow. Verilator builds every testbench without C++ optimization, because their builds cost far more than their runs, except ``top_tests``, whose rows run for minutes and keep ``-O1``. ``JOBS`` defaults to the number of cores.
+
+Rows outside CI
+~~~~~~~~~~~~~~~
+
+``make test-long`` runs the rows of ``dv/tests_long.list``, which CI does not run. They are the large build's top-level rows, except ``perf_rows_large``, ``perf_lc_large`` and ``top_long_overflow_large``, which stay in CI. Every test among them has its small-build row in ``dv/tests.list``, so each check and each target is still taken in CI on at least one build, and the large build still runs in CI in its unit rows (``rmq_large``, ``pea_chain_large``, ``pea_mode_large``, ``tbk_large_*``) and in those three top-level rows. They moved because they took more than half of the CPU time of ``make test``, which on two cores would not end in time. ``perf_lc_repeat_large``, the one row that meets the tandem-repeat target, runs there too, so in CI that target is measured by ``perf_lc_repeat_small`` alone, which misses it (``doc/known_issues.rst``). ``perf_traffic_large_b10`` and ``perf_traffic_large_b50`` run for several minutes each, and ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` measure their target in CI (``perf_traffic`` above). ``top_long_overflow_large`` has no small-build row and stays in CI.
+
+Seeds
+~~~~~
+
+Every row of both lists is random, in that its stimulus depends on its seed. The unit testbenches draw their stimulus from the simulator's seed. The top-level testbench seeds its generator from it, which draws the bins, reads and knobs of the random tests and the memory model's latency and backpressure in every test. The model self-tests take the seed as ``+seed=N``, which the runner gives every row. A Verilator row also starts its registers from values drawn from the seed. CI runs each row on the seed of its row alone.
+
+``make test-seeds`` runs every row of both lists on 20 further seeds, the row's own seed plus 100, 200 and on to 2,000, and the large build's top-level rows on 10 (``SEEDS`` and ``SEEDS_LARGE``). A row on a further seed is named with its seed (``dma_all_s1_seed701``), and ``make test`` runs it again once that seed is written into the row's seed column. A failure of a row listed in ``dv/known_failures.list`` is reported as known. By the figures of ``dv/test_seconds.list`` the sweep takes about 36 CPU-hours, some 4.5 hours on eight cores, of which the unit rows take about 3.5 CPU-hours, the small build's top-level rows about 16 and the large build's about 17, so it runs outside CI.
 
 Review cases
 ------------
