@@ -72,8 +72,8 @@ Missed targets
      - ``pea_glue_small`` (``hsl_pea`` at 4 rows around ``pea_chain_small`` and ``pea_pes_small`` as blocks) is prepared but was not run. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block.
    * - CI time
      - 30 minutes on 8 cores, 60 on 2
-     - estimated at about 21 minutes on 8 cores and 62 on 2 (123 CPU-minutes), not timed as a whole
-     - the small build's top-level rows (about 43 CPU-minutes) and the Verilator builds that coverage needs (28) stay in ``make test``, and the CPU figures were taken on a loaded machine. The rows still to gain from are ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` (7.7 CPU-minutes, both listed failures) and the Verilator builds of ``tbk_store_vl`` and ``pea_chain_small_vl``. ``README.rst``, CI time.
+     - estimated at about 20 minutes on 8 cores and 58 on 2 (116 CPU-minutes), not timed as a whole
+     - the estimate for 2 cores is near the limit. The small build's top-level rows (about 42 CPU-minutes) and the Verilator builds that coverage needs (28) stay in ``make test``, and the CPU figures were taken on a loaded machine. The rows still to gain from are ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` (7.7 CPU-minutes, both listed failures) and the Verilator builds of ``tbk_store_vl`` and ``pea_chain_small_vl``. ``README.rst``, CI time.
 
 Weaknesses
 ----------
@@ -128,7 +128,7 @@ Verification:
 - The test plan's cover points on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup, and the covergroups sample the model's view of a tile.
 - Five covergroup bins are reached by no Verilator row and are excluded with reasons in ``dv/coverage_exclusions``.
 - Modules of instances and assignments only (``hsl_cmd``, ``hsl_dma``, ``hsl_seq``, ``hsl_pea_array``, ``hsl_top`` and the build tops) have no line point, because Verilator counts procedural blocks. No toggle coverage was run.
-- The large build's top-level rows other than ``perf_rows_large``, ``perf_lc_large`` and ``top_long_overflow_large`` run only in ``make test-long``, outside CI (test plan, Test runs). Their small-build rows run in CI, and ``perf_lc_repeat_large``, which meets its target, is among them.
+- The large build's top-level rows other than ``perf_rows_large``, ``perf_lc_large``, ``perf_lc_repeat_large`` and ``top_long_overflow_large`` run only in ``make test-long``, outside CI (test plan, Test runs). Their small-build rows run in CI.
 - CI runs every row on one seed. The further seeds of ``make test-seeds`` run outside CI, and their failures are listed above.
 
 Formal:

@@ -346,14 +346,14 @@ Test runs
 Rows outside CI
 ~~~~~~~~~~~~~~~
 
-``make test-long`` runs the rows of ``dv/tests_long.list``, which CI does not run. They are the large build's top-level rows, except ``perf_rows_large``, ``perf_lc_large`` and ``top_long_overflow_large``, which stay in CI. Every test among them has its small-build row in ``dv/tests.list``, so each check and each target is still taken in CI on at least one build, and the large build still runs in CI in its unit rows (``rmq_large``, ``pea_chain_large``, ``pea_mode_large``, ``tbk_large_*``) and in those three top-level rows. They moved because they took more than half of the CPU time of ``make test``, which on two cores would not end in time. ``perf_lc_repeat_large``, the one row that meets the tandem-repeat target, runs there too, so in CI that target is measured by ``perf_lc_repeat_small`` alone, which misses it (``doc/known_issues.rst``). ``perf_traffic_large_b10`` and ``perf_traffic_large_b50`` run for several minutes each, and ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` measure their target in CI (``perf_traffic`` above). ``top_long_overflow_large`` has no small-build row and stays in CI.
+``make test-long`` runs the rows of ``dv/tests_long.list``, which CI does not run. They are the large build's top-level rows, except ``perf_rows_large``, ``perf_lc_large``, ``perf_lc_repeat_large`` and ``top_long_overflow_large``, which stay in CI. Every test among them has its small-build row in ``dv/tests.list``, so each check and each target is still taken in CI on at least one build, and the large build still runs in CI in its unit rows (``rmq_large``, ``pea_chain_large``, ``pea_mode_large``, ``tbk_large_*``) and in those four top-level rows. They moved because they took more than half of the CPU time of ``make test``, which on two cores would not end in time. ``perf_lc_repeat_large`` stays because it is the one row that meets the tandem-repeat target and takes half a CPU-minute. ``perf_traffic_large_b10`` and ``perf_traffic_large_b50`` run for several minutes each, and ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` measure their target in CI (``perf_traffic`` above). ``top_long_overflow_large`` has no small-build row and stays in CI.
 
 Seeds
 ~~~~~
 
 Every row of both lists is random, in that its stimulus depends on its seed. The unit testbenches draw their stimulus from the simulator's seed. The top-level testbench seeds its generator from it, which draws the bins, reads and knobs of the random tests and the memory model's latency and backpressure in every test. The model self-tests take the seed as ``+seed=N``, which the runner gives every row. A Verilator row also starts its registers from values drawn from the seed. CI runs each row on the seed of its row alone.
 
-``make test-seeds`` runs every row of both lists on 20 further seeds, the row's own seed plus 100, 200 and on to 2,000, and the large build's top-level rows on 10 (``SEEDS`` and ``SEEDS_LARGE``). A row on a further seed is named with its seed (``dma_all_s1_seed701``), and ``make test`` runs it again once that seed is written into the row's seed column. A failure of a row listed in ``dv/known_failures.list`` is reported as known. By the figures of ``dv/test_seconds.list`` the sweep takes about 36 CPU-hours, some 4.5 hours on eight cores, of which the unit rows take about 3.5 CPU-hours, the small build's top-level rows about 16 and the large build's about 17, so it runs outside CI.
+``make test-seeds`` runs every row of both lists on 20 further seeds, the row's own seed plus 100, 200 and on to 2,000, and the large build's top-level rows on 10 (``SEEDS`` and ``SEEDS_LARGE``). A row on a further seed is named with its seed (``dma_all_s1_seed701``), and ``make test`` runs it again once that seed is written into the row's seed column. A failure of a row listed in ``dv/known_failures.list`` is reported as known. By the figures of ``dv/test_seconds.list`` the sweep takes about 34 CPU-hours, some 4.5 hours on eight cores, of which the unit rows take about 3.5 CPU-hours, the small build's top-level rows about 15 and the large build's about 15, so it runs outside CI.
 
 Review cases
 ------------
