@@ -19,6 +19,43 @@ Failing tests
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
+Failures on further seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, the filter ``^(?!top_|perf_|tb_selftest|gen_selftest)``, two jobs) and had not ended when these were taken: the simulator rows from ``rst_sync_2`` to ``spad_s1`` had run on every seed, and the ``tbk_*``, ``pea_sbuf_*`` and ``*_rs`` rows and the Verilator rows had not. The top-level rows were not swept. The rows below failed on the seeds named and pass on their own seed in CI. None is in ``dv/known_failures.list``, because the rows of the sweep are not rows of the lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - row
+     - seeds
+     - first error
+   * - ``glb_s1``
+     - 9 of 20 (101, 401, 601, ...)
+     - ``hand-over read granted at step 20851, write at 20853``, or ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after the test printed PASS
+   * - ``glb_small_s2``
+     - 10 of 20 (402, 702, 802, ...)
+     - ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after PASS
+   * - ``dma_all_s1``
+     - 701, 901, 1801
+     - ``rd3 tag 6 addr 000000052ed3f380 beats 7 extra fill write at 000049e8``
+   * - ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``
+     - 401; 202, 902, 1502; 603, 1403
+     - ``idle after traffic: register 00c read 00000005, expected 00000000``
+   * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
+     - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
+     - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``
+   * - ``flt_s2``, ``flt_small_s6``
+     - 702, 902; 206, 306, 506
+     - a goal of the test not reached on that seed: ``no overflowed edit-distance result``, ``no anchor pair of order kind 2 in 400 tiles``, ``no record was truncated at its capacity``
+   * - ``flt_stress_s4``
+     - 1304
+     - ``body_slverr: tile result: status is 0, expected 3``
+   * - ``gpf_rates``
+     - 1701
+     - ``the search is slower than one extract-min per 9 cycles``
+
 Missed targets
 --------------
 
