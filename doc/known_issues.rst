@@ -22,7 +22,7 @@ Failing tests
 Failures on further seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, the filter ``^(?!top_|perf_|tb_selftest|gen_selftest)``, two jobs) and had not ended when these were taken: the simulator rows from ``rst_sync_2`` to ``spad_s1`` had run on every seed, and the ``tbk_*``, ``pea_sbuf_*`` and ``*_rs`` rows and the Verilator rows had not. The top-level rows were not swept. The rows below failed on the seeds named and pass on their own seed in CI. None is in ``dv/known_failures.list``, because the rows of the sweep are not rows of the lists.
+The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, the filter ``^(?!top_|perf_|tb_selftest|gen_selftest)``, two jobs) and had not ended when these were taken: the simulator rows from ``rst_sync_2`` to ``tbk_s2`` had run on every seed, and the later ``tbk_*`` rows, the ``pea_sbuf_*`` and ``*_rs`` rows and the Verilator rows had not. The top-level rows were not swept. The rows below failed on the seeds named and pass on their own seed in CI. None is in ``dv/known_failures.list``, because the rows of the sweep are not rows of the lists.
 
 .. list-table::
    :header-rows: 1
