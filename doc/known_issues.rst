@@ -19,6 +19,43 @@ Failing tests
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
+Failures on further seeds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, the filter ``^(?!top_|perf_|tb_selftest|gen_selftest)``, two jobs) and had not ended when these were taken: the simulator rows from ``rst_sync_2`` to ``tbk_s2`` had run on every seed, and the later ``tbk_*`` rows, the ``pea_sbuf_*`` and ``*_rs`` rows and the Verilator rows had not. The top-level rows were not swept. The rows below failed on the seeds named and pass on their own seed in CI. None is in ``dv/known_failures.list``, because the rows of the sweep are not rows of the lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - row
+     - seeds
+     - first error
+   * - ``glb_s1``
+     - 9 of 20 (101, 401, 601, ...)
+     - ``hand-over read granted at step 20851, write at 20853``, or ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after the test printed PASS
+   * - ``glb_small_s2``
+     - 10 of 20 (402, 702, 802, ...)
+     - ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after PASS
+   * - ``dma_all_s1``
+     - 701, 901, 1801
+     - ``rd3 tag 6 addr 000000052ed3f380 beats 7 extra fill write at 000049e8``
+   * - ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``
+     - 401; 202, 902, 1502; 603, 1403
+     - ``idle after traffic: register 00c read 00000005, expected 00000000``
+   * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
+     - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
+     - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``
+   * - ``flt_s2``, ``flt_small_s6``
+     - 702, 902; 206, 306, 506
+     - a goal of the test not reached on that seed: ``no overflowed edit-distance result``, ``no anchor pair of order kind 2 in 400 tiles``, ``no record was truncated at its capacity``
+   * - ``flt_stress_s4``
+     - 1304
+     - ``body_slverr: tile result: status is 0, expected 3``
+   * - ``gpf_rates``
+     - 1701
+     - ``the search is slower than one extract-min per 9 cycles``
+
 Missed targets
 --------------
 
@@ -72,8 +109,8 @@ Missed targets
      - ``pea_glue_small`` (``hsl_pea`` at 4 rows around ``pea_chain_small`` and ``pea_pes_small`` as blocks) is prepared but was not run. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block.
    * - CI time
      - 30 minutes on 8 cores, 60 on 2
-     - 43 min 22 s and 208 CPU-minutes on 8 cores, not measured on 2
-     - ``make test`` alone took 32 minutes and its rows 140 CPU-minutes, grown by the new tests and by the longer runs at four cycles of buffer latency. On 2 cores the same work needs at least 104 minutes, near CI's limit of 120. Moving the large build's top-level rows that have a small-build twin to ``make test-long``, or shortening the longest workloads, was not done. ``bash .ci/run`` with ``CI=true`` from a clean clone, alone on the machine.
+     - estimated at about 20 minutes on 8 cores and 58 on 2 (116 CPU-minutes), not timed as a whole
+     - the estimate for 2 cores is near the limit. The small build's top-level rows (about 42 CPU-minutes) and the Verilator builds that coverage needs (28) stay in ``make test``, and the CPU figures were taken on a loaded machine. The rows still to gain from are ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` (7.7 CPU-minutes, both listed failures) and the Verilator builds of ``tbk_store_vl`` and ``pea_chain_small_vl``. ``README.rst``, CI time.
 
 Weaknesses
 ----------
@@ -128,7 +165,8 @@ Verification:
 - The test plan's cover points on anchor candidates, the log2 table, bridges, graph chaining and topology have no covergroup, and the covergroups sample the model's view of a tile.
 - Five covergroup bins are reached by no Verilator row and are excluded with reasons in ``dv/coverage_exclusions``.
 - Modules of instances and assignments only (``hsl_cmd``, ``hsl_dma``, ``hsl_seq``, ``hsl_pea_array``, ``hsl_top`` and the build tops) have no line point, because Verilator counts procedural blocks. No toggle coverage was run.
-- ``perf_traffic_large_b10``, ``perf_traffic_large_b50`` and ``top_long_overflow_large`` run only in ``make test-long``, outside CI.
+- The large build's top-level rows other than ``perf_rows_large``, ``perf_lc_large``, ``perf_lc_repeat_large`` and ``top_long_overflow_large`` run only in ``make test-long``, outside CI (test plan, Test runs). Their small-build rows run in CI.
+- CI runs every row on one seed. The further seeds of ``make test-seeds`` run outside CI, and their failures are listed above.
 
 Formal:
 
