@@ -3,9 +3,12 @@
 # Proves one surviving mutant equivalent to the product: the file of the row is
 # read before and after the fault, as the top module of that file, by eqy.
 # A row whose status says "whole module" is proved from one reset over the
-# whole module, without cut points, for faults that differ only before a
-# register is first loaded. A row that names a miter of dv/formal is proved
-# by SymbiYosys on that miter.
+# whole module, for faults that differ only before a register is first
+# loaded or that later stages mask. Where the row says "with only A and B
+# unmatched", every other register of the module is a cut point, so the
+# engine sees A and B alone; otherwise no register is. The engine is abc pdr,
+# or k-induction where the row says so. A row that names a miter of dv/formal
+# is proved by SymbiYosys on that miter.
 set -euo pipefail
 
 id=$1
@@ -61,6 +64,10 @@ if [[ $status == *"miter dv/formal/"* ]]; then
   exit 0
 fi
 
+# Registers that a whole-module row names as unmatched are no cut points.
+read -ra free <<<"$(sed -nE 's/.*with (only )?([A-Za-z0-9_, ]+) unmatched.*/\2/p' <<<"$status" |
+  sed 's/ and /, /g; s/,/ /g')"
+
 if [[ $status == *"whole module"* ]]; then
   # A wrapper starts the module from one reset and shows its outputs from the
   # cycle after it. Flops without reset start at zero on both sides, as one
@@ -98,13 +105,36 @@ print(",\n".join(links))
 print("  );")
 print("endmodule")
 PY
+  # With cut points the RAM wrappers stay black boxes, whose pins are
+  # matched, because both copies hand them the same requests.
+  rams=
+  [[ ${#free[@]} -eq 0 ]] || rams='blackbox hsl_ram_1p hsl_ram_1r1w\n'
   for side in gold gate; do
-    printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v wrapper.v\nprep -top mutant_top\nflatten\nmemory_map\nasync2sync\nzinit -all\n\n' \
-      "$side" "$root" "$cells" "$side"
+    printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v wrapper.v\n%bprep -top mutant_top\nflatten\nmemory_map\nasync2sync\nzinit -all\n\n' \
+      "$side" "$root" "$cells" "$side" "$rams"
   done >"$work/$id.eqy"
-  printf '[match mutant_top]\ngold-nomatch u_unit.*\ngold-nomatch unit_*\ngold-nomatch started\ngate-nomatch u_unit.*\ngate-nomatch unit_*\ngate-nomatch started\n\n' >>"$work/$id.eqy"
-  printf '[collect mutant_top]\ngroup *\n\n' >>"$work/$id.eqy"
-  printf '[strategy sby]\nuse sby\nxprop off\nengine abc pdr\n' >>"$work/$id.eqy"
+  {
+    echo '[match mutant_top]'
+    if [[ ${#free[@]} -gt 0 ]]; then
+      # Registers end in _q.
+      for name in "${free[@]}"; do
+        printf 'gold-nomatch u_unit.%s*\ngate-nomatch u_unit.%s*\n' "$name" "$name"
+      done
+      printf 'gold-match u_unit.*_q\ngold-match u_unit.u_*\n'
+    fi
+    printf 'gold-nomatch u_unit.*\ngold-nomatch unit_*\ngold-nomatch started\n'
+    printf 'gate-nomatch u_unit.*\ngate-nomatch unit_*\ngate-nomatch started\n\n'
+    if [[ ${#free[@]} -eq 0 ]]; then
+      printf '[collect mutant_top]\ngroup *\n\n'
+    fi
+    # Bitwuzla keeps a product whole, where a SAT proof of two copies of a
+    # multiplier stalls.
+    if [[ $status == *k-induction* ]]; then
+      printf '[strategy sby]\nuse sby\nxprop off\ndepth 10\nengine smtbmc bitwuzla\n'
+    else
+      printf '[strategy sby]\nuse sby\nxprop off\nengine abc pdr\n'
+    fi
+  } >>"$work/$id.eqy"
 else
   for side in gold gate; do
     printf '[%s]\nread_verilog -sv -I%s/rtl/include %s %s.v\nprep -top %s\nmemory_map\n\n' \
@@ -115,7 +145,7 @@ else
   target=$(sed -E 's/^\s*(assign\s+)?([A-Za-z_][A-Za-z0-9_]*).*/\2/' <<<"$old")
   printf '[match %s]\ngold-nomatch %s*\ngate-nomatch %s*\n\n' "$top" "$target" "$target" >>"$work/$id.eqy"
   # A SAT proof of each partition comes first, because it settles a fault that
-  # folds away in a few seconds, and the bounded proof takes what remains.
+  # folds away in a few seconds, and k-induction takes what remains.
   printf '[strategy simple]\nuse sat\n\n' >>"$work/$id.eqy"
   printf '[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n' >>"$work/$id.eqy"
 fi
