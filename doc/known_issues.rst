@@ -132,7 +132,7 @@ Verification:
 
 Formal:
 
-- Mutant m037 is proved equivalent under the fold's legal inputs to a depth of 10 (``flt_fold_rank``), not unbounded, because abc pdr did not finish in 20 minutes.
+- Mutant m037 is waived. Its miter ``flt_fold_rank`` passes to a depth of 10 cycles only, because abc pdr did not finish in 20 minutes.
 - ``tbk_store_progress`` is bounded at 28 cycles, at 3 rows and 2 walkers with the walkers replaced by a stand-in.
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded at 12 and 16 cycles, which reach a few bursts, not a full reorder buffer.
 - The proofs check safety only, so a fault that stops delivery is left to the tests' cycle watchdogs.
@@ -142,7 +142,6 @@ Formal:
 - ``glb_grant`` does not prove the bounded wait, which follows from ``arb_age_wait``.
 - ``spad_ring_owner`` proves one row's ring, not the separation of rows.
 - No proof covers the owner of the PE array between the chaining control and the rows, because ``hsl_pea`` is too large for the engines.
-- The eqy proof of mutant m019 takes about 24 minutes, so ``make mutants-ci`` leaves it out (``MUTANT_EQY_SKIP``) and ``scripts/mutants_eqy.sh m019`` runs it.
 
 Code:
 

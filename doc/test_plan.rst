@@ -325,9 +325,82 @@ The same properties are concurrent assertions in the bound checkers, so they run
 Mutants
 -------
 
-``make mutants-ci`` applies every drawn row of ``mutants/table.tsv`` for the units of ``mutants/ci_units.list`` to a copy of the tree and runs its test, which must fail. The rows marked EQUIVALENT are proved again by eqy (``scripts/mutants_eqy.sh``), unless ``MUTANT_EQY_SKIP`` names them, and the WAIVED rows are listed with their reasons without a run. ``MUTANT_EQY_SKIP`` names m019 by default, because its proof takes far longer than CI allows. An OPEN row, a survivor that has neither a killing test nor a proof, would be listed the same way and stand in the known issues. A row whose status says "whole module" is proved by eqy over the whole module from one reset, with no cut points, for a fault that differs only before a register is first loaded.
+The mutant table, ``mutants/table.tsv``, holds deliberate test bugs: one-line faults of the RTL, each applied to a copy of the tree and never to the product, with the test that must catch it. The first thirty rows were drawn at random across the units, half of them in control logic, and later draws replaced rows that left. A row leaves the table only if it does not build or its line is gone, and later draws only add rows. ``make mutants-ci`` runs every row, and a row whose unit is missing from ``mutants/ci_units.list`` fails the target.
 
-A fault that only illegal inputs can reach is proved by SymbiYosys on a miter in ``dv/formal`` that the row names. The miter holds the module and the faulty copy from one reset, drives both with the same inputs under the interface rules written as assumptions, and asserts that every output agrees. Flops without reset start at zero in both copies. m037 uses ``flt_fold_rank``, in which the results of one pair carry distinct ranks. We checked that the same miter without that rule fails in 9 steps, so the rule is what the proof rests on.
+- A drawn row is applied under ``build/mutants/<id>/`` and its test is run there. The test must fail. A testbench's cycle watchdog counts as a kill, while a build error or a wall-clock time-out is an error.
+- A row marked EQUIVALENT is proved again by ``scripts/mutants_eqy.sh``, with no bound.
+- A WAIVED row is listed with its reason. At most two rows may be waived.
+- An OPEN row, a survivor with neither a test nor a proof, would be listed with its reason and stand in the known issues. There is none.
+
+The target ends with the counts of killed, proved, waived and open rows. It fails on a survivor, an error, a failed proof or a third waiver.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+eqy reads the file of the row before and after the fault, with the signal that the faulty line assigns left unmatched, so the proof runs through it to the next registers and outputs. A SAT proof settles each partition it can, and k-induction with bitwuzla takes the rest (m017, m030, m036).
+
+A row that says "whole module" is proved from one reset, with the outputs compared from the cycle after it, for a fault that differs only before a register is first loaded or that a later stage masks. Where the row names its unmatched registers, every other register of the module is a cut point, and the RAM wrappers stay black boxes whose pins are matched, because both copies hand them the same requests.
+
+- m018 leaves ``lead_q``, ``zero_q``, ``scaled_q`` and ``mapq_q`` of the mapping-quality pipeline unmatched and passes k-induction of depth 10. The leading-one default is used only for a best score whose low 23 bits are zero, so the shifted fraction and the products are the same in both copies, and only the final shift differs, where the zero flag forces the mapping quality to 0. A SAT proof of the same cone stalled on the two copies of each multiplier.
+- m019 leaves ``r_start_b_q`` and ``state_q`` of ``hsl_gpf_rec`` unmatched and passes abc pdr. With no register matched and the path buffer mapped to flops, the proof had taken about 24 minutes.
+
+We checked that both set-ups find a real fault. With the settings of m018, the reciprocal table fault of m015 fails at ``recip_q``. With those of m019, a record start that loads ``r_end_a`` into ``r_start_b_q`` fails at ``word_q`` and ``distance_q``.
+
+A fault that only illegal inputs can reach can be proved by SymbiYosys on a miter in ``dv/formal`` that the row names. The miter holds the module and the faulty copy from one reset, drives both with the same inputs under the interface rules written as assumptions, and asserts that every output agrees. Flops without reset start at zero in both copies.
+
+Waived rows
+~~~~~~~~~~~
+
+- m001 differs only when ``clear`` meets an update, which the interface forbids and ``hsl_rmq_chk`` asserts (``a_clear_alone``).
+- m037 differs only when a result meets its own rank as the best of its pair. The ranks of a pair are distinct (``a_rank_once`` of ``hsl_flt_edit_fold_chk``), so no legal stimulus kills it. The miter ``flt_fold_rank`` holds the fold with two pair entries, four pair indices and four paths in flight under that rule and passes to a depth of 10 cycles (``scripts/mutants_eqy.sh m037``), and without the rule it fails in 9 steps. Nothing shows that 10 cycles reach every state of the fold, and abc pdr did not end within 20 minutes, so the row is waived rather than proved. m018 held that waiver until it was proved.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran each row that left at the last commit where its line still held its old text. Only m024 survived there. Its line was an unused copy of the bubble probe address and was removed with it. m024 is back in the table with its original fault, an add turned into a subtract, on the line that now forms the bubble lookup's table address (``hsl_gpf_bubble``), where ``gpf_paths`` kills it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 36 26
+
+   * - row
+     - line
+     - why it left
+     - at its last run
+   * - m006
+     - anchor result take, ``hsl_flt_lc``
+     - line rewritten in the linear chaining intake
+     - killed by ``flt_s1``
+   * - m008
+     - best-overflow compare, ``hsl_flt_edit``
+     - line went with the result fold
+     - killed by ``flt_s1``
+   * - m013
+     - ring-wait flag, ``hsl_seq_sched``
+     - flag moved into ``hsl_spad``
+     - killed by ``seq_small_s1``
+   * - m023
+     - client grant, ``hsl_flt_port``
+     - line rewritten with the port owner register
+     - killed by ``flt_s1``
+   * - m024
+     - bubble probe address, ``hsl_gpf``
+     - the address was unused and was removed
+     - survived ``gpf_paths``, back in the table
+   * - m025
+     - loop bound, ``hsl_pea_chain_range``
+     - does not build
+     - not run
+   * - m029
+     - expected item ID, ``hsl_tbk``
+     - line went with the walker split
+     - killed by ``tbk_s1``
+   * - m033
+     - GC read data, ``hsl_flt_gc``
+     - line went with the GC sender's read-ahead
+     - killed by ``flt_s1``
+
+Rows that followed their line when it was rewritten keep their fault on the new text: m006 before it left, m027 (state name), m028 (moved to ``hsl_pea_row_ext``, and killed by the new test ``pea_row_path_end``) and m031 (the candidate's lower query bound in its pipelined form). No fault was redrawn.
 
 Coverage
 --------
