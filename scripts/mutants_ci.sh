@@ -44,6 +44,8 @@ if [[ ${#unlisted[@]} -gt 0 ]]; then
 fi
 
 # The proofs start first, because the longest of them sets the wall time.
+# Their time-out only guards against a hung proof. On a machine loaded far
+# past its cores, m030 and m036 ran past 10 minutes.
 echo "running ${#tests[@]} mutant tests and ${#proofs[@]} equivalence proofs on ${JOBS:-$(nproc)} jobs"
 results=$(
   {
@@ -53,7 +55,7 @@ results=$(
     if [[ $0 == test ]]; then
       scripts/mutants_run.sh "$1" "'"$outroot"'" || true
     else
-      verdict=$(timeout "${MUTANT_EQY_TIMEOUT:-600}" scripts/mutants_eqy.sh "$1" "'"$outroot"'/eqy") || true
+      verdict=$(timeout "${MUTANT_EQY_TIMEOUT:-1200}" scripts/mutants_eqy.sh "$1" "'"$outroot"'/eqy") || true
       echo "${verdict:-$1 NOT PROVED (failed or timed out)}"
     fi'
 )
