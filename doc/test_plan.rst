@@ -334,6 +334,8 @@ The mutant table, ``mutants/table.tsv``, holds deliberate test bugs: one-line fa
 
 The target ends with the counts of killed, proved, waived and open rows. It fails on a survivor, an error, a failed proof or a third waiver.
 
+We ran ``JOBS=2 make mutants-ci`` once on the whole table, on this 8-core machine while other runs kept its load average near 50. It killed 24 rows, proved m017, m018 and m019, listed m001 and m037 as waived, and took 19 minutes of wall time and 6 CPU-minutes. The time-out of 600 s, since raised to 1,200 s, stopped the proofs of m030 and m036, which had passed in the same target earlier that day. Run alone on the same loaded machine, ``scripts/mutants_eqy.sh`` passed m030 in 8 minutes and m036 in 7 minutes, with 4 CPU-minutes each. The target has not been timed on an idle machine.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
