@@ -502,6 +502,14 @@ module tb_hsl_flt #(
     end
   endfunction
 
+  function automatic bit has_overflowed_path(flt_case c);
+    if (c.is_unmapped || c.ir_overflow || c.bad_order) return 0;
+    foreach (c.rec.pairs[n])
+    if (c.rec.pairs[n].paths.size() > 1)
+      foreach (c.rec.pairs[n].edit_overflow[p]) if (c.rec.pairs[n].edit_overflow[p]) return 1;
+    return 0;
+  endfunction
+
   // ==========================================================================
   // MAPPING QUALITY PIPELINE ON ITS OWN
   // ==========================================================================
@@ -684,9 +692,21 @@ module tb_hsl_flt #(
     c = gen.make("unmapped", 3, 30);
     c.params.min_score = 64'sd1 << 28;
     cases.push_back(c);
-    c = gen.make("truncated", 5, 40);
-    c.capacity = 3;
-    cases.push_back(c);
+    begin
+      int tries;
+      bit found;
+      tries = 0;
+      found = 0;
+      do begin
+        c = gen.make("truncated", 5, 40);
+        c.capacity = 3;
+        c.compute();
+        found = !c.is_unmapped && !c.bad_order && !c.ir_overflow &&
+            c.record_body_words() > c.capacity - 2;
+      end while (!found && ++tries < ORDER_TRIES);
+      if (!found) flt_log::error("no tile whose record body passes one word");
+      else cases.push_back(c);
+    end
     c = gen.make("body_slverr", 4, 40);
     c.body_resp = HSL_RESP_SLVERR;
     cases.push_back(c);
@@ -696,9 +716,20 @@ module tb_hsl_flt #(
     c = gen.make("header_slverr", 4, 40);
     c.header_resp = HSL_RESP_SLVERR;
     cases.push_back(c);
-    c = gen.make("overflowed_bridges", 6, 35);
-    c.overflow_pct = 40;
-    cases.push_back(c);
+    begin
+      int tries;
+      bit found;
+      tries = 0;
+      found = 0;
+      do begin
+        c = gen.make("overflowed_bridges", 6, 35);
+        c.overflow_pct = 40;
+        c.compute();
+        found = has_overflowed_path(c);
+      end while (!found && ++tries < ORDER_TRIES);
+      if (!found) flt_log::error("no tile with an overflowed edit-distance path");
+      else cases.push_back(c);
+    end
     c = gen.make("ir_overflow_run", 6, 40);
     c.params.min_score = 0;
     cases.push_back(c);
@@ -775,6 +806,19 @@ module tb_hsl_flt #(
     c = gen.make("lagging", 8, 60);
     c.lag_gpf = 1;
     cases.push_back(c);
+    begin
+      int tries;
+      bit found;
+      tries = 0;
+      found = 0;
+      do begin
+        c = gen.make("second_best", $urandom_range(8, 3), $urandom_range(60, 30));
+        c.compute();
+        found = !c.is_unmapped && !c.bad_order && !c.rec.flags[FLAG_NO_SECOND];
+      end while (!found && ++tries < ORDER_TRIES);
+      if (!found) flt_log::error("no tile with a second-best score");
+      else cases.push_back(c);
+    end
 
     foreach (cases[n]) begin
       cases[n].compute();

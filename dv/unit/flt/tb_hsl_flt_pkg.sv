@@ -500,6 +500,7 @@ package tb_hsl_flt_pkg;
   // ==========================================================================
 
   class flt_gen;
+    localparam int FALLBACK_SPAN = 4;  // seed of a tile that drew none
     int rows  = 16;
     int tiles = 0;
 
@@ -600,25 +601,32 @@ package tb_hsl_flt_pkg;
           hap_offset.push_back(o);
         end
       end
-      start = $urandom_range(g.length(hap[0]) / 2);
-      stop  = hap_seq.size() - $urandom_range(g.length(hap[hap.size()-1]) / 2);
-      for (int p = start; p < stop; p++) begin
-        int roll = $urandom_range(999);
-        if (roll < 25) begin
-          read.push_back((hap_seq[p] + 1 + $urandom_range(2)) % 4);
-          read_map.push_back(-1);
-        end else if (roll < 32) begin
-          continue;
-        end else if (roll < 39) begin
-          read.push_back(base());
-          read_map.push_back(-1);
-          read.push_back(hap_seq[p]);
-          read_map.push_back(p);
-        end else begin
-          read.push_back(hap_seq[p]);
-          read_map.push_back(p);
+      // A one-vertex haplotype can leave a read shorter than the fallback
+      // seed, or none at all. Neither is a legal tile (an empty query fails as
+      // BAD_TILE before the filter runs), so such a read is drawn again.
+      do begin
+        read.delete();
+        read_map.delete();
+        start = $urandom_range(g.length(hap[0]) / 2);
+        stop  = hap_seq.size() - $urandom_range(g.length(hap[hap.size()-1]) / 2);
+        for (int p = start; p < stop; p++) begin
+          int roll = $urandom_range(999);
+          if (roll < 25) begin
+            read.push_back((hap_seq[p] + 1 + $urandom_range(2)) % 4);
+            read_map.push_back(-1);
+          end else if (roll < 32) begin
+            continue;
+          end else if (roll < 39) begin
+            read.push_back(base());
+            read_map.push_back(-1);
+            read.push_back(hap_seq[p]);
+            read_map.push_back(p);
+          end else begin
+            read.push_back(hap_seq[p]);
+            read_map.push_back(p);
+          end
         end
-      end
+      end while (read.size() < FALLBACK_SPAN);
       t.query = read;
       t.read_id = $urandom();
       t.tile_index = c.tile;
@@ -648,7 +656,7 @@ package tb_hsl_flt_pkg;
         sorted.push_back(seed);
       end
       if (sorted.size() == 0) begin
-        seed = new(hap[0], 4, 4, 4);
+        seed = new(hap[0], FALLBACK_SPAN, FALLBACK_SPAN, FALLBACK_SPAN);
         sorted.push_back(seed);
       end
       sorted.sort() with (longint'(item.vertex) << 48 | longint'(item.r_end) << 32 | item.q_end);
