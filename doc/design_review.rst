@@ -748,8 +748,8 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - RS-4
      - With one walker, as in the small build, only the lowest item not yet walked can be dispatched, so every walked item is already the merger's and the store is never written.
      - minor
-     - Not fixed. The store is built in both builds, so the small build carries its two RAMs and about 6,000 registers unused. Leaving it out when W = 1 needs the store's checker and the traceback testbench to follow the generate, and is listed in the known issues.
-     - ``tbk_store_small_s1`` (one walker, the store stays empty), listed in ``doc/known_issues.rst``
+     - Fixed. With one walker ``hsl_tbk`` builds no store and its merger takes the walker alone. The store's own assertions are bound to ``hsl_tbk_store``, so they run only where it exists. ``make synth SYNTH_ONLY=tbk_small`` gives 7,123 registers and no macro, against 13,280 and two macros before (synthesis specification, Results per unit).
+     - ``tbk_s1``, ``tbk_s2``, ``tbk_store_small_s1`` and ``tbk_vl`` (one walker), ``top_smoke_small``
    * - PF2-1
      - The edit-distance reader follows each path record's next field, so with four cycles of read latency records are at least six cycles apart and the reader, not the feeder, caps the large build's edit-distance utilization on short items.
      - missed target

@@ -81,7 +81,6 @@ Weaknesses
 Design:
 
 - The first anchor of linear chaining issues ``HSL_GLB_RD_LAT`` + 2 cycles after the LC command is taken, because the anchor stream starts its reads then (review finding PB-9). The 3-cycle mode switch is measured to the command.
-- The small build carries the walked-run store (two RAMs, about 6,000 registers) although its one walker never writes it (review finding RS-4).
 - Each path lane keeps its own word store, so a bubble whose paths go to both lanes reads its shared words twice (review finding PF2-2).
 - The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
 - A long edit-distance item can wait in a busy row's second slot behind another long item while the filter still supplies items (microarchitecture specification, Rows and items).

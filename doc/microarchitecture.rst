@@ -761,7 +761,7 @@ Each walker pushes runs onto its own stack. The newest run stays in a register, 
 Walked-run store
 ~~~~~~~~~~~~~~~~
 
-A walker that finishes an item ahead of the merger writes the item's entries into the walked-run store (``hsl_tbk_store``) and takes its next end at once. The store is the same in both builds.
+A walker that finishes an item ahead of the merger writes the item's entries into the walked-run store (``hsl_tbk_store``) and takes its next end at once. The store is the same in every build with two or more walkers. A lone walker is only ever given the lowest item not yet walked (Item order), which is the item the merger expects, so it never writes a store. The small build therefore has none, and its merger takes every item from the walker.
 
 .. list-table:: Walked-run store
    :header-rows: 1
@@ -782,7 +782,7 @@ A walker that finishes an item ahead of the merger writes the item's entries int
      - 64 × 6 bits
      - the page that follows each page of an item
 
-We sized the store from the pile-up behind the slowest item of a tile in ``perf_rows_large`` (``make test TEST_FILTER='perf_rows_large$'``, peak reported by ``hsl_tbk_store_chk``). In its two tiles 29 and 67 later items end before the slowest item, and they filled all 64 slots with 73 entries. A trial store of 128 slots and 128 pages of two entries held up to 125 items and 147 entries, and it did not shorten alignment mode, whose pace is then set by the item intake (Known issues, Missed targets). Most items have one or two entries, so a page of four entries holds nearly every item whole, and slots and pages run out together.
+We sized the store from the pile-up behind the slowest item of a tile in ``perf_rows_large`` (``make test TEST_FILTER='perf_rows_large$'``, peak reported by ``hsl_tbk_store_state_chk``). In its two tiles 29 and 67 later items end before the slowest item, and they filled all 64 slots with 73 entries. A trial store of 128 slots and 128 pages of two entries held up to 125 items and 147 entries, and it did not shorten alignment mode, whose pace is then set by the item intake (Known issues, Missed targets). Most items have one or two entries, so a page of four entries holds nearly every item whole, and slots and pages run out together.
 
 Writing
   One walker at a time owns the write port, from the first entry of its item to the end entry. An item's first entry needs a free slot and a free page, and an entry that starts a new page needs a free page. The owner waits while none is free. The owner changes only between items, and among walkers that wait, the lowest walker takes the port. A walker never writes the item the merger expects. If the owner's item becomes the one the merger expects, it stops at once and gives up the port, and its remaining entries go straight to the merger.

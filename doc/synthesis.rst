@@ -51,7 +51,7 @@ spad_slice   -                         2,939      311        10      15,565     
 spad_net     ROWS=16                   10,310     1,088      0       1,581       301         7
 gpf_small    ROWS=4                    91,931     23,114     4       25,646      25          32
 gpf_large    ROWS=16                   96,731     23,392     7       34,555      57          28
-tbk_small    ROWS=4                    52,123     13,255     2       8,268       26          33
+tbk_small    ROWS=4                    28,512     7,123      0       4,237       12          29
 tbk_large    ROWS=16                   134,899    33,143     2       20,407      20          36
 flt_small    ROWS=4, GLB_ROW_W=8       72,272     18,627     10      11,918      25          35
 flt_large    ROWS=16, GLB_ROW_W=10     77,497     20,167     10      12,728      25          36
@@ -65,6 +65,8 @@ array_small  ROWS=4                    168,877    15,568     0       21,143     
 The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. The ``hsl_seq`` rows were measured again with the pipelined path lanes of the feeder, by ``make synth SYNTH_ONLY="seq_small seq_large"`` on 2 threads. The lanes added about 8,200 registers in either build (57,198 cells and 8,300 um2 before in ``seq_small``, 88,374 cells and 13,268 um2 in ``seq_large``), mostly in the output queues, the word stores and the entry word queues of the two path lanes. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``. The rows of ``chain_large`` and ``array_small`` come from later runs, ``make synth SYNTH_ONLY=chain_large`` and ``make synth SYNTH_ONLY=array_small`` on 2 threads, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums, below). The rows of ``pea_small`` and ``pea_large`` were not run again on that RTL.
 
 The ``hsl_spad`` and ``hsl_tbk`` rows were measured again after the scratchpad was split into slices behind a registered traceback network (microarchitecture specification, Row bank port), with ``make synth SYNTH_ONLY=<run>`` on 2 threads of a shared machine. ``spad_slice`` is the slice of one row and ``spad_net`` the network of the large build, which are the units that the layout takes for the scratchpad of the large build. The worst ideal endpoints of the scratchpad runs are in the ring, from ``pea_spad_alloc_words`` into ``head_q`` and ``free_q`` (-330 ps in ``spad_large``, -175 ps in ``spad_slice``), through logic that the split did not change. Those of the traceback runs are in the overflow penalty multiplies of ``hsl_tbk_ovf`` (-54 ps in ``tbk_small``, -90 ps in ``tbk_large``), which the change did not touch either.
+
+The ``tbk_small`` row was measured again once the one-walker build had lost its walked-run store (microarchitecture specification, Walked-run store), with ``make synth SYNTH_ONLY="tbk_small"`` on 2 threads of a shared machine, before and after the change. Before, the run gave 52,617 cells, 13,280 registers, two macros and 8,303 um2 at +45 ps. The change saved 6,157 registers, both RAM macros and 4,066 um2. Its worst ideal endpoint (-36 ps) is still in the overflow penalty multiplies of ``hsl_tbk_ovf``.
 
 The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tbk_large`` come from one ``make synth SYNTH_ONLY="flt_large glb_large gpf_large tbk_large seq_large spad_large"`` on 2 threads, on the RTL of commit f5938ad of branch synth. That RTL holds the pipelined buffer access, the scratchpad slices, the walked-run store, the multicast path feeds, the path finder's prefetch and the carry-select of the filter's query gap. Each of these runs took 62 to 112 s. Their latest paths are these:
 

@@ -70,7 +70,7 @@ Directed tests
    * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
    * - ``tbk_store_s1``, ``tbk_store_s2``, ``tbk_store_small_s1``, ``tbk_store_vl``
-     - the traceback unit testbench (rows, scratchpad and ``hsl_tbk``) with item 2 of a tile kept off its row until the walked-run store has been full for 300 cycles, behind 157 items of one entry (every slot taken) or behind 117 items of 40 to 90 bases with 14% substitutions (every page taken). In a third kind of tile of 72 items the held item enters its row once the store has been full for 100 cycles and RELEASE follows while it computes. Every run and penalty is checked against the reference model, ``hsl_tbk_store_chk`` checks every stored entry back in order, and the cycle watchdog ends a hang. The 16-row rows fail unless the store was full of items and of pages and a RELEASE met a full store. The small build has one walker, which only ever takes the lowest item not yet walked, so its store stays empty and the row checks that nothing hangs.
+     - the traceback unit testbench (rows, scratchpad and ``hsl_tbk``) with item 2 of a tile kept off its row until the walked-run store has been full for 300 cycles, behind 157 items of one entry (every slot taken) or behind 117 items of 40 to 90 bases with 14% substitutions (every page taken). In a third kind of tile of 72 items the held item enters its row once the store has been full for 100 cycles and RELEASE follows while it computes. Every run and penalty is checked against the reference model, ``hsl_tbk_store_chk`` checks every stored entry back in order, and the cycle watchdog ends a hang. The 16-row rows fail unless the store was full of items and of pages and a RELEASE met a full store. The small build has one walker and no store, so its row checks that nothing hangs.
    * - ``pea_group``
      - the 16 direct PEs of the rescan lane, as the lane connects them: random anchors and jobs, each held for a run of up to 12 rows of far predecessors streamed one row per cycle with gaps. Valid flags and transition scores of every row are checked five cycles after it enters against equation 1 of the chaining reference.
    * - ``top_heap_overflow``

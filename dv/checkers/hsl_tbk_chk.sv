@@ -226,8 +226,6 @@ bind hsl_tbk_merge hsl_tbk_merge_chk #(
 module hsl_tbk_store_chk #(
     parameter int ROWS           = 16,
     parameter int WALKERS        = 4,
-    parameter int ITEMS          = 64,
-    parameter int PAGES          = 64,
     parameter int PROGRESS_BOUND = 4096
 ) (
     input logic                  clk,
@@ -249,11 +247,7 @@ module hsl_tbk_store_chk #(
     input logic                  store_valid,
     input logic                  store_take,
     input logic [          48:0] store_runs,
-    input logic                  holds_next,
-    input logic [     ITEMS-1:0] dir_valid,
-    input logic [     PAGES-1:0] free_pages,
-    input logic                  spare_valid,
-    input logic [          15:0] rd_item
+    input logic                  holds_next
 );
 
   // SCOREBOARD
@@ -265,9 +259,7 @@ module hsl_tbk_store_chk #(
   bit          taken_direct     [int];
   bit          ended            [int];
   int          entries_held = 0;
-  int          items_peak = 0;
   int          entries_peak = 0;
-  int          pages_peak = 0;
   int          direct_items = 0;
   int          stored_items = 0;
   int          wait_q = 0;
@@ -349,10 +341,7 @@ module hsl_tbk_store_chk #(
         end
       end
 
-      if ($countones(dir_valid) > items_peak) items_peak = $countones(dir_valid);
       if (entries_held > entries_peak) entries_peak = entries_held;
-      if (PAGES - $countones(free_pages) - int'(spare_valid) > pages_peak)
-        pages_peak = PAGES - $countones(free_pages) - int'(spare_valid);
 
       // PROGRESS
       // Cycles in which the merger's item has ended and the filter takes
@@ -376,16 +365,50 @@ module hsl_tbk_store_chk #(
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(store_valid && store_take && merge_ready != '0));
 
-  // The reader never falls behind the merger, so a stored part of the
-  // merger's item is always found before its walker is taken.
-  a_reader_not_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) release_q || rd_item >= next_id);
-
   a_store_write_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store_ready));
 
   a_merge_progress :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q < PROGRESS_BOUND);
+
+  final begin
+    $display(
+        "hsl_tbk: walked-run store held at most %0d entries, %0d items stored and %0d taken from a walker",
+        entries_peak, stored_items, direct_items);
+  end
+
+endmodule
+
+// Bound assertions on the walked-run store's own state, in builds that have one.
+module hsl_tbk_store_state_chk #(
+    parameter int ITEMS = 64,
+    parameter int PAGES = 64
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             discard,
+    input logic [     15:0] next_id,
+    input logic [ITEMS-1:0] dir_valid,
+    input logic [PAGES-1:0] free_pages,
+    input logic             spare_valid,
+    input logic [     15:0] rd_item
+);
+
+  int items_peak = 0;
+  int pages_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ($countones(dir_valid) > items_peak) items_peak = $countones(dir_valid);
+      if (PAGES - $countones(free_pages) - int'(spare_valid) > pages_peak)
+        pages_peak = PAGES - $countones(free_pages) - int'(spare_valid);
+    end
+  end
+
+  // The reader never falls behind the merger, so a stored part of the
+  // merger's item is always found before its walker is taken.
+  a_reader_not_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) discard || rd_item >= next_id);
 
   c_store_items_full :
   cover property (@(posedge clk) disable iff (!rst_n) dir_valid == '1);
@@ -394,18 +417,15 @@ module hsl_tbk_store_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) free_pages == '0 && !spare_valid);
 
   final begin
-    $display(
-        "hsl_tbk: walked-run store held at most %0d items, %0d entries and %0d pages, %0d items stored and %0d taken from a walker",
-        items_peak, entries_peak, pages_peak, stored_items, direct_items);
+    $display("hsl_tbk: walked-run store held at most %0d items and %0d pages", items_peak,
+             pages_peak);
   end
 
 endmodule
 
 bind hsl_tbk hsl_tbk_store_chk #(
     .ROWS   (ROWS),
-    .WALKERS(WALKERS),
-    .ITEMS  (HSL_TBK_STORE_ITEMS),
-    .PAGES  (HSL_TBK_STORE_PAGES)
+    .WALKERS(WALKERS)
 ) u_hsl_tbk_store_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -426,9 +446,19 @@ bind hsl_tbk hsl_tbk_store_chk #(
     .store_valid      (store_out_valid),
     .store_take       (store_out_ready),
     .store_runs       (store_out_run),
-    .holds_next       (store_holds_next),
-    .dir_valid        (u_store.dir_valid_q),
-    .free_pages       (u_store.free_q),
-    .spare_valid      (u_store.spare_valid_q),
-    .rd_item          (u_store.rd_item_q)
+    .holds_next       (store_holds_next)
+);
+
+bind hsl_tbk_store hsl_tbk_store_state_chk #(
+    .ITEMS(ITEMS),
+    .PAGES(PAGES)
+) u_hsl_tbk_store_state_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .discard    (discard),
+    .next_id    (next_id),
+    .dir_valid  (dir_valid_q),
+    .free_pages (free_q),
+    .spare_valid(spare_valid_q),
+    .rd_item    (rd_item_q)
 );

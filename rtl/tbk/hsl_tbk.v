@@ -145,7 +145,10 @@ module hsl_tbk #(
   wire [        WALKERS-1:0] walk_pick;
   wire                       pick_walker_ready;
   wire                       item_take;
+  // Only the store and the bound checker read the merger's item.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  HSL_ITEM_ID_W-1:0] merge_next_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [           ROWS-1:0] row_held;
   reg  [           ROWS-1:0] head_low;
   reg  [           ROWS-1:0] head_in_window;
@@ -361,76 +364,118 @@ module hsl_tbk #(
     end
   endgenerate
 
-  // WALKED-RUN STORE
-  // A walker's item goes to the merger straight only while the store holds
-  // none of it, so a partly stored item leaves in order.
-  wire                     store_out_valid;
-  wire                     store_out_ready;
-  wire [  RUN_ENTRY_W-1:0] store_out_run;
-  wire [HSL_ITEM_ID_W-1:0] store_out_item;
-  wire                     store_out_last;
-  wire [   HSL_IPEN_W-1:0] store_out_pen;
-  wire                     store_holds_next;
-  wire                     store_idle;
-  wire [      WALKERS-1:0] store_walk_ready;
-  wire [      WALKERS-1:0] merge_walk_ready;
-  wire                     merge_clear;
-  wire                     merge_item_done;
+  // WALKED-RUN STORE AND MERGER
+  // The bound checker reads the store side of the merger input in every
+  // build, so the one-walker build holds it at rest.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   store_out_valid;
+  wire                   store_out_ready;
+  wire [RUN_ENTRY_W-1:0] store_out_run;
+  wire                   store_holds_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   store_idle;
+  wire [    WALKERS-1:0] store_walk_ready;
+  wire [    WALKERS-1:0] merge_walk_ready;
+  wire                   merge_clear;
 
   assign merge_clear = release_done || (cmd_take && (cmd_op == HSL_OP_ALIGN));
-
-  hsl_tbk_store #(
-      .WALKERS(WALKERS)
-  ) u_store (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .discard   (release_q),
-      .clear     (merge_clear),
-      .next_id   (merge_next_id),
-      .item_done (merge_item_done),
-      .walk_valid(walk_out_valid),
-      .walk_ready(store_walk_ready),
-      .walk_runs (walk_out_run),
-      .walk_item (walk_out_item),
-      .walk_last (walk_out_last),
-      .walk_pen  (walk_out_pen),
-      .out_valid (store_out_valid),
-      .out_ready (store_out_ready),
-      .out_runs  (store_out_run),
-      .out_item  (store_out_item),
-      .out_last  (store_out_last),
-      .out_pen   (store_out_pen),
-      .holds_next(store_holds_next),
-      .idle      (store_idle)
-  );
-
   assign walk_out_ready = store_walk_ready | merge_walk_ready;
 
-  // MERGER
-  // Input 0 is the store, and input w + 1 is walker w.
-  hsl_tbk_merge #(
-      .WALKERS(WALKERS + 1)
-  ) u_merge (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .discard  (release_q),
-      .clear    (merge_clear),
-      .in_valid ({walk_out_valid & {WALKERS{!store_holds_next}}, store_out_valid}),
-      .in_ready ({merge_walk_ready, store_out_ready}),
-      .in_runs  ({walk_out_run, store_out_run}),
-      .in_item  ({walk_out_item, store_out_item}),
-      .in_last  ({walk_out_last, store_out_last}),
-      .in_pen   ({walk_out_pen, store_out_pen}),
-      .tile_end (merge_tile_end),
-      .next_id  (merge_next_id),
-      .item_done(merge_item_done),
-      .run_valid(tbk_flt_run_valid),
-      .run_ready(flt_tbk_run_ready),
-      .run      (tbk_flt_run),
-      .pen_valid(tbk_flt_pen_valid),
-      .pen_ready(flt_tbk_pen_ready),
-      .pen      (tbk_flt_pen)
-  );
+  generate
+    if (WALKERS > 1) begin : g_store
+      // A walker's item goes to the merger straight only while the store
+      // holds none of it, so a partly stored item leaves in order.
+      wire [HSL_ITEM_ID_W-1:0] store_out_item;
+      wire                     store_out_last;
+      wire [   HSL_IPEN_W-1:0] store_out_pen;
+      wire                     merge_item_done;
+
+      hsl_tbk_store #(
+          .WALKERS(WALKERS)
+      ) u_store (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .discard   (release_q),
+          .clear     (merge_clear),
+          .next_id   (merge_next_id),
+          .item_done (merge_item_done),
+          .walk_valid(walk_out_valid),
+          .walk_ready(store_walk_ready),
+          .walk_runs (walk_out_run),
+          .walk_item (walk_out_item),
+          .walk_last (walk_out_last),
+          .walk_pen  (walk_out_pen),
+          .out_valid (store_out_valid),
+          .out_ready (store_out_ready),
+          .out_runs  (store_out_run),
+          .out_item  (store_out_item),
+          .out_last  (store_out_last),
+          .out_pen   (store_out_pen),
+          .holds_next(store_holds_next),
+          .idle      (store_idle)
+      );
+
+      // Input 0 is the store, and input w + 1 is walker w.
+      hsl_tbk_merge #(
+          .WALKERS(WALKERS + 1)
+      ) u_merge (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .discard  (release_q),
+          .clear    (merge_clear),
+          .in_valid ({walk_out_valid & {WALKERS{!store_holds_next}}, store_out_valid}),
+          .in_ready ({merge_walk_ready, store_out_ready}),
+          .in_runs  ({walk_out_run, store_out_run}),
+          .in_item  ({walk_out_item, store_out_item}),
+          .in_last  ({walk_out_last, store_out_last}),
+          .in_pen   ({walk_out_pen, store_out_pen}),
+          .tile_end (merge_tile_end),
+          .next_id  (merge_next_id),
+          .item_done(merge_item_done),
+          .run_valid(tbk_flt_run_valid),
+          .run_ready(flt_tbk_run_ready),
+          .run      (tbk_flt_run),
+          .pen_valid(tbk_flt_pen_valid),
+          .pen_ready(flt_tbk_pen_ready),
+          .pen      (tbk_flt_pen)
+      );
+    end else begin : g_direct
+      // A lone walker takes only the lowest item not yet walked, which is
+      // the merger's, so nothing is ever stored.
+      assign store_out_valid  = 1'b0;
+      assign store_out_ready  = 1'b0;
+      assign store_out_run    = {RUN_ENTRY_W{1'b0}};
+      assign store_holds_next = 1'b0;
+      assign store_idle       = 1'b1;
+      assign store_walk_ready = {WALKERS{1'b0}};
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      hsl_tbk_merge #(
+          .WALKERS(WALKERS)
+      ) u_merge (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .discard  (release_q),
+          .clear    (merge_clear),
+          .in_valid (walk_out_valid),
+          .in_ready (merge_walk_ready),
+          .in_runs  (walk_out_run),
+          .in_item  (walk_out_item),
+          .in_last  (walk_out_last),
+          .in_pen   (walk_out_pen),
+          .tile_end (merge_tile_end),
+          .next_id  (merge_next_id),
+          .item_done(),
+          .run_valid(tbk_flt_run_valid),
+          .run_ready(flt_tbk_run_ready),
+          .run      (tbk_flt_run),
+          .pen_valid(tbk_flt_pen_valid),
+          .pen_ready(flt_tbk_pen_ready),
+          .pen      (tbk_flt_pen)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+  endgenerate
 
   // COMMAND STATE
   assign release_done = release_q && walkers_idle && store_idle && !pick_any &&

@@ -33,6 +33,7 @@ module hsl_tbk_merge #(
   localparam integer ENTRY_W = 2 * RUN_W + 1;
   localparam integer PICK_W = (WALKERS > 1) ? $clog2(WALKERS) : 1;
   localparam integer PICK_PAD = (1 << PICK_W) - WALKERS;  // unused pick codes
+  localparam [WALKERS-1:0] PICK_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -134,7 +135,7 @@ module hsl_tbk_merge #(
   assign first_joins = pend_valid_q && first_valid && (pend_op_q == first_op);
   assign take = pick_any && out_free && pen_free && !flush_q && !discard;
   assign flush_fire = flush_q && out_free;
-  assign in_ready = take ? ({{(WALKERS - 1) {1'b0}}, 1'b1} << pick) : {WALKERS{1'b0}};
+  assign in_ready = take ? (PICK_ONE << pick) : {WALKERS{1'b0}};
   assign joined_len = pend_len_q + {{(RUN_LEN_W - LEN_W) {1'b0}}, first_len};
 
   // Runs that leave: the held run, joined with the first when they match,

@@ -452,6 +452,28 @@ module tb_tbk #(
   int          full_releases = 0;  // RELEASE taken while the store was full
   bit          finished = 0;
 
+  // STORE STATE
+  // A build of one walker has no store, which then reads as empty.
+  logic store_items_full;
+  logic store_pages_full;
+  logic store_empty;
+  int   store_items;
+
+  if (WALKERS > 1) begin : g_store_view
+    assign store_items_full = (u_tbk.g_store.u_store.dir_valid_q == '1);
+    assign store_pages_full = (u_tbk.g_store.u_store.free_q == '0) &&
+        !u_tbk.g_store.u_store.spare_valid_q;
+    assign store_empty = (u_tbk.g_store.u_store.dir_valid_q == '0) && u_tbk.g_store.u_store.idle;
+    assign store_items = $countones(u_tbk.g_store.u_store.dir_valid_q);
+  end else begin : g_store_view
+    assign store_items_full = 1'b0;
+    assign store_pages_full = 1'b0;
+    assign store_empty = 1'b1;
+    assign store_items = 0;
+  end
+
+  assign vif.store_full = store_items_full || store_pages_full;
+
   hsl_unit_watchdog #(
       .LIMIT      (WATCHDOG),
       .STALL_LIMIT(STALL_LIMIT)
@@ -485,10 +507,9 @@ module tb_tbk #(
       if ($countones(u_tbk.head_valid) > 1) multi_head_cycles++;
       if (vif.cmd_valid && vif.cmd_ready && vif.xcmd[2:0] == 3'd5 && vif.store_full)
         full_releases++;
-      if (u_tbk.u_store.dir_valid_q == '1) items_full_cycles++;
-      if (u_tbk.u_store.free_q == '0 && !u_tbk.u_store.spare_valid_q) pages_full_cycles++;
-      if ($countones(u_tbk.u_store.dir_valid_q) > store_items_peak)
-        store_items_peak = $countones(u_tbk.u_store.dir_valid_q);
+      if (store_items_full) items_full_cycles++;
+      if (store_pages_full) pages_full_cycles++;
+      if (store_items > store_items_peak) store_items_peak = store_items;
       // A walker that takes an item other than the one the merger waits for.
       if (u_tbk.item_take && !u_tbk.release_q &&
           u_tbk.pick_end[15:0] != u_tbk.merge_next_id)
@@ -497,9 +518,6 @@ module tb_tbk #(
       vif.pen_ready <= ($urandom_range(0, 4) != 0);
     end
   end
-
-  assign vif.store_full = (u_tbk.u_store.dir_valid_q == '1) ||
-      (u_tbk.u_store.free_q == '0 && !u_tbk.u_store.spare_valid_q);
 
   // TEST
   localparam int FILL_ANY = 0;
@@ -682,7 +700,7 @@ module tb_tbk #(
       $display("FAIL: rows busy or ring words left after release of tile %0d", tile);
       errors++;
     end
-    if (u_tbk.u_store.dir_valid_q != '0 || !u_tbk.u_store.idle) begin
+    if (!store_empty) begin
       $display("FAIL: store not empty after release of tile %0d", tile);
       errors++;
     end
