@@ -365,6 +365,8 @@ Five paths that only the whole builds showed were changed in the RTL on the way 
 - The near fold of the chaining control read one copy of the final score for every four fold stages (-13 ps in ``top_large``, from ``g_pred_copy[3].pred_score_q`` into ``fold_q``). Every two fold stages now have their own copy.
 - A job slot's record byte sum in ``hsl_cmd_jobs`` (-24 ps in ``top_small``), which synthesis built as a ripple chain. Its upper half is now summed for both carries beside the lower half.
 
+The query gap, the penalty sum, the trailing clip and the byte sum are now instances of one carry-select module, ``hsl_carry_select``, with the same register placement. ``make synth SYNTH_ONLY="flt_large flt_small cmd_large cmd_small"`` on 2 threads gave the same figures on the RTL before and after that change: 81,487, 76,536, 12,126 and 12,141 cells at +43, +41, +9 and +33 ps. The ``flt_small`` and ``flt_large`` rows of the unit table come from older RTL.
+
 With ideal clocks both builds miss by 670 ps on a fan-out that the layout buffers: the range tree's key register drives the write data of 32 level macros.
 
 Unit endpoints

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/hsl_arb_age.v
+rtl/common/hsl_carry_select.v
 rtl/common/hsl_fifo.v
 rtl/common/hsl_ram_1p.v
 rtl/common/hsl_ram_1r1w.v

@@ -109,7 +109,6 @@ module hsl_cmd_jobs (
   localparam integer LO_W = 32 - ENTRY_SHIFT + 1;
   localparam [IDX_W-1:0] IDX_ONE = 1;
   localparam [CNT_W-1:0] CNT_ONE = 1;
-  localparam integer BYTES_LOW_W = 16;  // lower half of the byte sum
   localparam integer SLOT_LAST_ID = SLOTS - 1;
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_ID[SLOT_W-1:0];
   localparam [SLOT_W-1:0] SLOT_ONE = 1;
@@ -313,41 +312,35 @@ module hsl_cmd_jobs (
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       localparam [SLOT_W-1:0] SLOT_ID = s;
 
-      reg                          live_q;
-      reg                          passed_q;
-      reg                          local_q;
-      reg                          taken_q;
-      reg                          done_q;
-      reg                          issued_q;
-      reg                          abort_q;
-      reg  [         HSL_JD_W-1:0] desc_q;
-      reg  [            IDX_W-1:0] index_q;
-      reg  [             ST_W-1:0] status_q;
-      reg  [            ERR_W-1:0] err_code_q;
-      reg  [            CLS_W-1:0] err_class_q;
-      reg  [            CNT_W-1:0] tiles_done_q;
-      reg  [            CNT_W-1:0] tiles_failed_q;
-      reg  [            CNT_W-1:0] first_failed_q;
-      reg  [            ERR_W-1:0] tile_code_q;
-      reg  [            CLS_W-1:0] tile_class_q;
-      reg  [            CNT_W-1:0] bytes_q;
+      reg                 live_q;
+      reg                 passed_q;
+      reg                 local_q;
+      reg                 taken_q;
+      reg                 done_q;
+      reg                 issued_q;
+      reg                 abort_q;
+      reg  [HSL_JD_W-1:0] desc_q;
+      reg  [   IDX_W-1:0] index_q;
+      reg  [    ST_W-1:0] status_q;
+      reg  [   ERR_W-1:0] err_code_q;
+      reg  [   CLS_W-1:0] err_class_q;
+      reg  [   CNT_W-1:0] tiles_done_q;
+      reg  [   CNT_W-1:0] tiles_failed_q;
+      reg  [   CNT_W-1:0] first_failed_q;
+      reg  [   ERR_W-1:0] tile_code_q;
+      reg  [   CLS_W-1:0] tile_class_q;
+      reg  [   CNT_W-1:0] bytes_q;
 
       // Byte sum
-      // The upper half is summed for both carries beside the lower half and
-      // picked by its carry. Written as one add, synthesis built a ripple
-      // chain here that missed the clock in the whole small build.
-      wire [        BYTES_LOW_W:0] bytes_low;
-      wire [CNT_W-BYTES_LOW_W-1:0] bytes_high;
-      wire [CNT_W-BYTES_LOW_W-1:0] bytes_high_up;
-      wire [            CNT_W-1:0] bytes_next;
+      wire [   CNT_W-1:0] bytes_next;
 
-      assign bytes_low = {1'b0, bytes_q[BYTES_LOW_W-1:0]} + {1'b0, tile_bytes[BYTES_LOW_W-1:0]};
-      assign bytes_high = bytes_q[CNT_W-1:BYTES_LOW_W] + tile_bytes[CNT_W-1:BYTES_LOW_W];
-      assign bytes_high_up = bytes_q[CNT_W-1:BYTES_LOW_W] + tile_bytes[CNT_W-1:BYTES_LOW_W] +
-          {{(CNT_W - BYTES_LOW_W - 1) {1'b0}}, 1'b1};
-      assign bytes_next = {
-        bytes_low[BYTES_LOW_W] ? bytes_high_up : bytes_high, bytes_low[BYTES_LOW_W-1:0]
-      };
+      hsl_carry_select #(
+          .WIDTH(CNT_W)
+      ) u_bytes_sum (
+          .a     (bytes_q),
+          .b     (tile_bytes),
+          .result(bytes_next)
+      );
 
       wire land_here;
       wire hit;

@@ -141,7 +141,6 @@ module hsl_flt #(
   input wire [HSL_DDONE_W-1:0] dma_wr_done;
 
   localparam integer GA = HSL_GLB_ADDR_W;
-  localparam integer CLIP_LOW_W = HSL_QPOS_W / 2;  // lower half of the trailing clip
   localparam integer NP = HSL_FLT_PORTS;
   localparam integer SLOT_SPACE = 1 << HSL_SLOT_W;
   localparam integer SLOT_PAD = SLOT_SPACE - HSL_NUM_SLOTS;
@@ -538,30 +537,30 @@ module hsl_flt #(
   assign flt_seq_item = align_item_valid ? align_item : edit_item;
 
   // CIGAR RUNS AND PENALTIES
-  wire [                     31:0] run_count;
-  wire [                     31:0] penalty;
-  wire                             item_overflow;
-  wire                             runs_overflow;
+  wire [          31:0] run_count;
+  wire [          31:0] penalty;
+  wire                  item_overflow;
+  wire                  runs_overflow;
 
   // The trailing clip is subtracted a cycle ahead, off the collector's load
   // path. The aligned range is final several cycles before the runs start.
-  // Its upper half is subtracted for both borrows beside the lower half and
-  // picked by its borrow, because one 32-bit subtract was built as a ripple
-  // chain that left no slack in the whole large build.
-  reg  [           HSL_QPOS_W-1:0] trail_clip_q;
-  wire [           HSL_QPOS_W-1:0] query_len;
-  wire [             CLIP_LOW_W:0] clip_low;
-  wire [HSL_QPOS_W-CLIP_LOW_W-1:0] clip_high;
-  wire [HSL_QPOS_W-CLIP_LOW_W-1:0] clip_high_down;
+  reg  [HSL_QPOS_W-1:0] trail_clip_q;
+  wire [HSL_QPOS_W-1:0] query_len;
+  wire [HSL_QPOS_W-1:0] trail_clip;
 
   assign query_len = tctx_q[HSL_TCTX_QUERY_LEN_LSB+:HSL_QPOS_W];
-  assign clip_low = {1'b0, query_len[CLIP_LOW_W-1:0]} - {1'b0, query_end[CLIP_LOW_W-1:0]};
-  assign clip_high = query_len[HSL_QPOS_W-1:CLIP_LOW_W] - query_end[HSL_QPOS_W-1:CLIP_LOW_W];
-  assign clip_high_down = query_len[HSL_QPOS_W-1:CLIP_LOW_W] -
-      query_end[HSL_QPOS_W-1:CLIP_LOW_W] - {{(HSL_QPOS_W - CLIP_LOW_W - 1) {1'b0}}, 1'b1};
+
+  hsl_carry_select #(
+      .WIDTH   (HSL_QPOS_W),
+      .SUBTRACT(1)
+  ) u_trail_clip (
+      .a     (query_len),
+      .b     (query_end),
+      .result(trail_clip)
+  );
 
   always @(posedge clk) begin
-    trail_clip_q <= {clip_low[CLIP_LOW_W] ? clip_high_down : clip_high, clip_low[CLIP_LOW_W-1:0]};
+    trail_clip_q <= trail_clip;
   end
 
   hsl_flt_runs u_runs (

@@ -100,7 +100,6 @@ module hsl_flt_lc (
   localparam integer AW = HSL_ANCHOR_IDX_W;
   localparam integer WRITE_W = GA + HSL_DATA_W;
   localparam integer KEY_W = HSL_VERTEX_W + HSL_OFFSET_W + HSL_QPOS_W;
-  localparam integer GAP_LOW_W = HSL_QPOS_W / 2;
 
   reg              active_q;
   reg  [     12:0] taken_q;
@@ -352,23 +351,20 @@ module hsl_flt_lc (
   assign chains_closed  = closed_q && !start;
 
   // PAIR LIST
-  wire [                  AW-1:0] pair_a;
-  wire [                  AW-1:0] pair_b;
-  wire [          HSL_QPOS_W-1:0] pair_q_end_a;
-  wire [          HSL_QPOS_W-1:0] pair_gap;
-  wire [          HSL_QPOS_W-1:0] pair_q_start_b;
-  wire [             GAP_LOW_W:0] gap_low;
-  wire [HSL_QPOS_W-GAP_LOW_W-1:0] gap_high;
-  wire [HSL_QPOS_W-GAP_LOW_W-1:0] gap_high_down;
-  wire                            pair_fifo_ready;
-  wire                            pair_take;
-  wire                            pair_full;
-  wire [          HSL_DATA_W-1:0] pair_word;
+  wire [        AW-1:0] pair_a;
+  wire [        AW-1:0] pair_b;
+  wire [HSL_QPOS_W-1:0] pair_q_end_a;
+  wire [HSL_QPOS_W-1:0] pair_gap;
+  wire [HSL_QPOS_W-1:0] pair_q_start_b;
+  wire                  pair_fifo_ready;
+  wire                  pair_take;
+  wire                  pair_full;
+  wire [HSL_DATA_W-1:0] pair_word;
 
   // The path finder's pair is registered before its gap is formed, because
   // its query ends reach the filter late in the cycle.
-  wire                            pair_in_valid;
-  wire [          HSL_PAIR_W-1:0] pair_in;
+  wire                  pair_in_valid;
+  wire [HSL_PAIR_W-1:0] pair_in;
 
   hsl_skid #(
       .WIDTH(HSL_PAIR_W)
@@ -390,14 +386,15 @@ module hsl_flt_lc (
   assign pair_q_start_b = pair_in[HSL_PAIR_Q_START_B_LSB+:HSL_QPOS_W];
 
   // Query gap
-  // The upper half is subtracted for both borrows beside the lower half and
-  // picked by its borrow. Written as one subtract, synthesis built a ripple
-  // chain here that missed the clock in the whole large build.
-  assign gap_low = {1'b0, pair_q_start_b[GAP_LOW_W-1:0]} - {1'b0, pair_q_end_a[GAP_LOW_W-1:0]};
-  assign gap_high = pair_q_start_b[HSL_QPOS_W-1:GAP_LOW_W] - pair_q_end_a[HSL_QPOS_W-1:GAP_LOW_W];
-  assign gap_high_down = pair_q_start_b[HSL_QPOS_W-1:GAP_LOW_W] -
-      pair_q_end_a[HSL_QPOS_W-1:GAP_LOW_W] - {{(HSL_QPOS_W - GAP_LOW_W - 1) {1'b0}}, 1'b1};
-  assign pair_gap = {gap_low[GAP_LOW_W] ? gap_high_down : gap_high, gap_low[GAP_LOW_W-1:0]};
+  hsl_carry_select #(
+      .WIDTH   (HSL_QPOS_W),
+      .SUBTRACT(1)
+  ) u_gap (
+      .a     (pair_q_start_b),
+      .b     (pair_q_end_a),
+      .result(pair_gap)
+  );
+
   assign pair_full = ({1'b0, chain_base} + {4'd0, chain_count} + {16'd0, chain_store}) >=
       ({1'b0, region_top} - {1'b0, pair_count});
   assign pair_take = pair_in_valid && pair_fifo_ready;

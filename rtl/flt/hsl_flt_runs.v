@@ -69,7 +69,6 @@ module hsl_flt_runs (
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer ENTRY_W = 32;
-  localparam integer PEN_LOW_W = HSL_RH_PENALTY_W / 2;  // lower half of the penalty sum
 
   // STATES
   localparam [2:0] SK_IDLE = 3'd0;
@@ -240,26 +239,18 @@ module hsl_flt_runs (
   assign done = (state_q == SK_DONE);
 
   // PENALTIES
-  // The upper half is summed for both carries beside the lower half and
-  // picked by its carry. Written as one add, synthesis built a ripple chain
-  // from traceback's penalty register that missed the clock in the whole
-  // large build.
-  wire [        HSL_IPEN_PENALTY_W-1:0] item_penalty;
-  wire [                   PEN_LOW_W:0] penalty_low;
-  wire [HSL_RH_PENALTY_W-PEN_LOW_W-1:0] penalty_high;
-  wire [HSL_RH_PENALTY_W-PEN_LOW_W-1:0] penalty_high_up;
-  wire [          HSL_RH_PENALTY_W-1:0] penalty_next;
+  wire [HSL_IPEN_PENALTY_W-1:0] item_penalty;
+  wire [  HSL_RH_PENALTY_W-1:0] penalty_next;
 
   assign item_penalty = tbk_flt_pen[HSL_IPEN_PENALTY_LSB+:HSL_IPEN_PENALTY_W];
-  assign penalty_low = {1'b0, penalty[PEN_LOW_W-1:0]} + {1'b0, item_penalty[PEN_LOW_W-1:0]};
-  assign penalty_high = penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W] +
-      item_penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W];
-  assign penalty_high_up = penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W] +
-      item_penalty[HSL_RH_PENALTY_W-1:PEN_LOW_W] +
-      {{(HSL_RH_PENALTY_W - PEN_LOW_W - 1) {1'b0}}, 1'b1};
-  assign penalty_next = {
-    penalty_low[PEN_LOW_W] ? penalty_high_up : penalty_high, penalty_low[PEN_LOW_W-1:0]
-  };
+
+  hsl_carry_select #(
+      .WIDTH(HSL_RH_PENALTY_W)
+  ) u_penalty_sum (
+      .a     (penalty),
+      .b     (item_penalty[HSL_RH_PENALTY_W-1:0]),
+      .result(penalty_next)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

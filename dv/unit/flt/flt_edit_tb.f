@@ -2,6 +2,7 @@
 +incdir+dv/unit/flt
 -f rtl/models.f
 rtl/common/hsl_arb_age.v
+rtl/common/hsl_carry_select.v
 rtl/common/hsl_fifo.v
 rtl/common/hsl_skid.v
 rtl/common/hsl_ram_1p.v
