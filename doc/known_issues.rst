@@ -104,7 +104,6 @@ Timing and layout:
 
 Verification:
 
-- ``top_abort`` and ``top_reset_phases`` find a tile's phase by polling counters every 5 to 10 cycles with a bounded wait, so a timing change that moves a job's phases can make them fail with "phase not seen" rather than on a wrong record.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
 - Counter 44 is checked only against the sum of the mode switch gaps, counter 45 is exact only while the completion ring never fills, and counters 37 to 39 are held only to the cycle counter, because none of them is visible at a unit port.

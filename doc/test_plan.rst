@@ -110,7 +110,7 @@ Directed tests
    * - ``top_three_jobs``
      - three jobs with different penalties and bins and short tiles, every record and completion
    * - ``top_abort``
-     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. Compute phases are found by polling the counters through the registers.
+     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. A compute phase is found in the cycle the filter takes its execute command (LC, GC, EDIT or ALIGN), which ``hsl_tb_phase_probe`` sees at the filter's command port.
    * - ``top_abort_late``
      - an abort of a job whose records are written while its completion waits on a full two-entry completion ring, which must have no effect (the job completes OK and ABORT_STATUS reads 0), then an abort of a job after an error response on its image prefetch while an earlier job still runs, which must complete as ABORTED, and a job on the same image once the memory answers
    * - ``top_record_errors``
@@ -124,7 +124,7 @@ Directed tests
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
    * - ``top_reset_phases``
-     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
+     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), found as in ``top_abort``, a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
    * - ``top_long_items``
      - three jobs of designed reads whose items reach the specification's 2,048 bases per side. Step items of up to 1,000 bases on one vertex carry substitutions at item positions 15 and 16, 63 and 64, 111 to 113 and 127 and 128, indels there that put the two sides on different 64-base chunks, gaps of 8 to 16 bases, and items of 127, 128, 256 and 384 bases that end on or beside a 128-base word. Bridges across interior vertices have 2,048 bases on both sides, exact and with substitutions at the vertex joint and on the last base, 2,047 against 2,048, 2,049 on either side or both (overflow, status OK with flag OVERFLOW), sides of 300 against 1,300 and 1,400 against 1,500, an empty side against 12 bases on either side, 2,049 query bases against an empty path, and sides of 64 and 192 bases whose last base is substituted. Listed bubbles give edit-distance items of 2,048 bases, of 2,049 (overflow, the shorter allele wins on path distance), of 1,000 bases with differences at chunk edges, and of 360 and 400 edits. Every record is checked against the model.
    * - ``top_mode_mix``

@@ -7,6 +7,7 @@ dv/tb/hsl_tb_pkg.sv
 dv/tb/hsl_axi_chk.sv
 dv/tb/hsl_tb_cover.sv
 dv/tb/hsl_tb_mode_probe.sv
+dv/tb/hsl_tb_phase_probe.sv
 dv/tb/hsl_tb_tbk_probe.sv
 dv/tb/hsl_tb_prf_probe.sv
 dv/tb/hsl_tb_lc_probe.sv

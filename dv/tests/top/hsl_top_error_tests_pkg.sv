@@ -128,12 +128,6 @@ package hsl_top_error_tests_pkg;
     job.params.ir_banks = ir_banks;
   endfunction
 
-  task automatic counter_low(hsl_tb_env env, int index, output longint value);
-    bit [31:0] low;
-    env.regs.read_ok(12'h100 + 8 * index, low);
-    value = low;
-  endtask
-
   function automatic bit in_job_loads(hsl_tb_job job, longint address);
     foreach (job.tiles[t]) begin
       if (address >= job.anchor_address[t] && address < job.anchor_address[t]
@@ -154,64 +148,46 @@ package hsl_top_error_tests_pkg;
   endfunction
 
   // Waits until the block is seen in the given phase of one of the job's tiles.
-  // Memory phases are taken from the port, compute phases from the counters,
-  // which the host reads through the registers. Returns 0 on a time-out.
+  // Memory phases are taken from the port, compute phases from the filter's
+  // command port, where hsl_tb_phase_probe sees every operation taken. Returns
+  // 0 on a time-out.
   task automatic wait_phase(hsl_tb_env env, hsl_tb_job job, phase_e phase, longint timeout_cycles,
                             output bit seen);
+    localparam int OP_LC = 0;
+    localparam int OP_GC = 1;
+    localparam int OP_EDIT = 2;
+    localparam int OP_ALIGN = 3;
     longint start = env.ctrl.cycle;
-    longint base;
-    longint value;
-    longint edit_base;
-    bit edit_seen = 0;
-    seen = 0;
+    int op;
+    longint taken;
     case (phase)
-      PHASE_LOAD, PHASE_WRITEBACK, PHASE_COMPLETION: begin
-        while (env.ctrl.cycle - start < timeout_cycles) begin
-          @(posedge env.ctrl.clk);
-          if (phase == PHASE_LOAD && env.axi.arvalid === 1'b1 && env.axi.arready === 1'b1
-              && in_job_loads(job, env.axi.araddr))
-            seen = 1;
-          if (phase == PHASE_WRITEBACK && env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1
-              && in_job_records(job, env.axi.awaddr))
-            seen = 1;
-          if (phase == PHASE_COMPLETION && env.axi.awvalid === 1'b1
-              && env.axi.awready === 1'b1 && env.axi.awaddr >= env.host.cq_base
-              && env.axi.awaddr < env.host.cq_base + 32 * env.host.cq_entries())
-            seen = 1;
-          if (seen) begin
-            hsl_tb_cover_points::phase = phase;
-            return;
-          end
-        end
-      end
-      default: begin
-        int index;
-        case (phase)
-          PHASE_CHAIN: index = PRF_ANCHORS;
-          PHASE_EDIT: index = PRF_EDIT_CYCLES;
-          PHASE_ALIGN: index = PRF_ALIGN_CYCLES;
-          default: index = PRF_LC_CYCLES;
-        endcase
-        counter_low(env, index, base);
-        counter_low(env, PRF_EDIT_CYCLES, edit_base);
-        while (env.ctrl.cycle - start < timeout_cycles) begin
-          if (phase == PHASE_GRAPH_CHAIN && !edit_seen) begin
-            counter_low(env, PRF_EDIT_CYCLES, value);
-            if (value != edit_base) begin
-              edit_seen = 1;
-              counter_low(env, PRF_LC_CYCLES, base);
-            end
-            continue;
-          end
-          counter_low(env, index, value);
-          if (value != base) begin
-            seen = 1;
-            hsl_tb_cover_points::phase = phase;
-            return;
-          end
-        end
-      end
+      PHASE_CHAIN: op = OP_LC;
+      PHASE_GRAPH_CHAIN: op = OP_GC;
+      PHASE_EDIT: op = OP_EDIT;
+      default: op = OP_ALIGN;
     endcase
+    taken = hsl_tb_phase_pkg::taken[op];
+    seen  = 0;
+    while (env.ctrl.cycle - start < timeout_cycles) begin
+      @(posedge env.ctrl.clk);
+      case (phase)
+        PHASE_LOAD:
+        seen = env.axi.arvalid === 1'b1 && env.axi.arready === 1'b1
+            && in_job_loads(job, env.axi.araddr);
+        PHASE_WRITEBACK:
+        seen = env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1
+            && in_job_records(job, env.axi.awaddr);
+        PHASE_COMPLETION:
+        seen = env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1
+            && env.axi.awaddr >= env.host.cq_base
+            && env.axi.awaddr < env.host.cq_base + 32 * env.host.cq_entries();
+        default: seen = hsl_tb_phase_pkg::taken[op] != taken;
+      endcase
+      if (seen) begin
+        hsl_tb_cover_points::phase = phase;
+        return;
+      end
+    end
   endtask
 
   task automatic abort(hsl_tb_env env, int sq_index);
