@@ -49,8 +49,8 @@ Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, an
      - hsl_dma
      - source reads of the record write client
    * - 2
-     - hsl_pea
-     - anchor stream (two anchors per word)
+     - hsl_pea, hsl_flt
+     - anchor stream (two anchors per word) in chaining mode, pair list and path record reads of the edit-distance reader in EDIT
    * - 3
      - hsl_gpf
      - arc cache fills, vertex table reads, path record writes, chain table reads
@@ -227,7 +227,7 @@ Edit-distance results go to ``hsl_flt``. An alignment row allocates scratchpad w
 Edit-distance items
 ~~~~~~~~~~~~~~~~~~~
 
-``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, follows the pair's path records through their next fields. The record header gives the path distance and rank. Each item goes into an item buffer of R entries, from which items leave for the scheduler at one per cycle. The paths of a pair are read one after another in rank order, and no item of another pair comes between them.
+``hsl_flt_edit`` reads the pair list and, for every pair with more than one path, the header word of each of the pair's path records. The header gives the path distance and rank of one item. Items enter an item buffer of R entries, from which they leave for the scheduler at one per cycle. The paths of a pair are read in rank order, and no item of another pair comes between them.
 
 Every edit-distance item needs a path feed of its own, so on short items the feeder's path rate, not the rows, can set the pace (section Feed rate). A step ends only when its last item ends, so a long item that starts late keeps one row busy while the others are idle. The reader therefore takes the pairs in passes by query gap. The query gap is only a proxy for the run time of an item, which also grows with the path length and the edit distance (Known issues, Known weaknesses). The query gap is ``q_start_b - q_end_a`` of the pair word as an unsigned 32-bit number, the query length of the item before it is clipped to 4,095. Every pair falls in one of four classes:
 
@@ -261,29 +261,82 @@ The pairs are read in seven passes:
 
 Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each pass whose bit is set, in pass order. In each pass it takes only the pairs of that pass and skips the others. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
-The reader reads the pair list on a client of its own, back to back, and keeps the words of taken pairs in a queue. A list read holds a credit from its grant until its word is dropped or leaves the queue, and the reader has ``HSL_GLB_RD_LAT`` + 2 credits, so a returning word always finds room. The path records are read on a second client. Every request carries a registered address. The first record's address comes from the pair word, and the next field of each record is registered when the record returns. The request for the following record leaves in the cycle the item enters the buffer. At best a record takes ``HSL_GLB_RD_LAT`` + 2 cycles (six), and the take of a queued pair word and the start of its first record two more, and each pass reads every pair word again at one word per two cycles, ahead of the records. A pair of two paths therefore costs 14 cycles for its two items, so the reader supplies at most one item per six cycles, and one per seven cycles on pairs of two paths.
+Every pair word tells where each of its records lies, so no read of the reader waits for the data of another read. The records of a pair follow each other from ``REC_ADDR``, and a record of V vertices takes ``1 + ceil(V/4)`` words. The pair word holds a 6-bit length code for each of the first four records, the record's word count less 2. A searched pair has at most k records, and k is at most 4, so its pair word lists them all. A listed bubble can have up to 32 paths. For a pair of more than four paths the pair word also holds the address of the pair's last record, whose header lists the codes of records 4 and later (path finder specification, Path records). Records keep their variable length, and no word is added to either half of the IR half, so the record area fills exactly as before.
 
-Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. The reader allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and it asks for the next pair word only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer the reader writes its path distance and record address into a free entry of the path table, and the item's pair field carries that entry's index. The reader waits before an item while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
-
-The filter's port (``hsl_flt_port``) registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, so each client gets at most one access per two cycles. The arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The clients of EDIT are:
-
-.. list-table::
+.. list-table:: Pair word fields read by ``hsl_flt_edit``
    :header-rows: 1
 
-   * - client
-     - owner
-     - accesses
-   * - 5
-     - reader
-     - path record reads
-   * - 6
-     - reader
-     - pair word reads
-   * - 11
-     - pair writer
-     - one pair word read and one write per pair
+   * - field
+     - bits
+     - value
+   * - ``PATHS``
+     - 29:24
+     - records of the pair
+   * - ``BUBBLE``, ``FIRST_ROW``
+     - 31, 35:32
+     - listed bubble and the first row of its block
+   * - ``REC_ADDR``
+     - 51:36
+     - address of record 0
+   * - ``Q_END_A``
+     - 103:72
+     - query start of the pair's items
+   * - ``GAP``
+     - 135:104
+     - query gap
+   * - ``PASS``
+     - 197:195
+     - pass, written by ``hsl_flt_lc``
+   * - ``WORDS``
+     - 221:198
+     - length codes of records 0 to 3, record 0 in bits 203:198, zero past ``PATHS``
+   * - ``LAST_ADDR``
+     - 237:222
+     - address of the last record when ``PATHS`` is over 4, otherwise 0
 
-Clients 0 to 4 and 7 to 10 belong to the filter's other steps. An item thus costs one port access and a pair two more, besides the pair word reads of the passes. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads and the pair writer's update of the same word may come in either order. EDIT is answered when the last pass has reached the end of the list, the buffer is empty, every item has its result and no pair table entry is in use.
+``hsl_flt_lc`` copies ``WORDS`` and ``LAST_ADDR`` from the path finder's pair result into the pair word, beside the fields it copied before.
+
+The reader's reads go to buffer port 2, not to the filter's port 6. Port 6 cannot carry them: each client of ``hsl_flt_port`` gets at most one access per two cycles, so one record client limits the source to two cycles per item, and on the short-bubble tiles of ``perf_rows_short_large`` the reader and the pair writer need 2.3 accesses of port 6 per item (0.65 pair word reads, one record read and 0.64 accesses of the pair writer), 92% of the port at 2.5 cycles per item. Port 2 carries the anchor stream of ``hsl_pea`` in chaining mode and nothing in the other modes, and it reaches every bank. ``hsl_top`` joins the two requesters on port 2. It passes the request of ``hsl_pea`` when that is asserted and the reader's request otherwise, and gives the grant to the requester it passed. Each requester takes ``rvalid`` only in the cycles its own reads return, which it knows from its grants, because every read returns exactly ``HSL_GLB_RD_LAT`` cycles after its grant. ``hsl_seq`` issues EDIT only after LC is done and LC only after EDIT is done, and each requester answers its step only when its last read has returned, so the two never have reads on the port at once. An assertion checks that they never request in one cycle. The pair writer stays on port 6, because it writes.
+
+The reader is a pipeline of four parts, each of which can take one word per cycle.
+
+* List issue reads the pair list once for each pass whose bit is set, in pass order, as before. A list read holds a list credit from the cycle its request is formed until its word is dropped or leaves the taken queue.
+* A returning pair word goes into the taken queue if it has more than one path and its pass is the current one, and is dropped otherwise.
+* Record issue takes the oldest pair of the taken queue while the fold has a free pair table entry, and reads the headers of the pair's records in rank order, one per cycle. Record 0 is read at ``REC_ADDR``, and record i + 1 at the address of record i plus its length code plus 2. The address of the next read is therefore always in a register and is formed by one 16-bit add from registers. A pair of more than four paths first reads the header of its last record, then records 0 to 3, and reads record 4 and later once that header's codes are registered in record issue. The next pair is taken in the cycle the pair's last read is formed, so the reads of consecutive pairs follow back to back. A record read, and the read of a last record for its codes, holds a record credit from the cycle its request is formed until its header leaves the record queue or, for the codes, until it returns.
+* Item formation takes the header at the head of the record queue and forms the item with the fields of its pair, which travel with the read. The item enters the item buffer when the buffer has room and the fold's path table has a free entry.
+
+A request register holds one read of list issue or record issue until its grant. When both can issue they take turns. The pair fields, the record address and the kind of each read go with it into a tag queue at the grant, and every returning word is matched with the oldest tag, because the port returns its reads in grant order. The reader has ``HSL_FLT_EDIT_CREDITS`` (``HSL_GLB_RD_LAT`` + 4) list credits and as many record credits, so a returning word always finds room, and a stream whose queue drains keeps one read per cycle while the port grants every request.
+
+At best the reader thus issues one read per cycle and supplies one item per cycle within a pair. A pair of n paths takes n record reads, and one more if n is over 4, and every pass whose bit is set reads every pair word once. With every request granted and every item taken at once, a tile whose pairs all fall in one pass costs n + 1 cycles for the n items of a pair, so 1.5 cycles per item on pairs of two paths.
+
+The source must supply its items at no more than 2.5 cycles per item averaged over the edit-distance mode of a tile, because the rows need them at that rate on the tiles of the row utilization tests. Twelve busy rows of sixteen (75%) need one item per twelfth of an item's run time:
+
+.. list-table:: Item supply needed by the row utilization tests
+   :header-rows: 1
+
+   * - test
+     - tile
+     - mean item time (cycles)
+     - needed (cycles per item)
+     - reader at best (cycles per item)
+   * - ``perf_rows_short_large``
+     - 130 short bubbles of two to four alleles, k = 4
+     - 63
+     - 5.3
+     - 1.65 (0.65 pair word reads and one record read per item)
+   * - ``perf_rows_large``
+     - 40 listed bubbles of long alleles
+     - 1,629
+     - 136
+     - 3.1 (2.13 pair word reads and one record read per item)
+
+The mean item times and the reads per item are those the tests print for the design before this reader. The pairs of ``perf_rows_large`` fall in several passes, and every pass reads the whole pair list, so the list reads alone take 2.13 cycles per item and the reader misses the figure there (Known issues). Its rows are not waiting for items there, because the items are long. The row utilization also depends on the feeder's path rate (section Feed rate).
+
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. Record issue allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and takes a pair only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer its path distance and record address are written into a free entry of the path table, and the item's pair field carries that entry's index. An item waits while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+
+The pair writer is client 11 of the filter's port (``hsl_flt_port``), which registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, and the arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The pair writer makes one read and one write per pair. Clients 5 and 6, which carried the reader's reads on port 6, make no request. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads on port 2 and the pair writer's update of the same word on port 6 may meet in either order.
+
+EDIT is answered when the last pass has reached the end of the list, no read of the reader is in flight, every queue of the reader and the item buffer are empty, every item has its result and no pair table entry is in use. EDIT always runs to this end. An abort does not reach the filter, ``hsl_flt`` takes RELEASE only while ALIGN runs or no step runs, and an IR overflow arises in LC or in the path finder before EDIT starts. A tile that overflowed gets an empty pass mask and reads nothing. The reader clears its pointers and counts when EDIT starts, and because no read is in flight at its answer, no word of one tile can reach the queues of the next. The reader's bound checker keeps the tile of every read from its request and asserts that every returned word belongs to the tile in work.
 
 Alignment items
 ~~~~~~~~~~~~~~~

@@ -142,7 +142,7 @@ Directed tests
    * - ``flt_port_s1``, ``flt_port_three_s2``
      - ``hsl_flt_port`` with 12 and 3 clients that raise random reads and writes and hold them until their grant, against a buffer that refuses grants at random, in phases of light and heavy load (review case ES-6). A reference port in the testbench registers one request per cycle from the clients that ask, leaving out the one whose request the register still holds, and picks the least recently served, with clients never served taken in any order. Each cycle the port's request and payload, the client grants and the client read returns are compared with it, and a read must return to its client exactly ``HSL_GLB_RD_LAT`` cycles after the buffer grant. No request may wait for more than one pick of each other client. The test fails unless every client is served, the buffer refuses a grant, a client asks again in the cycle after its grant and a request waits for every other client.
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
-     - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate`` and 12 random tiles, with a buffer port that returns read words ``HSL_GLB_RD_LAT`` cycles after a grant it gives in 40% of the cycles and a scheduler, results and DMA that hold back at random (review case ES-2). From the EDIT command to its done the accesses of the tile's IR half at the filter's buffer port are counted by address: every path record of a pair of several paths must be read exactly once, every pair word once per pass whose bit is set, and once more and written once when its pair has several paths, and nothing else of the half may be touched. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
+     - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate``, a tile of listed bubbles of 5, 8, 17 and 32 alleles of several words each and 12 random tiles, with buffer ports 2 and 6 that return read words ``HSL_GLB_RD_LAT`` cycles after a grant they give in 40% of the cycles and a scheduler, results and DMA that hold back at random (review cases ES-2 and IS-3). From the EDIT command to its done the accesses of the tile's IR half are counted by address on both ports: every path record of a pair of several paths must be read exactly once on port 2, and the last record of a pair of more than four paths once more, every pair word once per pass whose bit is set on port 2, and read and written once on port 6 when its pair has several paths, and nothing else of the half may be touched. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
 
 Random tests
 ------------
@@ -197,8 +197,8 @@ Measurements
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``pea_row_s1``
      - cycles per pass of a row (one pass per 4 cycles)
-   * - ``flt_edit_rate``, ``flt_edit_rate_small``
-     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler, a buffer port that grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later, and results that return within 2 cycles (review case ES-1). The tile is a line of 121 vertices with one 20-base anchor each, joined by 120 listed SNP bubbles of two one-base alleles, read along the first allele at K_gc 1, so that each pair has two paths, falls in pass 3 and is taken, and no pair word is skipped. The test checks the sentence of the microarchitecture specification (Edit-distance items) that gives three cycles per record and per taken pair word at best, so nine cycles for a pair of two paths and at most one item per three cycles. No two items may leave closer than three cycles, and the cycles per pair between the first items of the first and the last pair must lie from 9 to 11, because the pair writer's two accesses per pair may each hold a request of the reader for one cycle. The items are also checked field by field as in ``flt_s1``. The ``_small`` rows run the small build's filter (4 rows, bank rows of 8 bits).
+   * - ``flt_edit_rate``, ``flt_edit_rate_small``, ``flt_edit_rate_shared``
+     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler and results that return within 2 cycles (review findings ES-1, IS-2 and IS-3). The tile is a line of vertices with one 20-base anchor each, joined by 60 listed bubbles of two, three and four alleles in turn, read along the first allele at K_gc 1. Every allele has 5 to 12 one-base vertices, so every record takes three to five words, each pair falls in pass 3 and is taken, and the pairs follow each other in the list. Buffer port 2 grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later. The test checks the rate of the microarchitecture specification (Edit-distance items): the cycles from the first item to the last, per item, must lie from the pair costs of n + 1 cycles for n items (1.33 on this tile) to that figure plus 0.2, and at most 2.5, and two items must leave in consecutive cycles somewhere. The items are also checked field by field as in ``flt_s1``. ``flt_edit_rate_shared`` lets port 2 and port 6 grant 70% of the requests at random, as the banks would under the other ports' load, and checks at most 2.5 cycles per item. The ``_small`` rows run the small build's filter (4 rows, bank rows of 8 bits).
    * - ``pea_mode``
      - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``rmq_small``, ``rmq_large``
