@@ -42,10 +42,6 @@ Missed targets
      - 75% in each mode
      - 47.8% whole, alignment mode 45.6%, edit-distance mode 51.9% (8,952 and 4,614 mode cycles, 20,173 and 13,126 before the store and the path lanes)
      - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1), and in alignment mode the rows wait for items once traceback no longer holds their ends. ``make test`` (``perf_rows_short_large``).
-   * - edit-distance item supply on the bubble-dense tiles, large build
-     - 2.5 cycles per item over a mode
-     - 3.1 at best from the read counts (2.13 pair word reads and one record read per item)
-     - the pairs fall in several passes and each pass reads the whole pair list on the reader's port, so the list reads alone take 2.13 cycles per item. The rows of that tile do not wait for items, whose mean run time is 1,629 cycles (microarchitecture specification, Edit-distance items). ``make test`` (``perf_rows_large``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)

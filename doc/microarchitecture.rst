@@ -107,7 +107,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
      - record body and header
      - the record write request, issued after the grant of the area's last write
    * - ``hsl_gpf`` (3)
-     - the feeder (5), ``hsl_flt`` (6)
+     - the feeder (5), ``hsl_flt`` (2)
      - path records
      - the pair result, sent after the grant of the record's last write
    * - ``hsl_flt`` (6)
@@ -117,7 +117,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
-The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. Every other reader of the filter (the record reads of EDIT and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The chain and pair reads of GC run back to back within their credits. Every other reader of the filter on port 6 (the pair writer of EDIT and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. The reads of the edit-distance reader go to port 2 (Edit-distance items). A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
 
 DMA clients
 -----------
@@ -259,9 +259,9 @@ The pairs are read in seven passes:
    * - 4 to 6
      - searched pairs (shortest-k) of classes 1 to 3
 
-Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and reads the whole pair list once for each pass whose bit is set, in pass order. In each pass it takes only the pairs of that pass and skips the others. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
+Listed bubbles come before the searched pairs of the same classes, so that a bubble's paths find the rows of its block idle when the tile holds no pair of class 0, as the algorithm specification's three-path bubble requires. ``hsl_flt_lc`` writes the pass into every pair word (field ``HSL_FLT_PW_PASS``), forming it from the queued word as the word is written, and sets the pass's bit in a pass mask for every pair word of more than one path. The mask is cleared when LC starts. When EDIT starts and the pair words are written, the reader takes the mask and goes through the pair list once for each pass whose bit is set, in pass order. In each pass it reads only the pair words of that pass with more than one path, which it finds in a pass map (below), and skips the others without a read. The items of a tile therefore leave in order of pass, then of the pair list, then of rank. A tile that ended with IR_OVERFLOW (a chain table, pair list or path record that found no room) gets no edit-distance item. ``hsl_flt`` hands the reader an empty mask for it, whatever pair words were written before the overflow. A tile whose mask is empty for either reason reads no pair word.
 
-Every pair word tells where each of its records lies, so no read of the reader waits for the data of another read. The records of a pair follow each other from ``REC_ADDR``, and a record of V vertices takes ``1 + ceil(V/4)`` words. The pair word holds a 6-bit length code for each of the first four records, the record's word count less 2. A searched pair has at most k records, and k is at most 4, so its pair word lists them all. A listed bubble can have up to 32 paths. For a pair of more than four paths the pair word also holds the address of the pair's last record, whose header lists the codes of records 4 and later (path finder specification, Path records). Records keep their variable length, and no word is added to either half of the IR half, so the record area fills exactly as before.
+Every pair word tells where each of its records lies, so no read of the reader waits for the data of another read. The records of a pair follow each other from ``REC_ADDR``, and a record of V vertices takes ``1 + ceil(V/4)`` words. The records of a pair are numbered from 0 in the order they are written, which is rank order. A searched pair's ranks can skip values, because a path that is not stored still counts as a target pop, so the reader never forms an address from a rank. The pair word holds a 6-bit length code for each of the first four records, the record's word count less 2. A searched pair has at most k records, and k is at most 4, so its pair word lists them all. A listed bubble can have up to 32 paths. For a pair of more than four paths the pair word also holds the address of the pair's last record, whose header lists the codes of records 4 and later (path finder specification, Path records). Records keep their variable length, and no word is added to either half of the IR half, so the record area fills exactly as before.
 
 .. list-table:: Pair word fields read by ``hsl_flt_edit``
    :header-rows: 1
@@ -296,18 +296,20 @@ Every pair word tells where each of its records lies, so no read of the reader w
 
 ``hsl_flt_lc`` copies ``WORDS`` and ``LAST_ADDR`` from the path finder's pair result into the pair word, beside the fields it copied before.
 
+The pass map holds a 4-bit entry per pair word, in a 1R1W RAM of 16 entries per 64-bit word (``hsl_ram_1r1w``). An entry is the pair's pass with a fourth bit that is set when the pair has more than one path. Its depth covers the largest pair list, one word per pair in the lower half of an IR half of 16 banks, so ``2^(GLB_ROW_W+3)`` pairs (512 map words in the large build and 128 in the small). ``hsl_flt_lc`` hands the reader the pass and the path bit of every pair word as it writes the word, in list order. The reader gathers the entries of one map word in a register, which it clears to zeros when LC starts and after every sixteenth entry, and writes the register with the new entry into the map at every pair word. A map word therefore holds zeros past the last pair word of a tile. The map is written only during LC and read only during EDIT, and ``hsl_seq`` never runs the two at once.
+
 The reader's reads go to buffer port 2, not to the filter's port 6. Port 6 cannot carry them: each client of ``hsl_flt_port`` gets at most one access per two cycles, so one record client limits the source to two cycles per item, and on the short-bubble tiles of ``perf_rows_short_large`` the reader and the pair writer need 2.3 accesses of port 6 per item (0.65 pair word reads, one record read and 0.64 accesses of the pair writer), 92% of the port at 2.5 cycles per item. Port 2 carries the anchor stream of ``hsl_pea`` in chaining mode and nothing in the other modes, and it reaches every bank. ``hsl_top`` joins the two requesters on port 2. It passes the request of ``hsl_pea`` when that is asserted and the reader's request otherwise, and gives the grant to the requester it passed. Each requester takes ``rvalid`` only in the cycles its own reads return, which it knows from its grants, because every read returns exactly ``HSL_GLB_RD_LAT`` cycles after its grant. ``hsl_seq`` issues EDIT only after LC is done and LC only after EDIT is done, and each requester answers its step only when its last read has returned, so the two never have reads on the port at once. An assertion checks that they never request in one cycle. The pair writer stays on port 6, because it writes.
 
 The reader is a pipeline of four parts, each of which can take one word per cycle.
 
-* List issue reads the pair list once for each pass whose bit is set, in pass order, as before. A list read holds a list credit from the cycle its request is formed until its word is dropped or leaves the taken queue.
-* A returning pair word goes into the taken queue if it has more than one path and its pass is the current one, and is dropped otherwise.
+* List issue goes through the pass map once for each pass whose bit is set, in pass order, one map word per cycle up to the word that holds the last pair word. It registers the entries of each map word that match the pass and have the path bit, drops a map word with none, and keeps up to two such masks with their pass. It then reads the pair word of the lowest matching entry of the oldest mask, one per cycle, at ``region_top - 1`` minus the pair's index. A list read holds a list credit from the cycle its request is formed until its word is dropped or leaves the taken queue.
+* A returning pair word goes into the taken queue if it has more than one path and its pass equals the pass that its read carries in its tag, and is dropped otherwise. With the map both always hold, and the bound checker asserts that no pair word is dropped and that no pair index is taken twice in one EDIT.
 * Record issue takes the oldest pair of the taken queue while the fold has a free pair table entry, and reads the headers of the pair's records in rank order, one per cycle. Record 0 is read at ``REC_ADDR``, and record i + 1 at the address of record i plus its length code plus 2. The address of the next read is therefore always in a register and is formed by one 16-bit add from registers. A pair of more than four paths first reads the header of its last record, then records 0 to 3, and reads record 4 and later once that header's codes are registered in record issue. The next pair is taken in the cycle the pair's last read is formed, so the reads of consecutive pairs follow back to back. A record read, and the read of a last record for its codes, holds a record credit from the cycle its request is formed until its header leaves the record queue or, for the codes, until it returns.
 * Item formation takes the header at the head of the record queue and forms the item with the fields of its pair, which travel with the read. The item enters the item buffer when the buffer has room and the fold's path table has a free entry.
 
 A request register holds one read of list issue or record issue until its grant. When both can issue they take turns. The pair fields, the record address and the kind of each read go with it into a tag queue at the grant, and every returning word is matched with the oldest tag, because the port returns its reads in grant order. The reader has ``HSL_FLT_EDIT_CREDITS`` (``HSL_GLB_RD_LAT`` + 4) list credits and as many record credits, so a returning word always finds room, and a stream whose queue drains keeps one read per cycle while the port grants every request.
 
-At best the reader thus issues one read per cycle and supplies one item per cycle within a pair. A pair of n paths takes n record reads, and one more if n is over 4, and every pass whose bit is set reads every pair word once. With every request granted and every item taken at once, a tile whose pairs all fall in one pass costs n + 1 cycles for the n items of a pair, so 1.5 cycles per item on pairs of two paths.
+At best the reader thus issues one read per cycle and supplies one item per cycle within a pair. A pair of n paths takes one pair word read and n record reads, and one more if n is over 4. With every request granted and every item taken at once, it costs n + 1 cycles for its n items, so 1.5 cycles per item on pairs of two paths, whatever the passes. Going through the map takes one cycle per map word and pass, and it runs ahead of the reads.
 
 The source must supply its items at no more than 2.5 cycles per item averaged over the edit-distance mode of a tile, because the rows need them at that rate on the tiles of the row utilization tests. Twelve busy rows of sixteen (75%) need one item per twelfth of an item's run time:
 
@@ -320,17 +322,17 @@ The source must supply its items at no more than 2.5 cycles per item averaged ov
      - needed (cycles per item)
      - reader at best (cycles per item)
    * - ``perf_rows_short_large``
-     - 130 short bubbles of two to four alleles, k = 4
+     - 130 short bubbles of two to four alleles, k = 4, one or two passes
      - 63
      - 5.3
-     - 1.65 (0.65 pair word reads and one record read per item)
+     - 1.32 (193 pairs of several paths for 607 items)
    * - ``perf_rows_large``
-     - 40 listed bubbles of long alleles
+     - 40 listed bubbles of long alleles, five or six passes
      - 1,629
      - 136
-     - 3.1 (2.13 pair word reads and one record read per item)
+     - 1.30 (348 pairs of several paths for 1,146 items)
 
-The mean item times and the reads per item are those the tests print for the design before this reader. The pairs of ``perf_rows_large`` fall in several passes, and every pass reads the whole pair list, so the list reads alone take 2.13 cycles per item and the reader misses the figure there (Known issues). Its rows are not waiting for items there, because the items are long. The row utilization also depends on the feeder's path rate (section Feed rate).
+The mean item times and the pair and item counts are those the tests print for the design before this reader. Before the map, every pass read the whole pair list, 2.13 pair word reads per item in ``perf_rows_large``. The row utilization also depends on the feeder's path rate (section Feed rate).
 
 Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. Record issue allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and takes a pair only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer its path distance and record address are written into a free entry of the path table, and the item's pair field carries that entry's index. An item waits while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
 

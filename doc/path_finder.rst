@@ -63,7 +63,7 @@ Pair result fields:
    * - Q_END_A, Q_START_B
      - query end of chain a and query start of chain b, from the path finder's copy of the chains, for the pair word (``hsl_flt`` keeps ``q_end(a)`` and the gap ``q_start(b) - q_end(a)``)
    * - WORDS
-     - length codes of the records of ranks 0 to 3, rank 0 lowest, 0 past PATHS
+     - length codes of records 0 to 3 of the pair, record 0 lowest, 0 past PATHS
    * - LAST_ADDR
      - word address of the pair's last record when PATHS is over 4, otherwise 0
 
@@ -195,11 +195,11 @@ Records are placed from the middle of the tile's IR half (IR base plus half the 
    * - NEXT
      - word address just past this record
    * - WORDS
-     - in a record of rank r of 5 or more, the length codes of the pair's records of ranks 4 to r - 1, 6 bits each from bit 82, rank 4 lowest, otherwise 0
+     - in the pair's record n for n of 5 or more, the length codes of its records 4 to n - 1, 6 bits each from bit 82, record 4 lowest, otherwise 0
 
 The first entry covers the suffix of v_a from r_end(a), the last entry the prefix of v_b up to r_start(b), and every other entry a whole vertex.
 
-The length code of a record is its word count less 2, so ``ceil(V/4) - 1`` for V vertices, 0 to 63. Ranks of a pair's records are 0, 1, 2 and so on in the order they are written, so the record of rank r is the pair's record r. The record writer keeps the codes of ranks 4 to 30 of the pair in work, clears them when a record of rank 0 starts and adds a record's code when its header is written. The last record of a pair of more than four paths therefore lists the codes of every record from rank 4 up to the one before it, which is where the edit-distance reader finds them (microarchitecture specification, Edit-distance items). The codes of ranks 0 to 3 go into the pair result.
+The length code of a record is its word count less 2, so ``ceil(V/4) - 1`` for V vertices, 0 to 63. A pair's records are numbered from 0 in the order they are written. The number is not the rank: a searched pair's ranks can skip values, because a path of more than 256 vertices is not stored but still counts as a target pop. ``hsl_gpf`` hands the record writer the number of records already stored for the pair with every record. The record writer keeps the codes of records 4 to 30 of the pair in work, clears them when record 0 starts and adds a record's code when its header is written. The last record of a pair of more than four paths therefore lists the codes of every record from record 4 up to the one before it, which is where the edit-distance reader finds them (microarchitecture specification, Edit-distance items). The codes of records 0 to 3 go into the pair result.
 
 A record that does not fit the region ends the tile with IR_OVERFLOW at once. The record is not written and the search or allele list in work is stopped. That pair and every later pair of the tile are answered at once, without a bubble lookup or a search, with PATHS, TRUNC, BUBBLE, FIRST_ROW, REC_ADDR, DIST, WORDS and LAST_ADDR all zero (Q_END_A and Q_START_B keep their values). ``gpf_flt_overflow`` rises with the first of these pair results and stays high until the tile's done. ``hsl_flt`` then gives the tile no edit-distance item, no graph chaining and no alignment item, and writes a header-only record with status IR_OVERFLOW. A chain table or pair list that finds no room in ``hsl_flt`` ends the tile in the same way. ``hsl_flt`` keeps no further chain, so the count of written chains stops, and it raises ``flt_gpf_overflow``. The pair in work then finishes as usual, with its search or allele list and records, and from the next pair on the path finder acts as after its own record overflow: every later pair is answered at once as above. It still reads every counted chain to answer its pairs, and it is done once ``flt_gpf_chain_closed`` is high and the last counted chain's pairs are answered, without a search. The tile's later steps do nothing.
 

@@ -142,7 +142,7 @@ Directed tests
    * - ``flt_port_s1``, ``flt_port_three_s2``
      - ``hsl_flt_port`` with 12 and 3 clients that raise random reads and writes and hold them until their grant, against a buffer that refuses grants at random, in phases of light and heavy load (review case ES-6). A reference port in the testbench registers one request per cycle from the clients that ask, leaving out the one whose request the register still holds, and picks the least recently served, with clients never served taken in any order. Each cycle the port's request and payload, the client grants and the client read returns are compared with it, and a read must return to its client exactly ``HSL_GLB_RD_LAT`` cycles after the buffer grant. No request may wait for more than one pick of each other client. The test fails unless every client is served, the buffer refuses a grant, a client asks again in the cycle after its grant and a request waits for every other client.
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
-     - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate``, a tile of listed bubbles of 5, 8, 17 and 32 alleles of several words each and 12 random tiles, with buffer ports 2 and 6 that return read words ``HSL_GLB_RD_LAT`` cycles after a grant they give in 40% of the cycles and a scheduler, results and DMA that hold back at random (review cases ES-2 and IS-3). From the EDIT command to its done the accesses of the tile's IR half are counted by address on both ports: every path record of a pair of several paths must be read exactly once on port 2, and the last record of a pair of more than four paths once more, every pair word once per pass whose bit is set on port 2, and read and written once on port 6 when its pair has several paths, and nothing else of the half may be touched. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
+     - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate``, a tile of listed bubbles of 5, 8, 17 and 32 alleles of several words each, a tile of two pairs of several paths in passes 1 and 3 and single-path pairs between them (shorter than the list credits, review finding SG-2), a tile whose searched pair stores records 0, 2 and 3 of its k = 4 target pops (review finding SG-1) and 12 random tiles, with buffer ports 2 and 6 that return read words ``HSL_GLB_RD_LAT`` cycles after a grant they give in 40% of the cycles and a scheduler, results and DMA that hold back at random (review cases ES-2 and IS-3). From the EDIT command to its done the accesses of the tile's IR half are counted by address on both ports: every path record of a pair of several paths must be read exactly once on port 2, and the last record of a pair of more than four paths once more, every pair word of several paths once on port 2 and no other pair word, and every pair word of several paths read and written once on port 6, and nothing else of the half may be touched. Every record read on port 2 must land on a record header. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
 
 Random tests
 ------------
