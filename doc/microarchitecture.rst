@@ -298,11 +298,11 @@ Every pair word tells where each of its records lies, so no read of the reader w
 
 The pass map holds a 4-bit entry per pair word, in a 1R1W RAM of 16 entries per 64-bit word (``hsl_ram_1r1w``). An entry is the pair's pass with a fourth bit that is set when the pair has more than one path. Its depth covers the largest pair list, one word per pair in the lower half of an IR half of 16 banks, so ``2^(GLB_ROW_W+3)`` pairs (512 map words in the large build and 128 in the small). ``hsl_flt_lc`` hands the reader the pass and the path bit of every pair word as it writes the word, in list order. The reader gathers the entries of one map word in a register, which it clears to zeros when LC starts and after every sixteenth entry, and writes the register with the new entry into the map at every pair word. A map word therefore holds zeros past the last pair word of a tile. The map is written only during LC and read only during EDIT, and ``hsl_seq`` never runs the two at once.
 
-The reader's reads go to buffer port 2, not to the filter's port 6. Port 6 cannot carry them: each client of ``hsl_flt_port`` gets at most one access per two cycles, so one record client limits the source to two cycles per item, and on the short-bubble tiles of ``perf_rows_short_large`` the reader and the pair writer need 2.3 accesses of port 6 per item (0.65 pair word reads, one record read and 0.64 accesses of the pair writer), 92% of the port at 2.5 cycles per item. Port 2 carries the anchor stream of ``hsl_pea`` in chaining mode and nothing in the other modes, and it reaches every bank. ``hsl_top`` joins the two requesters on port 2. It passes the request of ``hsl_pea`` when that is asserted and the reader's request otherwise, and gives the grant to the requester it passed. Each requester takes ``rvalid`` only in the cycles its own reads return, which it knows from its grants, because every read returns exactly ``HSL_GLB_RD_LAT`` cycles after its grant. ``hsl_seq`` issues EDIT only after LC is done and LC only after EDIT is done, and each requester answers its step only when its last read has returned, so the two never have reads on the port at once. An assertion checks that they never request in one cycle. The pair writer stays on port 6, because it writes.
+The reader's reads go to buffer port 2, not to the filter's port 6. Port 6 cannot carry them: each client of ``hsl_flt_port`` gets at most one access per two cycles, so one record client limits the source to two cycles per item, and on the short-bubble tiles of ``perf_rows_short_large`` the reader and the pair writer need 2.3 accesses of port 6 per item (0.65 pair word reads, one record read and 0.64 accesses of the pair writer), 92% of the port at 2.5 cycles per item. Port 2 carries the anchor stream of ``hsl_pea`` in chaining mode and nothing in the other modes, and it reaches every bank. ``hsl_top`` joins the two requesters on port 2. It passes the request of ``hsl_pea`` when that is asserted and the reader's request otherwise, and gives the grant to the requester it passed. The reader takes ``rvalid`` only in the cycles its own reads return, which it knows from its grants, because every read returns exactly ``HSL_GLB_RD_LAT`` cycles after its grant. It shows those cycles on ``glb_edit_own``, and ``hsl_top`` passes ``rvalid`` to ``hsl_pea`` only in the other cycles, because the anchor stream takes every word that returns on its port. ``hsl_seq`` issues EDIT only after LC is done and LC only after EDIT is done, and each requester answers its step only when its last read has returned, so the two never have reads on the port at once. An assertion checks that they never request in one cycle. The pair writer stays on port 6, because it writes.
 
 The reader is a pipeline of four parts, each of which can take one word per cycle.
 
-* List issue goes through the pass map once for each pass whose bit is set, in pass order, one map word per cycle up to the word that holds the last pair word. It registers the entries of each map word that match the pass and have the path bit, drops a map word with none, and keeps up to two such masks with their pass. It then reads the pair word of the lowest matching entry of the oldest mask, one per cycle, at ``region_top - 1`` minus the pair's index. A list read holds a list credit from the cycle its request is formed until its word is dropped or leaves the taken queue.
+* List issue goes through the pass map once for each pass whose bit is set, in pass order, one map word per cycle up to the word that holds the last pair word. It registers the entries of each map word that match the pass and have the path bit, drops a map word with none, and keeps up to three such masks with their pass. It then reads the pair word of the lowest matching entry of the oldest mask, one per cycle, at ``region_top - 1`` minus the pair's index. A list read holds a list credit from the cycle its request is formed until its word is dropped or leaves the taken queue.
 * A returning pair word goes into the taken queue if it has more than one path and its pass equals the pass that its read carries in its tag, and is dropped otherwise. With the map both always hold, and the bound checker asserts that no pair word is dropped and that no pair index is taken twice in one EDIT.
 * Record issue takes the oldest pair of the taken queue while the fold has a free pair table entry, and reads the headers of the pair's records in rank order, one per cycle. Record 0 is read at ``REC_ADDR``, and record i + 1 at the address of record i plus its length code plus 2. The address of the next read is therefore always in a register and is formed by one 16-bit add from registers. A pair of more than four paths first reads the header of its last record, then records 0 to 3, and reads record 4 and later once that header's codes are registered in record issue. The next pair is taken in the cycle the pair's last read is formed, so the reads of consecutive pairs follow back to back. A record read, and the read of a last record for its codes, holds a record credit from the cycle its request is formed until its header leaves the record queue or, for the codes, until it returns.
 * Item formation takes the header at the head of the record queue and forms the item with the fields of its pair, which travel with the read. The item enters the item buffer when the buffer has room and the fold's path table has a free entry.
@@ -334,9 +334,9 @@ The source must supply its items at no more than 2.5 cycles per item averaged ov
 
 The mean item times and the pair and item counts are those the tests print for the design before this reader. Before the map, every pass read the whole pair list, 2.13 pair word reads per item in ``perf_rows_large``. The row utilization also depends on the feeder's path rate (section Feed rate).
 
-Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. Record issue allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and takes a pair only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer its path distance and record address are written into a free entry of the path table, and the item's pair field carries that entry's index. An item waits while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry.
+Results are folded inside the filter (``hsl_flt_edit_fold``), and each pair word is written once, after the last result of its pair. The fold holds a pair table of 32 entries. Record issue allocates an entry when it takes a pair, with the pair's index in the pair list and its path count, and takes a pair only while an entry is free. The fold also holds a path table of 64 entries, one per item in flight. As an item enters the buffer its path distance and record address are written into a free entry of the path table, and the item's pair field carries that entry's index. An item waits while no path table entry is free. A result is taken into a result queue of two entries. Its pair table entry is found by the item ID (exactly one entry in use holds that index), and its path distance and record address are read from the path table entry that the pair field names, which is then freed. The fold makes no port access for a result. The result is then compared with the entry's best by the bridge order of the algorithm specification (Bridge selection) and counted. Edit distances are compared only when neither result overflowed. Two overflowed results are compared by path distance and then rank, whatever distance the rows report for them. The bridge order is total over the paths of a pair, so the result order, which follows the rows, does not change the bridge. An entry whose count reaches its path count is complete. The pair writer takes the complete entry of the lowest index, reads its pair word, puts the best into the bridge fields and writes the word back, and frees the entry when the write is granted. Its reads follow each other without waiting for their words, in up to ``HSL_GLB_RD_LAT`` + 2 slots. A read holds a slot from the cycle its entry is taken until its write is granted, and a returning word is merged and queued for its write at once, so a pair costs two accesses of port 6 and no wait for the read latency. Waiting for each word would cost about nine cycles per pair, which the pair table of 32 entries would turn into the source's pace on pairs of two or three paths.
 
-The pair writer is client 11 of the filter's port (``hsl_flt_port``), which registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, and the arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. The pair writer makes one read and one write per pair. Clients 5 and 6, which carried the reader's reads on port 6, make no request. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads on port 2 and the pair writer's update of the same word on port 6 may meet in either order.
+The pair writer reads on client 11 and writes on client 6 of the filter's port (``hsl_flt_port``), which registers one request per cycle from its clients and hands it to buffer port 6. A client may hold one request at a time, and the arbiter grants the least recently served client, so a request waits for at most one access of each other client that asks. Each client gets at most one access per two cycles, so the pair writer takes at most one pair per two cycles. Client 5, which carried the reader's record reads on port 6, makes no request. Nothing else writes a pair word during EDIT, and the reader uses no bridge field, so the reader's reads on port 2 and the pair writer's update of the same word on port 6 may meet in either order.
 
 EDIT is answered when the last pass has reached the end of the list, no read of the reader is in flight, every queue of the reader and the item buffer are empty, every item has its result and no pair table entry is in use. EDIT always runs to this end. An abort does not reach the filter, ``hsl_flt`` takes RELEASE only while ALIGN runs or no step runs, and an IR overflow arises in LC or in the path finder before EDIT starts. A tile that overflowed gets an empty pass mask and reads nothing. The reader clears its pointers and counts when EDIT starts, and because no read is in flight at its answer, no word of one tile can reach the queues of the next. The reader's bound checker keeps the tile of every read from its request and asserts that every returned word belongs to the tile in work.
 

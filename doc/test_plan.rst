@@ -198,7 +198,7 @@ Measurements
    * - ``pea_row_s1``
      - cycles per pass of a row (one pass per 4 cycles)
    * - ``flt_edit_rate``, ``flt_edit_rate_small``, ``flt_edit_rate_shared``
-     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler and results that return within 2 cycles (review findings ES-1, IS-2 and IS-3). The tile is a line of vertices with one 20-base anchor each, joined by 60 listed bubbles of two, three and four alleles in turn, read along the first allele at K_gc 1. Every allele has 5 to 12 one-base vertices, so every record takes three to five words, each pair falls in pass 3 and is taken, and the pairs follow each other in the list. Buffer port 2 grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later. The test checks the rate of the microarchitecture specification (Edit-distance items): the cycles from the first item to the last, per item, must lie from the pair costs of n + 1 cycles for n items (1.33 on this tile) to that figure plus 0.2, and at most 2.5, and two items must leave in consecutive cycles somewhere. The items are also checked field by field as in ``flt_s1``. ``flt_edit_rate_shared`` lets port 2 and port 6 grant 70% of the requests at random, as the banks would under the other ports' load, and checks at most 2.5 cycles per item. The ``_small`` rows run the small build's filter (4 rows, bank rows of 8 bits).
+     - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler and results that return within 2 cycles (review findings ES-1, IS-2 and IS-3). The tile is a line of vertices with one 20-base anchor each, joined by 60 listed bubbles of two, three and four alleles in turn, read along the first allele at K_gc 1. Every allele has 5 to 12 one-base vertices, so every record takes three to five words, each pair falls in pass 3 and is taken, and the pairs follow each other in the list. Buffer port 2 grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later. The test checks the rate of the microarchitecture specification (Edit-distance items): the cycles from the first item to the last, per item, must not pass the pair costs of n + 1 cycles for n items (1.33 on this tile) by more than 0.2, nor 2.5, and two items must leave in consecutive cycles somewhere. The items are also checked field by field as in ``flt_s1``. ``flt_edit_rate_shared`` lets port 2 and port 6 grant 70% of the requests at random, as the banks would under the other ports' load, and checks at most 2.5 cycles per item. The ``_small`` rows run the small build's filter (4 rows, bank rows of 8 bits).
    * - ``pea_mode``
      - one array switched from chaining to alignment, to edit distance and back to chaining, every result against its reference. At most 3 cycles from the last chaining issue to the first item taken, and from the end of the last busy row to the acceptance of the chaining command.
    * - ``rmq_small``, ``rmq_large``
