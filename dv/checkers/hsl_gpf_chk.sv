@@ -140,7 +140,7 @@ module hsl_gpf_chk (
     input logic         flt_gpf_overflow,
     input logic         gpf_flt_pair_valid,
     input logic         flt_gpf_pair_ready,
-    input logic [135:0] gpf_flt_pair,
+    input logic [175:0] gpf_flt_pair,
     input logic [  8:0] gpf_prf_heap_occ,
     input logic         gpf_prf_heap_full,
     input logic         cache_glb_req,

@@ -69,6 +69,7 @@ module hsl_gpf #(
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer HIST = HSL_KGC_MAX;
   localparam integer HIST_W = 3;
+  localparam [HSL_PAIR_PATHS_W-1:0] LISTED = HSL_PAIR_CODES[HSL_PAIR_PATHS_W-1:0];
 
   // STATES
   localparam [5:0] ST_IDLE = 6'd0;
@@ -161,6 +162,8 @@ module hsl_gpf #(
   reg [HSL_ROW_ID_W-1:0] first_row_q;
   reg [GA-1:0] first_record_q;
   reg [HSL_DIST_W-1:0] first_dist_q;
+  reg [HSL_PAIR_CODES*HSL_PREC_CODE_W-1:0] words_q;  // length codes of records 0 to 3
+  reg [GA-1:0] last_record_q;
   reg [GA-1:0] free_q;
   reg result_valid_q;
   reg searched_q;  // the pair ran a search, so its flags count
@@ -269,9 +272,11 @@ module hsl_gpf #(
 
   // A record needs its header word and one word per four vertices.
   wire [GA-1:0] record_words;
+  wire [HSL_PREC_CODE_W-1:0] record_code;  // record words less 2
   wire record_fits;
 
   assign record_words = 16'd1 + {9'd0, record_vertices_q[8:2]} + {15'd0, (record_vertices_q[1:0] != 2'd0)};
+  assign record_code = record_words[HSL_PREC_CODE_W-1:0] - 6'd2;
   assign record_fits = ({1'b0, free_q} + {1'b0, record_words}) <= {1'b0, region_end_q};
 
   // PREDECESSOR SLOT
@@ -318,6 +323,8 @@ module hsl_gpf #(
       first_row_q       <= {HSL_ROW_ID_W{1'b0}};
       first_record_q    <= {GA{1'b0}};
       first_dist_q      <= {HSL_DIST_W{1'b0}};
+      words_q           <= {(HSL_PAIR_CODES * HSL_PREC_CODE_W) {1'b0}};
+      last_record_q     <= {GA{1'b0}};
       free_q            <= {GA{1'b0}};
       result_valid_q    <= 1'b0;
       searched_q        <= 1'b0;
@@ -422,6 +429,8 @@ module hsl_gpf #(
             first_row_q    <= {HSL_ROW_ID_W{1'b0}};
             first_record_q <= (overflow_q || flt_full_q) ? {GA{1'b0}} : free_q;
             first_dist_q   <= {HSL_DIST_W{1'b0}};
+            words_q        <= {(HSL_PAIR_CODES * HSL_PREC_CODE_W) {1'b0}};
+            last_record_q  <= {GA{1'b0}};
             searched_q     <= 1'b0;
             if (overflow_q || flt_full_q) begin
               result_valid_q <= 1'b1;
@@ -487,6 +496,7 @@ module hsl_gpf #(
         ST_RECORD: begin
           if (record_fits) begin
             record_start_q <= 1'b1;
+            last_record_q  <= free_q;
             state_q        <= ST_RECORD_WAIT;
           end else begin
             // The IR half is full: the pair and the rest of the tile go without paths.
@@ -497,6 +507,8 @@ module hsl_gpf #(
             first_row_q    <= {HSL_ROW_ID_W{1'b0}};
             first_record_q <= {GA{1'b0}};
             first_dist_q   <= {HSL_DIST_W{1'b0}};
+            words_q        <= {(HSL_PAIR_CODES * HSL_PREC_CODE_W) {1'b0}};
+            last_record_q  <= {GA{1'b0}};
             searched_q     <= 1'b0;
             result_valid_q <= 1'b1;
             state_q        <= ST_RESULT;
@@ -508,6 +520,9 @@ module hsl_gpf #(
             stored_q <= stored_q + 6'd1;
             if (stored_q == {HSL_PAIR_PATHS_W{1'b0}}) begin
               first_dist_q <= rec_distance;
+            end
+            if (stored_q < LISTED) begin
+              words_q[stored_q[1:0]*HSL_PREC_CODE_W+:HSL_PREC_CODE_W] <= record_code;
             end
             state_q <= record_return_q;
           end
@@ -674,6 +689,7 @@ module hsl_gpf #(
       .r_end_a         (a_r_end_q),
       .r_start_b       (b_r_start_q),
       .rank            (bubble_q ? bubble_rank : search_found - 5'd1),
+      .record_index    (stored_q),
       .chain_a         (a_index_q),
       .chain_b         (b_index_q),
       .truncated       (pair_truncated),
@@ -739,6 +755,8 @@ module hsl_gpf #(
   assign gpf_flt_pair_valid = result_valid_q;
   assign gpf_flt_overflow = overflow_q;
   assign gpf_flt_pair = {
+    (stored_q > LISTED) ? last_record_q : {GA{1'b0}},
+    words_q,
     b_q_start_q,
     a_q_end_q,
     first_dist_q,

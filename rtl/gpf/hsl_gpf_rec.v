@@ -13,6 +13,7 @@ module hsl_gpf_rec (
     r_end_a,
     r_start_b,
     rank,
+    record_index,
     chain_a,
     chain_b,
     truncated,
@@ -52,6 +53,7 @@ module hsl_gpf_rec (
   input wire [HSL_OFFSET_W-1:0] r_end_a;
   input wire [HSL_OFFSET_W-1:0] r_start_b;
   input wire [HSL_RANK_W-1:0] rank;
+  input wire [HSL_PAIR_PATHS_W-1:0] record_index;  // records of the pair already written
   input wire [HSL_CHAIN_IDX_W-1:0] chain_a;
   input wire [HSL_CHAIN_IDX_W-1:0] chain_b;
   input wire truncated;
@@ -73,6 +75,11 @@ module hsl_gpf_rec (
   input wire glb_gnt;
 
   localparam [1:0] LAST_SLOT = 2'd3;  // four entries per word
+  localparam integer CODE_W = HSL_PREC_CODE_W;
+  localparam integer CODES_W = HSL_PREC_CODES * CODE_W;
+  localparam integer PAST_CODES = HSL_PAIR_CODES + HSL_PREC_CODES;
+  localparam [HSL_PAIR_PATHS_W-1:0] FIRST_LISTED = HSL_PAIR_CODES[HSL_PAIR_PATHS_W-1:0];
+  localparam [HSL_PAIR_PATHS_W-1:0] PAST_LISTED = PAST_CODES[HSL_PAIR_PATHS_W-1:0];
 
   // STATES
   localparam [2:0] ST_IDLE = 3'd0;
@@ -165,7 +172,8 @@ module hsl_gpf_rec (
   end
 
   assign header = {
-    {(256 - HSL_PREC_NEXT_LSB - 16) {1'b0}},
+    {(256 - HSL_PREC_WORDS_LSB - CODES_W) {1'b0}},
+    codes_q,
     next_record_q,
     truncated_q,
     chain_a_q,
@@ -174,6 +182,10 @@ module hsl_gpf_rec (
     {7'd0, vertices_q},
     distance_q[19:0]
   };
+
+  // PAIR IN WORK
+  reg [HSL_PAIR_PATHS_W-1:0] written_q;  // records of the pair before this one
+  reg [         CODES_W-1:0] codes_q;
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -188,6 +200,7 @@ module hsl_gpf_rec (
       r_end_a_q     <= 16'd0;
       r_start_b_q   <= 16'd0;
       rank_q        <= 5'd0;
+      written_q     <= {HSL_PAIR_PATHS_W{1'b0}};
       chain_a_q     <= 12'd0;
       chain_b_q     <= 12'd0;
       truncated_q   <= 1'b0;
@@ -207,6 +220,7 @@ module hsl_gpf_rec (
             r_end_a_q     <= r_end_a;
             r_start_b_q   <= r_start_b;
             rank_q        <= rank;
+            written_q     <= record_index;
             chain_a_q     <= chain_a;
             chain_b_q     <= chain_b;
             truncated_q   <= truncated;
@@ -260,6 +274,30 @@ module hsl_gpf_rec (
           state_q <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // LENGTH CODES
+  // The header of a pair's record n lists the codes of its records 4 to
+  // n - 1, so a record's own code is added only after its header is written.
+  wire [HSL_PAIR_PATHS_W-1:0] code_slot;
+  wire [          CODE_W-1:0] code;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 8:0] vertices_less_one;  // the code is ceil(V/4) - 1
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign code_slot = written_q - FIRST_LISTED;
+  assign vertices_less_one = vertices_q - 9'd1;
+  assign code = vertices_less_one[2+:CODE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      codes_q <= {CODES_W{1'b0}};
+    end else if ((state_q == ST_IDLE) && start && (record_index == {HSL_PAIR_PATHS_W{1'b0}})) begin
+      codes_q <= {CODES_W{1'b0}};
+    end else if ((state_q == ST_HEADER) && glb_gnt && (written_q >= FIRST_LISTED) &&
+                 (written_q < PAST_LISTED)) begin
+      codes_q[code_slot*CODE_W+:CODE_W] <= code;
     end
   end
 

@@ -139,7 +139,10 @@ localparam integer HSL_PAIR_REC_ADDR_LSB = 36;
 localparam integer HSL_PAIR_DIST_LSB = 52;
 localparam integer HSL_PAIR_Q_END_A_LSB = 72;
 localparam integer HSL_PAIR_Q_START_B_LSB = 104;
-localparam integer HSL_PAIR_W = 136;
+localparam integer HSL_PAIR_WORDS_LSB = 136;  // length codes of records 0 to 3
+localparam integer HSL_PAIR_LAST_ADDR_LSB = 160;
+localparam integer HSL_PAIR_W = 176;
+localparam integer HSL_PAIR_CODES = 4;
 
 // PATH RECORD IN THE IR HALF (header word, then four vertex entries per word)
 localparam integer HSL_PREC_DIST_LSB = 0;
@@ -149,6 +152,9 @@ localparam integer HSL_PREC_B_LSB = 41;
 localparam integer HSL_PREC_A_LSB = 53;
 localparam integer HSL_PREC_TRUNC_BIT = 65;
 localparam integer HSL_PREC_NEXT_LSB = 66;
+localparam integer HSL_PREC_WORDS_LSB = 82;  // length codes of records 4 to 30 of the pair
+localparam integer HSL_PREC_CODE_W = 6;  // record words less 2
+localparam integer HSL_PREC_CODES = 27;
 localparam integer HSL_PENT_VERTEX_LSB = 0;
 localparam integer HSL_PENT_SEQ_BASE_LSB = 16;
 localparam integer HSL_PENT_SEQ_BASE_W = 24;

@@ -886,7 +886,7 @@ class gpf_scoreboard;
     paths_checked++;
   endfunction
 
-  function void check_pair(bit [135:0] result, bit overflow);
+  function void check_pair(bit [HSL_PAIR_W-1:0] result, bit overflow);
     gpf_pair pair;
     int paths;
     if (expected.size() == 0) begin
@@ -968,6 +968,34 @@ class gpf_scoreboard;
     if (!pair.bubble && pair.paths[n].distance < pair.paths[n-1].distance)
       error($sformatf("pair (%0d,%0d): distances decrease", pair.a, pair.b));
     foreach (pair.paths[n]) check_record(pair, pair.paths[n], pair.paths[n].addr);
+    check_codes(pair, result);
+  endfunction
+
+  // Record words less 2, by record number: records 0 to 3 in the pair result, and in record n
+  // of a pair of more than four paths the codes of records 4 to n - 1.
+  function void check_codes(gpf_pair pair, bit [HSL_PAIR_W-1:0] result);
+    bit [HSL_PAIR_CODES*HSL_PREC_CODE_W-1:0] words = '0;
+    int last = 0;
+    foreach (pair.paths[n]) begin
+      int code = (pair.paths[n].vertices.size() + 3) / 4 - 1;
+      bit [255:0] header = buffer.word(pair.paths[n].addr);
+      if (n < HSL_PAIR_CODES) words[n*HSL_PREC_CODE_W+:HSL_PREC_CODE_W] = code;
+      for (int r = 0; r < HSL_PREC_CODES; r++) begin
+        int expected = (HSL_PAIR_CODES + r < n) ?
+            (pair.paths[HSL_PAIR_CODES+r].vertices.size() + 3) / 4 - 1 : 0;
+        if (header[HSL_PREC_WORDS_LSB+r*HSL_PREC_CODE_W+:HSL_PREC_CODE_W] != expected)
+          error($sformatf("pair (%0d,%0d) record %0d: code of record %0d is %0d, expected %0d",
+                          pair.a, pair.b, n, HSL_PAIR_CODES + r,
+                          header[HSL_PREC_WORDS_LSB+r*HSL_PREC_CODE_W+:HSL_PREC_CODE_W], expected));
+      end
+    end
+    if (pair.paths.size() > HSL_PAIR_CODES) last = pair.paths[pair.paths.size()-1].addr;
+    if (result[HSL_PAIR_WORDS_LSB+:HSL_PAIR_CODES*HSL_PREC_CODE_W] != words)
+      error($sformatf("pair (%0d,%0d): record codes %h, expected %h", pair.a, pair.b,
+                      result[HSL_PAIR_WORDS_LSB+:HSL_PAIR_CODES*HSL_PREC_CODE_W], words));
+    if (result[HSL_PAIR_LAST_ADDR_LSB+:16] != last)
+      error($sformatf("pair (%0d,%0d): last record at %h, expected %h", pair.a, pair.b,
+                      result[HSL_PAIR_LAST_ADDR_LSB+:16], last));
   endfunction
 endclass
 
