@@ -24,3 +24,4 @@ dv/checkers/hsl_seq_feed_lane_chk.sv
 dv/checkers/hsl_seq_order_chk.sv
 dv/checkers/hsl_pea_row_sbuf_chk.sv
 dv/checkers/hsl_pea_row_ext_chk.sv
+dv/checkers/hsl_top_chk.sv

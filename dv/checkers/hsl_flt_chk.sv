@@ -45,7 +45,7 @@ module hsl_flt_chk (
     input logic [ 49:0] pea_flt_ed,
     input logic         gpf_flt_pair_valid,
     input logic         flt_gpf_pair_ready,
-    input logic [135:0] gpf_flt_pair,
+    input logic [175:0] gpf_flt_pair,
     input logic         tbk_flt_run_valid,
     input logic         flt_tbk_run_ready,
     input logic [ 99:0] tbk_flt_run,
@@ -397,80 +397,158 @@ bind hsl_flt hsl_flt_chk u_hsl_flt_chk (
     .chain_count          (chain_count),
     .pair_count           (pair_count),
     .pair_write_pending   (u_lc.pair_out_valid || u_lc.pair_in_valid),
-    .edit_read            (client_req[HSL_FLT_PORT_EMIT] || client_req[HSL_FLT_PORT_EDIT_LIST])
+    .edit_read            (glb_edit_req)
 );
 
-// Pass order and pair list reads of the edit-distance reader.
-module hsl_flt_edit_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       start,
-    input logic [2:0] em_state_q,
-    input logic [2:0] pass_q,
-    input logic [7:0] passes_q,
-    input logic       list_active_q,
-    input logic       list_gnt,
-    input logic       list_rvalid,
-    input logic       tag_valid,
-    input logic       tag_in_ready,
-    input logic [2:0] tag_pass,
-    input logic       taken_push,
-    input logic       taken_in_ready,
-    input logic       buffer_push
+// Pass order, reads and returns of the edit-distance reader.
+module hsl_flt_edit_chk #(
+    parameter int LAT = 4,
+    parameter int CREDITS = 8
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        start,
+    input logic [ 1:0] state_q,
+    input logic [ 2:0] pass_q,
+    input logic [ 7:0] passes_q,
+    input logic        list_active_q,
+    input logic        read_req,
+    input logic [15:0] read_addr,
+    input logic        read_gnt,
+    input logic        read_rvalid,
+    input logic        returned,
+    input logic        tag_valid,
+    input logic        tag_in_ready,
+    input logic        taken_push,
+    input logic        taken_in_ready,
+    input logic        list_drop,
+    input logic        record_push,
+    input logic        record_in_ready,
+    input logic        taken_pop,
+    input logic [15:0] head_index,
+    input logic [ 7:0] list_used_q,
+    input logic [ 7:0] record_used_q,
+    input logic        map_valid_q,
+    input logic        map_full
 );
-  localparam logic [2:0] EM_IDLE = 3'd0;
-  localparam logic [2:0] EM_DRAIN = 3'd1;
-  localparam logic [2:0] EM_ITEM = 3'd6;
-  localparam logic [2:0] EM_COLLECT = 3'd7;
-
-  wire reading = (em_state_q != EM_IDLE) && (em_state_q != EM_DRAIN);
-  wire passing = reading && (em_state_q != EM_COLLECT);
+  localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_READ = 2'd2;
 
   // Passes run in order, each at most once per step.
   a_pass_order :
-  assert property (@(posedge clk) disable iff (!rst_n) reading && !start |=> pass_q >= $past(
-      pass_q
-  ) || em_state_q == EM_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_active_q && $past(list_active_q) && !start |-> pass_q >= $past(pass_q));
 
   a_pass_has_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n) passing |-> passes_q[pass_q]);
-
-  a_pair_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_push |-> passes_q[tag_pass]);
-
-  // Every list read has its tag, and every taken word finds room.
-  a_list_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) list_gnt |-> tag_in_ready);
-
-  a_list_tagged :
-  assert property (@(posedge clk) disable iff (!rst_n) list_rvalid |-> tag_valid);
-
-  a_list_taken_room :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_push |-> taken_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) list_active_q |-> passes_q[pass_q]);
 
   a_list_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) list_active_q |-> passing);
+  assert property (@(posedge clk) disable iff (!rst_n) list_active_q |-> state_q == ST_READ);
 
-  a_push_from_item :
-  assert property (@(posedge clk) disable iff (!rst_n) buffer_push |-> em_state_q == EM_ITEM);
+  // A request is held with its address until its grant.
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req && !read_gnt |=> read_req && $stable(read_addr));
+
+  // Every read has its tag and returns exactly LAT cycles after its grant.
+  a_tag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_req && read_gnt |-> tag_in_ready);
+
+  a_return_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req && read_gnt |-> ##LAT returned);
+
+  a_return_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) returned |-> tag_valid && read_rvalid);
+
+  // Credits keep room for every returning word, and the pass map sends only
+  // pair words of their pass with several paths.
+  a_list_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) list_used_q <= CREDITS);
+
+  a_record_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) record_used_q <= CREDITS);
+
+  a_taken_room :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_push |-> taken_in_ready);
+
+  a_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> record_in_ready);
+
+  a_no_list_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !list_drop);
+
+  a_map_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) map_valid_q |-> !map_full);
+
+  // TILE OF EVERY RETURNED WORD
+  // The checker numbers the steps and keeps the step of every read from its
+  // request, so a word that returns into a later step is caught.
+  logic [7:0] step_q;
+  logic [7:0] request_step_q;
+  logic [7:0] read_step_q[LAT];
+  logic       requesting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= '0;
+      requesting_q <= 1'b0;
+      request_step_q <= '0;
+      foreach (read_step_q[n]) read_step_q[n] <= '0;
+    end else begin
+      if (start) step_q <= step_q + 8'd1;
+      requesting_q <= read_req && !read_gnt;
+      if (read_req && !requesting_q) request_step_q <= step_q;
+      read_step_q[0] <= (read_req && !requesting_q) ? step_q : request_step_q;
+      for (int n = 1; n < LAT; n++) read_step_q[n] <= read_step_q[n-1];
+    end
+  end
+
+  a_return_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      returned |-> read_step_q[LAT-1] == step_q && state_q == ST_READ);
+
+  // No pair is taken twice in one step.
+  bit taken_seen[int];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) taken_seen.delete();
+    else if (taken_pop) taken_seen[head_index] = 1'b1;
+  end
+
+  a_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_pop |-> !taken_seen.exists(head_index));
 endmodule
 
-bind hsl_flt_edit hsl_flt_edit_chk u_hsl_flt_edit_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start         (start),
-    .em_state_q    (em_state_q),
-    .pass_q        (pass_q),
-    .passes_q      (passes_q),
-    .list_active_q (list_active_q),
-    .list_gnt      (list_gnt),
-    .list_rvalid   (list_rvalid),
-    .tag_valid     (tag_valid),
-    .tag_in_ready  (tag_in_ready),
-    .tag_pass      (tag_pass),
-    .taken_push    (taken_push),
-    .taken_in_ready(taken_in_ready),
-    .buffer_push   (buffer_push)
+bind hsl_flt_edit hsl_flt_edit_chk #(
+    .LAT    (HSL_GLB_RD_LAT),
+    .CREDITS(HSL_FLT_EDIT_CREDITS)
+) u_hsl_flt_edit_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .state_q        (state_q),
+    .pass_q         (pass_q),
+    .passes_q       (passes_q),
+    .list_active_q  (list_active_q),
+    .read_req       (read_req),
+    .read_addr      (read_addr),
+    .read_gnt       (read_gnt),
+    .read_rvalid    (read_rvalid),
+    .returned       (returned),
+    .tag_valid      (tag_valid),
+    .tag_in_ready   (tag_in_ready),
+    .taken_push     (taken_push),
+    .taken_in_ready (taken_in_ready),
+    .list_drop      (list_drop),
+    .record_push    (record_push),
+    .record_in_ready(record_in_ready),
+    .taken_pop      (taken_pop),
+    .head_index     (head_index),
+    .list_used_q    (8'(list_used_q)),
+    .record_used_q  (8'(record_used_q)),
+    .map_valid_q    (map_valid_q),
+    .map_full       (&map_count_q)
 );
 
 // Chain and pair streams of the graph chaining sender.
@@ -557,7 +635,10 @@ module hsl_flt_edit_fold_chk #(
     input logic [                4:0] best_rank_q [ENTRIES],
     input logic                       pair_req,
     input logic                       pair_gnt,
-    input logic                       pair_we,
+    input logic [               15:0] pair_addr,
+    input logic                       update_req,
+    input logic                       update_gnt,
+    input logic [               15:0] update_addr,
     input logic                       busy
 );
   logic [ENTRIES-1:0] hits;
@@ -574,8 +655,6 @@ module hsl_flt_edit_fold_chk #(
   a_writing_used :
   assert property (@(posedge clk) disable iff (!rst_n) (writing_q & ~used_q) == '0);
 
-  a_at_most_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writing_q));
 
   // A step starts with an empty table, because EDIT is answered only once it is empty.
   a_start_empty :
@@ -595,11 +674,14 @@ module hsl_flt_edit_fold_chk #(
   a_result_path :
   assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> tag_used_q[head_tag]);
 
+  // Reads and writes are held with their addresses until their grants.
   a_pair_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pair_req && !pair_gnt |=> pair_req && $stable(
-      pair_we
-  ));
+      pair_req && !pair_gnt |=> pair_req && $stable(pair_addr));
+
+  a_update_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_req && !update_gnt |=> update_req && $stable(update_addr));
 endmodule
 
 bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
@@ -626,7 +708,10 @@ bind hsl_flt_edit_fold hsl_flt_edit_fold_chk #(
     .best_rank_q (best_rank_q),
     .pair_req    (pair_req),
     .pair_gnt    (pair_gnt),
-    .pair_we     (pair_we),
+    .pair_addr   (pair_addr),
+    .update_req  (update_req),
+    .update_gnt  (update_gnt),
+    .update_addr (update_addr),
     .busy        (busy)
 );
 

@@ -17,7 +17,8 @@ module flt_fold_rank #(
     pea_flt_ed,
     pair_gnt,
     pair_rvalid,
-    glb_rdata
+    glb_rdata,
+    update_gnt
 );
 
   `include "hsl_defs.vh"
@@ -39,6 +40,7 @@ module flt_fold_rank #(
   input wire pair_gnt;
   input wire pair_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
+  input wire update_gnt;
 
   localparam integer RANKS = 1 << HSL_ITEM_RANK_W;
 
@@ -55,9 +57,10 @@ module flt_fold_rank #(
   wire [     HSL_ITEM_ID_W-1:0] gold_results;
   wire                          gold_ed_ready;
   wire                          gold_pair_req;
-  wire                          gold_pair_we;
   wire [    HSL_GLB_ADDR_W-1:0] gold_pair_addr;
-  wire [        HSL_DATA_W-1:0] gold_pair_wdata;
+  wire                          gold_update_req;
+  wire [    HSL_GLB_ADDR_W-1:0] gold_update_addr;
+  wire [        HSL_DATA_W-1:0] gold_update_wdata;
   wire                          gate_table_room;
   wire                          gate_path_room;
   wire [HSL_FLT_EDIT_TAG_W-1:0] gate_path_tag;
@@ -65,9 +68,10 @@ module flt_fold_rank #(
   wire [     HSL_ITEM_ID_W-1:0] gate_results;
   wire                          gate_ed_ready;
   wire                          gate_pair_req;
-  wire                          gate_pair_we;
   wire [    HSL_GLB_ADDR_W-1:0] gate_pair_addr;
-  wire [        HSL_DATA_W-1:0] gate_pair_wdata;
+  wire                          gate_update_req;
+  wire [    HSL_GLB_ADDR_W-1:0] gate_update_addr;
+  wire [        HSL_DATA_W-1:0] gate_update_wdata;
 
   hsl_flt_edit_fold #(
       .ENTRIES(ENTRIES)
@@ -91,12 +95,14 @@ module flt_fold_rank #(
       .flt_pea_ed_ready(gold_ed_ready),
       .pea_flt_ed      (pea_flt_ed),
       .pair_req        (gold_pair_req),
-      .pair_we         (gold_pair_we),
       .pair_addr       (gold_pair_addr),
-      .pair_wdata      (gold_pair_wdata),
       .pair_gnt        (pair_gnt),
       .pair_rvalid     (pair_rvalid),
-      .glb_rdata       (glb_rdata)
+      .glb_rdata       (glb_rdata),
+      .update_req      (gold_update_req),
+      .update_addr     (gold_update_addr),
+      .update_wdata    (gold_update_wdata),
+      .update_gnt      (update_gnt)
   );
 
   hsl_flt_edit_fold_mutant #(
@@ -121,12 +127,14 @@ module flt_fold_rank #(
       .flt_pea_ed_ready(gate_ed_ready),
       .pea_flt_ed      (pea_flt_ed),
       .pair_req        (gate_pair_req),
-      .pair_we         (gate_pair_we),
       .pair_addr       (gate_pair_addr),
-      .pair_wdata      (gate_pair_wdata),
       .pair_gnt        (pair_gnt),
       .pair_rvalid     (pair_rvalid),
-      .glb_rdata       (glb_rdata)
+      .glb_rdata       (glb_rdata),
+      .update_req      (gate_update_req),
+      .update_addr     (gate_update_addr),
+      .update_wdata    (gate_update_wdata),
+      .update_gnt      (update_gnt)
   );
 
   // PAIRS SEEN BY THE INPUTS
@@ -212,7 +220,7 @@ module flt_fold_rank #(
   end
 
   // SAME OUTPUTS
-  wire [HSL_DATA_W+HSL_GLB_ADDR_W+HSL_ITEM_ID_W+HSL_FLT_EDIT_TAG_W+5:0] gold_out = {
+  wire [HSL_DATA_W+2*HSL_GLB_ADDR_W+HSL_ITEM_ID_W+HSL_FLT_EDIT_TAG_W+5:0] gold_out = {
     gold_table_room,
     gold_path_room,
     gold_path_tag,
@@ -220,11 +228,12 @@ module flt_fold_rank #(
     gold_results,
     gold_ed_ready,
     gold_pair_req,
-    gold_pair_we,
     gold_pair_addr,
-    gold_pair_wdata
+    gold_update_req,
+    gold_update_addr,
+    gold_update_wdata
   };
-  wire [HSL_DATA_W+HSL_GLB_ADDR_W+HSL_ITEM_ID_W+HSL_FLT_EDIT_TAG_W+5:0] gate_out = {
+  wire [HSL_DATA_W+2*HSL_GLB_ADDR_W+HSL_ITEM_ID_W+HSL_FLT_EDIT_TAG_W+5:0] gate_out = {
     gate_table_room,
     gate_path_room,
     gate_path_tag,
@@ -232,9 +241,10 @@ module flt_fold_rank #(
     gate_results,
     gate_ed_ready,
     gate_pair_req,
-    gate_pair_we,
     gate_pair_addr,
-    gate_pair_wdata
+    gate_update_req,
+    gate_update_addr,
+    gate_update_wdata
   };
 
   always @(*) begin

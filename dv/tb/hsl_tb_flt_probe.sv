@@ -8,13 +8,13 @@ package hsl_tb_flt_pkg;
       "link",
       "chain",
       "pair",
-      "edit item",
-      "edit result",
+      "unused",
+      "edit pair write",
       "graph send",
       "graph result",
       "alignment",
       "runs",
-      "edit pair"
+      "edit pair read"
   };
 
   // All since time 0, the edit-mode tallies over the cycles in which the array is in edit mode.
@@ -86,13 +86,13 @@ bind hsl_flt_port hsl_tb_flt_port_probe #(
 module hsl_tb_flt_edit_probe (
     input logic       clk,
     input logic       rst_n,
-    input logic [2:0] em_state_q,
+    input logic [1:0] state_q,
     input logic       item_valid,
     input logic       item_ready,
     input logic       table_room
 );
   always @(posedge clk)
-    if (rst_n && hsl_tb_row_pkg::current_mode == 2 && em_state_q != 3'd0) begin
+    if (rst_n && hsl_tb_row_pkg::current_mode == 2 && state_q != 2'd0) begin
       if (item_valid && !item_ready) hsl_tb_flt_pkg::item_offered++;
       if (!item_valid) hsl_tb_flt_pkg::item_none++;
       if (!table_room) hsl_tb_flt_pkg::table_full++;
@@ -102,7 +102,7 @@ endmodule
 bind hsl_flt_edit hsl_tb_flt_edit_probe u_hsl_tb_flt_edit_probe (
     .clk       (clk),
     .rst_n     (rst_n),
-    .em_state_q(em_state_q),
+    .state_q   (state_q),
     .item_valid(item_valid),
     .item_ready(item_ready),
     .table_room(table_room)

@@ -54,6 +54,12 @@ module hsl_flt #(
     glb_gnt,
     glb_rvalid,
     glb_rdata,
+    glb_edit_req,
+    glb_edit_addr,
+    glb_edit_gnt,
+    glb_edit_rvalid,
+    glb_edit_rdata,
+    glb_edit_own,
     flt_dma_wr_req_valid,
     dma_flt_wr_req_ready,
     flt_dma_wr_req,
@@ -131,6 +137,14 @@ module hsl_flt #(
   input wire glb_gnt;
   input wire glb_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
+
+  // GLOBAL BUFFER PORT 2 (edit-distance reads, shared with hsl_pea)
+  output wire glb_edit_req;
+  output wire [HSL_GLB_ADDR_W-1:0] glb_edit_addr;
+  input wire glb_edit_gnt;
+  input wire glb_edit_rvalid;
+  input wire [HSL_DATA_W-1:0] glb_edit_rdata;
+  output wire glb_edit_own;  // the word on the port is the reader's
 
   // DMA WRITE CLIENT 1
   output wire flt_dma_wr_req_valid;
@@ -288,14 +302,16 @@ module hsl_flt #(
   );
 
   // LINEAR CHAINING INTAKE
-  wire                      lc_done;
-  wire [              12:0] chain_count;
-  wire [              15:0] pair_count;
-  wire                      path_truncated;
-  wire                      lc_overflow;
-  wire                      order_error;
-  wire                      pairs_written;
-  wire [HSL_FLT_PASSES-1:0] pair_passes;
+  wire                           lc_done;
+  wire [                   12:0] chain_count;
+  wire [                   15:0] pair_count;
+  wire                           path_truncated;
+  wire                           lc_overflow;
+  wire                           order_error;
+  wire                           pairs_written;
+  wire [     HSL_FLT_PASSES-1:0] pair_passes;
+  wire                           map_valid;
+  wire [HSL_FLT_MAP_ENTRY_W-1:0] map_entry;
 
   hsl_flt_lc u_lc (
       .clk                 (clk),
@@ -314,6 +330,8 @@ module hsl_flt #(
       .order_error         (order_error),
       .pairs_written       (pairs_written),
       .pair_passes         (pair_passes),
+      .map_valid           (map_valid),
+      .map_entry           (map_entry),
       .pea_flt_anchor_valid(pea_flt_anchor_valid),
       .flt_pea_anchor_ready(flt_pea_anchor_ready),
       .pea_flt_anchor      (pea_flt_anchor),
@@ -380,10 +398,14 @@ module hsl_flt #(
   wire [HSL_ITEM_W-1:0] edit_item;
 
   hsl_flt_edit #(
-      .ROWS(ROWS)
+      .ROWS     (ROWS),
+      .GLB_ROW_W(GLB_ROW_W)
   ) u_edit (
       .clk             (clk),
       .rst_n           (rst_n),
+      .lc_start        (start_lc_q),
+      .map_valid       (map_valid),
+      .map_entry       (map_entry),
       .start           (start_edit_q),
       .pair_count      (step_pairs),
       .region_top      (region_top),
@@ -398,26 +420,30 @@ module hsl_flt #(
       .pea_flt_ed_valid(pea_flt_ed_valid),
       .flt_pea_ed_ready(flt_pea_ed_ready),
       .pea_flt_ed      (pea_flt_ed),
-      .list_req        (client_req[HSL_FLT_PORT_EDIT_LIST]),
-      .list_addr       (client_addr[HSL_FLT_PORT_EDIT_LIST*GA+:GA]),
-      .list_gnt        (client_gnt[HSL_FLT_PORT_EDIT_LIST]),
-      .list_rvalid     (client_rvalid[HSL_FLT_PORT_EDIT_LIST]),
-      .emit_req        (client_req[HSL_FLT_PORT_EMIT]),
-      .emit_addr       (client_addr[HSL_FLT_PORT_EMIT*GA+:GA]),
-      .emit_gnt        (client_gnt[HSL_FLT_PORT_EMIT]),
-      .emit_rvalid     (client_rvalid[HSL_FLT_PORT_EMIT]),
+      .read_req        (glb_edit_req),
+      .read_addr       (glb_edit_addr),
+      .read_gnt        (glb_edit_gnt),
+      .read_rvalid     (glb_edit_rvalid),
+      .read_rdata      (glb_edit_rdata),
+      .read_own        (glb_edit_own),
       .pair_req        (client_req[HSL_FLT_PORT_EDIT_PAIR]),
-      .pair_we         (client_we[HSL_FLT_PORT_EDIT_PAIR]),
       .pair_addr       (client_addr[HSL_FLT_PORT_EDIT_PAIR*GA+:GA]),
-      .pair_wdata      (client_wdata[HSL_FLT_PORT_EDIT_PAIR*HSL_DATA_W+:HSL_DATA_W]),
       .pair_gnt        (client_gnt[HSL_FLT_PORT_EDIT_PAIR]),
       .pair_rvalid     (client_rvalid[HSL_FLT_PORT_EDIT_PAIR]),
-      .glb_rdata       (glb_rdata)
+      .glb_rdata       (glb_rdata),
+      .update_req      (client_req[HSL_FLT_PORT_EDIT_UPDATE]),
+      .update_addr     (client_addr[HSL_FLT_PORT_EDIT_UPDATE*GA+:GA]),
+      .update_wdata    (client_wdata[HSL_FLT_PORT_EDIT_UPDATE*HSL_DATA_W+:HSL_DATA_W]),
+      .update_gnt      (client_gnt[HSL_FLT_PORT_EDIT_UPDATE])
   );
 
+  // The reader's reads left port 6 for port 2.
+  assign client_req[HSL_FLT_PORT_EMIT] = 1'b0;
+  assign client_addr[HSL_FLT_PORT_EMIT*GA+:GA] = {GA{1'b0}};
   assign client_we[HSL_FLT_PORT_EMIT] = 1'b0;
-  assign client_we[HSL_FLT_PORT_EDIT_LIST] = 1'b0;
-  assign client_wdata[HSL_FLT_PORT_EDIT_LIST*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
+  assign client_we[HSL_FLT_PORT_EDIT_UPDATE] = 1'b1;
+  assign client_we[HSL_FLT_PORT_EDIT_PAIR] = 1'b0;
+  assign client_wdata[HSL_FLT_PORT_EDIT_PAIR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
   assign client_wdata[HSL_FLT_PORT_EMIT*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   // GRAPH CHAINING

@@ -21,12 +21,14 @@ module hsl_flt_edit_fold #(
     flt_pea_ed_ready,
     pea_flt_ed,
     pair_req,
-    pair_we,
     pair_addr,
-    pair_wdata,
     pair_gnt,
     pair_rvalid,
-    glb_rdata
+    glb_rdata,
+    update_req,
+    update_addr,
+    update_wdata,
+    update_gnt
 );
 
   `include "hsl_defs.vh"
@@ -57,14 +59,16 @@ module hsl_flt_edit_fold #(
   output wire flt_pea_ed_ready;
   input wire [HSL_EDR_W-1:0] pea_flt_ed;
 
-  // BUFFER CLIENT (pair word update)
+  // BUFFER CLIENTS (pair word reads and writes)
   output wire pair_req;
-  output wire pair_we;
   output wire [HSL_GLB_ADDR_W-1:0] pair_addr;
-  output wire [HSL_DATA_W-1:0] pair_wdata;
   input wire pair_gnt;
   input wire pair_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
+  output wire update_req;
+  output wire [HSL_GLB_ADDR_W-1:0] update_addr;
+  output wire [HSL_DATA_W-1:0] update_wdata;
+  input wire update_gnt;
 
   localparam integer GA = HSL_GLB_ADDR_W;
   localparam integer PW = HSL_PAIR_PATHS_W;
@@ -230,65 +234,103 @@ module hsl_flt_edit_fold #(
   end
 
   // PAIR WRITER
-  localparam [1:0] PW_IDLE = 2'd0;
-  localparam [1:0] PW_READ = 2'd1;
-  localparam [1:0] PW_MERGE = 2'd2;
-  localparam [1:0] PW_WRITE = 2'd3;
+  // Complete entries are read back to back on one client and written back
+  // on another as their words return. A read holds a slot from its pick
+  // until its write is granted, so every returning word finds room.
+  localparam integer SLOTS = HSL_GLB_RD_LAT + 2;
+  localparam integer SLOT_W = $clog2(SLOTS + 1);
+  localparam integer UPDATE_W = IW + HSL_DATA_W;
 
-  reg  [           1:0] pw_state_q;
-  reg  [        IW-1:0] pw_entry_q;
-  reg  [HSL_DATA_W-1:0] pw_word_q;
-  wire                  pw_free;
+  reg                        read_valid_q;
+  reg  [             IW-1:0] read_entry_q;
+  reg  [         SLOT_W-1:0] slots_used_q;
+  wire                       read_pick;
+  wire                       read_load;
+  wire [             IW-1:0] merge_entry;
+  wire                       update_valid;
+  wire [       UPDATE_W-1:0] update;
+  wire [             IW-1:0] update_entry;
+  reg  [     HSL_DATA_W-1:0] merged;
+  wire                       update_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       merge_valid;  // observed by the bound checker
+  wire                       merge_in_ready;
+  wire                       update_in_ready;
+  wire [$clog2(SLOTS+1)-1:0] merge_count;
+  wire [$clog2(SLOTS+1)-1:0] update_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pw_free = (pw_state_q == PW_WRITE) && pair_gnt;
+  assign read_load = !read_valid_q || pair_gnt;
+  assign read_pick = read_load && (complete != {ENTRIES{1'b0}}) &&
+      (slots_used_q < SLOTS[SLOT_W-1:0]);
+  assign update_done = update_valid && update_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pw_state_q <= PW_IDLE;
-      pw_entry_q <= {IW{1'b0}};
+      read_valid_q <= 1'b0;
+      read_entry_q <= {IW{1'b0}};
+      slots_used_q <= {SLOT_W{1'b0}};
     end else begin
-      case (pw_state_q)
-        PW_IDLE: begin
-          if (complete != {ENTRIES{1'b0}}) begin
-            pw_entry_q <= complete_index;
-            pw_state_q <= PW_READ;
-          end
-        end
-        PW_READ: begin
-          if (pair_gnt) begin
-            pw_state_q <= PW_MERGE;
-          end
-        end
-        PW_MERGE: begin
-          if (pair_rvalid) begin
-            pw_state_q <= PW_WRITE;
-          end
-        end
-        default: begin
-          if (pair_gnt) begin
-            pw_state_q <= PW_IDLE;
-          end
-        end
-      endcase
+      if (read_load) begin
+        read_valid_q <= read_pick;
+      end
+      if (read_pick) begin
+        read_entry_q <= complete_index;
+      end
+      if (read_pick && !update_done) begin
+        slots_used_q <= slots_used_q + 1'b1;
+      end else if (!read_pick && update_done) begin
+        slots_used_q <= slots_used_q - 1'b1;
+      end
     end
   end
 
-  always @(posedge clk) begin
-    if ((pw_state_q == PW_MERGE) && pair_rvalid) begin
-      pw_word_q <= glb_rdata;
-      pw_word_q[HSL_FLT_PW_BEST_VALID_BIT] <= best_valid_q[pw_entry_q];
-      pw_word_q[HSL_FLT_PW_BEST_OVERFLOW_BIT] <= best_overflow_q[pw_entry_q];
-      pw_word_q[HSL_FLT_PW_BEST_EDIT_LSB+:EDIT_W] <= best_edit_q[pw_entry_q];
-      pw_word_q[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] <= best_dist_q[pw_entry_q];
-      pw_word_q[HSL_FLT_PW_BEST_RANK_LSB+:RANK_W] <= best_rank_q[pw_entry_q];
-      pw_word_q[HSL_FLT_PW_BEST_ADDR_LSB+:GA] <= best_addr_q[pw_entry_q];
-    end
+  hsl_fifo #(
+      .WIDTH(IW),
+      .DEPTH(SLOTS)
+  ) u_merge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pair_req && pair_gnt),
+      .in_ready (merge_in_ready),
+      .in_data  (read_entry_q),
+      .out_valid(merge_valid),
+      .out_ready(pair_rvalid),
+      .out_data (merge_entry),
+      .count    (merge_count)
+  );
+
+  always @(*) begin
+    merged = glb_rdata;
+    merged[HSL_FLT_PW_BEST_VALID_BIT] = best_valid_q[merge_entry];
+    merged[HSL_FLT_PW_BEST_OVERFLOW_BIT] = best_overflow_q[merge_entry];
+    merged[HSL_FLT_PW_BEST_EDIT_LSB+:EDIT_W] = best_edit_q[merge_entry];
+    merged[HSL_FLT_PW_BEST_DIST_LSB+:HSL_DIST_W] = best_dist_q[merge_entry];
+    merged[HSL_FLT_PW_BEST_RANK_LSB+:RANK_W] = best_rank_q[merge_entry];
+    merged[HSL_FLT_PW_BEST_ADDR_LSB+:GA] = best_addr_q[merge_entry];
   end
 
-  assign pair_req = (pw_state_q == PW_READ) || (pw_state_q == PW_WRITE);
-  assign pair_we = (pw_state_q == PW_WRITE);
-  assign pair_addr = region_top - 16'd1 - entry_pair_q[pw_entry_q];
-  assign pair_wdata = pw_word_q;
+  hsl_fifo #(
+      .WIDTH(UPDATE_W),
+      .DEPTH(SLOTS)
+  ) u_updates (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pair_rvalid),
+      .in_ready (update_in_ready),
+      .in_data  ({merge_entry, merged}),
+      .out_valid(update_valid),
+      .out_ready(update_gnt),
+      .out_data (update),
+      .count    (update_count)
+  );
+
+  assign update_entry = update[HSL_DATA_W+:IW];
+  assign pair_req = read_valid_q;
+  assign pair_addr = region_top - 16'd1 - entry_pair_q[read_entry_q];
+  assign update_req = update_valid;
+  assign update_addr = region_top - 16'd1 - entry_pair_q[update_entry];
+  assign update_wdata = update[0+:HSL_DATA_W];
 
   // TABLE UPDATE
   always @(posedge clk or negedge rst_n) begin
@@ -327,12 +369,12 @@ module hsl_flt_edit_fold #(
         end
       end
 
-      if ((pw_state_q == PW_IDLE) && (complete != {ENTRIES{1'b0}})) begin
+      if (read_pick) begin
         writing_q[complete_index] <= 1'b1;
       end
-      if (pw_free) begin
-        used_q[pw_entry_q]    <= 1'b0;
-        writing_q[pw_entry_q] <= 1'b0;
+      if (update_done) begin
+        used_q[update_entry]    <= 1'b0;
+        writing_q[update_entry] <= 1'b0;
       end
     end
   end

@@ -16,6 +16,8 @@ module hsl_flt_lc (
     order_error,
     pairs_written,
     pair_passes,
+    map_valid,
+    map_entry,
     pea_flt_anchor_valid,
     flt_pea_anchor_ready,
     pea_flt_anchor,
@@ -65,6 +67,8 @@ module hsl_flt_lc (
   output wire order_error;
   output wire pairs_written;
   output wire [HSL_FLT_PASSES-1:0] pair_passes;
+  output wire map_valid;  // a pair word is written, in list order
+  output wire [HSL_FLT_MAP_ENTRY_W-1:0] map_entry;
 
   // ANCHOR RESULTS AND CHAINS
   input wire pea_flt_anchor_valid;
@@ -403,7 +407,10 @@ module hsl_flt_lc (
   assign pair_take = pair_in_valid && pair_fifo_ready;
 
   assign pair_word = {
-    {(HSL_DATA_W - HSL_FLT_PW_GAP_LSB - HSL_QPOS_W) {1'b0}},
+    {(HSL_DATA_W - HSL_FLT_PW_LAST_ADDR_LSB - GA) {1'b0}},
+    pair_in[HSL_PAIR_LAST_ADDR_LSB+:GA],
+    pair_in[HSL_PAIR_WORDS_LSB+:HSL_PAIR_CODES*HSL_PREC_CODE_W],
+    {(HSL_FLT_PW_WORDS_LSB - HSL_FLT_PW_GAP_LSB - HSL_QPOS_W) {1'b0}},
     pair_gap,
     pair_q_end_a,
     pair_in[HSL_PAIR_DIST_LSB+:HSL_DIST_W],
@@ -499,6 +506,8 @@ module hsl_flt_lc (
       ({{(HSL_DATA_W - HSL_FLT_PASS_W) {1'b0}}, out_pass} << HSL_FLT_PW_PASS_LSB);
   assign pairs_written = !pair_out_valid && !pair_in_valid && !gpf_flt_pair_valid;
   assign pair_passes = passes_q;
+  assign map_valid = pair_out_valid && pair_gnt;
+  assign map_entry = {out_multi, out_pass};
 
   // DONE
   reg done_q;

@@ -15,6 +15,10 @@ localparam [31:0] HSL_FLT_GAP_CLASS_2 = 32'd64;
 localparam integer HSL_FLT_EDIT_PAIRS = 32;  // pair table of the result fold
 localparam integer HSL_FLT_EDIT_TAGS = 64;  // path table, one entry per item in flight
 localparam integer HSL_FLT_EDIT_TAG_W = 6;
+localparam integer HSL_FLT_EDIT_CREDITS = HSL_GLB_RD_LAT + 4;  // per stream of the reader
+localparam integer HSL_FLT_MAP_ENTRY_W = 4;  // path bit and pass of one pair word
+localparam integer HSL_FLT_MAP_ENTRIES = 16;  // pair words per map word
+localparam integer HSL_FLT_MAP_INDEX_W = 4;
 
 // ANCHOR LINK (8 B, four per word)
 localparam integer HSL_FLT_LINK_W = 64;
@@ -52,6 +56,8 @@ localparam integer HSL_FLT_PW_BEST_DIST_LSB = 154;
 localparam integer HSL_FLT_PW_BEST_RANK_LSB = 174;
 localparam integer HSL_FLT_PW_BEST_ADDR_LSB = 179;
 localparam integer HSL_FLT_PW_PASS_LSB = 195;
+localparam integer HSL_FLT_PW_WORDS_LSB = 198;
+localparam integer HSL_FLT_PW_LAST_ADDR_LSB = 222;
 
 // RECORD AREA
 localparam integer HSL_FLT_HEADER_WORDS = 2;
@@ -64,7 +70,7 @@ localparam integer HSL_FLT_PORT_LINK = 2;
 localparam integer HSL_FLT_PORT_CHAIN = 3;
 localparam integer HSL_FLT_PORT_PAIR = 4;
 localparam integer HSL_FLT_PORT_EMIT = 5;
-localparam integer HSL_FLT_PORT_EDIT_LIST = 6;
+localparam integer HSL_FLT_PORT_EDIT_UPDATE = 6;
 localparam integer HSL_FLT_PORT_GC_SEND = 7;
 localparam integer HSL_FLT_PORT_GC_RESULT = 8;
 localparam integer HSL_FLT_PORT_ALIGN = 9;

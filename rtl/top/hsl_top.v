@@ -189,6 +189,28 @@ module hsl_top #(
   wire [                        NP*GD-1:0] glb_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // PORT 2
+  // The anchor stream reads in chaining mode and the edit-distance reader in
+  // EDIT, which never overlap, so the port passes either request. The reader
+  // follows its own grants to its words, and the anchor stream sees rvalid
+  // only in the other cycles.
+  wire                                     pea_glb_req;
+  wire                                     pea_glb_we;
+  wire [                           GA-1:0] pea_glb_addr;
+  wire                                     pea_glb_gnt;
+  wire                                     flt_glb_edit_req;
+  wire [                           GA-1:0] flt_glb_edit_addr;
+  wire                                     flt_glb_edit_gnt;
+  wire                                     flt_glb_edit_own;
+  wire                                     pea_glb_rvalid;
+
+  assign glb_req[HSL_GLB_PORT_PEA] = pea_glb_req || flt_glb_edit_req;
+  assign glb_we[HSL_GLB_PORT_PEA] = pea_glb_req && pea_glb_we;
+  assign glb_addr[HSL_GLB_PORT_PEA*GA+:GA] = pea_glb_req ? pea_glb_addr : flt_glb_edit_addr;
+  assign pea_glb_gnt = glb_gnt[HSL_GLB_PORT_PEA] && pea_glb_req;
+  assign flt_glb_edit_gnt = glb_gnt[HSL_GLB_PORT_PEA] && !pea_glb_req;
+  assign pea_glb_rvalid = glb_rvalid[HSL_GLB_PORT_PEA] && !flt_glb_edit_own;
+
   // Fill writes are watched by the sequencer for the bin image header.
   wire                                     glb_fill_valid;
 
@@ -626,12 +648,12 @@ module hsl_top #(
       .seq_pea_sbuf_addr   (seq_pea_sbuf_addr),
       .seq_pea_sbuf_data   (seq_pea_sbuf_data),
       .pea_seq_row_busy    (pea_seq_row_busy),
-      .glb_req             (glb_req[HSL_GLB_PORT_PEA]),
-      .glb_we              (glb_we[HSL_GLB_PORT_PEA]),
-      .glb_addr            (glb_addr[HSL_GLB_PORT_PEA*GA+:GA]),
+      .glb_req             (pea_glb_req),
+      .glb_we              (pea_glb_we),
+      .glb_addr            (pea_glb_addr),
       .glb_wdata           (glb_wdata[HSL_GLB_PORT_PEA*GD+:GD]),
-      .glb_gnt             (glb_gnt[HSL_GLB_PORT_PEA]),
-      .glb_rvalid          (glb_rvalid[HSL_GLB_PORT_PEA]),
+      .glb_gnt             (pea_glb_gnt),
+      .glb_rvalid          (pea_glb_rvalid),
       .glb_rdata           (glb_rdata[HSL_GLB_PORT_PEA*GD+:GD]),
       .pea_rmq_clear       (pea_rmq_clear),
       .pea_rmq_upd_valid   (pea_rmq_upd_valid),
@@ -835,6 +857,12 @@ module hsl_top #(
       .glb_gnt              (glb_gnt[HSL_GLB_PORT_TBK_FLT]),
       .glb_rvalid           (glb_rvalid[HSL_GLB_PORT_TBK_FLT]),
       .glb_rdata            (glb_rdata[HSL_GLB_PORT_TBK_FLT*GD+:GD]),
+      .glb_edit_req         (flt_glb_edit_req),
+      .glb_edit_addr        (flt_glb_edit_addr),
+      .glb_edit_gnt         (flt_glb_edit_gnt),
+      .glb_edit_rvalid      (glb_rvalid[HSL_GLB_PORT_PEA]),
+      .glb_edit_rdata       (glb_rdata[HSL_GLB_PORT_PEA*GD+:GD]),
+      .glb_edit_own         (flt_glb_edit_own),
       .flt_dma_wr_req_valid (dma_wr_req_valid[HSL_DMA_WR_RECORD]),
       .dma_flt_wr_req_ready (dma_wr_req_ready[HSL_DMA_WR_RECORD]),
       .flt_dma_wr_req       (dma_wr_req[HSL_DMA_WR_RECORD*HSL_DREQ_W+:HSL_DREQ_W]),
