@@ -26,6 +26,7 @@ module tb_hsl_flt #(
   flt_env env;
   flt_gen gen;
   flt_buffer buffer;
+  flt_read_port edit_port;
   flt_pea_model pea;
   flt_gpf_model gpf;
   flt_tbk_model tbk;
@@ -59,6 +60,7 @@ module tb_hsl_flt #(
         drive_all();
         #1;
         glb_gnt = buffer.grant(glb_req);
+        glb_edit_gnt = edit_port.grant(glb_edit_req);
       end
     end
   end
@@ -66,6 +68,7 @@ module tb_hsl_flt #(
   function automatic void sample_all();
     cmd_fired = seq_flt_cmd_valid && flt_seq_cmd_ready;
     buffer.sample(glb_req, glb_we, glb_addr, glb_wdata, glb_gnt);
+    edit_port.sample(glb_edit_req, glb_edit_addr, glb_edit_gnt);
     void'(pea.ares.sample(flt_pea_anchor_ready));
     void'(pea.chains.sample(flt_pea_chain_ready));
     void'(pea.gcr.sample(flt_pea_gcr_ready));
@@ -87,6 +90,9 @@ module tb_hsl_flt #(
     buffer.drive();
     glb_rvalid = buffer.rvalid;
     glb_rdata  = buffer.rdata;
+    edit_port.drive();
+    glb_edit_rvalid = edit_port.rvalid;
+    glb_edit_rdata  = edit_port.rdata;
     pea.ares.drive();
     pea_flt_anchor_valid = pea.ares.valid;
     pea_flt_anchor = pea.ares.data;
@@ -648,12 +654,16 @@ module tb_hsl_flt #(
     dma = new();
     dma.env = env;
     dma.buffer = buffer;
+    edit_port = new();
+    edit_port.buffer = buffer;
+    edit_port.gnt_pct = 70;
 
     item_ready_pct = STRESS ? 40 : 80;
     tile_ready_pct = STRESS ? 30 : 70;
     gc_ready_pct = STRESS ? 40 : 80;
     if (STRESS) begin
       buffer.gnt_pct = 35;
+      edit_port.gnt_pct = 35;
       pea.ares.pct = 40;
       pea.chains.pct = 40;
       pea.gcr.pct = 40;

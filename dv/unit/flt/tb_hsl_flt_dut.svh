@@ -51,6 +51,11 @@ logic [255:0] glb_wdata;
 logic glb_gnt = 1'b0;
 logic glb_rvalid = 1'b0;
 logic [255:0] glb_rdata = '0;
+logic glb_edit_req;
+logic [15:0] glb_edit_addr;
+logic glb_edit_gnt = 1'b0;
+logic glb_edit_rvalid = 1'b0;
+logic [255:0] glb_edit_rdata = '0;
 logic flt_dma_wr_req_valid;
 logic dma_flt_wr_req_ready = 1'b0;
 logic [HSL_DREQ_W-1:0] flt_dma_wr_req;
@@ -113,6 +118,12 @@ hsl_flt #(
     .glb_gnt              (glb_gnt),
     .glb_rvalid           (glb_rvalid),
     .glb_rdata            (glb_rdata),
+    .glb_edit_req         (glb_edit_req),
+    .glb_edit_addr        (glb_edit_addr),
+    .glb_edit_gnt         (glb_edit_gnt),
+    .glb_edit_rvalid      (glb_edit_rvalid),
+    .glb_edit_rdata       (glb_edit_rdata),
+    .glb_edit_own         (),
     .flt_dma_wr_req_valid (flt_dma_wr_req_valid),
     .dma_flt_wr_req_ready (dma_flt_wr_req_ready),
     .flt_dma_wr_req       (flt_dma_wr_req),

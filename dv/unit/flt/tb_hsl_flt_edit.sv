@@ -4,8 +4,8 @@
 module tb_hsl_flt_edit #(
     parameter int ROWS = 16,
     parameter int GLB_ROW_W = 10,
-    parameter int LOAD = 0,  // 1 holds the buffer, the rows and the results back at random
-    parameter int PAIRS = 120,  // SNP bubbles of the rate tile
+    parameter int LOAD = 0,  // 1 holds the ports, the rows and the results back at random, 2 the ports alone
+    parameter int PAIRS = 60,  // bubbles of the rate tile
     parameter int RANDOM_TILES = 12
 );
 
@@ -19,11 +19,10 @@ module tb_hsl_flt_edit #(
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int OP_CYCLES = 200000;
 
-  // Reader costs at best (microarchitecture specification, Edit-distance items)
-  localparam int RECORD_CYCLES = HSL_GLB_RD_LAT + 2;
-  localparam int TAKEN_PAIR_CYCLES = 2;
-  localparam int SKIPPED_PAIR_CYCLES = 2;
-  localparam int PAIR_WRITER_ACCESSES = 2;
+  // Reader rate (microarchitecture specification, Edit-distance items)
+  localparam real RATE_LIMIT = 2.5;  // cycles per item
+  localparam real RATE_SLACK = 0.2;
+  localparam int SHARED_GRANT_PCT = 70;
 
   `include "tb_hsl_flt_dut.svh"
   );
@@ -61,10 +60,11 @@ module tb_hsl_flt_edit #(
 
   // EDIT ACCESSES OF THE EXECUTING TILE
   class edit_port_count;
-    int record_reads[int];
-    int pair_reads[int];
-    int pair_writes[int];
-    int other;  // accesses to the tile's IR half that are neither
+    int record_reads[int];  // port 2
+    int pair_reads[int];  // port 2
+    int writer_reads[int];  // port 6
+    int pair_writes[int];  // port 6
+    int other;  // accesses to the tile's IR half that are none of these
     int outside;  // accesses to other halves, by a writeback in flight
     int accesses;
     int late_results;  // pair result writes of LC still queued when EDIT was taken
@@ -73,6 +73,7 @@ module tb_hsl_flt_edit #(
     function void clear();
       record_reads.delete();
       pair_reads.delete();
+      writer_reads.delete();
       pair_writes.delete();
       other = 0;
       outside = 0;
@@ -80,12 +81,18 @@ module tb_hsl_flt_edit #(
       late_results = 0;
       read_seen = 0;
     endfunction
+
+    static function void add(ref int counts[int], input int addr);
+      if (!counts.exists(addr)) counts[addr] = 0;
+      counts[addr]++;
+    endfunction
   endclass
 
   // ENVIRONMENT
   flt_env env;
   flt_gen gen;
   flt_pipe_buffer buffer;
+  flt_read_port edit_port;
   flt_pea_model pea;
   flt_gpf_model gpf;
   flt_tbk_model tbk;
@@ -121,39 +128,44 @@ module tb_hsl_flt_edit #(
         drive_all();
         #1;
         glb_gnt = buffer.grant(glb_req);
+        glb_edit_gnt = edit_port.grant(glb_edit_req);
       end
     end
   end
 
+  // Port 2 carries the reader's reads and port 6 the pair writer's accesses.
   function automatic void count_access();
     flt_case c = env.exec;
     int top;
     int pairs;
-    if (!in_edit || c == null || !(glb_req && glb_gnt)) return;
+    if (!in_edit || c == null) return;
+    top   = c.ir_base() + c.ir_words / 2;
+    pairs = c.pair_list.size();
+    if (glb_edit_req && glb_edit_gnt) begin
+      port.accesses++;
+      port.read_seen = 1;
+      if (!c.in_ir_half(glb_edit_addr)) port.outside++;
+      else if (glb_edit_addr >= top) edit_port_count::add(port.record_reads, glb_edit_addr);
+      else if (glb_edit_addr >= top - pairs) edit_port_count::add(port.pair_reads, glb_edit_addr);
+      else port.other++;
+    end
+    if (!(glb_req && glb_gnt)) return;
     port.accesses++;
     if (!c.in_ir_half(glb_addr)) begin
       port.outside++;
       return;
     end
-    top   = c.ir_base() + c.ir_words / 2;
-    pairs = c.pair_list.size();
-    if (!glb_we) port.read_seen = 1;
-    if (glb_addr >= top && !glb_we) begin
-      if (!port.record_reads.exists(glb_addr)) port.record_reads[glb_addr] = 0;
-      port.record_reads[glb_addr]++;
-    end else if (glb_addr < top && glb_addr >= top - pairs) begin
-      if (glb_we && !port.pair_reads.exists(glb_addr)) begin
+    if (glb_addr < top && glb_addr >= top - pairs) begin
+      if (glb_we && !port.writer_reads.exists(glb_addr)) begin
         // The pair writer reads a word before it writes it, so this is a pair result of LC.
         port.late_results++;
         if (port.read_seen)
           flt_log::error($sformatf("%s: pair result written at %h after the first EDIT read",
                                    c.name, glb_addr));
       end else if (glb_we) begin
-        if (!port.pair_writes.exists(glb_addr)) port.pair_writes[glb_addr] = 0;
-        port.pair_writes[glb_addr]++;
+        edit_port_count::add(port.pair_writes, glb_addr);
       end else begin
-        if (!port.pair_reads.exists(glb_addr)) port.pair_reads[glb_addr] = 0;
-        port.pair_reads[glb_addr]++;
+        edit_port_count::add(port.writer_reads, glb_addr);
       end
     end else begin
       port.other++;
@@ -164,6 +176,7 @@ module tb_hsl_flt_edit #(
     cmd_fired = seq_flt_cmd_valid && flt_seq_cmd_ready;
     count_access();
     buffer.sample(glb_req, glb_we, glb_addr, glb_wdata, glb_gnt);
+    edit_port.sample(glb_edit_req, glb_edit_addr, glb_edit_gnt);
     void'(pea.ares.sample(flt_pea_anchor_ready));
     void'(pea.chains.sample(flt_pea_chain_ready));
     void'(pea.gcr.sample(flt_pea_gcr_ready));
@@ -188,6 +201,9 @@ module tb_hsl_flt_edit #(
     buffer.drive();
     glb_rvalid = buffer.rvalid;
     glb_rdata  = buffer.rdata;
+    edit_port.drive();
+    glb_edit_rvalid = edit_port.rvalid;
+    glb_edit_rdata  = edit_port.rdata;
     pea.ares.drive();
     pea_flt_anchor_valid = pea.ares.valid;
     pea_flt_anchor = pea.ares.data;
@@ -306,7 +322,7 @@ module tb_hsl_flt_edit #(
     in_edit = 0;
     if (!c.ir_overflow) flt_log::equal(sink.edit_pos, sink.edit_expect.size(), {c.name, ": edit items"});
     check_port(c);
-    if (measure) check_rate(c);
+    if (measure) check_rate(c, LOAD == 0);
 
     repeat (3) step();
     pea.start_gc();
@@ -343,13 +359,15 @@ module tb_hsl_flt_edit #(
   // PORT USE PER ITEM AND PER PAIR
   // ==========================================================================
 
-  // Every pass whose bit is set reads the whole pair list. Each item reads its path record
-  // once, and the pair writer reads and writes the word of every pair of several paths.
+  // The reader reads the word of every pair of several paths once and no other pair word. Each
+  // item reads its path record once, a pair of more than four paths reads its last record once
+  // more, and the pair writer reads and writes the word of every pair of several paths.
   function automatic void check_port(flt_case c);
     int top = c.ir_base() + c.ir_words / 2;
     bit pass_set[7];
     int passes = 0;
     int items = 0;
+    int extra = 0;
     int taken = 0;
     string where = $sformatf("%s: EDIT accesses", c.name);
     if (c.ir_overflow) begin
@@ -367,22 +385,31 @@ module tb_hsl_flt_edit #(
       int addr = top - 1 - n;
       bit several = entry.pair != null && entry.pair.paths.size() > 1;
       int reads = port.pair_reads.exists(addr) ? port.pair_reads[addr] : 0;
+      int writer_reads = port.writer_reads.exists(addr) ? port.writer_reads[addr] : 0;
       int writes = port.pair_writes.exists(addr) ? port.pair_writes[addr] : 0;
-      flt_log::equal(reads, passes + (several ? 1 : 0), $sformatf("%s: reads of pair word %0d", where, n));
+      flt_log::equal(reads, several ? 1 : 0, $sformatf("%s: port 2 reads of pair word %0d", where, n));
+      flt_log::equal(writer_reads, several ? 1 : 0, $sformatf("%s: port 6 reads of pair word %0d", where, n));
       flt_log::equal(writes, several ? 1 : 0, $sformatf("%s: writes of pair word %0d", where, n));
       if (!several) continue;
       taken++;
       foreach (entry.addr[p]) begin
         int record_reads = port.record_reads.exists(entry.addr[p]) ? port.record_reads[entry.addr[p]] : 0;
-        flt_log::equal(record_reads, 1, $sformatf("%s: reads of the path record of pair %0d rank %0d",
-                                                  where, n, p));
+        bit codes = (entry.addr.size() > HSL_PAIR_CODES) && (p == entry.addr.size() - 1);
+        flt_log::equal(record_reads, codes ? 2 : 1, $sformatf(
+                       "%s: reads of the path record of pair %0d rank %0d", where, n, p));
         items++;
+        extra += codes;
       end
     end
     begin
       int record_total = 0;
-      foreach (port.record_reads[a]) record_total += port.record_reads[a];
-      flt_log::equal(record_total, items, {where, ": path record reads"});
+      bit header[int];
+      foreach (c.pair_list[n]) foreach (c.pair_list[n].addr[p]) header[c.pair_list[n].addr[p]] = 1;
+      foreach (port.record_reads[a]) begin
+        record_total += port.record_reads[a];
+        if (!header.exists(a)) flt_log::error($sformatf("%s: record read at %h, not a record header", where, a));
+      end
+      flt_log::equal(record_total, items + extra, {where, ": path record reads"});
     end
     flt_log::equal(port.other, 0, {where, ": other accesses in the tile's IR half"});
     tiles_counted++;
@@ -395,51 +422,57 @@ module tb_hsl_flt_edit #(
   // ITEM RATE
   // ==========================================================================
 
-  // Every pair of the rate tile has two paths and falls in one pass, so the reader takes a
-  // pair word and reads two records per pair and skips nothing. The pair writer's two
-  // accesses per pair may each hold one request of the reader for a cycle.
-  function automatic void check_rate(flt_case c);
-    int pairs = c.pair_list.size();
+  // Every pair of the rate tile falls in pass 3, so the reader reads each pair word once and
+  // the n records of the pair, n + 1 reads for n items on a port that grants every request.
+  function automatic void check_rate(flt_case c, bit exact);
+    int items = 0;
+    int reads = 0;
     int spacing_min = 0;
     int first = edit_item_cycles[0];
-    int last_pair_first;
-    real per_pair;
-    real best = 2 * RECORD_CYCLES + TAKEN_PAIR_CYCLES;
-    real worst = best + PAIR_WRITER_ACCESSES;
-    if (edit_item_cycles.size() != 2 * pairs) begin
-      flt_log::error($sformatf("%s: %0d edit items for %0d pairs of two paths", c.name,
-                               edit_item_cycles.size(), pairs));
+    real per_item;
+    real best;
+    foreach (c.pair_list[n]) begin
+      hsl_pair pair = c.pair_list[n].pair;
+      if (pair == null || pair.paths.size() < 2) continue;
+      items += pair.paths.size();
+      reads += pair.paths.size() + 1 + (pair.paths.size() > HSL_PAIR_CODES);
+    end
+    if (edit_item_cycles.size() != items || items < 2) begin
+      flt_log::error($sformatf("%s: %0d edit items, %0d expected", c.name, edit_item_cycles.size(), items));
       return;
     end
     for (int n = 1; n < edit_item_cycles.size(); n++) begin
       int gap = edit_item_cycles[n] - edit_item_cycles[n-1];
       if (n == 1 || gap < spacing_min) spacing_min = gap;
     end
-    last_pair_first = edit_item_cycles[2*(pairs-1)];
-    per_pair = real'(last_pair_first - first) / (pairs - 1);
+    per_item = real'(edit_item_cycles[$] - first) / (items - 1);
+    best = real'(reads) / items;
     $display("%s: %0d items in %0d cycles from the EDIT command, first after %0d cycles", c.name,
-             2 * pairs, edit_item_cycles[$] - edit_issue_cycle, first - edit_issue_cycle);
-    $display("%s: %.2f cycles per pair of two paths (%.3f items per cycle), closest items %0d cycles apart",
-             c.name, per_pair, 2.0 / per_pair, spacing_min);
-    $display("%s: the specification's costs give %.1f cycles per pair at best and %.1f with the pair writer",
-             c.name, best, worst);
-    if (spacing_min < RECORD_CYCLES)
-      flt_log::error($sformatf("%s: two items %0d cycles apart, at most one per %0d cycles was given",
-                               c.name, spacing_min, RECORD_CYCLES));
-    if (per_pair < best - 0.01 || per_pair > worst + 0.01)
-      flt_log::error($sformatf("%s: %.2f cycles per pair of two paths, the specification gives %.1f to %.1f",
-                               c.name, per_pair, best, worst));
+             items, edit_item_cycles[$] - edit_issue_cycle, first - edit_issue_cycle);
+    $display("%s: %.3f cycles per item (%.3f items per cycle), closest items %0d cycles apart, %.3f at best by the reads",
+             c.name, per_item, 1.0 / per_item, spacing_min, best);
+    if (per_item > RATE_LIMIT)
+      flt_log::error($sformatf("%s: %.3f cycles per item, at most %.1f required", c.name, per_item,
+                               RATE_LIMIT));
+    if (!exact) return;
+    if (spacing_min != 1)
+      flt_log::error($sformatf("%s: closest items %0d cycles apart, one item per cycle at best required",
+                               c.name, spacing_min));
+    if (per_item > best + RATE_SLACK)
+      flt_log::error($sformatf("%s: %.3f cycles per item, the specification gives %.3f at best",
+                               c.name, per_item, best));
   endfunction
 
-  // A backbone of vertices with an anchor each, joined by listed SNP bubbles of two one-base
-  // alleles, read along the first allele. At K_gc 1 every pair spans one bubble, has two
-  // paths and a query gap of one base, so every pair falls in pass 3.
-  function automatic flt_case rate_tile();
+  // A backbone of vertices with an anchor each, joined by listed bubbles whose alleles are
+  // chains of one-base vertices, read along the first allele. At K_gc 1 every pair spans one
+  // bubble, and its query gap is the first allele's length, so every pair falls in pass 3.
+  function automatic flt_case bubble_tile(string name, int allele_counts[$], int min_vertices,
+                                          int max_vertices, int vertex_bases[$] = {});
     flt_case c = new();
     hsl_bin_graph g = new();
     hsl_tile t = new();
     int entry;
-    c.name = "rate";
+    c.name = name;
     c.tile = gen.tiles;
     c.slot = gen.tiles % 3;
     c.parity = gen.tiles % 2;
@@ -454,23 +487,76 @@ module tb_hsl_flt_edit #(
     entry = gen.new_vertex(g, 20, 20);
     t.query = g.vertices[entry].bases;
     t.add_anchor(entry, 20, t.query.size(), 20);
-    for (int n = 0; n < PAIRS; n++) begin
-      byte unsigned base = gen.base();
-      int first = g.add_vertex('{base});
-      int second = g.add_vertex('{byte'((base + 1) % 4)});
+    foreach (allele_counts[n]) begin
       int exit_vertex = gen.new_vertex(g, 20, 20);
       hsl_bubble bubble = g.add_bubble(entry, exit_vertex, $urandom_range(ROWS - 1));
-      g.add_edge(entry, first);
-      g.add_edge(entry, second);
-      g.add_edge(first, exit_vertex);
-      g.add_edge(second, exit_vertex);
-      bubble.add_path('{first});
-      bubble.add_path('{second});
-      t.query.push_back(base);
+      for (int a = 0; a < allele_counts[n]; a++) begin
+        int allele[$];
+        int length = $urandom_range(max_vertices, min_vertices);
+        for (int v = 0; v < length; v++) begin
+          int bases = (vertex_bases.size() > n) ? vertex_bases[n] : 1;
+          int vertex = gen.new_vertex(g, bases, bases);
+          allele.push_back(vertex);
+          if (a == 0) foreach (g.vertices[vertex].bases[i]) t.query.push_back(g.vertices[vertex].bases[i]);
+        end
+        g.add_edge(entry, allele[0]);
+        for (int v = 1; v < length; v++) g.add_edge(allele[v-1], allele[v]);
+        g.add_edge(allele[length-1], exit_vertex);
+        bubble.add_path(allele);
+      end
       foreach (g.vertices[exit_vertex].bases[b]) t.query.push_back(g.vertices[exit_vertex].bases[b]);
       t.add_anchor(exit_vertex, 20, t.query.size(), 20);
       entry = exit_vertex;
     end
+    t.read_id = $urandom();
+    t.tile_index = c.tile;
+    c.graph = g;
+    c.tile_data = t;
+    return c;
+  endfunction
+
+  // A searched pair at k = 4 whose second path has 302 vertices. That path is not stored but
+  // counts toward k, so the pair's records hold ranks 0, 2 and 3 (review finding SG-1).
+  function automatic flt_case skipped_rank_tile();
+    flt_case c = new();
+    hsl_bin_graph g = new();
+    hsl_tile t = new();
+    int entry;
+    int exit_vertex;
+    int route[$];
+    c.name = "skipped_rank";
+    c.tile = gen.tiles;
+    c.slot = gen.tiles % 3;
+    c.parity = gen.tiles % 2;
+    c.record_addr = 40'h20_0000 + gen.tiles * 40'h4000;
+    gen.tiles++;
+    c.params = new();
+    c.params.rows = ROWS;
+    c.params.k = 4;
+    c.params.kgc = 1;
+    c.params.slack = 1000;
+    c.params.min_score = 0;
+    c.params.job_tag = $urandom();
+    entry = gen.new_vertex(g, 20, 20);
+    t.query = g.vertices[entry].bases;
+    t.add_anchor(entry, 20, t.query.size(), 20);
+    route.push_back(gen.new_vertex(g, 10, 10));
+    foreach (g.vertices[route[0]].bases[i]) t.query.push_back(g.vertices[route[0]].bases[i]);
+    for (int v = 0; v < 300; v++) route.push_back(gen.new_vertex(g, 1, 1));
+    route.push_back(gen.new_vertex(g, 400, 400));
+    route.push_back(gen.new_vertex(g, 500, 500));
+    exit_vertex = gen.new_vertex(g, 20, 20);
+    g.add_edge(entry, route[0]);
+    g.add_edge(route[0], exit_vertex);
+    g.add_edge(entry, route[1]);
+    for (int v = 2; v <= 300; v++) g.add_edge(route[v-1], route[v]);
+    g.add_edge(route[300], exit_vertex);
+    g.add_edge(entry, route[301]);
+    g.add_edge(route[301], exit_vertex);
+    g.add_edge(entry, route[302]);
+    g.add_edge(route[302], exit_vertex);
+    foreach (g.vertices[exit_vertex].bases[b]) t.query.push_back(g.vertices[exit_vertex].bases[b]);
+    t.add_anchor(exit_vertex, 20, t.query.size(), 20);
     t.read_id = $urandom();
     t.tile_index = c.tile;
     c.graph = g;
@@ -485,12 +571,15 @@ module tb_hsl_flt_edit #(
   initial begin
     flt_case cases[$];
     flt_case rate;
+    int allele_counts[$];
 
     env = new();
     gen = new();
     gen.rows = ROWS;
     buffer = new();
     buffer.env = env;
+    edit_port = new();
+    edit_port.buffer = buffer;
     pea = new();
     pea.env = env;
     gpf = new();
@@ -507,20 +596,25 @@ module tb_hsl_flt_edit #(
     dma.buffer = buffer;
     port = new();
 
-    // an always-ready scheduler, a buffer that always grants and prompt results
+    // an always-ready scheduler, ports that always grant and prompt results
     item_ready_pct = 100;
     tile_ready_pct = 100;
     gc_ready_pct = 100;
     buffer.gnt_pct = 100;
+    edit_port.gnt_pct = 100;
     sink.edr_max_delay = 2;
-    if (LOAD) begin
+    if (LOAD == 1) begin
       item_ready_pct = 50;
       tile_ready_pct = 40;
       gc_ready_pct = 50;
       buffer.gnt_pct = 40;
+      edit_port.gnt_pct = 40;
       sink.edr_max_delay = 80;
       gpf.pairs.pct = 50;
       dma.ready_pct = 40;
+    end else if (LOAD == 2) begin
+      buffer.gnt_pct = SHARED_GRANT_PCT;
+      edit_port.gnt_pct = SHARED_GRANT_PCT;
     end
 
     repeat (3) @(posedge clk);
@@ -528,21 +622,38 @@ module tb_hsl_flt_edit #(
     repeat (2) @(posedge clk);
     #3;
 
-    rate = rate_tile();
+    for (int n = 0; n < PAIRS; n++) allele_counts.push_back(2 + n % 3);
+    rate = bubble_tile("rate", allele_counts, 5, 12);
     rate.compute();
     begin
       automatic int several = 0;
       foreach (rate.pair_list[n]) begin
         automatic hsl_pair pair = rate.pair_list[n].pair;
-        if (pair != null && pair.paths.size() == 2 && flt_sink::edit_pass(pair.bubble, pair.dq) == 3)
+        if (pair != null && pair.paths.size() == 2 + n % 3 &&
+            flt_sink::edit_pass(pair.bubble, pair.dq) == 3)
           several++;
       end
       flt_log::equal(rate.pair_list.size(), PAIRS, "pair words of the rate tile");
-      flt_log::equal(several, PAIRS, "pairs of two paths in pass 3 of the rate tile");
+      flt_log::equal(several, PAIRS, "pairs of two to four paths in pass 3 of the rate tile");
     end
     cases.push_back(rate);
-    if (LOAD) begin
+    if (LOAD == 1) begin
       flt_case c;
+      c = bubble_tile("wide", '{5, 8, 17, 32}, 1, 6);
+      cases.push_back(c);
+      // two passes on a list shorter than the list credits (review finding SG-2)
+      c = bubble_tile("two_passes", '{2, 1, 1, 2}, 1, 1, '{300, 1, 1, 1});
+      cases.push_back(c);
+      c = skipped_rank_tile();
+      c.compute();
+      begin
+        automatic int ranks[$];
+        foreach (c.pair_list[n])
+          if (c.pair_list[n].pair != null) foreach (c.pair_list[n].pair.paths[r]) ranks.push_back(c.pair_list[n].pair.paths[r].rank);
+        flt_log::equal(ranks.size(), 3, "stored paths of the skipped-rank tile");
+        if (ranks.size() == 3) flt_log::equal(ranks[1], 2, "rank of the second stored path");
+      end
+      cases.push_back(c);
       for (int n = 0; n < RANDOM_TILES; n++) begin
         c = gen.make($sformatf("random_%0d", n), $urandom_range(10, 3), $urandom_range(50, 20));
         cases.push_back(c);
@@ -558,7 +669,7 @@ module tb_hsl_flt_edit #(
 
     foreach (cases[n]) begin
       cases[n].compute();
-      run_tile(cases[n], !LOAD && n == 0);
+      run_tile(cases[n], LOAD != 1 && n == 0);
     end
     begin
       automatic int waited = 0;

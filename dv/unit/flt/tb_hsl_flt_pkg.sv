@@ -230,6 +230,7 @@ package tb_hsl_flt_pkg;
     hsl_pair pair;  // null when the pair is no candidate
     int first_addr;
     int addr[$];  // record address per path
+    int codes[$];  // record words per path
   endclass
 
   class flt_case;
@@ -834,6 +835,32 @@ package tb_hsl_flt_pkg;
     endfunction
   endclass
 
+  // READ-ONLY PORT (port 2, the edit-distance reader's reads)
+  // Reads the same words as the filter's port, at the grant, and returns
+  // them HSL_GLB_RD_LAT cycles later.
+  class flt_read_port;
+    flt_buffer buffer;
+    int gnt_pct = 100;
+    bit [256:0] returns[$];
+    bit rvalid;
+    bit [255:0] rdata;
+
+    function void sample (bit req, int addr, bit gnt);
+      returns.push_back((req && gnt) ? {1'b1, buffer.word(addr)} : '0);
+    endfunction
+
+    function void drive();
+      bit [256:0] returning = '0;
+      if (returns.size() >= HSL_GLB_RD_LAT) returning = returns.pop_front();
+      rvalid = returning[256];
+      rdata  = rvalid ? returning[255:0] : buffer.noise();
+    endfunction
+
+    function bit grant(bit req);
+      return req && ($urandom_range(99) < gnt_pct);
+    endfunction
+  endclass
+
   // ==========================================================================
   // ARRAY MODEL (anchor results, local chains, graph chaining)
   // ==========================================================================
@@ -1032,6 +1059,10 @@ package tb_hsl_flt_pkg;
       header[HSL_PREC_A_LSB+:12] = entry.a;
       header[HSL_PREC_TRUNC_BIT] = entry.pair.truncated;
       header[HSL_PREC_NEXT_LSB+:16] = next;
+      // the codes of ranks 4 and later written before this record
+      for (int r = HSL_PAIR_CODES; r < entry.addr.size(); r++)
+        header[HSL_PREC_WORDS_LSB+(r-HSL_PAIR_CODES)*HSL_PREC_CODE_W+:HSL_PREC_CODE_W] =
+            length_code(entry.codes[r]);
       buffer.mem[free_addr] = header;
       for (int n = 0; n < count; n++) begin
         int v = path.vertices[n];
@@ -1051,7 +1082,13 @@ package tb_hsl_flt_pkg;
         buffer.mem[free_addr+1+n/4][(n%4)*64+:64] = value;
       end
       entry.addr.push_back(free_addr);
+      entry.codes.push_back(next - free_addr);
       free_addr = next;
+    endfunction
+
+    // word count less 2
+    static function int length_code(int words);
+      return words - 2;
     endfunction
 
     // Once per cycle with the filter's chain table signals. The path finder
@@ -1101,6 +1138,11 @@ package tb_hsl_flt_pkg;
             result[HSL_PAIR_DIST_LSB+:20] = entry.pair.paths[0].distance;
         end
         result[HSL_PAIR_REC_ADDR_LSB+:16] = entry.first_addr;
+        foreach (entry.codes[r])
+          if (r < HSL_PAIR_CODES)
+            result[HSL_PAIR_WORDS_LSB+r*HSL_PREC_CODE_W+:HSL_PREC_CODE_W] = length_code(entry.codes[r]);
+        if (entry.addr.size() > HSL_PAIR_CODES)
+          result[HSL_PAIR_LAST_ADDR_LSB+:16] = entry.addr[entry.addr.size()-1];
         result[HSL_PAIR_Q_END_A_LSB+:32] = c.rec.chains[entry.a].q_end;
         result[HSL_PAIR_Q_START_B_LSB+:32] = c.rec.chains[entry.b].q_start;
         pairs.queue.push_back(result);
