@@ -91,29 +91,33 @@ module hsl_gpf_rec (
   localparam [2:0] ST_HEADER = 3'd6;
   localparam [2:0] ST_DONE = 3'd7;
 
-  reg  [  2:0] state_q;
-  reg          reverse_q;
-  reg  [  8:0] vertices_q;
-  reg  [  8:0] position_q;
-  reg  [ 15:0] record_addr_q;
-  reg  [ 15:0] write_addr_q;
-  reg  [ 15:0] vertex_base_q;
-  reg  [ 15:0] r_end_a_q;
-  reg  [ 15:0] r_start_b_q;
-  reg  [  4:0] rank_q;
-  reg  [ 11:0] chain_a_q;
-  reg  [ 11:0] chain_b_q;
-  reg          truncated_q;
-  reg  [ 20:0] distance_q;
-  reg  [ 15:0] vertex_q;
-  reg  [255:0] word_q;
-  reg  [  1:0] slot_q;
+  reg  [                 2:0] state_q;
+  reg                         reverse_q;
+  reg  [                 8:0] vertices_q;
+  reg  [                 8:0] position_q;
+  reg  [                15:0] record_addr_q;
+  reg  [                15:0] write_addr_q;
+  reg  [                15:0] vertex_base_q;
+  reg  [                15:0] r_end_a_q;
+  reg  [                15:0] r_start_b_q;
+  reg  [                 4:0] rank_q;
+  reg  [                11:0] chain_a_q;
+  reg  [                11:0] chain_b_q;
+  reg                         truncated_q;
+  reg  [                20:0] distance_q;
+  reg  [                15:0] vertex_q;
+  reg  [               255:0] word_q;
+  reg  [                 1:0] slot_q;
+
+  // PAIR IN WORK
+  reg  [HSL_PAIR_PATHS_W-1:0] written_q;  // records of the pair before this one
+  reg  [         CODES_W-1:0] codes_q;
 
   // PATH BUFFER
-  wire [  7:0] read_index;
-  wire [ 15:0] buffer_vertex;
-  wire         buffer_read;
-  wire [  8:0] last_position;
+  wire [                 7:0] read_index;
+  wire [                15:0] buffer_vertex;
+  wire                        buffer_read;
+  wire [                 8:0] last_position;
 
   assign last_position = vertices_q - 9'd1;
   assign read_index = reverse_q ? (last_position[7:0] - position_q[7:0]) : position_q[7:0];
@@ -182,10 +186,6 @@ module hsl_gpf_rec (
     {7'd0, vertices_q},
     distance_q[19:0]
   };
-
-  // PAIR IN WORK
-  reg [HSL_PAIR_PATHS_W-1:0] written_q;  // records of the pair before this one
-  reg [         CODES_W-1:0] codes_q;
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
