@@ -775,3 +775,48 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
      - minor
      - No change needed. The query lane takes a new command only when its walk is free, so a feed's group is fixed when the lane starts it and the paths placed meanwhile join one feed (Feeder).
      - ``seq_small_s1`` (multicast groups of the small build), ``top_three_path_*``
+
+Edit-distance item supply
+-------------------------
+
+The change of the edit-distance reader to record lists in the pair word, reads on port 2 and a pass map was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Edit-distance items, path finder: Path records), looking for faults where the pair list, the passes, the path records and the pair table meet. The IS rows are the findings of the plan's review that the change answers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - IS-2
+     - One read outstanding per path record and a port shared with traceback and the filter's writes keep the supply at one item per 6 to 7 cycles, where 12 busy rows need one per 3.0 to 5.3.
+     - missed target
+     - The reader reads on port 2, streams the records of a pair with credits from addresses it forms in a register, and reads the next pairs ahead. The pair writer's reads no longer wait for their words. At best one item per cycle, and n + 1 reads for a pair of n paths.
+     - ``flt_edit_rate``, ``flt_edit_rate_small``, ``flt_edit_rate_shared``, ``perf_rows_large``, ``perf_rows_short_large``
+   * - IS-3
+     - Records at a fixed stride reserve IR space that the capacity check does not charge, and addresses without lengths still need each header first.
+     - missed target
+     - The pair word lists the length codes of records 0 to 3 and the address of the last record, whose header lists the codes of records 4 and later. Records keep their length and no word is added.
+     - ``flt_edit_port_s3`` (bubbles of 5, 8, 17 and 32 alleles), ``gpf_paths``, ``gpf_bubble_paths`` (codes in the pair result and the headers)
+   * - IS-5
+     - Late returns of an ended step could become the next tile's first words.
+     - data corruption
+     - EDIT always runs to its end and is answered only with no read in flight. The checker keeps the step of every read and asserts that each returned word belongs to the step in work.
+     - ``hsl_flt_edit_chk`` (``a_return_in_step``) in every filter and top-level test
+   * - SG-1
+     - A searched pair whose second target pop is not stored has records of ranks 0, 2 and 3, and codes filed by rank put record 2 on an entry word.
+     - data corruption
+     - Records are numbered in the order they are written, which the path finder hands the record writer, and the codes follow that number.
+     - ``flt_edit_port_s3`` (tile with ranks 0, 2 and 3, every record read checked to land on a header), ``gpf_paths`` (codes by record number). No path finder test stores records 0, 2 and 3 of one pair.
+   * - SG-2
+     - List reads run ahead into the next pass, so a word compared with the current pass is taken twice or dropped.
+     - data corruption
+     - Each list read carries its pass in its tag, and the pass map issues only words of the pass. The checker asserts that no pair is taken twice in one step and no pair word is dropped.
+     - ``flt_edit_port_s3`` (two passes on a list shorter than the credits), ``hsl_flt_edit_chk`` (``a_taken_once``, ``a_no_list_drop``)
+   * - SG-3
+     - Every pass reads the whole pair list, 2.13 reads per item on ``perf_rows_large``, so the reader misses 2.5 cycles per item there.
+     - missed target
+     - A pass map of 4 bits per pair word, written by LC, is scanned 16 pairs per cycle, and only the pair words of the pass with several paths are read. The forward links suggested need 13 bits per pair and a dependent RAM read per pair.
+     - ``perf_rows_large``, ``flt_edit_port_s3`` (one read per pair word of several paths)

@@ -36,12 +36,12 @@ Missed targets
      - repeat anchors have valid far predecessors that the range bound cannot exclude, so each stalls for a rescan of up to 68 (large) or 77 (small) cycles (microarchitecture specification, Linear chaining and the range query). ``make test``.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75% in each mode
-     - 86.0% whole, alignment mode 37.1%, edit-distance mode 87.3% (alignment mode takes 3,476 cycles, 7,678 before the walked-run store)
+     - 84.7% whole, alignment mode 37.1%, edit-distance mode 85.9% (alignment mode takes 3,476 cycles, 7,678 before the walked-run store)
      - alignment mode is held by item intake since the walked-run store stopped rows waiting on traceback, and edit-distance mode ends on one long item running alone (microarchitecture specification, Rows and items, Walked-run store). ``make test`` (``perf_rows_large``).
    * - PE-row utilization on short-bubble tiles, large build
      - 75% in each mode
-     - 47.8% whole, alignment mode 45.6%, edit-distance mode 51.9% (8,952 and 4,614 mode cycles, 20,173 and 13,126 before the store and the path lanes)
-     - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1), and in alignment mode the rows wait for items once traceback no longer holds their ends. ``make test`` (``perf_rows_short_large``).
+     - 54.5% whole, alignment mode 45.6%, edit-distance mode 81.3% (8,952 and 2,948 mode cycles, 4,614 edit-distance cycles before the streamed edit-distance reader)
+     - in alignment mode the rows wait for items once traceback no longer holds their ends. Edit-distance mode meets the figure since the edit-distance reader streams its records (microarchitecture specification, Edit-distance items). ``make test`` (``perf_rows_short_large``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
