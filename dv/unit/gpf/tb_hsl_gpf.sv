@@ -649,7 +649,7 @@ interface hsl_gpf_if (
   logic          flt_gpf_overflow;
   logic          gpf_flt_pair_valid;
   logic          flt_gpf_pair_ready;
-  logic [ 135:0] gpf_flt_pair;
+  logic [ 175:0] gpf_flt_pair;
   logic [   8:0] gpf_prf_heap_occ;
   logic          gpf_prf_heap_full;
   logic          gpf_flt_overflow;
