@@ -309,7 +309,7 @@ The reader is a pipeline of four parts, each of which can take one word per cycl
 
 A request register holds one read of list issue or record issue until its grant. When both can issue they take turns. The pair fields, the record address and the kind of each read go with it into a tag queue at the grant, and every returning word is matched with the oldest tag, because the port returns its reads in grant order. The reader has ``HSL_FLT_EDIT_CREDITS`` (``HSL_GLB_RD_LAT`` + 4) list credits and as many record credits, so a returning word always finds room, and a stream whose queue drains keeps one read per cycle while the port grants every request.
 
-At best the reader thus issues one read per cycle and supplies one item per cycle within a pair. A pair of n paths takes one pair word read and n record reads, and one more if n is over 4. With every request granted and every item taken at once, it costs n + 1 cycles for its n items, so 1.5 cycles per item on pairs of two paths, whatever the passes. Going through the map takes one cycle per map word and pass, and it runs ahead of the reads.
+At best the reader thus issues one read per cycle and supplies one item per cycle within a pair. A pair of n paths takes one pair word read and n record reads, and one more if n is over 4. With every request granted and every item taken at once, it costs n + 1 cycles for its n items, so 1.5 cycles per item on pairs of two paths, whatever the passes. Going through the map takes one cycle per map word and pass, and it runs ahead of the reads. On the tile of pairs of two to four paths of ``flt_edit_rate`` the reader supplies 1.30 cycles per item, and 1.79 when ports 2 and 6 grant 70% of the requests (``flt_edit_rate_shared``). With it, edit-distance mode of ``perf_rows_short_large`` keeps the rows busy in 81.3% of its row-cycles, against 51.9% before (``make test``).
 
 The source must supply its items at no more than 2.5 cycles per item averaged over the edit-distance mode of a tile, because the rows need them at that rate on the tiles of the row utilization tests. Twelve busy rows of sixteen (75%) need one item per twelfth of an item's run time:
 
