@@ -252,8 +252,8 @@ module hsl_flt_edit_fold #(
   wire [             IW-1:0] update_entry;
   reg  [     HSL_DATA_W-1:0] merged;
   wire                       update_done;
+  wire                       merge_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                       merge_valid;  // observed by the bound checker
   wire                       merge_in_ready;
   wire                       update_in_ready;
   wire [$clog2(SLOTS+1)-1:0] merge_count;
@@ -316,7 +316,7 @@ module hsl_flt_edit_fold #(
   ) u_updates (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (pair_rvalid),
+      .in_valid (pair_rvalid && merge_valid),
       .in_ready (update_in_ready),
       .in_data  ({merge_entry, merged}),
       .out_valid(update_valid),
