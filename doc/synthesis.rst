@@ -53,8 +53,8 @@ gpf_small    ROWS=4                    96,783     23,595     4       26,384     
 gpf_large    ROWS=16                   97,057     23,600     7       34,695      46          34
 tbk_small    ROWS=4                    52,123     13,255     2       8,268       26          33
 tbk_large    ROWS=16                   134,899    33,143     2       20,407      20          36
-flt_small    ROWS=4, GLB_ROW_W=8       93,717     24,775     11      15,522      44          35
-flt_large    ROWS=16, GLB_ROW_W=10     99,750     26,381     14      17,242      29          33
+flt_small    ROWS=4, GLB_ROW_W=8       93,736     24,775     11      15,512      28          35
+flt_large    ROWS=16, GLB_ROW_W=10     99,735     26,381     14      17,238      39          36
 prf_small    ROWS=4                    8,851      1,946      0       1,400       6           34
 prf_large    ROWS=16                   12,638     2,738      0       1,978       15          36
 chain_small  ROWS=4                    180,351    45,450     132     37,976      15          32
@@ -77,7 +77,7 @@ The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tb
 The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 2 threads, on commit d43080d, which adds the split penalty sum and trailing clip (Whole builds, below). Their latest paths are the pair skid register into the pair FIFO through the query gap (``flt_small``) and the query length of ``tctx_q`` through the trailing clip into ``trail_clip_q`` (``flt_large``). After the split that path is still 36 cells deep, with a ripple chain of full adders in each half. On f5938ad ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path. On d2a2e22, with the penalty sum split, it met by 10 ps on ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``, and the penalty sum was at +83 ps. The small rows of the other five units were not run again on this RTL.
 
 
-The rows of ``flt_small``, ``flt_large``, ``gpf_small`` and ``gpf_large`` were measured again with the streamed edit-distance reader and its pass map (microarchitecture specification, Edit-distance items), by ``make synth SYNTH_ONLY="flt_large flt_small gpf_large gpf_small"`` on 2 threads. The filter gained about 6,200 registers, mostly the reader's tag, taken and record queues and the pair writer's queue of returned words, and the pass map's register files (one ``fakeregfile_128x64`` in the small build, four in the large). The path finder gained the record writer's 162 bits of length codes and the pair result's codes. No path of the reader or the fold is among the latest paths: ``flt_large`` ends on the mapping quality's ``recip_q`` into ``high_q`` (+29 ps, 33 cells) and ``flt_small`` on the alignment walk's ``next_chain_q`` into ``s2_q_len_q`` (+44 ps, 30 cells).
+The rows of ``flt_small``, ``flt_large``, ``gpf_small`` and ``gpf_large`` were measured again with the streamed edit-distance reader and its pass map (microarchitecture specification, Edit-distance items), by ``make synth SYNTH_ONLY="flt_large flt_small gpf_large gpf_small"`` on 2 threads. The filter gained about 6,200 registers, mostly the reader's tag, taken and record queues and the pair writer's queue of returned words, and the pass map's register files (one ``fakeregfile_128x64`` in the small build, four in the large). The path finder gained the record writer's 162 bits of length codes and the pair result's codes. No path of the reader or the fold is among the four latest paths of either run.
 
 Failing paths
 -------------
