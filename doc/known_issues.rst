@@ -106,6 +106,7 @@ Timing and layout:
 Verification:
 
 - The filter's unit testbench fails on seed 37, which is not in ``dv/tests.list``, with a CIGAR run of length -4. It fails the same way on the RTL before the pipelined buffer, and whether the testbench or the design is at fault was not found.
+- ``flt_vl`` failed in the same way (a CIGAR run of length -2 on its first tile, ``line``) while the testbench's port 2 model still drew random numbers in every cycle, which gave the simulator of that row other tiles. With the model drawing none at full grant it passes. The failing tile was not run on the RTL before the streamed edit-distance reader, and it has no multi-path pair, so the reader makes no read in it.
 - ``top_abort`` and ``top_reset_phases`` find a tile's phase by polling counters every 5 to 10 cycles with a bounded wait, so a timing change that moves a job's phases can make them fail with "phase not seen" rather than on a wrong record.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.

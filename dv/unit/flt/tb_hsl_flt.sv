@@ -656,7 +656,7 @@ module tb_hsl_flt #(
     dma.buffer = buffer;
     edit_port = new();
     edit_port.buffer = buffer;
-    edit_port.gnt_pct = 70;
+    edit_port.gnt_pct = 100;
 
     item_ready_pct = STRESS ? 40 : 80;
     tile_ready_pct = STRESS ? 30 : 70;

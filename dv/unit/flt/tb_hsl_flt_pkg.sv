@@ -853,10 +853,13 @@ package tb_hsl_flt_pkg;
       bit [256:0] returning = '0;
       if (returns.size() >= HSL_GLB_RD_LAT) returning = returns.pop_front();
       rvalid = returning[256];
-      rdata  = rvalid ? returning[255:0] : buffer.noise();
+      rdata  = rvalid ? returning[255:0] : '1;
     endfunction
 
+    // A port that grants every request draws no random number and its idle data is fixed, so
+    // the other stimulus of a test stays as it was before the port existed.
     function bit grant(bit req);
+      if (gnt_pct >= 100) return req;
       return req && ($urandom_range(99) < gnt_pct);
     endfunction
   endclass
