@@ -118,7 +118,6 @@ Weaknesses
 Design:
 
 - The first anchor of linear chaining issues ``HSL_GLB_RD_LAT`` + 2 cycles after the LC command is taken, because the anchor stream starts its reads then (review finding PB-9). The 3-cycle mode switch is measured to the command.
-- The small build carries the walked-run store (two RAMs, about 6,000 registers) although its one walker never writes it (review finding RS-4).
 - Each path lane keeps its own word store, so a bubble whose paths go to both lanes reads its shared words twice (review finding PF2-2).
 - The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
 - A long edit-distance item can wait in a busy row's second slot behind another long item while the filter still supplies items (microarchitecture specification, Rows and items).
@@ -142,8 +141,6 @@ Timing and layout:
 
 Verification:
 
-- The filter's unit testbench fails on seed 37, which is not in ``dv/tests.list``, with a CIGAR run of length -4. It fails the same way on the RTL before the pipelined buffer, and whether the testbench or the design is at fault was not found.
-- ``top_abort`` and ``top_reset_phases`` find a tile's phase by polling counters every 5 to 10 cycles with a bounded wait, so a timing change that moves a job's phases can make them fail with "phase not seen" rather than on a wrong record.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
 - Counter 44 is checked only against the sum of the mode switch gaps, counter 45 is exact only while the completion ring never fills, and counters 37 to 39 are held only to the cycle counter, because none of them is visible at a unit port.

@@ -70,7 +70,7 @@ Directed tests
    * - ``pea_sbuf_s1``, ``pea_sbuf_s2``, ``pea_sbuf_vl``
      - random items of up to 2,048 bases per side and random diagonals through the extension lanes and sequence buffer of one row, with directed items for an empty side after reset, a full item written into the freed slot from the take, identical sides ending at and around chunk and word boundaries, a pass dropped by the row and a reset during a refill. Every extended offset is checked against a base-by-base run, the lane reads of every pass against the most that the window rule of the microarchitecture specification allows, and the cycles of every pass without a miss against the lanes' compare count.
    * - ``tbk_store_s1``, ``tbk_store_s2``, ``tbk_store_small_s1``, ``tbk_store_vl``
-     - the traceback unit testbench (rows, scratchpad and ``hsl_tbk``) with item 2 of a tile kept off its row until the walked-run store has been full for 300 cycles, behind 157 items of one entry (every slot taken) or behind 117 items of 40 to 90 bases with 14% substitutions (every page taken). In a third kind of tile of 72 items the held item enters its row once the store has been full for 100 cycles and RELEASE follows while it computes. Every run and penalty is checked against the reference model, ``hsl_tbk_store_chk`` checks every stored entry back in order, and the cycle watchdog ends a hang. The 16-row rows fail unless the store was full of items and of pages and a RELEASE met a full store. The small build has one walker, which only ever takes the lowest item not yet walked, so its store stays empty and the row checks that nothing hangs.
+     - the traceback unit testbench (rows, scratchpad and ``hsl_tbk``) with item 2 of a tile kept off its row until the walked-run store has been full for 300 cycles, behind 157 items of one entry (every slot taken) or behind 117 items of 40 to 90 bases with 14% substitutions (every page taken). In a third kind of tile of 72 items the held item enters its row once the store has been full for 100 cycles and RELEASE follows while it computes. Every run and penalty is checked against the reference model, ``hsl_tbk_store_chk`` checks every stored entry back in order, and the cycle watchdog ends a hang. The 16-row rows fail unless the store was full of items and of pages and a RELEASE met a full store. The small build has one walker and no store, so its row checks that nothing hangs.
    * - ``pea_group``
      - the 16 direct PEs of the rescan lane, as the lane connects them: random anchors and jobs, each held for a run of up to 12 rows of far predecessors streamed one row per cycle with gaps. Valid flags and transition scores of every row are checked five cycles after it enters against equation 1 of the chaining reference.
    * - ``top_heap_overflow``
@@ -110,7 +110,7 @@ Directed tests
    * - ``top_three_jobs``
      - three jobs with different penalties and bins and short tiles, every record and completion
    * - ``top_abort``
-     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. Compute phases are found by polling the counters through the registers.
+     - abort of an unfetched job, of a fetched job waiting behind a running one, of a waiting job whose descriptor fails its checks, of a running job in each phase of its first tile (load, chaining, graph chaining, edit distance, alignment, writeback) and of a completed job, each followed by a job on the same image. A compute phase is found in the cycle the filter takes its execute command (LC, GC, EDIT or ALIGN), which ``hsl_tb_phase_probe`` sees at the filter's command port.
    * - ``top_abort_late``
      - an abort of a job whose records are written while its completion waits on a full two-entry completion ring, which must have no effect (the job completes OK and ABORT_STATUS reads 0), then an abort of a job after an error response on its image prefetch while an earlier job still runs, which must complete as ABORTED, and a job on the same image once the memory answers
    * - ``top_record_errors``
@@ -124,7 +124,7 @@ Directed tests
    * - ``top_reset``
      - reset in mid-traffic and a register access in the first cycle after the synchronized reset
    * - ``top_reset_phases``
-     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
+     - reset in each phase of a job (load, chaining, graph chaining, edit distance, alignment, writeback, completion), found as in ``top_abort``, a register read issued after edge 2 and accepted at edge 3, then a clean job with a memory that answers every request at the earliest cycle
    * - ``top_long_items``
      - three jobs of designed reads whose items reach the specification's 2,048 bases per side. Step items of up to 1,000 bases on one vertex carry substitutions at item positions 15 and 16, 63 and 64, 111 to 113 and 127 and 128, indels there that put the two sides on different 64-base chunks, gaps of 8 to 16 bases, and items of 127, 128, 256 and 384 bases that end on or beside a 128-base word. Bridges across interior vertices have 2,048 bases on both sides, exact and with substitutions at the vertex joint and on the last base, 2,047 against 2,048, 2,049 on either side or both (overflow, status OK with flag OVERFLOW), sides of 300 against 1,300 and 1,400 against 1,500, an empty side against 12 bases on either side, 2,049 query bases against an empty path, and sides of 64 and 192 bases whose last base is substituted. Listed bubbles give edit-distance items of 2,048 bases, of 2,049 (overflow, the shorter allele wins on path distance), of 1,000 bases with differences at chunk edges, and of 360 and 400 edits. Every record is checked against the model.
    * - ``top_mode_mix``
