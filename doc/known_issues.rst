@@ -40,9 +40,6 @@ The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, 
    * - ``dma_all_s1``
      - 701, 901, 1801
      - ``rd3 tag 6 addr 000000052ed3f380 beats 7 extra fill write at 000049e8``
-   * - ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``
-     - 401; 202, 902, 1502; 603, 1403
-     - ``idle after traffic: register 00c read 00000005, expected 00000000``
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
      - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``

@@ -922,6 +922,23 @@ module tb_hsl_cmd #(
     end
   endtask
 
+  // The host finds an entry by its phase bit as soon as it is written, so it
+  // can move CQ_HEAD past CQ_TAIL while the entry's B response is still on
+  // its way. Wait for CQ_TAIL to catch up before reading the idle STATUS.
+  task automatic wait_tail(int limit = 100);
+    bit [31:0] tail;
+    int tries;
+    tries = 0;
+    do begin
+      reg_read(REG_CQ_TAIL, tail);
+      if (int'(tail) == host_cq_head % (1 << cq_log2)) return;
+      wait_cycles(5);
+      tries++;
+    end while (tries < limit);
+    $display("FAIL: CQ_TAIL %0d never reached CQ_HEAD %0d", tail, host_cq_head % (1 << cq_log2));
+    errors++;
+  endtask
+
   int cq_full_cycles = 0;
   int job_done_pulses = 0;
 
@@ -1227,6 +1244,7 @@ module tb_hsl_cmd #(
     test_random_traffic(60);
     test_aborts();
     test_random_traffic(20);
+    wait_tail();
     expect_reg(REG_STATUS, 32'h0, "idle after traffic");
     test_reset_mid_traffic();
     configure();
