@@ -37,9 +37,6 @@ The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, 
    * - ``glb_small_s2``
      - 10 of 20 (402, 702, 802, ...)
      - ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after PASS
-   * - ``dma_all_s1``
-     - 701, 901, 1801
-     - ``rd3 tag 6 addr 000000052ed3f380 beats 7 extra fill write at 000049e8``
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
      - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``

@@ -293,15 +293,21 @@ package tb_hsl_dma_pkg;
     endfunction
 
     // A granted fill write. Client 2 fills the lower half of the buffer
-    // address range used by the test and client 3 the upper half.
+    // address range used by the test and client 3 the upper half. The next
+    // request of a client can write before the done of the one ahead of it
+    // is taken, so the write belongs to the oldest request still short of
+    // beats.
     function void fill_write(int unsigned glb_addr, logic [255:0] data);
       int c = (glb_addr >= 16'h4000) ? 3 : 2;
+      int index = 0;
       dma_req req;
       if (rd_q[c].size() == 0) begin
         fail($sformatf("fill write at %h with no rd%0d request", glb_addr, c));
         return;
       end
-      req = rd_q[c][0];
+      while (index < rd_q[c].size() - 1 && rd_q[c][index].done_beats >= rd_q[c][index].beats)
+        index++;
+      req = rd_q[c][index];
       fill_beats++;
       if (req.done_beats >= req.beats) begin
         fail($sformatf("%s extra fill write at %h", req.name(), glb_addr));
