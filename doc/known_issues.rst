@@ -12,6 +12,8 @@ Failing tests
 
    * - test
      - reason
+   * - ``gpf_rates_s1701``
+     - search pace of 9.04 cycles per extract-min on the dense bin of seed 1701 against 9 (missed target). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.33 to 9.04. The pair results equal the model.
    * - ``perf_lc_repeat_small``
      - chaining rate on the tandem-repeat tile below 0.9 anchors per cycle (missed targets). The record equals the model.
    * - ``perf_rows_large``, ``perf_rows_short_large``
@@ -46,9 +48,6 @@ The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, 
    * - ``flt_stress_s4``
      - 1304
      - ``body_slverr: tile result: status is 0, expected 3``
-   * - ``gpf_rates``
-     - 1701
-     - ``the search is slower than one extract-min per 9 cycles``
 
 Missed targets
 --------------
