@@ -636,6 +636,7 @@ module tb_hsl_flt #(
   initial begin
     flt_case cases[$];
     flt_case c;
+    int body_errors[2];
 
     env = new();
     gen = new();
@@ -707,12 +708,23 @@ module tb_hsl_flt #(
       if (!found) flt_log::error("no tile whose record body passes one word");
       else cases.push_back(c);
     end
-    c = gen.make("body_slverr", 4, 40);
-    c.body_resp = HSL_RESP_SLVERR;
-    cases.push_back(c);
-    c = gen.make("body_decerr", 4, 40);
-    c.body_resp = HSL_RESP_DECERR;
-    cases.push_back(c);
+    // A tile that writes no body (an unmapped one) would never see its body
+    // error, so the body error cases are drawn until the record has a body.
+    body_errors = '{HSL_RESP_SLVERR, HSL_RESP_DECERR};
+    foreach (body_errors[e]) begin
+      int tries;
+      bit found;
+      tries = 0;
+      found = 0;
+      do begin
+        c = gen.make(e == 0 ? "body_slverr" : "body_decerr", 4, 40);
+        c.body_resp = body_errors[e];
+        c.compute();
+        found = !c.is_unmapped && !c.bad_order && !c.ir_overflow && c.record_body_words() > 0;
+      end while (!found && ++tries < ORDER_TRIES);
+      if (!found) flt_log::error("no tile whose record has a body");
+      else cases.push_back(c);
+    end
     c = gen.make("header_slverr", 4, 40);
     c.header_resp = HSL_RESP_SLVERR;
     cases.push_back(c);
