@@ -42,12 +42,8 @@ The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, 
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
      - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``
-   * - ``flt_s2``, ``flt_small_s6``
-     - 702, 902; 206, 306, 506
-     - a goal of the test not reached on that seed: ``no overflowed edit-distance result``, ``no anchor pair of order kind 2 in 400 tiles``, ``no record was truncated at its capacity``
-   * - ``flt_stress_s4``
-     - 1304
-     - ``body_slverr: tile result: status is 0, expected 3``
+
+The sweep also failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds. In each the testbench was at fault, and it was corrected. Seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own. ``gpf_rates`` on seed 1701 is a missed target and is listed above as ``gpf_rates_s1701``.
 
 Missed targets
 --------------

@@ -17,7 +17,7 @@ module tb_hsl_flt #(
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int OP_CYCLES = 200000;
-  localparam int ORDER_TRIES = 400;  // tiles drawn to find an anchor pair of one order kind
+  localparam int ORDER_TRIES = 4000;  // tiles drawn to find an anchor pair of one order kind
 
   `include "tb_hsl_flt_dut.svh"
   );
