@@ -12,6 +12,8 @@ Failing tests
 
    * - test
      - reason
+   * - ``gpf_rates_s1701``
+     - search pace of 9.04 cycles per extract-min on the dense bin of seed 1701 against 9 (missed target). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.33 to 9.04. The pair results equal the model.
    * - ``perf_lc_repeat_small``
      - chaining rate on the tandem-repeat tile below 0.9 anchors per cycle (missed targets). The record equals the model.
    * - ``perf_rows_large``, ``perf_rows_short_large``
@@ -37,24 +39,11 @@ The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, 
    * - ``glb_small_s2``
      - 10 of 20 (402, 702, 802, ...)
      - ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after PASS
-   * - ``dma_all_s1``
-     - 701, 901, 1801
-     - ``rd3 tag 6 addr 000000052ed3f380 beats 7 extra fill write at 000049e8``
-   * - ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``
-     - 401; 202, 902, 1502; 603, 1403
-     - ``idle after traffic: register 00c read 00000005, expected 00000000``
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
      - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``
-   * - ``flt_s2``, ``flt_small_s6``
-     - 702, 902; 206, 306, 506
-     - a goal of the test not reached on that seed: ``no overflowed edit-distance result``, ``no anchor pair of order kind 2 in 400 tiles``, ``no record was truncated at its capacity``
-   * - ``flt_stress_s4``
-     - 1304
-     - ``body_slverr: tile result: status is 0, expected 3``
-   * - ``gpf_rates``
-     - 1701
-     - ``the search is slower than one extract-min per 9 cycles``
+
+The sweep also failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds. In each the testbench was at fault, and it was corrected. Seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own. ``gpf_rates`` on seed 1701 is a missed target and is listed above as ``gpf_rates_s1701``.
 
 Missed targets
 --------------
