@@ -32,64 +32,130 @@ Unit map
 Global buffer addressing
 ------------------------
 
-Global buffer addresses are word addresses of 32 B words. The upper five bits select the physical bank and the lower ``GLB_ROW_W`` bits the word in the bank (10 in the large build, 8 in the small). A job's split gives per half the bank counts A, I, S and T of the anchor, IR, sequence and topology banks, with 2(A+I+S+T) = 32. Banks are assigned in this order, each logical bank taking its two halves back to back: anchor half 0 at bank 0, anchor half 1 at bank A, IR half 0 at 2A, IR half 1 at 2A+I, sequence halves at 2A+2I and 2A+2I+S, topology halves at 2A+2I+2S and 2A+2I+2S+T. A half is therefore a contiguous range of word addresses, and ``hsl_glb_map`` turns a split and a half into a base address and a word count. ``hsl_seq`` hands each unit the bases of its tile's halves in the tile context.
+Global buffer addresses are word addresses of 32 B words. The upper five bits select the physical bank and the lower ``GLB_ROW_W`` bits the word in the bank (10 in the large build, 8 in the small). The upper two bits of the bank number select one of four bank groups, so group g holds banks 8g to 8g+7 (``HSL_GLB_GROUPS``, ``HSL_GLB_GROUP_BANKS``). A job's split gives per half the bank counts A, I, S and T of the anchor, IR, sequence and topology banks, with 2(A+I+S+T) = 32. Banks are assigned in this order, each logical bank taking its two halves back to back: anchor half 0 at bank 0, anchor half 1 at bank A, IR half 0 at 2A, IR half 1 at 2A+I, sequence halves at 2A+2I and 2A+2I+S, topology halves at 2A+2I+2S and 2A+2I+2S+T. A half is therefore a contiguous range of word addresses, and ``hsl_glb_map`` turns a split and a half into a base address and a word count. ``hsl_seq`` hands each unit the bases of its tile's halves in the tile context. A half may span two groups, which only changes where its words sit.
 
-Each of the seven ports has ``req``, ``we``, ``addr``, ``wdata`` and ``gnt``, and returns ``rvalid`` with ``rdata`` exactly ``HSL_GLB_RD_LAT`` (4) cycles after a granted read. A port keeps ``req`` and its payload until ``gnt``. A port may issue a new request every cycle. Among requests to one bank the oldest waiting one wins, so a request waits at most six grants on its bank.
+Every port has ``req``, ``addr`` and ``gnt``. A port carries only the directions that its owner uses, and the directions are fixed in ``hsl_defs.vh`` (``HSL_GLB_PORT_READS``, ``HSL_GLB_PORT_WRITES``). A port that reads returns ``rvalid`` with ``rdata`` exactly ``HSL_GLB_RD_LAT`` (5) cycles after each of its granted reads. A request on a port that only reads is a read, and one on the port that only writes is a write. Only the ports that do both have ``we``. A port keeps ``req`` and its payload until ``gnt``, and may issue a new request every cycle. Among requests to one bank the oldest waiting one wins, so a request waits at most six grants on its bank.
 
 .. list-table:: Global buffer ports
    :header-rows: 1
 
    * - port
      - owner
+     - directions
      - use
    * - 0
      - hsl_dma
+     - write
      - fill writes of the load and prefetch clients
    * - 1
      - hsl_dma
+     - read
      - source reads of the record write client
    * - 2
      - hsl_pea
+     - read
      - anchor stream (two anchors per word)
    * - 3
      - hsl_gpf
+     - read, write
      - arc cache fills, vertex table reads, path record writes, chain table reads
    * - 4
      - hsl_seq feeder
+     - read
      - query bases
    * - 5
      - hsl_seq feeder
+     - read
      - path records and path bases, bubble table
    * - 6
      - hsl_flt
+     - read, write
      - anchor links, chain table, CIGAR runs from hsl_tbk, record assembly
+
+The buses of ``hsl_glb`` hold the ports of one direction in port order, so ``wdata`` has three words (ports 0, 3 and 6), ``rvalid`` and ``rdata`` have six (ports 1 to 6) and ``we`` has two bits (ports 3 and 6). The place of each port in these buses is named in ``hsl_defs.vh`` (for example ``HSL_GLB_RD_POS_GPF``). The owners keep their full port, and the top level leaves the unused payload of a port unconnected and ties its unused returns to zero.
+
+.. list-table:: Ports of hsl_glb
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``req``
+     - in
+     - 7
+     - request of each port
+   * - ``we``
+     - in
+     - 2
+     - write enable of ports 3 and 6
+   * - ``addr``
+     - in
+     - 7 x 16
+     - word address of each port
+   * - ``wdata``
+     - in
+     - 3 x 256
+     - write data of ports 0, 3 and 6
+   * - ``gnt``
+     - out
+     - 7
+     - grant of each port, in the cycle of the request
+   * - ``rvalid``
+     - out
+     - 6
+     - read word valid on ports 1 to 6
+   * - ``rdata``
+     - out
+     - 6 x 256
+     - read word of ports 1 to 6
+   * - ``glb_prf_conflict``
+     - out
+     - 1
+     - some port requests without a grant in this cycle
 
 Buffer access pipeline
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The banks are spread over the unit, so no wire runs from a port to a bank and back in one cycle. The bank arbiters sit at the port side of the unit, where ``req`` and ``gnt`` stay short, and ``gnt`` is given in the cycle of the request as before. From there every access takes the same four register stages:
+The buffer is built as four bank groups around a port side. A group holds the macros of its eight banks, the request select in front of each bank and the read-return mux of each read port behind them, and is placed as one cluster. The port side holds the seven ports, the 32 bank arbiters and a request register and a read register per port. The port side and every group are joined by one registered stage in each direction, so between a group and the port side exactly one request per port and one read word per read port cross, and no wire runs from a port to a bank, or from a bank to a port, within one cycle.
+
+The bank arbiters sit at the port side, where ``req`` and ``gnt`` stay short, and ``gnt`` is given in the cycle of the request from ``req`` and ``addr`` alone. From there every access takes the same five register stages, whatever its port and its bank:
 
 .. list-table:: Stages of one access granted in cycle t
    :header-rows: 1
 
    * - cycle
+     - place
      - stage
    * - t
-     - arbitration, the granted request is registered per bank
+     - port side
+     - arbitration, and the granted request (valid, address, write flag and write data) is registered at its port
    * - t+1
-     - the registered request reaches its bank, and the bank's macro takes the access at the end of the cycle
+     - port side to group
+     - the request crosses to the groups and is registered at the input of the group that holds its bank
    * - t+2
-     - the macro's read word is registered at the bank
+     - group
+     - each bank selects the request addressed to it, and its macro takes the access at the end of the cycle
    * - t+3
-     - the word crosses to the port through the bank select and is registered at the port
+     - group
+     - the macro's read word passes the group's return mux for its port and is registered at the group's output
    * - t+4
+     - group to port side
+     - the word crosses to the port side, where the port takes the word of its read's group, and is registered at the port
+   * - t+5
+     - port side
      - ``rvalid`` and ``rdata`` at the port
 
-Every bank still completes one access per clock and starts a new one every clock, so each port keeps one access per cycle, and only the read latency seen at a port grows. Reads of one port return in grant order. Each bank arbiter keeps a total order of its seven ports by the time since each was last served, starting in port order at reset, so two requests never tie and the oldest is always defined. There is no ready on the return path: a granted read returns its word in cycle t+4 whatever its client is doing, so a client that stops early (abort, RELEASE, a tile end, a mode switch) counts the reads it has in flight and drops their words, and starts no read whose word it could take for an earlier one. A read counts as in flight from its request, not from its grant, because a port keeps ``req`` until ``gnt`` and a request still waiting for its bank will be granted and return a word after the client has stopped. Queues are sized for the latency plus the wait for a bank, which is at most six grants.
+Every bank still completes one access per clock and starts a new one every clock, so each port keeps one access per cycle, and only the read latency seen at a port grows. Each port sends at most one request per cycle, so a group's input holds one request per port, and a group returns at most one word per read port per cycle. A group needs no arbitration of its own, because the bank arbiters have already made the requests of each bank exclusive. Reads of one port return in grant order, whichever groups they go to. Each bank arbiter keeps a total order of its seven ports by the time since each was last served, starting in port order at reset, so two requests never tie and the oldest is always defined.
 
-Reset clears the valid bits of every stage, so no ``rvalid`` appears for a read granted before reset, and a write granted within the four cycles before reset may or may not reach its bank. The contents of the buffer and the scratchpad are undefined after reset, and no unit reads a word of an area that it has not written, or been handed, since reset. ``hsl_glb_chk`` marks every word of its copy unknown at reset and checks a read only against a known word. Clients with independent reads issue them back to back and size their queues for the latency times their rate, so the latency is paid once per dependent step and not once per read.
+There is no ready on the return path. A granted read returns its word in cycle t+5 whatever its client is doing, so a client that stops early (abort, RELEASE, a tile end, a mode switch) counts the reads it has in flight and drops their words, and starts no read whose word it could take for an earlier one. A read counts as in flight from its request, not from its grant, because a port keeps ``req`` until ``gnt`` and a request still waiting for its bank will be granted and return a word after the client has stopped. Clients with independent reads issue them back to back and size their queues and owner registers from ``HSL_GLB_RD_LAT``, for the latency times their rate plus the wait for a bank, which is at most six grants. The latency is then paid once per dependent step and not once per read.
 
-Write visibility is set by the grant. Every port reaches every bank through the same stages, so the accesses of one bank take effect in their grant order. A write granted in cycle t is seen by every read of any port granted in cycle t+1 or later, and a read granted before it returns the old word. A unit that hands an area of the buffer to another unit signals the hand-over no earlier than the cycle after the grant of the last write of that area, never when a write is merely accepted into a queue of its own. ``hsl_glb_chk`` keeps a copy of every bank, written at each write grant, and checks every read word against the copy as it stood at the read's grant.
+Reset clears the valid bits of every stage, so no ``rvalid`` appears for a read granted before reset, and a write granted within the two cycles before reset may or may not reach its bank. The contents of the buffer and the scratchpad are undefined after reset, and no unit reads a word of an area that it has not written, or been handed, since reset. ``hsl_glb_chk`` marks every word of its copy unknown at reset and checks a read only against a known word.
+
+Write visibility
+~~~~~~~~~~~~~~~~
+
+Write visibility is set by the grant. Every port reaches every bank through the same stages, so the accesses of one bank take effect at its macro in their grant order, two cycles after each grant. A write granted in cycle t is seen by every read of any port granted in cycle t+1 or later, and a read granted before it returns the old word. This holds across groups and ports alike: a port can read in cycle t+1 a word that another port's write was granted in cycle t, whichever group holds it. A unit that hands an area of the buffer to another unit signals the hand-over no earlier than the cycle after the grant of the last write of that area, never when a write is merely accepted into a queue of its own. ``hsl_glb_chk`` keeps a copy of every bank, written at each write grant, and checks every read word against the copy as it stood at the read's grant.
 
 .. list-table:: Hand-overs through the buffer
    :header-rows: 1
@@ -114,6 +180,8 @@ Write visibility is set by the grant. Every port reaches every bank through the 
      - ``hsl_gpf`` (3)
      - chain table
      - ``flt_gpf_chain_count``, which counts a chain word from the cycle after its grant
+
+A topology half's tag becomes valid on the done of its prefetch (``rd_done_valid[1]``), which ``hsl_dma`` raises in the cycle after the grant of the request's last fill write. The reorder buffer hands the beats of a request to port 0 in address order, so the burst that returns last from memory need not be the last one written, and the words of later addresses can still wait in the reorder buffer or in the buffer's stages when it arrives. The tag therefore never follows the memory's last beat, and the first tile's search reads the image only through a valid tag.
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
@@ -167,7 +235,7 @@ Job and tile flow
 
 ``hsl_seq`` reports each tile once on ``seq_cmd_tile`` (status, error code and class, record bytes) and then the job once on ``seq_cmd_job``, after its last tile. ``hsl_cmd`` builds the completion entry from these, writes it in submission order and frees the slot when the entry's B response has arrived. Tiles can finish out of index order, and the job status TILE_ERRORS from ``hsl_seq`` names the tile that failed first in time. ``hsl_cmd`` therefore takes the status alone from it and fills the error code and class from its own record of the lowest failed tile index.
 
-A tile result leaves ``hsl_seq`` only once the job's topology half is valid, including the result of a tile that never runs. ``hsl_seq`` watches the fill writes of port 0 (``glb_fill_valid``, ``glb_fill_addr`` and the magic field of the write data) for the word written at the base of a loading topology half, and a half turns valid only if that word holds the image magic and every beat came back OKAY. A bad magic fails the loading job like a prefetch error, with code BIN_FORMAT.
+A tile result leaves ``hsl_seq`` only once the job's topology half is valid, including the result of a tile that never runs. ``hsl_seq`` watches the fill writes of port 0 (``glb_fill_valid``, ``glb_fill_addr`` and the magic field of the write data) for the word written at the base of a loading topology half, and a half turns valid on the prefetch's done, only if that word holds the image magic and every beat came back OKAY (Write visibility). A bad magic fails the loading job like a prefetch error, with code BIN_FORMAT.
 
 Execute operations
 ------------------
