@@ -61,7 +61,7 @@ Missed targets
    * - layout of ``hsl_spad`` with its 16 slices in the large build
      - every net routed, no negative slack at WC and BC
      - stopped in clock tree repair at -1,961 ps setup
-     - with the slices as blocks and the unit's ports on the edge of a 1,236 um die, the paths from the edge to the slices dominate, which the build does not have, because each slice sits beside its row. ``spad_slice_large`` and ``spad_net_large`` pass. ``make pnr-runs PNR_ONLY=spad_large``.
+     - with the slices as blocks and the unit's ports on the edge of a 1,236 um die, the paths from the edge to the slices dominate, which the build does not have, because each slice sits beside its row. ``spad_slice_large`` and ``spad_net_large`` pass and sign off the unit, and the whole-unit run is no longer in ``make pnr`` (synthesis specification, Layout).
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not run

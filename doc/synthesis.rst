@@ -551,7 +551,7 @@ The small build is laid out whole (``hsl_top_small``), and a hierarchical layout
 - ``pea_row_large``: one row controller (``hsl_pea_row``) with its sequence buffer and four extension lanes. There is one per row.
 - ``pea_chain_large``: the chaining control (``hsl_pea_chain`` with 16 rows) with the rescan lane and the far store.
 
-The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of these runs. Line ``pea_glue_small`` lays them out at the small build's four rows, around the chaining control and the PE array as hardened blocks (Hardened blocks, below). ``hsl_pea_chain`` does not elaborate with one row, and the PE array of 16 rows is too large for a block run here, so the glue has no large-build line. ``hsl_spad`` of the large build places its 16 row slices as blocks (``spad_slice_large``) around the traceback network. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. ``make pnr-runs`` runs the same lines without the gate-level checks. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures, the core count and the wall time of each stage.
+The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of these runs. Line ``pea_glue_small`` lays them out at the small build's four rows, around the chaining control and the PE array as hardened blocks (Hardened blocks, below). ``hsl_pea_chain`` does not elaborate with one row, and the PE array of 16 rows is too large for a block run here, so the glue has no large-build line. ``hsl_spad`` of the large build is laid out as its row slice (``spad_slice_large``) and its traceback network (``spad_net_large``), because each slice is placed beside its PE row. The runs are the lines of ``syn/layout/runs.list``, smallest first, and ``make pnr PNR_ONLY="cmd_large top_small"`` runs a subset. ``make pnr-runs`` runs the same lines without the gate-level checks. Each run writes ``build/pnr/<run>/``, and ``build/pnr/summary.rst`` collects the figures, the core count and the wall time of each stage.
 
 Setup
 ~~~~~
@@ -632,7 +632,7 @@ Notes on the runs:
 - ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps.
 - ``spad_slice_large`` is one row slice of the pipelined scratchpad, whose unit tests ``spad_s1`` and ``spad_eight_s2`` pass, laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
 - ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
-- ``spad_large`` places the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
+- ``spad_large`` placed the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It is not a sign-off run and is no longer a line of ``syn/layout/runs.list``, so ``make pnr`` leaves it out. The scratchpad of the large build is signed off by ``spad_slice_large`` and ``spad_net_large``. The run was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
 - ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) was started on the 1-cycle RTL with the run-time settings of the config, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``). It was in the resizing step after global placement when it was stopped, so no routed figure, DRC count or equivalence check exists for it. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled.
 
 Hardened blocks
@@ -648,7 +648,7 @@ A run can place other runs as hardened blocks. The last column of ``syn/layout/r
 
 Within a block, ports are still timed against the 500 ps budgets of the SDC. In the parent, the real paths between blocks are timed through the models, so a wire between two units is checked once, end to end, and not in two halves.
 
-``spad_large`` is the one parent run made so far. Its flow reached clock tree synthesis with the 16 slice blocks placed and powered, so the abstracts, the black-box synthesis and the supply grids work together, but the run showed two points to settle before the next parent run:
+``spad_large``, since taken out of the list, is the one parent run made so far. Its flow reached clock tree synthesis with the 16 slice blocks placed and powered, so the abstracts, the black-box synthesis and the supply grids work together, but the run showed two points to settle before the next parent run:
 
 - The core of a parent is sized at its utilization over the whole area of its blocks, so 50% left half of a 1,236 um die empty and stretched every wire from the pins to the blocks. A parent with large blocks needs a higher utilization.
 - The parent's port clock takes the mean insertion delay of every clock pin, and in ``spad_large`` that mean (1,556 ps) came from a tree of 847 to 1,577 ps, which reaches the blocks' own trees through their models.
