@@ -52,9 +52,9 @@ Every port has ``req``, ``addr`` and ``gnt``. A port carries only the directions
      - read
      - source reads of the record write client
    * - 2
-     - hsl_pea
+     - hsl_pea, hsl_flt
      - read
-     - anchor stream (two anchors per word)
+     - anchor stream of chaining mode (two anchors per word), pair list and path records of the edit-distance reader
    * - 3
      - hsl_gpf
      - read, write
@@ -70,7 +70,7 @@ Every port has ``req``, ``addr`` and ``gnt``. A port carries only the directions
    * - 6
      - hsl_flt
      - read, write
-     - anchor links, chain table, CIGAR runs from hsl_tbk, record assembly
+     - chain table, pair words of EDIT, reads of ALIGN, CIGAR runs from hsl_tbk, record assembly
 
 The buses of ``hsl_glb`` hold the ports of one direction in port order, so ``wdata`` has three words (ports 0, 3 and 6), ``rvalid`` and ``rdata`` have six (ports 1 to 6) and ``we`` has two bits (ports 3 and 6). The place of each port in these buses is named in ``hsl_defs.vh`` (for example ``HSL_GLB_RD_POS_GPF``). The owners keep their full port, and the top level leaves the unused payload of a port unconnected and ties its unused returns to zero.
 
@@ -173,7 +173,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
      - record body and header
      - the record write request, issued after the grant of the area's last write
    * - ``hsl_gpf`` (3)
-     - the feeder (5), ``hsl_flt`` (6)
+     - the feeder (5), ``hsl_flt`` (2)
      - path records
      - the pair result, sent after the grant of the record's last write
    * - ``hsl_flt`` (6)
@@ -185,7 +185,7 @@ A topology half's tag becomes valid on the done of its prefetch (``rd_done_valid
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
-The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. Every other reader of the filter (the record reads of EDIT and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The chain and pair reads of GC run back to back within their credits. The chain reader of ALIGN's item walk also reads back to back within its credits, and on a RELEASE it counts its reads in flight and drops their words (section Alignment items). Every other reader of the filter on port 6 (the pair writer of EDIT, and the back-pointer walk and record path of ALIGN) has one read outstanding and waits for its own ``rvalid``. The edit-distance reader reads the pair list and the path records on port 2 (section Edit-distance items).
 
 DMA clients
 -----------

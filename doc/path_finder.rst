@@ -85,7 +85,7 @@ When a pop of the target is found, the walk reads the parent links from the node
 
 The search stops when k paths are found, when its occupancy count is zero with nothing in flight, or when a node must be allocated in a full node store. At a stop, the insert queue and the stages behind the pop are emptied and the heap is cleared. A clear cancels every heap operation still in flight, so no key of one search reaches the next. Every stop waits for the walk and the record of a path found before it, and only then is the search done, so the next search never allocates a node that a walk still reads.
 
-Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds the grant, the buffer's read latency and a read-back to a read, about 7 cycles, and the adjacency prefetch (Arc cache) is there so that a pop rarely meets one. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (238 inserts) or 3 (654 extract-mins), and the search took 8.41 cycles per extract-min with 192 or more entries held, the heap being busy for 5,040 of 8,278 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
+Rates. With every request of the search ready, the heap takes one extract-min 3 cycles and one insert 2 cycles after the request before it. A settled pop takes about 5 cycles from its extract to the admission of its batch when both cache reads hit (vertex entry, then adjacency word, beside the 3-cycle distance check), and a discarded pop about 4, so with two or more kept inserts per pop the heap sets the pace. A miss adds the grant, the buffer's read latency and a read-back to a read, ``HSL_GLB_RD_LAT`` + 3 cycles, and the adjacency prefetch (Arc cache) is there so that a pop rarely meets one. The rates are measured by the rule of the algorithm specification (section "Heap rates"). On the dense bin of ``gpf_rates`` (``make test``), every measured interval was exactly 2 (238 inserts) or 3 (654 extract-mins), and the search took 8.41 cycles per extract-min with 192 or more entries held, the heap being busy for 5,040 of 8,278 such cycles. Most inserts of that bin are dropped at a full heap, so most pops have fewer than two kept inserts, and the search, not the heap, sets the pace there.
 
 Heap
 ----
@@ -146,7 +146,7 @@ The cache serves its requesters one at a time, and every buffer read of port 3 h
 Adjacency prefetch
 ~~~~~~~~~~~~~~~~~~
 
-A pop's settle is a dependent step, because its vertex entry names its edge words and its edge words give the inserts. With the buffer's read latency each of these reads that misses costs about 7 cycles, and on the dense bin of ``gpf_rates`` (``make test``) the search slowed from 9.39 to 10.2 cycles per extract-min before we added the prefetch. A probe bound to the cache for one run of that test counted 280 misses, almost all on the first use of a word, so a larger cache would not have helped. We fetch the lists of the next pops into the cache while the current pop runs.
+A pop's settle is a dependent step, because its vertex entry names its edge words and its edge words give the inserts. With the buffer's read latency each of these reads that misses costs ``HSL_GLB_RD_LAT`` + 3 cycles, and on the dense bin of ``gpf_rates`` (``make test``) the search slowed from 9.39 to 10.2 cycles per extract-min before we added the prefetch. A probe bound to the cache for one run of that test counted 280 misses, almost all on the first use of a word, so a larger cache would not have helped. We fetch the lists of the next pops into the cache while the current pop runs.
 
 - The heap's root and level 1 hold its two smallest keys, which are the next two pops unless a smaller key is inserted first. When either names a vertex other than the last two probed, the port probes the cache for that vertex's entry word.
 - A probe compares its tag in the cycle it is held. A miss starts a prefetch fill on port 3, which ranks after record writes and demand fills and, like them, keeps the port until it is granted. The returning word is written into the array in its own cycle, and a demand access waits for the next one.

@@ -188,7 +188,7 @@ Measurements
    * - ``perf_rows_short``
      - the rule and checks of ``perf_rows`` on a bin of short bubbles, whose items take a few tens of cycles each. The bin has 130 listed bubbles of two to four alleles of 1 to 14 bases between backbone vertices of 24 to 40 bases. The alleles of a bubble differ from its first allele by one substitution, insertion or deletion, and a bubble whose first allele has one base may have a zero-length allele. Two reads of 4,000 bases carry exact 15-mer anchors every 2 bases, so no allele holds an anchor, and K_gc is 1, so every pair spans exactly one bubble. The large build runs k = 4 with the split 2, 8, 1 and 5 banks (A, I, S, T) and the small build k = 2 with 2, 10, 1 and 3.
    * - ``seq_feed_rate``
-     - one path feed every 3.0 cycles or fewer (microarchitecture specification, Feed rate) on 64 back-to-back paths of 16 short bubbles of four paths, each path the suffix of the entry vertex, an allele of 0 to 14 bases and the prefix of the exit vertex, with every request granted and data four cycles after the grant. ``tb_hsl_seq_feed`` drives ``hsl_seq_feed`` alone and counts from the first path command taken to the last path done. It then feeds paths of up to nine stretches of up to 1,200 bases, some past the item limit, and more bubbles under random grants over two topology halves. Every feed's bases are checked against the records and the sequence area when its done arrives. ``seq_feed_small`` runs the same stimulus on four rows, where each row takes a new feed only after its last one is done, and prints the rate without checking it.
+     - one path feed every 3.0 cycles or fewer (microarchitecture specification, Feed rate) on 64 back-to-back paths of 16 short bubbles of four paths, each path the suffix of the entry vertex, an allele of 0 to 14 bases and the prefix of the exit vertex, with every request granted and data ``HSL_GLB_RD_LAT`` cycles after the grant. ``tb_hsl_seq_feed`` drives ``hsl_seq_feed`` alone and counts from the first path command taken to the last path done. It then feeds paths of up to nine stretches of up to 1,200 bases, some past the item limit, and more bubbles under random grants over two topology halves. Every feed's bases are checked against the records and the sequence area when its done arrives. ``seq_feed_small`` runs the same stimulus on four rows, where each row takes a new feed only after its last one is done, and prints the rate without checking it.
    * - ``gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
