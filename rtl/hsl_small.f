@@ -13,6 +13,7 @@ rtl/dma/hsl_dma.v
 rtl/dma/hsl_dma_rd.v
 rtl/dma/hsl_dma_split.v
 rtl/dma/hsl_dma_wr.v
+rtl/glb/hsl_glb_group.v
 rtl/glb/hsl_glb.v
 rtl/glb/hsl_glb_map.v
 rtl/seq/hsl_seq.v

@@ -46,7 +46,31 @@ localparam integer HSL_GLB_PORT_GPF = 3;
 localparam integer HSL_GLB_PORT_FEED_QUERY = 4;
 localparam integer HSL_GLB_PORT_FEED_PATH = 5;
 localparam integer HSL_GLB_PORT_TBK_FLT = 6;
-localparam integer HSL_GLB_RD_LAT = 4;  // grant cycle to rvalid cycle
+localparam integer HSL_GLB_RD_LAT = 5;  // grant cycle to rvalid cycle
+localparam integer HSL_GLB_GROUPS = 4;
+localparam integer HSL_GLB_GROUP_W = 2;
+localparam integer HSL_GLB_GROUP_BANKS = 8;
+localparam integer HSL_GLB_GROUP_BANK_W = 3;
+
+// Directions of the buffer ports, one bit per port
+localparam [6:0] HSL_GLB_PORT_READS = 7'b1111110;
+localparam [6:0] HSL_GLB_PORT_WRITES = 7'b1001001;
+localparam integer HSL_GLB_READ_PORTS = 6;
+localparam integer HSL_GLB_WRITE_PORTS = 3;
+localparam integer HSL_GLB_WE_PORTS = 2;  // ports that read and write
+
+// Place of a port in the read, write data and write enable buses
+localparam integer HSL_GLB_RD_POS_DMA_SRC = 0;
+localparam integer HSL_GLB_RD_POS_PEA = 1;
+localparam integer HSL_GLB_RD_POS_GPF = 2;
+localparam integer HSL_GLB_RD_POS_FEED_QUERY = 3;
+localparam integer HSL_GLB_RD_POS_FEED_PATH = 4;
+localparam integer HSL_GLB_RD_POS_TBK_FLT = 5;
+localparam integer HSL_GLB_WR_POS_DMA_FILL = 0;
+localparam integer HSL_GLB_WR_POS_GPF = 1;
+localparam integer HSL_GLB_WR_POS_TBK_FLT = 2;
+localparam integer HSL_GLB_WE_POS_GPF = 0;
+localparam integer HSL_GLB_WE_POS_TBK_FLT = 1;
 
 // PE ARRAY
 localparam integer HSL_PE_PER_ROW = 12;

@@ -179,15 +179,20 @@ module hsl_top #(
 
   // GLOBAL BUFFER PORTS
   wire [                           NP-1:0] glb_req;
-  wire [                           NP-1:0] glb_we;
   wire [                        NP*GA-1:0] glb_addr;
-  wire [                        NP*GD-1:0] glb_wdata;
   wire [                           NP-1:0] glb_gnt;
-  wire [                           NP-1:0] glb_rvalid;
-  // The fill port only writes, so its read data is left open.
+  // The buffer takes write data only from its writing ports and returns
+  // read data only to its reading ports, so the other payloads stay open.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [                           NP-1:0] glb_rvalid;
+  wire [                           NP-1:0] glb_we;
+  wire [                        NP*GD-1:0] glb_wdata;
   wire [                        NP*GD-1:0] glb_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [             HSL_GLB_WE_PORTS-1:0] glb_port_we;
+  wire [       HSL_GLB_WRITE_PORTS*GD-1:0] glb_port_wdata;
+  wire [           HSL_GLB_READ_PORTS-1:0] glb_port_rvalid;
+  wire [        HSL_GLB_READ_PORTS*GD-1:0] glb_port_rdata;
 
   // Fill writes are watched by the sequencer for the bin image header.
   wire                                     glb_fill_valid;
@@ -474,18 +479,40 @@ module hsl_top #(
   );
 
   // GLOBAL BUFFER
+  assign glb_port_we[HSL_GLB_WE_POS_GPF] = glb_we[HSL_GLB_PORT_GPF];
+  assign glb_port_we[HSL_GLB_WE_POS_TBK_FLT] = glb_we[HSL_GLB_PORT_TBK_FLT];
+  assign glb_port_wdata[HSL_GLB_WR_POS_DMA_FILL*GD+:GD] = glb_wdata[HSL_GLB_PORT_DMA_FILL*GD+:GD];
+  assign glb_port_wdata[HSL_GLB_WR_POS_GPF*GD+:GD] = glb_wdata[HSL_GLB_PORT_GPF*GD+:GD];
+  assign glb_port_wdata[HSL_GLB_WR_POS_TBK_FLT*GD+:GD] = glb_wdata[HSL_GLB_PORT_TBK_FLT*GD+:GD];
+
+  assign glb_rvalid[HSL_GLB_PORT_DMA_FILL] = 1'b0;
+  assign glb_rdata[HSL_GLB_PORT_DMA_FILL*GD+:GD] = {GD{1'b0}};
+  assign glb_rvalid[HSL_GLB_PORT_DMA_SRC] = glb_port_rvalid[HSL_GLB_RD_POS_DMA_SRC];
+  assign glb_rdata[HSL_GLB_PORT_DMA_SRC*GD+:GD] = glb_port_rdata[HSL_GLB_RD_POS_DMA_SRC*GD+:GD];
+  assign glb_rvalid[HSL_GLB_PORT_PEA] = glb_port_rvalid[HSL_GLB_RD_POS_PEA];
+  assign glb_rdata[HSL_GLB_PORT_PEA*GD+:GD] = glb_port_rdata[HSL_GLB_RD_POS_PEA*GD+:GD];
+  assign glb_rvalid[HSL_GLB_PORT_GPF] = glb_port_rvalid[HSL_GLB_RD_POS_GPF];
+  assign glb_rdata[HSL_GLB_PORT_GPF*GD+:GD] = glb_port_rdata[HSL_GLB_RD_POS_GPF*GD+:GD];
+  assign glb_rvalid[HSL_GLB_PORT_FEED_QUERY] = glb_port_rvalid[HSL_GLB_RD_POS_FEED_QUERY];
+  assign glb_rdata[HSL_GLB_PORT_FEED_QUERY*GD+:GD] =
+      glb_port_rdata[HSL_GLB_RD_POS_FEED_QUERY*GD+:GD];
+  assign glb_rvalid[HSL_GLB_PORT_FEED_PATH] = glb_port_rvalid[HSL_GLB_RD_POS_FEED_PATH];
+  assign glb_rdata[HSL_GLB_PORT_FEED_PATH*GD+:GD] = glb_port_rdata[HSL_GLB_RD_POS_FEED_PATH*GD+:GD];
+  assign glb_rvalid[HSL_GLB_PORT_TBK_FLT] = glb_port_rvalid[HSL_GLB_RD_POS_TBK_FLT];
+  assign glb_rdata[HSL_GLB_PORT_TBK_FLT*GD+:GD] = glb_port_rdata[HSL_GLB_RD_POS_TBK_FLT*GD+:GD];
+
   hsl_glb #(
       .GLB_ROW_W(GLB_ROW_W)
   ) u_glb (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .req             (glb_req),
-      .we              (glb_we),
+      .we              (glb_port_we),
       .addr            (glb_addr),
-      .wdata           (glb_wdata),
+      .wdata           (glb_port_wdata),
       .gnt             (glb_gnt),
-      .rvalid          (glb_rvalid),
-      .rdata           (glb_rdata),
+      .rvalid          (glb_port_rvalid),
+      .rdata           (glb_port_rdata),
       .glb_prf_conflict(glb_prf_conflict)
   );
 
