@@ -5,12 +5,12 @@ module hsl_glb_chk #(
     input logic             clk,
     input logic             rst_n,
     input logic [      6:0] req,
-    input logic [      6:0] we,
+    input logic [      1:0] we,
     input logic [ 7*16-1:0] addr,
-    input logic [7*256-1:0] wdata,
+    input logic [3*256-1:0] wdata,
     input logic [      6:0] gnt,
-    input logic [      6:0] rvalid,
-    input logic [7*256-1:0] rdata,
+    input logic [      5:0] rvalid,
+    input logic [6*256-1:0] rdata,
     input logic             glb_prf_conflict
 );
 
@@ -19,6 +19,35 @@ module hsl_glb_chk #(
   localparam int PORTS = 7;
   localparam int BANK_LSB = GLB_ROW_W;
   localparam int MAX_WAIT = PORTS - 1;
+  localparam logic [PORTS-1:0] READS = HSL_GLB_PORT_READS;
+  localparam logic [PORTS-1:0] WRITES = HSL_GLB_PORT_WRITES;
+
+  // Place of a port among the ports of one direction
+  function automatic int place(logic [PORTS-1:0] mask, int port);
+    int n = 0;
+    for (int q = 0; q < port; q++) n += int'(mask[q]);
+    return n;
+  endfunction
+
+  // Write flag of every port, from its directions and its we bit
+  logic [PORTS-1:0] writes;
+  logic [PORTS-1:0] returned;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (READS[p] && WRITES[p]) writes[p] = we[place(READS & WRITES, p)];
+      else writes[p] = WRITES[p];
+      returned[p] = READS[p] ? rvalid[place(READS, p)] : 1'b0;
+    end
+  end
+
+  function automatic logic [255:0] read_word(logic [6*256-1:0] words, int port);
+    return words[place(READS, port)*256+:256];
+  endfunction
+
+  function automatic logic [255:0] write_word(logic [3*256-1:0] words, int port);
+    return WRITES[port] ? words[place(WRITES, port)*256+:256] : '0;
+  endfunction
 
   // Requests and addresses are passed in rather than read from the ports, so
   // that assertions see the sampled values and not those after the edge.
@@ -42,7 +71,7 @@ module hsl_glb_chk #(
     if (!rst_n) begin
       read_grants_q <= '0;
     end else begin
-      read_grants_q <= {read_grants_q[HSL_GLB_RD_LAT-2:0], gnt & ~we};
+      read_grants_q <= {read_grants_q[HSL_GLB_RD_LAT-2:0], gnt & ~writes};
     end
   end
 
@@ -60,7 +89,7 @@ module hsl_glb_chk #(
       for (int p = 0; p < PORTS; p++) expected[p].delete();
     end else begin
       for (int p = 0; p < PORTS; p++) begin
-        if (rvalid[p]) begin
+        if (returned[p]) begin
           logic [256:0] entry;
           a_read_expected :
           assert (expected[p].size() != 0)
@@ -69,12 +98,12 @@ module hsl_glb_chk #(
             entry = expected[p].pop_front();
             if (entry[256]) begin
               a_read_matches_grant_order :
-              assert (rdata[p*256+:256] === entry[255:0])
+              assert (read_word(rdata, p) === entry[255:0])
               else
                 $error(
                     "hsl_glb_chk: port %0d read %h, the shadow held %h at the grant",
                     p,
-                    rdata[p*256+:32],
+                    read_word(rdata, p)[31:0],
                     entry[31:0]
                 );
               reads_compared++;
@@ -85,12 +114,12 @@ module hsl_glb_chk #(
       for (int p = 0; p < PORTS; p++) begin
         logic [15:0] word;
         word = addr[p*16+:16];
-        if (gnt[p] && !we[p]) begin
+        if (gnt[p] && !writes[p]) begin
           expected[p].push_back(shadow.exists(word) ? {1'b1, shadow[word]} : '0);
         end
       end
       for (int p = 0; p < PORTS; p++) begin
-        if (gnt[p] && we[p]) shadow[addr[p*16+:16]] = wdata[p*256+:256];
+        if (gnt[p] && writes[p]) shadow[addr[p*16+:16]] = write_word(wdata, p);
       end
     end
   end
@@ -112,7 +141,7 @@ module hsl_glb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0);
 
   a_rvalid_after_read_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid == read_grants_q[HSL_GLB_RD_LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) returned == read_grants_q[HSL_GLB_RD_LAT-1]);
 
   a_conflict_flag :
   assert property (@(posedge clk) disable iff (!rst_n) glb_prf_conflict == |(req & ~gnt));
@@ -127,11 +156,11 @@ module hsl_glb_chk #(
 
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n) req[p] && !gnt[p] |=> req[p] && $stable(
-        we[p]
+        writes[p]
     ) && $stable(
         addr[p*16+:16]
     ) && $stable(
-        wdata[p*256+:256]
+        write_word(wdata, p)
     ));
 
     for (genvar q = p + 1; q < PORTS; q++) begin : g_pair

@@ -1,20 +1,23 @@
-// Proof harness for hsl_glb: one grant per bank per cycle.
+// Proof harness for hsl_glb: grants and the fixed read latency.
 module glb_grant #(
     parameter integer GLB_ROW_W = 2
 ) (
     input wire             clk,
     input wire             rst_n,
     input wire [      6:0] req,
-    input wire [      6:0] we,
+    input wire [      1:0] we,
     input wire [ 7*16-1:0] addr,
-    input wire [7*256-1:0] wdata
+    input wire [3*256-1:0] wdata
 );
 
   localparam integer PORTS = 7;
+  localparam integer SPEC_RD_LAT = 5;
+  localparam [6:0] READS = 7'b1111110;
+  localparam [6:0] WRITES = 7'b1001001;
 
   wire [      6:0] gnt;
-  wire [      6:0] rvalid;
-  wire [7*256-1:0] rdata;
+  wire [      5:0] rvalid;
+  wire [6*256-1:0] rdata;
   wire             conflict;
 
   hsl_glb #(
@@ -53,8 +56,47 @@ module glb_grant #(
     end
   endfunction
 
+  function integer place;
+    input [6:0] mask;
+    input integer port;
+    integer q;
+    begin
+      place = 0;
+      for (q = 0; q < port; q = q + 1) place = place + mask[q];
+    end
+  endfunction
+
+  // PORT VIEW
+  reg [PORTS-1:0] writes;
   integer p;
   integer q;
+
+  always @(*) begin
+    for (p = 0; p < PORTS; p = p + 1) begin
+      writes[p] = WRITES[p] && (!READS[p] || we[place(READS & WRITES, p)]);
+    end
+  end
+
+  // READS IN FLIGHT
+  reg [5:0] due_q[0:SPEC_RD_LAT-1];
+  integer s;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (s = 0; s < SPEC_RD_LAT; s = s + 1) begin
+        due_q[s] <= 6'd0;
+      end
+    end else begin
+      for (p = 0; p < PORTS; p = p + 1) begin
+        if (READS[p]) begin
+          due_q[0][place(READS, p)] <= gnt[p] && !writes[p];
+        end
+      end
+      for (s = 1; s < SPEC_RD_LAT; s = s + 1) begin
+        due_q[s] <= due_q[s-1];
+      end
+    end
+  end
 
   // PROPERTIES
   always @(posedge clk) begin
@@ -66,6 +108,7 @@ module glb_grant #(
           assert (!(gnt[p] && gnt[q]) || (bank_of(addr, p) != bank_of(addr, q)));
         end
       end
+      assert (rvalid == due_q[SPEC_RD_LAT-1]);
     end
   end
 

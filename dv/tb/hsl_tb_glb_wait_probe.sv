@@ -71,7 +71,7 @@ bind hsl_glb hsl_tb_glb_wait_probe #(
     .clk  (clk),
     .rst_n(rst_n),
     .req  (req),
-    .we   (we),
+    .we   (port_write),
     .addr (addr),
     .gnt  (gnt)
 );

@@ -183,7 +183,7 @@ module tb_hsl_seq #(
   import seq_tb_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int GLB_RD_LAT = 4;  // buffer grant to read data
+  localparam int GLB_RD_LAT = 5;  // buffer grant to read data
   localparam longint BANK_BYTES = 64'd32 << GLB_ROW_W;
 
   logic clk = 1'b0;

@@ -11,7 +11,7 @@ module tb_hsl_seq_feed #(
   `include "hsl_formats.vh"
   `include "hsl_if.vh"
 
-  localparam int GLB_RD_LAT = 4;  // buffer grant to read data
+  localparam int GLB_RD_LAT = HSL_GLB_RD_LAT;  // buffer grant to read data
   localparam int RATE_FEEDS = 64;
   localparam real RATE_LIMIT = 3.0;  // cycles per path feed, microarchitecture: Feed rate
   localparam int TOPO_BASE = 'h2000;
