@@ -81,6 +81,12 @@ export MACRO_ROWS_HALO_Y = 10
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
+# The buffer's macros are placed by bank group, each group in its own corner
+# of the core, so that a group's selects and muxes stay beside its banks.
+ifneq ($(filter $(PNR_RUN),glb_large glb_small),)
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/glb_macros.tcl
+endif
+
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 
