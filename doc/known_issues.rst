@@ -56,8 +56,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles. ``make test`` (``dma_all_s1``).
    * - layout of ``hsl_glb`` in the large build
      - every net routed, no negative slack at WC and BC
-     - stopped in global placement
-     - on the pipelined buffer, global placement was still in its routability passes after 52 minutes on 2 cores, with the worst 1% of the die at 2.84 times its tracks, and was stopped. The attempt before, on the single-cycle buffer, missed by 1,481 ps. ``make pnr-runs PNR_ONLY=glb_large`` (synthesis specification, Layout).
+     - not yet known on the grouped buffer
+     - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group, and ``glb_large`` and ``glb_small`` on that RTL were started but had not finished when this was written. ``make pnr-runs PNR_ONLY=glb_large`` (synthesis specification, Layout).
    * - layout of ``hsl_spad`` with its 16 slices in the large build
      - every net routed, no negative slack at WC and BC
      - stopped in clock tree repair at -1,961 ps setup
@@ -140,6 +140,7 @@ Formal:
 - ``fifo_order`` proves the flop form of ``hsl_fifo``. The RAM form is checked in simulation only.
 - ``heap_count`` sees only the heap's ports, so its subtree counts are asserted in simulation only.
 - ``glb_grant`` does not prove the bounded wait, which follows from ``arb_age_wait``.
+- ``glb_visible`` is bounded at 9 cycles, which holds reads granted in the first three cycles after reset, with a write one cycle before in any group. It checks bit 0 of each word, and ``hsl_glb_chk`` compares whole words in simulation.
 - ``spad_ring_owner`` proves one row's ring, not the separation of rows.
 - No proof covers the owner of the PE array between the chaining control and the rows, because ``hsl_pea`` is too large for the engines.
 - The eqy proof of mutant m019 takes about 24 minutes, so ``make mutants-ci`` leaves it out (``MUTANT_EQY_SKIP``) and ``scripts/mutants_eqy.sh m019`` runs it.

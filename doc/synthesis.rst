@@ -37,8 +37,8 @@ dma_small    GLB_ROW_W=8               19,863     5,399      4       4,060      
 dma_large    GLB_ROW_W=10              20,212     5,465      4       4,103       63          32
 cmd_small    ROWS=4, GLB_ROW_W=8       12,141     3,362      0       1,760       33          38
 cmd_large    ROWS=16, GLB_ROW_W=10     12,126     3,362      0       1,759       9           31
-glb_small    GLB_ROW_W=8               79,833     746        32      97,626      5           14
-glb_large    GLB_ROW_W=10              123,397    19,461     128     370,278     10          13
+glb_small    GLB_ROW_W=8               84,120     12,863     32      99,729      2           14
+glb_large    GLB_ROW_W=10              91,762     12,965     128     365,412     41          15
 seq_small    ROWS=4, GLB_ROW_W=8       90,769     21,042     0       13,301      9           34
 seq_large    ROWS=16, GLB_ROW_W=10     125,368    29,568     0       18,549      61          25
 rmq_small    WINDOW=48                 38,035     9,464      248     25,968      12          23
@@ -62,13 +62,12 @@ chain_large  ROWS=16                   288,679    78,179     132     55,580     
 array_small  ROWS=4                    168,877    15,568     0       21,143      23          31
 ===========  ========================  =========  =========  ======  ==========  ==========  =====
 
-The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_glb``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. The ``hsl_seq`` rows were measured again with the pipelined path lanes of the feeder, by ``make synth SYNTH_ONLY="seq_small seq_large"`` on 2 threads. The lanes added about 8,200 registers in either build (57,198 cells and 8,300 um2 before in ``seq_small``, 88,374 cells and 13,268 um2 in ``seq_large``), mostly in the output queues, the word stores and the entry word queues of the two path lanes. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``. The rows of ``chain_large`` and ``array_small`` come from later runs, ``make synth SYNTH_ONLY=chain_large`` and ``make synth SYNTH_ONLY=array_small`` on 2 threads, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums, below). The rows of ``pea_small`` and ``pea_large`` were not run again on that RTL.
+The rows of ``hsl_seq``, ``hsl_pea``, ``hsl_gpf``, ``hsl_tbk``, ``hsl_flt``, ``hsl_pea_chain`` and ``hsl_pea_array`` were measured on the final RTL in one run of ``make synth SYNTH_ONLY="pea_large pea_small chain_small chain_large flt_small flt_large seq_small seq_large gpf_small gpf_large tbk_small tbk_large array_small"`` on 2 threads of a shared machine (``pea_large`` took 510 s), and the ``hsl_cmd`` rows in ``make synth SYNTH_ONLY="cmd_small cmd_large top_small"``. The ``hsl_dma``, ``hsl_rmq``, ``hsl_spad`` and ``hsl_prf`` rows come from earlier runs on the same RTL of those units. The ``hsl_seq`` rows were measured again with the pipelined path lanes of the feeder, by ``make synth SYNTH_ONLY="seq_small seq_large"`` on 2 threads. The lanes added about 8,200 registers in either build (57,198 cells and 8,300 um2 before in ``seq_small``, 88,374 cells and 13,268 um2 in ``seq_large``), mostly in the output queues, the word stores and the entry word queues of the two path lanes. Each row gives the slack by the layout estimate. The worst endpoint with ideal clocks of each run is in ``build/synth/summary.rst``. ``array_small`` synthesizes the R by 12 PEs of ``hsl_pea_array`` alone, with every control and operand of the array at a unit port. The large build's array run was stopped by the 15-minute limit of one run on 2 threads and is not in ``syn/units.list``. The rows of ``chain_large`` and ``array_small`` come from later runs, ``make synth SYNTH_ONLY=chain_large`` and ``make synth SYNTH_ONLY=array_small`` on 2 threads, on the RTL with the far window's second leaf stage and without the PE group bank (Far window leaf sums, below). The rows of ``pea_small`` and ``pea_large`` were not run again on that RTL.
 
 The ``hsl_spad`` and ``hsl_tbk`` rows were measured again after the scratchpad was split into slices behind a registered traceback network (microarchitecture specification, Row bank port), with ``make synth SYNTH_ONLY=<run>`` on 2 threads of a shared machine. ``spad_slice`` is the slice of one row and ``spad_net`` the network of the large build, which are the units that the layout takes for the scratchpad of the large build. The worst ideal endpoints of the scratchpad runs are in the ring, from ``pea_spad_alloc_words`` into ``head_q`` and ``free_q`` (-330 ps in ``spad_large``, -175 ps in ``spad_slice``), through logic that the split did not change. Those of the traceback runs are in the overflow penalty multiplies of ``hsl_tbk_ovf`` (-54 ps in ``tbk_small``, -90 ps in ``tbk_large``), which the change did not touch either.
 
-The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tbk_large`` come from one ``make synth SYNTH_ONLY="flt_large glb_large gpf_large tbk_large seq_large spad_large"`` on 2 threads, on the RTL of commit f5938ad of branch synth. That RTL holds the pipelined buffer access, the scratchpad slices, the walked-run store, the multicast path feeds, the path finder's prefetch and the carry-select of the filter's query gap. Each of these runs took 62 to 112 s. Their latest paths are these:
+The rows of ``seq_large``, ``spad_large``, ``gpf_large`` and ``tbk_large`` come from one ``make synth SYNTH_ONLY="flt_large glb_large gpf_large tbk_large seq_large spad_large"`` on 2 threads, on the RTL of commit f5938ad of branch synth. That RTL holds the pipelined buffer access, the scratchpad slices, the walked-run store, the multicast path feeds, the path finder's prefetch and the carry-select of the filter's query gap. Each of these runs took 62 to 112 s. Their latest paths are these:
 
-- ``glb_large``: the input ``addr`` to the output ``glb_prf_conflict`` (13 cells, within the 690 ps of a port-to-port path).
 - ``seq_large``: the input ``pea_seq_item_ready`` into the scheduler's ``fill_slot_q``.
 - ``spad_large``: the input ``pea_spad_alloc_words`` to the output ``spad_pea_alloc_ready`` (13 cells).
 - ``gpf_large``: the search's ``target_q`` into the arc cache's ``look_tag_q``.
@@ -76,6 +75,8 @@ The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tb
 
 The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 2 threads, on commit d43080d, which adds the split penalty sum and trailing clip (Whole builds, below). Their latest paths are the pair skid register into the pair FIFO through the query gap (``flt_small``) and the query length of ``tctx_q`` through the trailing clip into ``trail_clip_q`` (``flt_large``). After the split that path is still 36 cells deep, with a ripple chain of full adders in each half. On f5938ad ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path. On d2a2e22, with the penalty sum split, it met by 10 ps on ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``, and the penalty sum was at +83 ps. The small rows of the other five units were not run again on this RTL.
 
+
+The ``hsl_glb`` rows are measured on the buffer built as four bank groups (microarchitecture specification, Buffer access pipeline) with ``make synth SYNTH_ONLY="glb_large glb_small" SYNTH_THREADS=2``, which took 152 s and 107 s. Both meet the clock by the layout estimate. Their latest paths run from the input ``addr`` through a bank arbiter to an output ``gnt`` (+41 ps, 12 cells, and +2 ps, 14 cells), which is a path from port to port within its 690 ps. The groups take the per-bank request registers and the bank read registers out of the unit, so the large build holds 12,965 registers against 19,461 on the flat buffer and 91,762 cells against 123,397. With ideal clocks ``glb_large`` meets everywhere and ``glb_small`` misses by 114 ps, from the input ``addr`` into the write data of a port's request register through the fan-out of the port's decode, which the layout buffers.
 
 Failing paths
 -------------
@@ -91,7 +92,7 @@ These latest paths of the final runs meet the clock by 10 ps or less by the layo
 - ``rtl/gpf/hsl_gpf_bubble.v``: ``allele_area_q`` from the arc cache's macro row select (+3 ps, 28 cells, ``gpf_large``).
 - ``rtl/tbk/hsl_tbk_ovf.v``: the overflow penalty multiply ``high_q`` from the walker's copy of the extension penalty (+5 ps, 29 cells, ``tbk_small``).
 - ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``), and from ``s1_bridge_q`` (+10 ps, 34 cells, ``flt_large`` on commit d2a2e22).
-- ``rtl/glb/hsl_glb.v``: the input ``addr`` to the output ``glb_prf_conflict`` (+10 ps, 13 cells, ``glb_large``).
+- ``rtl/glb/hsl_glb.v``: the input ``addr`` through a bank arbiter to the output ``gnt`` (+2 ps, 14 cells, ``glb_small``).
 - ``rtl/pea/hsl_pea_chain_far.v``: the far window's leaf sums from the history registers (+8 ps, 29 cells, ``top_large``).
 - ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` from ``ratio_sum_q`` (+9 ps, 27 cells, ``seq_small``).
 - ``rtl/cmd/hsl_cmd_jobs.v``: a job's record byte sum ``bytes_q``, which missed by 24 ps in ``top_small`` as one 32-bit add built as a ripple chain. Its upper half is now summed for both carries beside the lower half and picked by the lower carry (+9 ps in ``cmd_large``, +30 ps with ideal clocks in ``top_small``).
@@ -629,7 +630,7 @@ Notes on the runs:
 - ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
 - ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
 - ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps.
+- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps. The buffer is now built as four bank groups (microarchitecture specification, Buffer access pipeline). ``glb_large`` and ``glb_small`` were started on that RTL with the macros of each group placed as one block in a corner of the core, banks in columns that face each other across a channel of 30 um (``syn/layout/glb_macros.tcl``), and had not finished when this was written, so no figure of theirs is in the tables above.
 - ``spad_slice_large`` is one row slice of the pipelined scratchpad, whose unit tests ``spad_s1`` and ``spad_eight_s2`` pass, laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
 - ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
 - ``spad_large`` placed the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It is not a sign-off run and is no longer a line of ``syn/layout/runs.list``, so ``make pnr`` leaves it out. The scratchpad of the large build is signed off by ``spad_slice_large`` and ``spad_net_large``. The run was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.

@@ -290,9 +290,13 @@ Formal proofs
      - at most one grant, only to a requester, a grant whenever one requests, and a requester granted after at most 6 grants to others while it holds its request
      - unbounded (abc pdr)
    * - ``glb_grant``
-     - ``hsl_glb``, 32 banks of 4 words, RAM read data left free
-     - no two ports granted one bank in a cycle, a grant only on a request, and the conflict flag
-     - unbounded (k-induction, length 2)
+     - ``hsl_glb``, four groups of eight banks of 4 words, RAM read data left free
+     - no two ports granted one bank in a cycle, a grant only on a request, the conflict flag, and ``rvalid`` of every reading port exactly 5 cycles after each of its read grants
+     - unbounded (k-induction, length 8)
+   * - ``glb_visible``
+     - ``hsl_glb``, four groups of eight banks of 2 words, the RAMs keeping bit 0 of each word
+     - bit 0 of every read word equals the harness's copy of that word at the read's grant, written at each write grant of any port, for every word written since reset
+     - 9 cycles (BMC)
    * - ``heap_count``
      - ``hsl_gpf_heap``, 256 entries, 2-bit keys
      - the occupancy equals the inserts taken less the extracts, the empty, full and drop flags, and a request is ready exactly when 2 cycles (insert) or 3 cycles (extract) have passed since the last one taken
