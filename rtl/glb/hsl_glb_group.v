@@ -48,13 +48,29 @@ module hsl_glb_group #(
     end
   endfunction
 
+  // Port that holds a place among the ports of one direction
+  function integer port_at;
+    input [PORTS-1:0] mask;
+    input integer slot;
+    integer candidate;
+    begin
+      port_at = 0;
+      for (candidate = PORTS - 1; candidate >= 0; candidate = candidate - 1) begin
+        if (mask[candidate] && (place(mask, candidate) == slot)) begin
+          port_at = candidate;
+        end
+      end
+    end
+  endfunction
+
   genvar port;
   genvar slot;
   genvar bank;
 
   // GROUP INPUT
   // Every port's request reaches every group, and only the group that holds
-  // its bank marks it valid. The payload loads in every cycle.
+  // its bank registers it. The load enables differ between groups, which also
+  // keeps synthesis from merging the four groups' registers into one.
   wire [    PORTS-1:0] here;
   wire [    PORTS-1:0] in_valid;
   wire [    PORTS-1:0] in_write;
@@ -83,9 +99,11 @@ module hsl_glb_group #(
       end
 
       always @(posedge clk) begin
-        write_q <= req_write[port];
-        bank_q  <= bank_field[BANK_W-1:0];
-        row_q   <= req_row[port*GLB_ROW_W+:GLB_ROW_W];
+        if (here[port]) begin
+          write_q <= req_write[port];
+          bank_q  <= bank_field[BANK_W-1:0];
+          row_q   <= req_row[port*GLB_ROW_W+:GLB_ROW_W];
+        end
       end
 
       assign in_valid[port] = valid_q;
@@ -95,10 +113,14 @@ module hsl_glb_group #(
     end
 
     for (slot = 0; slot < WRITE_PORTS; slot = slot + 1) begin : g_input_data
+      localparam integer PORT = port_at(WRITES, slot);
+
       reg [DATA_W-1:0] wdata_q;
 
       always @(posedge clk) begin
-        wdata_q <= req_wdata[slot*DATA_W+:DATA_W];
+        if (here[PORT]) begin
+          wdata_q <= req_wdata[slot*DATA_W+:DATA_W];
+        end
       end
 
       assign in_wdata[slot] = wdata_q;
