@@ -37,8 +37,8 @@ dma_small    GLB_ROW_W=8               19,863     5,399      4       4,060      
 dma_large    GLB_ROW_W=10              20,212     5,465      4       4,103       63          32
 cmd_small    ROWS=4, GLB_ROW_W=8       12,141     3,362      0       1,760       33          38
 cmd_large    ROWS=16, GLB_ROW_W=10     12,126     3,362      0       1,759       9           31
-glb_small    GLB_ROW_W=8               84,120     12,863     32      99,729      2           14
-glb_large    GLB_ROW_W=10              91,762     12,965     128     365,412     41          15
+glb_small    GLB_ROW_W=8               82,269     12,814     32      99,383      14          14
+glb_large    GLB_ROW_W=10              95,205     12,916     128     365,271     17          14
 seq_small    ROWS=4, GLB_ROW_W=8       90,769     21,042     0       13,301      9           34
 seq_large    ROWS=16, GLB_ROW_W=10     125,368    29,568     0       18,549      61          25
 rmq_small    WINDOW=48                 38,035     9,464      248     25,968      12          23
@@ -76,7 +76,7 @@ The rows of ``seq_large``, ``spad_large``, ``gpf_large`` and ``tbk_large`` come 
 The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 2 threads, on commit d43080d, which adds the split penalty sum and trailing clip (Whole builds, below). Their latest paths are the pair skid register into the pair FIFO through the query gap (``flt_small``) and the query length of ``tctx_q`` through the trailing clip into ``trail_clip_q`` (``flt_large``). After the split that path is still 36 cells deep, with a ripple chain of full adders in each half. On f5938ad ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path. On d2a2e22, with the penalty sum split, it met by 10 ps on ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``, and the penalty sum was at +83 ps. The small rows of the other five units were not run again on this RTL.
 
 
-The ``hsl_glb`` rows are measured on the buffer built as four bank groups (microarchitecture specification, Buffer access pipeline) with ``make synth SYNTH_ONLY="glb_large glb_small" SYNTH_THREADS=2``, which took 152 s and 107 s. Both meet the clock by the layout estimate. Their latest paths run from the input ``addr`` through a bank arbiter to an output ``gnt`` (+41 ps, 12 cells, and +2 ps, 14 cells), which is a path from port to port within its 690 ps. The groups take the per-bank request registers and the bank read registers out of the unit, so the large build holds 12,965 registers against 19,461 on the flat buffer and 91,762 cells against 123,397. With ideal clocks ``glb_large`` meets everywhere and ``glb_small`` misses by 114 ps, from the input ``addr`` into the write data of a port's request register through the fan-out of the port's decode, which the layout buffers.
+The ``hsl_glb`` rows are measured on the buffer built as four bank groups (microarchitecture specification, Buffer access pipeline) with ``make synth SYNTH_ONLY="glb_large glb_small" SYNTH_THREADS=2``. Both meet the clock by the layout estimate and with ideal clocks. Their latest paths run from an input ``addr`` through the bank decode to the output ``glb_prf_conflict`` (+17 ps and +14 ps, 14 cells), a path from port to port within its 690 ps, and the latest paths into registers are at least 40 ps longer. The per-bank request registers and bank read registers of the flat buffer are gone, so the large build holds 12,916 registers against 19,461 and 95,205 cells against 123,397. The payload of a port's request register loads in every cycle, so the grant drives no enable of its write data. A group's input registers load only on a request for one of its own banks, and a first version that loaded them in every cycle let synthesis merge the four groups' copies into one (10,279 registers in ``glb_large``).
 
 Failing paths
 -------------
@@ -92,7 +92,6 @@ These latest paths of the final runs meet the clock by 10 ps or less by the layo
 - ``rtl/gpf/hsl_gpf_bubble.v``: ``allele_area_q`` from the arc cache's macro row select (+3 ps, 28 cells, ``gpf_large``).
 - ``rtl/tbk/hsl_tbk_ovf.v``: the overflow penalty multiply ``high_q`` from the walker's copy of the extension penalty (+5 ps, 29 cells, ``tbk_small``).
 - ``rtl/flt/hsl_flt_align_items.v``: the item length register ``s2_q_len_q`` from the fold select of the walk (+6 ps, 32 cells, ``top_small``), and from ``s1_bridge_q`` (+10 ps, 34 cells, ``flt_large`` on commit d2a2e22).
-- ``rtl/glb/hsl_glb.v``: the input ``addr`` through a bank arbiter to the output ``gnt`` (+2 ps, 14 cells, ``glb_small``).
 - ``rtl/pea/hsl_pea_chain_far.v``: the far window's leaf sums from the history registers (+8 ps, 29 cells, ``top_large``).
 - ``rtl/seq/hsl_seq_load.v``: ``ir_product_q`` from ``ratio_sum_q`` (+9 ps, 27 cells, ``seq_small``).
 - ``rtl/cmd/hsl_cmd_jobs.v``: a job's record byte sum ``bytes_q``, which missed by 24 ps in ``top_small`` as one 32-bit add built as a ripple chain. Its upper half is now summed for both carries beside the lower half and picked by the lower carry (+9 ps in ``cmd_large``, +30 ps with ideal clocks in ``top_small``).
