@@ -174,23 +174,15 @@ module hsl_glb_group #(
 
   // READ RETURN
   // Each read port takes the word of its bank in the cycle after the access
-  // and registers it at the group's edge.
+  // and registers it at the group's edge. The port side knows which cycles
+  // carry a read, so the register loads in every cycle.
   generate
     for (port = 0; port < PORTS; port = port + 1) begin : g_return
       if (READS[port]) begin : g_read
         localparam integer SLOT = place(READS, port);
 
-        reg              ret_valid_q;
         reg [BANK_W-1:0] ret_bank_q;
         reg [DATA_W-1:0] ret_word_q;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            ret_valid_q <= 1'b0;
-          end else begin
-            ret_valid_q <= in_valid[port] && !in_write[port];
-          end
-        end
 
         always @(posedge clk) begin
           ret_bank_q <= in_bank[port];
