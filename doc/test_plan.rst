@@ -324,7 +324,7 @@ Formal proofs
 
 The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, a row that frees only its live words, oldest first, and for ``tbk_store_progress`` items that enter the rows in ID order, two at most per row, and a filter that takes every transfer. ``dma_rd_order`` also limits requests to 8 beats so that its counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers. ``tbk_store_progress`` does the same and reads its own store sizes in place of ``rtl/include/hsl_tbk_store.vh``. Its depth covers a full store, both walkers holding later items and the merger's item ending after them. With either rule of the walked-run store taken out of the RTL the proof fails within that depth, at cycle 27 without the kept walker and at cycle 23 when the merger takes items from the store alone.
 
-The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank`` and ``a_conflict_flag`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
+The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank``, ``a_conflict_flag``, ``a_rvalid_after_read_grant`` and ``a_read_matches_grant_order`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
 
 Mutants
 -------
