@@ -196,7 +196,7 @@ Measurements
    * - ``perf_rows_short``
      - the rule and checks of ``perf_rows`` on a bin of short bubbles, whose items take a few tens of cycles each. The bin has 130 listed bubbles of two to four alleles of 1 to 14 bases between backbone vertices of 24 to 40 bases. The alleles of a bubble differ from its first allele by one substitution, insertion or deletion, and a bubble whose first allele has one base may have a zero-length allele. Two reads of 4,000 bases carry exact 15-mer anchors every 2 bases, so no allele holds an anchor, and K_gc is 1, so every pair spans exactly one bubble. The large build runs k = 4 with the split 2, 8, 1 and 5 banks (A, I, S, T) and the small build k = 2 with 2, 10, 1 and 3.
    * - ``seq_feed_rate``
-     - one path feed every 3.0 cycles or fewer (microarchitecture specification, Feed rate) on 64 back-to-back paths of 16 short bubbles of four paths, each path the suffix of the entry vertex, an allele of 0 to 14 bases and the prefix of the exit vertex, with every request granted and data four cycles after the grant. ``tb_hsl_seq_feed`` drives ``hsl_seq_feed`` alone and counts from the first path command taken to the last path done. It then feeds paths of up to nine stretches of up to 1,200 bases, some past the item limit, and more bubbles under random grants over two topology halves. Every feed's bases are checked against the records and the sequence area when its done arrives. ``seq_feed_small`` runs the same stimulus on four rows, where each row takes a new feed only after its last one is done, and prints the rate without checking it.
+     - one path feed every 3.0 cycles or fewer (microarchitecture specification, Feed rate) on 64 back-to-back paths of 16 short bubbles of four paths, each path the suffix of the entry vertex, an allele of 0 to 14 bases and the prefix of the exit vertex, with every request granted and data ``HSL_GLB_RD_LAT`` cycles after the grant. ``tb_hsl_seq_feed`` drives ``hsl_seq_feed`` alone and counts from the first path command taken to the last path done. It then feeds paths of up to nine stretches of up to 1,200 bases, some past the item limit, and more bubbles under random grants over two topology halves. Every feed's bases are checked against the records and the sequence area when its done arrives. ``seq_feed_small`` runs the same stimulus on four rows, where each row takes a new feed only after its last one is done, and prints the rate without checking it.
    * - ``gpf_heap``
      - insert every 2 cycles and extract-min every 3 with at least 192 entries held
    * - ``gpf_rates``
@@ -298,9 +298,13 @@ Formal proofs
      - at most one grant, only to a requester, a grant whenever one requests, and a requester granted after at most 6 grants to others while it holds its request
      - unbounded (abc pdr)
    * - ``glb_grant``
-     - ``hsl_glb``, 32 banks of 4 words, RAM read data left free
-     - no two ports granted one bank in a cycle, a grant only on a request, and the conflict flag
-     - unbounded (k-induction, length 2)
+     - ``hsl_glb``, four groups of eight banks of 4 words, RAM read data left free
+     - no two ports granted one bank in a cycle, a grant only on a request, the conflict flag, and ``rvalid`` of every reading port exactly 5 cycles after each of its read grants
+     - unbounded (k-induction, length 8)
+   * - ``glb_visible``
+     - ``hsl_glb``, four groups of eight banks of 2 words, the RAMs keeping bit 0 of each word
+     - bit 0 of every read word equals the harness's copy of that word at the read's grant, written at each write grant of any port, for every word written since reset
+     - 9 cycles (BMC)
    * - ``heap_count``
      - ``hsl_gpf_heap``, 256 entries, 2-bit keys
      - the occupancy equals the inserts taken less the extracts, the empty, full and drop flags, and a request is ready exactly when 2 cycles (insert) or 3 cycles (extract) have passed since the last one taken
@@ -328,7 +332,7 @@ Formal proofs
 
 The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, a row that frees only its live words, oldest first, and for ``tbk_store_progress`` items that enter the rows in ID order, two at most per row, and a filter that takes every transfer. ``dma_rd_order`` also limits requests to 8 beats so that its counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers. ``tbk_store_progress`` does the same and reads its own store sizes in place of ``rtl/include/hsl_tbk_store.vh``. Its depth covers a full store, both walkers holding later items and the merger's item ending after them. With either rule of the walked-run store taken out of the RTL the proof fails within that depth, at cycle 27 without the kept walker and at cycle 23 when the merger takes items from the store alone.
 
-The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank`` and ``a_conflict_flag`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
+The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank``, ``a_conflict_flag``, ``a_rvalid_after_read_grant`` and ``a_read_matches_grant_order`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
 
 Mutants
 -------
