@@ -167,7 +167,7 @@ Each anchor records ``f(i)``, its predecessor ``pred(i)`` (none when the start s
      - r_end_i − span_i
      - r_start of j
 
-The predecessor links stay in the IR half as 8 B link records (index, ``f``, predecessor valid bit and predecessor index, ``HSL_ARES_*``). They are needed later, because alignment items are anchor-to-anchor stretches.
+The predecessor links are kept by the filter, and the IR half reserves 8 B per anchor for them. They are needed later, because alignment items are anchor-to-anchor stretches.
 
 Local chains
 ~~~~~~~~~~~~

@@ -731,7 +731,7 @@ Errors
 IR half overflow
 ~~~~~~~~~~~~~~~~
 
-Each executing tile has one IR half of I banks (``IR_WORDS = I × 1,024`` words of 32 B in the large build, ``I × 256`` in the small), from ``IR_BASE``. Its lower half (``IR_WORDS/2`` words, up to ``top = IR_BASE + IR_WORDS/2``) holds, in this order, the anchor links (``ceil(T/4)`` words for T anchors), the chain table (one word per kept chain, a chain being kept when its score is at least the job's minimum chain score), the pair list (one word per pair result, from ``top`` downward) during linear chaining, and after graph chaining the record area in place of the pair list. Its upper half holds the path records. A tile ends with IR_OVERFLOW when any of these finds no room:
+Each executing tile has one IR half of I banks (``IR_WORDS = I × 1,024`` words of 32 B in the large build, ``I × 256`` in the small), from ``IR_BASE``. Its lower half (``IR_WORDS/2`` words, up to ``top = IR_BASE + IR_WORDS/2``) holds, in this order, a link area (``ceil(T/4)`` words for T anchors), the chain table (one word per kept chain, a chain being kept when its score is at least the job's minimum chain score), the pair list (one word per pair result, from ``top`` downward) during linear chaining, and after graph chaining the record area in place of the pair list. Its upper half holds the path records. A tile ends with IR_OVERFLOW when any of these finds no room:
 
 .. list-table::
    :header-rows: 1

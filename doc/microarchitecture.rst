@@ -117,7 +117,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
-The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. Every other reader of the filter (the record reads of EDIT and every read of ALIGN) has one read outstanding and waits for its own ``rvalid``. A RELEASE is acted on only where the item walk has no read in flight, so no word is ever dropped or taken by the wrong step.
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. The chain reader of ALIGN's item walk also reads back to back within its credits, and on a RELEASE it counts its reads in flight and drops their words (section Alignment items). Every other reader of the filter (the record reads of EDIT, and the back-pointer walk and record path of ALIGN) has one read outstanding and waits for its own ``rvalid``.
 
 DMA clients
 -----------
@@ -182,7 +182,7 @@ Execute operations
      - meaning
    * - LC
      - pea, flt, gpf
-     - linear chaining of the tile's anchors. ``hsl_pea`` streams anchors from the anchor half, emits anchor results and local chains to ``hsl_flt``, which stores the links, filters the chains and writes every kept chain into the chain table. ``hsl_gpf`` reads the kept chains from the chain table at its own pace and starts its searches (section Path finder). ``pea_flt_lc_last`` marks the end of the chain stream. The three units answer LC separately: ``hsl_pea`` when its last anchor and chain are out, ``hsl_flt`` when its links and chains are written, ``hsl_gpf`` when the pairs of its last chain are answered. ``hsl_seq`` issues EDIT only after all three.
+     - linear chaining of the tile's anchors. ``hsl_pea`` streams anchors from the anchor half, emits anchor results and local chains to ``hsl_flt``, which keeps the links in its link RAM, filters the chains and writes every kept chain into the chain table. ``hsl_gpf`` reads the kept chains from the chain table at its own pace and starts its searches (section Path finder). ``pea_flt_lc_last`` marks the end of the chain stream. The three units answer LC separately: ``hsl_pea`` when its last anchor and chain are out, ``hsl_flt`` when its chains are written, ``hsl_gpf`` when the pairs of its last chain are answered. ``hsl_seq`` issues EDIT only after all three.
    * - EDIT
      - flt
      - ``hsl_flt`` emits the edit-distance items of every pair with more than one path (after ``hsl_gpf`` is done) and selects the bridges from the results.
@@ -288,24 +288,130 @@ Clients 0 to 4 and 7 to 10 belong to the filter's other steps. An item thus cost
 Alignment items
 ~~~~~~~~~~~~~~~
 
-ALIGN walks the chains of the best graph chain in chain order. For each chain ``hsl_flt_align_items`` reads the chain word and the vertex word that gives the reference base of the chain's vertex. It makes one item per anchor, from the end of the anchor before it (the chain start for the first anchor) to the anchor's own end, and between two chains one bridge item over the bridge path. A bridge with an empty query gap and an empty path gets no item. Items are numbered from 0 in this order, and traceback merges their runs in ID order, so the walk emits them in ID order.
+ALIGN makes one item per anchor of each chain of the best graph chain, from the end of the anchor before it (the chain start for the first anchor) to the anchor's own end, and between two chains one bridge item over the bridge path. A bridge with an empty query gap and an empty path gets no item. Items are numbered from 0 in this order, and traceback merges their runs in ID order, so the walk emits them in ID order.
 
-The links point backward, so each chain is walked twice:
+The predecessor links point backward, and several anchors can share one predecessor, so the forward order of a chain is known only once the chain is walked back from its end anchor. The filter makes that walk while linear chaining runs, on links held inside the filter, and writes each kept chain into a list in forward order. ALIGN then reads every chain at known addresses, and no step of its item walk waits for a buffer read.
 
-* Back. From the chain's end anchor the walk follows the predecessor links to the chain's first anchor and pushes each anchor's ``q_end`` and ``r_end`` onto an anchor stack of 64 entries.
-* Forward. The walk pops the stack, which gives the anchors in forward order, and forms one item per cycle.
+Link and list RAMs
+^^^^^^^^^^^^^^^^^^
 
-A link word holds four links. The walk keeps the last link word it read, and a link in that word costs one cycle. Any other link costs a read of ``HSL_GLB_RD_LAT`` + 2 cycles (six), because the next address is formed from the registered word rather than from the read data, which keeps the buffer's read data out of the port's request path. The links of such a chain are left as LC wrote them. The kept word lives only within one ALIGN. It is dropped when ALIGN starts, because the next tile of the same IR half rewrites the links, and before a reversal, which writes them.
+All three RAMs are sized for the tile's anchor limit (``HSL_MAX_ANCHORS``, 4,096) in both builds. Links and list entries are absolute indices.
 
-A chain of more than 64 anchors fills the stack before its first anchor is reached. The walk then drops the stack and takes that chain the older way: it reverses the chain's links in place from the end anchor back to the first anchor, so that each predecessor field points at the successor, and then reads the links forward, one item per read. That costs a read and a write per anchor on the way back and a read per item, but needs no storage that grows with the chain. A chain of exactly 64 anchors still fits the stack. The reversal takes no link from a kept word. It reads each link word afresh and asks for the next read only after the write before it is granted, and port 6 serves the walk's accesses in order, so two links of one word are never reversed from a stale copy.
+.. list-table::
+   :header-rows: 1
 
-Items leave through an item buffer of four entries. The item fields are formed in one cycle and the lengths are saturated to the item fields in the next, so a pop or a bridge enters the pipeline only while the buffer has room for it and for every item already in the pipeline. The buffer and the pipeline together therefore hold at most four items, and the scheduler takes them from the buffer at one per cycle.
+   * - RAM
+     - wrapper and size
+     - written
+     - read
+   * - link RAM
+     - ``hsl_ram_1r1w``, 4,096 words of 61 bits (32 macros of 128 by 64)
+     - by LC at each anchor result, at the anchor's index: predecessor valid bit and index, ``r_end``, ``q_end``
+     - by the list walk during LC, by the item walk during ALIGN
+   * - anchor list
+     - ``hsl_ram_1p``, 4,096 words of 12 bits (16 macros of 512 by 8)
+     - by the list walk, the anchor indices of each kept chain
+     - by the item walk
+   * - chain list
+     - ``hsl_ram_1p``, 4,096 words of 12 bits (16 macros of 512 by 8)
+     - by the back-pointer walk of ALIGN, the chain indices of the best graph chain
+     - by the chain reader
 
-The walk starts after the back-pointer walk of the best graph chain and the record path. Both use the same client of port 6, which serves its accesses in order, so every successor and on-best write of a chain word is done before the walk reads that word. A tile with no kept chain has no item, and ``hsl_flt`` answers its ALIGN at once.
+LC writes one link per cycle and never waits, so the anchor results are taken as they arrive. The link RAM's read port is shared by the list walk and the item walk, which never run together, and the anchor list's single port likewise.
 
-A released tile makes no further item. The items already in the pipeline and the buffer (at most four) still go to the scheduler with their IDs, so that no handshake is broken, and the rows run them and ``hsl_tbk`` frees them under its own RELEASE. Once the buffer is empty ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
+List walk
+^^^^^^^^^
 
-The items, their IDs and their fields are the same as those of the single forward walk, so records do not change. In alignment mode the pace is set by traceback, which merges the items in ID order, and the walk only has to keep the scheduler supplied (Known issues, Missed targets).
+``hsl_flt_links`` queues every kept chain with its end anchor e and its anchor count n in a queue of four entries, and LC takes no chain from the array while that queue is full. The walk starts a chain once LC has taken more than e anchor results, so every link it reads was written in an earlier cycle. It writes the chain's anchors into the anchor list at positions e, e − 1, down to e − n + 1:
+
+* First cycle: e is written at position e, and the link of e is read.
+* Each later cycle: the predecessor that the link RAM returns is written at the next lower position, and the link of that predecessor is read.
+
+The read address is the link RAM's registered output, or the next chain's end anchor from the queue, selected by the walk's own registers, so no arithmetic stands between the RAM's output and its next address. The walk is counted in anchors, and the link of the chain's first anchor is never read. A chain of n anchors takes n cycles and the next chain starts in the cycle after, so the walk never falls behind the anchor stream, which spends at least one cycle per anchor. Chains of every length up to the anchor limit take this path.
+
+A chain's anchors lie on one vertex, with indices from the vertex's first anchor up to e, because the lookback of linear chaining starts at the vertex's first anchor, and each vertex gives one chain. Positions e − n + 1 to e therefore belong to no other chain, and the list needs no allocation: a chain's anchors are found at the n positions that end at its end anchor. When the anchors are out of order the lists of two chains can overlap, but such a tile gets a header-only BAD_ANCHORS record, and its items are merely wrong.
+
+LC's start clears the queue and stops the walk. The walk may still run after LC's done, and ALIGN reads the lists only once it is idle. It normally finishes during EDIT and GC.
+
+Chain list and chain reader
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The back-pointer walk of the best graph chain and the record path stay as they were: both read one chain word at a time through the buffer, before the first item, while the array is still in chaining mode. At the grant of each on-best write the back-pointer walk also writes the chain's index into the chain list at 4,095 − k for the k-th chain it visits, so the m chains of the best graph chain lie at 4,096 − m to 4,095 in forward order.
+
+The chain reader (``hsl_flt_align_chains``) reads the bin header once for the vertex table, then reads the chain list in order and, for each chain, its chain word on client 9 and then the vertex word that holds the chain's reference base on client 2. Both reads run back to back within credits. A chain takes one slot of the chain queue (``HSL_GLB_RD_LAT`` + 6 slots) from the cycle its index is read from the list until the item walk takes it, so every word returns to a slot of its own. Each client returns its words in order. A chain is ready once its vertex word has returned. A slot holds the end anchor, the anchor count, ``q_start``, ``r_start``, the bridge address and distance and the reference base. A filter client gets at most one access per two cycles, so the reader delivers one chain per two cycles while the port grants at once.
+
+Item walk
+^^^^^^^^^
+
+``hsl_flt_align_items`` enters one token per cycle into its pipeline while the item buffer has room for it and for every token ahead of it. A token is the next anchor of the current chain, or, after a chain's last anchor, the bridge to the next chain, in whose cycle the next chain is taken from the queue. A chain of n anchors therefore costs n + 1 cycles for its n anchor items and its bridge item, and the walk can supply one item per cycle. The pipeline has five stages:
+
+1. the anchor list is read at the token's position (a counter),
+2. the link RAM is read at the list's registered output,
+3. the link's ``q_end`` and ``r_end`` are registered,
+4. the differences are formed: from the previous anchor's end, or from the chain's ``q_start`` and ``r_start`` for the first anchor, and for a bridge from the previous anchor's ``q_end`` (the chain's end) to the next chain's ``q_start``, with the bridge distance as path length,
+5. the query length is saturated to the item field and the item enters the item buffer of eight entries with its ID. An empty bridge is dropped here, before it takes an ID.
+
+The last item (LAST set) is the last anchor of the last chain. The buffer and the pipeline together hold at most eight items, and the scheduler takes them at one per cycle.
+
+ALIGN starts the item walk after the record path. A tile with no kept chain has no item, and ``hsl_flt`` answers its ALIGN at once. Otherwise ALIGN is answered once the buffer is empty, the run collector is done and a penalty has arrived for every item.
+
+Rate
+^^^^
+
+The item source must supply at most 2.5 cycles per item averaged over the alignment mode on the tiles of the row-utilization tests, and one item per cycle at best. R rows at 75% utilization that run items of c cycles each need one item every c / (0.75 R) cycles. The item lengths below are the mean computing cycles per item of each tile in ``perf_rows`` and ``perf_rows_short`` (``make test``), with traceback's hold left out:
+
+.. list-table:: Item supply needed for 75% utilization
+   :header-rows: 1
+
+   * - row
+     - tile
+     - items
+     - cycles per item
+     - needed interval (cycles)
+   * - ``perf_rows_large``
+     - 0
+     - 221
+     - 38.9
+     - 3.2
+   * - ``perf_rows_large``
+     - 1
+     - 214
+     - 43.9
+     - 3.7
+   * - ``perf_rows_short_large``
+     - 0
+     - 825
+     - 28.8
+     - 2.4
+   * - ``perf_rows_short_large``
+     - 1
+     - 729
+     - 26.6
+     - 2.2
+   * - ``perf_rows_small``
+     - 0
+     - 221
+     - 39.0
+     - 13.0
+   * - ``perf_rows_small``
+     - 1
+     - 214
+     - 44.0
+     - 14.7
+
+A chain of n anchors whose bridge is not empty gives n + 1 items in n + 1 cycles, and the chain reader keeps up when n + 1 is at least two cycles, so the walk supplies about one item per cycle on every tile above, well inside the 2.2 cycles of the tightest. Tiles of one-anchor chains with empty bridges are the slowest case, at two cycles per item. ALIGN's port-6 accesses are the bin header, two reads per chain and the run writes of ``hsl_flt_runs`` (one per eight runs), with no link access. The unit test ``flt_align_rate`` measures the supply on chains of 3, 64 and 65 anchors and on one chain at the anchor limit, with a buffer that grants at once and a scheduler that takes every item.
+
+Early end
+^^^^^^^^^
+
+A RELEASE (an abort reaches the filter as RELEASE) stops the walk:
+
+* The item walk enters no further token, and the chain reader reads no further list entry and raises no further request. A request already raised is held until its grant, as on every port, and counts as in flight from the cycle it was raised.
+* Every word that returns after the RELEASE is dropped.
+* The tokens already in the pipeline enter the item buffer, and its items (at most eight) go to the scheduler with their IDs, so that no handshake is broken. The rows run them, and ``hsl_tbk`` frees them under its own RELEASE.
+* Once the buffer is empty and no read is in flight, ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). The queues and pointers are cleared at that point, so the next tile's ALIGN starts empty.
+
+An IR_OVERFLOW found during LC leaves ALIGN with no chain, and a full record area does not stop the alignment (section IR half layout), so neither ends the walk early. ``hsl_flt_align_chains_chk`` tags every read with the tile at its request and asserts that every word the reader keeps belongs to the tile in work and that the reader starts only with no read in flight.
 
 Feeder
 ~~~~~~
@@ -633,9 +739,9 @@ Pace of the anchor stream. Within LC the anchor stream of ``hsl_pea`` stalls onl
 
 * for a rescan (at most 68 cycles per anchor in the large build and 77 in the small, section Linear chaining and the range query),
 * for the first anchor word of the tile, which arrives ``HSL_GLB_RD_LAT`` + 2 cycles after LC is taken, and for a wait of port 2 on the anchor bank that outlasts the anchor queue. The queue holds ``HSL_GLB_RD_LAT`` + 7 words, the words in flight, six grants of waiting and the word being unpacked, so a wait within the six-grant bound never stalls a running stream,
-* for an anchor result whose link word cannot be taken, or a chain whose chain-table word cannot be taken, because the two-entry write queue of that table in ``hsl_flt`` waits for a grant of port 6.
+* for a chain whose chain-table word cannot be taken, because the two-entry write queue of that table in ``hsl_flt`` waits for a grant of port 6, or because the list walk's queue of four chains is full (section Alignment items). Anchor results are never held.
 
-``flt_pea_chain_ready`` therefore depends only on the filter's chain write queue, and no signal of the path finder reaches the anchor stream.
+``flt_pea_chain_ready`` therefore depends only on the filter's chain write queue and the list walk's queue, and no signal of the path finder reaches the anchor stream.
 
 Performance counters
 --------------------
@@ -657,9 +763,9 @@ A tile's IR half is split in two. ``hsl_gpf`` writes path records into the upper
    * - region
      - place
      - contents
-   * - anchor links
+   * - link area
      - from ``IR_BASE``, ``ceil(T/4)`` words
-     - one 8 B link per anchor, four per word, anchor i at word i/4, slot i mod 4
+     - nothing (the links are held in the filter's link RAM)
    * - chain table
      - from the end of the links, one word per kept chain, upward
      - the local chain (``HSL_CHAIN_*``) and, after GC, its graph chaining result
@@ -670,7 +776,7 @@ A tile's IR half is split in two. ``hsl_gpf`` writes path records into the upper
      - from the end of the chain table, upward
      - two header words, then the path entries and the CIGAR runs, 8 per word
 
-The chain table and the pair list grow toward each other, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. A chain is kept only when ``chain_base + chains + 1 <= top - pairs`` and a pair word is written only under the same test, where ``top`` is ``IR_BASE + IR_WORDS/2``, ``chains`` counts the kept chains and ``pairs`` the pair words written. A chain kept in a cycle counts against a pair result taken in the same cycle, so the two never get one word, and the pair result then finds no room. A tile that keeps no chain makes no test, so its links alone never overflow the half, even when they reach past ``top`` (the capacity bound keeps them within the IR half). Both tables only grow, so whether a tile overflows depends only on its number of kept chains and pairs, not on how far the path finder lags. Its lag decides only which of the two finds no room first: while the path finder lags, the chain table can fill the lower half and a later pair result then overflows. EDIT reads the pair words, so ``hsl_flt`` starts its EDIT reads only when every pair result it has taken has its word write granted and no pair result is on offer. The path finder answers LC once its last pair result is handed over, which can be before that pair's word is written. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
+The chain table and the pair list grow toward each other, and a chain or pair that finds no room ends the tile with IR_OVERFLOW. A chain is kept only when ``chain_base + chains + 1 <= top - pairs`` and a pair word is written only under the same test, where ``top`` is ``IR_BASE + IR_WORDS/2``, ``chains`` counts the kept chains and ``pairs`` the pair words written. A chain kept in a cycle counts against a pair result taken in the same cycle, so the two never get one word, and the pair result then finds no room. A tile that keeps no chain makes no test, so its link area alone never overflows the half, even when it reaches past ``top`` (the capacity bound keeps it within the IR half). Both tables only grow, so whether a tile overflows depends only on its number of kept chains and pairs, not on how far the path finder lags. Its lag decides only which of the two finds no room first: while the path finder lags, the chain table can fill the lower half and a later pair result then overflows. EDIT reads the pair words, so ``hsl_flt`` starts its EDIT reads only when every pair result it has taken has its word write granted and no pair result is on offer. The path finder answers LC once its last pair result is handed over, which can be before that pair's word is written. The pair list is no longer needed after GC, so the record area reuses its space. Field positions of the link, chain and pair words are in ``rtl/flt/hsl_flt_ir.vh``.
 
 IR overflow in the lower half during LC:
 
@@ -686,9 +792,9 @@ Record area. After GC, ``hsl_flt`` assembles the tile's record in the lower half
 * at WRITEBACK the record is header-only: status IR_OVERFLOW, error code IR_OVERFLOW (0x21), class COMPUTE, zero path and CIGAR counts and the other fields as for every header-only record (interface specification, IR half overflow). The two header words are assembled at ``IR_BASE``, and only the 64 B header is written to memory,
 * IR_OVERFLOW takes precedence over TRUNCATED, so the record capacity plays no part, and BAD_ANCHORS takes precedence over IR_OVERFLOW, as in the tile check order.
 
-A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. A record with no body (an unmapped tile, which kept no chain, and every header-only record) is assembled at ``IR_BASE`` over the first anchor links, which are no longer needed, and never fills the record area. Its header words therefore stay in the tile's own IR half even when the links reach past ``top``.
+A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. A record with no body (an unmapped tile, which kept no chain, and every header-only record) is assembled at ``IR_BASE`` over the link area and never fills the record area. Its header words therefore stay in the tile's own IR half even when the link area reaches past ``top``.
 
-A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. During ALIGN the links of a chain of more than 64 anchors on the best graph chain are reversed in place, so the predecessor field then points at the successor (section Alignment items). Other links keep their predecessor.
+The link area keeps its ``ceil(T/4)`` words (8 B per anchor), so the chain table starts where it did and the capacity rule of the interface specification is unchanged, but nothing is written there. The links are held in the filter's link RAM (section Alignment items). A link holds the predecessor (valid bit and index) and the anchor's own ``r_end`` and ``q_end``, which the filter takes from the anchor results, because the anchor half is released when the array finishes chaining. The score is not kept. The start of a chain comes from its chain record, so the span is not needed either. Links are never changed after LC writes them.
 
 The sender of GC reads the chain words and the pair words in order as two streams on one client, back to back and ahead of their use, with ``HSL_GLB_RD_LAT`` credits each, and takes a queued word in one cycle. A chain word is read before its item is sent and its result is written after that, so no read ahead meets a result write. Each graph chaining result is taken into a two-entry buffer and written into its chain word from there, so the array's result ready never waits for a grant of port 6. GC ends once the buffer is empty.
 
@@ -815,7 +921,7 @@ RELEASE can arrive while ALIGN is still open. An abort or an IR_OVERFLOW during 
 
 A tile that is aborted during alignment is released in three steps by ``hsl_seq``, so that no item of the tile is left behind:
 
-1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter makes no further item, waits until its item pipeline and four-entry item buffer have handed every item to the scheduler, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
+1. RELEASE goes to ``hsl_flt``, which is taken while its ALIGN runs. The filter makes no further item, waits until its item pipeline and item buffer have handed every item to the scheduler and its reads in flight have returned, answers ALIGN and then RELEASE, and drops runs and penalties until the next ALIGN.
 2. ``hsl_seq`` waits until its scheduler holds no item, so that every item of the tile is on a row.
 3. RELEASE goes to ``hsl_tbk``, which frees the items as the rows end them.
 
