@@ -5,7 +5,8 @@ module tb_hsl_flt #(
     parameter int ROWS = 16,
     parameter int GLB_ROW_W = 10,
     parameter int RANDOM_TILES = 16,
-    parameter int STRESS = 0  // 1 holds every neighbour back more often
+    parameter int STRESS = 0,  // 1 holds every neighbour back more often
+    parameter int ALIGN_RATE = 0  // 1 runs only the alignment supply tiles, with ideal neighbours
 );
 
   import hsl_model_pkg::*;
@@ -18,6 +19,8 @@ module tb_hsl_flt #(
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int OP_CYCLES = 200000;
   localparam int ORDER_TRIES = 400;  // tiles drawn to find an anchor pair of one order kind
+  localparam real RATE_TARGET = 2.5;  // cycles per alignment item, averaged over a tile
+  localparam real RATE_BEST = 1.05;  // cycles per item on the chain at the anchor limit
 
   `include "tb_hsl_flt_dut.svh"
   );
@@ -37,6 +40,13 @@ module tb_hsl_flt #(
   int item_ready_pct;
   int tile_ready_pct;
   int gc_ready_pct;
+
+  // ALIGNMENT SUPPLY
+  // Cycles from the first alignment item offered to the last one taken, per tile.
+  longint rate_first;
+  longint rate_last;
+  int rate_items;
+  real align_rate[string];
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -74,6 +84,13 @@ module tb_hsl_flt #(
     if (cmd_fired && seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] == HSL_OP_LC) gpf.open = 1;
     void'(gpf.pairs.sample(flt_gpf_pair_ready));
     if (flt_seq_item_valid && seq_flt_item_ready) sink.on_item(flt_seq_item);
+    if (flt_seq_item_valid && !flt_seq_item[HSL_ITEM_EDIT_BIT]) begin
+      if (rate_first < 0) rate_first = env.cycle;
+      if (seq_flt_item_ready) begin
+        rate_last = env.cycle;
+        rate_items++;
+      end
+    end
     void'(sink.sample_edr(flt_pea_ed_ready));
     void'(tbk.runs.sample(flt_tbk_run_ready));
     void'(tbk.pens.sample(flt_tbk_pen_ready));
@@ -251,8 +268,11 @@ module tb_hsl_flt #(
 
     idle_cycles(0, 6);
     sink.start_align();
+    rate_first = -1;
+    rate_items = 0;
     issue(HSL_OP_ALIGN, c);
     wait_exec(HSL_OP_ALIGN, c, "ALIGN");
+    if (rate_items > 0) align_rate[c.name] = real'(rate_last - rate_first + 1) / rate_items;
     if (!c.ir_overflow)
       flt_log::equal(sink.align_pos, c.rec.items.size(), {c.name, ": alignment items"});
     if (!tbk.idle()) flt_log::error({c.name, ": ALIGN done with runs or penalties not taken"});
@@ -266,7 +286,7 @@ module tb_hsl_flt #(
   // RELEASE, lets out only the items already in its walk pipeline and item
   // buffer, drops the runs and penalties still coming, and writes no record
   // for the tile.
-  localparam int ALIGN_ITEMS_IN_FLIGHT = 4;
+  localparam int ALIGN_ITEMS_IN_FLIGHT = 8;
 
   task automatic run_released_tile(flt_case c, int items_before);
     int waited;
@@ -326,6 +346,141 @@ module tb_hsl_flt #(
     env.exec = null;
     env.released_tiles++;
     $display("%s: released after %0d of %0d items", c.name, before_pos, c.rec.items.size());
+  endtask
+
+  // ==========================================================================
+  // ALIGNMENT WALK TILES
+  // ==========================================================================
+
+  // A line of vertices read end to end, each with one chain of colinear 5-base anchors one
+  // base apart, so that every chain of the best graph chain has the given anchor count.
+  function automatic flt_case line_case(string name, int vertices, int anchors_per_chain);
+    flt_case c = gen.make(name, 1, 10);
+    hsl_bin_graph g = new();
+    hsl_tile t = new();
+    byte unsigned read[$];
+    int offset = 0;
+    for (int v = 0; v < vertices; v++) begin
+      byte unsigned bases[$];
+      for (int n = 0; n < 6 * anchors_per_chain + 7; n++) bases.push_back(gen.base());
+      void'(g.add_vertex(bases));
+      if (v > 0) g.add_edge(v - 1, v);
+    end
+    for (int v = 0; v < vertices; v++) begin
+      for (int a = 0; a < anchors_per_chain; a++)
+      t.add_anchor(v, 6 * a + 8, offset + 6 * a + 8, 5);
+      foreach (g.vertices[v].bases[n]) read.push_back(g.vertices[v].bases[n]);
+      offset += g.length(v);
+    end
+    t.query = read;
+    t.read_id = $urandom();
+    t.tile_index = c.tile;
+    c.graph = g;
+    c.tile_data = t;
+    c.params.min_score = 0;
+    c.params.kgc = $urandom_range(3, 1);
+    return c;
+  endfunction
+
+  // Anchors 1 and 2 both take anchor 0 as predecessor, and the chain of the first vertex runs
+  // 0, 1, 3, so the walk must follow anchor 3's link to 1 and not the later anchor 2. A second
+  // vertex adds a bridge.
+  function automatic flt_case shared_pred_case(string name);
+    flt_case c = gen.make(name, 1, 10);
+    hsl_bin_graph g = new();
+    hsl_tile t = new();
+    byte unsigned read[$];
+    int lengths[2] = '{60, 30};
+    foreach (lengths[v]) begin
+      byte unsigned bases[$];
+      for (int n = 0; n < lengths[v]; n++) bases.push_back(gen.base());
+      void'(g.add_vertex(bases));
+      foreach (bases[n]) read.push_back(bases[n]);
+    end
+    g.add_edge(0, 1);
+    t.add_anchor(0, 10, 10, 6);
+    t.add_anchor(0, 20, 20, 6);
+    t.add_anchor(0, 24, 16, 5);
+    t.add_anchor(0, 32, 32, 6);
+    t.add_anchor(1, 10, 70, 6);
+    t.add_anchor(1, 20, 80, 6);
+    t.add_anchor(1, 28, 88, 6);
+    t.query = read;
+    t.read_id = $urandom();
+    t.tile_index = c.tile;
+    c.graph = g;
+    c.tile_data = t;
+    c.params.min_score = 0;
+    c.params.gamma = 'h100;
+    c.params.max_gap = 60;
+    return c;
+  endfunction
+
+  // The model must chain the first vertex as the case intends.
+  function automatic void check_shared_pred(flt_case c);
+    c.compute();
+    if (c.results.size() != 7 || c.results[1].pred != 0 || c.results[2].pred != 0 ||
+        c.results[3].pred != 1 || c.rec.chains.size() != 2 || c.rec.chains[0].end_anchor != 3 ||
+        c.rec.chains[0].count != 3 || c.rec.best_list.size() != 2)
+      flt_log::error({c.name, ": the model does not chain anchors 0, 1 and 3 past anchor 2"});
+  endfunction
+
+  function automatic void check_rates(string names[$]);
+    foreach (names[n]) begin
+      if (!align_rate.exists(names[n])) begin
+        flt_log::error({names[n], ": no alignment item was measured"});
+        continue;
+      end
+      $display("tb_hsl_flt: %s: %0.3f cycles per alignment item", names[n], align_rate[names[n]]);
+      flt_log::checks++;
+      if (align_rate[names[n]] > RATE_TARGET)
+        flt_log::error($sformatf("%s: %0.3f cycles per alignment item, target %0.1f", names[n],
+                                 align_rate[names[n]], RATE_TARGET));
+    end
+  endfunction
+
+  // Chains of 3, 64, 65 anchors and one at the anchor limit, with a buffer that grants every
+  // request and a scheduler that takes every item, then a release in the middle of a walk
+  // with reads ahead in flight and a tile after it.
+  task automatic run_align_rate();
+    flt_case rate_cases[$];
+    string names[$];
+    flt_case c;
+    buffer.gnt_pct = 100;
+    item_ready_pct = 100;
+    tbk.runs.pct = 100;
+    tbk.pens.pct = 100;
+    rate_cases.push_back(line_case("chains_of_3", 40, 3));
+    rate_cases.push_back(line_case("chains_of_64", 4, 64));
+    rate_cases.push_back(line_case("chains_of_65", 4, 65));
+    rate_cases.push_back(line_case("chain_at_limit", 1, HSL_MAX_ANCHORS));
+    rate_cases.push_back(shared_pred_case("shared_pred"));
+    foreach (rate_cases[n]) begin
+      rate_cases[n].compute();
+      names.push_back(rate_cases[n].name);
+      if (rate_cases[n].name == "shared_pred") check_shared_pred(rate_cases[n]);
+      else
+        flt_log::equal(rate_cases[n].rec.items.size(), rate_cases[n].tile_data.anchors.size() +
+                       rate_cases[n].rec.best_list.size() - 1, {rate_cases[n].name,
+                                                                ": items in the model"});
+      run_tile(rate_cases[n]);
+    end
+    check_rates(names);
+    if (align_rate.exists("chain_at_limit")) begin
+      flt_log::checks++;
+      if (align_rate["chain_at_limit"] > RATE_BEST)
+        flt_log::error($sformatf("chain_at_limit: %0.3f cycles per item, target %0.2f",
+                                 align_rate["chain_at_limit"], RATE_BEST));
+    end
+
+    c = line_case("released_long", 4, 65);
+    c.compute();
+    run_released_tile(c, 100);
+    c = line_case("after_release", 6, 3);
+    c.compute();
+    run_tile(c);
+    drain();
+    flt_log::equal(tiles_checked, rate_cases.size() + 1, "tile results");
   endtask
 
   task automatic drain();
@@ -672,6 +827,15 @@ module tb_hsl_flt #(
     repeat (2) @(posedge clk);
     #3;
 
+    if (ALIGN_RATE) begin
+      run_align_rate();
+      $display("tb_hsl_flt: %0d tiles, %0d checks, %0d cycles", tiles_checked, flt_log::checks,
+               env.cycle);
+      if (flt_log::errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", flt_log::errors);
+      $finish;
+    end
+
     fork
       run_mapq(3000);
     join_none
@@ -714,6 +878,12 @@ module tb_hsl_flt #(
     cases.push_back(c);
     cases.push_back(gen.header_only("bad_anchors", HSL_REC_BAD_ANCHORS));
     cases.push_back(gen.header_only("bad_tile", HSL_REC_BAD_TILE));
+    c = shared_pred_case("shared_pred");
+    check_shared_pred(c);
+    cases.push_back(c);
+    cases.push_back(line_case("chains_of_3", 12, 3));
+    cases.push_back(line_case("chains_of_64", 2, 64));
+    cases.push_back(line_case("chains_of_65", 2, 65));
 
     // anchors out of order inside a buffer word and across two, and a
     // shared vertex that keeps the order
