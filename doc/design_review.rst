@@ -500,6 +500,36 @@ The change of the alignment item walk to an anchor stack with an item buffer was
 
 Cases worked and judged not to be faults: chains of 1, 63 and 64 anchors fit the stack, and a 65-anchor chain falls back before any of its items is made, so IDs stay in order. One item per cycle is sustained through the two stages and the buffer, and the buffer cannot overflow. Items leave in ID order, each chain's items, then its bridge, then the next chain's. Links left reversed after a fallback are not read again in the tile, and a reversal cut short by a release or reset is harmless because the tile gets no record and its IR half is rewritten by the next LC. The fallback reads up to 64 links before it starts, which is slow but correct.
 
+Alignment item supply
+---------------------
+
+The change that builds the chain lists in link and list RAMs of the filter during linear chaining and reads the chains ahead of the item walk was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Alignment items, IR half layout, Pace of the anchor stream).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SG-4
+     - A queue of four chains for the list walk stops the chain stream, and with it the anchor stream, while the walk works through a long chain. A 2,000-anchor tile with 400 anchors on its first vertex and 200 vertices of 8 anchors after it stalls about 360 cycles and runs at 0.84 anchors per cycle.
+     - medium
+     - The walk queue holds the end anchor of every kept chain in the chain list, which is idle during LC, and a kept chain is queued in the cycle LC takes it. The walk stops at the first link with a clear predecessor bit, so the queue needs no anchor count. The back-pointer walk of ALIGN, which writes the chain list, waits until the walk is idle.
+     - ``flt_align_rate``, ``flt_align_rate_small`` (a 400-anchor chain ahead of 200 chains of 8, with the chain stream never held by the filter during LC)
+   * - SG-5
+     - The back-pointer walk of the best graph chain and the record path still read one chain word at a time, at least 8 cycles per chain before the first item, so rows wait about 320 cycles at the start of an ALIGN with 40 chains on its best graph chain.
+     - low
+     - None in this change. These cycles come before the first item, in chaining mode, and do not count in the alignment mode's utilization. They are listed in the known issues with the figure of ``flt_align_rate``.
+     - ``flt_align_rate`` (cycles from the ALIGN command to the first item on a best graph chain of 40 chains, reported)
+   * - SG-6
+     - The port 6 paragraph still said that every read of ALIGN has one read outstanding.
+     - low
+     - The paragraph names the chain reader, which reads back to back within its credits, and the back-pointer walk and record path, which have one read outstanding.
+     - review of the specification
+
 Edit-distance item supply
 -------------------------
 

@@ -117,7 +117,7 @@ Write visibility is set by the grant. Every port reaches every bank through the 
 
 The filter shares port 6 among its own clients through a request register (``hsl_flt_port``). The winner of the filter's arbiter is registered before it reaches the bank arbiter, so a filter client sees its grant one cycle after its request at the earliest, and its read data ``HSL_GLB_RD_LAT`` cycles after the grant as on every port.
 
-The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. The chain reader of ALIGN's item walk also reads back to back within its credits, and on a RELEASE it counts its reads in flight and drops their words (section Alignment items). Every other reader of the filter (the record reads of EDIT, and the back-pointer walk and record path of ALIGN) has one read outstanding and waits for its own ``rvalid``.
+The request register also keeps the owner of every granted read for ``HSL_GLB_RD_LAT`` cycles and raises that client's ``rvalid`` alone when the word returns. The pair list reads of EDIT and the chain and pair reads of GC run back to back within their credits. The chain reader of ALIGN's item walk also reads back to back within its credits, and on a RELEASE it counts its reads in flight and drops their words (section Alignment items). The back-pointer walk and the record path of ALIGN have one read outstanding and wait for their own ``rvalid``, and so do the record reads of EDIT.
 
 DMA clients
 -----------
@@ -314,29 +314,29 @@ All three RAMs are sized for the tile's anchor limit (``HSL_MAX_ANCHORS``, 4,096
      - by the item walk
    * - chain list
      - ``hsl_ram_1p``, 4,096 words of 12 bits (16 macros of 512 by 8)
-     - by the back-pointer walk of ALIGN, the chain indices of the best graph chain
-     - by the chain reader
+     - by LC, the end anchor of each kept chain (the walk queue), then by the back-pointer walk of ALIGN, the chain indices of the best graph chain
+     - by the list walk, then by the chain reader
 
-LC writes one link per cycle and never waits, so the anchor results are taken as they arrive. The link RAM's read port is shared by the list walk and the item walk, which never run together, and the anchor list's single port likewise.
+LC writes one link per cycle and never waits, so the anchor results are taken as they arrive, and it queues every kept chain without waiting either. The link RAM's read port is shared by the list walk and the item walk, which never run together, and the single ports of the two lists likewise.
 
 List walk
 ^^^^^^^^^
 
-``hsl_flt_links`` queues every kept chain with its end anchor e and its anchor count n in a queue of four entries, and LC takes no chain from the array while that queue is full. The walk starts a chain once LC has taken more than e anchor results, so every link it reads was written in an earlier cycle. It writes the chain's anchors into the anchor list at positions e, e − 1, down to e − n + 1:
+``hsl_flt_links`` queues the end anchor e of every kept chain in the chain list, which is idle during LC, at the next free word from word 0. A kept chain is written into the queue in the cycle LC takes it, so the chain stream never waits for the walk. The queue's head and the next entry are read ahead into two registers in cycles without a write. The walk starts a chain once LC has taken more than e anchor results, so every link it reads was written in an earlier cycle. For a chain of n anchors it writes the anchors into the anchor list at positions e, e − 1, down to e − n + 1:
 
 * First cycle: e is written at position e, and the link of e is read.
-* Each later cycle: the predecessor that the link RAM returns is written at the next lower position, and the link of that predecessor is read.
+* Each later cycle: when the link RAM returns a predecessor, that predecessor is written at the next lower position and its link is read. When it returns a clear predecessor bit, the chain is complete, and the next chain starts in the same cycle.
 
-The read address is the link RAM's registered output, or the next chain's end anchor from the queue, selected by the walk's own registers, so no arithmetic stands between the RAM's output and its next address. The walk is counted in anchors, and the link of the chain's first anchor is never read. A chain of n anchors takes n cycles and the next chain starts in the cycle after, so the walk never falls behind the anchor stream, which spends at least one cycle per anchor. Chains of every length up to the anchor limit take this path.
+The read address is the link RAM's registered output, or the next chain's end anchor from its register, selected by the returned predecessor bit, so no arithmetic stands between the RAM's output and its next address. A chain of n anchors takes n cycles with no cycle between chains. The walk can still fall behind the anchor stream, because it starts a long chain only once the chain's end anchor has arrived, and the chains behind it then wait in the queue, which holds every kept chain of a tile. It catches up at one anchor per cycle. Chains of every length up to the anchor limit take this path.
 
 A chain's anchors lie on one vertex, with indices from the vertex's first anchor up to e, because the lookback of linear chaining starts at the vertex's first anchor, and each vertex gives one chain. Positions e − n + 1 to e therefore belong to no other chain, and the list needs no allocation: a chain's anchors are found at the n positions that end at its end anchor. When the anchors are out of order the lists of two chains can overlap, but such a tile gets a header-only BAD_ANCHORS record, and its items are merely wrong.
 
-LC's start clears the queue and stops the walk. The walk may still run after LC's done, and ALIGN reads the lists only once it is idle. It normally finishes during EDIT and GC.
+LC's start clears the queue and stops the walk. The walk may still run after LC's done, so ALIGN starts its back-pointer walk, which writes the chain list, only once the walk is idle. It normally finishes during EDIT and GC.
 
 Chain list and chain reader
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The back-pointer walk of the best graph chain and the record path stay as they were: both read one chain word at a time through the buffer, before the first item, while the array is still in chaining mode. At the grant of each on-best write the back-pointer walk also writes the chain's index into the chain list at 4,095 − k for the k-th chain it visits, so the m chains of the best graph chain lie at 4,096 − m to 4,095 in forward order.
+The back-pointer walk of the best graph chain and the record path stay as they were: both read one chain word at a time through the buffer, before the first item, while the array is still in chaining mode. They cost about 8 cycles per chain of the best graph chain for the back-pointer walk and about 20 for the record path, so the rows wait some hundred cycles at the start of an ALIGN whose best graph chain holds tens of chains. These cycles do not count in the alignment mode, but they delay the tile (Known issues). ``flt_align_rate`` reports the cycles from the ALIGN command to the first item. At the grant of each on-best write the back-pointer walk also writes the chain's index into the chain list at 4,095 − k for the k-th chain it visits, so the m chains of the best graph chain lie at 4,096 − m to 4,095 in forward order.
 
 The chain reader (``hsl_flt_align_chains``) reads the bin header once for the vertex table, then reads the chain list in order and, for each chain, its chain word on client 9 and then the vertex word that holds the chain's reference base on client 2. Both reads run back to back within credits. A chain takes one slot of the chain queue (``HSL_GLB_RD_LAT`` + 6 slots) from the cycle its index is read from the list until the item walk takes it, so every word returns to a slot of its own. Each client returns its words in order. A chain is ready once its vertex word has returned. A slot holds the end anchor, the anchor count, ``q_start``, ``r_start``, the bridge address and distance and the reference base. A filter client gets at most one access per two cycles, so the reader delivers one chain per two cycles while the port grants at once.
 
