@@ -3,6 +3,8 @@ dv/checkers/hsl_cmd_chk.sv
 dv/checkers/hsl_dma_chk.sv
 dv/checkers/hsl_fifo_chk.sv
 dv/checkers/hsl_flt_chk.sv
+dv/checkers/hsl_flt_links_chk.sv
+dv/checkers/hsl_flt_align_chains_chk.sv
 dv/checkers/hsl_flt_align_items_chk.sv
 dv/checkers/hsl_glb_chk.sv
 dv/checkers/hsl_gpf_chk.sv

@@ -71,6 +71,8 @@ rtl/tbk/hsl_tbk_walk.v
 rtl/tbk/hsl_tbk_merge.v
 rtl/flt/hsl_flt.v
 rtl/flt/hsl_flt_align.v
+rtl/flt/hsl_flt_links.v
+rtl/flt/hsl_flt_align_chains.v
 rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_edit_fold.v
 rtl/flt/hsl_flt_edit.v

@@ -11,6 +11,8 @@ rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_mapq.v
 rtl/flt/hsl_flt_runs.v
+rtl/flt/hsl_flt_links.v
+rtl/flt/hsl_flt_align_chains.v
 rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_align.v
 rtl/flt/hsl_flt_wb.v

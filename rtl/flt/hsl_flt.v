@@ -287,6 +287,50 @@ module hsl_flt #(
       .glb_rvalid   (glb_rvalid)
   );
 
+  // ANCHOR LINKS AND LISTS
+  wire                        link_wr_en;
+  wire [HSL_ANCHOR_IDX_W-1:0] link_wr_addr;
+  wire [  HSL_FLT_LINK_W-1:0] link_wr_data;
+  wire                        walk_push;
+  wire [HSL_ANCHOR_IDX_W-1:0] walk_end;
+  wire                        links_idle;
+  wire                        chain_wr_en;
+  wire [HSL_ANCHOR_IDX_W-1:0] chain_wr_addr;
+  wire [HSL_ANCHOR_IDX_W-1:0] chain_wr_data;
+  wire                        chain_rd_en;
+  wire [HSL_ANCHOR_IDX_W-1:0] chain_rd_addr;
+  wire [HSL_ANCHOR_IDX_W-1:0] chain_rd_data;
+  wire                        list_rd_en;
+  wire [HSL_ANCHOR_IDX_W-1:0] list_rd_addr;
+  wire [HSL_ANCHOR_IDX_W-1:0] list_rd_data;
+  wire                        link_rd_en;
+  wire [HSL_ANCHOR_IDX_W-1:0] link_rd_addr;
+  wire [  HSL_FLT_LINK_W-1:0] link_rd_data;
+
+  hsl_flt_links u_links (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start_lc_q),
+      .link_wr_en   (link_wr_en),
+      .link_wr_addr (link_wr_addr),
+      .link_wr_data (link_wr_data),
+      .chain_push   (walk_push),
+      .chain_end    (walk_end),
+      .idle         (links_idle),
+      .chain_wr_en  (chain_wr_en),
+      .chain_wr_addr(chain_wr_addr),
+      .chain_wr_data(chain_wr_data),
+      .chain_rd_en  (chain_rd_en),
+      .chain_rd_addr(chain_rd_addr),
+      .chain_rd_data(chain_rd_data),
+      .list_rd_en   (list_rd_en),
+      .list_rd_addr (list_rd_addr),
+      .list_rd_data (list_rd_data),
+      .link_rd_en   (link_rd_en),
+      .link_rd_addr (link_rd_addr),
+      .link_rd_data (link_rd_data)
+  );
+
   // LINEAR CHAINING INTAKE
   wire                      lc_done;
   wire [              12:0] chain_count;
@@ -302,7 +346,6 @@ module hsl_flt #(
       .rst_n               (rst_n),
       .start               (start_lc_q),
       .anchors             (anchors),
-      .link_base           (ir_base),
       .chain_base          (chain_base),
       .region_top          (region_top),
       .min_score           (min_score_q),
@@ -326,10 +369,11 @@ module hsl_flt #(
       .gpf_flt_pair_valid  (gpf_flt_pair_valid),
       .flt_gpf_pair_ready  (flt_gpf_pair_ready),
       .gpf_flt_pair        (gpf_flt_pair),
-      .link_req            (client_req[HSL_FLT_PORT_LINK]),
-      .link_addr           (client_addr[HSL_FLT_PORT_LINK*GA+:GA]),
-      .link_wdata          (client_wdata[HSL_FLT_PORT_LINK*HSL_DATA_W+:HSL_DATA_W]),
-      .link_gnt            (client_gnt[HSL_FLT_PORT_LINK]),
+      .link_wr_en          (link_wr_en),
+      .link_wr_addr        (link_wr_addr),
+      .link_wr_data        (link_wr_data),
+      .walk_push           (walk_push),
+      .walk_end            (walk_end),
       .chain_req           (client_req[HSL_FLT_PORT_CHAIN]),
       .chain_addr          (client_addr[HSL_FLT_PORT_CHAIN*GA+:GA]),
       .chain_wdata         (client_wdata[HSL_FLT_PORT_CHAIN*HSL_DATA_W+:HSL_DATA_W]),
@@ -369,7 +413,6 @@ module hsl_flt #(
   assign step_pairs = tile_overflow ? 16'd0 : pair_count;
 
   assign client_we[HSL_FLT_PORT_ANCHOR] = 1'b0;
-  assign client_we[HSL_FLT_PORT_LINK] = 1'b1;
   assign client_we[HSL_FLT_PORT_CHAIN] = 1'b1;
   assign client_we[HSL_FLT_PORT_PAIR] = 1'b1;
   assign client_wdata[HSL_FLT_PORT_ANCHOR*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
@@ -525,6 +568,23 @@ module hsl_flt #(
       .item_valid   (align_item_valid),
       .item_ready   (seq_flt_item_ready),
       .item         (align_item),
+      .links_idle   (links_idle),
+      .chain_wr_en  (chain_wr_en),
+      .chain_wr_addr(chain_wr_addr),
+      .chain_wr_data(chain_wr_data),
+      .chain_rd_en  (chain_rd_en),
+      .chain_rd_addr(chain_rd_addr),
+      .chain_rd_data(chain_rd_data),
+      .list_rd_en   (list_rd_en),
+      .list_rd_addr (list_rd_addr),
+      .list_rd_data (list_rd_data),
+      .link_rd_en   (link_rd_en),
+      .link_rd_addr (link_rd_addr),
+      .link_rd_data (link_rd_data),
+      .vertex_req   (client_req[HSL_FLT_PORT_VERTEX]),
+      .vertex_addr  (client_addr[HSL_FLT_PORT_VERTEX*GA+:GA]),
+      .vertex_gnt   (client_gnt[HSL_FLT_PORT_VERTEX]),
+      .vertex_rvalid(client_rvalid[HSL_FLT_PORT_VERTEX]),
       .glb_req      (client_req[HSL_FLT_PORT_ALIGN]),
       .glb_we       (client_we[HSL_FLT_PORT_ALIGN]),
       .glb_addr     (client_addr[HSL_FLT_PORT_ALIGN*GA+:GA]),
@@ -533,6 +593,9 @@ module hsl_flt #(
       .glb_rvalid   (client_rvalid[HSL_FLT_PORT_ALIGN]),
       .glb_rdata    (glb_rdata)
   );
+
+  assign client_we[HSL_FLT_PORT_VERTEX] = 1'b0;
+  assign client_wdata[HSL_FLT_PORT_VERTEX*HSL_DATA_W+:HSL_DATA_W] = {HSL_DATA_W{1'b0}};
 
   assign flt_seq_item_valid = edit_item_valid || align_item_valid;
   assign flt_seq_item = align_item_valid ? align_item : edit_item;

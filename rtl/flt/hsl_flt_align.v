@@ -38,6 +38,23 @@ module hsl_flt_align (
     item_valid,
     item_ready,
     item,
+    links_idle,
+    chain_wr_en,
+    chain_wr_addr,
+    chain_wr_data,
+    chain_rd_en,
+    chain_rd_addr,
+    chain_rd_data,
+    list_rd_en,
+    list_rd_addr,
+    list_rd_data,
+    link_rd_en,
+    link_rd_addr,
+    link_rd_data,
+    vertex_req,
+    vertex_addr,
+    vertex_gnt,
+    vertex_rvalid,
     glb_req,
     glb_we,
     glb_addr,
@@ -99,6 +116,27 @@ module hsl_flt_align (
   input wire item_ready;
   output wire [HSL_ITEM_W-1:0] item;
 
+  // LINKS AND LISTS
+  input wire links_idle;
+  output wire chain_wr_en;
+  output wire [HSL_ANCHOR_IDX_W-1:0] chain_wr_addr;
+  output wire [HSL_ANCHOR_IDX_W-1:0] chain_wr_data;
+  output wire chain_rd_en;
+  output wire [HSL_ANCHOR_IDX_W-1:0] chain_rd_addr;
+  input wire [HSL_ANCHOR_IDX_W-1:0] chain_rd_data;
+  output wire list_rd_en;
+  output wire [HSL_ANCHOR_IDX_W-1:0] list_rd_addr;
+  input wire [HSL_ANCHOR_IDX_W-1:0] list_rd_data;
+  output wire link_rd_en;
+  output wire [HSL_ANCHOR_IDX_W-1:0] link_rd_addr;
+  input wire [HSL_FLT_LINK_W-1:0] link_rd_data;
+
+  // VERTEX CLIENT OF THE ITEM WALK
+  output wire vertex_req;
+  output wire [HSL_GLB_ADDR_W-1:0] vertex_addr;
+  input wire vertex_gnt;
+  input wire vertex_rvalid;
+
   // BUFFER CLIENT
   output wire glb_req;
   output wire glb_we;
@@ -127,6 +165,7 @@ module hsl_flt_align (
   localparam [4:0] AL_PACK_WRITE = 5'd13;
   localparam [4:0] AL_ITEMS = 5'd14;
   localparam [4:0] AL_ITEMS_WAIT = 5'd15;
+  localparam [4:0] AL_LINKS = 5'd16;
 
   reg  [           4:0] state_q;
   reg  [           4:0] return_q;
@@ -205,12 +244,10 @@ module hsl_flt_align (
   end
 
   // ITEM WALK HAND-OVER
-  wire                  items_done;
-  wire                  items_req;
-  wire                  items_we;
-  wire [        GA-1:0] items_addr;
-  wire [HSL_DATA_W-1:0] items_wdata;
-  reg                   items_start_q;
+  wire          items_done;
+  wire          items_req;
+  wire [GA-1:0] items_addr;
+  reg           items_start_q;
 
   // CONTROL
   always @(posedge clk or negedge rst_n) begin
@@ -283,8 +320,15 @@ module hsl_flt_align (
               area_base    <= link_base;
               done_q       <= 1'b1;
             end else begin
-              state_q <= AL_BACK;
+              state_q <= AL_LINKS;
             end
+          end
+        end
+
+        // The chain list is the list walk's queue until the walk is idle.
+        AL_LINKS: begin
+          if (links_idle) begin
+            state_q <= AL_BACK;
           end
         end
 
@@ -438,12 +482,19 @@ module hsl_flt_align (
   assign runs_word = pack_q;
   assign runs_fill = pack_fill_q[2:0];
 
+  // CHAIN LIST
+  // The k-th chain of the back-pointer walk goes to word 4,095 - k, so the
+  // best graph chain lies in forward order up to the last word.
+  assign chain_wr_en = (state_q == AL_BACK_WRITE) && glb_gnt;
+  assign chain_wr_addr = ~best_chains[HSL_ANCHOR_IDX_W-1:0];
+  assign chain_wr_data = cur_q;
+
   hsl_flt_align_items u_items (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (items_start_q),
-      .first_chain  (first_q),
-      .link_base    (link_base),
+      .list_first   (-best_chains[HSL_ANCHOR_IDX_W-1:0]),
+      .list_count   (best_chains[HSL_ANCHOR_CNT_W-1:0]),
       .chain_base   (chain_base),
       .topo_base    (topo_base),
       .slot         (slot),
@@ -457,12 +508,23 @@ module hsl_flt_align (
       .item_valid   (item_valid),
       .item_ready   (item_ready),
       .item         (item),
+      .chain_rd_en  (chain_rd_en),
+      .chain_rd_addr(chain_rd_addr),
+      .chain_rd_data(chain_rd_data),
+      .list_rd_en   (list_rd_en),
+      .list_rd_addr (list_rd_addr),
+      .list_rd_data (list_rd_data),
+      .link_rd_en   (link_rd_en),
+      .link_rd_addr (link_rd_addr),
+      .link_rd_data (link_rd_data),
       .glb_req      (items_req),
-      .glb_we       (items_we),
       .glb_addr     (items_addr),
-      .glb_wdata    (items_wdata),
       .glb_gnt      (glb_gnt),
       .glb_rvalid   (glb_rvalid),
+      .vertex_req   (vertex_req),
+      .vertex_addr  (vertex_addr),
+      .vertex_gnt   (vertex_gnt),
+      .vertex_rvalid(vertex_rvalid),
       .glb_rdata    (glb_rdata)
   );
 
@@ -511,10 +573,8 @@ module hsl_flt_align (
         wdata = pack_q;
       end
       AL_ITEMS_WAIT: begin
-        req   = items_req;
-        we    = items_we;
-        addr  = items_addr;
-        wdata = items_wdata;
+        req  = items_req;
+        addr = items_addr;
       end
       default: begin
         req = 1'b0;

@@ -4,7 +4,6 @@ module hsl_flt_lc (
     rst_n,
     start,
     anchors,
-    link_base,
     chain_base,
     region_top,
     min_score,
@@ -28,10 +27,11 @@ module hsl_flt_lc (
     gpf_flt_pair_valid,
     flt_gpf_pair_ready,
     gpf_flt_pair,
-    link_req,
-    link_addr,
-    link_wdata,
-    link_gnt,
+    link_wr_en,
+    link_wr_addr,
+    link_wr_data,
+    walk_push,
+    walk_end,
     chain_req,
     chain_addr,
     chain_wdata,
@@ -53,7 +53,6 @@ module hsl_flt_lc (
   // TILE
   input wire start;
   input wire [HSL_ANCHOR_CNT_W-1:0] anchors;
-  input wire [HSL_GLB_ADDR_W-1:0] link_base;
   input wire [HSL_GLB_ADDR_W-1:0] chain_base;
   input wire [HSL_GLB_ADDR_W-1:0] region_top;
   input wire [HSL_JD_MIN_SCORE_W-1:0] min_score;
@@ -82,11 +81,14 @@ module hsl_flt_lc (
   output wire flt_gpf_pair_ready;
   input wire [HSL_PAIR_W-1:0] gpf_flt_pair;
 
-  // BUFFER CLIENTS (link, chain and pair writes)
-  output wire link_req;
-  output wire [HSL_GLB_ADDR_W-1:0] link_addr;
-  output wire [HSL_DATA_W-1:0] link_wdata;
-  input wire link_gnt;
+  // LINK RAM AND LIST WALK
+  output wire link_wr_en;
+  output wire [HSL_ANCHOR_IDX_W-1:0] link_wr_addr;
+  output wire [HSL_FLT_LINK_W-1:0] link_wr_data;
+  output wire walk_push;
+  output wire [HSL_ANCHOR_IDX_W-1:0] walk_end;
+
+  // BUFFER CLIENTS (chain and pair writes)
   output wire chain_req;
   output wire [HSL_GLB_ADDR_W-1:0] chain_addr;
   output wire [HSL_DATA_W-1:0] chain_wdata;
@@ -181,75 +183,29 @@ module hsl_flt_lc (
   assign order_error = order_error_q;
 
   // ANCHOR LINKS
-  wire [            AW-1:0] ares_index;
-  wire                      ares_pred_valid;
-  wire [            AW-1:0] ares_pred;
-  wire [HSL_FLT_LINK_W-1:0] link_entry;
-  wire                      link_flush;
-  wire                      link_fifo_ready;
-  reg  [    HSL_DATA_W-1:0] link_word_q;
+  // Every result writes its link into the link RAM at once, so the anchor
+  // stream is never held here.
+  assign ares_take = pea_flt_anchor_valid && active_q;
+  assign flt_pea_anchor_ready = active_q;
 
-  assign ares_index = pea_flt_anchor[HSL_ARES_INDEX_LSB+:AW];
-  assign ares_pred_valid = pea_flt_anchor[HSL_ARES_PRED_VALID_BIT];
-  assign ares_pred = pea_flt_anchor[HSL_ARES_PRED_LSB+:AW];
-
-  assign link_entry[HSL_FLT_LINK_PRED_VALID_BIT] = ares_pred_valid;
-  assign link_entry[HSL_FLT_LINK_PRED_LSB+:AW] = ares_pred;
-  assign link_entry[HSL_FLT_LINK_PRED_LSB+AW+:HSL_FLT_LINK_R_END_LSB-HSL_FLT_LINK_PRED_LSB-AW] = 3'd0;
-  assign link_entry[HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W] = pea_flt_anchor[HSL_ARES_R_END_LSB+:HSL_OFFSET_W];
-  assign link_entry[HSL_FLT_LINK_Q_END_LSB+:HSL_QPOS_W] = pea_flt_anchor[HSL_ARES_Q_END_LSB+:HSL_QPOS_W];
-
-  assign link_flush = (ares_index[1:0] == 2'd3) || ({1'b0, ares_index} == anchors - 13'd1);
-  assign ares_take = pea_flt_anchor_valid && active_q && (link_fifo_ready || !link_flush);
-  assign flt_pea_anchor_ready = active_q && (link_fifo_ready || !link_flush);
-
-  wire [HSL_DATA_W-1:0] link_word_next;
-  genvar slot;
-  generate
-    for (slot = 0; slot < HSL_FLT_LINKS_PER_WORD; slot = slot + 1) begin : g_link_slot
-      assign link_word_next[slot*HSL_FLT_LINK_W+:HSL_FLT_LINK_W] = (ares_index[1:0] == slot) ?
-          link_entry : link_word_q[slot*HSL_FLT_LINK_W+:HSL_FLT_LINK_W];
-    end
-  endgenerate
+  assign link_wr_en = ares_take;
+  assign link_wr_addr = pea_flt_anchor[HSL_ARES_INDEX_LSB+:AW];
+  assign link_wr_data[HSL_FLT_LINK_PRED_VALID_BIT] = pea_flt_anchor[HSL_ARES_PRED_VALID_BIT];
+  assign link_wr_data[HSL_FLT_LINK_PRED_LSB+:AW] = pea_flt_anchor[HSL_ARES_PRED_LSB+:AW];
+  assign link_wr_data[HSL_FLT_LINK_R_END_LSB+:HSL_OFFSET_W] =
+      pea_flt_anchor[HSL_ARES_R_END_LSB+:HSL_OFFSET_W];
+  assign link_wr_data[HSL_FLT_LINK_Q_END_LSB+:HSL_QPOS_W] =
+      pea_flt_anchor[HSL_ARES_Q_END_LSB+:HSL_QPOS_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_word_q <= {HSL_DATA_W{1'b0}};
-      taken_q     <= 13'd0;
+      taken_q <= 13'd0;
     end else if (start) begin
-      link_word_q <= {HSL_DATA_W{1'b0}};
-      taken_q     <= 13'd0;
+      taken_q <= 13'd0;
     end else if (ares_take) begin
-      link_word_q <= link_flush ? {HSL_DATA_W{1'b0}} : link_word_next;
-      taken_q     <= taken_q + 13'd1;
+      taken_q <= taken_q + 13'd1;
     end
   end
-
-  wire               link_out_valid;
-  wire [WRITE_W-1:0] link_out;
-  // occupancy is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        1:0] link_fill;  // unused
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  hsl_fifo #(
-      .WIDTH(WRITE_W),
-      .DEPTH(2)
-  ) u_link_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ares_take && link_flush),
-      .in_ready (link_fifo_ready),
-      .in_data  ({link_base + {6'd0, ares_index[AW-1:2]}, link_word_next}),
-      .out_valid(link_out_valid),
-      .out_ready(link_gnt),
-      .out_data (link_out),
-      .count    (link_fill)
-  );
-
-  assign link_req   = link_out_valid;
-  assign link_addr  = link_out[HSL_DATA_W+:GA];
-  assign link_wdata = link_out[0+:HSL_DATA_W];
 
   // CHAIN FILTER
   // The stream never waits for the path finder, which reads the kept chains
@@ -272,6 +228,10 @@ module hsl_flt_lc (
   assign chain_take = pea_flt_chain_valid && active_q && !last_taken_q && chain_fifo_ready;
   assign chain_store = chain_take && chain_keep && !table_full;
   assign flt_pea_chain_ready = active_q && !last_taken_q && chain_fifo_ready;
+
+  // Every kept chain is walked into the anchor list behind the stream.
+  assign walk_push = chain_store;
+  assign walk_end = pea_flt_chain[HSL_CHAIN_END_ANCHOR_LSB+:AW];
 
   // The chain table grows upward and the pair list downward, so they meet
   // only when the lower half is full.
@@ -511,8 +471,7 @@ module hsl_flt_lc (
       done_q <= 1'b0;
       if (start) begin
         active_q <= 1'b1;
-      end else if (active_q && closed_q && !link_out_valid && !order_busy &&
-                   (taken_q == anchors)) begin
+      end else if (active_q && closed_q && !order_busy && (taken_q == anchors)) begin
         active_q <= 1'b0;
         done_q   <= 1'b1;
       end

@@ -16,13 +16,17 @@ localparam integer HSL_FLT_EDIT_PAIRS = 32;  // pair table of the result fold
 localparam integer HSL_FLT_EDIT_TAGS = 64;  // path table, one entry per item in flight
 localparam integer HSL_FLT_EDIT_TAG_W = 6;
 
-// ANCHOR LINK (8 B, four per word)
-localparam integer HSL_FLT_LINK_W = 64;
+// ANCHOR LINK (one word of the filter's link RAM per anchor)
+localparam integer HSL_FLT_LINK_W = 61;
 localparam integer HSL_FLT_LINK_PRED_VALID_BIT = 0;
 localparam integer HSL_FLT_LINK_PRED_LSB = 1;
-localparam integer HSL_FLT_LINK_R_END_LSB = 16;
-localparam integer HSL_FLT_LINK_Q_END_LSB = 32;
-localparam integer HSL_FLT_LINKS_PER_WORD = 4;
+localparam integer HSL_FLT_LINK_R_END_LSB = 13;
+localparam integer HSL_FLT_LINK_Q_END_LSB = 29;
+localparam integer HSL_FLT_LINKS_PER_WORD = 4;  // link area of the IR half, 8 B per anchor
+
+// ALIGNMENT WALK
+localparam integer HSL_FLT_ALIGN_SLOTS = HSL_GLB_RD_LAT + 6;  // chains read ahead of the items
+localparam integer HSL_FLT_ALIGN_BUF = 8;  // items in the pipeline and the item buffer
 
 // CHAIN WORD (local chain, then graph chaining results)
 localparam integer HSL_FLT_CW_G_LSB = 161;
@@ -60,7 +64,7 @@ localparam integer HSL_FLT_ENTRIES_PER_WORD = 8;
 // BUFFER PORT CLIENTS
 localparam integer HSL_FLT_PORT_WB = 0;
 localparam integer HSL_FLT_PORT_ANCHOR = 1;
-localparam integer HSL_FLT_PORT_LINK = 2;
+localparam integer HSL_FLT_PORT_VERTEX = 2;
 localparam integer HSL_FLT_PORT_CHAIN = 3;
 localparam integer HSL_FLT_PORT_PAIR = 4;
 localparam integer HSL_FLT_PORT_EMIT = 5;

@@ -13,6 +13,8 @@ rtl/flt/hsl_flt_edit.v
 rtl/flt/hsl_flt_gc.v
 rtl/flt/hsl_flt_mapq.v
 rtl/flt/hsl_flt_runs.v
+rtl/flt/hsl_flt_links.v
+rtl/flt/hsl_flt_align_chains.v
 rtl/flt/hsl_flt_align_items.v
 rtl/flt/hsl_flt_align.v
 rtl/flt/hsl_flt_wb.v
@@ -23,6 +25,8 @@ dv/checkers/hsl_skid_chk.sv
 dv/checkers/hsl_ram_1p_chk.sv
 dv/checkers/hsl_ram_1r1w_chk.sv
 dv/checkers/hsl_flt_chk.sv
+dv/checkers/hsl_flt_links_chk.sv
+dv/checkers/hsl_flt_align_chains_chk.sv
 dv/checkers/hsl_flt_align_items_chk.sv
 dv/model/hsl_model_pkg.sv
 dv/unit/flt/tb_hsl_flt_pkg.sv
