@@ -47,6 +47,10 @@ module tb_hsl_flt #(
   longint rate_last;
   int rate_items;
   real align_rate[string];
+  longint align_issued;  // cycle of the ALIGN command
+  longint align_lead[string];  // cycles from the ALIGN command to the first item
+  bit chain_seen;  // a chain of the tile was taken in LC
+  int chain_held;  // cycles an offered chain was held back with room in the chain table's queue
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -84,6 +88,9 @@ module tb_hsl_flt #(
     if (cmd_fired && seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] == HSL_OP_LC) gpf.open = 1;
     void'(gpf.pairs.sample(flt_gpf_pair_ready));
     if (flt_seq_item_valid && seq_flt_item_ready) sink.on_item(flt_seq_item);
+    if (cmd_fired && seq_xcmd[HSL_XCMD_OP_LSB+:HSL_OP_W] == HSL_OP_ALIGN) align_issued = env.cycle;
+    if (pea_flt_chain_valid && flt_pea_chain_ready) chain_seen = 1;
+    else if (pea_flt_chain_valid && chain_seen && dut.u_lc.chain_fifo_ready) chain_held++;
     if (flt_seq_item_valid && !flt_seq_item[HSL_ITEM_EDIT_BIT]) begin
       if (rate_first < 0) rate_first = env.cycle;
       if (seq_flt_item_ready) begin
@@ -272,7 +279,10 @@ module tb_hsl_flt #(
     rate_items = 0;
     issue(HSL_OP_ALIGN, c);
     wait_exec(HSL_OP_ALIGN, c, "ALIGN");
-    if (rate_items > 0) align_rate[c.name] = real'(rate_last - rate_first + 1) / rate_items;
+    if (rate_items > 0) begin
+      align_rate[c.name] = real'(rate_last - rate_first + 1) / rate_items;
+      align_lead[c.name] = rate_first - align_issued;
+    end
     if (!c.ir_overflow)
       flt_log::equal(sink.align_pos, c.rec.items.size(), {c.name, ": alignment items"});
     if (!tbk.idle()) flt_log::error({c.name, ": ALIGN done with runs or penalties not taken"});
@@ -355,20 +365,26 @@ module tb_hsl_flt #(
   // A line of vertices read end to end, each with one chain of colinear 5-base anchors one
   // base apart, so that every chain of the best graph chain has the given anchor count.
   function automatic flt_case line_case(string name, int vertices, int anchors_per_chain);
+    int counts[$];
+    for (int v = 0; v < vertices; v++) counts.push_back(anchors_per_chain);
+    return line_case_of(name, counts);
+  endfunction
+
+  // The same with a chain of its own length on each vertex.
+  function automatic flt_case line_case_of(string name, int counts[$]);
     flt_case c = gen.make(name, 1, 10);
     hsl_bin_graph g = new();
     hsl_tile t = new();
     byte unsigned read[$];
     int offset = 0;
-    for (int v = 0; v < vertices; v++) begin
+    foreach (counts[v]) begin
       byte unsigned bases[$];
-      for (int n = 0; n < 6 * anchors_per_chain + 7; n++) bases.push_back(gen.base());
+      for (int n = 0; n < 6 * counts[v] + 7; n++) bases.push_back(gen.base());
       void'(g.add_vertex(bases));
       if (v > 0) g.add_edge(v - 1, v);
     end
-    for (int v = 0; v < vertices; v++) begin
-      for (int a = 0; a < anchors_per_chain; a++)
-      t.add_anchor(v, 6 * a + 8, offset + 6 * a + 8, 5);
+    foreach (counts[v]) begin
+      for (int a = 0; a < counts[v]; a++) t.add_anchor(v, 6 * a + 8, offset + 6 * a + 8, 5);
       foreach (g.vertices[v].bases[n]) read.push_back(g.vertices[v].bases[n]);
       offset += g.length(v);
     end
@@ -455,6 +471,11 @@ module tb_hsl_flt #(
     rate_cases.push_back(line_case("chains_of_65", 4, 65));
     rate_cases.push_back(line_case("chain_at_limit", 1, HSL_MAX_ANCHORS));
     rate_cases.push_back(shared_pred_case("shared_pred"));
+    begin
+      int counts[$] = '{400};
+      for (int v = 0; v < 200; v++) counts.push_back(8);
+      rate_cases.push_back(line_case_of("long_then_short", counts));
+    end
     foreach (rate_cases[n]) begin
       rate_cases[n].compute();
       names.push_back(rate_cases[n].name);
@@ -463,9 +484,18 @@ module tb_hsl_flt #(
         flt_log::equal(rate_cases[n].rec.items.size(), rate_cases[n].tile_data.anchors.size() +
                        rate_cases[n].rec.best_list.size() - 1, {rate_cases[n].name,
                                                                 ": items in the model"});
+      chain_seen = 0;
+      chain_held = 0;
       run_tile(rate_cases[n]);
+      // the chain stream never waits for the list walk
+      if (rate_cases[n].name == "long_then_short")
+        flt_log::equal(chain_held, 0, "long_then_short: cycles with a chain held back in LC");
     end
     check_rates(names);
+    foreach (names[n])
+    if (align_lead.exists(names[n]))
+      $display("tb_hsl_flt: %s: %0d cycles from the ALIGN command to the first item", names[n],
+               align_lead[names[n]]);
     if (align_rate.exists("chain_at_limit")) begin
       flt_log::checks++;
       if (align_rate["chain_at_limit"] > RATE_BEST)

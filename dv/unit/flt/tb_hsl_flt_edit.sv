@@ -353,7 +353,8 @@ module tb_hsl_flt_edit #(
     int taken = 0;
     string where = $sformatf("%s: EDIT accesses", c.name);
     if (c.ir_overflow) begin
-      flt_log::equal(port.accesses, 0, {where, " of a tile that ended with IR_OVERFLOW"});
+      // a writeback of the other IR half may still run
+      flt_log::equal(port.accesses - port.outside, 0, {where, " of a tile that ended with IR_OVERFLOW"});
       return;
     end
     foreach (c.pair_list[n]) begin
