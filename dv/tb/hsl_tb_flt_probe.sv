@@ -5,7 +5,7 @@ package hsl_tb_flt_pkg;
   localparam string NAMES[12] = '{
       "record write",
       "anchor read",
-      "link",
+      "alignment vertex",
       "chain",
       "pair",
       "edit item",
