@@ -518,12 +518,12 @@ The change that builds the chain lists in link and list RAMs of the filter durin
      - A queue of four chains for the list walk stops the chain stream, and with it the anchor stream, while the walk works through a long chain. A 2,000-anchor tile with 400 anchors on its first vertex and 200 vertices of 8 anchors after it stalls about 360 cycles and runs at 0.84 anchors per cycle.
      - medium
      - The walk queue holds the end anchor of every kept chain in the chain list, which is idle during LC, and a kept chain is queued in the cycle LC takes it. The walk stops at the first link with a clear predecessor bit, so the queue needs no anchor count. The back-pointer walk of ALIGN, which writes the chain list, waits until the walk is idle.
-     - ``flt_align_rate``, ``flt_align_rate_small`` (a 400-anchor chain ahead of 200 chains of 8, with the chain stream never held by the filter during LC)
+     - ``flt_align_rate``, ``flt_align_rate_small`` (a 400-anchor chain ahead of 200 chains of 8, with no offered chain held back during LC while the chain table's write queue has room). ``perf_lc`` was not given such a tile.
    * - SG-5
      - The back-pointer walk of the best graph chain and the record path still read one chain word at a time, at least 8 cycles per chain before the first item, so rows wait about 320 cycles at the start of an ALIGN with 40 chains on its best graph chain.
      - low
      - None in this change. These cycles come before the first item, in chaining mode, and do not count in the alignment mode's utilization. They are listed in the known issues with the figure of ``flt_align_rate``.
-     - ``flt_align_rate`` (cycles from the ALIGN command to the first item on a best graph chain of 40 chains, reported)
+     - ``flt_align_rate`` (1,077 cycles from the ALIGN command to the first item on a best graph chain of 40 chains, reported, not checked)
    * - SG-6
      - The port 6 paragraph still said that every read of ALIGN has one read outstanding.
      - low

@@ -36,12 +36,12 @@ Missed targets
      - repeat anchors have valid far predecessors that the range bound cannot exclude, so each stalls for a rescan of up to 68 (large) or 77 (small) cycles (microarchitecture specification, Linear chaining and the range query). ``make test``.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75% in each mode
-     - 86.0% whole, alignment mode 37.1%, edit-distance mode 87.3% (alignment mode takes 3,476 cycles, 7,678 before the walked-run store)
-     - alignment mode is held by item intake since the walked-run store stopped rows waiting on traceback, and edit-distance mode ends on one long item running alone (microarchitecture specification, Rows and items, Walked-run store). ``make test`` (``perf_rows_large``).
+     - 86.7% whole, alignment mode 63.5%, edit-distance mode 87.3% (alignment mode takes 3,431 cycles, 7,678 before the walked-run store)
+     - the filter now supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Edit-distance mode ends on one long item running alone (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
    * - PE-row utilization on short-bubble tiles, large build
      - 75% in each mode
-     - 47.8% whole, alignment mode 45.6%, edit-distance mode 51.9% (8,952 and 4,614 mode cycles, 20,173 and 13,126 before the store and the path lanes)
-     - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1), and in alignment mode the rows wait for items once traceback no longer holds their ends. ``make test`` (``perf_rows_short_large``).
+     - 72.5% whole, alignment mode 83.2%, edit-distance mode 51.9% (8,948 and 4,616 mode cycles, 20,173 and 13,126 before the store and the path lanes)
+     - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1). Alignment mode meets the target, with rows holding ends that traceback does not yet take for 75,901 row-cycles, and eight walkers instead of four shortened it by 11% but lowered it to 67.4% (microarchitecture specification, Alignment items). ``make test`` (``perf_rows_short_large``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
@@ -86,6 +86,9 @@ Design:
 - The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
 - A long edit-distance item can wait in a busy row's second slot behind another long item while the filter still supplies items (microarchitecture specification, Rows and items).
 - An alignment item placed in a busy row's second slot is never taken over, because traceback needs every row's ends in item order (review finding RP-7).
+- Before the first alignment item, the back-pointer walk of the best graph chain and the record path read one chain word at a time, about 27 cycles per chain of the best graph chain (1,077 cycles for 40 chains, ``flt_align_rate``), while the rows wait in chaining mode (review finding SG-5).
+- A chain is walked into the anchor list only once its end anchor has arrived, so a tile whose only chain holds 4,096 anchors waits about 4,100 cycles from the ALIGN command to its first item (``flt_align_rate``).
+- The filter's link and list RAMs are sized for the anchor limit in both builds and add 64 macros and about 13,900 um2 to ``hsl_flt`` (``make synth``, synthesis specification).
 - A tile's Execute starts only after the Execute of the tile before has ended, so chaining of one tile does not overlap graph chaining of the one before.
 - The feeder's three lanes share the array's one sequence-buffer write port, so the rows take at most one word per cycle.
 - The scheduler feeds the lowest row that needs a feed, not the oldest item, so the item that traceback merges next can wait behind later feeds. Not measured apart.
@@ -97,6 +100,7 @@ Timing and layout:
 - ``make synth`` on the final RTL meets on both whole builds (``top_large`` +28 ps, ``top_small`` +13 ps) and on every unit line that was run again. The small-build unit lines of ``glb``, ``seq``, ``gpf`` and ``tbk`` were not run again (synthesis specification, Results per unit).
 - The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.
 - The gate-level checks (``make gls``) last ran on the small build's netlist before these changes.
+- With ideal clocks ``flt_large`` misses by 979 ps on the read address of the filter's link RAM, whose 32 macros the layout estimate buffers (``make synth``, synthesis specification, Results per unit). No layout of ``hsl_flt`` was made on this RTL.
 - With ideal clocks both whole builds miss by about 700 ps on macro fan-outs that the layout buffers (the rescan store's read address, the range tree's level write data), so the routed timing decides them (``make synth``, synthesis specification, Whole builds).
 - Several ideal-clock endpoints of ``tbk``, ``rmq``, ``gpf``, ``dma`` and ``seq`` spend their time in unbuffered fan-out and were left to routed timing (synthesis specification, Closure of the unit paths).
 - Only one of the 16 rows of PEs and row controllers is laid out, because the large build's PE array is laid out by its parts.

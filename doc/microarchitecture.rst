@@ -399,7 +399,9 @@ The item source must supply at most 2.5 cycles per item averaged over the alignm
      - 44.0
      - 14.7
 
-A chain of n anchors whose bridge is not empty gives n + 1 items in n + 1 cycles, and the chain reader keeps up when n + 1 is at least two cycles, so the walk supplies about one item per cycle on every tile above, well inside the 2.2 cycles of the tightest. Tiles of one-anchor chains with empty bridges are the slowest case, at two cycles per item. ALIGN's port-6 accesses are the bin header, two reads per chain and the run writes of ``hsl_flt_runs`` (one per eight runs), with no link access. The unit test ``flt_align_rate`` measures the supply on chains of 3, 64 and 65 anchors and on one chain at the anchor limit, with a buffer that grants at once and a scheduler that takes every item.
+A chain of n anchors whose bridge is not empty gives n + 1 items in n + 1 cycles, and the chain reader keeps up when n + 1 is at least two cycles, so the walk supplies about one item per cycle on every tile above, well inside the 2.2 cycles of the tightest. Tiles of one-anchor chains with empty bridges are the slowest case, at two cycles per item. ALIGN's port-6 accesses are the bin header, two reads per chain and the run writes of ``hsl_flt_runs`` (one per eight runs), with no link access. The unit test ``flt_align_rate`` measures the supply on chains of 3, 64 and 65 anchors and on one chain at the anchor limit, with a buffer that grants at once and a scheduler that takes every item: 1.0 cycles per item on every tile, also with ``HSL_GLB_RD_LAT`` raised to 6.
+
+On the tiles of ``perf_rows_large`` the alignment mode reaches 63.5% and misses the target (Known issues). Its items enter at 4.3 and 5.3 cycles per item as rows free, and each tile's mode ends in a drain of about 680 cycles behind its longest items. On the tiles of ``perf_rows_short_large`` the alignment mode reaches 83.2% (``make test``). The items enter the scheduler at 5.5 and 4.5 cycles per item, set by the rows and not by the walk: the rows hold ends that traceback does not yet take for 45,702 and 30,199 row-cycles, against 23,781 and 19,394 row-cycles of computing, and rows wait with the scheduler empty for only 6,857 row-cycles of the 143,168 of the mode, most of them after the last item. With eight walkers instead of four (one per two rows) the alignment mode of that test took 7,935 cycles instead of 8,948, but its utilization fell to 67.4%, because rows then sat idle for 36,720 row-cycles while alignment items waited in the second slot of busy rows (Rows and items). The build keeps four walkers.
 
 Early end
 ^^^^^^^^^
@@ -409,7 +411,7 @@ A RELEASE (an abort reaches the filter as RELEASE) stops the walk:
 * The item walk enters no further token, and the chain reader reads no further list entry and raises no further request. A request already raised is held until its grant, as on every port, and counts as in flight from the cycle it was raised.
 * Every word that returns after the RELEASE is dropped.
 * The tokens already in the pipeline enter the item buffer, and its items (at most eight) go to the scheduler with their IDs, so that no handshake is broken. The rows run them, and ``hsl_tbk`` frees them under its own RELEASE.
-* Once the buffer is empty and no read is in flight, ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). The queues and pointers are cleared at that point, so the next tile's ALIGN starts empty.
+* Once the buffer is empty and no read is in flight, ``hsl_flt`` answers ALIGN and then RELEASE, without waiting for runs (section Overflow and release). The chain reader then goes idle and raises no request, takes no word and offers no chain until the next ALIGN, whose start clears its queues and pointers, so nothing of the old tile reaches the next one.
 
 An IR_OVERFLOW found during LC leaves ALIGN with no chain, and a full record area does not stop the alignment (section IR half layout), so neither ends the walk early. ``hsl_flt_align_chains_chk`` tags every read with the tile at its request and asserts that every word the reader keeps belongs to the tile in work and that the reader starts only with no read in flight.
 
@@ -739,9 +741,9 @@ Pace of the anchor stream. Within LC the anchor stream of ``hsl_pea`` stalls onl
 
 * for a rescan (at most 68 cycles per anchor in the large build and 77 in the small, section Linear chaining and the range query),
 * for the first anchor word of the tile, which arrives ``HSL_GLB_RD_LAT`` + 2 cycles after LC is taken, and for a wait of port 2 on the anchor bank that outlasts the anchor queue. The queue holds ``HSL_GLB_RD_LAT`` + 7 words, the words in flight, six grants of waiting and the word being unpacked, so a wait within the six-grant bound never stalls a running stream,
-* for a chain whose chain-table word cannot be taken, because the two-entry write queue of that table in ``hsl_flt`` waits for a grant of port 6, or because the list walk's queue of four chains is full (section Alignment items). Anchor results are never held.
+* for a chain whose chain-table word cannot be taken, because the two-entry write queue of that table in ``hsl_flt`` waits for a grant of port 6. Anchor results are never held, and the list walk's queue takes every kept chain (section Alignment items).
 
-``flt_pea_chain_ready`` therefore depends only on the filter's chain write queue and the list walk's queue, and no signal of the path finder reaches the anchor stream.
+``flt_pea_chain_ready`` therefore depends only on the filter's chain write queue, and no signal of the path finder or the list walk reaches the anchor stream.
 
 Performance counters
 --------------------

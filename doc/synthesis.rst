@@ -74,6 +74,8 @@ The rows of ``glb_large``, ``seq_large``, ``spad_large``, ``gpf_large`` and ``tb
 - ``gpf_large``: the search's ``target_q`` into the arc cache's ``look_tag_q``.
 - ``tbk_large``: ``low_q`` into a walker's ``wk_state_q`` (36 cells).
 
+The filter's alignment item walk now holds its links and lists in RAMs sized for the anchor limit: the link RAM of 4,096 words of 61 bits (32 register files of 128 by 64) and the anchor and chain lists of 4,096 words of 12 bits (16 macros of 512 by 8 each). In ``make synth SYNTH_ONLY="flt_large flt_small"`` on 2 threads, with the link and list RAMs and the chain reader, ``flt_small`` has 73,027 cells, 18,967 registers, 74 macros and 26,393 um2 and meets by 45 ps, and ``flt_large`` has 79,195 cells, 20,507 registers, 74 macros and 27,263 um2 and meets by 13 ps, both by the layout estimate. The run before, on the anchor-stack walk, gave 10 macros and 12,543 and 13,332 um2, so the RAMs add about 13,900 um2 in either build. The latest paths are the query end into the write-back state (``flt_small``) and the anchor count of ``tctx_q`` through the chain table address into the chain write queue of ``hsl_flt_lc`` (``flt_large``), neither in the walk. The walk's own latest path is the bridge length into ``p4_q_len_q`` (+59 ps, ``flt_small``). The list walk's step from the link RAM's output to its next read address is not among the 13 latest paths of the estimate, which reach +107 ps in ``flt_large``. With ideal clocks that step misses by 979 ps, from the row register of the RAM's read mux through the walk's address select into the 32 macros, almost all of it the unbuffered fan-out to the macros, which the layout estimate buffers. The table above keeps the earlier rows.
+
 The rows of ``flt_small`` and ``flt_large`` come from ``make synth SYNTH_ONLY="flt_large flt_small"`` on 2 threads, on commit d43080d, which adds the split penalty sum and trailing clip (Whole builds, below). Their latest paths are the pair skid register into the pair FIFO through the query gap (``flt_small``) and the query length of ``tctx_q`` through the trailing clip into ``trail_clip_q`` (``flt_large``). After the split that path is still 36 cells deep, with a ripple chain of full adders in each half. On f5938ad ``flt_large`` met by 48 ps, with the input ``tbk_flt_pen_valid`` through the penalty sum as its latest path. On d2a2e22, with the penalty sum split, it met by 10 ps on ``u_items.s1_bridge_q`` into the item length register ``s2_q_len_q``, and the penalty sum was at +83 ps. The small rows of the other five units were not run again on this RTL.
 
 

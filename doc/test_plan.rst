@@ -86,7 +86,7 @@ Directed tests
    * - ``top_item_stretches``
      - a 1,000-base read on one vertex with 30 substitutions, one anchor per exact stretch, so that the chain is aligned as 31 anchor-to-anchor items (review case SR-1). The model must give no overflow and a penalty of 30x, and the record must equal it.
    * - ``top_align_stack``
-     - a line of five vertices read end to end with 8-base anchors back to back, so that the best graph chain holds chains of 64, 65, 63, 3 and 123 anchors in that order (the stack of the ALIGN item walk exactly full, one over, one short, and a short chain after a long one). Four substitutions, each at the start of an anchor block, give four items a mismatch. The model must give these chain sizes, no overflow and a penalty of 4x, and the record must equal it.
+     - a line of five vertices read end to end with 8-base anchors back to back, so that the best graph chain holds chains of 64, 65, 63, 3 and 123 anchors in that order (chains on both sides of 64 anchors, the length of an earlier anchor stack, and a short chain after a long one). Four substitutions, each at the start of an anchor block, give four items a mismatch. The model must give these chain sizes, no overflow and a penalty of 4x, and the record must equal it.
    * - ``top_truncated``
      - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_capacity``
@@ -197,6 +197,8 @@ Measurements
      - 3 cycles from the last issue in the old mode to the first in the new mode at every mode change, less the dependency stalls, measured by a probe bound to the sequencer's array command and item handshakes, with an assertion
    * - ``pea_row_s1``
      - cycles per pass of a row (one pass per 4 cycles)
+   * - ``flt_align_rate``, ``flt_align_rate_small``
+     - the alignment item supply of ``hsl_flt`` with an always-ready scheduler and a buffer port that grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later (review findings IS-1, IS-2, IS-5, SG-4 and SG-5). The tiles are a line of 40 vertices with a chain of 3 colinear anchors each, lines of 4 vertices with chains of 64 and of 65 anchors, one vertex with a chain at the anchor limit (4,096 anchors), the shared-predecessor tile of ``flt_s1``, and a chain of 400 anchors ahead of 200 chains of 8. The cycles from the first alignment item offered to the last one taken, per item, must be at most 2.5 on every tile and at most 1.05 on the chain at the anchor limit. The items are checked field by field against the model as in ``flt_s1``. In the last tile no offered chain may be held back during LC while the chain table's write queue has room. The cycles from the ALIGN command to the first item are printed. A tile of four chains of 65 anchors is then released after 100 items, with chain and vertex reads in flight, and the tile after it must equal the model. The ``_small`` rows run the small build's filter.
    * - ``flt_edit_rate``, ``flt_edit_rate_small``
      - the edit-distance item rate of ``hsl_flt`` with an always-ready scheduler, a buffer port that grants every request and returns its word ``HSL_GLB_RD_LAT`` cycles later, and results that return within 2 cycles (review case ES-1). The tile is a line of 121 vertices with one 20-base anchor each, joined by 120 listed SNP bubbles of two one-base alleles, read along the first allele at K_gc 1, so that each pair has two paths, falls in pass 3 and is taken, and no pair word is skipped. The test checks the sentence of the microarchitecture specification (Edit-distance items) that gives three cycles per record and per taken pair word at best, so nine cycles for a pair of two paths and at most one item per three cycles. No two items may leave closer than three cycles, and the cycles per pair between the first items of the first and the last pair must lie from 9 to 11, because the pair writer's two accesses per pair may each hold a request of the reader for one cycle. The items are also checked field by field as in ``flt_s1``. The ``_small`` rows run the small build's filter (4 rows, bank rows of 8 bits).
    * - ``pea_mode``
@@ -399,5 +401,11 @@ Review cases
      - ``top_overflow_after_bubbles_small``, ``top_overflow_after_bubbles_large``, ``flt_edit_port_s3``
    * - ES-6
      - ``flt_port_s1``, ``flt_port_three_s2``
+   * - two anchors sharing one predecessor (IS-1)
+     - ``flt_s1``, ``flt_s2``, ``flt_stress_s4``, ``flt_small_s6``, ``flt_align_rate`` (tile ``shared_pred``)
+   * - alignment item supply (IS-2, SG-4, SG-5)
+     - ``flt_align_rate``, ``flt_align_rate_small``, ``perf_rows_large``, ``perf_rows_short_large``
+   * - early end of the item walk with reads in flight (IS-5)
+     - ``flt_align_rate`` (tile ``released_long``), the released tiles of ``flt_s1``, ``top_abort``, ``top_abort_late``, ``hsl_flt_align_chains_chk`` (tile of every kept word)
    * - LR-3
      - ``top_ir_one_bank_small``, ``top_ir_one_bank_large``
