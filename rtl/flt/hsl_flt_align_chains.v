@@ -89,10 +89,10 @@ module hsl_flt_align_chains (
   input wire vertex_rvalid;
   input wire [HSL_DATA_W-1:0] glb_rdata;
 
-  localparam [COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [COUNT_W-1:0] COUNT_FULL = SLOTS;
+  localparam [COUNT_W-1:0] COUNT_FULL = SLOTS[COUNT_W-1:0];
   localparam [SLOT_W-1:0] SLOT_ONE = 1;
-  localparam [SLOT_W-1:0] SLOT_LAST = SLOTS - 1;
+  localparam integer LAST_SLOT = SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = LAST_SLOT[SLOT_W-1:0];
   localparam [CW-1:0] CW_ONE = 1;
   localparam [AW-1:0] AW_ONE = 1;
 
@@ -191,7 +191,7 @@ module hsl_flt_align_chains (
   wire                    vertex_word;
   wire                    vertex_ask;
   wire [HSL_VERTEX_W-1:0] word_vertex;
-  wire [    HSL_VX_W-1:0] vertex_entry;
+  wire [          SW-1:0] vertex_seq_base;
 
   assign chain_word = chain_rvalid && (state_q == CR_RUN);
   assign vertex_word = vertex_rvalid && (state_q == CR_RUN);
@@ -212,8 +212,8 @@ module hsl_flt_align_chains (
   reg [             1:0] slot_vertex_low [0:ENTRIES-1];
   reg [          SW-1:0] slot_seq_base   [0:ENTRIES-1];
 
-  assign vertex_entry = glb_rdata[slot_vertex_low[vertex_ptr_q]*HSL_VX_W+:HSL_VX_W];
-  assign vertex_addr  = slot_vertex_addr[ask_ptr_q];
+  assign vertex_seq_base = glb_rdata[slot_vertex_low[vertex_ptr_q]*HSL_VX_W+HSL_VX_SEQ_BASE_LSB+:SW];
+  assign vertex_addr = slot_vertex_addr[ask_ptr_q];
 
   // Returned words of a stopped walk are dropped.
   always @(posedge clk) begin
@@ -229,7 +229,7 @@ module hsl_flt_align_chains (
       slot_vertex_low[chain_ptr_q] <= word_vertex[1:0];
     end
     if (vertex_word && !stop) begin
-      slot_seq_base[vertex_ptr_q] <= vertex_entry[HSL_VX_SEQ_BASE_LSB+:SW];
+      slot_seq_base[vertex_ptr_q] <= vertex_seq_base;
     end
   end
 

@@ -84,7 +84,10 @@ module hsl_flt_align_items (
   input wire [AW-1:0] list_rd_data;
   output wire link_rd_en;
   output wire [AW-1:0] link_rd_addr;
+  // The predecessor fields serve the list walk only.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [HSL_FLT_LINK_W-1:0] link_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // BUFFER CLIENTS (chain words, vertex words)
   output wire glb_req;
@@ -100,7 +103,7 @@ module hsl_flt_align_items (
   localparam [LEN_W-1:0] LEN_MAX = {LEN_W{1'b1}};
   localparam [CW-1:0] CW_ONE = 1;
   localparam [AW-1:0] AW_ONE = 1;
-  localparam [BUF_W-1:0] BUF_ROOM = HSL_FLT_ALIGN_BUF;
+  localparam [BUF_W-1:0] BUF_ROOM = HSL_FLT_ALIGN_BUF[BUF_W-1:0];
 
   // STATES
   localparam [1:0] IW_IDLE = 2'd0;
