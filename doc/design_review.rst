@@ -500,36 +500,6 @@ The change of the alignment item walk to an anchor stack with an item buffer was
 
 Cases worked and judged not to be faults: chains of 1, 63 and 64 anchors fit the stack, and a 65-anchor chain falls back before any of its items is made, so IDs stay in order. One item per cycle is sustained through the two stages and the buffer, and the buffer cannot overflow. Items leave in ID order, each chain's items, then its bridge, then the next chain's. Links left reversed after a fallback are not read again in the tile, and a reversal cut short by a release or reset is harmless because the tile gets no record and its IR half is rewritten by the next LC. The fallback reads up to 64 links before it starts, which is slow but correct.
 
-Alignment item supply
----------------------
-
-The change that builds the chain lists in link and list RAMs of the filter during linear chaining and reads the chains ahead of the item walk was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Alignment items, IR half layout, Pace of the anchor stream).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 30 22
-
-   * - id
-     - failing case
-     - severity
-     - fix
-     - covered by
-   * - SG-4
-     - A queue of four chains for the list walk stops the chain stream, and with it the anchor stream, while the walk works through a long chain. A 2,000-anchor tile with 400 anchors on its first vertex and 200 vertices of 8 anchors after it stalls about 360 cycles and runs at 0.84 anchors per cycle.
-     - medium
-     - The walk queue holds the end anchor of every kept chain in the chain list, which is idle during LC, and a kept chain is queued in the cycle LC takes it. The walk stops at the first link with a clear predecessor bit, so the queue needs no anchor count. The back-pointer walk of ALIGN, which writes the chain list, waits until the walk is idle.
-     - ``flt_align_rate``, ``flt_align_rate_small`` (a 400-anchor chain ahead of 200 chains of 8, with no offered chain held back during LC while the chain table's write queue has room). ``perf_lc`` was not given such a tile.
-   * - SG-5
-     - The back-pointer walk of the best graph chain and the record path still read one chain word at a time, at least 8 cycles per chain before the first item, so rows wait about 320 cycles at the start of an ALIGN with 40 chains on its best graph chain.
-     - low
-     - None in this change. These cycles come before the first item, in chaining mode, and do not count in the alignment mode's utilization. They are listed in the known issues with the figure of ``flt_align_rate``.
-     - ``flt_align_rate`` (1,077 cycles from the ALIGN command to the first item on a best graph chain of 40 chains, reported, not checked)
-   * - SG-6
-     - The port 6 paragraph still said that every read of ALIGN has one read outstanding.
-     - low
-     - The paragraph names the chain reader, which reads back to back within its credits, and the back-pointer walk and record path, which have one read outstanding.
-     - review of the specification
-
 Edit-distance item supply
 -------------------------
 
@@ -783,8 +753,8 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
    * - PF2-1
      - The edit-distance reader follows each path record's next field, so with four cycles of read latency records are at least six cycles apart and the reader, not the feeder, caps the large build's edit-distance utilization on short items.
      - missed target
-     - Not fixed. The pair list is now read back to back on a client of its own, so a pair of two paths costs 14 cycles instead of 18, but each path record still waits for its word before the next is known. Handing the item fields over from the path finder as it writes each record would remove the chase. Listed in the known issues.
-     - ``flt_edit_rate`` and ``flt_edit_rate_small`` (the reader's rate with an always-ready scheduler), ``perf_rows_short_large`` (edit-distance mode, listed)
+     - Fixed by a later change. The pair word now lists the length of each record, so the reader streams the records of a pair without waiting for a word (Item supply and bank groups, IS-2 and IS-3).
+     - ``flt_edit_rate``, ``flt_edit_rate_small``, ``flt_edit_rate_shared``, ``perf_rows_short_large`` (edit-distance mode)
    * - PF2-2
      - The two path lanes keep private word stores. When the paths of one bubble go to both lanes, each lane reads the bubble's words again, so port 5 serves more reads per feed than the feed rate states.
      - missed target
@@ -806,10 +776,10 @@ The walked-run store and the pipelined path lanes were reviewed by a reviewer wh
      - No change needed. The query lane takes a new command only when its walk is free, so a feed's group is fixed when the lane starts it and the paths placed meanwhile join one feed (Feeder).
      - ``seq_small_s1`` (multicast groups of the small build), ``top_three_path_*``
 
-Edit-distance item supply
--------------------------
+Item supply and bank groups
+---------------------------
 
-The change of the edit-distance reader to record lists in the pair word, reads on port 2 and a pass map was reviewed in the same way, from the requirements and the changed specification (microarchitecture: Edit-distance items, path finder: Path records), looking for faults where the pair list, the passes, the path records and the pair table meet. The IS rows are the findings of the plan's review that the change answers.
+The three changes of the plan's revision for the item supply and the buffer's wiring were reviewed together by one fresh reviewer, from the requirements and the changed specification (microarchitecture: Global buffer addressing, Buffer access pipeline, Write visibility, Edit-distance items, Alignment items, IR half layout, path finder: Path records). The changes are the edit-distance reader with record lists in the pair word, reads on port 2 and a pass map, the alignment items read from chain lists that the filter builds in link and list RAMs during linear chaining, and the buffer built as four bank groups with a five-cycle read latency and ports of the directions they use. The reviewer read no RTL and ran nothing. The IS rows are the findings of the plan's own review that the changes answer, and the SG rows are the reviewer's.
 
 .. list-table::
    :header-rows: 1
@@ -820,6 +790,11 @@ The change of the edit-distance reader to record lists in the pair word, reads o
      - severity
      - fix
      - covered by
+   * - IS-1
+     - A forward pointer table filled as LC results arrive gets the wrong successor when two anchors take one predecessor, and a single stack walks and issues in series.
+     - data corruption
+     - No forward pointer table. Every kept chain is walked back through the link RAM during linear chaining into the anchor list in forward order, and ALIGN reads the list at known addresses. Links are absolute anchor indices.
+     - ``flt_s1`` and ``flt_align_rate`` (tile ``shared_pred``), ``top_shared_pred_small`` and ``top_shared_pred_large`` (a1 and a2 both after a0 on the best chain a0, a1, a3, and a 99-anchor chain with side anchors)
    * - IS-2
      - One read outstanding per path record and a port shared with traceback and the filter's writes keep the supply at one item per 6 to 7 cycles, where 12 busy rows need one per 3.0 to 5.3.
      - missed target
@@ -829,12 +804,17 @@ The change of the edit-distance reader to record lists in the pair word, reads o
      - Records at a fixed stride reserve IR space that the capacity check does not charge, and addresses without lengths still need each header first.
      - missed target
      - The pair word lists the length codes of records 0 to 3 and the address of the last record, whose header lists the codes of records 4 and later. Records keep their length and no word is added.
-     - ``flt_edit_port_s3`` (bubbles of 5, 8, 17 and 32 alleles), ``gpf_paths``, ``gpf_bubble_paths`` (codes in the pair result and the headers)
+     - ``flt_edit_port_s3`` (bubbles of 5, 8, 17 and 32 alleles), ``gpf_paths``, ``gpf_bubble_paths`` (codes in the pair result and the headers), ``top_path_words_small`` and ``top_path_words_large`` (pairs of four paths whose records take 7 or 12 words, every path issued as an item)
+   * - IS-4
+     - A topology tag made valid on the last beat from memory lets the first search read words still queued in the reorder buffer or the group stages.
+     - data corruption
+     - No change needed. The tag turns valid on the prefetch's done, which ``hsl_dma`` raises in the cycle after the grant of the last fill write, in address order. The specification states it (Write visibility).
+     - ``top_prefetch_late_small`` and ``top_prefetch_late_large`` (the burst of the first search's edge entry held back until last, checked to be not the image's last address), the DMA unit test's check of done against the last fill grant
    * - IS-5
      - Late returns of an ended step could become the next tile's first words.
      - data corruption
      - EDIT always runs to its end and is answered only with no read in flight. The checker keeps the step of every read and asserts that each returned word belongs to the step in work.
-     - ``hsl_flt_edit_chk`` (``a_return_in_step``) in every filter and top-level test
+     - ``hsl_flt_edit_chk`` (``a_return_in_step``) in every filter and top-level test, ``top_early_end_small`` and ``top_early_end_large`` (abort in the middle of EDIT and of ALIGN, a record area that fills in the middle of ALIGN, each followed by a tile that must equal the model)
    * - SG-1
      - A searched pair whose second target pop is not stored has records of ranks 0, 2 and 3, and codes filed by rank put record 2 on an entry word.
      - data corruption
@@ -850,3 +830,25 @@ The change of the edit-distance reader to record lists in the pair word, reads o
      - missed target
      - A pass map of 4 bits per pair word, written by LC, is scanned 16 pairs per cycle, and only the pair words of the pass with several paths are read. The forward links suggested need 13 bits per pair and a dependent RAM read per pair.
      - ``perf_rows_large``, ``flt_edit_port_s3`` (one read per pair word of several paths)
+   * - SG-4
+     - A queue of four chains for the list walk stops the chain stream, and with it the anchor stream, while the walk works through a long chain. A 2,000-anchor tile with 400 anchors on its first vertex and 200 vertices of 8 anchors after it stalls about 360 cycles and runs at 0.84 anchors per cycle.
+     - medium
+     - The walk queue holds the end anchor of every kept chain in the chain list, which is idle during LC, and a kept chain is queued in the cycle LC takes it. The walk stops at the first link with a clear predecessor bit, so the queue needs no anchor count. The back-pointer walk of ALIGN, which writes the chain list, waits until the walk is idle.
+     - ``flt_align_rate``, ``flt_align_rate_small`` (a 400-anchor chain ahead of 200 chains of 8, with no offered chain held back during LC while the chain table's write queue has room). ``perf_lc`` was not given such a tile.
+   * - SG-5
+     - The back-pointer walk of the best graph chain and the record path still read one chain word at a time, at least 8 cycles per chain before the first item, so rows wait about 320 cycles at the start of an ALIGN with 40 chains on its best graph chain.
+     - low
+     - None in this change. These cycles come before the first item, in chaining mode, and do not count in the alignment mode's utilization. They are listed in the known issues with the figure of ``flt_align_rate``.
+     - ``flt_align_rate`` (1,077 cycles from the ALIGN command to the first item on a best graph chain of 40 chains, reported, not checked)
+   * - SG-6
+     - The merged specification gave port 2 to ``hsl_pea`` alone, kept EDIT's reads on port 6 in the port paragraph and the hand-over table, and said that every read of ALIGN has one read outstanding.
+     - low
+     - The port table gives each port its directions and port 2 to both ``hsl_pea`` and the edit-distance reader. The port 6 paragraph names the clients that read back to back and those with one read outstanding, and the reader's reads are on port 2.
+     - review of the merged specification, ``hsl_top_chk`` (the two requesters of port 2 never request in one cycle)
+   * - SG-7
+     - The feed-rate test and the path finder text still assumed data four cycles after the grant, so the feed rate was not checked at the new latency.
+     - low
+     - The testbench buffer models of ``hsl_seq`` take ``HSL_GLB_RD_LAT``, and the path finder's miss cost is stated as the latency plus 3.
+     - ``seq_feed_rate``, ``seq_feed_small``, ``gpf_rates``
+
+Cases worked and judged not to be faults: the pair word's bit budget (a 256-vertex record has code 63, and a 32-path bubble's 27 codes fit its last record's header), pairs of 5, 8, 17 and 32 paths, the reader's credits against the loop at a latency of 5, the pair table, path table and item buffer never waiting on each other in a circle, the pair writer and the reader meeting on one pair word in either order, a tile ended by IR_OVERFLOW that reads nothing, chains of 1, 64, 65 and 4,096 anchors, two anchors on one predecessor with only one of them on the vertex's chain, a RELEASE with a chain read held in the filter's port, exactly five cycles through the stages, a write granted at t seen by any read granted at t + 1 in any group, a reset that loses only writes granted in the two cycles before it, reads of one port returning in grant order across groups, and a prefetch whose last-returning burst is not its last address.
