@@ -12,38 +12,19 @@ Failing tests
 
    * - test
      - reason
-   * - ``gpf_rates_s1701``
-     - search pace of 9.04 cycles per extract-min on the dense bin of seed 1701 against 9 (missed target). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.33 to 9.04. The pair results equal the model.
+   * - ``gpf_rates_s1701``, ``gpf_rates_s501``
+     - search pace of 9.18 and 9.07 cycles per extract-min on the dense bins of seeds 1701 and 501 against 9 (missed target), at the buffer's read latency of five cycles (9.04 on seed 1701 at four). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.41 to 9.18 at five cycles of latency (``make test-seeds``), and 8.33 to 9.04 at four. The pair results equal the model.
    * - ``perf_lc_repeat_small``
      - chaining rate on the tandem-repeat tile below 0.9 anchors per cycle (missed targets). The record equals the model.
-   * - ``perf_rows_large``, ``perf_rows_short_large``
-     - PE-row utilization of the large build below 75% in one mode (missed targets). Every record equals the model.
+   * - ``perf_rows_large``
+     - PE-row utilization of the large build below 75% in alignment mode (missed targets). Every record equals the model.
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
 Failures on further seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The seed sweep of ``make test-seeds`` was run on the unit rows alone (20 seeds, the filter ``^(?!top_|perf_|tb_selftest|gen_selftest)``, two jobs) and had not ended when these were taken: the simulator rows from ``rst_sync_2`` to ``tbk_s2`` had run on every seed, and the later ``tbk_*`` rows, the ``pea_sbuf_*`` and ``*_rs`` rows and the Verilator rows had not. The top-level rows were not swept. The rows below failed on the seeds named and pass on their own seed in CI. None is in ``dv/known_failures.list``, because the rows of the sweep are not rows of the lists.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 22 56
-
-   * - row
-     - seeds
-     - first error
-   * - ``glb_s1``
-     - 9 of 20 (101, 401, 601, ...)
-     - ``hand-over read granted at step 20851, write at 20853``, or ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after the test printed PASS
-   * - ``glb_small_s2``
-     - 10 of 20 (402, 702, 802, ...)
-     - ``a_request_held`` of ``hsl_glb_chk`` on several ports at the last cycle, after PASS
-   * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
-     - 5 and 10 of 20 (303, 603, ...; 205, 405, ...)
-     - ``ir_overflow: EDIT accesses of a tile that ended with IR_OVERFLOW is 1, expected 0``
-
-The sweep also failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds. In each the testbench was at fault, and it was corrected. Seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own. ``gpf_rates`` on seed 1701 is a missed target and is listed above as ``gpf_rates_s1701``.
+The seed sweep of ``make test-seeds`` has run on unit rows only, never on the top-level rows. A first sweep of 20 seeds covered the simulator rows from ``rst_sync_2`` to ``tbk_s2`` on the RTL before the item supply and the bank groups. It failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds, each a fault of the testbench that was corrected (seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own), and ``glb_s1``, ``glb_small_s2``, ``flt_edit_port_s3`` and ``flt_edit_port_small_s5``, whose units were then rewritten. On the final RTL, ``make test-seeds TEST_FILTER='^(glb_s1|glb_small_s2|flt_edit_port_s3|flt_edit_port_small_s5|flt_s1|flt_s2|flt_stress_s4|flt_small_s6|flt_align_rate|flt_edit_rate|gpf_rates|dma_all_s1)$'`` passed 238 of 240 runs. The two failures are ``gpf_rates`` on seeds 1701 and 501, listed above. The later ``tbk_*``, ``pea_sbuf_*``, ``*_rs`` and Verilator unit rows and every top-level row have not been swept.
 
 Missed targets
 --------------
@@ -62,12 +43,8 @@ Missed targets
      - repeat anchors have valid far predecessors that the range bound cannot exclude, so each stalls for a rescan of up to 68 (large) or 77 (small) cycles (microarchitecture specification, Linear chaining and the range query). ``make test``.
    * - PE-row utilization on bubble-dense tiles, large build
      - 75% in each mode
-     - 86.7% whole, alignment mode 63.5%, edit-distance mode 87.3% (alignment mode takes 3,431 cycles, 7,678 before the walked-run store)
-     - the filter now supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Edit-distance mode ends on one long item running alone (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
-   * - PE-row utilization on short-bubble tiles, large build
-     - 75% in each mode
-     - 72.5% whole, alignment mode 83.2%, edit-distance mode 51.9% (8,948 and 4,616 mode cycles, 20,173 and 13,126 before the store and the path lanes)
-     - the edit-distance reader chases each path record through the buffer's four-cycle latency and supplies one item per 7 cycles at best, where 16 rows need one per 3.8 to 5.3 (review findings ES-1 and PF2-1). Alignment mode meets the target, with rows holding ends that traceback does not yet take for 75,901 row-cycles, and eight walkers instead of four shortened it by 11% but lowered it to 67.4% (microarchitecture specification, Alignment items). ``make test`` (``perf_rows_short_large``).
+     - 87.1% whole, alignment mode 63.5%, edit-distance mode 87.7% (alignment mode takes 3,425 cycles, 7,678 before the walked-run store)
+     - the filter supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Two attempts were made: the item supply at one item per cycle (from 37.1%), and eight traceback walkers instead of four, which shortened alignment mode on the short-bubble tiles by 11% but did not raise the figure and was not kept (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
@@ -82,8 +59,8 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles. ``make test`` (``dma_all_s1``).
    * - layout of ``hsl_glb`` in the large build
      - every net routed, no negative slack at WC and BC
-     - not yet known on the grouped buffer
-     - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group, and ``glb_large`` and ``glb_small`` on that RTL were started but had not finished when this was written. ``make pnr-runs PNR_ONLY=glb_large`` (synthesis specification, Layout).
+     - GLB_LAYOUT_STATE
+     - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group in the corners of the core. GLB_LAYOUT_CAUSE ``make pnr-runs PNR_ONLY="glb_large glb_small"`` (synthesis specification, Layout).
    * - layout of ``hsl_spad`` with its 16 slices in the large build
      - every net routed, no negative slack at WC and BC
      - stopped in clock tree repair at -1,961 ps setup
@@ -121,7 +98,7 @@ Design:
 
 Timing and layout:
 
-- The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store and the path lanes (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``) have no layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
+- The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
 - ``make synth`` on the final RTL meets on both whole builds (``top_large`` +28 ps, ``top_small`` +13 ps) and on every unit line that was run again. The small-build unit lines of ``glb``, ``seq``, ``gpf`` and ``tbk`` were not run again (synthesis specification, Results per unit).
 - The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.
 - The gate-level checks (``make gls``) last ran on the small build's netlist before these changes.
@@ -134,7 +111,7 @@ Timing and layout:
 
 Verification:
 
-- ``flt_vl`` failed in the same way (a CIGAR run of length -2 on its first tile, ``line``) while the testbench's port 2 model still drew random numbers in every cycle, which gave the simulator of that row other tiles. With the model drawing none at full grant it passes. The failing tile was not run on the RTL before the streamed edit-distance reader, and it has no multi-path pair, so the reader makes no read in it.
+- ``flt_vl`` once failed with a CIGAR run of length -2 on a tile of the kind ``line``, while its port 2 model drew random numbers in every cycle and so gave that row other tiles. That is the kind whose empty query and fallback anchor past the query's end made the testbench fault of seed 37, which the generator no longer draws, but the failing stream was not run again to show it.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
 - Counter 44 is checked only against the sum of the mode switch gaps, counter 45 is exact only while the completion ring never fills, and counters 37 to 39 are held only to the cycle counter, because none of them is visible at a unit port.

@@ -582,7 +582,7 @@ Results
 
 Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a machine shared with other jobs. Cores is the number the router was given (``PNR_CORES``), and synthesis and equivalence ran on as many threads. Every row is from ``make pnr-runs PNR_ONLY=<run>`` on the config and SDC as committed, unless its note says otherwise.
 
-The RTL column tells which RTL a row was made on. Rows marked 1-cycle are on the RTL with one-cycle buffer reads and one scratchpad, before the pipelined global buffer, the scratchpad slices, traceback's walked-run store, the feeder's multicast path feeds and the register stage in the far window's leaf sums. Rows marked pipelined are on that RTL with the pipelined global buffer and the scratchpad slices. Rows of 1-cycle units that were not run again keep their figures from before the hold repair after routing.
+The RTL column tells which RTL a row was made on. Rows marked 1-cycle are on the RTL with one-cycle buffer reads and one scratchpad, before the pipelined global buffer, the scratchpad slices, traceback's walked-run store, the feeder's multicast path feeds and the register stage in the far window's leaf sums. Rows marked pipelined are on that RTL with the pipelined global buffer and the scratchpad slices, and rows marked grouped on the buffer built as four bank groups. Rows of 1-cycle units that were not run again keep their figures from before the hold repair after routing.
 
 ================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
 Run               Stage reached     Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  RTL        Cores  Time (s)
@@ -599,7 +599,8 @@ pea_pes_large     final report      52,004   0       6,375       +95.5     +65.8
 pea_row_large     final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1-cycle    1      292
 pea_chain_large   final report      337,392  132     61,320      +132.2    +49.8    +507.7    +13.5    0    0         proved       1-cycle    2      4,569
 glb_large         global placement  123,477  128                                                                      not run      pipelined  2      4,070
-spad_slice_large  final report      13,842   10      17,063      +14.4     +32.2    +374.8    +17.4    0    0         proved       pipelined  1      1,464
+glb_small         global route      83,047    32          -152.7                                                    not run      grouped    3      2,475
+GLB_LARGE_ROWspad_slice_large  final report      13,842   10      17,063      +14.4     +32.2    +374.8    +17.4    0    0         proved       pipelined  1      1,464
 spad_net_large    final report      16,967   0       2,109       +387.1    +56.6    +542.4    +19.9    0    0         proved       pipelined  2      159
 spad_large        clock tree        10,507   16                                                                       not run      pipelined  1      2,230
 top_small         global placement                                                                                    not run      1-cycle    2
@@ -622,7 +623,8 @@ pea_pes_large     7              0           46               28              20
 pea_row_large     7              8           44               40              29                37                  17
 pea_chain_large   175            109         550              491             422               783                 165
 glb_large         123            579         3,200 (stopped)
-spad_slice_large  17             429         94               60              97                451                 62
+glb_small         23             5           1,495            195             666 (failed)
+GLB_LARGE_ROW2spad_slice_large  17             429         94               60              97                451                 62
 spad_net_large    5              1           27               15              11                19                  9
 spad_large        46             173         1,513            440 (stopped)
 top_small         151            232         334 (stopped)
@@ -637,7 +639,7 @@ Notes on the runs:
 - ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
 - ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
 - ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps. The buffer is now built as four bank groups (microarchitecture specification, Buffer access pipeline). ``glb_large`` and ``glb_small`` were started on that RTL with the macros of each group placed as one block in a corner of the core, banks in columns that face each other across a channel of 30 um (``syn/layout/glb_macros.tcl``), and had not finished when this was written, so no figure of theirs is in the tables above.
+- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps. The buffer is now built as four bank groups (microarchitecture specification, Buffer access pipeline). ``glb_large`` and ``glb_small`` were run on that RTL (the grouped buffer's commit 07d1224, whose RTL differs from the final one only by a read valid of the group that nothing used) with the macros of each group placed as one block in a corner of the core, banks in columns that face each other across a channel of 30 um (``syn/layout/glb_macros.tcl``), on 3 cores each. ``glb_small`` ended clock tree synthesis at -152.7 ps of setup at WC (-480.6 ps in all) and failed global routing on congestion after 2,475 s: 63% of the die asked for more tracks than detailed routing can fill, up to 12.6 times near the middle of the core at (306.7, 372.8) um, where the port side and the crossing words of the four groups meet. GLB_LARGE_NOTE A first pair of runs on the grouped RTL was stopped in global placement, because synthesis had merged the four groups' input registers into one set. The next attempt needs an RTL change that spreads the port side, for example a port's read select as a tree of registered stages between the groups, because a lower density alone cannot take a twelvefold overflow.
 - ``spad_slice_large`` is one row slice of the pipelined scratchpad, whose unit tests ``spad_s1`` and ``spad_eight_s2`` pass, laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
 - ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
 - ``spad_large`` placed the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It is not a sign-off run and is no longer a line of ``syn/layout/runs.list``, so ``make pnr`` leaves it out. The scratchpad of the large build is signed off by ``spad_slice_large`` and ``spad_net_large``. The run was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
