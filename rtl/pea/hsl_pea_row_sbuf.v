@@ -177,9 +177,11 @@ module hsl_pea_row_sbuf #(
         end
       end
 
+      // A step can fall in the cycle of a load or a return, so the chunk
+      // that moves down is taken after the returned word is placed.
       always @(posedge clk) begin
         if (side_fill[side] && side_step[side]) begin
-          window_q[HALF-1:0] <= window_q[WIN_W-1:HALF];
+          window_q[HALF-1:0] <= window_new[WIN_W-1:HALF];
         end else begin
           window_q <= window_new;
         end
