@@ -571,9 +571,11 @@ module tb_pea_sbuf #(
     sweep = 0;
 
     // The next item goes into the other slot while this one extends. The
-    // item after the random ones holds back its last word for the reset case.
+    // item after the random ones holds back its last word for the reset case,
+    // so it is drawn again until it has a word.
     if (more) begin
-      make_item(1 - item_slot, n + 1);
+      do make_item(1 - item_slot, n + 1);
+      while (n + 1 == DIRECTED + ITEMS && item_q_len[1-item_slot] + item_p_len[1-item_slot] == 0);
       feed_busy = 1;
       fork
         feed_item(1 - item_slot, (n + 1 == DIRECTED + ITEMS) || ($urandom_range(0, 2) == 0),
