@@ -24,7 +24,7 @@ Failing tests
 Failures on further seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The seed sweep of ``make test-seeds`` has run on unit rows only, never on the top-level rows. A first sweep of 20 seeds covered the simulator rows from ``rst_sync_2`` to ``tbk_s2`` on the RTL before the item supply and the bank groups. It failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds, each a fault of the testbench that was corrected (seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own), and ``glb_s1``, ``glb_small_s2``, ``flt_edit_port_s3`` and ``flt_edit_port_small_s5``, whose units were then rewritten. On the final RTL, ``make test-seeds TEST_FILTER='^(glb_s1|glb_small_s2|flt_edit_port_s3|flt_edit_port_small_s5|flt_s1|flt_s2|flt_stress_s4|flt_small_s6|flt_align_rate|flt_edit_rate|gpf_rates|dma_all_s1)$'`` passed 238 of 240 runs. The two failures are ``gpf_rates`` on seeds 1701 and 501, listed above. The later ``tbk_*``, ``pea_sbuf_*``, ``*_rs`` and Verilator unit rows and every top-level row have not been swept.
+The seed sweep of ``make test-seeds`` has run on unit rows only, never on the top-level rows. A first sweep of 20 seeds covered the simulator rows from ``rst_sync_2`` to ``tbk_s2`` on the RTL before the item supply and the bank groups. It failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds, each a fault of the testbench that was corrected (seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own), and ``glb_s1``, ``glb_small_s2``, ``flt_edit_port_s3`` and ``flt_edit_port_small_s5``, whose units were then rewritten. On the final RTL, ``make test-seeds TEST_FILTER='^(glb_s1|glb_small_s2|flt_edit_port_s3|flt_edit_port_small_s5|flt_s1|flt_s2|flt_stress_s4|flt_small_s6|flt_align_rate|flt_edit_rate|gpf_rates|dma_all_s1)$'`` passed 238 of 240 runs. The two failures are ``gpf_rates`` on seeds 1701 and 501, listed above. A sweep of ``pea_sbuf_s1`` and ``pea_sbuf_s2`` failed seed 1601 on a fault of the design, a lane window that stepped in the cycle of a load kept the previous item's upper chunk and ended an extension early, which is fixed with the row ``pea_sbuf_s1601``, and seed 1101 on a reset case drawn with no word, a fault of the testbench that is fixed with the row ``pea_sbuf_s1101``. Both rows then passed their 20 seeds. The other ``tbk_*``, ``*_rs`` and Verilator unit rows and every top-level row have not been swept, and no top-level test was found that reaches the window fault.
 
 Missed targets
 --------------
@@ -57,10 +57,10 @@ Missed targets
      - 1 beat per cycle
      - 0.992
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles. ``make test`` (``dma_all_s1``).
-   * - layout of ``hsl_glb`` in the large build
+   * - layout of ``hsl_glb``
      - every net routed, no negative slack at WC and BC
-     - GLB_LAYOUT_STATE
-     - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group in the corners of the core. GLB_LAYOUT_CAUSE ``make pnr-runs PNR_ONLY="glb_large glb_small"`` (synthesis specification, Layout).
+     - global routing failed on congestion in both builds: ``glb_large`` with 4% of the die over its tracks, up to 142%, and -446.1 ps of setup after clock tree synthesis, ``glb_small`` with 63% over, up to 12.6 times, and -152.7 ps
+     - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group in the corners of the core. Both runs on that RTL failed where the port side meets the crossing words of the four groups in the middle of the core, and a port side spread between the groups is an RTL change. ``make pnr-runs PNR_ONLY="glb_large glb_small"`` (synthesis specification, Layout).
    * - layout of ``hsl_spad`` with its 16 slices in the large build
      - every net routed, no negative slack at WC and BC
      - stopped in clock tree repair at -1,961 ps setup
@@ -75,8 +75,8 @@ Missed targets
      - ``pea_glue_small`` (``hsl_pea`` at 4 rows around ``pea_chain_small`` and ``pea_pes_small`` as blocks) is prepared but was not run. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block.
    * - CI time
      - 30 minutes on 8 cores, 60 on 2
-     - estimated at about 20 minutes on 8 cores and 58 on 2 (116 CPU-minutes), not timed as a whole
-     - the estimate for 2 cores is near the limit. The small build's top-level rows (about 42 CPU-minutes) and the Verilator builds that coverage needs (28) stay in ``make test``, and the CPU figures were taken on a loaded machine. The rows still to gain from are ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` (7.7 CPU-minutes, both listed failures) and the Verilator builds of ``tbk_store_vl`` and ``pea_chain_small_vl``. ``README.rst``, CI time.
+     - 49 min 17 s and 227 CPU-minutes on 8 cores beside other jobs, not measured on 2
+     - ``make test`` took 208 CPU-minutes of it, with the top-level Verilator build (819 CPU-seconds), the traceback testbench builds, ``top_long_overflow_large`` (564) and the large build's ``perf_rows`` and ``perf_lc`` rows as its longest items. A layout, a synthesis run and other simulations shared the machine, so neither figure is an idle one, but on two cores the CPU time alone is far above the aim. Two attempts were made: the large build's top-level rows with small twins moved to ``make test-long`` with the runner's longest-first order, and the unoptimized unit builds. ``bash .ci/run`` with ``CI=true`` from a clean clone.
 
 Weaknesses
 ----------
@@ -99,11 +99,11 @@ Design:
 Timing and layout:
 
 - The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
-- ``make synth`` on the final RTL meets on both whole builds (``top_large`` +28 ps, ``top_small`` +13 ps) and on every unit line that was run again. The small-build unit lines of ``glb``, ``seq``, ``gpf`` and ``tbk`` were not run again (synthesis specification, Results per unit).
+- ``make synth`` on the final RTL meets on both whole builds (``top_large`` +13 ps, ``top_small`` +46 ps) and on the unit lines of ``flt``, ``glb`` and ``gpf``. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
 - The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.
 - The gate-level checks (``make gls``) last ran on the small build's netlist before these changes.
 - With ideal clocks ``flt_large`` misses by 979 ps on the read address of the filter's link RAM, whose 32 macros the layout estimate buffers (``make synth``, synthesis specification, Results per unit). No layout of ``hsl_flt`` was made on this RTL.
-- With ideal clocks both whole builds miss by about 700 ps on macro fan-outs that the layout buffers (the rescan store's read address, the range tree's level write data), so the routed timing decides them (``make synth``, synthesis specification, Whole builds).
+- With ideal clocks both whole builds miss by about 1 ns on macro fan-outs that the layout buffers (the link RAM's read address in the filter, the rescan store's read address, the range tree's level write data), so the routed timing decides them (``make synth``, synthesis specification, Whole builds).
 - Several ideal-clock endpoints of ``tbk``, ``rmq``, ``gpf``, ``dma`` and ``seq`` spend their time in unbuffered fan-out and were left to routed timing (synthesis specification, Closure of the unit paths).
 - Only one of the 16 rows of PEs and row controllers is laid out, because the large build's PE array is laid out by its parts.
 - Unit ports are timed against a port clock with the mean insertion delay of the unit's own tree, which no whole-build layout has confirmed.
@@ -111,6 +111,7 @@ Timing and layout:
 
 Verification:
 
+- ``make test-long`` was started on the final RTL and stopped after 3 of its 51 rows (``top_prefetch_large``, ``perf_mode_large`` and ``top_abort_large``, which passed) to give CI the machine. Of the large build's other top-level rows only ``top_smoke_large`` ran on the final RTL, and ``top_ir_one_bank_large``, ``top_kpaths_large`` and the four review tests of the large build ran on the RTL of one change each before the merge.
 - ``flt_vl`` once failed with a CIGAR run of length -2 on a tile of the kind ``line``, while its port 2 model drew random numbers in every cycle and so gave that row other tiles. That is the kind whose empty query and fallback anchor past the query's end made the testbench fault of seed 37, which the generator no longer draws, but the failing stream was not run again to show it.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
