@@ -467,12 +467,8 @@ module tb_hsl_flt_edit #(
   // A backbone of vertices with an anchor each, joined by listed bubbles whose alleles are
   // chains of one-base vertices, read along the first allele. At K_gc 1 every pair spans one
   // bubble, and its query gap is the first allele's length, so every pair falls in pass 3.
-  function automatic flt_case bubble_tile(string name, int allele_counts[$], int min_vertices,
-                                          int max_vertices, int vertex_bases[$] = {});
-    flt_case c = new();
-    hsl_bin_graph g = new();
-    hsl_tile t = new();
-    int entry;
+  // Tile place, record address and the parameters every edit-distance tile shares
+  function automatic void start_case(flt_case c, string name, int k);
     c.name = name;
     c.tile = gen.tiles;
     c.slot = gen.tiles % 3;
@@ -481,10 +477,19 @@ module tb_hsl_flt_edit #(
     gen.tiles++;
     c.params = new();
     c.params.rows = ROWS;
-    c.params.k = 2;
+    c.params.k = k;
     c.params.kgc = 1;
     c.params.min_score = 0;
     c.params.job_tag = $urandom();
+  endfunction
+
+  function automatic flt_case bubble_tile(string name, int allele_counts[$], int min_vertices,
+                                          int max_vertices, int vertex_bases[$] = {});
+    flt_case c = new();
+    hsl_bin_graph g = new();
+    hsl_tile t = new();
+    int entry;
+    start_case(c, name, 2);
     entry = gen.new_vertex(g, 20, 20);
     t.query = g.vertices[entry].bases;
     t.add_anchor(entry, 20, t.query.size(), 20);
@@ -525,19 +530,8 @@ module tb_hsl_flt_edit #(
     int entry;
     int exit_vertex;
     int route[$];
-    c.name = "skipped_rank";
-    c.tile = gen.tiles;
-    c.slot = gen.tiles % 3;
-    c.parity = gen.tiles % 2;
-    c.record_addr = 40'h20_0000 + gen.tiles * 40'h4000;
-    gen.tiles++;
-    c.params = new();
-    c.params.rows = ROWS;
-    c.params.k = 4;
-    c.params.kgc = 1;
+    start_case(c, "skipped_rank", 4);
     c.params.slack = 1000;
-    c.params.min_score = 0;
-    c.params.job_tag = $urandom();
     entry = gen.new_vertex(g, 20, 20);
     t.query = g.vertices[entry].bases;
     t.add_anchor(entry, 20, t.query.size(), 20);
