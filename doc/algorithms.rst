@@ -278,7 +278,7 @@ Graph chaining score
 Best and second-best chains
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The best graph chain ends at the chain with the largest ``g``, the lowest index on a tie. Its chains are listed by following ``gpred`` back from there and reversing the list. The second-best score is the largest ``g`` among chains not on that list, or 0 with the NO_SECOND flag when every chain is on it. A tile with no chain after the score filter is unmapped: score, second-best score and mapping quality are 0, the UNMAPPED flag is set, and the record has no path, no items and no CIGAR runs.
+The best graph chain ends at the chain with the largest ``g``, the lowest index on a tie. Its chains are listed by following ``gpred`` back from there and reversing the list. The second-best score is the largest ``g`` among chains not on that list, or 0 with the NO_SECOND flag when every chain is on it. A tile with no chain after the score filter is unmapped: score, second-best score and mapping quality are 0, and the record has no path, no items and no CIGAR runs. An unmapped tile has the UNMAPPED flag alone.
 
 Mapping quality
 ---------------

@@ -74,7 +74,7 @@ Reset clears every register to its reset value, empties every ring pointer, job 
 Registers
 ---------
 
-All registers are 32 bits. One read and one write are served at a time. A read returns R three cycles after its AR handshake, and a write returns B two cycles after both its AW and W handshakes. Unmapped addresses read as 0 and writes to them are ignored, with an OKAY response. Writes to read-only registers are ignored with OKAY. Write strobes are honoured per byte on read-write registers. Registers not listed as write-one-to-clear or doorbells take the written value.
+All registers are 32 bits. One read and one write are served at a time. A read returns R three cycles after its AR handshake, and a write returns B two cycles after both its AW and W handshakes. Unmapped addresses read as 0 and writes to them are ignored, with an OKAY response. Writes to read-only registers are ignored with OKAY. Write strobes are honoured per byte on read-write registers. Registers not listed as write-one-to-clear or doorbells take the written value. Bits outside the listed fields read as 0 and ignore writes. SQ_SIZE and CQ_SIZE read back the value written to [3:0], and a value outside 1 to 12 is used as 12.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +133,7 @@ All registers are 32 bits. One read and one write are served at a time. A read r
      - SQ_SIZE
      - RW
      - 1
-     - [3:0] log2 of the entry count, 1 to 12 (other values are taken as 12)
+     - [3:0] log2 of the entry count, 1 to 12
    * - 0x02C
      - SQ_TAIL
      - RW
@@ -195,7 +195,7 @@ All registers are 32 bits. One read and one write are served at a time. A read r
      - 0
      - bits [63:32] of counter n as latched by the last PRF_LO read
 
-``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It is driven from a flop, so it follows a change one cycle later. IRQ_STATUS.COMPLETION is set when the B response of a completion entry write arrives. If that happens in the same cycle as a write of 1 to the bit, the bit stays set.
+``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It is driven from a flop, so it follows a change one cycle later. IRQ_STATUS.COMPLETION is set in the cycle given in `Submission and completion`_. If a write of 1 to the bit takes effect in that same cycle, the bit stays set.
 
 Counter events are registered before they count, so a counter lags its event by one cycle (a memory beat by three, a ring wait by two). An event in the same cycle as a clear is dropped, and the cycle counter runs from the first edge after reset. Exact values are read when the block is idle, for example after the last completion's interrupt. Counter indices that the table does not list read as 0, and so do the per-row counters of rows that the build does not have.
 
@@ -277,11 +277,11 @@ Request classes
 Submission and completion
 -------------------------
 
-The host writes 64 B job descriptors into the submission ring at SQ_BASE + 64·index, then writes the index after the last one to SQ_TAIL. While CTRL.ENABLE is set, the block reads entries from SQ_HEAD up to SQ_TAIL, one at a time, whenever it has a free job slot (three slots), and advances SQ_HEAD when an entry's data has arrived. The ring is empty when SQ_HEAD equals SQ_TAIL. The host must leave one entry free, so it never writes SQ_TAIL equal to SQ_HEAD minus one plus the ring size. Indices wrap modulo the ring size.
+The host writes 64 B job descriptors into the submission ring at SQ_BASE + 64·index, then writes the index after the last one to SQ_TAIL. While CTRL.ENABLE is set, the block reads entries from SQ_HEAD up to SQ_TAIL, one at a time, whenever it has a free job slot (three slots). Clearing ENABLE stops the start of a fetch. A fetch already started is completed. The block advances SQ_HEAD once the entry's data has been taken in, before the job makes its first request. Read data is taken in the order of the reads, so this waits for the data of every read issued before the entry. The ring is empty when SQ_HEAD equals SQ_TAIL. The host must leave one entry free, so SQ_TAIL - SQ_HEAD, modulo the ring size, is at most the ring size minus one. Indices wrap modulo the ring size.
 
-Each job ends with one 32 B completion entry written at CQ_BASE + 32·CQ_TAIL. Entries are written in submission order, whatever the order in which jobs finish. CQ_TAIL advances when the entry's B response has arrived, and IRQ_STATUS.COMPLETION is set at the same time. The phase bit of the entries is 1 on the first pass through the ring after reset and flips each time CQ_TAIL wraps to 0, so the host can find new entries without reading CQ_TAIL. The ring is full when CQ_TAIL plus one equals CQ_HEAD modulo the ring size, and the block then stalls (STATUS.CQ_FULL) until the host writes CQ_HEAD.
+Each job ends with one 32 B completion entry written at CQ_BASE + 32·CQ_TAIL. Entries are written in submission order, whatever the order in which jobs finish. CQ_TAIL advances, and IRQ_STATUS.COMPLETION is set, one cycle after the B handshake of the entry. The phase bit of the entries is 1 on the first pass through the ring after reset and flips each time CQ_TAIL wraps to 0, so the host can find new entries without reading CQ_TAIL. The ring is full when CQ_TAIL plus one equals CQ_HEAD modulo the ring size, and the block then stalls (STATUS.CQ_FULL) until the host writes CQ_HEAD.
 
-A job's completion entry is issued only after every record write of the job has its B response, and the interrupt rises only after the completion's own B response.
+A job's completion entry is issued only after every record write of the job has its B response.
 
 Ordering rules where requests meet
 ----------------------------------
@@ -302,9 +302,9 @@ Ordering rules where requests meet
    * - ABORT of a fetched job not yet started
      - the job completes as ABORTED without running, in its turn in submission order.
    * - ABORT of a running job
-     - the job issues no new memory request, drains what is in flight (AXI transactions always complete, their data is dropped) and completes as ABORTED. Tiles whose records were already written keep them. No record is written for the others.
+     - the job issues no new memory request beyond those that `Abort of a running job`_ allows, drains what is in flight (AXI transactions always complete, their data is dropped) and completes as ABORTED. Tiles whose records were already written keep them. No record is written for the others.
    * - ABORT of a job whose completion write has been issued
-     - no effect, and nothing is held while the job keeps its slot (until the completion's B response, when CQ_TAIL passes its entry). From then on the index no longer belongs to a held job, so an ABORT naming it is held as pending by the next row.
+     - no effect, and nothing is held while the job keeps its slot (until CQ_TAIL passes its entry). From then on the index no longer belongs to a held job, so an ABORT naming it is held as pending by the next row.
    * - ABORT naming an index that does not belong to a held job and is not in the range from SQ_HEAD to SQ_TAIL
      - held as pending, like an unfetched entry. It takes effect if the host later submits that index.
    * - ABORT of a job that failed its descriptor check and is not yet completed
@@ -318,7 +318,7 @@ Ordering rules where requests meet
    * - record writes and the job's completion entry
      - the completion is written after the B response of every record write of the job.
    * - completion write and interrupt
-     - IRQ_STATUS.COMPLETION is set when the completion's B response arrives.
+     - IRQ_STATUS.COMPLETION is set after the completion's B handshake, in the cycle given in `Submission and completion`_.
    * - prefetch of the next bin and the current tile's work
      - independent. An error on the prefetch never disturbs the current tile.
 
@@ -437,7 +437,7 @@ Anchor (16 B)
    * - 79:72
      - flags (reserved, 0)
 
-The anchors of a tile are sorted by vertex ID, then r_end, then q_end. A tile is single-strand. An anchor array out of this order fails the tile with status BAD_ANCHORS.
+The anchors of a tile are sorted by vertex ID, then r_end, then q_end. A tile is single-strand. An anchor array out of this order fails the tile with status BAD_ANCHORS. Anchors that are not well-formed (algorithm specification, Anchors and tiles) are forbidden, and the outcome of their tile is undefined.
 
 Bin image
 ~~~~~~~~~
@@ -512,13 +512,15 @@ A vertex's out-edges are consecutive and in the order the search expands them.
    * - 47:40
      - first PE row of the bubble's block, where its paths start, taken modulo the number of rows
    * - 95:64
-     - offset of the bubble's first path in the path list area
+     - byte offset of the bubble's first path from the start of the path list area
 
 The bubble table is read two entries (one 32 B word) at a time. At most two bubbles share an entry vertex, and the bubbles of one entry vertex lie in one word. A padding entry, with a path count of 0, fills the other half of a word where needed and is counted in the header's bubble count. Apart from this the order of the table is free.
 
-The bubble index has one 2 B entry per vertex, vertex v at byte 2v. It is 0 when no bubble starts at v, and otherwise 1 plus the number of the bubble table word that holds the bubbles starting at v. The header's section offsets are multiples of 32. A path in the path list area is a 4 B word with the vertex count in bits 15:0, followed by the interior vertex IDs (2 B each, entry and exit excluded), padded to 4 B. A zero-length allele is a path with no interior vertex. Paths of a bubble follow each other.
+The bubble index has one 2 B entry per vertex, vertex v at byte 2v. It is 0 when no bubble starts at v, and otherwise 1 plus the number of the bubble table word that holds the bubbles starting at v. The header's section offsets are multiples of 32. A path in the path list area is a 4 B word with the number of interior vertices that follow, in bits 15:0, followed by the interior vertex IDs (2 B each, entry and exit excluded), padded to 4 B. A zero-length allele is a path with no interior vertex. Paths of a bubble follow each other.
 
 Packed sequences hold 2 bits per base (A 0, C 1, G 2, T 3), base n in bits 2(n mod 128)+1 : 2(n mod 128) of the 32 B word n/128. The packed query of a tile uses the same layout.
+
+Apart from the magic, which is checked (`Errors`_), bin images that break the rules of this section are forbidden, and the outcome of their job is undefined.
 
 Result record
 ~~~~~~~~~~~~~
@@ -561,7 +563,7 @@ A record is a 64 B header, the path (4 B per vertex, vertex ID in bits 15:0) and
 
 A CIGAR run holds the length in bits 31:4 and the operation in bits 3:0: = is 7, X is 8, I is 1, D is 2 and S is 4. The leading and trailing query bases outside the aligned range are S runs.
 
-A record that does not fit the tile's result capacity is written up to the capacity with status TRUNCATED and flag TRUNCATED, and the header still gives the full counts. The header itself always fits, because a capacity below two units is refused before the tile loads. Such a tile does not run and gets no record, so nothing is written at its record address. Its tile result has status TRUNCATED, error code TRUNCATED and class RECORD, and it adds no record bytes to the completion. This check comes before every other tile check, so a tile with a capacity of 0 or 1 is reported this way even when it would also fail BAD_TILE or CAPACITY. A header-only record (status CAPACITY, BUS_ERROR on a load, BAD_TILE, BAD_ANCHORS, IR_OVERFLOW) has zero path and CIGAR counts. A tile whose descriptor read failed gets no record, because its record address is not trusted.
+A record that does not fit the tile's result capacity is written up to the capacity with status TRUNCATED and flag TRUNCATED, and the header still gives the full counts. The header itself always fits, because a capacity below two units is refused before the tile loads. Such a tile does not run and gets no record, so nothing is written at its record address. Its tile result has status TRUNCATED, error code TRUNCATED and class RECORD, and it adds no record bytes to the completion. This check comes before every other tile check, so a tile with a capacity of 0 or 1 is reported this way even when it would also fail BAD_TILE or CAPACITY. A header-only record (status CAPACITY, BUS_ERROR on a load, BAD_TILE, BAD_ANCHORS, IR_OVERFLOW) holds its status, read ID, job tag and tile index, and 0 in every other field. A tile whose descriptor read failed gets no record, because its record address is not trusted.
 
 Completion entry (32 B)
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -721,7 +723,7 @@ Errors
 - A bin image whose first word does not hold the magic 0x424C5348 in bits 31:0 fails the job that loaded it in the same way, with job status BAD_DESC, error code BIN_FORMAT and class TOPOLOGY. The magic is checked only when an image is loaded. The format has no separate version field, so a new image format gets a new magic. The topology half is left invalid, so a later job naming the same image loads it again and is checked again.
 - An error on a tile descriptor read fails that tile without a record. The completion counts it and names it.
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
-- An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching, sets STATUS.FATAL, FATAL (code 1 for a submission read, 2 for a completion write) and IRQ_STATUS.FATAL, and keeps ``irq`` high until reset if IRQ_ENABLE.FATAL is set.
+- An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching and sets FATAL (code 1 for a submission read, 2 for a completion write), STATUS.FATAL and IRQ_STATUS.FATAL. They are set when the failed entry's data has been taken in (in read order, as for SQ_HEAD), or one cycle after the B handshake of the failed completion write. ``irq`` then stays high until reset if IRQ_ENABLE.FATAL is set.
 - After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset.
 - SQ_HEAD does not pass a submission entry whose read failed, and CQ_TAIL does not pass a completion entry whose write failed, so both registers keep the index of the failed entry until reset.
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
@@ -741,10 +743,10 @@ Each executing tile has one IR half of I banks (``IR_WORDS = I × 1,024`` words 
      - overflows when
      - what the block does then
    * - chain table and pair list
-     - the tile keeps at least one chain and ``ceil(T/4) + chains + pairs > IR_WORDS/2``, counting every chain that passes the score rule and every pair result of the tile
+     - the tile keeps at least one chain and ``ceil(T/4) + chains + pairs > IR_WORDS/2``, counting every chain that passes the score rule and every pair result of the tile. There is one pair result for every pair (a, b) with ``max(0, b - K_gc) <= a < b``, pairs that fail the gap rule included.
      - keeps no further chain or pair, finishes linear chaining and the path search of the chains it kept without further paths
    * - path records
-     - a path record does not fit between ``top`` and the end of the IR half (path finder specification, Path records)
+     - a path record does not fit between ``top`` and the end of the IR half. A record takes ``1 + ceil(V/4)`` words for a path of V vertices, both chain vertices counted (path finder specification, Path records).
      - writes no further path record
    * - record area
      - the tile keeps at least one chain and ``ceil(T/4) + chains + 2 + ceil((P + C)/8) > IR_WORDS/2`` for its record of P path entries and C CIGAR runs, both counted as in the record header (the S runs included), checked after graph chaining
@@ -752,11 +754,11 @@ Each executing tile has one IR half of I banks (``IR_WORDS = I × 1,024`` words 
 
 In every case the tile's outcome is the same:
 
-* the record is header-only: status IR_OVERFLOW, the read ID, job tag and tile index, and zero in every other field, flags, counts and scores included. Only the 64 B header is written, at the tile's record address. The body area of the record in memory is not written,
+* the record is header-only with status IR_OVERFLOW (`Result record`_). Only the 64 B header is written, at the tile's record address, and the body area of the record in memory is not written,
 * the tile result has status IR_OVERFLOW, error code IR_OVERFLOW (0x21) and class COMPUTE, and adds 64 record bytes to the completion,
 * the tile counts as failed, and the job goes on with its next tile.
 
-A tile that keeps no chain is unmapped and never ends with IR_OVERFLOW, whatever its anchor count. The capacity bound keeps its links within the IR half, and its header-only record is assembled at ``IR_BASE``. IR_OVERFLOW comes after BAD_ANCHORS and before TRUNCATED in the tile check order, so a record area overflow gives IR_OVERFLOW whatever the result capacity, even when the record would also have been cut at the capacity. The record area is the last table to fill: a tile whose chain table, pair list and path records fit can still overflow it with a long path or CIGAR. Its test uses the design's own record, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently from a model that counts its own runs.
+A tile that keeps no chain is unmapped and never ends with IR_OVERFLOW, whatever its anchor count. The capacity bound keeps its links within the IR half, and its record, which has no body, is assembled at ``IR_BASE``. IR_OVERFLOW comes after BAD_ANCHORS and before TRUNCATED in the tile check order, so a record area overflow gives IR_OVERFLOW whatever the result capacity, even when the record would also have been cut at the capacity. The record area is the last table to fill: a tile whose chain table, pair list and path records fit can still overflow it with a long path or CIGAR. Its test uses the design's own record, so a design that picks another optimal alignment with a different run count can decide a tile at the edge differently from a model that counts its own runs.
 
 Abort of a running job
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -771,7 +773,7 @@ An accepted abort of a running job acts on each of its tiles by the phase the ti
    * - in the descriptor queue, or its descriptor read in flight
      - dropped. No record, not counted.
    * - Load (checks, anchor and query loads), or a tile without a record that has not reported yet
-     - dropped once its loads in flight are back. An anchor load already presented to the memory port is still taken, but the query load after it is not issued. No record, not counted.
+     - dropped once its loads in flight are back. An anchor load whose first burst has been presented to the memory port may be issued in full. No other read of the job is issued, apart from a prefetch in flight (below). No record, not counted.
    * - Execute (linear chaining to alignment)
      - ends at the next operation boundary. An alignment in progress is answered at once and its scratchpad words are released before the next tile's alignment or edit-distance work. No record, not counted.
    * - Writeback issued

@@ -914,7 +914,7 @@ Record area. After GC, ``hsl_flt`` assembles the tile's record in the lower half
 
 * every body word at or above ``top`` is dropped and never written, so the upper half (the path records) is untouched while the alignment runs,
 * the alignment runs to its end as for any tile, and its items, runs and penalties are taken as usual,
-* at WRITEBACK the record is header-only: status IR_OVERFLOW, error code IR_OVERFLOW (0x21), class COMPUTE, zero path and CIGAR counts and the other fields as for every header-only record (interface specification, IR half overflow). The two header words are assembled at ``IR_BASE``, and only the 64 B header is written to memory,
+* at WRITEBACK the record is header-only: status IR_OVERFLOW, error code IR_OVERFLOW (0x21), class COMPUTE, zero path and CIGAR counts and the other fields as for every header-only record (interface specification, Result record). The two header words are assembled at ``IR_BASE``, and only the 64 B header is written to memory,
 * IR_OVERFLOW takes precedence over TRUNCATED, so the record capacity plays no part, and BAD_ANCHORS takes precedence over IR_OVERFLOW, as in the tile check order.
 
 A record that exactly reaches ``top`` (its last body word at ``top - 1``) fits. A mapped record has at least one path entry and one run, so the test also covers the two header words, which lie below ``top`` whenever the body fits. A record with no body (an unmapped tile, which kept no chain, and every header-only record) is assembled at ``IR_BASE`` over the link area and never fills the record area. Its header words therefore stay in the tile's own IR half even when the link area reaches past ``top``.
