@@ -773,7 +773,7 @@ An accepted abort of a running job acts on each of its tiles by the phase the ti
    * - in the descriptor queue, or its descriptor read in flight
      - dropped. No record, not counted.
    * - Load (checks, anchor and query loads), or a tile without a record that has not reported yet
-     - dropped once its loads in flight are back. An anchor load whose first burst has been presented to the memory port may be issued in full. No other read of the job is issued, apart from a prefetch in flight (below). No record, not counted.
+     - dropped once its loads in flight are back. An anchor load already presented to the memory port is still taken, but the query load after it is not issued. No record, not counted.
    * - Execute (linear chaining to alignment)
      - ends at the next operation boundary. An alignment in progress is answered at once and its scratchpad words are released before the next tile's alignment or edit-distance work. No record, not counted.
    * - Writeback issued
