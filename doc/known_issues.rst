@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each entry is one line with its reason. A failing test listed in ``dv/known_failures.list`` is reported by ``make test`` (or ``make test-long``) as a known failure and does not fail the target. Figures name the make target that measured them. The measurements behind each cause are in the specification section named.
+Each entry is one line with its reason. A test listed in ``dv/known_failures.list`` with the targets it misses is reported by ``make test`` (or ``make test-long``) as a known failure and does not fail the target, as long as those misses are its only failure (``doc/test_plan.rst``, Known failures). Figures name the make target that measured them. The measurements behind each cause are in the specification section named.
 
 Failing tests
 -------------

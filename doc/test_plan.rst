@@ -425,7 +425,7 @@ Coverage
 
 The top-level build reads ``dv/tests/top/top_small.vlt``, which keeps ``hsl_pea_pe``, the rows and their sub-units, and the wrappers that are instanced many times (RAMs, FIFOs, skid buffers, arbiters, PE chaining stages, bank maps, scratchpad rings, counters, feeder lanes, traceback walkers) as classes of their own instead of flattening them into their parents. Its C++ came to 60 MB against 99 MB flattened. The rows still differ by ``ROW_INDEX``, so each row is a class of its own, but their sub-units are shared.
 
-The target fails below 90% of the lines or of the branches, on a covergroup bin that was never hit and is not excluded, on an exclusion that matches no point, on a file of the lists that does not exist and on a build that Verilator could not translate. Every exclusion is a line of ``dv/coverage_exclusions`` that names its lines or its bin and gives the reason. While the figures stay below 90%, ``coverage`` is listed in ``dv/known_failures.list`` and a figure below the minimum is reported as a known failure. Every other failure of the target still fails it.
+The target fails below 90% of the lines or of the branches, on a covergroup bin that was never hit and is not excluded, on an exclusion that matches no point, on a file of the lists that does not exist and on a build that Verilator could not translate. Every exclusion is a line of ``dv/coverage_exclusions`` that names its lines or its bin and gives the reason. While the figures stay below 90%, ``coverage`` is listed in ``dv/known_failures.list`` with the figures it misses (``line_coverage``, ``branch_coverage``, ``covergroup_bins``), and a miss of a listed figure is reported as a known failure. Every other failure of the target still fails it.
 
 Test runs
 ---------
@@ -437,12 +437,24 @@ Rows outside CI
 
 ``make test-long`` runs the rows of ``dv/tests_long.list``, which CI does not run. They are the large build's top-level rows, except ``perf_rows_large``, ``perf_rows_short_large``, ``perf_lc_large``, ``perf_lc_repeat_large`` and ``top_long_overflow_large``, which stay in CI. Every test among them has its small-build row in ``dv/tests.list``, so each check and each target is still taken in CI on at least one build, and the large build still runs in CI in its unit rows (``rmq_large``, ``pea_chain_large``, ``pea_mode_large``, ``tbk_large_*``) and in those five top-level rows. They moved because they took more than half of the CPU time of ``make test``, which on two cores would not end in time. ``perf_lc_repeat_large`` stays because it is the one row that meets the tandem-repeat target and takes half a CPU-minute. ``perf_traffic_large_b10`` and ``perf_traffic_large_b50`` run for several minutes each, and ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` measure their target in CI (``perf_traffic`` above). ``top_long_overflow_large`` has no small-build row and stays in CI.
 
+Known failures
+~~~~~~~~~~~~~~
+
+A test that measures a target of the requirements checks it through ``hsl_tb_log::target`` (``dv/tb/README.rst``), or the path finder testbench's own ``target``, which tag the error line with ``TARGET-MISS`` and the target's name. Each row of ``dv/known_failures.list`` gives the test, the targets that it may miss (comma-separated) and the reason. The runner of ``make test``, ``make test-long``, ``make test-seeds`` and ``make coverage`` counts a listed row as a known failure only when all of the following hold:
+
+- the row neither timed out, failed to build nor ended on a signal, and the simulator exited with 0 or 1,
+- the log holds exactly one closing line of the testbench (``FAIL NAME: N of M checks failed``, or ``FAIL: N errors`` in the path finder testbench),
+- every error line of the log (``FAIL``, ``ERROR``, ``FATAL``, ``%Error``, ``%Fatal`` or a failed assertion) is that closing line or a ``TARGET-MISS`` line of a listed target,
+- the count of the closing line equals the number of those ``TARGET-MISS`` lines.
+
+Every other verdict of a listed row counts as a failure, and so does a line of the list that names no target. A listed row that passes is reported as fixed. A known failure is printed with the figure of each missed target.
+
 Seeds
 ~~~~~
 
 Every row of both lists is random, in that its stimulus depends on its seed. The unit testbenches draw their stimulus from the simulator's seed. The top-level testbench seeds its generator from it, which draws the bins, reads and knobs of the random tests and the memory model's latency and backpressure in every test. The model self-tests take the seed as ``+seed=N``, which the runner gives every row. A Verilator row also starts its registers from values drawn from the seed. CI runs each row on the seed of its row alone.
 
-``make test-seeds`` runs every row of both lists on 20 further seeds, the row's own seed plus 100, 200 and on to 2,000, and the large build's top-level rows on 10 (``SEEDS`` and ``SEEDS_LARGE``). A row on a further seed is named with its seed (``dma_all_s1_seed701``), and ``make test`` runs it again once that seed is written into the row's seed column. A failure of a row listed in ``dv/known_failures.list`` is reported as known. By the figures of ``dv/test_seconds.list`` the sweep takes about 34 CPU-hours, some 4.5 hours on eight cores, of which the unit rows take about 3.5 CPU-hours, the small build's top-level rows about 15 and the large build's about 15, so it runs outside CI.
+``make test-seeds`` runs every row of both lists on 20 further seeds, the row's own seed plus 100, 200 and on to 2,000, and the large build's top-level rows on 10 (``SEEDS`` and ``SEEDS_LARGE``). A row on a further seed is named with its seed (``dma_all_s1_seed701``), and ``make test`` runs it again once that seed is written into the row's seed column. A row listed in ``dv/known_failures.list`` is known on every seed by the same rule as in ``make test`` (Known failures above). By the figures of ``dv/test_seconds.list`` the sweep takes about 34 CPU-hours, some 4.5 hours on eight cores, of which the unit rows take about 3.5 CPU-hours, the small build's top-level rows about 15 and the large build's about 15, so it runs outside CI.
 
 Review cases
 ------------

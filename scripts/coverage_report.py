@@ -104,12 +104,13 @@ def excluded(exclusions, filename, line):
     return False
 
 
-def known_reason(path):
+# The targets that the coverage line of the known-failure list allows, or None.
+def known_targets(path):
     with open(path) as handle:
         for line in handle:
-            fields = line.split(None, 1)
+            fields = line.split()
             if fields and fields[0] == "coverage":
-                return fields[1].strip() if len(fields) > 1 else ""
+                return set(fields[1].split(",")) if len(fields) > 1 else set()
     return None
 
 
@@ -219,7 +220,7 @@ def main():
                 waiver[0]["used"] += 1
                 state = "excluded"
             else:
-                short.append(f"covergroup bin {name} never hit")
+                short.append(("covergroup_bins", f"covergroup bin {name} never hit"))
         print(f"  {name:<60} {bins[name]:>8} {state}")
 
     for exclusion in exclusions:
@@ -227,24 +228,26 @@ def main():
             failures.append(f"exclusion matches nothing: {exclusion['text']}")
     if not lines or not branches:
         failures.append("no line or branch point of rtl/ in the coverage data")
-    # A figure below the minimum or an unhit bin is a missed target. Listed as
-    # coverage in the known failures, it is reported apart like a known test
-    # failure. Every other problem fails.
+    # A figure below the minimum or an unhit bin is a missed target. When the
+    # coverage line of the known failures names every target missed, they are
+    # reported apart like a known test failure. Every other problem fails.
     if not bins:
-        short.append("no covergroup bin in the coverage data")
+        failures.append("no covergroup bin in the coverage data")
     if line_percent < minimum:
-        short.append(f"line coverage {line_percent:.1f}% is below {minimum:.0f}%")
+        short.append(("line_coverage",
+                      f"line coverage {line_percent:.1f}% is below {minimum:.0f}%"))
     if branch_percent < minimum:
-        short.append(f"branch coverage {branch_percent:.1f}% is below {minimum:.0f}%")
-    reason = known_reason(os.environ.get("KNOWN_LIST", "dv/known_failures.list"))
+        short.append(("branch_coverage",
+                      f"branch coverage {branch_percent:.1f}% is below {minimum:.0f}%"))
+    allowed = known_targets(os.environ.get("KNOWN_LIST", "dv/known_failures.list"))
 
     print()
-    if short and reason is not None:
-        for text in short:
-            print(f"KNOWN-FAIL {text}: {reason}")
+    if short and allowed is not None and all(target in allowed for target, _ in short):
+        for target, text in short:
+            print(f"KNOWN-FAIL coverage: missed {target} ({text})")
     else:
-        failures += short
-        if reason is not None:
+        failures += [text for _, text in short]
+        if allowed is not None and not short:
             print("FIXED coverage: listed as known, now reaches the minimum")
     for failure in failures:
         print(f"FAIL {failure}")

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # Usage: run_tests.py OUTDIR [NAME_REGEX]
 # Runs the rows of the test list, each distinct build once, and prints the
-# closing count. Failures listed as known are reported apart and do not set
-# the exit code.
+# closing count. A row of the known-failure list that misses its listed
+# targets and nothing else is reported apart and does not set the exit code.
 import heapq
 import os
 import re
@@ -48,6 +48,7 @@ class Row:
         self.parameters = ",".join(item for item in items if not item.startswith("+")) or "-"
         self.base = self.name
         self.verdict = None
+        self.status = None
         self.seconds = None
         self.cpu = None
         self.estimate = GUESS_ROW
@@ -113,6 +114,20 @@ def read_pairs(path):
     return pairs
 
 
+# Each row of the known-failure list names the targets that its row may miss,
+# separated by commas, and then the reason. A line without them is an error.
+def read_known(path):
+    known = {}
+    malformed = []
+    for name, rest in read_pairs(path).items():
+        fields = rest.split(None, 1)
+        if not fields or not re.fullmatch(r"\w+(,\w+)*", fields[0]):
+            malformed.append(name)
+            continue
+        known[name] = set(fields[0].split(","))
+    return known, malformed
+
+
 def read_seconds():
     seconds = {}
     for name, value in read_pairs(SECONDS_LIST).items():
@@ -156,7 +171,47 @@ def verdict_of(log, status):
     return "FAIL printed neither PASS nor FAIL"
 
 
+# KNOWN FAILURES
+# A target check prints the tag, the target's name and its figure on an error
+# line. A listed row counts as known only when it ran to its closing line,
+# every error line of its log is such a line naming a listed target, and the
+# closing count of failed checks equals the number of those lines. A time-out,
+# a build error, a crash or any other error line fails it as any other row.
+TARGET_LINE = re.compile(r"TARGET-MISS (\w+): (.*)$")
+ERROR_LINE = re.compile(r"^\s*(FAIL|ERROR|FATAL|batch record)|%Error|%Fatal|assertion failed", re.I)
+CLOSING_LINE = re.compile(r"^FAIL( \S+)?: (\d+) (of \d+ checks failed|errors)$")
+
+
+def listed_misses(log, status, allowed):
+    if status == 124:
+        return None, f"TIMEOUT after {TIMEOUT} s"
+    if status == 90:
+        return None, "BUILD-ERROR"
+    if status not in (0, 1):
+        return None, f"exit code {status}"
+    misses = []
+    closing = []
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if not ERROR_LINE.search(line):
+                continue
+            tagged = TARGET_LINE.search(line)
+            if CLOSING_LINE.match(line):
+                closing.append(int(CLOSING_LINE.match(line).group(2)))
+            elif tagged and tagged.group(1) in allowed:
+                misses.append(f"{tagged.group(1)} ({tagged.group(2)})")
+            else:
+                return None, f"not a listed target: {line.strip()}"
+    if len(closing) != 1:
+        return None, f"{len(closing)} closing lines, not one"
+    if not misses or closing[0] != len(misses):
+        return None, f"{closing[0]} failed checks, {len(misses)} of them listed target misses"
+    return misses, None
+
+
 def finish(outdir, row, status):
+    row.status = status
     row.verdict = verdict_of(f"{outdir}/{row.name}.log", status)
     with open(f"{outdir}/{row.name}.result", "w") as handle:
         handle.write(row.verdict + "\n")
@@ -451,22 +506,34 @@ def main():
     scheduler.run()
 
     # SUMMARY
-    known = read_pairs(KNOWN_LIST)
+    known, malformed = read_known(KNOWN_LIST)
     passed = failed = known_failed = 0
     print("\nSUMMARY")
+    for name in malformed:
+        failed += 1
+        print(f"FAIL {KNOWN_LIST}: the line of {name} names no target")
     for row in rows:
         verdict = row.verdict or "FAIL no result"
-        reason = known.get(row.base)
+        log = f"{outdir}/{row.name}.log"
+        allowed = known.get(row.base)
         if verdict == "PASS":
             passed += 1
-            if reason is not None and not SEEDS:
+            if allowed is not None and not SEEDS:
                 print(f"FIXED {row.name}: listed as known, now passes")
-        elif reason is not None:
+            continue
+        if allowed is None:
+            failed += 1
+            print(f"FAIL {row.name}: {verdict} (log {log})")
+            continue
+        misses, problem = (None, "no result") if row.status is None else \
+            listed_misses(log, row.status, allowed)
+        if misses:
             known_failed += 1
-            print(f"KNOWN-FAIL {row.name}: {reason}")
+            print(f"KNOWN-FAIL {row.name}: missed {'; '.join(misses)}")
         else:
             failed += 1
-            print(f"FAIL {row.name}: {verdict} (log {outdir}/{row.name}.log)")
+            print(f"FAIL {row.name}: {problem}, not the listed miss of "
+                  f"{','.join(sorted(allowed))} alone (log {log})")
 
     # CPU seconds of every row and build, in the form of the seconds list.
     cpu_total = sum(row.cpu or 0 for row in rows) + sum(build.cpu for build in builds)

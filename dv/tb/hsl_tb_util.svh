@@ -33,6 +33,12 @@ class hsl_tb_log;
   static function void fail(string message);
     check(0, message);
   endfunction
+
+  // A missed figure of the requirements is tagged with the target's name, so
+  // that dv/known_failures.list can allow that miss alone for its row.
+  static function void target(bit met, string target_name, string message);
+    check(met, {"TARGET-MISS ", target_name, ": ", message});
+  endfunction
 endclass
 
 // ==========================================================================

@@ -1512,9 +1512,9 @@ package hsl_top_error_tests_pkg;
       $display("%s: excess %0.2f%% against equation 5 as written, %0.2f%% with the query counted",
                where, 100.0 * excess, 100.0 * excess_query);
       if (drawn_knobs) return;
-      hsl_tb_log::check(excess <= 0.05 && excess >= -0.05, $sformatf(
-                        "%s: measured bytes %0.2f%% from equation 5, target 5%%", where,
-                        100.0 * excess));
+      hsl_tb_log::target(excess <= 0.05 && excess >= -0.05, "traffic_bytes", $sformatf(
+                         "%s: measured bytes %0.2f%% from equation 5, target 5%%", where,
+                         100.0 * excess));
     endtask
 
     task body(hsl_tb_env env);

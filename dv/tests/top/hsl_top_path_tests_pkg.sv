@@ -817,14 +817,14 @@ package hsl_top_path_tests_pkg;
           $display("%s: %s, %0d cycles from the last result of tile %0d to the first of tile %0d",
                    name, label, hsl_tb_lc_pkg::result_cycles[first_result] -
                    hsl_tb_lc_pkg::result_cycles[first_result-1], t - 1, t);
-        hsl_tb_log::check(rate >= TARGET, $sformatf(
-                          "%s: %s tile %0d at %0.3f anchors per cycle, target %0.1f",
-                          name,
-                          label,
-                          t,
-                          rate,
-                          TARGET
-                          ));
+        hsl_tb_log::target(rate >= TARGET, "chaining_rate", $sformatf(
+                           "%s: %s tile %0d at %0.3f anchors per cycle, target %0.1f",
+                           name,
+                           label,
+                           t,
+                           rate,
+                           TARGET
+                           ));
         rates.push_back(rate);
         first_result += count;
         first_query += count;
@@ -1155,20 +1155,15 @@ package hsl_top_path_tests_pkg;
       end
       hsl_tb_log::equal(mode_busy[MODE_ALIGN] + mode_busy[MODE_EDIT], busy, {
                         name, ": busy row-cycles of both modes against counters 16 to 31"});
-      hsl_tb_log::check(utilization >= TARGET, $sformatf(
-                        "%s: utilization %0.3f, target %0.2f", name, utilization, TARGET));
-      hsl_tb_log::check(align_utilization >= TARGET, $sformatf(
-                        "%s: alignment-mode utilization %0.3f, target %0.2f",
-                        name,
-                        align_utilization,
-                        TARGET
-                        ));
-      hsl_tb_log::check(edit_utilization >= TARGET, $sformatf(
-                        "%s: edit-distance-mode utilization %0.3f, target %0.2f",
-                        name,
-                        edit_utilization,
-                        TARGET
-                        ));
+      hsl_tb_log::target(utilization >= TARGET, "row_utilization", $sformatf(
+                         "%s: utilization %0.3f, target %0.2f", name, utilization, TARGET));
+      hsl_tb_log::target(
+          align_utilization >= TARGET, "row_utilization_alignment", $sformatf(
+          "%s: alignment-mode utilization %0.3f, target %0.2f", name, align_utilization, TARGET));
+      hsl_tb_log::target(
+          edit_utilization >= TARGET, "row_utilization_edit", $sformatf(
+          "%s: edit-distance-mode utilization %0.3f, target %0.2f", name, edit_utilization, TARGET
+          ));
       check_event_counters(env, name);
     endtask
   endclass

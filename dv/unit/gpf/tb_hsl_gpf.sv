@@ -1699,6 +1699,14 @@ module tb_hsl_gpf #(
     run_tile(first, job, chains, 1, "swap_first_bin_again");
   endtask
 
+  // A missed figure of the requirements is tagged with the target's name, so
+  // that dv/known_failures.list can allow that miss alone for its row.
+  function automatic void target(bit met, string target_name, string message);
+    if (met) return;
+    $display("FAIL: TARGET-MISS %s: %s", target_name, message);
+    errors++;
+  endfunction
+
   // Eight layers of 64 vertices, each vertex with 2 to 4 edges into the next
   // two layers, keep the heap above 192 entries through most of the search.
   task automatic test_rates();
@@ -1749,9 +1757,13 @@ module tb_hsl_gpf #(
     if (rate_accepted[1] != 0)
       $display("gpf rates: %.2f cycles per extract-min with %0d or more entries",
                real'(rate_cycles) / rate_accepted[1], RATE_OCCUPANCY);
-    if (rate_accepted[1] == 0 || rate_cycles > RATE_PACE_CYCLES * rate_accepted[1]) begin
-      $display("FAIL: the search is slower than one extract-min per %0d cycles", RATE_PACE_CYCLES);
+    if (rate_accepted[1] == 0) begin
+      $display("FAIL: no extract-min measured with %0d or more entries", RATE_OCCUPANCY);
       errors++;
+    end else begin
+      target(rate_cycles <= RATE_PACE_CYCLES * rate_accepted[1], "search_pace", $sformatf(
+             "%.2f search cycles per extract-min, target %0d",
+             real'(rate_cycles) / rate_accepted[1], RATE_PACE_CYCLES));
     end
     if (rate_measured[0] < RATE_MIN_INTERVALS || rate_measured[1] < RATE_MIN_INTERVALS) begin
       $display("FAIL: fewer than %0d measured intervals of a kind", RATE_MIN_INTERVALS);
