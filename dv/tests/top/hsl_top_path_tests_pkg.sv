@@ -898,7 +898,8 @@ package hsl_top_path_tests_pkg;
     localparam real TARGET = 0.75;
     localparam int MODE_ALIGN = 1;
     localparam int MODE_EDIT = 2;
-    int tiles_count = 2;
+    int tiles_count;
+    int read_length;
     int rows;
     bit short_bubbles;
 
@@ -907,9 +908,11 @@ package hsl_top_path_tests_pkg;
       return short_bubbles ? "perf_rows_short" : "perf_rows";
     endfunction
 
-    function new(bit short_bubbles = 0);
+    function new(bit short_bubbles = 0, int read_length = 4000, int tiles_count = 2);
       super.new(test_name(short_bubbles));
       this.short_bubbles = short_bubbles;
+      this.read_length = read_length;
+      this.tiles_count = tiles_count;
       watchdog_cycles = 8_000_000;
     endfunction
 
@@ -922,13 +925,13 @@ package hsl_top_path_tests_pkg;
       hsl_tb_job job;
       read_gen.kmer = 15;
       read_gen.stride = 2;
-      job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5253_0000).tile, 4, 4);
+      job = single_job(env, graph, read_gen.sample(graph, read_length, 32'h5253_0000).tile, 4, 4);
       job.anchor_banks = 2;
       job.ir_banks = 8;
       job.seq_banks = 1;
       job.topo_banks = 5;
       for (int t = 1; t < tiles_count; t++)
-        job.add_tile(read_gen.sample(graph, 4000, 32'h5253_0000 + t).tile);
+        job.add_tile(read_gen.sample(graph, read_length, 32'h5253_0000 + t).tile);
       $display("%s: %0d bubbles of short alleles, %0d vertices", name, graph.bubbles.size(),
                graph.vertices.size());
       return job;
@@ -938,9 +941,9 @@ package hsl_top_path_tests_pkg;
       hsl_tb_read_gen read_gen = new(env.random);
       hsl_bin_graph graph = dense_bin(env, 40, 100);
       hsl_tb_job job;
-      job = single_job(env, graph, read_gen.sample(graph, 4000, 32'h5257_0000).tile, 4, 4);
+      job = single_job(env, graph, read_gen.sample(graph, read_length, 32'h5257_0000).tile, 4, 4);
       for (int t = 1; t < tiles_count; t++)
-        job.add_tile(read_gen.sample(graph, 4000, 32'h5257_0000 + t).tile);
+        job.add_tile(read_gen.sample(graph, read_length, 32'h5257_0000 + t).tile);
       return job;
     endfunction
 
@@ -1002,6 +1005,23 @@ package hsl_top_path_tests_pkg;
                           "%s: busy row-cycles of mode %0d summed over the tiles", name, m));
       end
       $display("%s: traceback wait summed over the tiles %0d row-cycles", name, wait_sum);
+    endfunction
+
+    // One line with the workload and the three figures.
+    function void summary(hsl_tb_job job, real utilization, real align_utilization,
+                          real edit_utilization);
+      string lengths = "";
+      longint bases = 0;
+      int listed_paths = 0;
+      foreach (job.tiles[t])
+        lengths = {lengths, (t > 0) ? " and " : "", $sformatf("%0d", job.tiles[t].query.size())};
+      foreach (job.graph.vertices[v]) bases += job.graph.length(v);
+      foreach (job.graph.bubbles[b]) listed_paths += job.graph.bubbles[b].paths.size();
+      $display(
+          "%s: summary: %0d %s of %s bases, bin of %0d vertices, %0d bases and %0d listed bubbles with %0d paths, utilization %0.3f, alignment mode %0.3f, edit-distance mode %0.3f",
+          name, job.tiles.size(), (job.tiles.size() == 1) ? "read" : "reads", lengths,
+          job.graph.vertices.size(), bases, job.graph.bubbles.size(), listed_paths, utilization,
+          align_utilization, edit_utilization);
     endfunction
 
     function real ratio(longint busy, longint cycles);
@@ -1124,6 +1144,7 @@ package hsl_top_path_tests_pkg;
           name, gpf_wait, end_wait + ring_wait, end_wait, ring_wait, spad_wait);
 
       tile_figures(first_tile, job.tiles.size(), mode_cycles, mode_busy, end_wait, ring_wait);
+      summary(job, utilization, align_utilization, edit_utilization);
 
       // checks
       hsl_tb_log::check(mode_cycles[MODE_ALIGN] > 0 && mode_cycles[MODE_EDIT] > 0, $sformatf(

@@ -100,7 +100,12 @@ module top_tests #(
         test = selected;
       end
       "perf_rows": begin
-        automatic hsl_top_path_tests_pkg::perf_rows selected = new();
+        int read_length;
+        int tiles;
+        hsl_top_path_tests_pkg::perf_rows selected;
+        if (!$value$plusargs("READ_LENGTH=%d", read_length)) read_length = 4000;
+        if (!$value$plusargs("TILES=%d", tiles)) tiles = 2;
+        selected = new(0, read_length, tiles);
         test = selected;
       end
       "perf_rows_short": begin
