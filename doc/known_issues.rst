@@ -18,6 +18,10 @@ Failing tests
      - chaining rate on the tandem-repeat tile below 0.9 anchors per cycle (missed targets). The record equals the model.
    * - ``perf_rows_large``
      - PE-row utilization of the large build below 75% in alignment mode (missed targets). Every record equals the model.
+   * - ``perf_rows_read1700_large``, ``perf_rows_read1700_large_s2``, ``perf_rows_read1700_large_s3``
+     - PE-row utilization in alignment mode of 0.307, 0.348 and 0.331 on one read of about 1,700 bases (missed targets). Every record equals the model.
+   * - ``perf_rows_read1300_small``, ``perf_rows_read1300_small_s3``
+     - PE-row utilization in alignment mode of 0.736 (seed 1), and 0.545 whole and 0.535 in edit-distance mode (seed 3), on one read of about 1,300 bases (missed targets). Every record equals the model.
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
@@ -44,7 +48,11 @@ Missed targets
    * - PE-row utilization on bubble-dense tiles, large build
      - 75% in each mode
      - 87.1% whole, alignment mode 63.5%, edit-distance mode 87.7% (alignment mode takes 3,425 cycles, 7,678 before the walked-run store)
-     - the filter supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Two attempts were made: the item supply at one item per cycle (from 37.1%), and eight traceback walkers instead of four, which shortened alignment mode on the short-bubble tiles by 11% but did not raise the figure and was not kept (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
+     - measured on two reads of 3,671 and 3,644 bases, each the whole haplotype of its bin. The filter supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Two attempts were made: the item supply at one item per cycle (from 37.1%), and eight traceback walkers instead of four, which shortened alignment mode on the short-bubble tiles by 11% but did not raise the figure and was not kept (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
+   * - PE-row utilization on bubble-dense tiles with one shorter read
+     - 75% in each mode
+     - large, one read of 1,699 to 1,703 bases: whole 0.773, 0.889 and 0.904, alignment mode 0.307, 0.348 and 0.331, edit-distance mode 0.800, 0.918 and 0.943 (seeds 1 to 3). Small, one read of 1,298 to 1,304 bases: whole 0.847, 0.990 and 0.545, alignment mode 0.736, 0.762 and 0.750, edit-distance mode 0.914, 0.996 and 0.535
+     - edit-distance mode is 95% of the cycles or more, and its rows idle while nothing waits in the scheduler, behind the mode's last long items. On seed 1 of the large build that is 42,823 of the 44,106 idle row-cycles, against 235 idle while items waited, 196 waiting for a feed command and 601 with a feed in flight. A tile ends badly in two ways. Items of 3,000 to 7,000 cycles (6,125 at most on that seed) from searched pairs of the last passes start late, because the passes order the items by query gap, which says little of their run time. Or one item runs for most of the mode, such as a pair of query gap 597 to 654 bases with paths of 81 to 149, whose wavefront takes about 60,000 cycles, which no order of the items can hide (32,922 cycles on seed 3 of the small build, which bounds its mode at 0.565). Alignment mode has about 100 items here, six per row in the large build, and ends in a drain of about 480 of its 780 cycles. ``make test`` (``perf_rows_read1700_large*``, ``perf_rows_read1300_small*``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
