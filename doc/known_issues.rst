@@ -91,6 +91,8 @@ Weaknesses
 
 Design:
 
+- After a completion write error the block still writes the records of jobs it already holds, because only the completion writer halts and the sequencer, the filter and the write engine run on. This breaks the rule that nothing more is written until reset (interface specification, Errors). No test of the suite checks it yet.
+- Reads of an aborted job can still be offered after the abort is accepted: the query read of a tile in Load, requests already taken by the read engine and waiting in its splitter or burst queue, and the tile-table reads of the job's next tiles. The sequencer checks the kill only where it takes the anchor request, and the read engine has no kill input (interface specification, Abort of a running job). No test of the suite checks it yet.
 - The first anchor of linear chaining issues ``HSL_GLB_RD_LAT`` + 2 cycles after the LC command is taken, because the anchor stream starts its reads then (review finding PB-9). The 3-cycle mode switch is measured to the command.
 - Each path lane keeps its own word store, so a bubble whose paths go to both lanes reads its shared words twice (review finding PF2-2).
 - The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
@@ -106,6 +108,9 @@ Design:
 
 Timing and layout:
 
+- Reset recovery and removal are not timed in any layout run. ``syn/layout/hsl_layout.sdc`` makes ``rst_n`` a false path, which is right only where it meets the reset synchronizer, so in a unit run no asynchronous pin is checked, and the large build's synchronized reset net and the register port's ready outputs that take it as data are never timed.
+- ``syn/layout/port_latency.tcl`` gives the port clock one insertion delay, the latest arrival over both corners, so the fast corner's hold checks of the input ports are credited with the slow corner's tree delay.
+- A second floorplan of the buffer, with each bank group on half of two lines of banks facing one band of port logic, also failed global routing on congestion in both builds (``glb_small`` after 315 s and ``glb_large`` after 911 s on 2 cores). Its figures were not read and it is not in the tree.
 - The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
 - ``make synth`` on the final RTL meets on both whole builds (``top_large`` +13 ps, ``top_small`` +46 ps) and on the unit lines of ``flt``, ``glb`` and ``gpf``. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
 - The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.
