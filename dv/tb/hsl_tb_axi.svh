@@ -291,16 +291,35 @@ endclass
 class hsl_tb_write_event;
   longint address;
   int beats;
+  longint offer_cycle;  // first cycle with awvalid high for this burst
   longint aw_cycle;
   longint b_cycle;
   bit [1:0] resp;
 endclass
 
+// One read burst, from the first cycle its AR was offered to its last beat.
+class hsl_tb_read_event;
+  longint address;
+  int beats;
+  longint offer_cycle;
+  longint ar_cycle;
+  longint last_cycle;  // -1 until the last beat arrives
+endclass
+
+// One register write, with the cycle of its B handshake.
+class hsl_tb_register_write;
+  bit [11:0] address;
+  bit [31:0] data;
+  longint b_cycle;
+endclass
+
 // Counts the bytes of every beat per request class, found by address range,
-// and keeps the write bursts in order for the ordering checks.
+// and keeps the write bursts and register writes in order for the ordering
+// checks. With log_reads set it also keeps every read burst.
 class hsl_tb_axi_monitor;
   localparam int CLASSES = 10;
   virtual hsl_axi_if vif;
+  virtual hsl_axil_if axil;  // register port, for the register write log
   hsl_tb_class_range ranges[$];
   longint read_bytes[CLASSES];
   longint write_bytes[CLASSES];
@@ -313,9 +332,18 @@ class hsl_tb_axi_monitor;
   hsl_tb_write_event w_pending[$];
   int w_beats_early;
   int w_beat_in_burst;
+  longint aw_offered = -1;  // first cycle of the AW now offered, -1 while none is
+  longint ar_offered = -1;
+  bit log_reads;
+  hsl_tb_read_event read_events[$];
+  hsl_tb_read_event read_open[16][$];
+  hsl_tb_register_write register_writes[$];
+  bit [11:0] register_address;
+  bit [31:0] register_data;
 
-  function new(virtual hsl_axi_if vif);
-    this.vif = vif;
+  function new(virtual hsl_axi_if vif, virtual hsl_axil_if axil = null);
+    this.vif  = vif;
+    this.axil = axil;
   endfunction
 
   function void add_range(longint lo, longint bytes, int request_class);
@@ -355,11 +383,35 @@ class hsl_tb_axi_monitor;
     for (int n = 0; n < 16; n++) begin
       awaiting_b[n].delete();
       read_address[n].delete();
+      read_open[n].delete();
       read_beat[n] = 0;
     end
     w_pending.delete();
     w_beats_early   = 0;
     w_beat_in_burst = 0;
+    aw_offered      = -1;
+    ar_offered      = -1;
+  endfunction
+
+  // Cycle of the B of the last register write to the address, or -1.
+  function longint register_b(bit [11:0] address);
+    for (int n = register_writes.size() - 1; n >= 0; n--)
+    if (register_writes[n].address == address) return register_writes[n].b_cycle;
+    return -1;
+  endfunction
+
+  // The register port runs in the same reset as the memory port.
+  function void sample_registers();
+    if (axil == null) return;
+    if (axil.awvalid === 1'b1 && axil.awready === 1'b1) register_address = axil.awaddr;
+    if (axil.wvalid === 1'b1 && axil.wready === 1'b1) register_data = axil.wdata;
+    if (axil.bvalid === 1'b1 && axil.bready === 1'b1) begin
+      hsl_tb_register_write entry = new();
+      entry.address = register_address;
+      entry.data = register_data;
+      entry.b_cycle = cycle;
+      register_writes.push_back(entry);
+    end
   endfunction
 
   task run();
@@ -370,8 +422,22 @@ class hsl_tb_axi_monitor;
         continue;
       end
       cycle++;
+      sample_registers();
+      if (vif.arvalid === 1'b1 && ar_offered < 0) ar_offered = cycle;
+      if (vif.awvalid === 1'b1 && aw_offered < 0) aw_offered = cycle;
       if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
         read_address[vif.arid].push_back(vif.araddr);
+        if (log_reads) begin
+          hsl_tb_read_event read_entry = new();
+          read_entry.address = vif.araddr;
+          read_entry.beats = vif.arlen + 1;
+          read_entry.offer_cycle = ar_offered;
+          read_entry.ar_cycle = cycle;
+          read_entry.last_cycle = -1;
+          read_events.push_back(read_entry);
+          read_open[vif.arid].push_back(read_entry);
+        end
+        ar_offered = -1;
       end
       if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
         if (read_address[vif.rid].size() == 0)
@@ -382,6 +448,10 @@ class hsl_tb_axi_monitor;
           if (vif.rlast) begin
             void'(read_address[vif.rid].pop_front());
             read_beat[vif.rid] = 0;
+            if (read_open[vif.rid].size() > 0) begin
+              hsl_tb_read_event read_entry = read_open[vif.rid].pop_front();
+              read_entry.last_cycle = cycle;
+            end
           end
         end
       end
@@ -389,7 +459,9 @@ class hsl_tb_axi_monitor;
         hsl_tb_write_event event_entry = new();
         event_entry.address = vif.awaddr;
         event_entry.beats = vif.awlen + 1;
+        event_entry.offer_cycle = aw_offered;
         event_entry.aw_cycle = cycle;
+        aw_offered = -1;
         event_entry.b_cycle = -1;
         write_events.push_back(event_entry);
         awaiting_b[vif.awid].push_back(event_entry);

@@ -32,7 +32,7 @@ class hsl_tb_env;
     mem = new();
     alloc = new(40'h01_0000_0000);
     slave = new(axi, mem, random);
-    monitor = new(axi);
+    monitor = new(axi, axil);
     regs = new(axil);
     host = new(regs, mem);
     scoreboard = new(mem, rows);
