@@ -1032,6 +1032,180 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // Reads of an aborted job after the abort is accepted: the ABORT write's B
+  // and three moments of the job (an anchor load of its first tile, its image
+  // loaded behind a job of another split, and its image loaded on an idle block).
+  class top_abort_reads extends hsl_tb_test;
+    localparam int IMAGE_UNITS = 120;
+    localparam int LATENCY = 200;
+
+    function new();
+      super.new("top_abort_reads");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    // Tiles read end to end on a line of four 100-base vertices, with 48 anchors
+    // each, so that each anchor load takes three or four bursts. The line is new,
+    // on an image padded to 120 units, or the placed image of another job.
+    function hsl_tb_job line_job(hsl_tb_env env, int tiles, hsl_tb_job source = null);
+      hsl_bin_graph graph = (source == null) ? line_graph(env.random, 4, 100) : source.graph;
+      hsl_tb_job job = env.new_job(env.default_params(), graph);
+      for (int t = 0; t < tiles; t++)
+      job.add_tile(line_tile(env.random, graph, 48, 16, 400, 32'h1000 * job.tag + t));
+      if (source == null) begin
+        job.image_bytes_override = 32 * IMAGE_UNITS;
+        job.place(env.mem, env.alloc, env.monitor);
+      end else begin
+        job.bin_address = source.bin_address;
+        job.bin_size = source.bin_size;
+        job.generation = source.generation;
+        set_split(job, source.anchor_banks, source.ir_banks, source.seq_banks,
+                  source.topo_banks);
+        job.place(env.mem, env.alloc, env.monitor, 1);
+      end
+      return job;
+    endfunction
+
+    task wait_offer(hsl_tb_env env, longint lo, longint hi, output bit seen);
+      longint start = env.ctrl.cycle;
+      seen = 0;
+      while (!seen && env.ctrl.cycle - start < 400_000) begin
+        @(posedge env.ctrl.clk);
+        seen = env.axi.arvalid === 1'b1 && env.axi.araddr >= lo && env.axi.araddr < hi;
+      end
+    endtask
+
+    task abort_job(hsl_tb_env env, hsl_tb_job job, string where, output longint abort_b);
+      abort(env, job.sq_index);
+      env.wait_cycles(1);
+      abort_b = env.monitor.register_b(REG_ABORT);
+      $display("%s: ABORT of job %0d, its B at cycle %0d", where, job.tag, abort_b);
+      job.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+    endtask
+
+    // Cycle of the last beat of the first or of the last read burst that starts in a range.
+    function longint read_back(hsl_tb_env env, longint lo, longint hi, bit last);
+      longint found = -1;
+      foreach (env.monitor.read_events[n]) begin
+        hsl_tb_read_event entry = env.monitor.read_events[n];
+        if (entry.address < lo || entry.address >= hi || entry.last_cycle < 0) continue;
+        if (found < 0 || (last ? entry.last_cycle > found : entry.last_cycle < found))
+          found = entry.last_cycle;
+      end
+      return found;
+    endfunction
+
+    // No read of the job's tile table, anchors or query is offered after the
+    // ABORT's B, except the rest of an anchor load whose first burst was offered
+    // by then. Image reads may go on, because a prefetch in flight completes.
+    function void check_reads(hsl_tb_env env, hsl_tb_job job, longint abort_b, string where);
+      string first = "";
+      int late = 0;
+      foreach (env.monitor.read_events[n]) begin
+        hsl_tb_read_event entry = env.monitor.read_events[n];
+        string kind = "";
+        int tile = -1;
+        if (entry.offer_cycle <= abort_b) continue;
+        if (entry.address >= job.tile_table_address
+            && entry.address < job.tile_table_address + 32 * job.tiles.size())
+          kind = "tile table";
+        foreach (job.tiles[t]) begin
+          longint anchor_bytes = hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size());
+          longint query_bytes = hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4);
+          if (entry.address >= job.anchor_address[t]
+              && entry.address < job.anchor_address[t] + anchor_bytes) begin
+            bit begun = 0;
+            foreach (env.monitor.read_events[m])
+            if (env.monitor.read_events[m].offer_cycle <= abort_b
+                && env.monitor.read_events[m].address >= job.anchor_address[t]
+                && env.monitor.read_events[m].address < job.anchor_address[t] + anchor_bytes)
+              begun = 1;
+            if (!begun) kind = "anchor";
+            tile = t;
+          end
+          if (entry.address >= job.query_address[t]
+              && entry.address < job.query_address[t] + query_bytes) begin
+            kind = "query";
+            tile = t;
+          end
+        end
+        if (kind == "") continue;
+        if (tile >= 0) kind = $sformatf("%s read of tile %0d", kind, tile);
+        else kind = {kind, " read"};
+        $display("%s: %s of job %0d at %h, %0d beats, offered at cycle %0d", where, kind, job.tag,
+                 entry.address, entry.beats, entry.offer_cycle);
+        if (late++ == 0) first = $sformatf("first %s at cycle %0d", kind, entry.offer_cycle);
+      end
+      hsl_tb_log::check(late == 0, $sformatf(
+                        "%s: %0d reads of aborted job %0d offered after the ABORT's B at cycle %0d, %s",
+                        where, late, job.tag, abort_b, first));
+    endfunction
+
+    task body(hsl_tb_env env);
+      hsl_tb_job first;
+      hsl_tb_job running;
+      hsl_tb_job loading;
+      hsl_tb_job after;
+      longint abort_b;
+      longint back;
+      string where;
+      bit seen;
+      env.setup(2'b00);
+      env.slave.fixed_latency(LATENCY);
+      env.monitor.log_reads = 1;
+
+      // the first job's own image load on an idle block
+      where = {name, " (image load)"};
+      first = line_job(env, 2);
+      env.submit('{first});
+      wait_offer(env, first.bin_address, first.bin_address + first.bin_size, seen);
+      hsl_tb_log::check(seen, {where, ": no image read seen"});
+      abort_job(env, first, where, abort_b);
+      env.collect('{first}, where, 400_000);
+      back = read_back(env, first.bin_address, first.bin_address + first.bin_size, 1);
+      hsl_tb_log::check(back > abort_b, $sformatf(
+                        "%s: image back at cycle %0d, before the ABORT's B", where, back));
+      check_reads(env, first, abort_b, where);
+
+      // an anchor load of a job whose new image was prefetched behind a running job
+      where = {name, " (anchor load)"};
+      running = line_job(env, 1, first);
+      loading = line_job(env, 2);
+      env.submit('{running, loading});
+      wait_offer(env, loading.anchor_address[0], loading.anchor_address[0] + 16 *
+                 loading.tiles[0].anchors.size(), seen);
+      hsl_tb_log::check(seen, {where, ": no anchor read seen"});
+      hsl_tb_cover_points::phase = PHASE_LOAD;
+      abort_job(env, loading, where, abort_b);
+      env.collect('{running, loading}, where, 600_000);
+      back = read_back(env, loading.anchor_address[0], loading.anchor_address[0] + 16 *
+                       loading.tiles[0].anchors.size(), 0);
+      hsl_tb_log::check(back > abort_b, $sformatf(
+                        "%s: first anchors back at cycle %0d, before the ABORT's B", where, back));
+      check_reads(env, loading, abort_b, where);
+
+      // a job of another split, whose image loads after the running job's records
+      where = {name, " (split change)"};
+      running = line_job(env, 1, first);
+      loading = line_job(env, 2);
+      set_split(loading, 2, 8, 2, 4);
+      env.submit('{running, loading});
+      wait_offer(env, loading.bin_address, loading.bin_address + loading.bin_size, seen);
+      hsl_tb_log::check(seen, {where, ": no image read seen"});
+      abort_job(env, loading, where, abort_b);
+      env.collect('{running, loading}, where, 600_000);
+      back = read_back(env, loading.bin_address, loading.bin_address + loading.bin_size, 1);
+      hsl_tb_log::check(back > abort_b, $sformatf(
+                        "%s: image back at cycle %0d, before the ABORT's B", where, back));
+      check_reads(env, loading, abort_b, where);
+
+      // the same image once more, which loads again and runs
+      after = line_job(env, 1, loading);
+      env.submit('{after});
+      env.collect('{after}, {name, " (after)"}, 400_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // FATAL ERRORS AND BAD INPUTS
   // ==========================================================================
@@ -1112,6 +1286,140 @@ package hsl_top_error_tests_pkg;
           job.tiles[t].query.size() + 3) / 4);
       return total;
     endfunction
+  endclass
+
+  // An error response on the B of the first completion entry while later jobs
+  // are held: nothing more is written and the slots stay held until reset. Each
+  // response code in turn, then a normal job after the last reset.
+  class top_fatal_halt extends hsl_tb_test;
+    localparam int JOBS = 5;
+    localparam longint WATCH_CYCLES = 20_000;  // from the failed B
+    localparam longint QUIET_CYCLES = 5_000;  // from the last read
+    localparam longint WATCH_LIMIT = 100_000;
+
+    function new();
+      super.new("top_fatal_halt");
+      watchdog_cycles = 1_500_000;
+    endfunction
+
+    task halt_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      hsl_tb_write_event failed;
+      longint start;
+      longint last_read;
+      longint irq_low = 0;
+      bit [31:0] data = 0;
+      int late = 0;
+      string first = "";
+
+      // five one-tile jobs on one bin, on rings of eight entries
+      env.setup(2'b11, 3, 3);
+      env.slave.add_error(env.cq_base, env.cq_base + 32, resp, 0, 1);
+      jobs.push_back(random_job(env, 1, 200, 400));
+      roomy_split(env, jobs[0]);
+      jobs[0].place(env.mem, env.alloc, env.monitor);
+      for (int n = 1; n < JOBS; n++) jobs.push_back(same_image_job(env, jobs[0], 1, 200, 400));
+      env.submit(jobs);
+
+      // the B of completion entry 0
+      start = env.ctrl.cycle;
+      while (failed == null && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        foreach (env.monitor.write_events[n])
+        if (env.monitor.write_events[n].address == env.cq_base
+            && env.monitor.write_events[n].b_cycle >= 0)
+          failed = env.monitor.write_events[n];
+      end
+      hsl_tb_log::check(failed != null, {where, ": no B for completion entry 0"});
+      if (failed == null) return;
+      hsl_tb_log::equal(failed.resp, resp, {where, ": response of completion entry 0"});
+      $display("%s: completion entry 0 AW at cycle %0d, failed B at cycle %0d", where,
+               failed.aw_cycle, failed.b_cycle);
+
+      // fatal state, then irq held through the watch
+      for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed completion B"});
+      env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
+      env.regs.read_ok(REG_IRQ_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
+      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL at the entry whose write failed");
+      last_read = env.monitor.cycle;
+      while (env.monitor.cycle < failed.b_cycle + WATCH_CYCLES
+             || (env.monitor.cycle < last_read + QUIET_CYCLES
+                 && env.monitor.cycle < failed.b_cycle + WATCH_LIMIT)) begin
+        @(posedge env.ctrl.clk);
+        if (env.axi.arvalid === 1'b1) last_read = env.monitor.cycle;
+        if (env.axil.irq !== 1'b1) irq_low++;
+      end
+      hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
+
+      // no AW of any kind offered after the failed B, including one still waiting
+      foreach (env.monitor.write_events[n]) begin
+        hsl_tb_write_event entry = env.monitor.write_events[n];
+        if (entry.offer_cycle <= failed.b_cycle) continue;
+        $display("%s: AW of class %0d at %h, %0d beats, offered at cycle %0d", where,
+                 env.monitor.class_of(entry.address), entry.address, entry.beats,
+                 entry.offer_cycle);
+        if (late++ == 0)
+          first = $sformatf("the first of class %0d at cycle %0d",
+                            env.monitor.class_of(entry.address), entry.offer_cycle);
+      end
+      if (env.monitor.aw_offered > failed.b_cycle) begin
+        $display("%s: AW at %h offered from cycle %0d and not taken", where, env.axi.awaddr,
+                 env.monitor.aw_offered);
+        if (late++ == 0)
+          first = $sformatf("the first at cycle %0d, not taken", env.monitor.aw_offered);
+      end
+      hsl_tb_log::check(late == 0, $sformatf(
+                        "%s: %0d AW offered after the failed completion B at cycle %0d, %s",
+                        where, late, failed.b_cycle, first));
+      $display("%s: watched to cycle %0d", where, env.monitor.cycle);
+
+      // the fatal state holds, with the failed job's slot still taken
+      env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
+      env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[1:0] == 2'b11, $sformatf(
+                        "%s: STATUS %h at the end of the watch, FATAL and BUSY expected", where, data));
+      env.regs.read_ok(REG_IRQ_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not held"});
+      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL at the end of the watch");
+      env.regs.expect_reg(REG_SQ_HEAD, 3, "SQ_HEAD with three slots held");
+      hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+    endtask
+
+    task restart(hsl_tb_env env);
+      env.reset(8);
+      env.slave.error_ranges.delete();
+      env.wait_cycles(4);
+      env.cq_base += 40'h1_0000;
+      env.monitor.clear_counts();
+      env.jobs_collected = 0;
+      env.irq_rises.delete();
+    endtask
+
+    task body(hsl_tb_env env);
+      hsl_tb_job normal;
+      bit [31:0] tail = 0;
+      halt_case(env, 2'b10, {name, " (SLVERR)"});
+      restart(env);
+      halt_case(env, 2'b11, {name, " (DECERR)"});
+
+      // a normal job after reset
+      restart(env);
+      env.regs.expect_reg(REG_FATAL, 0, "FATAL after reset");
+      env.regs.expect_reg(REG_STATUS, 0, "STATUS after reset");
+      env.setup(2'b11, 3, 3);
+      normal = random_job(env, 1, 200, 400);
+      roomy_split(env, normal);
+      env.submit('{normal});
+      env.collect('{normal}, {name, " (after reset)"}, 400_000);
+
+      // the host sees the entry before its B response, which raises irq
+      for (int n = 0; n < 1000 && tail[11:0] != env.host.cq_head; n++)
+        env.regs.read_ok(REG_CQ_TAIL, tail);
+      env.wait_cycles(4);
+      env.check_irq_after(env.cq_base, {name, " (after reset)"});
+    endtask
   endclass
 
   // Bad magic in a bin image header, and descriptor checks in their stated order.

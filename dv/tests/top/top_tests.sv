@@ -195,8 +195,16 @@ module top_tests #(
         automatic hsl_top_error_tests_pkg::top_abort_late selected = new();
         test = selected;
       end
+      "top_abort_reads": begin
+        automatic hsl_top_error_tests_pkg::top_abort_reads selected = new();
+        test = selected;
+      end
       "top_fatal": begin
         automatic hsl_top_error_tests_pkg::top_fatal selected = new();
+        test = selected;
+      end
+      "top_fatal_halt": begin
+        automatic hsl_top_error_tests_pkg::top_fatal_halt selected = new();
         test = selected;
       end
       "top_bin_format": begin
