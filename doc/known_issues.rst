@@ -12,6 +12,10 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_fatal_halt_small``, ``top_fatal_halt_large``
+     - after a completion write error the record writes of jobs still held go out (the first about 2,300 cycles after the failed B in the small build), so more is written after the error (interface specification, Errors). A fault of the design. The large row runs in ``make test-long``.
+   * - ``top_abort_reads_small``, ``top_abort_reads_large``
+     - an aborted job still issues reads after the ABORT write's B: the tile table read when it was aborted during its image load, the query read after its first anchor burst, and the anchor load after an image load behind a split change (interface specification, Abort of a running job). A fault of the design. The large row runs in ``make test-long``.
    * - ``gpf_rates_s1701``, ``gpf_rates_s501``
      - search pace of 9.18 and 9.07 cycles per extract-min on the dense bins of seeds 1701 and 501 against 9 (missed target), at the buffer's read latency of five cycles (9.04 on seed 1701 at four). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.41 to 9.18 at five cycles of latency (``make test-seeds``), and 8.33 to 9.04 at four. The pair results equal the model.
    * - ``perf_lc_repeat_small``
