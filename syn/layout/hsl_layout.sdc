@@ -26,9 +26,12 @@ set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # EXCEPTIONS
-# The block's reset input only feeds the reset synchronizer, and a unit's reset
-# input is that synchronizer's output, which the whole build times.
-set_false_path -from [get_ports rst_n]
+# At a whole-build top the reset input meets only the reset synchronizer, whose
+# release is asynchronous to the clock. A unit's reset input is the output of
+# that synchronizer, so it keeps the budget of a register output above.
+if {[string match hsl_top* [current_design]]} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # The synchronized reset is one unbuffered net until placement has buffered it,
 # so until then only data pins are timed. The hook before clock tree synthesis
