@@ -4,9 +4,10 @@ set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port delays are given against a virtual clock that stands for the registers
-# on the other side of each port. The hook after clock tree synthesis gives it
-# the mean insertion delay of the tree, because those registers hang on the
-# same tree, and until then both clocks are ideal.
+# on the other side of each port. Those registers hang on the same tree, so the
+# hook after clock tree synthesis moves the delays to the clock arrival at a
+# register of mean insertion delay, which differs by corner. Until then both
+# clocks are ideal.
 create_clock -name clk_io -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
 

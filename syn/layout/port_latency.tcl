@@ -1,22 +1,61 @@
-# Give the port clock the mean insertion delay of the clock tree, then repair
-# timing as the clock tree stage would have done with the final port timing.
+# Time the ports against the clock tree at each corner, then repair timing as the clock tree stage would have.
 
-# MEAN INSERTION DELAY
+# REFERENCE CLOCK PIN
+# The register whose latest clock arrival is nearest the mean of all clock pins
+# stands for the registers on the far side of every port.
+set arrivals {}
 set total 0.0
-set sinks 0
 foreach pin [all_registers -clock_pins] {
   set arrival [get_property $pin arrival_max_rise]
   if {[string is double -strict $arrival]} {
+    lappend arrivals $pin $arrival
     set total [expr {$total + $arrival}]
-    incr sinks
   }
 }
+set sinks [expr {[llength $arrivals] / 2}]
 if {$sinks == 0} {
   error "port_latency.tcl: no clock pin with a clock arrival"
 }
-set latency [expr {$total / $sinks}]
-set_clock_latency -source $latency [get_clocks clk_io]
-puts "Port clock latency [format %.1f $latency] ps, the mean of $sinks clock pins"
+set mean [expr {$total / $sinks}]
+set reference ""
+foreach {pin arrival} $arrivals {
+  if {$reference eq "" || abs($arrival - $mean) < $distance} {
+    set reference $pin
+    set distance [expr {abs($arrival - $mean)}]
+  }
+}
+set reference_name [get_full_name $reference]
+
+# MOVE PORT DELAYS
+# A latency on the virtual clock is one value for every corner. A delay counted
+# from the arrival at a clock pin takes that pin's arrival at each corner and
+# for each edge instead, so the delays move there with their budgets unchanged.
+set sdc_file $::env(RESULTS_DIR)/4_port_delays.sdc
+write_sdc $sdc_file
+set sdc [open $sdc_file]
+set text [read $sdc]
+close $sdc
+file delete $sdc_file
+
+set virtual_clock {-clock [get_clocks {clk_io}]}
+set tree_clock "-clock \[get_clocks {clk}\] -reference_pin \[get_pins [list $reference_name]\]"
+set moved 0
+foreach line [split [string map [list "\\\n" " "] $text] "\n"] {
+  if {[regexp {^set_(input|output)_delay } $line] && [string first $virtual_clock $line] >= 0} {
+    eval [string map [list $virtual_clock $tree_clock] $line]
+    incr moved
+  }
+}
+if {$moved == 0} {
+  error "port_latency.tcl: no port delay against clk_io"
+}
+unset_input_delay -clock clk_io [all_inputs -no_clocks]
+unset_output_delay -clock clk_io [all_outputs]
+delete_clock [get_clocks clk_io]
+
+puts [format "Port delays timed from %s, clock arrival %.1f to %.1f ps over the corners, mean %.1f ps of %d clock pins, %d delays moved" \
+  $reference_name [get_property $reference arrival_min_rise] [get_property $reference arrival_max_rise] \
+  $mean $sinks $moved]
 
 # REPAIR
 repair_timing_helper
