@@ -563,14 +563,26 @@ Setup
 
 - ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization, 35% for ``dma_large`` and ``spad_slice_large``, 40% for ``rmq_large`` and the PE blocks of the small build, and 30% for ``spad_net_large`` (``syn/layout/runs.list``).
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
-- The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` gives that clock the mean insertion delay of the unit's own tree as source latency and then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
-- The reset input is a false path, because it only feeds the reset synchronizer. Until clock tree synthesis only data pins are timed, because the synchronized reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are timed in every later stage and at sign-off.
+- The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` moves every port delay, with its budget unchanged, to the clock arrival at one register clock pin (``-reference_pin``), the one whose latest arrival is nearest the mean of all clock pins. It then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
+- Each corner times the ports with the arrival of its own corner at that pin: WC with the WC arrival and BC with the BC arrival, the early one where a port launches a hold check or captures a setup check and the late one otherwise. A source latency on the virtual clock would be one value for both corners, and the latest arrival over the corners is the WC one, which credited the hold of every input at BC by the difference. In ``prf_large`` the port paths start at 118.5 and 132.2 ps (early, late) at WC and at 71.1 and 79.0 ps at BC.
+- The reset input of a unit run is the output of the reset synchronizer at the top, so it is timed as a register output, with the 500 ps and 50 ps budgets of every port (Reset distribution, below). It is a false path only at a whole-build top (``hsl_top*``), where it meets the synchronizer alone and its release is asynchronous to the clock. Until clock tree synthesis only data pins are timed, because the reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are checked at every asynchronous pin in every later stage and at sign-off, and a block's timing models carry the reset arc.
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis and after global routing. ``gpf_large``, ``seq_large`` and ``pea_row_large`` missed hold at BC after routing with 20 ps, and they keep the 60 ps with which they passed.
 - Hold is repaired once more on the routed design, because the estimate of global routing does not bound the routed hold slack. ``syn/layout/routed_hold.tcl`` runs after detailed routing. It extracts the routed wires, and if either corner misses hold it repairs hold to a 5 ps margin, places the new cells, updates the global routes of the nets it touched and routes them again in detail. It repeats this up to three times and stops as soon as both corners meet. A run that meets hold after routing is left as it was.
 - Pins are placed on M4 and M5 and may take every track. ``dma_large`` has 2,622 port bits on a core of 108 um, so its pins keep one free track between them and use M6 and M7 as well.
 - Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large`` and ``pea_row_large`` keep their rows 10 um from their fakeregfile_128x64 macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in, and only these two runs use the blockage.
 - ``top_small`` has settings of its own to bound its run time, each with its reason in the config: placement that is not timing driven, repair of the worst 5% of violating endpoints in each pass, no last-gasp repair and at most 30 router passes. Its flow has a limit of 14,400 s, and every other run 7,200 s (``PNR_TIMEOUT``).
 - ``syn/layout/final_checks.tcl`` writes the worst setup and hold endpoints at each corner and counts nets of two or more pins without a wire. ``syn/layout/check_layout.py`` reads these reports and the flow's metrics. A missing report or section, or a line it does not understand, fails the run.
+
+Reset distribution
+~~~~~~~~~~~~~~~~~~
+
+The large build is laid out unit by unit, so its synchronized reset, one net from the last flop of the synchronizer to about 42,000 flops, is timed in two parts that share the cycle as a data port does.
+
+- The top has the 500 ps of an input budget at WC, counted from the clock arrival at a register of mean insertion delay to the ``rst_n`` pin of each unit. It holds the clock-to-output of the synchronizer (about 99 ps for a DFFASRHQNx1 flop at WC in ``prf_large``) and a buffered net to one pin per unit instance, so its fan-out is a few tens of pins and not the flops.
+- At BC the reset must not reach a unit pin earlier than 50 ps after that clock arrival. The clock-to-output of such a flop is about 39 ps at BC, so the top needs at least one buffer after it and must clock the synchronizer near the mean insertion delay.
+- Each unit has the rest of the cycle for its own tree, 1,739 ps less the 50 ps of setup uncertainty, the 500 ps of the top and the recovery time of its flops (34 ps at WC), or about 1,155 ps. ``prf_large`` uses 479 ps of it.
+
+The unit runs check their own part at every asynchronous pin. The top's part is not checked by any run of the large build, and its 500 ps must be met by the top-level layout. In the hierarchical small build the blocks' timing models carry the recovery and removal arcs of ``rst_n``, so the top of ``top_blocks_small`` times the net from the synchronizer to the blocks.
 
 A run passes when every net is routed, the router reports no DRC violation, no setup or hold slack is negative at WC or BC, and the routed netlist is proved equal to its RTL. A run that misses is recorded with its best figures, and its failing paths go to the RTL, never to the clock.
 
@@ -660,7 +672,7 @@ Within a block, ports are still timed against the 500 ps budgets of the SDC. In 
 ``spad_large``, since taken out of the list, is the one parent run made so far. Its flow reached clock tree synthesis with the 16 slice blocks placed and powered, so the abstracts, the black-box synthesis and the supply grids work together, but the run showed two points to settle before the next parent run:
 
 - The core of a parent is sized at its utilization over the whole area of its blocks, so 50% left half of a 1,236 um die empty and stretched every wire from the pins to the blocks. A parent with large blocks needs a higher utilization.
-- The parent's port clock takes the mean insertion delay of every clock pin, and in ``spad_large`` that mean (1,556 ps) came from a tree of 847 to 1,577 ps, which reaches the blocks' own trees through their models.
+- The parent's port timing followed the mean insertion delay of every clock pin, and in ``spad_large`` that mean (1,556 ps) came from a tree of 847 to 1,577 ps, which reaches the blocks' own trees through their models.
 
 Whole small build
 ~~~~~~~~~~~~~~~~~
@@ -674,8 +686,7 @@ The row controllers stay flat because each carries its row index as a parameter 
 
 The blocks are 14 runs of 12,000 to 190,000 cells. Judged by the large build's unit runs, each takes under an hour on 2 cores, and they can run side by side. The top level then holds about 310,000 cells of row controllers, 8 register-file macros and 12 blocks, which is the size of ``pea_chain_large``. None of these runs has been made, and neither has ``pea_glue_small``, which lays out the glue of ``hsl_pea`` alone around the same two blocks. The following must be checked when they are:
 
-- The reset input of every unit is a false path in the unit's SDC, so the block models have no arc on ``rst_n`` and the reset net from the synchronizer to the blocks is not timed at the top. The block runs should time ``rst_n`` as a data input before the top level is signed off.
-- The port clock of the top level takes the mean insertion delay of the top's own registers, which are mostly those of the row controllers.
+- The ports of the top level are timed from a register of mean insertion delay among the top's own registers, which are mostly those of the row controllers.
 - The blocks route on four layers (M2 to M5). ``spad_slice_large`` needed 35% instead of 50% for that reason, ``pea_pes_small`` and ``pea_chain_small`` are set to 40%, and other units that routed at 50% on six layers may need less.
 
 Gate-level checks
