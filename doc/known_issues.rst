@@ -112,8 +112,8 @@ Design:
 
 Timing and layout:
 
-- Reset recovery and removal are not timed in any layout run. ``syn/layout/hsl_layout.sdc`` makes ``rst_n`` a false path, which is right only where it meets the reset synchronizer, so in a unit run no asynchronous pin is checked, and the large build's synchronized reset net and the register port's ready outputs that take it as data are never timed.
-- ``syn/layout/port_latency.tcl`` gives the port clock one insertion delay, the latest arrival over both corners, so the fast corner's hold checks of the input ports are credited with the slow corner's tree delay.
+- The layout constraints now time ``rst_n`` of a unit run as a register output, so recovery and removal are checked at every asynchronous pin, and give the port timing the clock insertion delay of each corner (synthesis specification, Layout). Only ``prf_large`` has been laid out on them. Every other line of ``syn/layout/runs.list`` was signed off, where it was, on the earlier constraints, which did not time the reset and credited the fast corner's input hold with the slow corner's tree delay.
+- The budget of the large build's reset distribution between the synchronizer and the units is argued, not measured, because no run lays out the top's reset net.
 - A second floorplan of the buffer, with each bank group on half of two lines of banks facing one band of port logic, also failed global routing on congestion in both builds (``glb_small`` after 315 s and ``glb_large`` after 911 s on 2 cores). Its figures were not read and it is not in the tree.
 - The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
 - ``make synth`` on the final RTL meets on both whole builds (``top_large`` +13 ps, ``top_small`` +46 ps) and on the unit lines of ``flt``, ``glb`` and ``gpf``. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
