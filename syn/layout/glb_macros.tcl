@@ -1,6 +1,9 @@
-# Macros of the global buffer, each bank group as one block in its own corner
-# of the core, so that a group's request selects and read-return muxes sit
-# beside its macros and the port side takes the cross between the groups.
+# Macros of the global buffer, each bank group as one line of bank pairs. The
+# four lines are stacked with groups 0 and 1 below the port band and groups 2
+# and 3 above it, and a band of free rows lies between the two lines of each
+# half. Every channel between the pin edges of a pair opens onto a band at
+# both ends, so a group's selects and read muxes reach their banks without a
+# horizontal wire over a macro, which a run limited to M5 cannot lay.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -12,11 +15,15 @@ set core_uy [expr {[$core yMax] / double($dbu)}]
 
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set gap [expr {2 * max($halo_x, $halo_y)}]
-set channel 30.0
+set channel 36.0
+set pair_gap 10.0
 set margin 10.0
+set min_band 40.0
 
 # MACROS BY GROUP, BANK AND ROW
 set macros {}
+set groups 1
+set banks 1
 set rows 1
 set width 0
 set height 0
@@ -31,61 +38,54 @@ foreach inst [$block getInsts] {
     error "glb_macros: macro $name is not a bank macro of a group"
   }
   lappend macros [list $group $bank $row $name]
+  set groups [expr {max($groups, $group + 1)}]
+  set banks [expr {max($banks, $bank + 1)}]
   set rows [expr {max($rows, $row + 1)}]
   set width [expr {[$master getWidth] / double($dbu)}]
   set height [expr {[$master getHeight] / double($dbu)}]
 }
+if {$groups != 4} {
+  error "glb_macros: found $groups bank groups, and the stack is laid out for four"
+}
 
-# GROUP SHAPE
-# Banks pair up across a channel, and the pairs form lines. The line length
-# that gives the squarest block is taken.
-set pairs 4
-set bank_height [expr {$rows * $height + ($rows - 1) * $gap}]
+# LINE AND BAND SIZES
+# The port band takes three sevenths of the free height and each outer band
+# two, because the port band also carries the pins and the cross to all four
+# groups.
+set pairs [expr {($banks + 1) / 2}]
 set pair_width [expr {2 * $width + $channel}]
-set best {}
-foreach per_line {1 2 4} {
-  set lines [expr {($pairs + $per_line - 1) / $per_line}]
-  set block_width [expr {$per_line * $pair_width + ($per_line - 1) * $gap}]
-  set block_height [expr {$lines * $bank_height + ($lines - 1) * $gap}]
-  set skew [expr {abs($block_width - $block_height)}]
-  if {$best eq "" || $skew < [lindex $best 0]} {
-    set best [list $skew $per_line $block_width $block_height]
-  }
-}
-lassign $best skew per_line block_width block_height
+set line_width [expr {$pairs * $pair_width + ($pairs - 1) * $pair_gap}]
+set line_height [expr {$rows * $height + ($rows - 1) * $gap}]
+set free [expr {($core_uy - $core_ly) - 2 * $margin - $groups * $line_height}]
+set outer_band [expr {2.0 * $free / 7.0}]
+set port_band [expr {3.0 * $free / 7.0}]
 
-if {$block_width + $margin > ($core_ux - $core_lx) / 2.0 ||
-    $block_height + $margin > ($core_uy - $core_ly) / 2.0} {
-  error "glb_macros: a group of ${block_width} by ${block_height} um does not fit a quarter of the core"
+if {$line_width + 2 * $margin > $core_ux - $core_lx} {
+  error "glb_macros: a line of ${line_width} um does not fit the core width"
 }
+if {$outer_band < $min_band} {
+  error "glb_macros: bands of ${outer_band} um are too narrow for the core height"
+}
+
+set origin_x [expr {$core_lx + (($core_ux - $core_lx) - $line_width) / 2.0}]
+set line_y [list [expr {$core_ly + $margin}]]
+lappend line_y [expr {[lindex $line_y 0] + $line_height + $outer_band}]
+lappend line_y [expr {[lindex $line_y 1] + $line_height + $port_band}]
+lappend line_y [expr {[lindex $line_y 2] + $line_height + $outer_band}]
 
 # PLACEMENT
 # A bank's macros form a column. Two banks face each other across a channel,
 # the left one mirrored, because the macros have their pins on one edge.
 foreach macro $macros {
   lassign $macro group bank row name
-  if {$group % 2 == 0} {
-    set origin_x [expr {$core_lx + $margin}]
-  } else {
-    set origin_x [expr {$core_ux - $margin - $block_width}]
-  }
-  if {$group / 2 == 0} {
-    set origin_y [expr {$core_ly + $margin}]
-  } else {
-    set origin_y [expr {$core_uy - $margin - $block_height}]
-  }
-
   set pair [expr {$bank / 2}]
-  set line [expr {$pair / $per_line}]
-  set column [expr {$pair % $per_line}]
-  set x [expr {$origin_x + $column * ($pair_width + $gap)}]
+  set x [expr {$origin_x + $pair * ($pair_width + $pair_gap)}]
   if {$bank % 2 == 0} {
     set orientation MY
   } else {
     set orientation R0
     set x [expr {$x + $width + $channel}]
   }
-  set y [expr {$origin_y + $line * ($bank_height + $gap) + $row * ($height + $gap)}]
-
+  set y [expr {[lindex $line_y $group] + $row * ($height + $gap)}]
   place_macro -macro_name $name -location [list $x $y] -orientation $orientation
 }
