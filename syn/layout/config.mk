@@ -29,6 +29,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LAYOUT_MACRO_LIBS) $(BLOCK_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LAYOUT_MACRO_LIBS) $(BLOCK_BC_LIBS)
 
+# FLOORPLAN
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),50)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
+
 # HARDENED BLOCKS
 # A unit that a parent run places as a block (PNR_BLOCK=1) keeps its supply
 # grid and its signals on M5 and below. The parent's M6 straps reach its M5
@@ -52,12 +58,6 @@ export MACRO_ROWS_HALO_Y = 5
 export MACRO_PLACE_HALO = 5 5
 export CORE_MARGIN = 4
 endif
-
-# FLOORPLAN
-export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),50)
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
 
 # Unit ports run to some thousands of pins, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
