@@ -81,15 +81,15 @@ export MACRO_ROWS_HALO_Y = 10
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
-# The buffer's macros are placed as four stacked lines, one per bank group,
-# with the port band in the middle and its pins on the side edges of that band.
-# The core is tall enough for a band of free rows between each pair of lines.
+# The buffer's macros are placed as four stacked lines of bank pairs, with the
+# port band in the middle and the pins on the side edges of that band. The core
+# is tall enough for a band of free rows between the two lines of each half.
 ifneq ($(filter $(PNR_RUN),glb_large glb_small),)
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/glb_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(LAYOUT_DIR)/glb_pins.tcl
 endif
 ifeq ($(PNR_RUN),glb_small)
-export CORE_ASPECT_RATIO = 1.35
+export CORE_ASPECT_RATIO = 1.27
 endif
 ifeq ($(PNR_RUN),glb_large)
 export CORE_ASPECT_RATIO = 3.6

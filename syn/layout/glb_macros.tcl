@@ -1,9 +1,9 @@
-# Macros of the global buffer, each bank group as one line of bank pairs. The
-# four lines are stacked with groups 0 and 1 below the port band and groups 2
-# and 3 above it, and a band of free rows lies between the two lines of each
-# half. Every channel between the pin edges of a pair opens onto a band at
-# both ends, so a group's selects and read muxes reach their banks without a
-# horizontal wire over a macro, which a run limited to M5 cannot lay.
+# Macros of the global buffer, placed as four stacked lines of bank pairs.
+# Groups 0 and 1 share the two lines below the port band and groups 2 and 3
+# the two above it, each group taking the left or right half of both lines,
+# so that its four channels face one band of free rows between the lines.
+# A run limited to M5 cannot lay a horizontal wire over a macro, so every
+# channel opens onto a band, and the traffic to the port side runs vertically.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -16,7 +16,7 @@ set core_uy [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set gap [expr {2 * max($halo_x, $halo_y)}]
 set channel 36.0
-set pair_gap 10.0
+set pair_gap 20.0
 set margin 10.0
 set min_band 40.0
 
@@ -44,8 +44,8 @@ foreach inst [$block getInsts] {
   set width [expr {[$master getWidth] / double($dbu)}]
   set height [expr {[$master getHeight] / double($dbu)}]
 }
-if {$groups != 4} {
-  error "glb_macros: found $groups bank groups, and the stack is laid out for four"
+if {$groups != 4 || $banks % 4 != 0} {
+  error "glb_macros: the stack is laid out for four groups of pairs of pairs, and found $groups groups of $banks banks"
 }
 
 # LINE AND BAND SIZES
@@ -75,17 +75,30 @@ lappend line_y [expr {[lindex $line_y 2] + $line_height + $outer_band}]
 
 # PLACEMENT
 # A bank's macros form a column. Two banks face each other across a channel,
-# the left one mirrored, because the macros have their pins on one edge.
+# the left one mirrored, because the macros have their pins on one edge. The
+# line below each band is turned over, so that the read data pins, which lie
+# at the foot of an upright macro, face the band.
+set half [expr {$pairs / 2}]
 foreach macro $macros {
   lassign $macro group bank row name
   set pair [expr {$bank / 2}]
-  set x [expr {$origin_x + $pair * ($pair_width + $pair_gap)}]
-  if {$bank % 2 == 0} {
-    set orientation MY
+  set column [expr {($group % 2) * $half + $pair % $half}]
+  set inner [expr {$pair / $half}]
+  if {$group / 2 == 0} {
+    set line [expr {$inner ? 1 : 0}]
+    set flipped [expr {!$inner}]
   } else {
-    set orientation R0
+    set line [expr {$inner ? 2 : 3}]
+    set flipped $inner
+  }
+
+  set x [expr {$origin_x + $column * ($pair_width + $pair_gap)}]
+  if {$bank % 2 == 0} {
+    set orientation [expr {$flipped ? "R180" : "MY"}]
+  } else {
+    set orientation [expr {$flipped ? "MX" : "R0"}]
     set x [expr {$x + $width + $channel}]
   }
-  set y [expr {[lindex $line_y $group] + $row * ($height + $gap)}]
+  set y [expr {[lindex $line_y $line] + $row * ($height + $gap)}]
   place_macro -macro_name $name -location [list $x $y] -orientation $orientation
 }

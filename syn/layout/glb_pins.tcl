@@ -1,5 +1,4 @@
-# Pins of the global buffer on the left and right edges of the port band, the
-# lower half of every bus on the left and the upper half on the right. A pin
+# Pins of the global buffer on the left and right edges of the port band. A pin
 # above or below the band would need a horizontal wire past a line of macros.
 
 set block [ord::get_db_block]
@@ -35,6 +34,9 @@ if {$band_ly eq "" || $band_uy eq "" || $band_uy <= $band_ly} {
 }
 
 # SIDES
+# The request, grant and valid pins stay together on the left, because the
+# arbiters take a request to its grant and conflict flag within one cycle.
+# The data buses are split by halves.
 set widths [dict create]
 foreach term [$block getBTerms] {
   set name [$term getName]
@@ -51,7 +53,7 @@ foreach term [$block getBTerms] {
     continue
   }
   set name [$term getName]
-  if {[regexp {^(\w+)\[(\d+)\]$} $name -> bus bit] && 2 * $bit >= [dict get $widths $bus]} {
+  if {[regexp {^(wdata|rdata)\[(\d+)\]$} $name -> bus bit] && 2 * $bit >= [dict get $widths $bus]} {
     lappend right $name
   } else {
     lappend left $name
