@@ -92,7 +92,7 @@ ifeq ($(PNR_RUN),glb_small)
 export CORE_ASPECT_RATIO = 1.27
 endif
 ifeq ($(PNR_RUN),glb_large)
-export CORE_ASPECT_RATIO = 3.6
+export CORE_ASPECT_RATIO = 3.4
 endif
 
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
