@@ -596,8 +596,8 @@ pea_pes_large     final report      52,004   0       6,375       +95.5     +65.8
 pea_row_large     final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1-cycle    1      292
 pea_chain_large   final report      337,392  132     61,320      +132.2    +49.8    +507.7    +13.5    0    0         proved       1-cycle    2      4,569
 glb_large         global placement  123,477  128                                                                      not run      pipelined  2      4,070
-glb_small         global route      83,047   32                  -152.7                                               not run      grouped    3      2,475
-glb_large         global route      95,320   128                 -446.1                                               not run      grouped    3      4,837
+glb_small         global route      83,047   32                  -0.2                                                 not run      grouped    3      315
+glb_large         global route      95,320   128                 -1.7                                                 not run      grouped    2      911
 spad_slice_large  final report      13,842   10      17,063      +14.4     +32.2    +374.8    +17.4    0    0         proved       pipelined  1      1,464
 spad_net_large    final report      16,967   0       2,109       +387.1    +56.6    +542.4    +19.9    0    0         proved       pipelined  2      159
 spad_large        clock tree        10,507   16                                                                       not run      pipelined  1      2,230
@@ -621,8 +621,8 @@ pea_pes_large     7              0           46               28              20
 pea_row_large     7              8           44               40              29                37                  17
 pea_chain_large   175            109         550              491             422               783                 165
 glb_large         123            579         3,200 (stopped)
-glb_small         23             5           1,495            195             666 (failed)
-glb_large         38             8           1,778            584             2,354 (failed)
+glb_small         5              1           112              79              99 (failed)
+glb_large         10             2           314              242             320 (failed)
 spad_slice_large  17             429         94               60              97                451                 62
 spad_net_large    5              1           27               15              11                19                  9
 spad_large        46             173         1,513            440 (stopped)
@@ -638,7 +638,7 @@ Notes on the runs:
 - ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
 - ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
 - ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps. The buffer is now built as four bank groups (microarchitecture specification, Buffer access pipeline). ``glb_large`` and ``glb_small`` were run on that RTL (the grouped buffer's commit 07d1224, whose RTL differs from the final one only by a read valid of the group that nothing used) with the macros of each group placed as one block in a corner of the core, banks in columns that face each other across a channel of 30 um (``syn/layout/glb_macros.tcl``), on 3 cores each. ``glb_small`` ended clock tree synthesis at -152.7 ps of setup at WC (-480.6 ps in all) and failed global routing on congestion after 2,475 s: 63% of the die asked for more tracks than detailed routing can fill, up to 12.6 times near the middle of the core at (306.7, 372.8) um, where the port side and the crossing words of the four groups meet. ``glb_large`` ended clock tree synthesis at -446.1 ps of setup at WC and failed global routing after 4,837 s with 4% of the die over its tracks, up to 142% near (344.3, 580.3) um, against 2.84 times its tracks in the worst 1% of the flat buffer's die. A first pair of runs on the grouped RTL was stopped in global placement, because synthesis had merged the four groups' input registers into one set. The next attempt needs an RTL change that spreads the port side, for example a port's read select as a tree of registered stages between the groups, because a lower density alone cannot take a twelvefold overflow.
+- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps. The buffer is now built as four bank groups (microarchitecture specification, Buffer access pipeline). ``glb_small`` is a hardened block of ``top_blocks_small``, so it routes on M2 to M5 only and has no horizontal track over a macro. With the macros of each group placed as one block of two lines of bank pairs in a corner of the core, the channels of the inner lines were closed in by macros, and its global route used 68% of all tracks with 1.23 million tracks of overflow, mostly horizontal over the macros between the pairs (the flow on 3 cores took 558 s to that point). ``glb_large`` routes on six layers and failed the same way with only 4% of its die over its tracks. The macros are now placed as four stacked lines of bank pairs (``syn/layout/glb_macros.tcl``). Groups 0 and 1 share the two lines below a port band and groups 2 and 3 the two above it, each group taking the left or right half of both lines, so that its four channels face one band of free rows between them. The line below each band is turned over, so that the read data pins of its macros face the band. The channels are 36 um wide and the pairs 20 um apart. The pins are held to the side edges of the port band (``syn/layout/glb_pins.tcl``), with the request, grant and valid pins together on the left and the data buses split by halves. ``glb_small`` is laid out at 33% with an aspect ratio of 1.27 (a die of 494 by 627 um) and ``glb_large`` at 42% with 3.4 (513 by 1,736 um). Both met setup within 2 ps after clock tree synthesis by the repair's estimate at WC (``gnt[1]`` and ``gnt[5]``), and both still failed global routing on congestion. ``glb_small`` used 41.5% of its tracks with 366,200 tracks of overflow, and ``glb_large`` 26.0% with 539,837. In both the overflow lies in the channels and pair gaps of the two lines next to the port band. Placement filled those channels with the groups' read muxes, whose inputs from the group's other channel then crossed the macros sideways, and the traffic to the port side passed through the same channels. The next attempt should hold those channels to a low cell density with partial placement blockages, so that the muxes move into the bands. A first stacked version, with one group to a line, failed with 511,051 tracks of overflow in ``glb_small``, because every read mux gathered from the whole core width and the muxes of all four groups crowded into the middle. Splitting ``addr`` across the two side edges cost 257 ps of setup on ``glb_prf_conflict`` in that run, which is why the request and grant pins stay together. No routed figure or equivalence check exists for either build.
 - ``spad_slice_large`` is one row slice of the pipelined scratchpad, whose unit tests ``spad_s1`` and ``spad_eight_s2`` pass, laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
 - ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
 - ``spad_large`` placed the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It is not a sign-off run and is no longer a line of ``syn/layout/runs.list``, so ``make pnr`` leaves it out. The scratchpad of the large build is signed off by ``spad_slice_large`` and ``spad_net_large``. The run was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
