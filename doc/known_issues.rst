@@ -114,7 +114,7 @@ Timing and layout:
 
 - The layout constraints now time ``rst_n`` of a unit run as a register output, so recovery and removal are checked at every asynchronous pin, and give the port timing the clock insertion delay of each corner (synthesis specification, Layout). Only ``prf_large`` has been laid out on them. Every other line of ``syn/layout/runs.list`` was signed off, where it was, on the earlier constraints, which did not time the reset and credited the fast corner's input hold with the slow corner's tree delay.
 - The budget of the large build's reset distribution between the synchronizer and the units is argued, not measured, because no run lays out the top's reset net.
-- A second floorplan of the buffer, with each bank group on half of two lines of banks facing one band of port logic, also failed global routing on congestion in both builds (``glb_small`` after 315 s and ``glb_large`` after 911 s on 2 cores). Its figures were not read and it is not in the tree.
+- The buffer's layout still fails global routing on congestion in both builds with its bank groups stacked as lines around a central port band (``syn/layout/glb_macros.tcl``, ``glb_pins.tcl``): ``glb_small`` with 366,200 tracks of overflow against 1,230,096 for the corner layout, ``glb_large`` with 539,837, both now in the channels of the two lines beside the band, where placement puts the groups' read muxes (synthesis specification, Layout). No routed figure, hold figure or equivalence result exists for either build.
 - The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
 - ``make synth`` on the final RTL meets on both whole builds (``top_large`` +13 ps, ``top_small`` +46 ps) and on the unit lines of ``flt``, ``glb`` and ``gpf``. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
 - The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.
