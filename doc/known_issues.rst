@@ -71,7 +71,7 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles. ``make test`` (``dma_all_s1``).
    * - layout of ``hsl_glb``
      - every net routed, no negative slack at WC and BC
-     - global routing failed on congestion in both builds: ``glb_large`` with 4% of the die over its tracks, up to 142%, and -446.1 ps of setup after clock tree synthesis, ``glb_small`` with 63% over, up to 12.6 times, and -152.7 ps
+     - global routing failed on congestion in both builds, with the bank groups stacked as lines around a port band: ``glb_small`` with 366,200 tracks of overflow and -0.2 ps of setup at WC after clock tree synthesis, ``glb_large`` with 539,837 and -1.7 ps
      - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group in the corners of the core. Both runs on that RTL failed where the port side meets the crossing words of the four groups in the middle of the core, and a port side spread between the groups is an RTL change. ``make pnr-runs PNR_ONLY="glb_large glb_small"`` (synthesis specification, Layout).
    * - layout of ``hsl_spad`` with its 16 slices in the large build
      - every net routed, no negative slack at WC and BC
