@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each entry is one line with its reason. A failing test listed in ``dv/known_failures.list`` is reported by ``make test`` (or ``make test-long``) as a known failure and does not fail the target. Figures name the make target that measured them. The measurements behind each cause are in the specification section named.
+Each entry is one line with its reason. A test listed in ``dv/known_failures.list`` with the targets it misses is reported by ``make test`` (or ``make test-long``) as a known failure and does not fail the target, as long as those misses are its only failure (``doc/test_plan.rst``, Known failures). Figures name the make target that measured them. The measurements behind each cause are in the specification section named.
 
 Failing tests
 -------------
@@ -12,12 +12,20 @@ Failing tests
 
    * - test
      - reason
+   * - ``top_fatal_halt_small``, ``top_fatal_halt_large``
+     - after a completion write error the record writes of jobs still held go out (the first about 2,300 cycles after the failed B in the small build), so more is written after the error (interface specification, Errors). A fault of the design. Both rows run in ``make test-long`` and fail there, because a known failure of the runner is a missed target alone and a failed rule of the specification is no target.
+   * - ``top_abort_reads_small``, ``top_abort_reads_large``
+     - an aborted job still issues reads after the ABORT write's B: the tile table read when it was aborted during its image load, the query read after its first anchor burst, and the anchor load after an image load behind a split change (interface specification, Abort of a running job). A fault of the design. Both rows run in ``make test-long`` and fail there, because a known failure of the runner is a missed target alone and a failed rule of the specification is no target.
    * - ``gpf_rates_s1701``, ``gpf_rates_s501``
      - search pace of 9.18 and 9.07 cycles per extract-min on the dense bins of seeds 1701 and 501 against 9 (missed target), at the buffer's read latency of five cycles (9.04 on seed 1701 at four). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.41 to 9.18 at five cycles of latency (``make test-seeds``), and 8.33 to 9.04 at four. The pair results equal the model.
    * - ``perf_lc_repeat_small``
      - chaining rate on the tandem-repeat tile below 0.9 anchors per cycle (missed targets). The record equals the model.
    * - ``perf_rows_large``
      - PE-row utilization of the large build below 75% in alignment mode (missed targets). Every record equals the model.
+   * - ``perf_rows_read1700_large``, ``perf_rows_read1700_large_s2``, ``perf_rows_read1700_large_s3``
+     - PE-row utilization in alignment mode of 0.307, 0.348 and 0.331 on one read of about 1,700 bases (missed targets). Every record equals the model.
+   * - ``perf_rows_read1300_small``, ``perf_rows_read1300_small_s3``
+     - PE-row utilization in alignment mode of 0.736 (seed 1), and 0.545 whole and 0.535 in edit-distance mode (seed 3), on one read of about 1,300 bases (missed targets). Every record equals the model.
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
@@ -44,7 +52,11 @@ Missed targets
    * - PE-row utilization on bubble-dense tiles, large build
      - 75% in each mode
      - 87.1% whole, alignment mode 63.5%, edit-distance mode 87.7% (alignment mode takes 3,425 cycles, 7,678 before the walked-run store)
-     - the filter supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Two attempts were made: the item supply at one item per cycle (from 37.1%), and eight traceback walkers instead of four, which shortened alignment mode on the short-bubble tiles by 11% but did not raise the figure and was not kept (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
+     - measured on two reads of 3,671 and 3,644 bases, each the whole haplotype of its bin. The filter supplies one alignment item per cycle (``flt_align_rate``), and the items enter at 4.3 and 5.3 cycles per item as rows free. Each tile's alignment mode (1,624 and 1,807 cycles) ends in a drain of about 680 cycles behind its longest items (353 and 720 cycles of computing), and rows sit idle for 13,431 row-cycles while alignment items wait in the second slot of busy rows, which they never leave (review finding RP-7). Two attempts were made: the item supply at one item per cycle (from 37.1%), and eight traceback walkers instead of four, which shortened alignment mode on the short-bubble tiles by 11% but did not raise the figure and was not kept (microarchitecture specification, Rows and items, Alignment items). ``make test`` (``perf_rows_large``).
+   * - PE-row utilization on bubble-dense tiles with one shorter read
+     - 75% in each mode
+     - large, one read of 1,699 to 1,703 bases: whole 0.773, 0.889 and 0.904, alignment mode 0.307, 0.348 and 0.331, edit-distance mode 0.800, 0.918 and 0.943 (seeds 1 to 3). Small, one read of 1,298 to 1,304 bases: whole 0.847, 0.990 and 0.545, alignment mode 0.736, 0.762 and 0.750, edit-distance mode 0.914, 0.996 and 0.535
+     - edit-distance mode is 95% of the cycles or more, and its rows idle while nothing waits in the scheduler, behind the mode's last long items. On seed 1 of the large build that is 42,823 of the 44,106 idle row-cycles, against 235 idle while items waited, 196 waiting for a feed command and 601 with a feed in flight. A tile ends badly in two ways. Items of 3,000 to 7,000 cycles (6,125 at most on that seed) from searched pairs of the last passes start late, because the passes order the items by query gap, which says little of their run time. Or one item runs for most of the mode, such as a pair of query gap 597 to 654 bases with paths of 81 to 149, whose wavefront takes about 60,000 cycles, which no order of the items can hide (32,922 cycles on seed 3 of the small build, which bounds its mode at 0.565). Alignment mode has about 100 items here, six per row in the large build, and ends in a drain of about 480 of its 780 cycles. ``make test`` (``perf_rows_read1700_large*``, ``perf_rows_read1300_small*``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
@@ -59,7 +71,7 @@ Missed targets
      - 16 IDs each busy for 129 cycles carry 128 beats per 129 cycles. ``make test`` (``dma_all_s1``).
    * - layout of ``hsl_glb``
      - every net routed, no negative slack at WC and BC
-     - global routing failed on congestion in both builds: ``glb_large`` with 4% of the die over its tracks, up to 142%, and -446.1 ps of setup after clock tree synthesis, ``glb_small`` with 63% over, up to 12.6 times, and -152.7 ps
+     - global routing failed on congestion in both builds, with the bank groups stacked as lines around a port band: ``glb_small`` with 366,200 tracks of overflow and -0.2 ps of setup at WC after clock tree synthesis, ``glb_large`` with 539,837 and -1.7 ps
      - the flat pipelined buffer stopped in global placement with the worst 1% of the die at 2.84 times its tracks, and the single-cycle buffer before it missed by 1,481 ps. The buffer is now built as four bank groups with their macros placed by group in the corners of the core. Both runs on that RTL failed where the port side meets the crossing words of the four groups in the middle of the core, and a port side spread between the groups is an RTL change. ``make pnr-runs PNR_ONLY="glb_large glb_small"`` (synthesis specification, Layout).
    * - layout of ``hsl_spad`` with its 16 slices in the large build
      - every net routed, no negative slack at WC and BC
@@ -83,6 +95,8 @@ Weaknesses
 
 Design:
 
+- After a completion write error the block still writes the records of jobs it already holds, because only the completion writer halts and the sequencer, the filter and the write engine run on. This breaks the rule that nothing more is written until reset (interface specification, Errors). ``top_fatal_halt`` fails on it (Failing tests).
+- Reads of an aborted job can still be offered after the abort is accepted: the query read of a tile in Load, requests already taken by the read engine and waiting in its splitter or burst queue, and the tile-table reads of the job's next tiles. The sequencer checks the kill only where it takes the anchor request, and the read engine has no kill input (interface specification, Abort of a running job). ``top_abort_reads`` fails on it (Failing tests).
 - The first anchor of linear chaining issues ``HSL_GLB_RD_LAT`` + 2 cycles after the LC command is taken, because the anchor stream starts its reads then (review finding PB-9). The 3-cycle mode switch is measured to the command.
 - Each path lane keeps its own word store, so a bubble whose paths go to both lanes reads its shared words twice (review finding PF2-2).
 - The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
@@ -98,6 +112,9 @@ Design:
 
 Timing and layout:
 
+- The layout constraints now time ``rst_n`` of a unit run as a register output, so recovery and removal are checked at every asynchronous pin, and give the port timing the clock insertion delay of each corner (synthesis specification, Layout). Only ``prf_large`` has been laid out on them. Every other line of ``syn/layout/runs.list`` was signed off, where it was, on the earlier constraints, which did not time the reset and credited the fast corner's input hold with the slow corner's tree delay.
+- The budget of the large build's reset distribution between the synchronizer and the units is argued, not measured, because no run lays out the top's reset net.
+- The buffer's layout still fails global routing on congestion in both builds with its bank groups stacked as lines around a central port band (``syn/layout/glb_macros.tcl``, ``glb_pins.tcl``): ``glb_small`` with 366,200 tracks of overflow against 1,230,096 for the corner layout, ``glb_large`` with 539,837, both now in the channels of the two lines beside the band, where placement puts the groups' read muxes (synthesis specification, Layout). No routed figure, hold figure or equivalence result exists for either build.
 - The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
 - ``make synth`` on the final RTL meets on both whole builds (``top_large`` +13 ps, ``top_small`` +46 ps) and on the unit lines of ``flt``, ``glb`` and ``gpf``. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
 - The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.

@@ -29,6 +29,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(LAYOUT_MACRO_LIBS) $(BLOCK_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(LAYOUT_MACRO_LIBS) $(BLOCK_BC_LIBS)
 
+# FLOORPLAN
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),50)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
+
 # HARDENED BLOCKS
 # A unit that a parent run places as a block (PNR_BLOCK=1) keeps its supply
 # grid and its signals on M5 and below. The parent's M6 straps reach its M5
@@ -53,12 +59,6 @@ export MACRO_PLACE_HALO = 5 5
 export CORE_MARGIN = 4
 endif
 
-# FLOORPLAN
-export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),50)
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY = $(or $(PNR_DENSITY),0.60)
-
 # Unit ports run to some thousands of pins, so pins may take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
@@ -81,10 +81,18 @@ export MACRO_ROWS_HALO_Y = 10
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
-# The buffer's macros are placed by bank group, each group in its own corner
-# of the core, so that a group's selects and muxes stay beside its banks.
+# The buffer's macros are placed as four stacked lines of bank pairs, with the
+# port band in the middle and the pins on the side edges of that band. The core
+# is tall enough for a band of free rows between the two lines of each half.
 ifneq ($(filter $(PNR_RUN),glb_large glb_small),)
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/glb_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(LAYOUT_DIR)/glb_pins.tcl
+endif
+ifeq ($(PNR_RUN),glb_small)
+export CORE_ASPECT_RATIO = 1.27
+endif
+ifeq ($(PNR_RUN),glb_large)
+export CORE_ASPECT_RATIO = 3.4
 endif
 
 # The reset is timed from clock tree synthesis on, once placement has buffered it.

@@ -4,9 +4,10 @@ set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Port delays are given against a virtual clock that stands for the registers
-# on the other side of each port. The hook after clock tree synthesis gives it
-# the mean insertion delay of the tree, because those registers hang on the
-# same tree, and until then both clocks are ideal.
+# on the other side of each port. Those registers hang on the same tree, so the
+# hook after clock tree synthesis moves the delays to the clock arrival at a
+# register of mean insertion delay, which differs by corner. Until then both
+# clocks are ideal.
 create_clock -name clk_io -period $clock_period
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
 
@@ -26,9 +27,12 @@ set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 
 # EXCEPTIONS
-# The block's reset input only feeds the reset synchronizer, and a unit's reset
-# input is that synchronizer's output, which the whole build times.
-set_false_path -from [get_ports rst_n]
+# At a whole-build top the reset input meets only the reset synchronizer, whose
+# release is asynchronous to the clock. A unit's reset input is the output of
+# that synchronizer, so it keeps the budget of a register output above.
+if {[string match hsl_top* [current_design]]} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # The synchronized reset is one unbuffered net until placement has buffered it,
 # so until then only data pins are timed. The hook before clock tree synthesis

@@ -100,7 +100,12 @@ module top_tests #(
         test = selected;
       end
       "perf_rows": begin
-        automatic hsl_top_path_tests_pkg::perf_rows selected = new();
+        int read_length;
+        int tiles;
+        hsl_top_path_tests_pkg::perf_rows selected;
+        if (!$value$plusargs("READ_LENGTH=%d", read_length)) read_length = 4000;
+        if (!$value$plusargs("TILES=%d", tiles)) tiles = 2;
+        selected = new(0, read_length, tiles);
         test = selected;
       end
       "perf_rows_short": begin
@@ -195,8 +200,16 @@ module top_tests #(
         automatic hsl_top_error_tests_pkg::top_abort_late selected = new();
         test = selected;
       end
+      "top_abort_reads": begin
+        automatic hsl_top_error_tests_pkg::top_abort_reads selected = new();
+        test = selected;
+      end
       "top_fatal": begin
         automatic hsl_top_error_tests_pkg::top_fatal selected = new();
+        test = selected;
+      end
+      "top_fatal_halt": begin
+        automatic hsl_top_error_tests_pkg::top_fatal_halt selected = new();
         test = selected;
       end
       "top_bin_format": begin
