@@ -75,6 +75,7 @@ module dma_rd_order (
       .rd_done_valid (rd_done_valid),
       .rd_done_ready (rd_done_ready),
       .rd_done       (rd_done),
+      .rd_kill       (3'b000),
       .glb_fill_req  (glb_fill_req),
       .glb_fill_we   (glb_fill_we),
       .glb_fill_addr (glb_fill_addr),

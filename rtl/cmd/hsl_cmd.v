@@ -46,6 +46,7 @@ module hsl_cmd #(
     seq_cmd_job_ready,
     cmd_seq_job_slot,
     cmd_seq_abort,
+    cmd_dma_rd_kill,
     seq_cmd_tile_valid,
     cmd_seq_tile_ready,
     seq_cmd_tile,
@@ -113,6 +114,7 @@ module hsl_cmd #(
   input wire seq_cmd_job_ready;
   output wire [HSL_SLOT_W-1:0] cmd_seq_job_slot;
   output wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  output wire [HSL_NUM_SLOTS-1:0] cmd_dma_rd_kill;
   input wire seq_cmd_tile_valid;
   output wire cmd_seq_tile_ready;
   input wire [HSL_TRES_W-1:0] seq_cmd_tile;
@@ -139,6 +141,8 @@ module hsl_cmd #(
   wire         cq_full;
   wire         abort_valid;
   wire [ 11:0] abort_index;
+  wire         abort_write;
+  wire [ 11:0] abort_write_index;
   wire         abort_pending;
   wire [ 11:0] abort_pending_index;
   wire         completion_event;
@@ -189,6 +193,8 @@ module hsl_cmd #(
       .cq_head            (cq_head),
       .abort_valid        (abort_valid),
       .abort_index        (abort_index),
+      .abort_write        (abort_write),
+      .abort_write_index  (abort_write_index),
       .sq_head            (sq_head),
       .cq_tail            (cq_tail),
       .busy               (fetch_busy || jobs_busy),
@@ -249,6 +255,8 @@ module hsl_cmd #(
       .slot_alloc            (slot_alloc),
       .abort_valid           (abort_valid),
       .abort_index           (abort_index),
+      .abort_write           (abort_write),
+      .abort_write_index     (abort_write_index),
       .abort_pending         (abort_pending),
       .abort_pending_index   (abort_pending_index),
       .cq_base               (cq_base),
@@ -272,6 +280,7 @@ module hsl_cmd #(
       .seq_cmd_job_ready     (seq_cmd_job_ready),
       .cmd_seq_job_slot      (cmd_seq_job_slot),
       .cmd_seq_abort         (cmd_seq_abort),
+      .read_kill             (cmd_dma_rd_kill),
       .seq_cmd_tile_valid    (seq_cmd_tile_valid),
       .cmd_seq_tile_ready    (cmd_seq_tile_ready),
       .seq_cmd_tile          (seq_cmd_tile),

@@ -11,6 +11,8 @@ module hsl_cmd_jobs (
     slot_alloc,
     abort_valid,
     abort_index,
+    abort_write,
+    abort_write_index,
     abort_pending,
     abort_pending_index,
     cq_base,
@@ -34,6 +36,7 @@ module hsl_cmd_jobs (
     seq_cmd_job_ready,
     cmd_seq_job_slot,
     cmd_seq_abort,
+    read_kill,
     seq_cmd_tile_valid,
     cmd_seq_tile_ready,
     seq_cmd_tile,
@@ -60,6 +63,8 @@ module hsl_cmd_jobs (
   output wire [HSL_SLOT_W-1:0] slot_alloc;
   input wire abort_valid;
   input wire [HSL_RING_IDX_W-1:0] abort_index;
+  input wire abort_write;
+  input wire [HSL_RING_IDX_W-1:0] abort_write_index;
   output wire abort_pending;
   output wire [HSL_RING_IDX_W-1:0] abort_pending_index;
   input wire [HSL_ADDR_W-1:HSL_CQ_ENTRY_SHIFT] cq_base;
@@ -86,6 +91,7 @@ module hsl_cmd_jobs (
   input wire seq_cmd_job_ready;
   output wire [HSL_SLOT_W-1:0] cmd_seq_job_slot;
   output wire [HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  output wire [HSL_NUM_SLOTS-1:0] read_kill;
   input wire seq_cmd_tile_valid;
   output wire cmd_seq_tile_ready;
   input wire [HSL_TRES_W-1:0] seq_cmd_tile;
@@ -319,6 +325,7 @@ module hsl_cmd_jobs (
       reg                 done_q;
       reg                 issued_q;
       reg                 abort_q;
+      reg                 kill_early_q;
       reg  [HSL_JD_W-1:0] desc_q;
       reg  [   IDX_W-1:0] index_q;
       reg  [    ST_W-1:0] status_q;
@@ -399,6 +406,19 @@ module hsl_cmd_jobs (
         end
       end
 
+      // Early read kill
+      // The read engine must stop a job's tile reads by the ABORT's B
+      // handshake, a cycle before abort_q, so the index is matched on the
+      // register write itself. A slot marked here without an abort next
+      // cycle has no tile reads left, so the pulse is harmless there.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          kill_early_q <= 1'b0;
+        end else begin
+          kill_early_q <= abort_write && live_q && !issued_q && (index_q == abort_write_index);
+        end
+      end
+
       // Descriptor and job outcome
       always @(posedge clk) begin
         if (land_here) begin
@@ -459,6 +479,7 @@ module hsl_cmd_jobs (
       assign job_done[s] = done_q;
       assign issued[s] = issued_q;
       assign abort_hold[s] = abort_q;
+      assign read_kill[s] = abort_q || kill_early_q;
       assign index_match[s] = (index_q == abort_index);
       assign slot_index[s*IDX_W+:IDX_W] = index_q;
       assign slot_status[s*ST_W+:ST_W] = status_q;

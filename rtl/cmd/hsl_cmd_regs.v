@@ -32,6 +32,8 @@ module hsl_cmd_regs #(
     cq_head,
     abort_valid,
     abort_index,
+    abort_write,
+    abort_write_index,
     sq_head,
     cq_tail,
     busy,
@@ -85,6 +87,8 @@ module hsl_cmd_regs #(
   output wire [HSL_RING_IDX_W-1:0] cq_head;
   output wire abort_valid;
   output wire [HSL_RING_IDX_W-1:0] abort_index;
+  output wire abort_write;  // ABORT write decoded, a cycle ahead of abort_valid
+  output wire [HSL_RING_IDX_W-1:0] abort_write_index;
   input wire [HSL_RING_IDX_W-1:0] sq_head;
   input wire [HSL_RING_IDX_W-1:0] cq_tail;
   input wire busy;
@@ -474,6 +478,8 @@ module hsl_cmd_regs #(
   assign cq_head        = cq_head_q & cq_mask_q;
   assign abort_valid    = abort_valid_q;
   assign abort_index    = abort_index_q;
+  assign abort_write    = write_do && (write_addr == HSL_REG_ABORT) && write_bits[HSL_ABORT_PENDING];
+  assign abort_write_index = write_bits[IDX_W-1:0];
   assign fatal          = fatal_q;
   assign cmd_prf_index  = prf_word[HSL_PRF_IDX_W-1:0];
   assign cmd_prf_clear  = clear_q;

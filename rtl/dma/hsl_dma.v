@@ -49,6 +49,7 @@ module hsl_dma #(
     rd_done_valid,
     rd_done_ready,
     rd_done,
+    rd_kill,
     wr_req_valid,
     wr_req_ready,
     wr_req,
@@ -132,6 +133,7 @@ module hsl_dma #(
   output wire [HSL_DMA_RD_CLIENTS-DATA_CLIENTS-1:0] rd_done_valid;
   input wire [HSL_DMA_RD_CLIENTS-DATA_CLIENTS-1:0] rd_done_ready;
   output wire [HSL_DDONE_W-1:0] rd_done;
+  input wire [HSL_NUM_SLOTS-1:0] rd_kill;
 
   // WRITE CLIENTS
   input wire [HSL_DMA_WR_CLIENTS-1:0] wr_req_valid;
@@ -195,6 +197,7 @@ module hsl_dma #(
       .rd_done_valid(rd_done_valid),
       .rd_done_ready(rd_done_ready),
       .rd_done(rd_done),
+      .rd_kill(rd_kill),
       .glb_fill_req(glb_fill_req),
       .glb_fill_we(glb_fill_we),
       .glb_fill_addr(glb_fill_addr),

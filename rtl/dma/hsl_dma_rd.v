@@ -31,6 +31,7 @@ module hsl_dma_rd #(
     rd_done_valid,
     rd_done_ready,
     rd_done,
+    rd_kill,
     glb_fill_req,
     glb_fill_we,
     glb_fill_addr,
@@ -111,6 +112,7 @@ module hsl_dma_rd #(
   output wire [CLIENTS-DATA_CLIENTS-1:0] rd_done_valid;
   input wire [CLIENTS-DATA_CLIENTS-1:0] rd_done_ready;
   output wire [HSL_DDONE_W-1:0] rd_done;
+  input wire [HSL_NUM_SLOTS-1:0] rd_kill;  // job slots whose tile reads are dropped
 
   // GLOBAL BUFFER FILL PORT
   output wire glb_fill_req;
@@ -316,10 +318,19 @@ module hsl_dma_rd #(
   end
 
   // AR CHANNEL
-  localparam integer AR_W = HSL_AXI_ID_W + HSL_ADDR_W + LEN_W;
+  localparam integer AR_W = HSL_AXI_ID_W + HSL_ADDR_W + LEN_W + HSL_SLOT_W + 1;
+  localparam integer KILL_SPACE = 1 << HSL_SLOT_W;
 
-  wire [ AR_W-1:0] ar_out;
-  wire [LEN_W-1:0] ar_len;
+  wire [      AR_W-1:0] ar_out;
+  wire [     LEN_W-1:0] ar_len;
+  wire [HSL_SLOT_W-1:0] ar_jslot;
+  wire                  ar_tile;
+  wire                  ar_held_valid;
+  wire                  ar_drop;
+  wire                  burst_tile;
+
+  // Tile descriptor and load clients
+  assign burst_tile = burst_meta[META_CLIENT_LSB] ^ burst_meta[META_CLIENT_LSB+1];
 
   hsl_skid #(
       .WIDTH(AR_W)
@@ -328,13 +339,39 @@ module hsl_dma_rd #(
       .rst_n    (rst_n),
       .in_valid (alloc),
       .in_ready (ar_in_ready),
-      .in_data  ({alloc_slot_q, burst_addr, burst_len}),
-      .out_valid(m_axi_arvalid),
-      .out_ready(m_axi_arready),
+      .in_data  ({
+        alloc_slot_q, burst_addr, burst_len, burst_meta[META_JSLOT_LSB+:HSL_SLOT_W], burst_tile
+      }),
+      .out_valid(ar_held_valid),
+      .out_ready(m_axi_arready || ar_drop),
       .out_data (ar_out)
   );
 
-  assign {m_axi_arid, m_axi_araddr, ar_len} = ar_out;
+  assign {m_axi_arid, m_axi_araddr, ar_len, ar_jslot, ar_tile} = ar_out;
+
+  // ABORTED JOBS
+  // A tile read of a killed job that has not been shown on AR is taken off
+  // the skid instead, and its reorder slot drains without data, so the
+  // client still gets every beat and done in order. The kill register is set
+  // no later than the edge of the ABORT's B handshake, so no such read is
+  // shown after it.
+  reg  [   HSL_NUM_SLOTS-1:0] kill_q;
+  reg                         ar_shown_q;  // AR on the port in the last cycle and not taken
+  wire [      KILL_SPACE-1:0] kill_pad;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q     <= {HSL_NUM_SLOTS{1'b0}};
+      ar_shown_q <= 1'b0;
+    end else begin
+      kill_q     <= rd_kill;
+      ar_shown_q <= m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  assign kill_pad = {{(KILL_SPACE - HSL_NUM_SLOTS) {1'b0}}, kill_q};
+  assign ar_drop = ar_held_valid && ar_tile && kill_pad[ar_jslot] && !ar_shown_q;
+  assign m_axi_arvalid = ar_held_valid && !ar_drop;
   assign m_axi_arlen = {{(HSL_AXI_LEN_W - LEN_W) {1'b0}}, ar_len};
   assign m_axi_arsize = HSL_AXI_SIZE_32B;
   assign m_axi_arburst = HSL_AXI_BURST_INCR;
@@ -359,6 +396,7 @@ module hsl_dma_rd #(
   reg  [    LEN_W-1:0] head_beat_q;
   reg  [ARRIVED_W-1:0] head_pending_q;  // received and not yet drained
   reg                  head_last_q;  // head_beat_q is the last beat of the burst
+  reg                  head_phantom_q;  // head burst dropped before its AR
   reg                  beat_valid_q;
   reg  [   SLOT_W-1:0] beat_slot_q;
   reg  [    LEN_W-1:0] beat_index_q;
@@ -375,11 +413,12 @@ module hsl_dma_rd #(
   assign head_awaited = (head_pending_q == {ARRIVED_W{1'b0}});
   assign head_in_capture = beat_valid_q && (beat_slot_q == head_slot_q) &&
       (beat_index_q == head_beat_q);
-  assign head_in_ram = !head_awaited && !head_in_capture;
+  assign head_in_ram = (!head_awaited && !head_in_capture) || head_phantom_q;
 
   // DRAIN SOURCE
   // The beat the head is waiting for skips the buffer. Any other beat is
-  // read from the buffer once its write has completed.
+  // read from the buffer once its write has completed. A dropped burst
+  // drains at once, and its beats carry zeros (below).
   assign bypass = r_head && head_awaited && credit;
   assign drain_ram = head_in_ram && credit;
   assign drain = bypass || drain_ram;
@@ -432,6 +471,9 @@ module hsl_dma_rd #(
       if (r_fire) begin
         arrived_q[m_axi_rid] <= r_index + 1'b1;
       end
+      if (drain_ram && head_phantom_q) begin
+        arrived_q[head_slot_q] <= arrived_q[head_slot_q] + 1'b1;
+      end
       if (free) begin
         arrived_q[head_slot_q] <= {ARRIVED_W{1'b0}};
       end
@@ -471,6 +513,7 @@ module hsl_dma_rd #(
   wire [OUT_COUNT_W-1:0] out_count;
   reg                    pend_q;
   reg                    pend_bypass_q;
+  reg                    pend_phantom_q;
 
   assign credit = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, pend_q}) < OUT_LIMIT;
 
@@ -493,7 +536,31 @@ module hsl_dma_rd #(
   assign head_len = table_len_q[head_slot_q];
   assign head_beat_next = head_beat_q + 1'b1;
   assign pending_kept = head_pending_q + {{(ARRIVED_W - 1) {1'b0}}, r_head} -
-      {{(ARRIVED_W - 1) {1'b0}}, drain};
+      {{(ARRIVED_W - 1) {1'b0}}, drain && !head_phantom_q};
+
+  // DROPPED SLOTS
+  // A slot is marked when its AR is dropped and cleared when it is freed.
+  reg  [SLOTS-1:0] phantom_q;
+  wire             next_phantom;
+
+  assign next_phantom = phantom_q[head_next_slot] || (ar_drop && (m_axi_arid == head_next_slot));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phantom_q      <= {SLOTS{1'b0}};
+      head_phantom_q <= 1'b0;
+    end else begin
+      if (ar_drop) begin
+        phantom_q[m_axi_arid] <= 1'b1;
+      end
+      if (free) begin
+        phantom_q[head_slot_q] <= 1'b0;
+        head_phantom_q         <= next_phantom;
+      end else if (ar_drop && (m_axi_arid == head_slot_q)) begin
+        head_phantom_q <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -503,9 +570,11 @@ module hsl_dma_rd #(
       head_last_q    <= 1'b0;
       pend_q         <= 1'b0;
       pend_bypass_q  <= 1'b0;
+      pend_phantom_q <= 1'b0;
     end else begin
-      pend_q        <= drain;
-      pend_bypass_q <= bypass;
+      pend_q         <= drain;
+      pend_bypass_q  <= bypass;
+      pend_phantom_q <= drain && head_phantom_q;
       if (free) begin
         head_slot_q    <= head_next_slot;
         head_beat_q    <= {LEN_W{1'b0}};
@@ -541,8 +610,10 @@ module hsl_dma_rd #(
     end
   end
 
-  assign pend_data = pend_bypass_q ? beat_data_q : rob_rd_data;
-  assign pend_resp = pend_bypass_q ? beat_resp_q : pend_resp_q;
+  // A dropped burst's beats carry zeros and OKAY, not stale buffer words.
+  assign pend_data = pend_phantom_q ? {HSL_DATA_W{1'b0}} :
+      pend_bypass_q ? beat_data_q : rob_rd_data;
+  assign pend_resp = pend_phantom_q ? HSL_RESP_OKAY : pend_bypass_q ? beat_resp_q : pend_resp_q;
 
   // OUTPUT QUEUE
   wire             out_valid;

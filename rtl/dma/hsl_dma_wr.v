@@ -280,6 +280,9 @@ module hsl_dma_wr #(
   wire             aw_client;
   wire [LEN_W-1:0] aw_len;
 
+  wire             aw_held_valid;
+  wire             aw_show;
+
   hsl_skid #(
       .WIDTH(AW_W)
   ) u_aw_skid (
@@ -288,10 +291,20 @@ module hsl_dma_wr #(
       .in_valid (alloc),
       .in_ready (aw_in_ready),
       .in_data  ({burst_client, burst_addr, burst_len}),
-      .out_valid(m_axi_awvalid),
-      .out_ready(m_axi_awready),
+      .out_valid(aw_held_valid),
+      .out_ready(m_axi_awready && aw_show),
       .out_data (aw_out)
   );
+
+  // HALT AFTER A COMPLETION WRITE ERROR
+  // An error B on the completion client's ID stops every AW not yet shown.
+  // An AW already on the port stays until its handshake, and its W beats go
+  // out, so the port is left with no half-written burst.
+  reg halt_q;
+  reg aw_shown_q;  // AW on the port in the last cycle and not taken
+
+  assign aw_show = !halt_q || aw_shown_q;
+  assign m_axi_awvalid = aw_held_valid && aw_show;
 
   assign {aw_client, m_axi_awaddr, aw_len} = aw_out;
   assign m_axi_awid = {{(HSL_AXI_ID_W - 1) {1'b0}}, aw_client};
@@ -416,6 +429,29 @@ module hsl_dma_wr #(
       .count    (prefetch_count)
   );
 
+  // W AFTER ITS AW
+  // A burst's beats enter the W channel only once its AW has been shown, so
+  // a halted AW never leaves W beats behind on the port. Bursts are shown
+  // and sent in the same order, so a count of shown bursts not yet sent
+  // is enough.
+  reg  [QUEUE_COUNT_W-1:0] aw_ahead_q;
+  wire                     aw_show_new;
+  wire                     w_allowed;
+  wire                     w_burst_sent;
+
+  assign aw_show_new = m_axi_awvalid && !aw_shown_q;
+  assign w_allowed = (aw_ahead_q != {QUEUE_COUNT_W{1'b0}}) || aw_show_new;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead_q <= {QUEUE_COUNT_W{1'b0}};
+    end else if (aw_show_new && !w_burst_sent) begin
+      aw_ahead_q <= aw_ahead_q + 1'b1;
+    end else if (w_burst_sent && !aw_show_new) begin
+      aw_ahead_q <= aw_ahead_q - 1'b1;
+    end
+  end
+
   // W BEATS
   localparam integer W_W = HSL_CLASS_W + 1 + HSL_DATA_W;
 
@@ -434,11 +470,12 @@ module hsl_dma_wr #(
   assign beat_valid = order_client ? prefetch_valid : inline_out_valid;
   assign beat_data = order_client ? prefetch_data : inline_out_data;
   assign beat_last = (w_beat_q == order_len);
-  assign w_push = order_out_valid && beat_valid && w_in_ready;
+  assign w_push = order_out_valid && beat_valid && w_in_ready && w_allowed;
 
   assign prefetch_ready = w_push && order_client;
   assign inline_out_ready = w_push && !order_client;
   assign order_out_ready = w_push && beat_last;
+  assign w_burst_sent = order_out_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -532,6 +569,18 @@ module hsl_dma_wr #(
   assign done_next[HSL_DDONE_RESP_LSB+:2] = b_worst;
   assign done_next[HSL_DDONE_CLASS_LSB+:HSL_CLASS_W] = b_entry[META_CLASS_LSB+:HSL_CLASS_W];
   assign done_next[HSL_DDONE_SLOT_LSB+:HSL_SLOT_W] = b_entry[META_JSLOT_LSB+:HSL_SLOT_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halt_q     <= 1'b0;
+      aw_shown_q <= 1'b0;
+    end else begin
+      if (b_fire && !b_client && (m_axi_bresp != HSL_RESP_OKAY)) begin
+        halt_q <= 1'b1;
+      end
+      aw_shown_q <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
 
   integer i;
 

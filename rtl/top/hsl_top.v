@@ -149,6 +149,7 @@ module hsl_top #(
   wire                                     seq_cmd_job_ready;
   wire [                   HSL_SLOT_W-1:0] cmd_seq_job_slot;
   wire [                HSL_NUM_SLOTS-1:0] cmd_seq_abort;
+  wire [                HSL_NUM_SLOTS-1:0] cmd_dma_rd_kill;
   wire                                     seq_cmd_tile_valid;
   wire                                     cmd_seq_tile_ready;
   wire [                   HSL_TRES_W-1:0] seq_cmd_tile;
@@ -410,6 +411,7 @@ module hsl_top #(
       .seq_cmd_job_ready     (seq_cmd_job_ready),
       .cmd_seq_job_slot      (cmd_seq_job_slot),
       .cmd_seq_abort         (cmd_seq_abort),
+      .cmd_dma_rd_kill       (cmd_dma_rd_kill),
       .seq_cmd_tile_valid    (seq_cmd_tile_valid),
       .cmd_seq_tile_ready    (cmd_seq_tile_ready),
       .seq_cmd_tile          (seq_cmd_tile),
@@ -475,6 +477,7 @@ module hsl_top #(
       .rd_done_valid   (dma_rd_done_valid),
       .rd_done_ready   (dma_rd_done_ready),
       .rd_done         (dma_rd_done),
+      .rd_kill         (cmd_dma_rd_kill),
       .wr_req_valid    (dma_wr_req_valid),
       .wr_req_ready    (dma_wr_req_ready),
       .wr_req          (dma_wr_req),

@@ -63,6 +63,7 @@ module tb_hsl_dma;
       .rd_done_valid   (dif.rd_done_valid),
       .rd_done_ready   (dif.rd_done_ready),
       .rd_done         (dif.rd_done),
+      .rd_kill         (3'b000),
       .wr_req_valid    (dif.wr_req_valid),
       .wr_req_ready    (dif.wr_req_ready),
       .wr_req          (dif.wr_req),

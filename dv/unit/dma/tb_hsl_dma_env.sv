@@ -108,10 +108,13 @@ package tb_hsl_dma_pkg;
       return word;
     endfunction
 
-    // Reads and writes draw their errors from different hashes.
+    // Reads and writes draw their errors from different hashes. An error B
+    // on a completion write halts the write engine until reset, so write
+    // errors are drawn only in the record client's range.
     static function logic [1:0] resp_of(longint unsigned beat, bit write);
       longint unsigned h;
       if (err_permille == 0) return 2'b00;
+      if (write && beat < (64'h20_0000_0000 >> 5)) return 2'b00;
       h = mix(beat ^ (write ? 64'h1234_5678_9ABC : 64'h0FED_CBA9_8765) ^ salt);
       if ((h % 1000) >= err_permille) return 2'b00;
       return h[40] ? 2'b11 : 2'b10;
