@@ -724,7 +724,7 @@ Errors
 - An error on a tile descriptor read fails that tile without a record. The completion counts it and names it.
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
 - An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching and sets FATAL (code 1 for a submission read, 2 for a completion write), STATUS.FATAL and IRQ_STATUS.FATAL. They are set when the failed entry's data has been taken in (in read order, as for SQ_HEAD), or one cycle after the B handshake of the failed completion write. ``irq`` then stays high until reset if IRQ_ENABLE.FATAL is set.
-- After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset.
+- After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset. An AW presented before the B handshake of the failed entry is completed with its W beats, and no AW is presented after it.
 - SQ_HEAD does not pass a submission entry whose read failed, and CQ_TAIL does not pass a completion entry whose write failed, so both registers keep the index of the failed entry until reset.
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
@@ -763,7 +763,7 @@ A tile that keeps no chain is unmapped and never ends with IR_OVERFLOW, whatever
 Abort of a running job
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An accepted abort of a running job acts on each of its tiles by the phase the tile is in. The job then completes as ABORTED with error code ABORTED and class NONE once every tile has left, and the completion counts only the tiles that reported a result.
+An abort of a running job is accepted with the B handshake of the ABORT write, and no tile table, anchor or query read of the job that the table below does not allow is presented on AR after that handshake. The abort acts on each of the job's tiles by the phase the tile is in. The job then completes as ABORTED with error code ABORTED and class NONE once every tile has left, and the completion counts only the tiles that reported a result.
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +773,7 @@ An accepted abort of a running job acts on each of its tiles by the phase the ti
    * - in the descriptor queue, or its descriptor read in flight
      - dropped. No record, not counted.
    * - Load (checks, anchor and query loads), or a tile without a record that has not reported yet
-     - dropped once its loads in flight are back. An anchor load already presented to the memory port is still taken, but the query load after it is not issued. No record, not counted.
+     - dropped once its loads in flight are back. An anchor load whose first burst has been presented to the memory port may be issued in full. No other read of the job is issued, apart from a prefetch in flight (below). No record, not counted.
    * - Execute (linear chaining to alignment)
      - ends at the next operation boundary. An alignment in progress is answered at once and its scratchpad words are released before the next tile's alignment or edit-distance work. No record, not counted.
    * - Writeback issued

@@ -12,10 +12,6 @@ Failing tests
 
    * - test
      - reason
-   * - ``top_fatal_halt_small``, ``top_fatal_halt_large``
-     - after a completion write error the record writes of jobs still held go out (the first about 2,300 cycles after the failed B in the small build), so more is written after the error (interface specification, Errors). A fault of the design. Both rows run in ``make test-long`` and fail there, because a known failure of the runner is a missed target alone and a failed rule of the specification is no target.
-   * - ``top_abort_reads_small``, ``top_abort_reads_large``
-     - an aborted job still issues reads after the ABORT write's B: the tile table read when it was aborted during its image load, the query read after its first anchor burst, and the anchor load after an image load behind a split change (interface specification, Abort of a running job). A fault of the design. Both rows run in ``make test-long`` and fail there, because a known failure of the runner is a missed target alone and a failed rule of the specification is no target.
    * - ``gpf_rates_s1701``, ``gpf_rates_s501``
      - search pace of 9.18 and 9.07 cycles per extract-min on the dense bins of seeds 1701 and 501 against 9 (missed target), at the buffer's read latency of five cycles (9.04 on seed 1701 at four). Traced on that bin, a settled pop with one kept insert takes 8 cycles from its extract to the next (vertex entry, edge word, admission, insert, then the heap's 3-cycle rule after the insert), each further insert 2 more, and a discarded pop 5. This bin discards 36 of 467 pops, fewer than the others, so its pace is set by the settled pops (path finder specification, Search). The 20 sweep seeds of ``gpf_rates`` gave 8.41 to 9.18 at five cycles of latency (``make test-seeds``), and 8.33 to 9.04 at four. The pair results equal the model.
    * - ``perf_lc_repeat_small``
@@ -95,8 +91,6 @@ Weaknesses
 
 Design:
 
-- After a completion write error the block still writes the records of jobs it already holds, because only the completion writer halts and the sequencer, the filter and the write engine run on. This breaks the rule that nothing more is written until reset (interface specification, Errors). ``top_fatal_halt`` fails on it (Failing tests).
-- Reads of an aborted job can still be offered after the abort is accepted: the query read of a tile in Load, requests already taken by the read engine and waiting in its splitter or burst queue, and the tile-table reads of the job's next tiles. The sequencer checks the kill only where it takes the anchor request, and the read engine has no kill input (interface specification, Abort of a running job). ``top_abort_reads`` fails on it (Failing tests).
 - The first anchor of linear chaining issues ``HSL_GLB_RD_LAT`` + 2 cycles after the LC command is taken, because the anchor stream starts its reads then (review finding PB-9). The 3-cycle mode switch is measured to the command.
 - Each path lane keeps its own word store, so a bubble whose paths go to both lanes reads its shared words twice (review finding PF2-2).
 - The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
@@ -134,6 +128,7 @@ Verification:
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
 - Counter 44 is checked only against the sum of the mode switch gaps, counter 45 is exact only while the completion ring never fills, and counters 37 to 39 are held only to the cycle counter, because none of them is visible at a unit port.
 - ``top_random_errors`` checks the row busy, heap and stall counters against bounds only.
+- The ``hsl_dma`` unit testbench ties ``rd_kill`` low and draws no write error on the completion client, because such an error halts the write engine. The dropped tile reads and the write halt are checked at the top level alone (``top_abort_reads``, ``top_fatal_halt``).
 - The item cycles that ``perf_rows`` prints pair each end with the last take on its row, so they are printed as medians and not checked.
 - ``perf_mode`` measures the mode switch with a probe inside ``hsl_seq``, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size, so a design that picks another optimal alignment would differ there.

@@ -228,6 +228,19 @@ Responses are delivered to each client in the order of its requests. Read data l
 
 Fill writes keep port 0 busy at one word per cycle, and ``rd_done_valid`` of a fill request rises in the cycle after the grant of its last write. The write engine reads the record body and header through port 1 back to back, one word per cycle. A read holds a credit from its issue until its word leaves the prefetch FIFO. The FIFO holds ``HSL_GLB_RD_LAT`` + 10 words: four more than the latency cover that loop at one beat per cycle, and six more let the reads run ahead by the longest wait for a bank. A read is issued only with a free credit, and a returning word always finds room.
 
+Aborted reads and the write halt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hsl_cmd`` drives ``cmd_dma_rd_kill[s]`` high from the register write of an ABORT that names the running job in slot s until the job's result is taken. The index is matched on the register write itself, a cycle before ``cmd_seq_abort[s]`` rises, and the read engine registers the kill, so the kill is in force from the edge of the ABORT's B handshake at the latest.
+
+The read engine drops tile reads at its AR port, which every read passes:
+
+- An AR of read client 1 or 2 whose job slot is killed, and that has not yet been presented, is taken off the AR skid without being shown, and its reorder slot is marked. An AR already presented stays until its handshake.
+- A marked slot drains as soon as it reaches the head of the reorder buffer, with zero data and OKAY responses. The tile descriptor queue and the load therefore see every beat, ``rd_last`` and done of their requests in order, and they drop them as they drop the loads of any aborted tile (a descriptor of a killed job leaves the queue unused, and the load waits for its dones and then gives its halves back).
+- Submission reads and prefetches are never dropped. A request can lose its later bursts after its first ones were issued, so the rest of an anchor load is dropped like any other tile read.
+
+The write engine halts on an error B of write client 0, which only the completion writer uses. From the next cycle no AW that has not yet been presented is shown, an AW already presented stays until its handshake, and every burst behind it waits until reset. The beats of a burst enter the W channel only once its AW has been presented, so a held AW leaves no W beat on the port. The completion writer stops in its own halt state, and the held jobs run until their record writes wait on the engine. A submission read error does not halt the engine, so the jobs already held still write their records and completions.
+
 Job and tile flow
 -----------------
 
