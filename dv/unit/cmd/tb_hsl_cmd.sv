@@ -323,6 +323,14 @@ module tb_hsl_cmd #(
 
   hsl_cmd_tb_if vif (.clk(clk));
 
+  // The read kill of a slot must be high whenever its sequencer abort is.
+  logic [2:0] rd_kill;
+  int         kill_misses = 0;
+
+  always @(posedge clk) begin
+    if (vif.rst_n && |(vif.job_abort & ~rd_kill)) kill_misses++;
+  end
+
   hsl_cmd #(
       .ROWS     (ROWS),
       .GLB_ROW_W(GLB_ROW_W)
@@ -370,6 +378,7 @@ module tb_hsl_cmd #(
       .seq_cmd_job_ready     (vif.job_ready),
       .cmd_seq_job_slot      (vif.job_slot),
       .cmd_seq_abort         (vif.job_abort),
+      .cmd_dma_rd_kill       (rd_kill),
       .seq_cmd_tile_valid    (vif.tile_valid),
       .cmd_seq_tile_ready    (vif.tile_ready),
       .seq_cmd_tile          (vif.tile),
@@ -1255,6 +1264,10 @@ module tb_hsl_cmd #(
     test_fatal_write();
 
     errors += sb.errors + axil.errors + rd_agent.errors + seq.errors;
+    if (kill_misses != 0) begin
+      $display("FAIL: %0d cycles with a slot aborted and its read kill low", kill_misses);
+      errors++;
+    end
     if (sb.checked < 90) begin
       $display("FAIL: only %0d completions checked", sb.checked);
       errors++;
