@@ -156,6 +156,7 @@ Formal:
 - ``dma_rd_order`` and ``tbk_merge_order`` are bounded at 12 and 16 cycles, which reach a few bursts, not a full reorder buffer.
 - The proofs check safety only, so a fault that stops delivery is left to the tests' cycle watchdogs.
 - ``dma_rd_order`` covers the two data clients. Done tags and response codes are checked in simulation only.
+- ``dma_rd_order`` and ``cmd_complete_order`` tie the read kill low, so reads dropped after an abort are checked in simulation only (``top_abort_reads``).
 - ``fifo_order`` proves the flop form of ``hsl_fifo``. The RAM form is checked in simulation only.
 - ``heap_count`` sees only the heap's ports, so its subtree counts are asserted in simulation only.
 - ``glb_grant`` does not prove the bounded wait, which follows from ``arb_age_wait``.
