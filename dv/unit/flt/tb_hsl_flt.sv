@@ -6,7 +6,9 @@ module tb_hsl_flt #(
     parameter int GLB_ROW_W = 10,
     parameter int RANDOM_TILES = 16,
     parameter int STRESS = 0,  // 1 holds every neighbour back more often
-    parameter int ALIGN_RATE = 0  // 1 runs only the alignment supply tiles, with ideal neighbours
+    parameter int ALIGN_RATE = 0,  // 1 runs only the alignment supply tiles, with ideal neighbours
+    parameter int EDGE_TILES = 0,  // 1 runs only the tiles at the edges of the query and of bridges
+    parameter int PORT2_RANDOM = 0  // 1 grants 70% of port 2 requests, with random idle data
 );
 
   import hsl_model_pkg::*;
@@ -532,6 +534,152 @@ module tb_hsl_flt #(
   endtask
 
   // ==========================================================================
+  // EDGE TILES
+  // ==========================================================================
+
+  // A line of random vertices with the given lengths and no query or anchors yet.
+  function automatic flt_case edge_line(string name, int lengths[$]);
+    flt_case c = gen.make(name, 1, 10);
+    hsl_bin_graph g = new();
+    hsl_tile t = new();
+    foreach (lengths[v]) begin
+      byte unsigned bases[$];
+      for (int n = 0; n < lengths[v]; n++) bases.push_back(gen.base());
+      void'(g.add_vertex(bases));
+      if (v > 0) g.add_edge(v - 1, v);
+    end
+    t.read_id = $urandom();
+    t.tile_index = c.tile;
+    c.graph = g;
+    c.tile_data = t;
+    c.params.min_score = 0;
+    c.params.gamma = 'h100;
+    c.params.max_gap = 5000;
+    return c;
+  endfunction
+
+  function automatic void copy_bases(flt_case c, int vertex, int first, int last);
+    for (int n = first; n < last; n++)
+    c.tile_data.query.push_back(c.graph.vertices[vertex].bases[n]);
+  endfunction
+
+  function automatic void random_bases(flt_case c, int count);
+    for (int n = 0; n < count; n++) c.tile_data.query.push_back(gen.base());
+  endfunction
+
+  // The model must read each edge tile as it is built: its aligned query range, the chains of
+  // the best graph chain, and the one bridge item with its two sides, or none (bridge_q < 0).
+  function automatic void check_edge(flt_case c, longint query_start, longint query_end,
+                                     int chains, int bridge_q, int bridge_p);
+    int bridges = 0;
+    string where = {c.name, ": the model"};
+    c.compute();
+    if (c.is_unmapped) begin
+      flt_log::error({where, " leaves the tile unmapped"});
+      return;
+    end
+    flt_log::equal(c.rec.query_start, query_start, {where, "'s query start"});
+    flt_log::equal(c.rec.query_end, query_end, {where, "'s query end"});
+    flt_log::equal(c.rec.best_list.size(), chains, {where, "'s chain count"});
+    foreach (c.rec.items[n]) begin
+      if (c.rec.items[n].kind != ITEM_BRIDGE) continue;
+      bridges++;
+      flt_log::equal(c.rec.items[n].q_len, bridge_q, {where, "'s bridge query length"});
+      flt_log::equal(c.rec.items[n].path_seq.size(), bridge_p, {where, "'s bridge path length"});
+    end
+    flt_log::equal(bridges, bridge_q >= 0, {where, "'s bridge items"});
+  endfunction
+
+  // Well-formed tiles whose soft clips or bridge sides are zero. An empty query or an anchor
+  // past the query's end is not among them, because such a tile fails BAD_TILE before the
+  // filter or has no defined outcome.
+  task automatic run_edge_tiles();
+    flt_case edges[$];
+    flt_case c;
+
+    // the generator's fallback seed on a query of its own span
+    c = edge_line("fallback_span", '{12});
+    copy_bases(c, 0, 0, 4);
+    c.tile_data.add_anchor(0, 4, 4, 4);
+    check_edge(c, 0, 4, 1, -1, 0);
+    edges.push_back(c);
+
+    c = edge_line("one_base", '{20});
+    copy_bases(c, 0, 5, 6);
+    c.tile_data.add_anchor(0, 6, 1, 1);
+    check_edge(c, 0, 1, 1, -1, 0);
+    edges.push_back(c);
+
+    // a chain that ends at the query's end, and one that starts at its first base
+    c = edge_line("anchor_at_query_end", '{40});
+    random_bases(c, 12);
+    copy_bases(c, 0, 0, 20);
+    c.tile_data.add_anchor(0, 10, 22, 6);
+    c.tile_data.add_anchor(0, 20, 32, 6);
+    check_edge(c, 16, 32, 1, -1, 0);
+    edges.push_back(c);
+
+    c = edge_line("anchor_at_query_start", '{40});
+    copy_bases(c, 0, 10, 30);
+    random_bases(c, 9);
+    c.tile_data.add_anchor(0, 16, 6, 6);
+    c.tile_data.add_anchor(0, 26, 16, 6);
+    check_edge(c, 0, 16, 1, -1, 0);
+    edges.push_back(c);
+
+    // bridges across one edge with both sides empty, with query bases only, with path bases only
+    c = edge_line("empty_bridge", '{20, 20});
+    copy_bases(c, 0, 0, 20);
+    copy_bases(c, 1, 0, 20);
+    c.tile_data.add_anchor(0, 14, 14, 6);
+    c.tile_data.add_anchor(0, 20, 20, 6);
+    c.tile_data.add_anchor(1, 6, 26, 6);
+    c.tile_data.add_anchor(1, 14, 34, 6);
+    check_edge(c, 8, 34, 2, -1, 0);
+    edges.push_back(c);
+
+    c = edge_line("query_gap_bridge", '{20, 20});
+    copy_bases(c, 0, 0, 20);
+    random_bases(c, 5);
+    copy_bases(c, 1, 0, 20);
+    c.tile_data.add_anchor(0, 14, 14, 6);
+    c.tile_data.add_anchor(0, 20, 20, 6);
+    c.tile_data.add_anchor(1, 6, 31, 6);
+    c.tile_data.add_anchor(1, 14, 39, 6);
+    check_edge(c, 8, 39, 2, 5, 0);
+    edges.push_back(c);
+
+    c = edge_line("path_gap_bridge", '{20, 20});
+    copy_bases(c, 0, 0, 15);
+    copy_bases(c, 1, 0, 20);
+    c.tile_data.add_anchor(0, 9, 9, 6);
+    c.tile_data.add_anchor(0, 15, 15, 6);
+    c.tile_data.add_anchor(1, 6, 21, 6);
+    c.tile_data.add_anchor(1, 14, 29, 6);
+    check_edge(c, 3, 29, 2, 0, 5);
+    edges.push_back(c);
+
+    // each tile twice, the second time behind neighbours that hold back more
+    foreach (edges[n]) run_tile(edges[n]);
+    item_ready_pct = 40;
+    tile_ready_pct = 30;
+    buffer.gnt_pct = 35;
+    tbk.runs.pct = 40;
+    dma.ready_pct = 30;
+    foreach (edges[n]) begin
+      flt_case again = edge_line({edges[n].name, "_again"}, '{1});
+      again.graph = edges[n].graph;
+      again.tile_data.query = edges[n].tile_data.query;
+      again.tile_data.anchors = edges[n].tile_data.anchors;
+      again.params = edges[n].params;
+      again.compute();
+      run_tile(again);
+    end
+    drain();
+    flt_log::equal(tiles_checked, 2 * edges.size(), "tile results");
+  endtask
+
+  // ==========================================================================
   // TILE RESULTS AND RECORDS
   // ==========================================================================
 
@@ -851,6 +999,10 @@ module tb_hsl_flt #(
     edit_port = new();
     edit_port.buffer = buffer;
     edit_port.gnt_pct = 100;
+    if (PORT2_RANDOM) begin
+      edit_port.gnt_pct = 70;
+      edit_port.noisy_idle = 1;
+    end
 
     item_ready_pct = STRESS ? 40 : 80;
     tile_ready_pct = STRESS ? 30 : 70;
@@ -878,6 +1030,15 @@ module tb_hsl_flt #(
 
     if (ALIGN_RATE) begin
       run_align_rate();
+      $display("tb_hsl_flt: %0d tiles, %0d checks, %0d cycles", tiles_checked, flt_log::checks,
+               env.cycle);
+      if (flt_log::errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", flt_log::errors);
+      $finish;
+    end
+
+    if (EDGE_TILES) begin
+      run_edge_tiles();
       $display("tb_hsl_flt: %0d tiles, %0d checks, %0d cycles", tiles_checked, flt_log::checks,
                env.cycle);
       if (flt_log::errors == 0) $display("PASS");

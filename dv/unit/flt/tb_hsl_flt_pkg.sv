@@ -284,6 +284,30 @@ package tb_hsl_flt_pkg;
       return addr >= ir_base() && addr < ir_base() + ir_words;
     endfunction
 
+    // A tile outside the anchor rules of the algorithm specification has no defined record, so a
+    // generator slip shows here and not as a wrong record. The vertex that an order case writes
+    // over one anchor is left out, because it breaks the order on purpose.
+    function string tile_problem();
+      if (tile_data.query.size() == 0) return "empty query";
+      if (tile_data.anchors.size() == 0 || tile_data.anchors.size() > HSL_MAX_ANCHORS)
+        return $sformatf("%0d anchors", tile_data.anchors.size());
+      foreach (tile_data.anchors[i]) begin
+        hsl_anchor anchor = tile_data.anchors[i];
+        if (anchor.vertex < 0 || anchor.vertex >= graph.vertices.size())
+          return $sformatf("anchor %0d on vertex %0d of %0d", i, anchor.vertex,
+                           graph.vertices.size());
+        if (anchor.span < 1 || anchor.r_end < anchor.span ||
+            anchor.r_end > graph.length(anchor.vertex) || anchor.q_end < anchor.span ||
+            anchor.q_end > tile_data.query.size())
+          return {
+            $sformatf("anchor %0d outside its vertex of %0d or the query of %0d bases", i,
+                      graph.length(anchor.vertex), tile_data.query.size()),
+            $sformatf(" (r_end %0d, q_end %0d, span %0d)", anchor.r_end, anchor.q_end, anchor.span)
+          };
+      end
+      return "";
+    endfunction
+
     function bit header_only();
       return status_in != 0;
     endfunction
@@ -798,6 +822,8 @@ package tb_hsl_flt_pkg;
     // Anchors into the anchor half and the bin header and vertex table into the topology half.
     function void load(flt_case c);
       bit [255:0] header = noise();
+      string problem = c.tile_problem();
+      if (problem != "") flt_log::error({c.name, ": ill-formed tile, ", problem});
       foreach (c.tile_data.anchors[i]) begin
         hsl_anchor anchor = c.tile_data.anchors[i];
         int addr = c.anchor_base() + i / 2;
@@ -849,6 +875,7 @@ package tb_hsl_flt_pkg;
   class flt_read_port;
     flt_buffer buffer;
     int gnt_pct = 100;
+    bit noisy_idle;  // random data while no read returns
     bit [256:0] returns[$];
     bit rvalid;
     bit [255:0] rdata;
@@ -861,7 +888,7 @@ package tb_hsl_flt_pkg;
       bit [256:0] returning = '0;
       if (returns.size() >= HSL_GLB_RD_LAT) returning = returns.pop_front();
       rvalid = returning[256];
-      rdata  = rvalid ? returning[255:0] : '1;
+      rdata  = rvalid ? returning[255:0] : noisy_idle ? buffer.noise() : '1;
     endfunction
 
     // A port that grants every request draws no random number and its idle data is fixed, so
