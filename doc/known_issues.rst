@@ -129,7 +129,7 @@ Timing and layout:
 Verification:
 
 - ``make test-long`` was started on the final RTL and stopped after 3 of its 51 rows (``top_prefetch_large``, ``perf_mode_large`` and ``top_abort_large``, which passed) to give CI the machine. Of the large build's other top-level rows only ``top_smoke_large`` ran on the final RTL, and ``top_ir_one_bank_large``, ``top_kpaths_large`` and the four review tests of the large build ran on the RTL of one change each before the merge.
-- ``flt_vl`` once failed with a CIGAR run of length -2 on a tile of the kind ``line``, while its port 2 model drew random numbers in every cycle and so gave that row other tiles. That is the kind whose empty query and fallback anchor past the query's end made the testbench fault of seed 37, which the generator no longer draws, but the failing stream was not run again to show it.
+- Nothing in the design checks that an anchor is well-formed (algorithm specification, Anchors and tiles), which software must ensure. An anchor past the end of its query reaches the filter, and the record's trailing soft clip is then the query length less the anchor's ``q_end`` modulo 2^28, with status OK. A query of 2 bases with an anchor at ``q_end`` 4 gave a clip of 268,435,454 in the filter's unit test. The filter's unit testbenches draw only well-formed tiles and fail any other tile when it is loaded.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
 - Counter 44 is checked only against the sum of the mode switch gaps, counter 45 is exact only while the completion ring never fills, and counters 37 to 39 are held only to the cycle counter, because none of them is visible at a unit port.
