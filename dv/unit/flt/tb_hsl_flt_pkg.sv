@@ -285,23 +285,22 @@ package tb_hsl_flt_pkg;
     endfunction
 
     // A tile outside the anchor rules of the algorithm specification has no defined record, so a
-    // generator slip shows here and not as a wrong record. The vertex that an order case writes
-    // over one anchor is left out, because it breaks the order on purpose.
+    // generator slip shows here and not as a wrong record. An order case is checked with the
+    // vertex that it writes over one anchor.
     function string tile_problem();
       if (tile_data.query.size() == 0) return "empty query";
       if (tile_data.anchors.size() == 0 || tile_data.anchors.size() > HSL_MAX_ANCHORS)
         return $sformatf("%0d anchors", tile_data.anchors.size());
       foreach (tile_data.anchors[i]) begin
         hsl_anchor anchor = tile_data.anchors[i];
-        if (anchor.vertex < 0 || anchor.vertex >= graph.vertices.size())
-          return $sformatf("anchor %0d on vertex %0d of %0d", i, anchor.vertex,
-                           graph.vertices.size());
-        if (anchor.span < 1 || anchor.r_end < anchor.span ||
-            anchor.r_end > graph.length(anchor.vertex) || anchor.q_end < anchor.span ||
-            anchor.q_end > tile_data.query.size())
+        int vertex = (i == order_anchor) ? order_vertex : anchor.vertex;
+        if (vertex < 0 || vertex >= graph.vertices.size())
+          return $sformatf("anchor %0d on vertex %0d of %0d", i, vertex, graph.vertices.size());
+        if (anchor.span < 1 || anchor.r_end < anchor.span || anchor.r_end > graph.length(vertex) ||
+            anchor.q_end < anchor.span || anchor.q_end > tile_data.query.size())
           return {
             $sformatf("anchor %0d outside its vertex of %0d or the query of %0d bases", i,
-                      graph.length(anchor.vertex), tile_data.query.size()),
+                      graph.length(vertex), tile_data.query.size()),
             $sformatf(" (r_end %0d, q_end %0d, span %0d)", anchor.r_end, anchor.q_end, anchor.span)
           };
       end
@@ -390,10 +389,12 @@ package tb_hsl_flt_pkg;
     // vertex and kind 2 the q_end on a shared vertex and r_end. Kind 3 shares
     // the vertex with a rising r_end, which keeps the order. The filter sees
     // the vertex only in the anchor result, so every other result stays.
+    // The moved anchor must still fit its new vertex, or the tile would have no defined outcome.
     function bit edit_order(int kind, bit across);
       for (int i = (across ? 1 : 0); i + 1 < tile_data.anchors.size(); i += 2) begin
         hsl_anchor a = tile_data.anchors[i];
         hsl_anchor b = tile_data.anchors[i+1];
+        int vertex = (kind == 0) ? a.vertex - 1 : a.vertex;
         bit found;
         case (kind)
           0: found = (a.vertex > 0);
@@ -401,9 +402,9 @@ package tb_hsl_flt_pkg;
           2: found = (b.vertex > a.vertex) && (b.r_end == a.r_end) && (b.q_end < a.q_end);
           default: found = (b.vertex > a.vertex) && (b.r_end > a.r_end);
         endcase
-        if (found) begin
+        if (found && b.r_end <= graph.length(vertex)) begin
           order_anchor = i + 1;
-          order_vertex = (kind == 0) ? a.vertex - 1 : a.vertex;
+          order_vertex = vertex;
           bad_order = (kind != 3);
           return 1;
         end
