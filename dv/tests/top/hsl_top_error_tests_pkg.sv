@@ -1141,15 +1141,34 @@ package hsl_top_error_tests_pkg;
                         where, late, job.tag, abort_b, first));
     endfunction
 
+    // Aborts the job once a read in [lo, hi) is offered and collects the jobs.
+    // The first burst of the range (or the last, with last set) must come back
+    // after the ABORT's B, so that the abort met the phase it was meant for.
+    task abort_at_offer(hsl_tb_env env, hsl_tb_job job, hsl_tb_job jobs[$], longint lo,
+                        longint hi, longint collect_cycles, bit last, int cover_phase,
+                        string where, output longint abort_b);
+      longint back;
+      bit seen;
+      wait_offer(env, lo, hi, seen);
+      hsl_tb_log::check(seen, $sformatf("%s: no read of %h to %h seen", where, lo, hi));
+      hsl_tb_cover_points::phase = cover_phase;
+      abort_job(env, job, where, abort_b);
+      env.collect(jobs, where, collect_cycles);
+      back = read_back(env, lo, hi, last);
+      hsl_tb_log::check(back > abort_b, $sformatf(
+                        "%s: %s burst of %h to %h back at cycle %0d, before the ABORT's B",
+                        where, last ? "last" : "first", lo, hi, back));
+      check_reads(env, job, abort_b, where);
+    endtask
+
     task body(hsl_tb_env env);
       hsl_tb_job first;
       hsl_tb_job running;
       hsl_tb_job loading;
+      hsl_tb_job changed;
       hsl_tb_job after;
       longint abort_b;
-      longint back;
       string where;
-      bit seen;
       env.setup(2'b00);
       env.slave.fixed_latency(LATENCY);
       env.monitor.log_reads = 1;
@@ -1158,49 +1177,30 @@ package hsl_top_error_tests_pkg;
       where = {name, " (image load)"};
       first = line_job(env, 2);
       env.submit('{first});
-      wait_offer(env, first.bin_address, first.bin_address + first.bin_size, seen);
-      hsl_tb_log::check(seen, {where, ": no image read seen"});
-      abort_job(env, first, where, abort_b);
-      env.collect('{first}, where, 400_000);
-      back = read_back(env, first.bin_address, first.bin_address + first.bin_size, 1);
-      hsl_tb_log::check(back > abort_b, $sformatf(
-                        "%s: image back at cycle %0d, before the ABORT's B", where, back));
-      check_reads(env, first, abort_b, where);
+      abort_at_offer(env, first, '{first}, first.bin_address, first.bin_address + first.bin_size,
+                     400_000, 1, hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
 
       // an anchor load of a job whose new image was prefetched behind a running job
       where = {name, " (anchor load)"};
       running = line_job(env, 1, first);
       loading = line_job(env, 2);
       env.submit('{running, loading});
-      wait_offer(env, loading.anchor_address[0], loading.anchor_address[0] + 16 *
-                 loading.tiles[0].anchors.size(), seen);
-      hsl_tb_log::check(seen, {where, ": no anchor read seen"});
-      hsl_tb_cover_points::phase = PHASE_LOAD;
-      abort_job(env, loading, where, abort_b);
-      env.collect('{running, loading}, where, 600_000);
-      back = read_back(env, loading.anchor_address[0], loading.anchor_address[0] + 16 *
-                       loading.tiles[0].anchors.size(), 0);
-      hsl_tb_log::check(back > abort_b, $sformatf(
-                        "%s: first anchors back at cycle %0d, before the ABORT's B", where, back));
-      check_reads(env, loading, abort_b, where);
+      abort_at_offer(env, loading, '{running, loading}, loading.anchor_address[0],
+                     loading.anchor_address[0] + 16 * loading.tiles[0].anchors.size(), 600_000, 0,
+                     PHASE_LOAD, where, abort_b);
 
       // a job of another split, whose image loads after the running job's records
       where = {name, " (split change)"};
       running = line_job(env, 1, first);
-      loading = line_job(env, 2);
-      set_split(loading, 2, 8, 2, 4);
-      env.submit('{running, loading});
-      wait_offer(env, loading.bin_address, loading.bin_address + loading.bin_size, seen);
-      hsl_tb_log::check(seen, {where, ": no image read seen"});
-      abort_job(env, loading, where, abort_b);
-      env.collect('{running, loading}, where, 600_000);
-      back = read_back(env, loading.bin_address, loading.bin_address + loading.bin_size, 1);
-      hsl_tb_log::check(back > abort_b, $sformatf(
-                        "%s: image back at cycle %0d, before the ABORT's B", where, back));
-      check_reads(env, loading, abort_b, where);
+      changed = line_job(env, 2);
+      set_split(changed, 2, 8, 2, 4);
+      env.submit('{running, changed});
+      abort_at_offer(env, changed, '{running, changed}, changed.bin_address,
+                     changed.bin_address + changed.bin_size, 600_000, 1,
+                     hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
 
       // the same image once more, which loads again and runs
-      after = line_job(env, 1, loading);
+      after = line_job(env, 1, changed);
       env.submit('{after});
       env.collect('{after}, {name, " (after)"}, 400_000);
     endtask
@@ -1302,47 +1302,53 @@ package hsl_top_error_tests_pkg;
       watchdog_cycles = 1_500_000;
     endfunction
 
-    task halt_case(hsl_tb_env env, bit [1:0] resp, string where);
-      hsl_tb_job jobs[$];
-      hsl_tb_write_event failed;
-      longint start;
+    // Five jobs on one bin, one tile each except the fourth.
+    function void bin_jobs(hsl_tb_env env, int fourth_tiles, ref hsl_tb_job jobs[$]);
+      jobs.delete();
+      jobs.push_back(random_job(env, 1, 200, 400));
+      roomy_split(env, jobs[0]);
+      jobs[0].place(env.mem, env.alloc, env.monitor);
+      for (int n = 1; n < JOBS; n++)
+      jobs.push_back(same_image_job(env, jobs[0], (n == 3) ? fourth_tiles : 1, 200, 400));
+    endfunction
+
+    task wait_failed_b(hsl_tb_env env, int entry, bit [1:0] resp, string where,
+                       output hsl_tb_write_event failed);
+      longint address = env.cq_base + 32 * entry;
+      longint start = env.ctrl.cycle;
+      failed = null;
+      while (failed == null && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        foreach (env.monitor.write_events[n])
+        if (env.monitor.write_events[n].address == address
+            && env.monitor.write_events[n].b_cycle >= 0)
+          failed = env.monitor.write_events[n];
+      end
+      hsl_tb_log::check(failed != null, $sformatf("%s: no B for completion entry %0d", where,
+                                                  entry));
+      if (failed == null) return;
+      hsl_tb_log::equal(failed.resp, resp, $sformatf("%s: response of completion entry %0d",
+                                                     where, entry));
+      $display("%s: completion entry %0d AW at cycle %0d, failed B at cycle %0d", where, entry,
+               failed.aw_cycle, failed.b_cycle);
+    endtask
+
+    // From the failed B: the fatal state, irq held, and no AW of any kind
+    // offered, including one still waiting at the end.
+    task watch_halt(hsl_tb_env env, hsl_tb_write_event failed, int cq_tail, int sq_head,
+                    string where);
       longint last_read;
       longint irq_low = 0;
       bit [31:0] data = 0;
       int late = 0;
       string first = "";
 
-      // five one-tile jobs on one bin, on rings of eight entries
-      env.setup(2'b11, 3, 3);
-      env.slave.add_error(env.cq_base, env.cq_base + 32, resp, 0, 1);
-      jobs.push_back(random_job(env, 1, 200, 400));
-      roomy_split(env, jobs[0]);
-      jobs[0].place(env.mem, env.alloc, env.monitor);
-      for (int n = 1; n < JOBS; n++) jobs.push_back(same_image_job(env, jobs[0], 1, 200, 400));
-      env.submit(jobs);
-
-      // the B of completion entry 0
-      start = env.ctrl.cycle;
-      while (failed == null && env.ctrl.cycle - start < 600_000) begin
-        @(posedge env.ctrl.clk);
-        foreach (env.monitor.write_events[n])
-        if (env.monitor.write_events[n].address == env.cq_base
-            && env.monitor.write_events[n].b_cycle >= 0)
-          failed = env.monitor.write_events[n];
-      end
-      hsl_tb_log::check(failed != null, {where, ": no B for completion entry 0"});
-      if (failed == null) return;
-      hsl_tb_log::equal(failed.resp, resp, {where, ": response of completion entry 0"});
-      $display("%s: completion entry 0 AW at cycle %0d, failed B at cycle %0d", where,
-               failed.aw_cycle, failed.b_cycle);
-
-      // fatal state, then irq held through the watch
       for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed completion B"});
       env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
       env.regs.read_ok(REG_IRQ_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
-      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL at the entry whose write failed");
+      env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the entry whose write failed");
       last_read = env.monitor.cycle;
       while (env.monitor.cycle < failed.b_cycle + WATCH_CYCLES
              || (env.monitor.cycle < last_read + QUIET_CYCLES
@@ -1353,7 +1359,6 @@ package hsl_top_error_tests_pkg;
       end
       hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
 
-      // no AW of any kind offered after the failed B, including one still waiting
       foreach (env.monitor.write_events[n]) begin
         hsl_tb_write_event entry = env.monitor.write_events[n];
         if (entry.offer_cycle <= failed.b_cycle) continue;
@@ -1382,9 +1387,22 @@ package hsl_top_error_tests_pkg;
                         "%s: STATUS %h at the end of the watch, FATAL and BUSY expected", where, data));
       env.regs.read_ok(REG_IRQ_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not held"});
-      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL at the end of the watch");
-      env.regs.expect_reg(REG_SQ_HEAD, 3, "SQ_HEAD with three slots held");
+      env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the end of the watch");
+      env.regs.expect_reg(REG_SQ_HEAD, sq_head, "SQ_HEAD with three slots held");
       hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+    endtask
+
+    // Completion entry 0 fails with three jobs held on rings of eight entries.
+    task halt_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      hsl_tb_write_event failed;
+      env.setup(2'b11, 3, 3);
+      env.slave.add_error(env.cq_base, env.cq_base + 32, resp, 0, 1);
+      bin_jobs(env, 1, jobs);
+      env.submit(jobs);
+      wait_failed_b(env, 0, resp, where, failed);
+      if (failed == null) return;
+      watch_halt(env, failed, 0, 3, where);
     endtask
 
     task restart(hsl_tb_env env);
