@@ -1032,9 +1032,10 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
-  // Reads of an aborted job after the abort is accepted: the ABORT write's B
-  // and three moments of the job (an anchor load of its first tile, its image
-  // loaded behind a job of another split, and its image loaded on an idle block).
+  // Reads of an aborted job after the abort is accepted, taken as the ABORT
+  // write's B. The job is aborted while its image loads (on an idle block, behind
+  // a job of another split, and as a prefetch behind a running job) and while an
+  // anchor load of its first tile or of a later tile is outstanding.
   class top_abort_reads extends hsl_tb_test;
     localparam int IMAGE_UNITS = 120;
     localparam int LATENCY = 200;
@@ -1075,12 +1076,13 @@ package hsl_top_error_tests_pkg;
       end
     endtask
 
-    task abort_job(hsl_tb_env env, hsl_tb_job job, string where, output longint abort_b);
+    task abort_job(hsl_tb_env env, hsl_tb_job job, string where, bit before_start,
+                   output longint abort_b);
       abort(env, job.sq_index);
       env.wait_cycles(1);
       abort_b = env.monitor.register_b(REG_ABORT);
       $display("%s: ABORT of job %0d, its B at cycle %0d", where, job.tag, abort_b);
-      job.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+      job.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, before_start);
     endtask
 
     // Cycle of the last beat of the first or of the last read burst that starts in a range.
@@ -1141,18 +1143,43 @@ package hsl_top_error_tests_pkg;
                         where, late, job.tag, abort_b, first));
     endfunction
 
+    // Reads of the job's tile table, anchors and query offered after a cycle.
+    function int reads_after(hsl_tb_env env, hsl_tb_job job, longint cycle);
+      int count = 0;
+      foreach (env.monitor.read_events[n]) begin
+        hsl_tb_read_event entry = env.monitor.read_events[n];
+        if (entry.offer_cycle <= cycle) continue;
+        if (entry.address >= job.tile_table_address
+            && entry.address < job.tile_table_address + 32 * job.tiles.size())
+          count++;
+        else if (in_job_loads(job, entry.address)) count++;
+      end
+      return count;
+    endfunction
+
+    // Bytes of the job's image read in bursts offered after a cycle.
+    function longint image_bytes_after(hsl_tb_env env, hsl_tb_job job, longint cycle);
+      longint bytes = 0;
+      foreach (env.monitor.read_events[n])
+      if (env.monitor.read_events[n].offer_cycle > cycle
+          && env.monitor.read_events[n].address >= job.bin_address
+          && env.monitor.read_events[n].address < job.bin_address + job.bin_size)
+        bytes += 32 * env.monitor.read_events[n].beats;
+      return bytes;
+    endfunction
+
     // Aborts the job once a read in [lo, hi) is offered and collects the jobs.
     // The first burst of the range (or the last, with last set) must come back
     // after the ABORT's B, so that the abort met the phase it was meant for.
     task abort_at_offer(hsl_tb_env env, hsl_tb_job job, hsl_tb_job jobs[$], longint lo,
                         longint hi, longint collect_cycles, bit last, int cover_phase,
-                        string where, output longint abort_b);
+                        string where, output longint abort_b, input bit before_start = 1);
       longint back;
       bit seen;
       wait_offer(env, lo, hi, seen);
       hsl_tb_log::check(seen, $sformatf("%s: no read of %h to %h seen", where, lo, hi));
       hsl_tb_cover_points::phase = cover_phase;
-      abort_job(env, job, where, abort_b);
+      abort_job(env, job, where, before_start, abort_b);
       env.collect(jobs, where, collect_cycles);
       back = read_back(env, lo, hi, last);
       hsl_tb_log::check(back > abort_b, $sformatf(
@@ -1168,6 +1195,7 @@ package hsl_top_error_tests_pkg;
       hsl_tb_job changed;
       hsl_tb_job after;
       longint abort_b;
+      longint mark;
       string where;
       env.setup(2'b00);
       env.slave.fixed_latency(LATENCY);
@@ -1199,7 +1227,37 @@ package hsl_top_error_tests_pkg;
                      changed.bin_address + changed.bin_size, 600_000, 1,
                      hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
 
-      // the same image once more, which loads again and runs
+      // the prefetch of a new image while a job of three tiles loads on
+      where = {name, " (prefetch)"};
+      running = line_job(env, 3, first);
+      loading = line_job(env, 2);
+      env.submit('{running, loading});
+      abort_at_offer(env, loading, '{running, loading}, loading.bin_address,
+                     loading.bin_address + loading.bin_size, 600_000, 1,
+                     hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
+      hsl_tb_log::check(reads_after(env, running, abort_b) > 0, $sformatf(
+                        "%s: no read of running job %0d after the ABORT's B at cycle %0d", where,
+                        running.tag, abort_b));
+
+      // tile 1 of three in Load, with a job behind it on the image whose prefetch
+      // was aborted, which must load again. Tile 0 may have written its record
+      // by then, which the scoreboard takes.
+      where = {name, " (later tile)"};
+      running = line_job(env, 3, first);
+      after = line_job(env, 1, loading);
+      mark = env.monitor.cycle;
+      env.submit('{running, after});
+      abort_at_offer(env, running, '{running, after}, running.anchor_address[1],
+                     running.anchor_address[1] + 16 * running.tiles[1].anchors.size(), 600_000, 0,
+                     PHASE_LOAD, where, abort_b, 0);
+      hsl_tb_log::check(reads_after(env, after, abort_b) > 0, $sformatf(
+                        "%s: no read of job %0d after the ABORT's B at cycle %0d", where,
+                        after.tag, abort_b));
+      hsl_tb_log::check(image_bytes_after(env, loading, mark) >= loading.bin_size, $sformatf(
+                        "%s: %0d bytes of the aborted prefetch's image read again, %0d expected",
+                        where, image_bytes_after(env, loading, mark), loading.bin_size));
+
+      // the image of the split change once more, which loads again and runs
       after = line_job(env, 1, changed);
       env.submit('{after});
       env.collect('{after}, {name, " (after)"}, 400_000);
