@@ -118,7 +118,7 @@ Directed tests
    * - ``top_fatal``
      - error on a submission ring read with a job already held, and on a completion write after a reset: FATAL code, IRQ_STATUS.FATAL not cleared by writing, ``irq`` held, no load or completion write afterwards
    * - ``top_fatal_halt``
-     - rings of eight entries, both interrupts enabled, and five one-tile jobs on one bin submitted together. The memory answers the B of completion entry 0 with SLVERR, and after a reset with DECERR. From that B on (interface specification, Errors) FATAL must read 2, STATUS.FATAL and IRQ_STATUS.FATAL must be set, CQ_TAIL must stay 0, SQ_HEAD 3 and STATUS.BUSY set, ``irq`` must stay high, and no AW of any kind may be offered (``awvalid`` first high after the B cycle). The watch lasts 20,000 cycles from the B and at least 5,000 cycles past the last AR, at most 100,000. After a further reset a normal job must give a record and completion equal to the model, and ``irq`` must rise after its completion B.
+     - rings of eight entries, both interrupts enabled, and five one-tile jobs on one bin submitted together. The memory answers the B of completion entry 0 with SLVERR, and after a reset with DECERR. From that B on (interface specification, Errors) FATAL must read 2, STATUS must read FATAL and BUSY without CQ_FULL, IRQ_STATUS.FATAL must be set, CQ_TAIL must stay 0 and SQ_HEAD 3, ``irq`` must stay high, and no AW of any kind may be offered (``awvalid`` first high after the B cycle). The watch lasts 20,000 cycles from the B and at least 5,000 cycles past the last AR, at most 100,000. After a reset the five jobs run again, the fourth with three tiles, on a completion ring of two entries. Entry 0 must equal the model, and ``irq`` must fall once IRQ_STATUS.COMPLETION is cleared. The host keeps the ring full until the fourth job issues its first record write, then writes CQ_HEAD, and the memory answers the B of entry 1 with SLVERR. The fourth job must still have a record header to write at that B, and the same watch follows with CQ_TAIL at 1 and SQ_HEAD at 4. After a further reset the read of submission entry 2 gets DECERR while jobs 0 and 1 are held. FATAL must read 1, and both held jobs must write records and completions equal to the model. Once IRQ_STATUS.COMPLETION is cleared, IRQ_STATUS must read FATAL alone and ``irq`` must stay high for 5,000 cycles. STATUS must then read FATAL alone, SQ_HEAD and CQ_TAIL 2, exactly three submission entries must have been read and two completion entries written, and no anchor, query or record of the later jobs may be read or written. After a last reset a normal job must give a record and completion equal to the model, and ``irq`` must rise after its completion B.
    * - ``top_abort_reads``
      - memory latency of 200 cycles on every request and jobs of line tiles with 48 anchors (anchor loads of three or four bursts). A job is aborted when its image load is first offered on an idle block, a job on a new 120-unit image prefetched behind a running job is aborted when its first anchor burst is offered, and a job whose split differs from the running job's is aborted when its image load is first offered. Then a job on a new image is aborted when its prefetch is first offered behind a running job of three tiles, which must still have reads offered after the abort. Last, a job of three tiles is aborted when the anchor load of its tile 1 is first offered, with a job behind it on the image whose prefetch was aborted, which must load it again. That job's tile 0 may have written its record, which must then equal the model and be counted. Every other aborted job must complete ABORTED with 0 tiles and an untouched record slot, every other record must equal the model, and a last job on the image of the split change must run. We take the abort as accepted by the B handshake of the ABORT write, because the specification names no earlier point at the ports. No AR of the aborted job's tile table, anchors or query may be offered after that cycle, except further bursts of an anchor load whose first burst was offered by then (interface specification, Abort of a running job and Ordering rules). Image reads may go on, because a prefetch in flight completes. The test fails unless the image, or the first anchor burst, was still outstanding at the B, so that the abort met the phase it was meant for.
    * - ``top_bin_format``

@@ -10,6 +10,7 @@ package hsl_top_error_tests_pkg;
   localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
   localparam bit [11:0] REG_FATAL = 12'h018;
   localparam bit [11:0] REG_SQ_HEAD = 12'h030;
+  localparam bit [11:0] REG_CQ_HEAD = 12'h04C;
   localparam bit [11:0] REG_CQ_TAIL = 12'h050;
   localparam bit [11:0] REG_ABORT = 12'h060;
   localparam bit [11:0] REG_ABORT_STATUS = 12'h064;
@@ -1346,9 +1347,11 @@ package hsl_top_error_tests_pkg;
     endfunction
   endclass
 
-  // An error response on the B of the first completion entry while later jobs
-  // are held: nothing more is written and the slots stay held until reset. Each
-  // response code in turn, then a normal job after the last reset.
+  // Error responses that cannot be charged to a job. On the B of a completion
+  // entry (entry 0 with each response code, and entry 1 while a later job is
+  // writing its records) nothing more may be written and the slots stay held
+  // until reset. On a submission ring read the jobs already held still complete.
+  // A normal job runs after the last reset.
   class top_fatal_halt extends hsl_tb_test;
     localparam int JOBS = 5;
     localparam longint WATCH_CYCLES = 20_000;  // from the failed B
@@ -1438,11 +1441,12 @@ package hsl_top_error_tests_pkg;
                         where, late, failed.b_cycle, first));
       $display("%s: watched to cycle %0d", where, env.monitor.cycle);
 
-      // the fatal state holds, with the failed job's slot still taken
+      // the failed job's slot is still taken and the ring is not full
       env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
       env.regs.read_ok(REG_STATUS, data);
-      hsl_tb_log::check(data[1:0] == 2'b11, $sformatf(
-                        "%s: STATUS %h at the end of the watch, FATAL and BUSY expected", where, data));
+      hsl_tb_log::check(data[2:0] == 3'b011, $sformatf(
+                        "%s: STATUS %h at the end of the watch, FATAL and BUSY alone expected",
+                        where, data));
       env.regs.read_ok(REG_IRQ_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not held"});
       env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the end of the watch");
@@ -1463,6 +1467,122 @@ package hsl_top_error_tests_pkg;
       watch_halt(env, failed, 0, 3, where);
     endtask
 
+    // Completion entry 1 fails on a ring of two entries. The host keeps the
+    // ring full after entry 0 until the fourth job, of three tiles, has issued
+    // a record write, and then frees it, so that the failed B falls while that
+    // job still has records to write.
+    task later_entry_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      hsl_tb_job writing;
+      hsl_tb_write_event failed;
+      hsl_tb_completion entry = new();
+      bit [31:0] tail = 0;
+      longint start;
+      int issued = 0;
+      bit seen = 0;
+
+      env.setup(2'b11, 3, 1);
+      env.slave.add_error(env.cq_base + 32, env.cq_base + 64, resp, 0, 1);
+      bin_jobs(env, 3, jobs);
+      writing = jobs[3];
+      env.submit(jobs);
+
+      // entry 0 as the model gives it, with its completion bit cleared
+      start = env.ctrl.cycle;
+      while (!seen && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        entry.bits = env.mem.read_word(env.cq_base);
+        seen = entry.phase() == env.host.phase;
+      end
+      hsl_tb_log::check(seen, {where, ": completion entry 0 not written"});
+      env.scoreboard.check_job(jobs[0], seen ? entry : null, env.host.phase, where);
+      env.host.advance_head();
+      env.check_order(jobs[0], where);
+      for (int n = 0; n < 1000 && tail[11:0] != 1; n++) env.regs.read_ok(REG_CQ_TAIL, tail);
+      hsl_tb_log::equal(tail[11:0], 1, {where, ": CQ_TAIL after entry 0"});
+      env.regs.write_ok(REG_IRQ_STATUS, 32'h1);
+      env.wait_cycles(2);
+      hsl_tb_log::equal(env.axil.irq, 0, {where, ": irq after IRQ_STATUS.COMPLETION is cleared"});
+
+      // free the ring at the fourth job's first record write
+      seen = 0;
+      start = env.ctrl.cycle;
+      while (!seen && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        seen = env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1
+            && in_job_records(writing, env.axi.awaddr);
+      end
+      hsl_tb_log::check(seen, {where, ": no record write of the fourth job"});
+      env.regs.write_ok(REG_CQ_HEAD, env.host.cq_head);
+
+      wait_failed_b(env, 1, resp, where, failed);
+      if (failed == null) return;
+      foreach (writing.tiles[t])
+      foreach (env.monitor.write_events[n])
+      if (env.monitor.write_events[n].aw_cycle < failed.b_cycle
+          && env.monitor.write_events[n].address == writing.record_address[t])
+        issued++;
+      $display("%s: %0d of %0d record headers of job %0d issued before the failed B", where,
+               issued, writing.tiles.size(), writing.tag);
+      hsl_tb_log::check(issued < writing.tiles.size(), $sformatf(
+                        "%s: every record of job %0d written before the failed B", where,
+                        writing.tag));
+      watch_halt(env, failed, 1, 4, where);
+    endtask
+
+    // Submission entry 2 fails with jobs 0 and 1 held. Both complete as the
+    // model gives them, no further entry is read, and nothing else is loaded
+    // or written.
+    task submission_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      bit [31:0] data = 0;
+      bit [31:0] tail = 0;
+      longint irq_low = 0;
+      longint bad;
+      env.check_traffic = 0;
+      env.setup(2'b11, 3, 3);
+      env.slave.add_error(env.sq_base + 128, env.sq_base + 192, resp, 1, 0);
+      bin_jobs(env, 1, jobs);
+      env.submit(jobs);
+
+      for (int n = 0; n < 20_000 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed read"});
+      env.regs.expect_reg(REG_FATAL, 1, "FATAL code after a submission read error");
+      env.collect('{jobs[0], jobs[1]}, where, 600_000);
+
+      // FATAL alone holds irq once the completion bit is cleared, which is set
+      // after the B of entry 1, later than the host sees the entry
+      for (int n = 0; n < 1000 && tail[11:0] != 2; n++) env.regs.read_ok(REG_CQ_TAIL, tail);
+      hsl_tb_log::equal(tail[11:0], 2, {where, ": CQ_TAIL after the held jobs"});
+      env.regs.write_ok(REG_IRQ_STATUS, 32'h3);
+      env.regs.expect_reg(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after clearing both bits");
+      for (int n = 0; n < QUIET_CYCLES; n++) begin
+        @(posedge env.ctrl.clk);
+        if (env.axil.irq !== 1'b1) irq_low++;
+      end
+      hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
+
+      env.regs.expect_reg(REG_FATAL, 1, "FATAL code at the end of the watch");
+      env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[2:0] == 3'b010, $sformatf(
+                        "%s: STATUS %h with the held jobs complete, FATAL alone expected", where,
+                        data));
+      env.regs.expect_reg(REG_SQ_HEAD, 2, "SQ_HEAD at the entry whose read failed");
+      env.regs.expect_reg(REG_CQ_TAIL, 2, "CQ_TAIL after the held jobs");
+      hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+      hsl_tb_log::equal(env.monitor.read_bytes[1], 3 * 64, {where, ": submission bytes read"});
+      hsl_tb_log::equal(env.monitor.write_bytes[7], 2 * 32, {where, ": completion bytes written"});
+      hsl_tb_log::equal(env.monitor.read_bytes[3] + env.monitor.read_bytes[4],
+                        top_fatal::anchor_query_bytes(jobs[0])
+                        + top_fatal::anchor_query_bytes(jobs[1]),
+                        {where, ": anchor and query bytes of the held jobs alone"});
+      for (int n = 2; n < JOBS; n++)
+      if (!env.mem.guard_intact(jobs[n].record_address[0], 0, jobs[n].record_slot[0], bad))
+        hsl_tb_log::fail($sformatf("%s: record slot of job %0d written at byte %0d", where,
+                                   jobs[n].tag, bad - jobs[n].record_address[0]));
+      env.check_traffic = 1;
+    endtask
+
     task restart(hsl_tb_env env);
       env.reset(8);
       env.slave.error_ranges.delete();
@@ -1479,6 +1599,10 @@ package hsl_top_error_tests_pkg;
       halt_case(env, 2'b10, {name, " (SLVERR)"});
       restart(env);
       halt_case(env, 2'b11, {name, " (DECERR)"});
+      restart(env);
+      later_entry_case(env, 2'b10, {name, " (entry 1)"});
+      restart(env);
+      submission_case(env, 2'b11, {name, " (submission)"});
 
       // a normal job after reset
       restart(env);
