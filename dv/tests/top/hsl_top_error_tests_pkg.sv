@@ -1476,7 +1476,6 @@ package hsl_top_error_tests_pkg;
       hsl_tb_job writing;
       hsl_tb_write_event failed;
       hsl_tb_completion entry = new();
-      bit [31:0] tail = 0;
       longint start;
       int issued = 0;
       bit seen = 0;
@@ -1498,8 +1497,7 @@ package hsl_top_error_tests_pkg;
       env.scoreboard.check_job(jobs[0], seen ? entry : null, env.host.phase, where);
       env.host.advance_head();
       env.check_order(jobs[0], where);
-      for (int n = 0; n < 1000 && tail[11:0] != 1; n++) env.regs.read_ok(REG_CQ_TAIL, tail);
-      hsl_tb_log::equal(tail[11:0], 1, {where, ": CQ_TAIL after entry 0"});
+      wait_cq_tail(env, 1, {where, " (entry 0)"});
       env.regs.write_ok(REG_IRQ_STATUS, 32'h1);
       env.wait_cycles(2);
       hsl_tb_log::equal(env.axil.irq, 0, {where, ": irq after IRQ_STATUS.COMPLETION is cleared"});
@@ -1536,7 +1534,6 @@ package hsl_top_error_tests_pkg;
     task submission_case(hsl_tb_env env, bit [1:0] resp, string where);
       hsl_tb_job jobs[$];
       bit [31:0] data = 0;
-      bit [31:0] tail = 0;
       longint irq_low = 0;
       longint bad;
       env.check_traffic = 0;
@@ -1550,10 +1547,8 @@ package hsl_top_error_tests_pkg;
       env.regs.expect_reg(REG_FATAL, 1, "FATAL code after a submission read error");
       env.collect('{jobs[0], jobs[1]}, where, 600_000);
 
-      // FATAL alone holds irq once the completion bit is cleared, which is set
-      // after the B of entry 1, later than the host sees the entry
-      for (int n = 0; n < 1000 && tail[11:0] != 2; n++) env.regs.read_ok(REG_CQ_TAIL, tail);
-      hsl_tb_log::equal(tail[11:0], 2, {where, ": CQ_TAIL after the held jobs"});
+      // FATAL alone holds irq once the completion bit is cleared
+      wait_cq_tail(env, 2, where);
       env.regs.write_ok(REG_IRQ_STATUS, 32'h3);
       env.regs.expect_reg(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after clearing both bits");
       for (int n = 0; n < QUIET_CYCLES; n++) begin
@@ -1583,6 +1578,18 @@ package hsl_top_error_tests_pkg;
       env.check_traffic = 1;
     endtask
 
+    // The host sees an entry before its B, which CQ_TAIL and
+    // IRQ_STATUS.COMPLETION follow.
+    task wait_cq_tail(hsl_tb_env env, int value, string where);
+      bit [31:0] tail;
+      int reads = 0;
+      do begin
+        env.regs.read_ok(REG_CQ_TAIL, tail);
+        reads++;
+      end while (tail[11:0] != value && reads < 1000);
+      hsl_tb_log::equal(tail[11:0], value, {where, ": CQ_TAIL after the last entry seen"});
+    endtask
+
     task restart(hsl_tb_env env);
       env.reset(8);
       env.slave.error_ranges.delete();
@@ -1595,7 +1602,6 @@ package hsl_top_error_tests_pkg;
 
     task body(hsl_tb_env env);
       hsl_tb_job normal;
-      bit [31:0] tail = 0;
       halt_case(env, 2'b10, {name, " (SLVERR)"});
       restart(env);
       halt_case(env, 2'b11, {name, " (DECERR)"});
@@ -1614,9 +1620,7 @@ package hsl_top_error_tests_pkg;
       env.submit('{normal});
       env.collect('{normal}, {name, " (after reset)"}, 400_000);
 
-      // the host sees the entry before its B response, which raises irq
-      for (int n = 0; n < 1000 && tail[11:0] != env.host.cq_head; n++)
-        env.regs.read_ok(REG_CQ_TAIL, tail);
+      wait_cq_tail(env, env.host.cq_head, {name, " (after reset)"});
       env.wait_cycles(4);
       env.check_irq_after(env.cq_base, {name, " (after reset)"});
     endtask
