@@ -10,6 +10,7 @@ package hsl_top_error_tests_pkg;
   localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
   localparam bit [11:0] REG_FATAL = 12'h018;
   localparam bit [11:0] REG_SQ_HEAD = 12'h030;
+  localparam bit [11:0] REG_CQ_HEAD = 12'h04C;
   localparam bit [11:0] REG_CQ_TAIL = 12'h050;
   localparam bit [11:0] REG_ABORT = 12'h060;
   localparam bit [11:0] REG_ABORT_STATUS = 12'h064;
@@ -1032,9 +1033,10 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
-  // Reads of an aborted job after the abort is accepted: the ABORT write's B
-  // and three moments of the job (an anchor load of its first tile, its image
-  // loaded behind a job of another split, and its image loaded on an idle block).
+  // Reads of an aborted job after the abort is accepted, taken as the ABORT
+  // write's B. The job is aborted while its image loads (on an idle block, behind
+  // a job of another split, and as a prefetch behind a running job) and while an
+  // anchor load of its first tile or of a later tile is outstanding.
   class top_abort_reads extends hsl_tb_test;
     localparam int IMAGE_UNITS = 120;
     localparam int LATENCY = 200;
@@ -1075,12 +1077,13 @@ package hsl_top_error_tests_pkg;
       end
     endtask
 
-    task abort_job(hsl_tb_env env, hsl_tb_job job, string where, output longint abort_b);
+    task abort_job(hsl_tb_env env, hsl_tb_job job, string where, bit before_start,
+                   output longint abort_b);
       abort(env, job.sq_index);
       env.wait_cycles(1);
       abort_b = env.monitor.register_b(REG_ABORT);
       $display("%s: ABORT of job %0d, its B at cycle %0d", where, job.tag, abort_b);
-      job.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, 1);
+      job.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, before_start);
     endtask
 
     // Cycle of the last beat of the first or of the last read burst that starts in a range.
@@ -1141,15 +1144,60 @@ package hsl_top_error_tests_pkg;
                         where, late, job.tag, abort_b, first));
     endfunction
 
+    // Reads of the job's tile table, anchors and query offered after a cycle.
+    function int reads_after(hsl_tb_env env, hsl_tb_job job, longint cycle);
+      int count = 0;
+      foreach (env.monitor.read_events[n]) begin
+        hsl_tb_read_event entry = env.monitor.read_events[n];
+        if (entry.offer_cycle <= cycle) continue;
+        if (entry.address >= job.tile_table_address
+            && entry.address < job.tile_table_address + 32 * job.tiles.size())
+          count++;
+        else if (in_job_loads(job, entry.address)) count++;
+      end
+      return count;
+    endfunction
+
+    // Bytes of the job's image read in bursts offered after a cycle.
+    function longint image_bytes_after(hsl_tb_env env, hsl_tb_job job, longint cycle);
+      longint bytes = 0;
+      foreach (env.monitor.read_events[n])
+      if (env.monitor.read_events[n].offer_cycle > cycle
+          && env.monitor.read_events[n].address >= job.bin_address
+          && env.monitor.read_events[n].address < job.bin_address + job.bin_size)
+        bytes += 32 * env.monitor.read_events[n].beats;
+      return bytes;
+    endfunction
+
+    // Aborts the job once a read in [lo, hi) is offered and collects the jobs.
+    // The first burst of the range (or the last, with last set) must come back
+    // after the ABORT's B, so that the abort met the phase it was meant for.
+    task abort_at_offer(hsl_tb_env env, hsl_tb_job job, hsl_tb_job jobs[$], longint lo,
+                        longint hi, longint collect_cycles, bit last, int cover_phase,
+                        string where, output longint abort_b, input bit before_start = 1);
+      longint back;
+      bit seen;
+      wait_offer(env, lo, hi, seen);
+      hsl_tb_log::check(seen, $sformatf("%s: no read of %h to %h seen", where, lo, hi));
+      hsl_tb_cover_points::phase = cover_phase;
+      abort_job(env, job, where, before_start, abort_b);
+      env.collect(jobs, where, collect_cycles);
+      back = read_back(env, lo, hi, last);
+      hsl_tb_log::check(back > abort_b, $sformatf(
+                        "%s: %s burst of %h to %h back at cycle %0d, before the ABORT's B",
+                        where, last ? "last" : "first", lo, hi, back));
+      check_reads(env, job, abort_b, where);
+    endtask
+
     task body(hsl_tb_env env);
       hsl_tb_job first;
       hsl_tb_job running;
       hsl_tb_job loading;
+      hsl_tb_job changed;
       hsl_tb_job after;
       longint abort_b;
-      longint back;
+      longint mark;
       string where;
-      bit seen;
       env.setup(2'b00);
       env.slave.fixed_latency(LATENCY);
       env.monitor.log_reads = 1;
@@ -1158,49 +1206,60 @@ package hsl_top_error_tests_pkg;
       where = {name, " (image load)"};
       first = line_job(env, 2);
       env.submit('{first});
-      wait_offer(env, first.bin_address, first.bin_address + first.bin_size, seen);
-      hsl_tb_log::check(seen, {where, ": no image read seen"});
-      abort_job(env, first, where, abort_b);
-      env.collect('{first}, where, 400_000);
-      back = read_back(env, first.bin_address, first.bin_address + first.bin_size, 1);
-      hsl_tb_log::check(back > abort_b, $sformatf(
-                        "%s: image back at cycle %0d, before the ABORT's B", where, back));
-      check_reads(env, first, abort_b, where);
+      abort_at_offer(env, first, '{first}, first.bin_address, first.bin_address + first.bin_size,
+                     400_000, 1, hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
 
       // an anchor load of a job whose new image was prefetched behind a running job
       where = {name, " (anchor load)"};
       running = line_job(env, 1, first);
       loading = line_job(env, 2);
       env.submit('{running, loading});
-      wait_offer(env, loading.anchor_address[0], loading.anchor_address[0] + 16 *
-                 loading.tiles[0].anchors.size(), seen);
-      hsl_tb_log::check(seen, {where, ": no anchor read seen"});
-      hsl_tb_cover_points::phase = PHASE_LOAD;
-      abort_job(env, loading, where, abort_b);
-      env.collect('{running, loading}, where, 600_000);
-      back = read_back(env, loading.anchor_address[0], loading.anchor_address[0] + 16 *
-                       loading.tiles[0].anchors.size(), 0);
-      hsl_tb_log::check(back > abort_b, $sformatf(
-                        "%s: first anchors back at cycle %0d, before the ABORT's B", where, back));
-      check_reads(env, loading, abort_b, where);
+      abort_at_offer(env, loading, '{running, loading}, loading.anchor_address[0],
+                     loading.anchor_address[0] + 16 * loading.tiles[0].anchors.size(), 600_000, 0,
+                     PHASE_LOAD, where, abort_b);
 
       // a job of another split, whose image loads after the running job's records
       where = {name, " (split change)"};
       running = line_job(env, 1, first);
-      loading = line_job(env, 2);
-      set_split(loading, 2, 8, 2, 4);
-      env.submit('{running, loading});
-      wait_offer(env, loading.bin_address, loading.bin_address + loading.bin_size, seen);
-      hsl_tb_log::check(seen, {where, ": no image read seen"});
-      abort_job(env, loading, where, abort_b);
-      env.collect('{running, loading}, where, 600_000);
-      back = read_back(env, loading.bin_address, loading.bin_address + loading.bin_size, 1);
-      hsl_tb_log::check(back > abort_b, $sformatf(
-                        "%s: image back at cycle %0d, before the ABORT's B", where, back));
-      check_reads(env, loading, abort_b, where);
+      changed = line_job(env, 2);
+      set_split(changed, 2, 8, 2, 4);
+      env.submit('{running, changed});
+      abort_at_offer(env, changed, '{running, changed}, changed.bin_address,
+                     changed.bin_address + changed.bin_size, 600_000, 1,
+                     hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
 
-      // the same image once more, which loads again and runs
+      // the prefetch of a new image while a job of three tiles loads on
+      where = {name, " (prefetch)"};
+      running = line_job(env, 3, first);
+      loading = line_job(env, 2);
+      env.submit('{running, loading});
+      abort_at_offer(env, loading, '{running, loading}, loading.bin_address,
+                     loading.bin_address + loading.bin_size, 600_000, 1,
+                     hsl_tb_cover_points::PHASE_RUNNING, where, abort_b);
+      hsl_tb_log::check(reads_after(env, running, abort_b) > 0, $sformatf(
+                        "%s: no read of running job %0d after the ABORT's B at cycle %0d", where,
+                        running.tag, abort_b));
+
+      // tile 1 of three in Load, with a job behind it on the image whose prefetch
+      // was aborted, which must load again. Tile 0 may have written its record
+      // by then, which the scoreboard takes.
+      where = {name, " (later tile)"};
+      running = line_job(env, 3, first);
       after = line_job(env, 1, loading);
+      mark = env.monitor.cycle;
+      env.submit('{running, after});
+      abort_at_offer(env, running, '{running, after}, running.anchor_address[1],
+                     running.anchor_address[1] + 16 * running.tiles[1].anchors.size(), 600_000, 0,
+                     PHASE_LOAD, where, abort_b, 0);
+      hsl_tb_log::check(reads_after(env, after, abort_b) > 0, $sformatf(
+                        "%s: no read of job %0d after the ABORT's B at cycle %0d", where,
+                        after.tag, abort_b));
+      hsl_tb_log::check(image_bytes_after(env, loading, mark) >= loading.bin_size, $sformatf(
+                        "%s: %0d bytes of the aborted prefetch's image read again, %0d expected",
+                        where, image_bytes_after(env, loading, mark), loading.bin_size));
+
+      // the image of the split change once more, which loads again and runs
+      after = line_job(env, 1, changed);
       env.submit('{after});
       env.collect('{after}, {name, " (after)"}, 400_000);
     endtask
@@ -1288,9 +1347,11 @@ package hsl_top_error_tests_pkg;
     endfunction
   endclass
 
-  // An error response on the B of the first completion entry while later jobs
-  // are held: nothing more is written and the slots stay held until reset. Each
-  // response code in turn, then a normal job after the last reset.
+  // Error responses that cannot be charged to a job. On the B of a completion
+  // entry (entry 0 with each response code, and entry 1 while a later job is
+  // writing its records) nothing more may be written and the slots stay held
+  // until reset. On a submission ring read the jobs already held still complete.
+  // A normal job runs after the last reset.
   class top_fatal_halt extends hsl_tb_test;
     localparam int JOBS = 5;
     localparam longint WATCH_CYCLES = 20_000;  // from the failed B
@@ -1302,47 +1363,53 @@ package hsl_top_error_tests_pkg;
       watchdog_cycles = 1_500_000;
     endfunction
 
-    task halt_case(hsl_tb_env env, bit [1:0] resp, string where);
-      hsl_tb_job jobs[$];
-      hsl_tb_write_event failed;
-      longint start;
+    // Five jobs on one bin, one tile each except the fourth.
+    function void bin_jobs(hsl_tb_env env, int fourth_tiles, ref hsl_tb_job jobs[$]);
+      jobs.delete();
+      jobs.push_back(random_job(env, 1, 200, 400));
+      roomy_split(env, jobs[0]);
+      jobs[0].place(env.mem, env.alloc, env.monitor);
+      for (int n = 1; n < JOBS; n++)
+      jobs.push_back(same_image_job(env, jobs[0], (n == 3) ? fourth_tiles : 1, 200, 400));
+    endfunction
+
+    task wait_failed_b(hsl_tb_env env, int entry, bit [1:0] resp, string where,
+                       output hsl_tb_write_event failed);
+      longint address = env.cq_base + 32 * entry;
+      longint start = env.ctrl.cycle;
+      failed = null;
+      while (failed == null && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        foreach (env.monitor.write_events[n])
+        if (env.monitor.write_events[n].address == address
+            && env.monitor.write_events[n].b_cycle >= 0)
+          failed = env.monitor.write_events[n];
+      end
+      hsl_tb_log::check(failed != null, $sformatf("%s: no B for completion entry %0d", where,
+                                                  entry));
+      if (failed == null) return;
+      hsl_tb_log::equal(failed.resp, resp, $sformatf("%s: response of completion entry %0d",
+                                                     where, entry));
+      $display("%s: completion entry %0d AW at cycle %0d, failed B at cycle %0d", where, entry,
+               failed.aw_cycle, failed.b_cycle);
+    endtask
+
+    // From the failed B: the fatal state, irq held, and no AW of any kind
+    // offered, including one still waiting at the end.
+    task watch_halt(hsl_tb_env env, hsl_tb_write_event failed, int cq_tail, int sq_head,
+                    string where);
       longint last_read;
       longint irq_low = 0;
       bit [31:0] data = 0;
       int late = 0;
       string first = "";
 
-      // five one-tile jobs on one bin, on rings of eight entries
-      env.setup(2'b11, 3, 3);
-      env.slave.add_error(env.cq_base, env.cq_base + 32, resp, 0, 1);
-      jobs.push_back(random_job(env, 1, 200, 400));
-      roomy_split(env, jobs[0]);
-      jobs[0].place(env.mem, env.alloc, env.monitor);
-      for (int n = 1; n < JOBS; n++) jobs.push_back(same_image_job(env, jobs[0], 1, 200, 400));
-      env.submit(jobs);
-
-      // the B of completion entry 0
-      start = env.ctrl.cycle;
-      while (failed == null && env.ctrl.cycle - start < 600_000) begin
-        @(posedge env.ctrl.clk);
-        foreach (env.monitor.write_events[n])
-        if (env.monitor.write_events[n].address == env.cq_base
-            && env.monitor.write_events[n].b_cycle >= 0)
-          failed = env.monitor.write_events[n];
-      end
-      hsl_tb_log::check(failed != null, {where, ": no B for completion entry 0"});
-      if (failed == null) return;
-      hsl_tb_log::equal(failed.resp, resp, {where, ": response of completion entry 0"});
-      $display("%s: completion entry 0 AW at cycle %0d, failed B at cycle %0d", where,
-               failed.aw_cycle, failed.b_cycle);
-
-      // fatal state, then irq held through the watch
       for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed completion B"});
       env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
       env.regs.read_ok(REG_IRQ_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
-      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL at the entry whose write failed");
+      env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the entry whose write failed");
       last_read = env.monitor.cycle;
       while (env.monitor.cycle < failed.b_cycle + WATCH_CYCLES
              || (env.monitor.cycle < last_read + QUIET_CYCLES
@@ -1353,7 +1420,6 @@ package hsl_top_error_tests_pkg;
       end
       hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
 
-      // no AW of any kind offered after the failed B, including one still waiting
       foreach (env.monitor.write_events[n]) begin
         hsl_tb_write_event entry = env.monitor.write_events[n];
         if (entry.offer_cycle <= failed.b_cycle) continue;
@@ -1375,16 +1441,153 @@ package hsl_top_error_tests_pkg;
                         where, late, failed.b_cycle, first));
       $display("%s: watched to cycle %0d", where, env.monitor.cycle);
 
-      // the fatal state holds, with the failed job's slot still taken
+      // the failed job's slot is still taken and the ring is not full
       env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
       env.regs.read_ok(REG_STATUS, data);
-      hsl_tb_log::check(data[1:0] == 2'b11, $sformatf(
-                        "%s: STATUS %h at the end of the watch, FATAL and BUSY expected", where, data));
+      hsl_tb_log::check(data[2:0] == 3'b011, $sformatf(
+                        "%s: STATUS %h at the end of the watch, FATAL and BUSY alone expected",
+                        where, data));
       env.regs.read_ok(REG_IRQ_STATUS, data);
       hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not held"});
-      env.regs.expect_reg(REG_CQ_TAIL, 0, "CQ_TAIL at the end of the watch");
-      env.regs.expect_reg(REG_SQ_HEAD, 3, "SQ_HEAD with three slots held");
+      env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the end of the watch");
+      env.regs.expect_reg(REG_SQ_HEAD, sq_head, "SQ_HEAD with three slots held");
       hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+    endtask
+
+    // Completion entry 0 fails with three jobs held on rings of eight entries.
+    task halt_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      hsl_tb_write_event failed;
+      env.setup(2'b11, 3, 3);
+      env.slave.add_error(env.cq_base, env.cq_base + 32, resp, 0, 1);
+      bin_jobs(env, 1, jobs);
+      env.submit(jobs);
+      wait_failed_b(env, 0, resp, where, failed);
+      if (failed == null) return;
+      watch_halt(env, failed, 0, 3, where);
+    endtask
+
+    // Completion entry 1 fails on a ring of two entries. The host keeps the
+    // ring full after entry 0 until the fourth job, of three tiles, has issued
+    // a record write, and then frees it, so that the failed B falls while that
+    // job still has records to write.
+    task later_entry_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      hsl_tb_job writing;
+      hsl_tb_write_event failed;
+      hsl_tb_completion entry = new();
+      longint start;
+      int issued = 0;
+      bit seen = 0;
+
+      env.setup(2'b11, 3, 1);
+      env.slave.add_error(env.cq_base + 32, env.cq_base + 64, resp, 0, 1);
+      bin_jobs(env, 3, jobs);
+      writing = jobs[3];
+      env.submit(jobs);
+
+      // entry 0 as the model gives it, with its completion bit cleared
+      start = env.ctrl.cycle;
+      while (!seen && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        entry.bits = env.mem.read_word(env.cq_base);
+        seen = entry.phase() == env.host.phase;
+      end
+      hsl_tb_log::check(seen, {where, ": completion entry 0 not written"});
+      env.scoreboard.check_job(jobs[0], seen ? entry : null, env.host.phase, where);
+      env.host.advance_head();
+      env.check_order(jobs[0], where);
+      wait_cq_tail(env, 1, {where, " (entry 0)"});
+      env.regs.write_ok(REG_IRQ_STATUS, 32'h1);
+      env.wait_cycles(2);
+      hsl_tb_log::equal(env.axil.irq, 0, {where, ": irq after IRQ_STATUS.COMPLETION is cleared"});
+
+      // free the ring at the fourth job's first record write
+      seen = 0;
+      start = env.ctrl.cycle;
+      while (!seen && env.ctrl.cycle - start < 600_000) begin
+        @(posedge env.ctrl.clk);
+        seen = env.axi.awvalid === 1'b1 && env.axi.awready === 1'b1
+            && in_job_records(writing, env.axi.awaddr);
+      end
+      hsl_tb_log::check(seen, {where, ": no record write of the fourth job"});
+      env.regs.write_ok(REG_CQ_HEAD, env.host.cq_head);
+
+      wait_failed_b(env, 1, resp, where, failed);
+      if (failed == null) return;
+      foreach (writing.tiles[t])
+      foreach (env.monitor.write_events[n])
+      if (env.monitor.write_events[n].aw_cycle < failed.b_cycle
+          && env.monitor.write_events[n].address == writing.record_address[t])
+        issued++;
+      $display("%s: %0d of %0d record headers of job %0d issued before the failed B", where,
+               issued, writing.tiles.size(), writing.tag);
+      hsl_tb_log::check(issued < writing.tiles.size(), $sformatf(
+                        "%s: every record of job %0d written before the failed B", where,
+                        writing.tag));
+      watch_halt(env, failed, 1, 4, where);
+    endtask
+
+    // Submission entry 2 fails with jobs 0 and 1 held. Both complete as the
+    // model gives them, no further entry is read, and nothing else is loaded
+    // or written.
+    task submission_case(hsl_tb_env env, bit [1:0] resp, string where);
+      hsl_tb_job jobs[$];
+      bit [31:0] data = 0;
+      longint irq_low = 0;
+      longint bad;
+      env.check_traffic = 0;
+      env.setup(2'b11, 3, 3);
+      env.slave.add_error(env.sq_base + 128, env.sq_base + 192, resp, 1, 0);
+      bin_jobs(env, 1, jobs);
+      env.submit(jobs);
+
+      for (int n = 0; n < 20_000 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed read"});
+      env.regs.expect_reg(REG_FATAL, 1, "FATAL code after a submission read error");
+      env.collect('{jobs[0], jobs[1]}, where, 600_000);
+
+      // FATAL alone holds irq once the completion bit is cleared
+      wait_cq_tail(env, 2, where);
+      env.regs.write_ok(REG_IRQ_STATUS, 32'h3);
+      env.regs.expect_reg(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after clearing both bits");
+      for (int n = 0; n < QUIET_CYCLES; n++) begin
+        @(posedge env.ctrl.clk);
+        if (env.axil.irq !== 1'b1) irq_low++;
+      end
+      hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
+
+      env.regs.expect_reg(REG_FATAL, 1, "FATAL code at the end of the watch");
+      env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[2:0] == 3'b010, $sformatf(
+                        "%s: STATUS %h with the held jobs complete, FATAL alone expected", where,
+                        data));
+      env.regs.expect_reg(REG_SQ_HEAD, 2, "SQ_HEAD at the entry whose read failed");
+      env.regs.expect_reg(REG_CQ_TAIL, 2, "CQ_TAIL after the held jobs");
+      hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+      hsl_tb_log::equal(env.monitor.read_bytes[1], 3 * 64, {where, ": submission bytes read"});
+      hsl_tb_log::equal(env.monitor.write_bytes[7], 2 * 32, {where, ": completion bytes written"});
+      hsl_tb_log::equal(env.monitor.read_bytes[3] + env.monitor.read_bytes[4],
+                        top_fatal::anchor_query_bytes(jobs[0])
+                        + top_fatal::anchor_query_bytes(jobs[1]),
+                        {where, ": anchor and query bytes of the held jobs alone"});
+      for (int n = 2; n < JOBS; n++)
+      if (!env.mem.guard_intact(jobs[n].record_address[0], 0, jobs[n].record_slot[0], bad))
+        hsl_tb_log::fail($sformatf("%s: record slot of job %0d written at byte %0d", where,
+                                   jobs[n].tag, bad - jobs[n].record_address[0]));
+      env.check_traffic = 1;
+    endtask
+
+    // The host sees an entry before its B, which CQ_TAIL and
+    // IRQ_STATUS.COMPLETION follow.
+    task wait_cq_tail(hsl_tb_env env, int value, string where);
+      bit [31:0] tail;
+      int reads = 0;
+      do begin
+        env.regs.read_ok(REG_CQ_TAIL, tail);
+        reads++;
+      end while (tail[11:0] != value && reads < 1000);
+      hsl_tb_log::equal(tail[11:0], value, {where, ": CQ_TAIL after the last entry seen"});
     endtask
 
     task restart(hsl_tb_env env);
@@ -1399,10 +1602,13 @@ package hsl_top_error_tests_pkg;
 
     task body(hsl_tb_env env);
       hsl_tb_job normal;
-      bit [31:0] tail = 0;
       halt_case(env, 2'b10, {name, " (SLVERR)"});
       restart(env);
       halt_case(env, 2'b11, {name, " (DECERR)"});
+      restart(env);
+      later_entry_case(env, 2'b10, {name, " (entry 1)"});
+      restart(env);
+      submission_case(env, 2'b11, {name, " (submission)"});
 
       // a normal job after reset
       restart(env);
@@ -1414,9 +1620,7 @@ package hsl_top_error_tests_pkg;
       env.submit('{normal});
       env.collect('{normal}, {name, " (after reset)"}, 400_000);
 
-      // the host sees the entry before its B response, which raises irq
-      for (int n = 0; n < 1000 && tail[11:0] != env.host.cq_head; n++)
-        env.regs.read_ok(REG_CQ_TAIL, tail);
+      wait_cq_tail(env, env.host.cq_head, {name, " (after reset)"});
       env.wait_cycles(4);
       env.check_irq_after(env.cq_base, {name, " (after reset)"});
     endtask
