@@ -153,6 +153,10 @@ Directed tests
      - a bin of 40 bubbles (70% listed) and two jobs of eight tiles (small build) or four (large) with the split 4, 1, 2 and 9 banks (A, I, S, T), so that each IR half is one bank and the filter's record writes, the write source's reads, the path records and the reads of the feeder and the filter all meet on it (review case LR-3). K_gc is 4, k is 3 and reads of 250 to 700 bases (small build) or 800 to 2,400 (large) carry a 12-base anchor every 6 bases. Tiles are drawn until the model gives enough per job that fit the IR half and have a pair of several paths. Every record and completion is checked against the model. ``hsl_tb_glb_wait_probe`` counts per buffer port the accesses that waited for their bank, and the test fails unless a write of the filter and a path read of the feeder waited and the write source read a word within 16 cycles of the filter's write of it. The path finder writes its records during LC, when only the filter's port shares the bank, so its waits are printed and not required (8 of 3,081 path record writes waited in the large build and none in the small).
    * - ``flt_port_s1``, ``flt_port_three_s2``
      - ``hsl_flt_port`` with 12 and 3 clients that raise random reads and writes and hold them until their grant, against a buffer that refuses grants at random, in phases of light and heavy load (review case ES-6). A reference port in the testbench registers one request per cycle from the clients that ask, leaving out the one whose request the register still holds, and picks the least recently served, with clients never served taken in any order. Each cycle the port's request and payload, the client grants and the client read returns are compared with it, and a read must return to its client exactly ``HSL_GLB_RD_LAT`` cycles after the buffer grant. No request may wait for more than one pick of each other client. The test fails unless every client is served, the buffer refuses a grant, a client asks again in the cycle after its grant and a request waits for every other client.
+   * - ``flt_edges``, ``flt_edges_small``
+     - well-formed edge tiles in the filter unit test's environment, each run twice: soft clips of zero at both ends, a query of one base, the fallback anchor on a query of four bases, and bridges with both sides empty, with query bases only and with path bases only. Every record is checked against the model as in ``flt_s1``. The ``_small`` row runs the small build's filter.
+   * - ``flt_port2_random_s1``, ``flt_port2_random_vl``
+     - the tiles of ``flt_s1`` with buffer port 2 granting 70% of the requests at random and returning random data in the cycles without a read word, under the simulator and under Verilator.
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate``, a tile of listed bubbles of 5, 8, 17 and 32 alleles of several words each, a tile of two pairs of several paths in passes 1 and 3 and single-path pairs between them (shorter than the list credits, review finding SG-2), a tile whose searched pair stores records 0, 2 and 3 of its k = 4 target pops (review finding SG-1) and 12 random tiles, with buffer ports 2 and 6 that return read words ``HSL_GLB_RD_LAT`` cycles after a grant they give in 40% of the cycles and a scheduler, results and DMA that hold back at random (review cases ES-2 and IS-3). From the EDIT command to its done the accesses of the tile's IR half are counted by address on both ports: every path record of a pair of several paths must be read exactly once on port 2, and the last record of a pair of more than four paths once more, every pair word of several paths once on port 2 and no other pair word, and every pair word of several paths read and written once on port 6, and nothing else of the half may be touched. Every record read on port 2 must land on a record header. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
 
