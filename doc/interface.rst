@@ -724,7 +724,7 @@ Errors
 - An error on a tile descriptor read fails that tile without a record. The completion counts it and names it.
 - An error on a record body write fails the tile. The header is then written with status BUS_ERROR. An error on the header write itself is reported only in the completion.
 - An error response on a submission ring read or a completion write cannot be charged to a job. The block stops fetching and sets FATAL (code 1 for a submission read, 2 for a completion write), STATUS.FATAL and IRQ_STATUS.FATAL. They are set when the failed entry's data has been taken in (in read order, as for SQ_HEAD), or one cycle after the B handshake of the failed completion write. ``irq`` then stays high until reset if IRQ_ENABLE.FATAL is set.
-- After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset. An AW presented before the B handshake of the failed entry is completed with its W beats, and no AW is presented after it.
+- After a submission ring read error, the completions of jobs already held are still written. After a completion write error nothing more is written and the slots stay held until reset. An AW presented before the B handshake of the failed entry is completed with its W beats, and no AW is presented after it. Reads of the held jobs may still be presented.
 - SQ_HEAD does not pass a submission entry whose read failed, and CQ_TAIL does not pass a completion entry whose write failed, so both registers keep the index of the failed entry until reset.
 - Descriptor checks fail a job with status BAD_DESC and the first failing code in this order: K_RANGE, KGC_RANGE, SPLIT_SUM, ZERO_SIZE, PENALTY, ALIGN, BIN_SIZE.
 - Heap overflow during a search sets the record's PATH_TRUNCATED flag and the search goes on with the entries it holds.
