@@ -37,22 +37,28 @@ while read -r name row_seed plusargs; do
   echo "+ROW=$name $plusargs --seed $row_seed" >>"$lanes"
 done <"$workdir/rows"
 
-# BUILD CHECK
-echo "+ poppy sim --lint-only ${common[*]}" >"$workdir/lint.log"
-if ! poppy sim --lint-only "${common[@]}" >>"$workdir/lint.log" 2>&1; then
-  for name in "${names[@]}"; do
-    cp "$workdir/lint.log" "$workdir/$name.log"
-    echo 90 >"$workdir/$name.status"
-  done
-  exit 0
-fi
-
 # ONE COMPILE, EVERY ROW
 # A seed in a lane stands for the batch's seed in that row alone.
 rm -rf "$workdir/batch"
 batch=(poppy batch --plain --lanes "$lanes" --out "$workdir/batch" -j "$jobs" --timeout "$limit"
   "${common[@]}" "${start[@]}" --seed "$seed")
 "${batch[@]}" >"$workdir/batch.log" 2>&1
+batch_status=$?
+
+# BUILD CHECK
+# A batch whose design does not compile records every row as exit 1, so the
+# elaboration alone runs after any batch that did not pass and tells a build
+# error (90) apart from failing tests. Passing batches skip it.
+if [[ $batch_status -ne 0 ]]; then
+  echo "+ poppy sim --lint-only ${common[*]}" >"$workdir/lint.log"
+  if ! poppy sim --lint-only "${common[@]}" >>"$workdir/lint.log" 2>&1; then
+    for name in "${names[@]}"; do
+      cp "$workdir/lint.log" "$workdir/$name.log"
+      echo 90 >"$workdir/$name.status"
+    done
+    exit 0
+  fi
+fi
 
 # A row that the batch records as ended but whose output folder it never
 # wrote (seen once while the disk was full) runs again alone, so that
