@@ -51,6 +51,7 @@ class Row:
         self.status = None
         self.seconds = None
         self.cpu = None
+        self.reused = False
         self.estimate = GUESS_ROW
 
     # The model self-tests take their seed as a plusarg, every other testbench
@@ -335,6 +336,7 @@ def run_verilator_row(outdir, build, row):
     if build.status == 0 and reuse_row(row, build.binary, arguments, outdir, workdir):
         row.seconds = time.time() - start
         row.cpu = 0.0
+        row.reused = True
         finish(outdir, row, 0)
         return
     with open(log, "w") as handle:
@@ -541,8 +543,10 @@ def main():
         handle.write(f"# CPU seconds of make test rows and Verilator builds, {JOBS} jobs\n")
         for build in builds:
             handle.write(f"build/{build.key} {build.cpu:.1f}\n")
+        # A row taken from an earlier run has no figure of its own.
         for row in sorted(rows, key=lambda row: -(row.cpu or 0)):
-            handle.write(f"{row.name} {row.cpu or 0:.1f} {row.seconds or 0:.1f}\n")
+            if not row.reused:
+                handle.write(f"{row.name} {row.cpu or 0:.1f} {row.seconds or 0:.1f}\n")
     print(f"wall time {time.time() - start:.0f} s, {cpu_total / 60:.1f} CPU-minutes, "
           f"CPU seconds per row and build in {outdir}/durations")
 
