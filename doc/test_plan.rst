@@ -352,7 +352,7 @@ The mutant table, ``mutants/table.tsv``, holds deliberate test bugs: one-line fa
 
 The target ends with the counts of killed, proved, waived and open rows. It fails on a survivor, an error, a failed proof or a third waiver.
 
-We ran ``JOBS=2 make mutants-ci`` once on the whole table, on this 8-core machine while other runs kept its load average near 50. It killed 24 rows, proved m017, m018 and m019, listed m001 and m037 as waived, and took 19 minutes of wall time and 6 CPU-minutes. The time-out of 600 s, since raised to 1,200 s, stopped the proofs of m030 and m036, which had passed in the same target earlier that day. Run alone on the same loaded machine, ``scripts/mutants_eqy.sh`` passed m030 in 8 minutes and m036 in 7 minutes, with 4 CPU-minutes each. The target has not been timed on an idle machine.
+``make mutants-ci`` on the whole table killed 24 rows, proved m017, m018, m019, m030 and m036, and listed m001 and m037 as waived. On two cores of a shared machine it took 2 min 32 s and 296 CPU-seconds (README, CI time). By eqy's own count of process time the five proofs take 221 of those CPU-seconds, and m030 and m036 take 83 and 84 each, because eqy cuts ``hsl_tbk_walk`` into 1,245 partitions and starts a SAT proof for each. Each proof has a time-out of 1,200 s, which only guards against a hung proof.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -434,7 +434,7 @@ The target fails below 90% of the lines or of the branches, on a covergroup bin 
 Test runs
 ---------
 
-``make test`` runs every row of ``dv/tests.list`` and CI runs it on every landing. The runner cuts the work into tasks of one job slot each: a Verilator build, one Verilator run, or a batch of simulator rows of one build, which share one compile. Each row of the simulator gets its own seed within its batch. ``dv/test_seconds.list`` holds the CPU seconds of every row and Verilator build from an earlier run, and the runner starts the task with the longest expected path to its end first, so the longest rows and the builds that many rows wait for begin at once and the short rows fill the slots behind them. A row that the list does not name counts as 60 seconds. Every run writes the same figures to ``build/tests/durations``, from which the list is refreshed when rows are added or grow. Verilator builds every testbench without C++ optimization, because their builds cost far more than their runs, except ``top_tests``, whose rows run for minutes and keep ``-O1``. ``JOBS`` defaults to the number of cores.
+``make test`` runs every row of ``dv/tests.list`` and CI runs it on every landing. The runner cuts the work into tasks of one job slot each: a Verilator build, one Verilator run, or a batch of simulator rows of one build, which share one compile. Each row of the simulator gets its own seed within its batch. ``dv/test_seconds.list`` holds the CPU seconds of every row and Verilator build from an earlier run, and the runner starts the task with the longest expected path to its end first, so the longest rows and the builds that many rows wait for begin at once and the short rows fill the slots behind them. A row that the list does not name counts as 60 seconds. Every run writes the same figures to ``build/tests/durations``, and ``scripts/update_seconds.py`` merges them into the list when rows are added or grow. Verilator builds every testbench without C++ optimization, because their builds cost far more than their runs, except ``top_tests``, whose rows together run for minutes and keep ``-O1``. ``tbk_store_vl`` is the longest unit row at 235 CPU-seconds, on a build of 285 (``tb_tbk`` at 16 rows with ``HOLD=1``). Its build with ``-O1`` had spent 507 CPU-seconds on 10 of its 182 C++ files when it was stopped, so that build stays unoptimized too. ``JOBS`` defaults to the number of cores.
 
 Rows outside CI
 ~~~~~~~~~~~~~~~
