@@ -81,10 +81,6 @@ Missed targets
      - routed, with no negative slack at WC and BC
      - not run
      - ``pea_glue_small`` (``hsl_pea`` at 4 rows around ``pea_chain_small`` and ``pea_pes_small`` as blocks) is prepared but was not run. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block.
-   * - CI time
-     - 30 minutes on 8 cores, 60 on 2
-     - 47 min 21 s and 93 CPU-minutes on 2 cores beside other jobs, not measured on 8
-     - the stages of ``bash .ci/run`` in its order from an empty ``build/``, confined to two cores with ``taskset``, on a machine that other layouts and simulations shared (README, CI time). ``make test`` took 42 min 48 s and 83 CPU-minutes of it. Its largest items are the Verilator builds of ``top_tests`` (341 CPU-seconds) and of ``tb_tbk`` at 16 rows with ``HOLD=1`` (285), ``top_long_overflow_large`` (241) and ``tbk_store_vl`` (235). The eight-core time is an estimate of about 15 minutes from these figures, not a measurement, so the eight-core aim is not shown. ``make test``, ``make lint``, ``make elab``, ``make mutants-ci``, ``make coverage`` and ``make formal`` under ``taskset -c 6,7``.
 
 Weaknesses
 ----------
