@@ -70,11 +70,12 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
-# Rows keep 10 um from the fakeregfile_128x64 macros of the memory port unit
-# and the PE row controller, because at 2 um the supply via stacks of the first
-# M5 straps hemmed in the macro pins. Their register-file macros also keep M5
-# off their pin column (regfile_pins.tcl).
-ifneq ($(filter $(PNR_RUN),dma_large pea_row_large),)
+# Rows keep 10 um from the fakeregfile_128x64 macros of the memory port unit,
+# the PE row controller and traceback, because at 2 um the supply via stacks of
+# the first M5 straps hemmed in the macro pins. Their register-file macros also
+# keep M5 off their pin column (regfile_pins.tcl). Traceback left 360
+# violations on M4 at the pin edge of its store macros without this.
+ifneq ($(filter $(PNR_RUN),dma_large pea_row_large tbk_large),)
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
