@@ -82,6 +82,17 @@ export MACRO_ROWS_HALO_Y = 10
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
+# The filter's fakeregfile macros were packed 2 um apart with their pin edges
+# facing, and routing left 3,573 violations there. Its macros and rows keep
+# 10 um from a pin edge, with M5 off the pin column, and 2 um above and below,
+# where no pin leaves, so that the core holds them at 40%.
+ifeq ($(PNR_RUN),flt_large)
+export MACRO_PLACE_HALO = 10 2
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
+endif
+
 # The buffer's macros are placed as four stacked lines of bank pairs, with the
 # port band in the middle and the pins on the side edges of that band. The core
 # is tall enough for a band of free rows between the two lines of each half.
