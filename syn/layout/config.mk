@@ -83,10 +83,11 @@ export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
 # The filter's fakeregfile macros were packed 2 um apart with their pin edges
-# facing, and routing left 3,573 violations there. Its macros and rows keep
-# 10 um from a pin edge, with M5 off the pin column, and 2 um above and below,
-# where no pin leaves, so that the core holds them at 40%.
-ifeq ($(PNR_RUN),flt_large)
+# facing, and routing left 3,573 violations there in the large build and 1,523
+# in the small. Its macros and rows keep 10 um from a pin edge, with M5 off the
+# pin column, and 2 um above and below, where no pin leaves, so that the core
+# holds them at 40% (35% for the small build, a block on four layers).
+ifneq ($(filter $(PNR_RUN),flt_large flt_small),)
 export MACRO_PLACE_HALO = 10 2
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 2
