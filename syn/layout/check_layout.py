@@ -34,6 +34,7 @@ PATH_LINE = [
     re.compile(r"^-+$"),
     re.compile(r"^\s*-?[\d.]+(\s+-?[\d.]+)?\s+\S.*$"),
 ]
+SLACK = re.compile(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)$")
 ROUTING = re.compile(r"^(routed|unrouted) nets (\d+)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
 STEPS = {
@@ -97,10 +98,10 @@ def read_endpoints(path):
 
 
 def read_path(path):
-    """Start and end of the worst path in a full-format report."""
+    """Start and end of the path of least slack in a full-format report of one path per group."""
     if not path.is_file():
         fail(f"missing report {path}")
-    points = {}
+    paths = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip():
             continue
@@ -111,10 +112,18 @@ def read_path(path):
         else:
             fail(f"{path}:{number}: unparsed line: {line}")
         if pattern is PATH_LINE[0]:
-            points.setdefault(match[1].lower(), match["name"])
-    if "startpoint" not in points or "endpoint" not in points:
-        fail(f"{path}: no startpoint or endpoint")
-    return points["startpoint"], points["endpoint"]
+            if match[1] == "Startpoint":
+                paths.append({})
+            if paths:
+                paths[-1].setdefault(match[1].lower(), match["name"])
+        slack = SLACK.match(line)
+        if slack and paths:
+            paths[-1]["slack"] = float(slack[1])
+    paths = [points for points in paths if {"startpoint", "endpoint", "slack"} <= set(points)]
+    if not paths:
+        fail(f"{path}: no path with a startpoint, endpoint and slack")
+    worst = min(paths, key=lambda points: points["slack"])
+    return worst["startpoint"], worst["endpoint"]
 
 
 def read_routing(path):
