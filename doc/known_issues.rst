@@ -80,11 +80,11 @@ Missed targets
    * - layout of the whole small build
      - routed, with no negative slack at WC and BC
      - not run
-     - two flat runs on older RTL stopped in clock tree synthesis, and the hierarchical run with hardened units (``make pnr-blocks PNR_ONLY=top_blocks_small``) is prepared but was not made, because it needs the machine to itself for hours (review finding LR-5).
+     - two flat runs on older RTL stopped in clock tree synthesis and global placement. The hierarchical run (``make pnr-blocks PNR_ONLY=top_blocks_small``) was not made, because it places ``glb_small`` as a block, whose layout fails, and the flat run was not made again, because it needs the whole machine for hours (review finding LR-5). Every other block of the hierarchical run passes on the final RTL (synthesis specification, Layout).
    * - layout of the array's glue (``hsl_pea`` around its chaining control and rows)
      - routed, with no negative slack at WC and BC
-     - not run
-     - ``pea_glue_small`` (``hsl_pea`` at 4 rows around ``pea_chain_small`` and ``pea_pes_small`` as blocks) is prepared but was not run. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block.
+     - global routing failed after timing repair: at 35% utilization, -3,420 ps of setup and -708 ps of hold after clock tree synthesis by the repair's estimate, and 6% of the die over capacity after 154,365 repair buffers
+     - ``pea_glue_small`` places ``pea_chain_small`` and ``pea_pes_small`` as blocks with the four row controllers flat around them. At 50% its wires over the blocks overflowed M6 and M7 (32% of the die). At 35% the clock tree reached about 2,100 ps at the array block, and the worst paths run from a row controller's ``state_q`` to the array block (-1,993 ps) and to the output ``pea_spad_wdata`` (-3,420 ps). Whether the floorplan or the RTL must change has not been found. The large build's chaining control does not elaborate at one row, and its row controllers differ by a ``ROW_INDEX`` parameter, so they cannot share one block. ``make pnr-runs PNR_ONLY=pea_glue_small`` (synthesis specification, Layout).
    * - CI time
      - 30 minutes on 8 cores, 60 on 2
      - 49 min 17 s and 227 CPU-minutes on 8 cores beside other jobs, not measured on 2
@@ -112,15 +112,13 @@ Design:
 
 Timing and layout:
 
-- The layout constraints now time ``rst_n`` of a unit run as a register output, so recovery and removal are checked at every asynchronous pin, and give the port timing the clock insertion delay of each corner (synthesis specification, Layout). Only ``prf_large`` has been laid out on them. Every other line of ``syn/layout/runs.list`` was signed off, where it was, on the earlier constraints, which did not time the reset and credited the fast corner's input hold with the slow corner's tree delay.
+- ``glb_large``, ``glb_small``, ``top_small`` and ``top_blocks_small`` have no layout on the final RTL and the present constraints. The buffer's lines are a listed miss (Missed targets), ``top_blocks_small`` places ``glb_small`` as a block, and the flat whole small build needs the whole machine for hours (synthesis specification, Layout).
 - The budget of the large build's reset distribution between the synchronizer and the units is argued, not measured, because no run lays out the top's reset net.
 - The buffer's layout still fails global routing on congestion in both builds with its bank groups stacked as lines around a central port band (``syn/layout/glb_macros.tcl``, ``glb_pins.tcl``): ``glb_small`` with 366,200 tracks of overflow against 1,230,096 for the corner layout, ``glb_large`` with 539,837, both now in the channels of the two lines beside the band, where placement puts the groups' read muxes (synthesis specification, Layout). No routed figure, hold figure or equivalence result exists for either build.
-- The units whose RTL changed for the pipelined buffer, the scratchpad slices, the walked-run store, the path lanes, the item supply and the bank groups (``glb``, ``dma``, ``flt``, ``gpf``, ``seq``, ``tbk``, ``cmd``) have no clean layout on the final RTL. ``tbk_large`` and ``pea_chain_large`` pass with hold repaired after routing on the RTL before these changes (synthesis specification, Layout).
-- ``make synth`` on the final RTL meets on both whole builds (``top_large`` +13 ps, ``top_small`` +46 ps) and on the unit lines of ``flt``, ``glb`` and ``gpf``. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
-- The reset is a false path in every unit's SDC, so a hardened block's reset input is not timed at the top of the hierarchical small build.
-- The gate-level checks (``make gls``) last ran on the small build's netlist before these changes.
-- With ideal clocks ``flt_large`` misses by 979 ps on the read address of the filter's link RAM, whose 32 macros the layout estimate buffers (``make synth``, synthesis specification, Results per unit). No layout of ``hsl_flt`` was made on this RTL.
-- With ideal clocks both whole builds miss by about 1 ns on macro fan-outs that the layout buffers (the link RAM's read address in the filter, the rescan store's read address, the range tree's level write data), so the routed timing decides them (``make synth``, synthesis specification, Whole builds).
+- The narrowest routed margins are +4.5 ps of setup at WC in ``pea_row_large``, from the input ``pe_lane_query`` into the sequence buffer macro's address, and +4.6 ps of hold at BC in ``pea_chain_large``, into a rescan state macro (``make pnr-runs``). A small change to either unit may need its layout settings changed again.
+- ``make synth`` on the final RTL meets on both whole builds (``top_large`` +14 ps, ``top_small`` +38 ps, commit e8499d7). The unit lines of ``flt``, ``glb`` and ``gpf`` met on the RTL before the last changes to ``hsl_cmd`` and ``hsl_dma``, which they do not read. The other unit lines were last run on earlier RTL of their units (synthesis specification, Results per unit).
+- With ideal clocks ``flt_large`` misses by 979 ps on the read address of the filter's link RAM, whose 32 macros the layout estimate buffers (``make synth``, synthesis specification, Results per unit). Routed, ``flt_large`` and ``flt_small`` meet with +118.7 and +102.9 ps at WC (``make pnr-runs``).
+- With ideal clocks the whole builds miss by 877 ps (small) and 1,538 ps (large) on macro fan-outs that the layout buffers (the link RAM's read address in the filter, the rescan store's read address, the range tree's level write data), so the routed timing decides them (``make synth``, synthesis specification, Whole builds).
 - Several ideal-clock endpoints of ``tbk``, ``rmq``, ``gpf``, ``dma`` and ``seq`` spend their time in unbuffered fan-out and were left to routed timing (synthesis specification, Closure of the unit paths).
 - Only one of the 16 rows of PEs and row controllers is laid out, because the large build's PE array is laid out by its parts.
 - Unit ports are timed against a port clock with the mean insertion delay of the unit's own tree, which no whole-build layout has confirmed.

@@ -314,16 +314,16 @@ In both runs the latest path by the estimate is the chaining gamma into a rescan
 Whole builds
 ------------
 
-Each build is synthesized whole with ``make synth SYNTH_ONLY="top_small top_large" SYNTH_THREADS=2``. The figures below are from one run on the final RTL, which holds the item supply of the filter and the buffer built as four bank groups, together with ``flt_small``, ``flt_large``, ``glb_small`` and ``glb_large``, on a machine shared with simulation and layout jobs. Both builds meet the clock by the layout estimate.
+Each build is synthesized whole with ``make synth SYNTH_ONLY="top_small top_large" SYNTH_THREADS=2``. The figures below are from one run of each build on the final RTL (commit e8499d7), on a machine shared with layout jobs. Both builds meet the clock by the layout estimate.
 
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 Run        Cells      Registers  Macros  Area (um2)  Slack (ps)  Depth  Ideal (ps)  Time (s)
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
-top_small  1,045,903  204,667    543     364,291     +46         31     -906        379
-top_large  2,455,225  411,906    791     1,032,070   +13         35     -1,055      2,550
+top_small  1,044,816  204,715    543     364,121     +38         30     -877        191
+top_large  2,470,567  411,980    791     1,033,457   +14         25     -1,538      426
 =========  =========  =========  ======  ==========  ==========  =====  ==========  ========
 
-The latest path of both builds runs from a row's registered gamma (``g_row[2].gamma_q`` and ``g_row[6].gamma_q``) into a PE's stage 3 multiply (``wbuf_q``, 31 and 28 cells). The next ones in ``top_large`` run from a row controller's ``end_p_len_q`` into a PE's lane bank (+14 ps), and in ``top_small`` from the filter's query end into its trailing clip (+60 ps). The filter's link and list RAMs add 64 macros to each build. With ideal clocks the worst endpoints are macro fan-outs that the layout buffers, among them the read address of the filter's link RAM.
+The latest path of both builds runs from a registered gamma into a PE's stage 3 multiply (``wbuf_q``): in ``top_small`` from the chaining control's ``u_ctrl.gamma_q`` into a rescan PE (30 cells), and in ``top_large`` from ``g_row[8].gamma_q`` into a PE of that row (25 cells). The filter's link and list RAMs add 64 macros to each build. With ideal clocks the worst endpoints are macro fan-outs that the layout buffers, among them the read address of the filter's link RAM.
 
 The runs on the way to these figures are listed below. Each row is one ``make synth SYNTH_ONLY=<run>`` with the thread count of the table above.
 
@@ -368,7 +368,7 @@ Five paths that only the whole builds showed were changed in the RTL on the way 
 
 The query gap, the penalty sum, the trailing clip and the byte sum are now instances of one carry-select module, ``hsl_carry_select``, with the same register placement. ``make synth SYNTH_ONLY="flt_large flt_small cmd_large cmd_small"`` on 2 threads gave the same figures on the RTL before and after that change: 81,487, 76,536, 12,126 and 12,141 cells at +43, +41, +9 and +33 ps. The ``flt_small`` and ``flt_large`` rows of the unit table come from older RTL.
 
-With ideal clocks both builds miss by 670 ps on a fan-out that the layout buffers: the range tree's key register drives the write data of 32 level macros.
+With ideal clocks the worst endpoints of both builds are the read address of the filter's link RAM (-877 ps small, -1,538 ps large), where one registered row select drives every link macro, a fan-out that the layout buffers. ``flt_large`` and ``flt_small`` meet after routing (Layout, Results).
 
 Unit endpoints
 ~~~~~~~~~~~~~~
@@ -561,7 +561,7 @@ The edit-distance result merge and the glue of ``hsl_pea`` itself are in none of
 Setup
 ~~~~~
 
-- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization, 35% for ``dma_large`` and ``spad_slice_large``, 40% for ``rmq_large`` and the PE blocks of the small build, and 30% for ``spad_net_large`` (``syn/layout/runs.list``).
+- ``syn/layout/config.mk`` holds the flow settings of every run. The SRAM and register-file macros that ``rtl/models/`` models come in through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Timing is signed off at the corners WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), with the macro libraries at both. The core starts at 50% utilization (``syn/layout/runs.list``). Runs that are crowded by their pins or macros, or that route on the four layers of a block, start lower: 30% for ``spad_net_large`` and ``spad_small``, 35% for ``dma_large``, ``dma_small``, ``spad_slice_large``, ``flt_small`` and ``pea_glue_small``, 40% for ``rmq_large``, ``rmq_small``, ``flt_large``, ``pea_pes_small`` and ``pea_chain_small``, and 42% and 33% for ``glb_large`` and ``glb_small``.
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
 - The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` moves every port delay, with its budget unchanged, to the clock arrival at one register clock pin (``-reference_pin``), the one whose latest arrival is nearest the mean of all clock pins. It then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
 - Each corner times the ports with the arrival of its own corner at that pin: WC with the WC arrival and BC with the BC arrival, the early one where a port launches a hold check or captures a setup check and the late one otherwise. A source latency on the virtual clock would be one value for both corners, and the latest arrival over the corners is the WC one, which credited the hold of every input at BC by the difference. In ``prf_large`` the port paths start at 118.5 and 132.2 ps (early, late) at WC and at 71.1 and 79.0 ps at BC.
@@ -569,7 +569,7 @@ Setup
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis and after global routing. ``gpf_large``, ``seq_large`` and ``pea_row_large`` missed hold at BC after routing with 20 ps, and they keep the 60 ps with which they passed.
 - Hold is repaired once more on the routed design, because the estimate of global routing does not bound the routed hold slack. ``syn/layout/routed_hold.tcl`` runs after detailed routing. It extracts the routed wires, and if either corner misses hold it repairs hold to a 5 ps margin, places the new cells, updates the global routes of the nets it touched and routes them again in detail. It repeats this up to three times and stops as soon as both corners meet. A run that meets hold after routing is left as it was.
 - Pins are placed on M4 and M5 and may take every track. ``dma_large`` has 2,622 port bits on a core of 108 um, so its pins keep one free track between them and use M6 and M7 as well.
-- Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large`` and ``pea_row_large`` keep their rows 10 um from their fakeregfile_128x64 macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in, and only these two runs use the blockage.
+- Macros keep a halo of 2 um. The pins of a fakeregfile macro lie on one edge, 0.144 um apart, each between the ends of two of the macro's own M4 supply pins, so they can only leave on M4. ``syn/layout/regfile_pins.tcl`` blocks M5 above that pin column after macro placement, because vias dropped onto the pins from M5 shorted on the one M5 track above them. ``dma_large``, ``pea_row_large`` and ``tbk_large`` keep their rows 10 um from their fakeregfile_128x64 macros, because at 2 um the supply via stacks of the first M5 straps hemmed the pins in. The filter runs (``flt_large``, ``flt_small``) keep their macros and rows 10 um from a pin edge and 2 um above and below, because macro placement packed the link macros in columns with facing pin edges 2 um apart. Only these five runs use the blockage.
 - ``top_small`` has settings of its own to bound its run time, each with its reason in the config: placement that is not timing driven, repair of the worst 5% of violating endpoints in each pass, no last-gasp repair and at most 30 router passes. Its flow has a limit of 14,400 s, and every other run 7,200 s (``PNR_TIMEOUT``).
 - ``syn/layout/final_checks.tcl`` writes the worst setup and hold endpoints at each corner and counts nets of two or more pins without a wire. ``syn/layout/check_layout.py`` reads these reports and the flow's metrics. A missing report or section, or a line it does not understand, fails the run.
 
@@ -589,72 +589,91 @@ A run passes when every net is routed, the router reports no DRC violation, no s
 Results
 ~~~~~~~
 
-Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a machine shared with other jobs. Cores is the number the router was given (``PNR_CORES``), and synthesis and equivalence ran on as many threads. Every row is from ``make pnr-runs PNR_ONLY=<run>`` on the config and SDC as committed, unless its note says otherwise.
+Cells count every placed standard cell, buffers and tie cells included, but not taps and fillers. Area is that of the cells and macros. Slack is in picoseconds, DRC counts the router's violations after its last pass, and time is the wall-clock time of the whole run (synthesis, flow and equivalence) on a machine shared with other jobs. Cores is the number the router was given (``PNR_CORES``), and synthesis and equivalence ran on as many threads. Every row with a commit in the RTL column is from ``make pnr-runs PNR_ONLY=<run>`` on the config and SDC of that commit, which for each line are those committed now.
 
-The RTL column tells which RTL a row was made on. Rows marked 1-cycle are on the RTL with one-cycle buffer reads and one scratchpad, before the pipelined global buffer, the scratchpad slices, traceback's walked-run store, the feeder's multicast path feeds and the register stage in the far window's leaf sums. Rows marked pipelined are on that RTL with the pipelined global buffer and the scratchpad slices, and rows marked grouped on the buffer built as four bank groups. Rows of 1-cycle units that were not run again keep their figures from before the hold repair after routing.
+The RTL column gives the commit that a run was made on. Commits 681b9e0 and 709095e hold the RTL before the last changes to ``hsl_cmd``, ``hsl_dma`` and ``hsl_top``, and the later commits hold the final RTL. No file that the lines run on the two earlier commits read was changed (``git diff 681b9e0 e975e58 -- rtl/``), so every such row stands for the final RTL. The rows of the buffer and of the whole small build were not run again and keep older figures: grouped is the RTL with the buffer built as four bank groups, and 1-cycle the RTL with one-cycle buffer reads and one scratchpad.
 
-================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
-Run               Stage reached     Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  RTL        Cores  Time (s)
-================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
-cmd_large         final report      14,913   0       2,002       +276.1    +65.8    +593.6    +15.6    0    0         proved       1-cycle    1      311
-prf_large         final report      15,455   0       2,179       +174.6    +66.8    +746.2    +17.2    0    0         proved       1-cycle    1      77
-dma_large         final report      24,697   4       4,535       +218.3    +65.8    +504.4    +5.1     0    0         proved       1-cycle    1      119
-rmq_large         final report      59,472   248     32,774      +337.4    +52.6    +623.4    +0.6     0    0         proved       1-cycle    1      286
-flt_large         final report      86,483   10      13,587      +98.0     +39.4    +456.3    +4.3     0    0         proved       1-cycle    1      310
-gpf_large         final report      141,661  7       38,650      +66.8     +59.8    +412.5    +1.0     0    0         proved       1-cycle    1      454
-seq_large         final report      147,032  0       18,243      +83.7     +73.1    +450.9    +4.3     0    0         proved       1-cycle    1      541
-tbk_large         final report      119,837  0       17,281      +175.3    +57.4    +652.2    +18.4    0    0         proved       1-cycle    1      2,259
-pea_pes_large     final report      52,004   0       6,375       +95.5     +65.8    +579.6    +9.8     0    0         proved       1-cycle    1      235
-pea_row_large     final report      77,574   2       10,829      +9.6      +99.4    +477.0    +26.5    0    0         proved       1-cycle    1      292
-pea_chain_large   final report      337,392  132     61,320      +132.2    +49.8    +507.7    +13.5    0    0         proved       1-cycle    2      4,569
-glb_large         global placement  123,477  128                                                                      not run      pipelined  2      4,070
-glb_small         global route      83,047   32                  -0.2                                                 not run      grouped    3      315
-glb_large         global route      95,320   128                 -1.7                                                 not run      grouped    2      911
-spad_slice_large  final report      13,842   10      17,063      +14.4     +32.2    +374.8    +17.4    0    0         proved       pipelined  1      1,464
-spad_net_large    final report      16,967   0       2,109       +387.1    +56.6    +542.4    +19.9    0    0         proved       pipelined  2      159
-spad_large        clock tree        10,507   16                                                                       not run      pipelined  1      2,230
-top_small         global placement                                                                                    not run      1-cycle    2
-================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =========  =====  ========
+================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =======  =====  ========
+Run               Stage reached     Cells    Macros  Area (um2)  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  RTL      Cores  Time (s)
+================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =======  =====  ========
+cmd_large         final report      14,983   0       2,010       +337.4    +25.3    +566.3    +19.6    0    0         proved       e975e58  2      72
+prf_large         final report      15,215   0       2,174       +304.1    +20.5    +784.4    +21.4    0    0         proved       e975e58  1      67
+dma_large         final report      35,233   4       6,106       +198.4    +27.0    +464.1    +18.4    0    0         proved       e975e58  2      180
+rmq_large         final report      58,925   248     32,731      +370.9    +21.1    +795.9    +9.1     0    0         proved       e975e58  1      269
+flt_large         final report      119,896  78      33,995      +118.7    +24.1    +578.8    +18.8    0    0         proved       f5dd22d  2      343
+tbk_large         final report      150,125  2       22,026      +140.8    +20.0    +775.8    +8.3     0    0         proved       709095e  2      429
+seq_large         final report      205,615  0       25,902      +109.3    +40.9    +457.0    +31.4    0    0         proved       e975e58  2      640
+gpf_large         final report      152,239  7       39,859      +124.5    +36.3    +429.8    +21.2    0    0         proved       709095e  1      437
+glb_large         global route      95,320   128                 -1.7                                                 not run      grouped  2      911
+spad_slice_large  final report      6,764    10      16,411      +207.5    +39.5    +486.0    +21.9    0    0         proved       681b9e0  1      95
+spad_net_large    final report      16,974   0       2,110       +369.8    +37.9    +529.3    +20.4    0    0         proved       681b9e0  1      105
+pea_pes_large     final report      47,353   0       5,764       +75.5     +27.1    +637.8    +19.5    0    0         proved       709095e  1      239
+pea_row_large     final report      75,145   2       10,708      +4.5      +81.8    +569.7    +54.7    0    0         proved       681b9e0  1      400
+pea_chain_large   final report      340,156  132     62,624      +146.0    +36.9    +494.9    +4.6     0    0         proved       681b9e0  2      1,237
+top_small         global placement                                                                                    not run      1-cycle  2
+cmd_small         final report      14,963   0       2,009       +247.2    +21.9    +528.6    +19.9    0    0         proved       e975e58  1      64
+prf_small         final report      10,361   0       1,528       +235.3    +23.8    +747.1    +20.4    0    0         proved       e975e58  1      56
+dma_small         final report      35,423   4       6,101       +206.6    +21.7    +470.1    +14.3    0    0         proved       f5dd22d  1      209
+rmq_small         final report      60,119   248     33,272      +194.6    +26.4    +707.9    +17.7    0    0         proved       e975e58  1      435
+spad_small        final report      35,178   40      66,582      +207.5    +36.4    +463.8    +19.8    0    0         proved       c1839bb  1      571
+flt_small         final report      114,219  75      32,357      +102.9    +23.7    +547.9    +17.5    0    0         proved       349b330  1      871
+tbk_small         final report      30,994   0       4,497       +168.4    +29.8    +755.4    +19.6    0    0         proved       c1839bb  1      160
+seq_small         final report      103,229  0       14,685      +168.5    +34.1    +467.9    +15.5    0    0         proved       f5dd22d  1      431
+gpf_small         final report      104,094  4       27,494      +202.4    +43.8    +461.7    +16.1    0    0         proved       664575b  1      565
+glb_small         global route      83,047   32                  -0.2                                                 not run      grouped  3      315
+pea_pes_small     final report      197,582  0       23,781      +76.8     +27.0    +598.2    +19.3    0    0         proved       e975e58  1      1,248
+pea_chain_small   final report      215,726  132     44,271      +110.7    +39.6    +424.3    +10.6    0    0         proved       681b9e0  1      1,086
+pea_glue_small    global route      394,040  10                  -3,420.5                                             not run      eb2eeab  2      1,855
+top_blocks_small  not run                                                                                             not run
+================  ================  =======  ======  ==========  ========  =======  ========  =======  ===  ========  ===========  =======  =====  ========
 
-The wall time of each step of the flow, in seconds, is below. A step marked stopped was still running when the run was stopped or when the figures were taken, and its figure is the time until then. The runs of ``cmd_large``, ``tbk_large``, ``pea_chain_large`` and the pipelined units shared the machine at a load of 15 to 34 on 8 cores, so their steps took three to ten times as long as in the earlier runs. Detailed route includes the hold repair after routing.
+The wall time of each step of the flow, in seconds, is below. A step marked failed is where the flow stopped, and stopped marks a step that was still running when the run was stopped. Detailed route includes the hold repair after routing.
 
-================  =============  ==========  ===============  ==============  ================  ==================  ==========
-Run               floorplan (s)  macros (s)  placement (s)    clock tree (s)  global route (s)  detailed route (s)  finish (s)
-================  =============  ==========  ===============  ==============  ================  ==================  ==========
-cmd_large         7              2           41               24              19                40                  19
-prf_large         3              0           12               7               4                 6                   4
-dma_large         4              5           21               10              9                 14                  8
-rmq_large         12             38          46               26              27                50                  20
-flt_large         10             6           56               38              27                36                  24
-gpf_large         11             12          82               93              43                50                  27
-seq_large         15             1           108              91              62                58                  31
-tbk_large         52             3           434              213             216               524                 136
-pea_pes_large     7              0           46               28              20                23                  13
-pea_row_large     7              8           44               40              29                37                  17
-pea_chain_large   175            109         550              491             422               783                 165
-glb_large         123            579         3,200 (stopped)
-glb_small         5              1           112              79              99 (failed)
-glb_large         10             2           314              242             320 (failed)
-spad_slice_large  17             429         94               60              97                451                 62
-spad_net_large    5              1           27               15              11                19                  9
-spad_large        46             173         1,513            440 (stopped)
+================  =============  ==========  =============  ==============  ================  ==================  ==========
+Run               floorplan (s)  macros (s)  placement (s)  clock tree (s)  global route (s)  detailed route (s)  finish (s)
+================  =============  ==========  =============  ==============  ================  ==================  ==========
+cmd_large         4              0           11             7               4                 6                   3
+prf_large         2              1           9              5               4                 6                   3
+dma_large         4              5           27             19              13                36                  11
+rmq_large         10             38          46             24              21                49                  16
+flt_large         11             16          63             59              33                60                  18
+tbk_large         10             7           70             48              27                56                  34
+seq_large         15             1           125            92              61                105                 39
+gpf_large         9              12          71             50              44                67                  27
+glb_large         10             2           314            242             320 (failed)
+spad_slice_large  2              16          10             6               7                 14                  7
+spad_net_large    4              0           21             12              10                16                  7
+pea_pes_large     6              0           40             28              19                33                  14
+pea_row_large     6              7           47             78              101               42                  17
+pea_chain_large   34             42          188            142             75                128                 42
 top_small         151            232         334 (stopped)
-================  =============  ==========  ===============  ==============  ================  ==================  ==========
+cmd_small         2              0           8              4               3                 5                   3
+prf_small         1              0           6              3               2                 3                   2
+dma_small         4              42          25             15              10                17                  8
+rmq_small         20             40          73             44              48                119                 22
+spad_small        5              32          76             34              71                233                 33
+flt_small         23             37          146            171             71                154                 30
+tbk_small         4              0           23             14              9                 15                  8
+seq_small         9              0           67             49              30                50                  20
+gpf_small         9              15          77             78              43                117                 25
+glb_small         5              1           112            79              99 (failed)
+pea_pes_small     26             2           184            121             102               173                 50
+pea_chain_small   31             70          162            114             71                180                 52
+pea_glue_small    34             29          262            246             1,220 (failed)
+================  =============  ==========  =============  ==============  ================  ==================  ==========
 
 Notes on the runs:
 
-- ``cmd_large``, ``prf_large``, ``dma_large``, ``rmq_large``, ``flt_large``, ``gpf_large``, ``seq_large``, ``pea_pes_large`` and ``pea_row_large`` pass. Their worst setup paths at WC are ``u_jobs.tile_q`` into a slot's ``bytes_q`` (``hsl_cmd``), the input ``cmd_prf_index`` into ``read_high_q`` (``hsl_prf``), the write splitter's address register into its own upper bits (``hsl_dma``, ``u_wr.u_split.cur_addr_q``), the input ``qry_index`` into ``qry_active_q`` (``hsl_rmq``), the input ``seq_xcmd`` into the write-back state (``hsl_flt``) and the input ``chain_row_group`` into a PE's lane bank (``hsl_pea_array``). The port clock took 140 to 307 ps of latency in these runs.
-- ``cmd_large`` was run again with the hold repair after routing. Its routed design met hold at both corners before the repair (+15.6 ps at BC), so the step only extracted the wires, and every figure is as before. The other passing rows were not run again. Their final reports, which extract the same wires after the fillers are placed, met hold at both corners, so we expect the step to leave them as they are, but no run has confirmed it.
-- ``tbk_large`` and ``pea_chain_large`` pass with the hold repair after routing. Both were run on the 1-cycle RTL, which is being changed for the walked-run store of traceback and the far window of the chaining control, so their figures show the effect of the flow change and must be measured again on the new RTL. ``tbk_large`` now uses the common 20 ps margin. It ended routing at -11.0 ps of hold at BC with 123 endpoints below zero, at its output ports (``tbk_flt_run``) and in the end FIFOs (``g_end[9].u_end``), and one round with 56 buffers and 459 resized cells brought it to +18.3 ps. It has 119,837 cells, where the 60 ps margin gave 172,709 and still missed by 0.75 ps. ``pea_chain_large`` ended routing at -23.3 ps with 2,204 endpoints below zero, and one round with 1,445 buffers and 3,711 resized cells brought it to +13.4 ps. The worst hold endpoint at BC is still the rescan store, from ``u_rescan.wr_state_q`` into a state macro. Both reroutes left no DRC violation, and the time of ``tbk_large`` adds the 123 s of synthesis of a first start that stopped on a config error.
-- ``dma_large`` took nine attempts. The 394 to 403 violations of the first three lay at the pin edge of one fakeregfile_128x64 macro, not at the unit's ports, and spreading the pins over every second track of M4 to M7 did not move them. With rows 6 um and then 10 um from the macros the router left 2 and then none, until the port clock changed synthesis and the macros were placed again (327). Vias from M5 onto the macro pins then shorted on the one M5 track above them, so ``regfile_pins.tcl`` blocks M5 there. A first version that also blocked M6 left 4,140 violations.
-- ``rmq_large`` routed clean before the port clock was added (+259.9 ps, earlier config). Since then three attempts at 50% utilization stopped in global routing with the same hot spot at (212, 34) um, at 150 to 154% of the tracks: with the M5 pin blockage on all 248 of its fakeregfile_32x46 macros, with a 50 ps hold margin and with neither. At 40% utilization it passes, with +0.6 ps of hold at BC into a level 3 macro, the narrowest margin of the passing runs.
-- ``gpf_large`` and ``seq_large`` ended at -14.1 and -4.3 ps of hold at BC with the common 20 ps margin, on register pairs of the limit unit (``u_limit.gap_low_q`` into ``gap_q``) and of the scheduler's queues. With 60 ps they pass, with +1.0 and +4.3 ps at BC.
-- ``pea_row_large`` passed on the row controller before the item length fix. On the 1-cycle RTL the first attempt left 336 DRC violations at the pin edge of its fakeregfile_128x64 macro, the fault of ``dma_large`` above, and missed setup by 2.6 ps from the input ``pe_lane_m`` into the sequence buffer macro. With the halo and pin blockage of ``dma_large`` it routed clean and met setup (+43.3 ps), and missed hold at BC by 5.2 ps inside its window registers (``u_pick.g_window[5].window_q``). With the 60 ps hold margin as well, the third attempt passes (+9.6 ps of setup at WC, +26.5 ps of hold at BC).
-- ``glb_large`` was run on the pipelined buffer, whose unit tests ``glb_s1`` and ``glb_small_s2`` pass. Synthesis met by 33 ps by the layout estimate, with 123,477 cells, 19,461 of them registers, and 128 macros on a die of 871 um. Global placement was stopped after 52 minutes on 2 cores, still in its routability passes: the routing estimate put the worst 1% of the die at 2.84 times its tracks and the worst 5% at 1.94 (horizontal) and 2.19 (vertical), and the timing-driven passes saw -1,888 ps before any buffering. No clock tree, routed figure or equivalence check exists for it. The congestion comes before timing here, so the next attempt should lower the density of the cells between the bank macros. The earlier attempt on the 1-cycle RTL, with the ideal port clock, ended clock tree repair at -1,481 ps of setup and -757 ps of hold, stopped at 58,966 hold buffers, and failed global routing on congestion (6% of the die over capacity, up to 149%), with the bank read mux from ``row_sel_q`` to ``rdata`` at -1,459 ps. The buffer is now built as four bank groups (microarchitecture specification, Buffer access pipeline). ``glb_small`` is a hardened block of ``top_blocks_small``, so it routes on M2 to M5 only and has no horizontal track over a macro. With the macros of each group placed as one block of two lines of bank pairs in a corner of the core, the channels of the inner lines were closed in by macros, and its global route used 68% of all tracks with 1.23 million tracks of overflow, mostly horizontal over the macros between the pairs (the flow on 3 cores took 558 s to that point). ``glb_large`` routes on six layers and failed the same way with only 4% of its die over its tracks. The macros are now placed as four stacked lines of bank pairs (``syn/layout/glb_macros.tcl``). Groups 0 and 1 share the two lines below a port band and groups 2 and 3 the two above it, each group taking the left or right half of both lines, so that its four channels face one band of free rows between them. The line below each band is turned over, so that the read data pins of its macros face the band. The channels are 36 um wide and the pairs 20 um apart. The pins are held to the side edges of the port band (``syn/layout/glb_pins.tcl``), with the request, grant and valid pins together on the left and the data buses split by halves. ``glb_small`` is laid out at 33% with an aspect ratio of 1.27 (a die of 494 by 627 um) and ``glb_large`` at 42% with 3.4 (513 by 1,736 um). Both met setup within 2 ps after clock tree synthesis by the repair's estimate at WC (``gnt[1]`` and ``gnt[5]``), and both still failed global routing on congestion. ``glb_small`` used 41.5% of its tracks with 366,200 tracks of overflow, and ``glb_large`` 26.0% with 539,837. In both the overflow lies in the channels and pair gaps of the two lines next to the port band. Placement filled those channels with the groups' read muxes, whose inputs from the group's other channel then crossed the macros sideways, and the traffic to the port side passed through the same channels. The next attempt should hold those channels to a low cell density with partial placement blockages, so that the muxes move into the bands. A first stacked version, with one group to a line, failed with 511,051 tracks of overflow in ``glb_small``, because every read mux gathered from the whole core width and the muxes of all four groups crowded into the middle. Splitting ``addr`` across the two side edges cost 257 ps of setup on ``glb_prf_conflict`` in that run, which is why the request and grant pins stay together. No routed figure or equivalence check exists for either build.
-- ``spad_slice_large`` is one row slice of the pipelined scratchpad, whose unit tests ``spad_s1`` and ``spad_eight_s2`` pass, laid out as a block. It passes. At 50% utilization the router, with four layers, stayed at about 1,990 violations near the top edge where the pins gather, so the slice is laid out at 35%. Routing ended at -48.6 ps of hold at BC, and one round of the hold repair after routing (912 buffers, 1,249 resized cells) brought it to +16.8 ps. The worst setup path at WC runs from the input ``pea_spad_alloc_words`` into the ring's ``free_q`` (+14.4 ps).
-- ``spad_net_large`` is the registered traceback network of the pipelined scratchpad alone. It passes, with +387.1 ps of setup at WC from a walker's ``pend_q`` into its ``rdata_q`` and +19.7 ps of hold at BC after routing, so the hold repair after routing left it as it was. Its 5,562 port bits did not fit the pin tracks of a core at 50% utilization, so it is laid out at 30%. Its ports sit at the edge of a die of 77 um, so this run does not show the distance between the network and the slices.
-- ``spad_large`` placed the 16 slices of ``spad_slice_large`` as blocks around the network and its glue (10,507 cells from synthesis). It is not a sign-off run and is no longer a line of ``syn/layout/runs.list``, so ``make pnr`` leaves it out. The scratchpad of the large build is signed off by ``spad_slice_large`` and ``spad_net_large``. The run was stopped in the repair after clock tree synthesis. The core was sized at 50% over the whole area of the blocks, which gave a die of 1,236 um, and placement buffered 58,138 long nets from the pins at the die's edge to the slices. The clock tree reached 847 to 1,577 ps with 730 ps of skew, and repair stood at -1,961 ps of setup on ``spad_pea_alloc_ready[15]`` (the path from ``pea_spad_alloc_words`` through a slice's ring to the output) and -509 ps of hold on ``spad_pea_rdata``. A row's port path reaches its slice in one cycle by design and its pins are at the edge of this die, so a whole-unit run of this size does not stand for the build, where each slice sits beside its PE row. A core with less free area around the blocks is the next thing to try. The earlier flat attempts on the 1-cycle RTL ended clock tree repair at -1,456 ps and -1,487 ps of setup, the second with 39,098 hold buffers and 8.4 million tracks of overflow in global routing.
-- ``top_small`` (the whole small build, 928,675 cells and 478 macros from synthesis) was started on the 1-cycle RTL with the run-time settings of the config, on two cores with the netlist kept (``PNR_KEEP_SYNTH=1``). It was in the resizing step after global placement when it was stopped, so no routed figure, DRC count or equivalence check exists for it. A first start on one core finished the floorplan in 263 s and was ended in macro placement when the disk filled.
+- Every line laid out on the final RTL passes except ``pea_glue_small``. Four passed on a second attempt with other settings, each with its reason in ``syn/layout/config.mk`` or ``syn/layout/runs.list``, as the notes below say. No run needed the hold repair after routing, because each met hold at both corners on its extracted routed wires, so ``routed_hold.tcl`` only extracted them.
+- The narrowest margins are +4.5 ps of setup at WC in ``pea_row_large``, from the input ``pe_lane_query`` into the address of the row's sequence buffer macro, and +4.6 ps of hold at BC in ``pea_chain_large``, from ``u_rescan.wr_state_q`` into a rescan state macro. Several other worst hold endpoints at BC are macro data pins as well (``tbk_large`` +8.3 ps into its store, ``rmq_large`` +9.1 ps into a level 3 macro).
+- ``tbk_large`` maps its walked-run store to two fakeregfile_128x64 macros. With the common settings the router left 360 violations on M4 at their pin edge, the fault that ``dma_large`` had, and with the halo and pin blockage of ``dma_large`` it routes clean.
+- ``flt_large`` and ``flt_small`` have 78 and 75 macros, 36 and 33 of them fakeregfile_128x64 for the link and list RAMs. At 50% macro placement packed the link macros in columns with facing pin edges 2 um apart, and detailed routing stalled there at 3,573 and 1,523 violations, after which the extraction for the hold repair stopped on the faults. With 10 um across the pin edges, the pin blockage and 40% (``flt_large``) or 35% (``flt_small``, a block on four layers) both pass.
+- ``spad_small`` is the small build's scratchpad as one block, with 40 fakeram7_64x256 macros, which at 50% took 62,244 of its 127,850 um2 of core. Global routing on four layers failed with 41% of the die over capacity. At 30% it passes.
+- ``pea_glue_small`` misses. It places ``pea_chain_small`` and ``pea_pes_small`` as blocks, with the four row controllers of ``hsl_pea`` flat around them. At 50% (a die of 631 um) global routing failed with 32% of the die over capacity, most of it on M6 and M7, the only layers over the blocks. At 35% (a die of 753 um) the first global route left only 2.3% of the die over capacity, but after clock tree synthesis the repair stood at -3,420 ps of setup and -708 ps of hold, with a clock tree of about 2,100 ps to the array block. The repair during global routing then added 154,365 buffers, after which 6% of the die was over capacity and the run stopped. The worst paths start at a row controller's ``state_q`` and end at the PE array block (-1,993 ps) and at the output ``pea_spad_wdata`` (-3,420 ps). Its row gives the second attempt with the setup slack of the repair after clock tree synthesis, and no routed figure or equivalence check exists for it. Both attempts ran as ``make pnr-runs PNR_ONLY=pea_glue_small`` on the abstracts of the two block rows above, which ``make pnr-blocks`` would have laid out again.
+- The unit lines of the small build are named as blocks of ``top_blocks_small``, so each is laid out as a block and leaves its abstract, although only ``pea_glue_small`` places any so far.
+- ``glb_large`` and ``glb_small`` were not run on this RTL, because the buffer's layout is a listed miss after two attempts on the grouped buffer (known issues, Missed targets). Their rows are from the second attempt, with the macros placed as four stacked lines of bank pairs around a central port band (``syn/layout/glb_macros.tcl``) and the pins on the side edges of that band (``syn/layout/glb_pins.tcl``). ``glb_small`` is laid out at 33% with an aspect ratio of 1.27 (494 by 627 um) as a block on M2 to M5, and ``glb_large`` at 42% with 3.4 (513 by 1,736 um). Both met setup within 2 ps after clock tree synthesis by the repair's estimate at WC (``gnt[1]`` and ``gnt[5]``) and failed global routing on congestion, ``glb_small`` with 366,200 tracks of overflow and 41.5% of its tracks used, and ``glb_large`` with 539,837 and 26.0%. The overflow lies in the channels and pair gaps of the two lines beside the port band, where placement put the groups' read muxes, whose inputs from the group's other channel then crossed the macros sideways. The next attempt should hold those channels to a low cell density with partial placement blockages. The first attempt, with each group's macros as one block in a corner of the core, failed with 1.23 million tracks of overflow in ``glb_small``. Splitting ``addr`` across the two side edges cost 257 ps of setup on ``glb_prf_conflict``, which is why the request and grant pins stay together.
+- ``top_small`` was not run on this RTL, because the flat whole small build holds the buffer and needs the whole machine for hours. Its row is from the 1-cycle RTL (928,675 cells and 478 macros from synthesis), with the run-time settings of the config on two cores, and it was stopped in the resizing step after global placement, so no routed figure, DRC count or equivalence check exists for it.
+- ``top_blocks_small`` was not run, because it places ``glb_small`` as a block.
 
 Hardened blocks
 ~~~~~~~~~~~~~~~
@@ -669,25 +688,24 @@ A run can place other runs as hardened blocks. The last column of ``syn/layout/r
 
 Within a block, ports are still timed against the 500 ps budgets of the SDC. In the parent, the real paths between blocks are timed through the models, so a wire between two units is checked once, end to end, and not in two halves.
 
-``spad_large``, since taken out of the list, is the one parent run made so far. Its flow reached clock tree synthesis with the 16 slice blocks placed and powered, so the abstracts, the black-box synthesis and the supply grids work together, but the run showed two points to settle before the next parent run:
+``pea_glue_small`` is the parent run made on the final RTL. Its flow placed and powered both blocks and passed clock tree synthesis, and it failed global routing after timing repair at both utilizations tried (Results, above), so no parent has been routed yet.
 
-- The core of a parent is sized at its utilization over the whole area of its blocks, so 50% left half of a 1,236 um die empty and stretched every wire from the pins to the blocks. A parent with large blocks needs a higher utilization.
+``spad_large``, since taken out of the list, was the first parent run. Its flow reached clock tree synthesis with the 16 slice blocks placed and powered, but it showed two points that still hold:
+
+- The core of a parent is sized at its utilization over the whole area of its blocks, so 50% left half of a 1,236 um die empty and stretched every wire from the pins to the blocks. The right utilization of a parent depends on how much of its logic and wiring lies outside its blocks, and ``pea_glue_small``, whose four row controllers are flat and route over the blocks, overflowed at 50% and still failed at 35%.
 - The parent's port timing followed the mean insertion delay of every clock pin, and in ``spad_large`` that mean (1,556 ps) came from a tree of 847 to 1,577 ps, which reaches the blocks' own trees through their models.
 
 Whole small build
 ~~~~~~~~~~~~~~~~~
 
-The flat run of the whole small build (``top_small``) did not get past clock tree synthesis (Results, below). Line ``top_blocks_small`` lays the build out hierarchically instead, with ``make pnr-blocks PNR_ONLY=top_blocks_small``:
+The flat run of the whole small build (``top_small``) did not get past global placement (Results, above). Line ``top_blocks_small`` lays the build out hierarchically instead, with ``make pnr-blocks PNR_ONLY=top_blocks_small``:
 
 - every unit of the small build is a block at its own parameters (``cmd_small`` to ``glb_small``), and so are the chaining control (``pea_chain_small``) and the PE array (``pea_pes_small``) of ``hsl_pea``;
 - the top level holds the reset synchronizer, the wiring between the units, the glue of ``hsl_pea`` (array owner, range tree update register and edit-distance merge) and the four row controllers of ``hsl_pea``, which stay flat.
 
 The row controllers stay flat because each carries its row index as a parameter (``ROW_INDEX``), so the four rows are four different netlists and cannot share one layout. If the row index were an input port tied in ``hsl_pea``, one block run of ``hsl_pea_row`` would serve all four rows and the top level would shrink to the glue alone.
 
-The blocks are 14 runs of 12,000 to 190,000 cells. Judged by the large build's unit runs, each takes under an hour on 2 cores, and they can run side by side. The top level then holds about 310,000 cells of row controllers, 8 register-file macros and 12 blocks, which is the size of ``pea_chain_large``. None of these runs has been made, and neither has ``pea_glue_small``, which lays out the glue of ``hsl_pea`` alone around the same two blocks. The following must be checked when they are:
-
-- The ports of the top level are timed from a register of mean insertion delay among the top's own registers, which are mostly those of the row controllers.
-- The blocks route on four layers (M2 to M5). ``spad_slice_large`` needed 35% instead of 50% for that reason, ``pea_pes_small`` and ``pea_chain_small`` are set to 40%, and other units that routed at 50% on six layers may need less.
+The blocks are 12 runs of 10,361 to 215,726 cells. Every one but ``glb_small`` has been laid out on the final RTL and passes (Results, above), each in 56 to 1,248 s on one core, and they can run side by side. They route on four layers (M2 to M5), so ``spad_small`` needed 30% and ``flt_small`` 35%, and ``pea_pes_small`` and ``pea_chain_small`` are laid out at 40%. The top level then holds about 310,000 cells of row controllers, 8 register-file macros and 12 blocks, which is the size of ``pea_chain_large``. ``top_blocks_small`` itself has not been run, because its block ``glb_small`` fails global routing (known issues, Missed targets). When it runs, its ports must be checked, because they are timed from a register of mean insertion delay among the top's own registers, which are mostly those of the row controllers.
 
 Gate-level checks
 ~~~~~~~~~~~~~~~~~
@@ -697,4 +715,4 @@ Gate-level checks
 - ``top_smoke_small`` is the test ``top_smoke`` on the netlist, run through the shared top ``top_tests`` with ``+TEST=top_smoke`` (``dv/gls/top_smoke_small.f``). The bound checkers are left out, because they reach into RTL modules that the flat netlist no longer has. The probes are compiled with the test packages that need them, and their binds find no target in the netlist.
 - ``reset_x_small`` (``dv/gls/gls_reset_x.sv``) starts the netlist with its reset and data inputs unknown, holds reset for 16 cycles with the handshake inputs idle, and checks that the eleven control outputs are known in the last reset cycle and in each of the 32 cycles after it. These are the ready and valid outputs of the register port, the valid and ready outputs of the memory port, and ``irq``. The valid outputs must also be low in reset. A copy of the testbench that leaves the reset unknown fails with 34 errors.
 
-Both passed on the netlist of the final RTL from run ``top_small`` (``make gls``, 19 s and 6 s). That netlist has 928,675 cells, 170,157 of them registers, and 478 macros, and synthesis for layout took 320 s on one thread.
+Both passed on the netlist of the final RTL at commit 664575b (``make gls``, 12 s and 3 s). No layout run of ``top_small`` was made on that RTL, so ``make gls`` synthesized the netlist itself, with 1,044,139 cells, 204,984 of them registers, and 543 macros, in 326 s on one thread. The file list of ``top_smoke_small`` holds the packages and probes of ``dv/tests/top/top_small.f`` without its checkers.
