@@ -70,14 +70,27 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 endif
 
-# Rows keep 10 um from the fakeregfile_128x64 macros of the memory port unit
-# and the PE row controller, because at 2 um the supply via stacks of the first
-# M5 straps hemmed in the macro pins. Their register-file macros also keep M5
-# off their pin column (regfile_pins.tcl).
-ifneq ($(filter $(PNR_RUN),dma_large pea_row_large),)
+# Rows keep 10 um from the fakeregfile_128x64 macros of the memory port unit,
+# the PE row controller and traceback, because at 2 um the supply via stacks of
+# the first M5 straps hemmed in the macro pins. Their register-file macros also
+# keep M5 off their pin column (regfile_pins.tcl). Traceback left 360
+# violations on M4 at the pin edge of its store macros without this.
+ifneq ($(filter $(PNR_RUN),dma_large pea_row_large tbk_large),)
 export MACRO_PLACE_HALO = 10 10
 export MACRO_ROWS_HALO_X = 10
 export MACRO_ROWS_HALO_Y = 10
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
+endif
+
+# The filter's fakeregfile macros were packed 2 um apart with their pin edges
+# facing, and routing left 3,573 violations there in the large build and 1,523
+# in the small. Its macros and rows keep 10 um from a pin edge, with M5 off the
+# pin column, and 2 um above and below, where no pin leaves, so that the core
+# holds them at 40% (35% for the small build, a block on four layers).
+ifneq ($(filter $(PNR_RUN),flt_large flt_small),)
+export MACRO_PLACE_HALO = 10 2
+export MACRO_ROWS_HALO_X = 10
+export MACRO_ROWS_HALO_Y = 2
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/regfile_pins.tcl
 endif
 
