@@ -63,7 +63,7 @@ module tb_hsl_dma;
       .rd_done_valid   (dif.rd_done_valid),
       .rd_done_ready   (dif.rd_done_ready),
       .rd_done         (dif.rd_done),
-      .rd_kill         (3'b000),
+      .rd_kill         (dif.rd_kill),
       .wr_req_valid    (dif.wr_req_valid),
       .wr_req_ready    (dif.wr_req_ready),
       .wr_req          (dif.wr_req),
@@ -146,6 +146,7 @@ module tb_hsl_dma;
     @(negedge clk);
     dif.rst_n = 1'b0;
     env.clients.idle();
+    dif.rd_kill = '0;
     dif.arready = 1'b0;
     dif.awready = 1'b0;
     dif.wready = 1'b0;
@@ -179,6 +180,8 @@ module tb_hsl_dma;
     if (env.busy() != 0) begin
       $display("FAIL: %s left %0d requests after %0d cycles", phase, env.busy(), waited);
       errors++;
+    end else begin
+      env.sb.check_bursts_settled(phase);
     end
   endtask
 
@@ -238,6 +241,124 @@ module tb_hsl_dma;
       drain($sformatf("random round %0d", r));
     end
     dma_content::err_permille = 0;
+  endtask
+
+  // KILLED SLOTS
+  // Random traffic with job slots killed at random and released once their
+  // tile reads are back, as hsl_cmd drives rd_kill.
+  task automatic test_kill(int rounds, int per_client);
+    int waited;
+    env.kills = new(dif, env.clients, env.sb);
+    for (int r = 0; r < rounds; r++) begin
+      if (!env.knobs.randomize()) begin
+        $display("FAIL: knob randomization");
+        errors++;
+      end
+      env.knobs.fixed_latency = 0;
+      env.knobs.interleave = 1;
+      env.kills.start_permille = $urandom_range(8, 1);
+      env.kills.aim_pct = 20;
+      // Every second round has a slow AR channel and mostly aimed kills, so
+      // that kills meet ARs already on the port.
+      if (r % 2 == 1) begin
+        env.knobs.ar_ready_pct = $urandom_range(30, 10);
+        env.kills.start_permille = 1;
+        env.kills.aim_pct = 50;
+      end
+      queue_random(per_client);
+      for (int n = 0; n < per_client; n++) begin
+        env.clients.add(env.gen.make(1, 0));
+        env.clients.add(env.gen.make(2, 0));
+      end
+      drain($sformatf("kill round %0d", r));
+      env.kills.start_permille = 0;
+      waited = 0;
+      while (!env.kills.idle() && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!env.kills.idle()) begin
+        $display("FAIL: kill round %0d left a slot killed", r);
+        errors++;
+      end
+    end
+    $display("kills: %0d held and %0d pulses, %0d bursts dropped, %0d zero beats, %0d reads cut after their first bursts, %0d cycles of a shown AR held under a kill",
+             env.kills.kills, env.kills.pulses, env.sb.dropped_bursts, env.sb.zero_beats,
+             env.sb.cut_requests, env.sb.killed_shown);
+    if (env.sb.dropped_bursts == 0 || env.sb.cut_requests == 0 || env.sb.killed_shown == 0) begin
+      $display("FAIL: no dropped burst, no cut read or no shown AR held under a kill");
+      errors++;
+    end
+  endtask
+
+  // WRITE HALT
+  // One completion write of each round gets an error response. Every write
+  // whose AWs were all presented by then must finish, the rest must wait,
+  // and a reset ends the round.
+  task automatic test_halt(int rounds, int per_client);
+    int waited;
+    int held = 0;
+    int halts = 0;
+    for (int r = 0; r < rounds; r++) begin
+      dma_req failing;
+      if (!env.knobs.randomize()) begin
+        $display("FAIL: knob randomization");
+        errors++;
+      end
+      env.knobs.fixed_latency = 0;
+      env.knobs.interleave = 1;
+      // Every second round has a slow AW channel, and its error response is
+      // given while an AW is on the port.
+      env.mem.aim_error_b = (r % 2 == 1);
+      if (r % 2 == 1) env.knobs.aw_ready_pct = $urandom_range(30, 10);
+      queue_random(per_client);
+      failing = env.clients.pending[4][$urandom_range(per_client / 2)];
+      dma_content::cmd_err_beat = longint'(failing.first_beat());
+
+      waited = 0;
+      while (!env.sb.halted && waited < DRAIN_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!env.sb.halted) begin
+        $display("FAIL: halt round %0d saw no error response on %s", r, failing.name());
+        errors++;
+      end
+      halts += env.sb.halted;
+
+      // Reads and the presented writes finish, with their B responses.
+      waited = 0;
+      while ((env.sb.halt_owed() != 0 || env.mem.writes.size() != 0 || env.mem.b_owed() != 0 ||
+              env.clients.reads_queued() != 0) && waited < DRAIN_CYCLES) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (300) @(posedge clk);
+      if (env.sb.halt_owed() != 0 || env.clients.reads_queued() != 0) begin
+        $display("FAIL: halt round %0d left %0d reads and presented writes unfinished", r,
+                 env.sb.halt_owed() + env.clients.reads_queued());
+        errors++;
+      end
+      if (env.mem.writes.size() != 0 || env.mem.wbeats.size() != 0 || env.mem.b_owed() != 0 ||
+          dif.awvalid) begin
+        $display("FAIL: halt round %0d left %0d bursts short of W beats, %0d stray W beats, %0d B responses and AW valid %b",
+                 r, env.mem.writes.size(), env.mem.wbeats.size(), env.mem.b_owed(), dif.awvalid);
+        errors++;
+      end
+      held += env.sb.wr_held();
+      $display("halt round %0d: %0d AWs presented, %0d writes held at the halt", r,
+               env.sb.aw_presented, env.sb.wr_held());
+      apply_reset(3);
+      dma_content::cmd_err_beat = -1;
+      env.mem.aim_error_b = 0;
+    end
+    $display("halt: %0d AWs taken and %0d W beats sent after the error response",
+             env.sb.halt_aw_taken, env.sb.halt_w_beats);
+    if (halts != rounds || held == 0 || env.sb.halt_aw_taken == 0 || env.sb.halt_w_beats == 0) begin
+      $display("FAIL: %0d halts in %0d rounds, %0d writes held, %0d AWs and %0d W beats after the halts",
+               halts, rounds, held, env.sb.halt_aw_taken, env.sb.halt_w_beats);
+      errors++;
+    end
   endtask
 
   // Reset with requests, bursts and beats in flight, then a request offered
@@ -318,6 +439,7 @@ module tb_hsl_dma;
     // Reset falls after time zero so the asynchronous reset sees an edge
     // whatever the starting state.
     dif.rst_n = 1'b1;
+    dif.rd_kill = '0;
     #1 dif.rst_n = 1'b0;
     env = new(dif);
     apply_reset(4);
@@ -330,6 +452,9 @@ module tb_hsl_dma;
       test_read_rate();
       test_write_rate();
     end
+    // Not part of all, whose rows keep their stimulus
+    if (test_name == "kill") test_kill(8, 12);
+    if (test_name == "halt") test_halt(6, 12);
     repeat (20) @(posedge clk);
 
     errors += env.sb.errors;

@@ -51,6 +51,7 @@ interface hsl_dma_if (
   logic [  1:0] rd_done_valid;
   logic [  1:0] rd_done_ready;
   logic [ 11:0] rd_done;
+  logic [  2:0] rd_kill;
   logic [  1:0] wr_req_valid;
   logic [  1:0] wr_req_ready;
   logic [179:0] wr_req;
@@ -86,6 +87,7 @@ package tb_hsl_dma_pkg;
   // address, so the scoreboard predicts them without looking at the design.
   class dma_content;
     static int unsigned err_permille = 0;
+    static longint cmd_err_beat = -1;  // completion write answered with SLVERR
     static longint unsigned salt = 64'h5DEECE66D;
 
     static function longint unsigned mix(longint unsigned x);
@@ -113,6 +115,7 @@ package tb_hsl_dma_pkg;
     // errors are drawn only in the record client's range.
     static function logic [1:0] resp_of(longint unsigned beat, bit write);
       longint unsigned h;
+      if (write && cmd_err_beat >= 0 && beat == longint'(cmd_err_beat)) return 2'b10;
       if (err_permille == 0) return 2'b00;
       if (write && beat < (64'h20_0000_0000 >> 5)) return 2'b00;
       h = mix(beat ^ (write ? 64'h1234_5678_9ABC : 64'h0FED_CBA9_8765) ^ salt);
@@ -176,6 +179,18 @@ package tb_hsl_dma_pkg;
     return $urandom_range(99) < pct;
   endfunction
 
+  // ONE AXI BURST OF A REQUEST
+  // Bursts are structs, because constructing an object draws on the
+  // thread's random generator and would change the stimulus of every seed.
+  typedef struct {
+    int unsigned     offset;  // first beat in the request
+    int unsigned     beats;
+    longint unsigned addr;
+    int unsigned     id;
+    bit              shown;  // presented on AR or AW
+    bit              dropped;  // drained without an AR
+  } dma_burst_t;
+
   // ONE CLIENT REQUEST
   class dma_req;
     int                      client;
@@ -190,6 +205,8 @@ package tb_hsl_dma_pkg;
     int unsigned             done_beats;  // beats delivered or written so far
     time                     last_fill_time;  // sampling time of the last fill write grant
     logic            [  1:0] worst;
+    dma_burst_t              bursts[$];
+    int unsigned             kill_mark;  // killed cycles of its job slot before it was accepted
 
     function logic [89:0] pack();
       logic [89:0] bits;
@@ -225,7 +242,47 @@ package tb_hsl_dma_pkg;
       return $sformatf("%s%0d tag %0d addr %h beats %0d", write ? "wr" : "rd", client, tag, addr,
                        beats);
     endfunction
+
+    // Bursts of at most eight beats that stay within a 4 KB page.
+    function void split();
+      longint unsigned at = addr;
+      int unsigned left = beats;
+      bursts.delete();
+      while (left != 0) begin
+        dma_burst_t burst;
+        int unsigned room = (4096 - int'(at % 4096)) / 32;
+        burst.offset = beats - left;
+        burst.addr = at;
+        burst.beats = left;
+        if (burst.beats > 8) burst.beats = 8;
+        if (burst.beats > room) burst.beats = room;
+        burst.id = 0;
+        burst.shown = 0;
+        burst.dropped = 0;
+        bursts.push_back(burst);
+        at += burst.beats * 32;
+        left -= burst.beats;
+      end
+    endfunction
+
+    function int burst_of(int unsigned beat);
+      foreach (bursts[i]) if (beat < bursts[i].offset + bursts[i].beats) return i;
+      return 0;
+    endfunction
+
+    function string burst_name(int i);
+      return $sformatf("%s burst at beat %0d", name(), bursts[i].offset);
+    endfunction
+
+    function bit tile_read();
+      return !write && (client == 1 || client == 2);
+    endfunction
   endclass
+
+  typedef struct {
+    dma_req      req;
+    int unsigned index;
+  } burst_ref_t;
 
   // SCOREBOARD
   class dma_scoreboard;
@@ -241,6 +298,22 @@ package tb_hsl_dma_pkg;
     logic        [255:0] wmem[longint unsigned];
     int unsigned         wcount[longint unsigned];
     bit                  bdone[longint unsigned];
+    // bursts in the order they must reach AR and AW
+    burst_ref_t          ar_expect[$];
+    burst_ref_t          aw_expect[$];
+    burst_ref_t          ar_current;  // last burst presented on AR
+    int unsigned         rd_bursts = 0;
+    int unsigned         aw_presented = 0;
+    // job slot kills as the read engine sees them, a cycle late
+    bit                  kill_prev[3];
+    int unsigned         kill_cycles[3];
+    bit                  halted = 0;
+    int                  dropped_bursts = 0;
+    int                  zero_beats = 0;
+    int                  killed_shown = 0;  // cycles of a killed slot's AR held on the port
+    int                  cut_requests = 0;  // reads dropped after their first bursts were shown
+    int                  halt_aw_taken = 0;  // AWs taken after the halt
+    int                  halt_w_beats = 0;  // W beats sent after the halt
 
     function void fail(string text);
       errors++;
@@ -250,8 +323,169 @@ package tb_hsl_dma_pkg;
     function void accept(dma_req req);
       req.done_beats = 0;
       req.worst = 2'b00;
-      if (req.write) wr_q[req.client].push_back(req);
-      else rd_q[req.client].push_back(req);
+      req.split();
+      if (req.write) begin
+        foreach (req.bursts[i]) begin
+          req.bursts[i].id = req.client;
+          aw_expect.push_back('{req, i});
+        end
+        wr_q[req.client].push_back(req);
+      end else begin
+        req.kill_mark = kill_cycles[req.jslot];
+        foreach (req.bursts[i]) begin
+          req.bursts[i].id = rd_bursts % 16;
+          rd_bursts++;
+          ar_expect.push_back('{req, i});
+        end
+        rd_q[req.client].push_back(req);
+      end
+    endfunction
+
+    // KILLED READS
+    // Only a tile read whose slot has been killed since it was accepted may
+    // be taken off AR.
+    function bit may_drop(dma_req req);
+      return req.tile_read() && kill_cycles[req.jslot] != req.kill_mark;
+    endfunction
+
+    function void drop(dma_req req, int index, string where);
+      if (!req.tile_read()) fail($sformatf("%s dropped (%s)", req.burst_name(index), where));
+      else if (!may_drop(req))
+        fail($sformatf("%s dropped with slot %0d never killed (%s)", req.burst_name(index),
+                       req.jslot, where));
+      if (index > 0 && req.bursts[index-1].shown) cut_requests++;
+      req.bursts[index].dropped = 1;
+      dropped_bursts++;
+    endfunction
+
+    // A beat drains from a burst that has not been presented only if the
+    // burst was dropped, with zeros and OKAY.
+    function void expect_beat(dma_req req, int unsigned index, string where,
+                              output logic [255:0] data, output logic [1:0] resp);
+      int burst = req.burst_of(index);
+      if (!req.bursts[burst].shown) begin
+        if (!req.bursts[burst].dropped) drop(req, burst, where);
+        data = '0;
+        resp = 2'b00;
+        zero_beats++;
+      end else begin
+        data = req.beat_data(index);
+        resp = dma_content::resp_of(req.first_beat() + index, 0);
+      end
+    endfunction
+
+    function void kill_sample(logic [2:0] kill);
+      for (int s = 0; s < 3; s++) begin
+        kill_prev[s] = kill[s];
+        if (kill[s]) kill_cycles[s]++;
+      end
+    endfunction
+
+    // An AR presented for the first time. Bursts ahead of it that were not
+    // shown must have been dropped.
+    function void ar_new(logic [3:0] id, logic [39:0] addr, logic [7:0] len);
+      while (1) begin
+        burst_ref_t head;
+        dma_req req;
+        int i;
+        if (ar_expect.size() == 0) begin
+          fail($sformatf("AR id %0d at %h with no burst expected", id, addr));
+          return;
+        end
+        head = ar_expect.pop_front();
+        req = head.req;
+        i = head.index;
+        if (req.bursts[i].dropped) continue;
+        if (req.bursts[i].addr == addr && req.bursts[i].beats == len + 1 && req.bursts[i].id == id)
+        begin
+          req.bursts[i].shown = 1;
+          ar_current = head;
+          if (req.tile_read() && kill_prev[req.jslot])
+            fail($sformatf("%s shown on AR with slot %0d killed", req.burst_name(i), req.jslot));
+          return;
+        end
+        if (!may_drop(req)) begin
+          fail($sformatf("AR id %0d at %h len %0d, expected %s id %0d at %h len %0d", id, addr, len,
+                         req.burst_name(i), req.bursts[i].id, req.bursts[i].addr,
+                         req.bursts[i].beats - 1));
+          return;
+        end
+        drop(req, i, "skipped on AR");
+      end
+    endfunction
+
+    // The burst of the AR on the port, if it is one still expected.
+    function dma_req on_port(logic [3:0] id, logic [39:0] addr);
+      if (ar_current.req != null && ar_current.req.bursts[ar_current.index].id == id &&
+          ar_current.req.bursts[ar_current.index].addr == addr)
+        return ar_current.req;
+      for (int i = 0; i < ar_expect.size() && i < 32; i++) begin
+        dma_req req = ar_expect[i].req;
+        if (req.bursts[ar_expect[i].index].id == id && req.bursts[ar_expect[i].index].addr == addr)
+          return req;
+      end
+      return null;
+    endfunction
+
+    // An AR presented before its slot was killed stays until taken.
+    function void ar_held();
+      if (ar_current.req != null && ar_current.req.tile_read() && kill_prev[ar_current.req.jslot])
+        killed_shown++;
+    endfunction
+
+    // An AW presented for the first time. Writes are never dropped, and none
+    // is presented once a completion write has had an error response.
+    function void aw_new(logic [3:0] id, logic [39:0] addr, logic [7:0] len);
+      burst_ref_t head;
+      int i;
+      if (halted) fail($sformatf("AW id %0d at %h presented after the halt", id, addr));
+      if (aw_expect.size() == 0) begin
+        fail($sformatf("AW id %0d at %h with no burst expected", id, addr));
+        return;
+      end
+      head = aw_expect.pop_front();
+      i = head.index;
+      if (head.req.bursts[i].addr != addr || head.req.bursts[i].beats != len + 1 ||
+          head.req.bursts[i].id != id)
+        fail($sformatf("AW id %0d at %h len %0d, expected %s id %0d at %h len %0d", id, addr, len,
+                       head.req.burst_name(i), head.req.bursts[i].id, head.req.bursts[i].addr,
+                       head.req.bursts[i].beats - 1));
+      head.req.bursts[i].shown = 1;
+      aw_presented++;
+    endfunction
+
+    // Every burst accepted so far has been presented or dropped.
+    function void check_bursts_settled(string phase);
+      while (ar_expect.size() != 0 && ar_expect[0].req.bursts[ar_expect[0].index].dropped)
+        void'(ar_expect.pop_front());
+      if (ar_expect.size() != 0)
+        fail($sformatf("%s: %s never presented on AR", phase,
+                       ar_expect[0].req.burst_name(ar_expect[0].index)));
+      if (aw_expect.size() != 0)
+        fail($sformatf("%s: %s never presented on AW", phase,
+                       aw_expect[0].req.burst_name(aw_expect[0].index)));
+    endfunction
+
+    // Work that must still finish after a halt: every read, and every
+    // accepted write whose bursts have all been presented.
+    function int halt_owed();
+      int count = 0;
+      foreach (rd_q[c]) count += rd_q[c].size();
+      foreach (wr_q[c]) begin
+        for (int i = 0; i < wr_q[c].size(); i++) begin
+          dma_req req = wr_q[c][i];
+          bit all_shown = 1;
+          foreach (req.bursts[k]) all_shown &= req.bursts[k].shown;
+          count += all_shown;
+        end
+      end
+      return count;
+    endfunction
+
+    function int wr_held();
+      int count = 0;
+      foreach (wr_q[c]) count += wr_q[c].size();
+      return count;
     endfunction
 
     function int outstanding();
@@ -264,34 +498,29 @@ package tb_hsl_dma_pkg;
     // A beat on rd_data for data client c.
     function void data_beat(int c, logic [255:0] data, logic [1:0] resp, bit last, logic [3:0] tag);
       dma_req req;
-      longint unsigned beat;
+      logic [255:0] want_data;
+      logic [1:0] want_resp;
       if (rd_q[c].size() == 0) begin
         fail($sformatf("rd%0d beat with no request", c));
         return;
       end
-      req  = rd_q[c][0];
-      beat = req.first_beat() + req.done_beats;
+      req = rd_q[c][0];
+      expect_beat(req, req.done_beats, "data beat", want_data, want_resp);
       rd_beats++;
-      if (data !== dma_content::mem_word(beat))
+      if (data !== want_data)
         fail($sformatf("%s beat %0d data mismatch", req.name(), req.done_beats));
-      if (resp !== dma_content::resp_of(beat, 0))
-        fail($sformatf(
-             "%s beat %0d resp %0d, expected %0d",
-             req.name(),
-             req.done_beats,
-             resp,
-             dma_content::resp_of(
-                 beat, 0
-             )
-             ));
+      if (resp !== want_resp)
+        fail($sformatf("%s beat %0d resp %0d, expected %0d", req.name(), req.done_beats, resp,
+                       want_resp));
       if (tag !== req.tag) fail($sformatf("%s beat tag %0d", req.name(), tag));
       req.done_beats++;
       if (last !== (req.done_beats == req.beats))
         fail($sformatf("%s last %0d at beat %0d", req.name(), last, req.done_beats - 1));
+      req.worst = dma_content::worst(req.worst, want_resp);
       if (req.done_beats == req.beats) begin
         void'(rd_q[c].pop_front());
         rd_requests_done++;
-        if (req.expected_worst() != 0) error_requests++;
+        if (req.worst != 0) error_requests++;
       end
     endfunction
 
@@ -304,6 +533,8 @@ package tb_hsl_dma_pkg;
       int c = (glb_addr >= 16'h4000) ? 3 : 2;
       int index = 0;
       dma_req req;
+      logic [255:0] want_data;
+      logic [1:0] want_resp;
       if (rd_q[c].size() == 0) begin
         fail($sformatf("fill write at %h with no rd%0d request", glb_addr, c));
         return;
@@ -324,22 +555,23 @@ package tb_hsl_dma_pkg;
              glb_addr,
              (req.glb + req.done_beats) & 16'h7FFF
              ));
-      if (data !== req.beat_data(req.done_beats))
+      expect_beat(req, req.done_beats, "fill write", want_data, want_resp);
+      if (data !== want_data)
         fail($sformatf("%s fill beat %0d data mismatch", req.name(), req.done_beats));
-      req.worst =
-          dma_content::worst(req.worst, dma_content::resp_of(req.first_beat() + req.done_beats, 0));
+      req.worst = dma_content::worst(req.worst, want_resp);
       req.done_beats++;
       req.last_fill_time = $time;
     endfunction
 
-    function void check_done(dma_req req, logic [11:0] done);
+    // A fill done carries the worst response of the beats as they drained,
+    // in which a dropped burst counts as OKAY.
+    function void check_done(dma_req req, logic [11:0] done, logic [1:0] worst);
       if (done[3:0] !== req.tag) fail($sformatf("%s done tag %0d", req.name(), done[3:0]));
-      if (done[5:4] !== req.expected_worst())
-        fail($sformatf("%s done resp %0d, expected %0d", req.name(), done[5:4], req.expected_worst()
-             ));
+      if (done[5:4] !== worst)
+        fail($sformatf("%s done resp %0d, expected %0d", req.name(), done[5:4], worst));
       if (done[9:6] !== req.cls) fail($sformatf("%s done class %0d", req.name(), done[9:6]));
       if (done[11:10] !== req.jslot) fail($sformatf("%s done slot %0d", req.name(), done[11:10]));
-      if (req.expected_worst() != 0) error_requests++;
+      if (worst != 0) error_requests++;
     endfunction
 
     function void rd_done(int c, logic [11:0] done);
@@ -353,7 +585,7 @@ package tb_hsl_dma_pkg;
         fail($sformatf("%s done after %0d beats", req.name(), req.done_beats));
       else if (req.last_fill_time == $time)
         fail($sformatf("%s done in the cycle of its last write grant", req.name()));
-      check_done(req, done);
+      check_done(req, done, req.worst);
       rd_requests_done++;
     endfunction
 
@@ -379,13 +611,22 @@ package tb_hsl_dma_pkg;
         end
         if (!bdone.exists(beat)) fail($sformatf("%s done before the B of beat %0d", req.name(), i));
       end
-      check_done(req, done);
+      foreach (req.bursts[i])
+      if (!req.bursts[i].shown) fail($sformatf("%s done with no AW", req.burst_name(i)));
+      check_done(req, done, req.expected_worst());
       wr_requests_done++;
     endfunction
 
     function void flush();
       foreach (rd_q[c]) rd_q[c].delete();
       foreach (wr_q[c]) wr_q[c].delete();
+      ar_expect.delete();
+      aw_expect.delete();
+      ar_current.req = null;
+      rd_bursts = 0;
+      aw_presented = 0;
+      halted = 0;
+      foreach (kill_prev[s]) kill_prev[s] = 0;
       wmem.delete();
       wcount.delete();
       bdone.delete();
@@ -443,6 +684,15 @@ package tb_hsl_dma_pkg;
     longint            w_first                 = -1;
     longint            w_last                  = -1;
     int                w_count                 = 0;
+    // presentation state of the last cycle
+    bit                ar_waiting              = 0;
+    bit                aw_waiting              = 0;
+    int unsigned       w_bursts                = 0;  // bursts whose first W beat has been sent
+    bit                w_in_burst              = 0;
+    // An error B of the completion client waits up to 200 cycles for an AW
+    // on the port, so that the halt meets a presented AW.
+    bit                aim_error_b             = 0;
+    int                error_b_waited          = 0;
 
     function new(virtual hsl_dma_if vif, dma_knobs knobs, dma_scoreboard sb);
       this.vif = vif;
@@ -469,6 +719,25 @@ package tb_hsl_dma_pkg;
     function void sample ();
       int outstanding_rd = 0;
       now++;
+      // PRESENTATION
+      // An AR or AW stays on the port until taken. The W beats of a burst
+      // follow its AW.
+      if (ar_waiting && !vif.arvalid) sb.fail("AR withdrawn before its handshake");
+      if (aw_waiting && !vif.awvalid) sb.fail("AW withdrawn before its handshake");
+      if (vif.arvalid && !ar_waiting) sb.ar_new(vif.arid, vif.araddr, vif.arlen);
+      else if (vif.arvalid) sb.ar_held();
+      if (vif.awvalid && !aw_waiting) sb.aw_new(vif.awid, vif.awaddr, vif.awlen);
+      ar_waiting = vif.arvalid && !vif.arready;
+      aw_waiting = vif.awvalid && !vif.awready;
+      if (vif.wvalid && vif.wready) begin
+        if (!w_in_burst) begin
+          if (w_bursts >= sb.aw_presented) sb.fail("W beat ahead of its AW");
+          w_bursts++;
+        end
+        w_in_burst = !vif.wlast;
+        if (sb.halted) sb.halt_w_beats++;
+      end
+      if (vif.awvalid && vif.awready && sb.halted) sb.halt_aw_taken++;
       // AR
       if (vif.arvalid && vif.arready) begin
         rd_burst_t burst;
@@ -546,6 +815,7 @@ package tb_hsl_dma_pkg;
       // B
       if (vif.bvalid && vif.bready) begin
         b_resp_t b = bq[b_current].pop_front();
+        if (vif.bid == 0 && vif.bresp != 2'b00) sb.halted = 1;
         for (int unsigned i = 0; i < b.len; i++) sb.bdone[b.beat+i] = 1;
         wr_outstanding--;
         b_current = -1;
@@ -586,7 +856,15 @@ package tb_hsl_dma_pkg;
       // B: in order per ID, in any order across IDs
       if (b_current < 0) begin
         int candidates[$];
-        foreach (bq[i]) if (bq[i].size() != 0 && bq[i][0].due <= now) candidates.push_back(i);
+        bit wait_for_aw = 0;
+        if (aim_error_b && bq[0].size() != 0 && bq[0][0].resp != 2'b00 && !vif.awvalid &&
+            error_b_waited < 200) begin
+          wait_for_aw = 1;
+          error_b_waited++;
+        end
+        foreach (bq[i])
+        if (bq[i].size() != 0 && bq[i][0].due <= now && !(i == 0 && wait_for_aw))
+          candidates.push_back(i);
         if (candidates.size() != 0 && !chance(knobs.b_gap_pct))
           b_current = candidates[$urandom_range(candidates.size()-1)];
       end
@@ -610,6 +888,17 @@ package tb_hsl_dma_pkg;
       wr_outstanding = 0;
       r_current = -1;
       b_current = -1;
+      ar_waiting = 0;
+      aw_waiting = 0;
+      w_bursts = 0;
+      w_in_burst = 0;
+      error_b_waited = 0;
+    endfunction
+
+    function int b_owed();
+      int count = 0;
+      foreach (bq[i]) count += bq[i].size();
+      return count;
     endfunction
 
     function void clear_window();
@@ -688,6 +977,12 @@ package tb_hsl_dma_pkg;
       return count;
     endfunction
 
+    function int reads_queued();
+      int count = 0;
+      for (int c = 0; c < 4; c++) count += pending[c].size() + (offered[c] != null);
+      return count;
+    endfunction
+
     function void sample ();
       for (int c = 0; c < 4; c++) begin
         if (vif.rd_req_valid[c] && vif.rd_req_ready[c]) begin
@@ -735,6 +1030,28 @@ package tb_hsl_dma_pkg;
       end
     endfunction
 
+    // A tile read of job slot s is queued, offered or not yet finished.
+    function bit slot_busy(int s);
+      for (int c = 1; c <= 2; c++) begin
+        if (offered[c] != null && offered[c].jslot == s) return 1;
+        for (int i = 0; i < pending[c].size(); i++) if (pending[c][i].jslot == s) return 1;
+        for (int i = 0; i < sb.rd_q[c].size(); i++) if (sb.rd_q[c][i].jslot == s) return 1;
+      end
+      return 0;
+    endfunction
+
+    // About half of the slot's queued tile reads are withdrawn, as an aborted
+    // job issues no new loads. The rest are offered under the kill, and the
+    // read engine must drop them too.
+    function void withdraw(int s);
+      for (int c = 1; c <= 2; c++) begin
+        dma_req kept[$];
+        for (int i = 0; i < pending[c].size(); i++)
+        if (pending[c][i].jslot != s || chance(50)) kept.push_back(pending[c][i]);
+        pending[c] = kept;
+      end
+    endfunction
+
     function void flush();
       foreach (pending[i]) pending[i].delete();
       foreach (offered[i]) offered[i] = null;
@@ -746,6 +1063,82 @@ package tb_hsl_dma_pkg;
       vif.rd_ready = '0;
       vif.rd_done_ready = '0;
       vif.wr_done_ready = '0;
+    endfunction
+  endclass
+
+  // JOB SLOT KILLS
+  // rd_kill[s] rises as the abort of the job in slot s is written and stays
+  // high until the job's result is taken, which is never before its tile
+  // reads are back. A slot with no tile reads may also see a single-cycle
+  // pulse, as an abort that names a job not yet handed on gives.
+  class kill_driver;
+    virtual hsl_dma_if vif;
+    client_driver      clients;
+    dma_scoreboard     sb;
+    int unsigned       start_permille = 0;  // per slot and cycle, 0 keeps rd_kill low
+    int unsigned       aim_pct = 20;  // per cycle while a tile read of the slot is on AR
+    int unsigned       pulse_pct = 25;
+    int                state[3];  // 0 idle, 1 held, 2 held until the release
+    int unsigned       hold[3];
+    int                kills = 0;
+    int                pulses = 0;
+
+    function new(virtual hsl_dma_if vif, client_driver clients, dma_scoreboard sb);
+      this.vif = vif;
+      this.clients = clients;
+      this.sb = sb;
+    endfunction
+
+    // Some kills are aimed at a slot whose tile read is on AR, so that the
+    // kill meets the AR handshake or a presented AR.
+    function void drive();
+      logic [2:0] kill = '0;
+      dma_req     shown = null;
+      if (start_permille != 0 && vif.arvalid) shown = sb.on_port(vif.arid, vif.araddr);
+      for (int s = 0; s < 3; s++) begin
+        case (state[s])
+          0: begin
+            if (start_permille != 0 && ($urandom_range(999) < start_permille ||
+                (shown != null && shown.tile_read() && shown.jslot == s && chance(aim_pct))))
+            begin
+              kill[s] = 1'b1;
+              if (!clients.slot_busy(s) && chance(pulse_pct)) begin
+                pulses++;
+              end else begin
+                state[s] = 1;
+                kills++;
+                clients.withdraw(s);
+              end
+            end
+          end
+          1: begin
+            kill[s] = 1'b1;
+            if (!clients.slot_busy(s)) begin
+              state[s] = 2;
+              hold[s]  = $urandom_range(20);
+            end
+          end
+          default: begin
+            kill[s] = 1'b1;
+            if (hold[s] == 0) begin
+              kill[s]  = 1'b0;
+              state[s] = 0;
+            end else begin
+              hold[s]--;
+            end
+          end
+        endcase
+      end
+      vif.rd_kill = kill;
+    endfunction
+
+    function bit idle();
+      return state[0] == 0 && state[1] == 0 && state[2] == 0;
+    endfunction
+
+    function void flush();
+      foreach (state[s]) state[s] = 0;
+      vif.rd_kill = '0;
     endfunction
   endclass
 
@@ -801,6 +1194,7 @@ package tb_hsl_dma_pkg;
     axi_mem_model      mem;
     glb_model          glb;
     client_driver      clients;
+    kill_driver        kills;  // made by the tests that kill slots
     dma_generator      gen;
     int                reset_errors = 0;
 
@@ -847,6 +1241,7 @@ package tb_hsl_dma_pkg;
       mem.sample();
       glb.sample();
       clients.sample();
+      sb.kill_sample(vif.rd_kill);
     endfunction
 
     function void drive();
@@ -854,6 +1249,7 @@ package tb_hsl_dma_pkg;
       mem.drive();
       glb.drive();
       clients.drive();
+      if (kills != null) kills.drive();
     endfunction
 
     function void flush();
@@ -861,6 +1257,7 @@ package tb_hsl_dma_pkg;
       mem.flush();
       glb.flush();
       clients.flush();
+      if (kills != null) kills.flush();
     endfunction
 
     function int busy();
