@@ -123,7 +123,7 @@ Verification:
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
 - Counter 44 is checked only against the sum of the mode switch gaps, counter 45 is exact only while the completion ring never fills, and counters 37 to 39 are held only to the cycle counter, because none of them is visible at a unit port.
 - ``top_random_errors`` checks the row busy, heap and stall counters against bounds only.
-- The ``hsl_dma`` unit testbench ties ``rd_kill`` low and draws no write error on the completion client, because such an error halts the write engine. The dropped tile reads and the write halt are checked at the top level alone (``top_abort_reads``, ``top_fatal_halt``).
+- The ``hsl_dma`` unit testbench kills job slots and halts the write engine only in its ``dma_kill_*`` and ``dma_halt_*`` rows. The ``dma_all_*`` rows keep ``rd_kill`` low and draw no completion write error. Its kill driver imitates how ``hsl_cmd`` holds and releases ``rd_kill``, so the timing of a real abort against the read engine is checked at the top level alone (``top_abort_reads``, ``top_fatal_halt``).
 - The item cycles that ``perf_rows`` prints pair each end with the last take on its row, so they are printed as medians and not checked.
 - ``perf_mode`` measures the mode switch with a probe inside ``hsl_seq``, not at the block's ports.
 - The bytes of a record whose header write failed are expected from the model's record size, so a design that picks another optimal alignment would differ there.

@@ -121,6 +121,10 @@ Directed tests
      - rings of eight entries, both interrupts enabled, and five one-tile jobs on one bin submitted together. The memory answers the B of completion entry 0 with SLVERR, and after a reset with DECERR. From that B on (interface specification, Errors) FATAL must read 2, STATUS must read FATAL and BUSY without CQ_FULL, IRQ_STATUS.FATAL must be set, CQ_TAIL must stay 0 and SQ_HEAD 3, ``irq`` must stay high, and no AW of any kind may be offered (``awvalid`` first high after the B cycle). The watch lasts 20,000 cycles from the B and at least 5,000 cycles past the last AR, at most 100,000. After a reset the five jobs run again, the fourth with three tiles, on a completion ring of two entries. Entry 0 must equal the model, and ``irq`` must fall once IRQ_STATUS.COMPLETION is cleared. The host keeps the ring full until the fourth job issues its first record write, then writes CQ_HEAD, and the memory answers the B of entry 1 with SLVERR. The fourth job must still have a record header to write at that B, and the same watch follows with CQ_TAIL at 1 and SQ_HEAD at 4. After a further reset the read of submission entry 2 gets DECERR while jobs 0 and 1 are held. FATAL must read 1, and both held jobs must write records and completions equal to the model. Once IRQ_STATUS.COMPLETION is cleared, IRQ_STATUS must read FATAL alone and ``irq`` must stay high for 5,000 cycles. STATUS must then read FATAL alone, SQ_HEAD and CQ_TAIL 2, exactly three submission entries must have been read and two completion entries written, and no anchor, query or record of the later jobs may be read or written. After a last reset a normal job must give a record and completion equal to the model, and ``irq`` must rise after its completion B.
    * - ``top_abort_reads``
      - memory latency of 200 cycles on every request and jobs of line tiles with 48 anchors (anchor loads of three or four bursts). A job is aborted when its image load is first offered on an idle block, a job on a new 120-unit image prefetched behind a running job is aborted when its first anchor burst is offered, and a job whose split differs from the running job's is aborted when its image load is first offered. Then a job on a new image is aborted when its prefetch is first offered behind a running job of three tiles, which must still have reads offered after the abort. Last, a job of three tiles is aborted when the anchor load of its tile 1 is first offered, with a job behind it on the image whose prefetch was aborted, which must load it again. That job's tile 0 may have written its record, which must then equal the model and be counted. Every other aborted job must complete ABORTED with 0 tiles and an untouched record slot, every other record must equal the model, and a last job on the image of the split change must run. We take the abort as accepted by the B handshake of the ABORT write, because the specification names no earlier point at the ports. No AR of the aborted job's tile table, anchors or query may be offered after that cycle, except further bursts of an anchor load whose first burst was offered by then (interface specification, Abort of a running job and Ordering rules). Image reads may go on, because a prefetch in flight completes. The test fails unless the image, or the first anchor burst, was still outstanding at the B, so that the abort met the phase it was meant for.
+   * - ``dma_kill_s1``, ``dma_kill_s2``, ``dma_kill_vl``
+     - the ``hsl_dma`` unit testbench with random traffic and job slots killed on ``rd_kill`` as ``hsl_cmd`` holds and releases them, some kills aimed at a tile read already on AR (``dv/unit/dma/README.rst``). Every AR must be the next burst in acceptance order, a burst may be missing only if it is a tile read whose slot was killed after its request was accepted, no tile read of a killed slot is presented for the first time from the cycle after the kill, and a presented AR stays until its handshake. Dropped bursts must drain in order with zero data and OKAY, shown ones with memory data, and the other clients must keep their data and order. The rows fail unless bursts were dropped, a read lost its later bursts after its first ones were shown and a shown AR was held under a kill.
+   * - ``dma_halt_s1``, ``dma_halt_s2``, ``dma_halt_vl``
+     - the ``hsl_dma`` unit testbench with one completion write per round answered with SLVERR, then a reset. From the cycle after that B no AW may be presented for the first time. Every read, and every write whose AWs were all presented, must finish with its W beats, B responses and done, and the other writes must not. Every W beat must follow its burst's AW. In every second round the error B is held back until an AW is on the port. The rows fail unless every round halted, some writes were left waiting, an AW presented before an error response was taken after it and W beats were sent after one.
    * - ``top_bin_format``
      - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_desc_checks``
