@@ -7,6 +7,7 @@ BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 BUILDS := large small
 TEST_FILTER ?= .
+FORMAL_FILTER ?= .
 
 include tools/tools.mk
 
@@ -82,8 +83,8 @@ mutants-ci:
 
 # FORMAL
 formal:
-	@echo "+ scripts/formal.sh $(BUILD_DIR)/formal"
-	@scripts/formal.sh $(BUILD_DIR)/formal
+	@echo "+ scripts/formal.sh $(BUILD_DIR)/formal '$(FORMAL_FILTER)'"
+	@scripts/formal.sh $(BUILD_DIR)/formal '$(FORMAL_FILTER)'
 
 # SYNTHESIS
 synth: synth-runs
