@@ -148,10 +148,11 @@ Formal:
 
 - Mutant m037 is waived. Its miter ``flt_fold_rank`` passes to a depth of 10 cycles only, because abc pdr did not finish in 20 minutes.
 - ``tbk_store_progress`` is bounded at 28 cycles, at 3 rows and 2 walkers with the walkers replaced by a stand-in.
-- ``dma_rd_order`` and ``tbk_merge_order`` are bounded at 12 and 16 cycles, which reach a few bursts, not a full reorder buffer.
+- ``dma_rd_order``, ``dma_rd_kill`` and ``tbk_merge_order`` are bounded at 12, 13 and 16 cycles, which reach a few bursts, not a full reorder buffer.
 - The proofs check safety only, so a fault that stops delivery is left to the tests' cycle watchdogs.
-- ``dma_rd_order`` covers the two data clients. Done tags and response codes are checked in simulation only.
-- ``dma_rd_order`` and ``cmd_complete_order`` tie the read kill low, so reads dropped after an abort are checked in simulation only (``top_abort_reads``).
+- ``dma_rd_order`` covers the two data clients. The fill port, the dones and the response codes are proved by ``dma_rd_kill`` alone, within its 13 cycles.
+- ``dma_rd_kill`` proves the read engine's side of an abort with the kill left free. ``cmd_complete_order`` ties the ABORT register write low and leaves the read kill open, so the raising of the kill by the ABORT's B handshake and its release when the job's result is taken are checked in simulation only (``top_abort_reads``). So are the tile descriptor queue and the load dropping the zero beats of a killed job.
+- The properties of ``dma_rd_kill`` have no concurrent assertion in ``hsl_dma_chk``, which does not see ``rd_kill``, so they do not run in simulation.
 - ``fifo_order`` proves the flop form of ``hsl_fifo``. The RAM form is checked in simulation only.
 - ``heap_count`` sees only the heap's ports, so its subtree counts are asserted in simulation only.
 - ``glb_grant`` does not prove the bounded wait, which follows from ``arb_age_wait``.

@@ -285,7 +285,7 @@ Formal proofs
 
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys, in parallel up to ``JOBS``. Each proof has its own harness, which instances the smallest module that holds the property, drives its inputs freely under the interface rules written as assumptions, and states the property as immediate assertions. Ordering and loss are checked on abstract data: the harness marks one push or request chosen by the solver, counts the entries ahead of it and checks its data when it leaves. Each harness starts from one reset. A proof passes only when the engine ends in PASS, so a failed, undecided or timed-out proof fails the target.
 
-``make formal JOBS=1`` took 4 minutes 53 seconds (2 minutes 48 seconds of CPU) on the 8-core machine while its load average stood near 60. The longest proof, ``spad_ring_owner``, took 87 seconds, so with eight jobs the target is bounded by that proof. That run came before ``tbk_store_progress``, which took 79 seconds alone (``scripts/formal.sh`` with the name filter ``tbk_`` and one job), so it now bounds the target, and the whole target was not timed again.
+``make formal JOBS=1`` took 4 minutes 53 seconds (2 minutes 48 seconds of CPU) on the 8-core machine while its load average stood near 60. The longest proof, ``spad_ring_owner``, took 87 seconds, so with eight jobs the target is bounded by that proof. That run came before ``tbk_store_progress``, which took 79 seconds alone (``scripts/formal.sh`` with the name filter ``tbk_`` and one job), so it now bounds the target, and the whole target was not timed again. ``make formal FORMAL_FILTER='^dma_rd_(kill|order)$' JOBS=1`` took 39 seconds, 32 of them for ``dma_rd_kill`` and 7 for ``dma_rd_order``, and 50 seconds (41 and 9) in an earlier run while other jobs loaded the machine. The whole target has not been timed with ``dma_rd_kill``.
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +323,10 @@ Formal proofs
      - ``hsl_dma_rd`` whole, 16 slots, requests of 1 to 8 beats, a memory that returns the IDs in any order and each beat's own address as its data
      - each data client receives the beats of a watched request after all beats it was owed before it, at the request's addresses, with its tag and ``rd_last`` on the last beat; no beat without an owed request; a read ID is not reused while outstanding
      - 12 cycles (BMC)
+   * - ``dma_rd_kill``
+     - ``hsl_dma_rd`` whole, 16 slots, requests of 1 to 8 beats from all four clients, ``rd_kill`` free, the memory of ``dma_rd_order`` with a mark and the response in each beat
+     - Once a job slot's kill is registered, a tile read (client 1 or 2) of that slot is on AR only if it was shown and not taken in the cycle before, and a shown AR holds until its handshake. Every client receives the beats of a watched request after all beats it was owed before it. Each beat is the memory's beat at its own address from an AR that was shown, or zeros with OKAY from a burst never shown, of a tile client whose slot was killed since the request was taken. The data clients get the tag, the response and ``rd_last`` on the last beat, the fill port gets the buffer address of each beat, and a fill done follows the last beat with the tag, class, job slot and worst response. No beat or done comes without an owed request, and a read ID is not reused while outstanding.
+     - 13 cycles (BMC)
    * - ``tbk_merge_order``
      - ``hsl_tbk_merge``, 2 walkers
      - only the walker holding the next item is taken, one at a time, and the items of the runs that leave never decrease and never pass the next item
@@ -340,9 +344,11 @@ Formal proofs
      - an allocation starts at the end of the live words and fits the free words, so no live word is handed out twice, and a request that fits is taken
      - unbounded (abc pdr)
 
-The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, a row that frees only its live words, oldest first, and for ``tbk_store_progress`` items that enter the rows in ID order, two at most per row, and a filter that takes every transfer. ``dma_rd_order`` also limits requests to 8 beats so that its counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers. ``tbk_store_progress`` does the same and reads its own store sizes in place of ``rtl/include/hsl_tbk_store.vh``. Its depth covers a full store, both walkers holding later items and the merger's item ending after them. With either rule of the walked-run store taken out of the RTL the proof fails within that depth, at cycle 27 without the kept walker and at cycle 23 when the merger takes items from the store alone.
+The assumptions are the interface rules: a request held until it is taken (DMA clients), a job that lands only into a free slot, no extract-min on an empty heap, an item held by one walker, walkers empty when the merger is cleared, an entry that fills its first run before its second, a row that frees only its live words, oldest first, and for ``tbk_store_progress`` items that enter the rows in ID order, two at most per row, and a filter that takes every transfer. ``dma_rd_order`` and ``dma_rd_kill`` also limit requests to 8 beats so that their counters stay small. ``heap_count`` sees the heap's ports only, so the subtree counts inside it are checked by ``hsl_gpf_heap_chk`` in simulation. ``cmd_complete_order`` replaces the unknown bits of out-of-range selects with free values, which can only widen what the proof covers. ``tbk_store_progress`` does the same and reads its own store sizes in place of ``rtl/include/hsl_tbk_store.vh``. Its depth covers a full store, both walkers holding later items and the merger's item ending after them. With either rule of the walked-run store taken out of the RTL the proof fails within that depth, at cycle 27 without the kept walker and at cycle 23 when the merger takes items from the store alone.
 
-The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank``, ``a_conflict_flag``, ``a_rvalid_after_read_grant`` and ``a_read_matches_grant_order`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``).
+``dma_rd_kill`` makes no assumption on ``rd_kill``, so the top's one-cycle kill on an ABORT write and its kill held until the job's result is taken are both included. The engine passes the address bits above the page offset through unchanged, so the harness labels each request there with its client, its job slot and a count of its client's requests (bits 39 to 31), and holds bit 30 low so that a page carry stops below the label. Fill requests carry their client in bit 14 of the buffer address, with bit 13 held low for the same reason. A cover run of a copy of the harness reached, within the depth, a kill arriving while a tile read was shown (cycle 7), the zeros of a dropped burst at a client (cycle 9), a shown burst delivered after a dropped one to the same client, a request that lost its later burst after its first was shown, and a fill done after dropped beats (cycle 10). At 14 cycles the proof took 3 minutes 26 seconds. Each of these faults, applied to a copy of ``hsl_dma_rd.v``, fails the proof: the kill register held at zero (cycle 6), a drop of an AR already shown (cycle 7), the kill applied to clients 1 and 3 (cycle 6), the beats of a dropped burst kept out of the output queue (cycle 10) and the stale buffer words of a dropped burst passed on in place of zeros (cycle 9).
+
+The same properties are concurrent assertions in the bound checkers, so they run in every test that instances the module: ``a_order``, ``a_count_is_held`` and ``a_valid_is_held`` (``hsl_fifo_chk``, ``hsl_skid_chk``), ``a_one_hot``, ``a_work_conserving`` and ``a_granted_when_due`` (``hsl_arb_age_chk``), ``a_one_grant_per_bank``, ``a_conflict_flag``, ``a_rvalid_after_read_grant`` and ``a_read_matches_grant_order`` (``hsl_glb_chk``), ``a_occupancy_step``, ``a_flags`` and ``a_ready_after_gap`` (``hsl_gpf_heap_chk``), ``a_rd_order`` (``hsl_dma_chk``), ``a_take_next_item`` and ``a_runs_in_order`` (``hsl_tbk_merge_chk``), ``a_merge_progress`` (``hsl_tbk_store_chk``, with a bound of 4,096 cycles because real walks are longer), ``a_complete_in_order`` (``hsl_cmd_jobs_chk``), and ``a_alloc_no_overlap`` and ``a_free_count`` (``hsl_spad_ring_chk``). ``dma_rd_kill`` has no such counterpart, because ``hsl_dma_chk`` does not see ``rd_kill`` (Known issues, Formal).
 
 Mutants
 -------
