@@ -112,7 +112,7 @@ Timing and layout:
 - Several ideal-clock endpoints of ``tbk``, ``rmq``, ``gpf``, ``dma`` and ``seq`` spend their time in unbuffered fan-out and were left to routed timing (synthesis specification, Closure of the unit paths).
 - Only one of the 16 rows of PEs and row controllers is laid out, because the large build's PE array is laid out by its parts.
 - Unit ports are timed against a port clock with the mean insertion delay of the unit's own tree, which no whole-build layout has confirmed.
-- In ``pea_glue_small``, a run with hardened blocks, the step that moves the port delays to a register clock pin reported moving 28,746 of them, yet the worst output path after clock tree synthesis was still timed against the ideal port clock. The cause was not found, so the port timing of runs with blocks is in doubt.
+- ``pea_glue_small`` has not been laid out again since the clock tree report was mended and the blocks' clock pins were left out of the port reference, so no port path of a parent with the small build's blocks has been read after clock tree synthesis. In its last run ``syn/layout/port_latency.tcl`` moved 28,746 port delays to a register clock pin, yet the worst output path after clock tree synthesis was timed against the ideal port clock. The only path report that run left after clock tree synthesis was the stage's own, which the flow writes before that script runs. A small parent with two blocks times its ports against ``clk`` at a register of its own at both corners in every stage from clock tree synthesis to the final report (synthesis specification, Layout, Setup and Hardened blocks).
 - The gate-level run of ``top_smoke`` has no bound checkers, because they reach into RTL modules that the flat netlist no longer has.
 
 Verification:

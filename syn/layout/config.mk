@@ -111,8 +111,8 @@ endif
 # The reset is timed from clock tree synthesis on, once placement has buffered it.
 export PRE_CTS_TCL = $(LAYOUT_DIR)/time_resets.tcl
 
-# The repair after clock tree synthesis runs in the hook that follows it, once
-# the port clock has the insertion delay of the tree.
+# The repair and timing report after clock tree synthesis run in the hook that
+# follows it, once the port delays are counted from the clock tree.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(LAYOUT_DIR)/port_latency.tcl
 

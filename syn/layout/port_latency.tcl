@@ -1,16 +1,30 @@
-# Time the ports against the clock tree at each corner, then repair timing as the clock tree stage would have.
+# Time the ports against the clock tree at each corner, then repair and report as the clock tree stage would have.
 
 # REFERENCE CLOCK PIN
 # The register whose latest clock arrival is nearest the mean of all clock pins
 # stands for the registers on the far side of every port.
+# The clock pins of hardened blocks are left out, because each arrives earlier
+# than the block's own registers by the insertion delay inside the block.
+set block_masters {}
+if {[info exists ::env(PNR_BLOCK_MODULES)]} {
+  set block_masters $::env(PNR_BLOCK_MODULES)
+}
 set arrivals {}
 set total 0.0
+set block_pins 0
 foreach pin [all_registers -clock_pins] {
+  if {$block_masters ne {} && [lsearch -exact $block_masters [get_property [get_cells -of_objects $pin] ref_name]] >= 0} {
+    incr block_pins
+    continue
+  }
   set arrival [get_property $pin arrival_max_rise]
   if {[string is double -strict $arrival]} {
     lappend arrivals $pin $arrival
     set total [expr {$total + $arrival}]
   }
+}
+if {$block_masters ne {} && $block_pins == 0} {
+  error "port_latency.tcl: no clock pin of the blocks $block_masters"
 }
 set sinks [expr {[llength $arrivals] / 2}]
 if {$sinks == 0} {
@@ -53,11 +67,17 @@ unset_input_delay -clock clk_io [all_inputs -no_clocks]
 unset_output_delay -clock clk_io [all_outputs]
 delete_clock [get_clocks clk_io]
 
-puts [format "Port delays timed from %s, clock arrival %.1f to %.1f ps over the corners, mean %.1f ps of %d clock pins, %d delays moved" \
+puts [format "Port delays timed from %s, clock arrival %.1f to %.1f ps over the corners, mean %.1f ps of %d clock pins, %d block clock pins left out, %d delays moved" \
   $reference_name [get_property $reference arrival_min_rise] [get_property $reference arrival_max_rise] \
-  $mean $sinks $moved]
+  $mean $sinks $block_pins $moved]
 
 # REPAIR
 repair_timing_helper
 detailed_placement
 check_placement -verbose
+
+# STAGE REPORT
+# The stage writes its report and metrics before this hook, with the ports on
+# the ideal virtual clock and no repair, so both are written again here.
+estimate_parasitics -placement
+report_metrics 4 "cts final"
