@@ -565,7 +565,7 @@ Setup
 - ``syn/layout/hsl_layout.sdc`` has the clock of 1,739 ps and a maximum (500 ps) and minimum (50 ps) input and output delay on every port. Setup has 50 ps of clock uncertainty, as in synthesis. Hold has 20 ps, because jitter does not count against a check on one edge and the propagated clock tree gives the skew. With 50 ps on hold as well, ``cmd_large`` had 3,333 hold violations among 3,363 registers after clock tree synthesis, and repair stopped at its buffer limit with -7 ps left at BC.
 - The port delays are given against a virtual clock (``clk_io``), which stands for the registers on the far side of each port. Those registers hang on the same clock tree in the whole build, so after clock tree synthesis ``syn/layout/port_latency.tcl`` moves every port delay, with its budget unchanged, to the clock arrival at one register clock pin (``-reference_pin``), the one whose latest arrival is nearest the mean of all clock pins. In a run with blocks, their clock pins are left out (Hardened blocks, below). It then runs the timing repair of the stage (``SKIP_CTS_REPAIR_TIMING`` moves it there). Before this, ports were timed against the ideal clock edge. In the large units the tree is deep (844 to 1,117 ps in ``glb_large``, 707 to 990 ps in ``spad_large``), so every output lost the whole insertion delay on setup and every input had to be delayed by it for hold. ``glb_large`` then ended clock tree synthesis at -1,481 ps of setup and -757 ps of hold with 58,966 hold buffers, where repair stopped at its buffer limit, and global routing failed on congestion. ``spad_large`` ended it at -1,456 ps and -861 ps.
 - Each corner times the ports with the arrival of its own corner at that pin: WC with the WC arrival and BC with the BC arrival, the early one where a port launches a hold check or captures a setup check and the late one otherwise. A source latency on the virtual clock would be one value for both corners, and the latest arrival over the corners is the WC one, which credited the hold of every input at BC by the difference. In ``prf_large`` the port paths start at 118.5 and 132.2 ps (early, late) at WC and at 71.1 and 79.0 ps at BC. In ``prf_small`` the reference pin arrives at 101.4 and 122.5 ps at WC and at 65.9 and 79.3 ps at BC on the placement estimate after clock tree synthesis, and at 93.3 and 113.8 ps and 61.0 and 74.3 ps on the routed wires of the final stage. These were read with ``report_checks`` from every input and to every output at each corner, on the database and SDC file that each stage from clock tree synthesis to the final report loads, and every such path was timed against ``clk`` at that pin.
-- The clock tree stage of the stock flow writes its timing report (``4_cts_final.rpt``) and its metrics before ``port_latency.tcl`` runs. Until that script wrote them again, both showed the ports against the ideal ``clk_io`` and the timing before repair, although the database and SDC file of the stage were already right. It now writes the report and metrics again once its repair is done. This changes no layout. ``prf_small`` laid out with it gave the same database after clock tree synthesis, the same routed netlist and the figures of its row below (``make pnr-runs PNR_ONLY=prf_small``).
+- The clock tree stage of the stock flow writes its timing report (``4_cts_final.rpt``) and its metrics before ``port_latency.tcl`` runs, with the ports on the ideal ``clk_io`` and no repair, so the script writes both again once its repair is done. The stage's database and SDC file are not touched by this. ``prf_small`` gave the same database after clock tree synthesis, the same routed netlist and the figures of its row below with and without the second report (``make pnr-runs PNR_ONLY=prf_small``).
 - The reset input of a unit run is the output of the reset synchronizer at the top, so it is timed as a register output, with the 500 ps and 50 ps budgets of every port (Reset distribution, below). It is a false path only at a whole-build top (``hsl_top*``), where it meets the synchronizer alone and its release is asynchronous to the clock. Until clock tree synthesis only data pins are timed, because the reset is one unbuffered net before placement. ``syn/layout/time_resets.tcl`` takes that exception back before clock tree synthesis, so recovery and removal are checked at every asynchronous pin in every later stage and at sign-off, and a block's timing models carry the reset arc.
 - Hold is repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``) after clock tree synthesis and after global routing. ``gpf_large``, ``seq_large`` and ``pea_row_large`` missed hold at BC after routing with 20 ps, and they keep the 60 ps with which they passed.
 - Hold is repaired once more on the routed design, because the estimate of global routing does not bound the routed hold slack. ``syn/layout/routed_hold.tcl`` runs after detailed routing. It extracts the routed wires, and if either corner misses hold it repairs hold to a 5 ps margin, places the new cells, updates the global routes of the nets it touched and routes them again in detail. It repeats this up to three times and stops as soon as both corners meet. A run that meets hold after routing is left as it was.
