@@ -142,7 +142,7 @@ Directed tests
    * - ``top_record_area``
      - one IR bank per half and one job of six tiles on a line of 1,000-base vertices (two in the small build, eight in the large), each read with a substitution every 6 bases over its first part and one anchor per exact stretch, so that the CIGAR runs fill the record area of the lower half. The number of substitutions is searched on the model for the largest record that fits and the smallest that does not, and the model must put IR_OVERFLOW on the second only. Then a record 40 substitutions further with a result capacity of 2 units must be IR_OVERFLOW rather than TRUNCATED, the same read with two anchors swapped must be BAD_ANCHORS, and a clean tile must run. Every step item holds one substitution in six bases, so its optimal alignment and run count are unique. Records and the completion against the model.
    * - ``top_many_items``
-     - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. The record is checked, and the watchdog ends a hang.
+     - a 10 kb read on the small build, along 12 vertices of 900 bases joined by listed SNP bubbles, with 3% substitutions and 0.8% insertions and deletions. The model's M-region words over all items must come to at least three turns of each row's ring on average (3.1 at seed 1), so every ring wraps while traceback runs. A read that falls short is drawn again, up to four times, and the test fails if none reaches three turns. The record is checked, and the watchdog ends a hang.
    * - ``top_overflow_after_bubbles``
      - one IR bank per half and two jobs whose reads first cross four listed SNP bubbles, so that pair words and path records of several paths are written before the tile overflows (review case ES-4). In one job a line of one-anchor vertices at K_gc 7 then fills the lower half with links, chains and pair words (24 vertices in the small build, 80 in the large), and in the other a listed bubble of one-base vertices fills the upper half with path records (25 alleles of 14 vertices in the small build, 32 of 64 in the large). The model must end both tiles with IR_OVERFLOW, and must not with the bubbles alone. The records and completions must equal the model, and ``hsl_tb_row_probe`` must see no edit-distance item taken by a row.
    * - ``top_early_end``
