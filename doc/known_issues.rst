@@ -28,7 +28,9 @@ Failing tests
 Failures on further seeds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The seed sweep of ``make test-seeds`` has run on unit rows only, never on the top-level rows. A first sweep of 20 seeds covered the simulator rows from ``rst_sync_2`` to ``tbk_s2`` on the RTL before the item supply and the bank groups. It failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds, each a fault of the testbench that was corrected (seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own), and ``glb_s1``, ``glb_small_s2``, ``flt_edit_port_s3`` and ``flt_edit_port_small_s5``, whose units were then rewritten. On the final RTL, ``make test-seeds TEST_FILTER='^(glb_s1|glb_small_s2|flt_edit_port_s3|flt_edit_port_small_s5|flt_s1|flt_s2|flt_stress_s4|flt_small_s6|flt_align_rate|flt_edit_rate|gpf_rates|dma_all_s1)$'`` passed 238 of 240 runs. The two failures are ``gpf_rates`` on seeds 1701 and 501, listed above. A sweep of ``pea_sbuf_s1`` and ``pea_sbuf_s2`` failed seed 1601 on a fault of the design, a lane window that stepped in the cycle of a load kept the previous item's upper chunk and ended an extension early, which is fixed with the row ``pea_sbuf_s1601``, and seed 1101 on a reset case drawn with no word, a fault of the testbench that is fixed with the row ``pea_sbuf_s1101``. Both rows then passed their 20 seeds. The other ``tbk_*``, ``*_rs`` and Verilator unit rows and every top-level row have not been swept, and no top-level test was found that reaches the window fault.
+The seed sweep of ``make test-seeds`` has run on unit rows only, never on the top-level rows. A first sweep of 20 seeds covered the simulator rows from ``rst_sync_2`` to ``tbk_s2`` on the RTL before the item supply and the bank groups. It failed ``cmd_s1``, ``cmd_s2``, ``cmd_small_s3``, ``dma_all_s1``, ``flt_s2``, ``flt_small_s6`` and ``flt_stress_s4`` on some seeds, each a fault of the testbench that was corrected (seed 401 of ``cmd_s1`` and seed 701 of ``dma_all_s1`` have rows of their own), and ``glb_s1``, ``glb_small_s2``, ``flt_edit_port_s3`` and ``flt_edit_port_small_s5``, whose units were then rewritten. On the final RTL, ``make test-seeds TEST_FILTER='^(glb_s1|glb_small_s2|flt_edit_port_s3|flt_edit_port_small_s5|flt_s1|flt_s2|flt_stress_s4|flt_small_s6|flt_align_rate|flt_edit_rate|gpf_rates|dma_all_s1)$'`` passed 238 of 240 runs. The two failures are ``gpf_rates`` on seeds 1701 and 501, listed above. A sweep of ``pea_sbuf_s1`` and ``pea_sbuf_s2`` failed seed 1601 on a fault of the design, a lane window that stepped in the cycle of a load kept the previous item's upper chunk and ended an extension early, which is fixed with the row ``pea_sbuf_s1601``, and seed 1101 on a reset case drawn with no word, a fault of the testbench that is fixed with the row ``pea_sbuf_s1101``. Both rows then passed their 20 seeds. The other ``tbk_*``, ``*_rs`` and Verilator unit rows have not been swept, and no top-level test was found that reaches the window fault.
+
+On the final RTL the simulator's top-level rows were swept on further seeds. ``make test-seeds SEEDS=3 SEEDS_LARGE=1 TEST_FILTER='^top_.*_small$'`` ran the 51 small-build rows on seeds 101, 201 and 301 (102, 202 and 302 for ``top_kpaths_small``) and passed 152 of 153 runs. ``make test-seeds SEEDS=3 SEEDS_LARGE=1 TEST_FILTER='^top_.*_large$'`` ran the 47 large-build rows of ``dv/tests_long.list`` on seed 101 and passed all 47. The one failure, ``top_many_items_small`` on seed 101, was the test's own check of its stimulus: the drawn read gave 2.8 ring turns per row against the three that the test asks for, and the record equalled the model. The test now draws such a read again, and ``top_many_items_small`` then passed seeds 101 to 1001. The ``perf_*`` and Verilator top-level rows have not been swept.
 
 Missed targets
 --------------
@@ -117,7 +119,6 @@ Timing and layout:
 
 Verification:
 
-- ``make test-long`` was started on the final RTL and stopped after 3 of its 51 rows (``top_prefetch_large``, ``perf_mode_large`` and ``top_abort_large``, which passed) to give CI the machine. Of the large build's other top-level rows only ``top_smoke_large`` ran on the final RTL, and ``top_ir_one_bank_large``, ``top_kpaths_large`` and the four review tests of the large build ran on the RTL of one change each before the merge.
 - Nothing in the design checks that an anchor is well-formed (algorithm specification, Anchors and tiles), which software must ensure. An anchor past the end of its query reaches the filter, and the record's trailing soft clip is then the query length less the anchor's ``q_end`` modulo 2^28, with status OK. A query of 2 bases with an anchor at ``q_end`` 4 gave a clip of 268,435,454 in the filter's unit test. The filter's unit testbenches draw only well-formed tiles and fail any other tile when it is loaded.
 - Item sides over 4,095 bases run at the top level only in ``top_long_bridge``, and no test runs a bridge path longer than 65,535 bases, which the 20-bit graph distance allows (review finding AW-3).
 - Round lengths are held to the specification only on the directed items of ``pea_row_round``, not on rounds with traceback reads or sequence-buffer misses.
