@@ -429,7 +429,7 @@ Rows that followed their line when it was rewritten keep their fault on the new 
 Coverage
 --------
 
-``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 37 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
+``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 39 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
 
 The top-level build reads ``dv/tests/top/top_small.vlt``, which keeps ``hsl_pea_pe``, the rows and their sub-units, and the wrappers that are instanced many times (RAMs, FIFOs, skid buffers, arbiters, PE chaining stages, bank maps, scratchpad rings, counters, feeder lanes, traceback walkers) as classes of their own instead of flattening them into their parents. Its C++ came to 60 MB against 99 MB flattened. The rows still differ by ``ROW_INDEX``, so each row is a class of its own, but their sub-units are shared.
 
