@@ -121,6 +121,8 @@ Directed tests
      - rings of eight entries, both interrupts enabled, and five one-tile jobs on one bin submitted together. The memory answers the B of completion entry 0 with SLVERR, and after a reset with DECERR. From that B on (interface specification, Errors) FATAL must read 2, STATUS must read FATAL and BUSY without CQ_FULL, IRQ_STATUS.FATAL must be set, CQ_TAIL must stay 0 and SQ_HEAD 3, ``irq`` must stay high, and no AW of any kind may be offered (``awvalid`` first high after the B cycle). The watch lasts 20,000 cycles from the B and at least 5,000 cycles past the last AR, at most 100,000. After a reset the five jobs run again, the fourth with three tiles, on a completion ring of two entries. Entry 0 must equal the model, and ``irq`` must fall once IRQ_STATUS.COMPLETION is cleared. The host keeps the ring full until the fourth job issues its first record write, then writes CQ_HEAD, and the memory answers the B of entry 1 with SLVERR. The fourth job must still have a record header to write at that B, and the same watch follows with CQ_TAIL at 1 and SQ_HEAD at 4. After a further reset the read of submission entry 2 gets DECERR while jobs 0 and 1 are held. FATAL must read 1, and both held jobs must write records and completions equal to the model. Once IRQ_STATUS.COMPLETION is cleared, IRQ_STATUS must read FATAL alone and ``irq`` must stay high for 5,000 cycles. STATUS must then read FATAL alone, SQ_HEAD and CQ_TAIL 2, exactly three submission entries must have been read and two completion entries written, and no anchor, query or record of the later jobs may be read or written. After a last reset a normal job must give a record and completion equal to the model, and ``irq`` must rise after its completion B.
    * - ``top_abort_reads``
      - memory latency of 200 cycles on every request and jobs of line tiles with 48 anchors (anchor loads of three or four bursts). A job is aborted when its image load is first offered on an idle block, a job on a new 120-unit image prefetched behind a running job is aborted when its first anchor burst is offered, and a job whose split differs from the running job's is aborted when its image load is first offered. Then a job on a new image is aborted when its prefetch is first offered behind a running job of three tiles, which must still have reads offered after the abort. Last, a job of three tiles is aborted when the anchor load of its tile 1 is first offered, with a job behind it on the image whose prefetch was aborted, which must load it again. That job's tile 0 may have written its record, which must then equal the model and be counted. Every other aborted job must complete ABORTED with 0 tiles and an untouched record slot, every other record must equal the model, and a last job on the image of the split change must run. We take the abort as accepted by the B handshake of the ABORT write, because the specification names no earlier point at the ports. No AR of the aborted job's tile table, anchors or query may be offered after that cycle, except further bursts of an anchor load whose first burst was offered by then (interface specification, Abort of a running job and Ordering rules). Image reads may go on, because a prefetch in flight completes. The test fails unless the image, or the first anchor burst, was still outstanding at the B, so that the abort met the phase it was meant for.
+   * - ``top_abort_random``
+     - batches of one to three jobs of up to three generator tiles of 100 to 400 bases, on new and reused bins, with a memory latency of 1 to at most 200 cycles and backpressure drawn for each batch. One job of each batch is aborted at a drawn point: in the ring before the doorbell, fetched behind a job that loads, when its submission entry is first offered, when its new image is first offered, when the first anchor burst of a drawn tile is offered, at the next execute command of a drawn operation (LC, GC, EDIT or ALIGN) after that burst, or when the first record write of a drawn tile is offered. Each point and a batch without an abort come once in a drawn order, and six drawn points follow. In half of the batches the job after the aborted one names its image. As in ``top_abort_reads``, the abort is taken as accepted at the B of the ABORT write. No AR of the aborted job's tile table, anchors or query may be offered after that cycle, except further bursts of an anchor load whose first burst was offered by then. We take a record as issued when its first AW was offered by that cycle (interface specification, Abort of a running job). Such a record must be written in full and equal the model, and no byte of the job's other record slots may be written. The completion must be ABORTED with error ABORTED and class NONE and count exactly the issued records. When every record of the job was issued, the abort may have come after the job's last result, which has no effect (interface specification, Ordering rules), so a completion that is not ABORTED is checked as a normal one. ABORT_STATUS must read the held index after an abort in the ring, 0 after an abort of a job that holds a slot, either of the two after an abort while the job waits or is fetched, and 0 at the end of every batch. Every other job must complete in submission order with records equal to the model. At the end SQ_HEAD must equal SQ_TAIL and CQ_TAIL must equal CQ_HEAD, STATUS, FATAL and ABORT_STATUS must read 0 and IRQ_STATUS 1, and the byte counters of classes 1 to 7 and the tile and job counters must equal the monitor's bytes and the counts of the checked completions. After a reset, two to five jobs run on rings of eight entries with both interrupts enabled, and the B of a drawn completion entry gets SLVERR or DECERR. The entries before it must equal the model. From the failed B, FATAL must read 2, STATUS FATAL and BUSY alone, IRQ_STATUS.FATAL must be set, ``irq`` must stay high and CQ_TAIL must stay at the failed entry. SQ_HEAD must lie between the failed entry plus one and plus three, and at most the job count, because three slots are held. No AW may be offered after the failed B, watched as in ``top_fatal_halt``. A job after a last reset must equal the model.
    * - ``top_bin_format``
      - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_desc_checks``
@@ -429,7 +431,7 @@ Rows that followed their line when it was rewritten keep their fault on the new 
 Coverage
 --------
 
-``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 39 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
+``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 40 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
 
 The top-level build reads ``dv/tests/top/top_small.vlt``, which keeps ``hsl_pea_pe``, the rows and their sub-units, and the wrappers that are instanced many times (RAMs, FIFOs, skid buffers, arbiters, PE chaining stages, bank maps, scratchpad rings, counters, feeder lanes, traceback walkers) as classes of their own instead of flattening them into their parents. Its C++ came to 60 MB against 99 MB flattened. The rows still differ by ``ROW_INDEX``, so each row is a class of its own, but their sub-units are shared.
 

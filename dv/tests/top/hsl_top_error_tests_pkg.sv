@@ -1265,6 +1265,472 @@ package hsl_top_error_tests_pkg;
     endtask
   endclass
 
+  // Aborts drawn at random points of random jobs, in batches of one to three
+  // jobs on new and reused bins with random latency and backpressure. The
+  // outcome of an aborted job is taken from what the memory port saw by the
+  // ABORT's B. Then a completion write fails with a random response on a
+  // random entry, and a job runs after reset.
+  class top_abort_random extends hsl_tb_test;
+    typedef enum int {
+      POINT_NONE,
+      POINT_QUEUED,
+      POINT_WAITING,
+      POINT_FETCHING,
+      POINT_IMAGE,
+      POINT_LOAD,
+      POINT_EXECUTING,
+      POINT_WRITING
+    } point_e;
+    localparam int POINTS = 8;
+    localparam int EXTRA_BATCHES = 6;
+    localparam longint POINT_CYCLES = 400_000;
+    localparam longint WATCH_CYCLES = 20_000;  // from the failed B
+    localparam longint QUIET_CYCLES = 5_000;  // from the last read
+    localparam longint WATCH_LIMIT = 100_000;
+
+    hsl_tb_job images[$];  // jobs whose placed images later jobs may name
+    longint tiles_counted;
+    int jobs_counted;
+    int aborts[POINTS];
+
+    function new();
+      super.new("top_abort_random");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    function string point_name(int point);
+      string names[POINTS] = '{"none", "queued", "waiting", "fetching", "image load",
+                               "tile load", "executing", "writing"};
+      return names[point];
+    endfunction
+
+    // Up to three tiles of 100 to 400 bases, on a new bin or on the image of
+    // the source job.
+    function hsl_tb_job draw_job(hsl_tb_env env, bit fresh, hsl_tb_job source = null,
+                                 int min_tiles = 1);
+      hsl_tb_job job;
+      int tiles = env.random.range(min_tiles, 3);
+      if (source == null && !fresh && images.size() > 0)
+        source = images[env.random.below(images.size())];
+      if (source == null) begin
+        job = random_job(env, tiles, 100, 400);
+        roomy_split(env, job);
+        job.place(env.mem, env.alloc, env.monitor);
+        images.push_back(job);
+      end else job = same_image_job(env, source, tiles, 100, 400);
+      return job;
+    endfunction
+
+    function void draw_memory(hsl_tb_env env, string where);
+      env.slave.min_latency = 1;
+      env.slave.max_latency = env.random.range(1, 200);
+      env.slave.ready_percent = env.random.range(40, 100);
+      env.slave.valid_percent = env.random.range(50, 100);
+      $display("%s: latency 1 to %0d, ready %0d%%, valid %0d%%", where, env.slave.max_latency,
+               env.slave.ready_percent, env.slave.valid_percent);
+    endfunction
+
+    // True once the completion entry of the job that many places behind the
+    // host's head carries the phase of its pass.
+    function bit completed(hsl_tb_env env, int behind);
+      int index = env.host.cq_head + behind;
+      bit phase = env.host.phase ^ (index >= env.host.cq_entries());
+      bit [255:0] entry = env.mem.read_word(env.host.cq_base
+                                            + 32 * (index % env.host.cq_entries()));
+      return entry[56] == phase;
+    endfunction
+
+    function bit in_range(longint address, longint lo, longint bytes);
+      return address >= lo && address < lo + bytes;
+    endfunction
+
+    // Waits for the point at which the target is aborted. Returns with seen
+    // clear when the target completed first.
+    task wait_point(hsl_tb_env env, int point, hsl_tb_job jobs[$], int position, int tile,
+                    int op, output bit seen);
+      hsl_tb_job target = jobs[position];
+      longint start = env.ctrl.cycle;
+      longint taken = 0;
+      bit armed = 0;
+      bit read;
+      seen = 0;
+      while (!seen && env.ctrl.cycle - start < POINT_CYCLES && !completed(env, position)) begin
+        @(posedge env.ctrl.clk);
+        read = env.axi.arvalid === 1'b1;
+        case (point)
+          POINT_WAITING: seen = read && in_job_loads(jobs[0], env.axi.araddr);
+          POINT_FETCHING:
+          seen = read && in_range(env.axi.araddr, env.host.sq_base + 64 * target.sq_index, 64);
+          POINT_IMAGE: seen = read && in_range(env.axi.araddr, target.bin_address, target.bin_size);
+          POINT_LOAD:
+          seen = read && in_range(env.axi.araddr, target.anchor_address[tile], 32);
+          POINT_EXECUTING: begin
+            if (armed) seen = hsl_tb_phase_pkg::taken[op] != taken;
+            else if (read && in_range(env.axi.araddr, target.anchor_address[tile], 32)) begin
+              armed = 1;
+              taken = hsl_tb_phase_pkg::taken[op];
+            end
+          end
+          POINT_WRITING:
+          seen = env.axi.awvalid === 1'b1 && in_range(env.axi.awaddr, target.record_address[tile],
+                                                      target.record_slot[tile]);
+          default: seen = 0;
+        endcase
+      end
+    endtask
+
+    task abort_now(hsl_tb_env env, hsl_tb_job target, output longint abort_b);
+      abort(env, target.sq_index);
+      env.wait_cycles(1);
+      abort_b = env.monitor.register_b(REG_ABORT);
+    endtask
+
+    // First AW offer into each record slot of the job, or -1.
+    function void record_offers(hsl_tb_env env, hsl_tb_job job, ref longint offers[$]);
+      offers.delete();
+      foreach (job.tiles[t]) begin
+        longint first = -1;
+        foreach (env.monitor.write_events[n])
+        if (in_range(env.monitor.write_events[n].address, job.record_address[t],
+                     job.record_slot[t]) && (first < 0
+                                             || env.monitor.write_events[n].offer_cycle < first))
+          first = env.monitor.write_events[n].offer_cycle;
+        offers.push_back(first);
+      end
+    endfunction
+
+    // No AR of the job's tile table, anchors or query is offered after the
+    // ABORT's B, apart from the rest of an anchor load whose first burst was
+    // offered by then. Image reads are left out, as a prefetch in flight
+    // completes and other jobs may name the same image.
+    function void check_reads(hsl_tb_env env, hsl_tb_job job, longint abort_b, string where);
+      int late = 0;
+      string first = "";
+      foreach (env.monitor.read_events[n]) begin
+        hsl_tb_read_event entry = env.monitor.read_events[n];
+        string kind = "";
+        if (entry.offer_cycle <= abort_b) continue;
+        if (in_range(entry.address, job.tile_table_address, 32 * job.tiles.size()))
+          kind = "tile table read";
+        foreach (job.tiles[t]) begin
+          longint anchor_bytes = hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size());
+          longint query_bytes = hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4);
+          if (in_range(entry.address, job.anchor_address[t], anchor_bytes)) begin
+            bit begun = 0;
+            foreach (env.monitor.read_events[m])
+            if (env.monitor.read_events[m].offer_cycle <= abort_b
+                && in_range(env.monitor.read_events[m].address, job.anchor_address[t],
+                            anchor_bytes))
+              begun = 1;
+            if (!begun) kind = $sformatf("anchor read of tile %0d", t);
+          end
+          if (in_range(entry.address, job.query_address[t], query_bytes))
+            kind = $sformatf("query read of tile %0d", t);
+        end
+        if (kind == "") continue;
+        $display("%s: %s of job %0d at %h, %0d beats, offered at cycle %0d", where, kind, job.tag,
+                 entry.address, entry.beats, entry.offer_cycle);
+        if (late++ == 0) first = $sformatf(", the first a %s at cycle %0d", kind, entry.offer_cycle);
+      end
+      hsl_tb_log::check(late == 0, $sformatf(
+                        "%s: %0d reads of aborted job %0d offered after the ABORT's B at cycle %0d%s",
+                        where, late, job.tag, abort_b, first));
+    endfunction
+
+    // A record begun by the ABORT's B is written in full, and no other record
+    // slot of the job is written at all.
+    function void check_records(hsl_tb_env env, hsl_tb_job job, longint abort_b,
+                                longint offers[$], string where);
+      foreach (job.tiles[t]) begin
+        longint bad;
+        if (offers[t] > abort_b)
+          hsl_tb_log::fail($sformatf(
+                           "%s: record write of tile %0d of job %0d offered at cycle %0d, after the ABORT's B at cycle %0d",
+                           where, t, job.tag, offers[t], abort_b));
+        else if (offers[t] >= 0)
+          hsl_tb_log::check(!env.scoreboard.header_unwritten(job, t), $sformatf(
+                            "%s: record of tile %0d of job %0d begun at cycle %0d has no header",
+                            where, t, job.tag, offers[t]));
+        else if (!env.mem.guard_intact(job.record_address[t], 0, job.record_slot[t], bad))
+          hsl_tb_log::fail($sformatf("%s: byte %0d of the record slot of tile %0d written", where,
+                                     bad - job.record_address[t], t));
+      end
+    endfunction
+
+    // Waits for the target's completion, sets what it must hold from the
+    // record writes begun by the ABORT's B, and collects it. When every record
+    // had begun, the abort may have come after the job's last result, which
+    // leaves the job as it was, so the entry's status picks which of the two
+    // outcomes is checked.
+    task collect_target(hsl_tb_env env, hsl_tb_job job, longint abort_b, string where);
+      longint offers[$];
+      longint start = env.ctrl.cycle;
+      int begun = 0;
+      while (!completed(env, 0) && env.ctrl.cycle - start < 1_500_000)
+        env.wait_cycles(16);
+      record_offers(env, job, offers);
+      foreach (offers[t]) if (offers[t] >= 0 && offers[t] <= abort_b) begun++;
+      if (begun == job.tiles.size()) begin
+        bit [255:0] entry = env.mem.read_word(env.host.cq_base + 32 * env.host.cq_head);
+        $display("%s: every record of job %0d begun by the ABORT's B, completion status %0d",
+                 where, job.tag, entry[39:32]);
+        if (entry[39:32] != JOB_ABORTED) job.job_status = 0;
+      end
+      tiles_counted += (job.job_status == 0) ? job.tiles.size() : begun;
+      $display("%s: job %0d, %0d of %0d records begun by the ABORT's B at cycle %0d", where,
+               job.tag, begun, job.tiles.size(), abort_b);
+      env.collect('{job}, where, 100_000);
+      check_reads(env, job, abort_b, where);
+      check_records(env, job, abort_b, offers, where);
+    endtask
+
+    // One batch: the jobs are drawn, the target is aborted at its point, and
+    // every completion is checked in submission order.
+    task batch(hsl_tb_env env, int number, int point);
+      hsl_tb_job jobs[$];
+      hsl_tb_job target;
+      string where = $sformatf("%s (batch %0d, %s)", name, number, point_name(point));
+      int count = env.random.range(point == POINT_WAITING ? 2 : 1, 3);
+      int position = 0;
+      int tile;
+      int op = 0;
+      bit seen = 1;
+      bit before_start;
+      longint abort_b = -1;
+      bit [31:0] data;
+
+      // JOBS OF THE BATCH
+      if (point == POINT_WAITING) position = env.random.range(1, count - 1);
+      else if (point != POINT_EXECUTING) position = env.random.below(count);
+      // A target aborted while writing has a later tile to drop.
+      for (int n = 0; n < count; n++) begin
+        if (n == position + 1 && point != POINT_NONE && env.random.chance(50))
+          jobs.push_back(draw_job(env, 0, jobs[position]));
+        else if (n == position && point == POINT_WRITING)
+          jobs.push_back(draw_job(env, env.random.chance(40), null, 2));
+        else jobs.push_back(draw_job(env, (n == position && point == POINT_IMAGE)
+                                          || env.random.chance(40)));
+      end
+      target = jobs[position];
+      tile = env.random.below(target.tiles.size());
+      op = env.random.below(4);
+      draw_memory(env, where);
+      foreach (jobs[n])
+      $display("%s: job %0d of %0d tiles on image %h%s", where, jobs[n].tag, jobs[n].tiles.size(),
+               jobs[n].bin_address, n == position && point != POINT_NONE ? ", the target" : "");
+
+      // SUBMISSION AND ABORT
+      foreach (jobs[n]) jobs[n].sq_index = env.host.place_descriptor(jobs[n].descriptor());
+      if (point == POINT_QUEUED) begin
+        hsl_tb_cover_points::phase = hsl_tb_cover_points::PHASE_IDLE;
+        abort_now(env, target, abort_b);
+        env.regs.expect_reg(REG_ABORT_STATUS, 32'h8000_0000 | target.sq_index,
+                            "ABORT_STATUS with an unsubmitted entry aborted");
+      end
+      // The wait starts with the doorbell write, whose B may come after the
+      // first fetch is offered.
+      hsl_tb_cover_points::phase = hsl_tb_cover_points::PHASE_RUNNING;
+      if (point > POINT_QUEUED) begin
+        fork
+          env.host.ring_doorbell();
+          wait_point(env, point, jobs, position, tile, op, seen);
+        join
+        case (point)
+          POINT_LOAD: hsl_tb_cover_points::phase = PHASE_LOAD;
+          POINT_EXECUTING: hsl_tb_cover_points::phase = PHASE_CHAIN + op;
+          POINT_WRITING: hsl_tb_cover_points::phase = PHASE_WRITEBACK;
+          default: ;
+        endcase
+        if (seen) begin
+          abort_now(env, target, abort_b);
+          env.regs.read_ok(REG_ABORT_STATUS, data);
+          if (point == POINT_WAITING || point == POINT_FETCHING)
+            hsl_tb_log::check(data == 0 || data == (32'h8000_0000 | target.sq_index), $sformatf(
+                              "%s: ABORT_STATUS %h after aborting entry %0d", where, data,
+                              target.sq_index));
+          else
+            hsl_tb_log::equal(data, 0, {where, ": ABORT_STATUS after aborting a held job"});
+        end else begin
+          $display("%s: job %0d completed before the point", where, target.tag);
+          hsl_tb_log::check(point == POINT_EXECUTING, {where, ": point not reached"});
+        end
+      end else env.host.ring_doorbell();
+      if (point != POINT_NONE && seen) begin
+        $display("%s: ABORT of job %0d (tile %0d, operation %0d), its B at cycle %0d", where,
+                 target.tag, tile, op, abort_b);
+        before_start = point inside {POINT_QUEUED, POINT_WAITING, POINT_FETCHING, POINT_IMAGE};
+        target.expect_job(JOB_ABORTED, ERR_ABORTED, CLASS_NONE, before_start);
+        aborts[point]++;
+      end
+
+      // COMPLETIONS IN SUBMISSION ORDER
+      // Later jobs of the batch are fetched before the first is collected, so
+      // the ring traffic is counted once the batch is in.
+      env.check_traffic = 0;
+      foreach (jobs[n]) begin
+        if (jobs[n] == target && abort_b >= 0) collect_target(env, target, abort_b, where);
+        else begin
+          env.collect('{jobs[n]}, where, 1_500_000);
+          tiles_counted += jobs[n].tiles.size();
+        end
+        jobs_counted++;
+      end
+      env.check_traffic = 1;
+      hsl_tb_log::equal(env.monitor.read_bytes[1], 64 * jobs_counted, {
+                        where, ": job descriptor bytes read"});
+      hsl_tb_log::equal(env.monitor.write_bytes[7], 32 * jobs_counted, {
+                        where, ": completion bytes written"});
+      env.regs.expect_reg(REG_ABORT_STATUS, 0, "ABORT_STATUS at the end of a batch");
+    endtask
+
+    // The rings once the block is idle.
+    task check_rings(hsl_tb_env env, string where);
+      bit [31:0] tail;
+      for (int n = 0; n < 1000; n++) begin
+        env.regs.read_ok(REG_CQ_TAIL, tail);
+        if (tail[11:0] == env.host.cq_head) break;
+      end
+      hsl_tb_log::equal(tail[11:0], env.host.cq_head, {where, ": CQ_TAIL at the end"});
+      env.regs.expect_reg(REG_SQ_HEAD, env.host.sq_tail, "SQ_HEAD at the end");
+      env.regs.expect_reg(REG_ABORT_STATUS, 0, "ABORT_STATUS at the end");
+      env.regs.expect_reg(REG_STATUS, 0, "STATUS at the end");
+      env.regs.expect_reg(REG_FATAL, 0, "FATAL at the end");
+      env.regs.expect_reg(REG_IRQ_STATUS, 1, "IRQ_STATUS at the end");
+    endtask
+
+    // A completion write of a random entry fails. From its B nothing more may
+    // be written, the fatal state holds, and the slots stay held.
+    task completion_error(hsl_tb_env env);
+      hsl_tb_job jobs[$];
+      hsl_tb_write_event failed;
+      int count = env.random.range(2, 5);
+      int entry = env.random.below(count);
+      bit [1:0] resp = env.random.chance(50) ? 2'b10 : 2'b11;
+      string where = $sformatf("%s (completion entry %0d)", name, entry);
+      longint address;
+      longint start;
+      longint last_read;
+      longint irq_low = 0;
+      int late = 0;
+      bit [31:0] data = 0;
+
+      env.reset(8);
+      env.slave.error_ranges.delete();
+      env.wait_cycles(4);
+      env.cq_base += 40'h1_0000;
+      env.check_traffic = 0;
+      env.setup(2'b11, 3, 3);
+      draw_memory(env, where);
+      for (int n = 0; n < count; n++) jobs.push_back(draw_job(env, env.random.chance(40)));
+      address = env.cq_base + 32 * entry;
+      env.slave.add_error(address, address + 32, resp, 0, 1);
+      $display("%s: %0d jobs, response %0d on entry %0d", where, count, resp, entry);
+      env.submit(jobs);
+      for (int n = 0; n < entry; n++) env.collect('{jobs[n]}, where, 1_500_000);
+
+      // THE FAILED B
+      failed = null;
+      start = env.ctrl.cycle;
+      while (failed == null && env.ctrl.cycle - start < 1_500_000) begin
+        @(posedge env.ctrl.clk);
+        foreach (env.monitor.write_events[n])
+        if (env.monitor.write_events[n].address == address
+            && env.monitor.write_events[n].b_cycle >= 0)
+          failed = env.monitor.write_events[n];
+      end
+      hsl_tb_log::check(failed != null, {where, ": no B for the completion entry"});
+      if (failed == null) return;
+      hsl_tb_log::equal(failed.resp, resp, {where, ": response of the completion entry"});
+      $display("%s: AW at cycle %0d, failed B at cycle %0d", where, failed.aw_cycle,
+               failed.b_cycle);
+
+      // FATAL STATE
+      for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed B"});
+      env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
+      env.regs.read_ok(REG_IRQ_STATUS, data);
+      hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
+
+      // WATCH FOR WRITES
+      last_read = env.monitor.cycle;
+      while (env.monitor.cycle < failed.b_cycle + WATCH_CYCLES
+             || (env.monitor.cycle < last_read + QUIET_CYCLES
+                 && env.monitor.cycle < failed.b_cycle + WATCH_LIMIT)) begin
+        @(posedge env.ctrl.clk);
+        if (env.axi.arvalid === 1'b1) last_read = env.monitor.cycle;
+        if (env.axil.irq !== 1'b1) irq_low++;
+      end
+      hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
+      foreach (env.monitor.write_events[n])
+      if (env.monitor.write_events[n].offer_cycle > failed.b_cycle) begin
+        $display("%s: AW of class %0d at %h offered at cycle %0d", where,
+                 env.monitor.class_of(env.monitor.write_events[n].address),
+                 env.monitor.write_events[n].address, env.monitor.write_events[n].offer_cycle);
+        late++;
+      end
+      if (env.monitor.aw_offered > failed.b_cycle) begin
+        $display("%s: AW at %h offered from cycle %0d and not taken", where, env.axi.awaddr,
+                 env.monitor.aw_offered);
+        late++;
+      end
+      hsl_tb_log::equal(late, 0, {where, ": AW offered after the failed completion B"});
+
+      // REGISTERS AT THE END OF THE WATCH
+      env.regs.read_ok(REG_STATUS, data);
+      hsl_tb_log::check(data[2:0] == 3'b011, $sformatf(
+                        "%s: STATUS %h at the end of the watch, FATAL and BUSY alone expected",
+                        where, data));
+      env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
+      env.regs.expect_reg(REG_CQ_TAIL, entry, "CQ_TAIL at the entry whose write failed");
+      env.regs.read_ok(REG_SQ_HEAD, data);
+      hsl_tb_log::check(data >= entry + 1 && data <= entry + 3 && data <= count, $sformatf(
+                        "%s: SQ_HEAD %0d with entry %0d failed, %0d jobs and three slots",
+                        where, data, entry, count));
+      hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+      env.check_traffic = 1;
+    endtask
+
+    task body(hsl_tb_env env);
+      int order[$];
+      hsl_tb_job after;
+      env.setup(2'b00);
+      env.monitor.log_reads = 1;
+      env.regs.write_ok(REG_PRF_CTRL, 1);
+      env.monitor.clear_counts();
+      env.jobs_collected = 0;
+
+      // every point once in a drawn order, then a few drawn points
+      for (int point = 0; point < POINTS; point++) order.push_back(point);
+      for (int n = order.size() - 1; n > 0; n--) begin
+        int other = env.random.below(n + 1);
+        int kept = order[n];
+        order[n] = order[other];
+        order[other] = kept;
+      end
+      for (int n = 0; n < EXTRA_BATCHES; n++) order.push_back(env.random.range(1, POINTS - 1));
+      foreach (order[n]) batch(env, n, order[n]);
+
+      check_rings(env, name);
+      check_counters(env, tiles_counted, jobs_counted, name);
+      for (int point = 1; point < POINTS; point++)
+      $display("%s: %0d aborts %s", name, aborts[point], point_name(point));
+
+      completion_error(env);
+
+      // a job after reset
+      env.reset(8);
+      env.slave.error_ranges.delete();
+      env.wait_cycles(4);
+      env.cq_base += 40'h1_0000;
+      env.monitor.clear_counts();
+      env.jobs_collected = 0;
+      env.setup(2'b00);
+      after = draw_job(env, 0);
+      env.submit('{after});
+      env.collect('{after}, {name, " (after reset)"}, 1_500_000);
+    endtask
+  endclass
+
   // ==========================================================================
   // FATAL ERRORS AND BAD INPUTS
   // ==========================================================================

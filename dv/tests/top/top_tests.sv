@@ -204,6 +204,10 @@ module top_tests #(
         automatic hsl_top_error_tests_pkg::top_abort_reads selected = new();
         test = selected;
       end
+      "top_abort_random": begin
+        automatic hsl_top_error_tests_pkg::top_abort_random selected = new();
+        test = selected;
+      end
       "top_fatal": begin
         automatic hsl_top_error_tests_pkg::top_fatal selected = new();
         test = selected;
