@@ -125,6 +125,8 @@ Directed tests
      - the ``hsl_dma`` unit testbench with random traffic and job slots killed on ``rd_kill`` as ``hsl_cmd`` holds and releases them, some kills aimed at a tile read already on AR (``dv/unit/dma/README.rst``). Every AR must be the next burst in acceptance order, a burst may be missing only if it is a tile read whose slot was killed after its request was accepted, no tile read of a killed slot is presented for the first time from the cycle after the kill, and a presented AR stays until its handshake. Dropped bursts must drain in order with zero data and OKAY, shown ones with memory data, and the other clients must keep their data and order. The rows fail unless bursts were dropped, a read lost its later bursts after its first ones were shown and a shown AR was held under a kill.
    * - ``dma_halt_s1``, ``dma_halt_s2``, ``dma_halt_vl``
      - the ``hsl_dma`` unit testbench with one completion write per round answered with SLVERR, then a reset. From the cycle after that B no AW may be presented for the first time. Every read, and every write whose AWs were all presented, must finish with its W beats, B responses and done, and the other writes must not. Every W beat must follow its burst's AW. In every second round the error B is held back until an AW is on the port. The rows fail unless every round halted, some writes were left waiting, an AW presented before an error response was taken after it and W beats were sent after one.
+   * - ``top_abort_random``
+     - batches of one to three jobs of up to three generator tiles of 100 to 400 bases, on new and reused bins, with a memory latency of 1 to at most 200 cycles and backpressure drawn for each batch. One job of each batch is aborted at a drawn point: in the ring before the doorbell, fetched behind a job that loads, when its submission entry is first offered, when its new image is first offered, when the first anchor burst of a drawn tile is offered, at the next execute command of a drawn operation (LC, GC, EDIT or ALIGN) after that burst, or when the first record write of a drawn tile is offered. Each point and a batch without an abort come once in a drawn order, and six drawn points follow. In half of the batches the job after the aborted one names its image. As in ``top_abort_reads``, the abort is taken as accepted at the B of the ABORT write. No AR of the aborted job's tile table, anchors or query may be offered after that cycle, except further bursts of an anchor load whose first burst was offered by then. We take a record as issued when its first AW was offered by that cycle (interface specification, Abort of a running job). Such a record must be written in full and equal the model, and no byte of the job's other record slots may be written. The completion must be ABORTED with error ABORTED and class NONE and count exactly the issued records. When every record of the job was issued, the abort may have come after the job's last result, which has no effect (interface specification, Ordering rules), so a completion that is not ABORTED is checked as a normal one. ABORT_STATUS must read the held index after an abort in the ring, 0 after an abort of a job that holds a slot, either of the two after an abort while the job waits or is fetched, and 0 at the end of every batch. Every other job must complete in submission order with records equal to the model. At the end SQ_HEAD must equal SQ_TAIL and CQ_TAIL must equal CQ_HEAD, STATUS, FATAL and ABORT_STATUS must read 0 and IRQ_STATUS 1, and the byte counters of classes 1 to 7 and the tile and job counters must equal the monitor's bytes and the counts of the checked completions. After a reset, two to five jobs run on rings of eight entries with both interrupts enabled, and the B of a drawn completion entry gets SLVERR or DECERR. The entries before it must equal the model. From the failed B, FATAL must read 2, STATUS FATAL and BUSY alone, IRQ_STATUS.FATAL must be set, ``irq`` must stay high and CQ_TAIL must stay at the failed entry. SQ_HEAD must lie between the failed entry plus one and plus three, and at most the job count, because three slots are held. No AW may be offered after the failed B, watched as in ``top_fatal_halt``. A job after a last reset must equal the model.
    * - ``top_bin_format``
      - a bin image with a bad magic, and descriptors that fail two checks (K_RANGE before SPLIT_SUM) and one check
    * - ``top_desc_checks``
@@ -439,7 +441,7 @@ Rows that followed their line when it was rewritten keep their fault on the new 
 Coverage
 --------
 
-``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 37 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
+``make coverage`` runs every Verilator row of ``dv/tests.list``: the unit testbenches that have a Verilator row, and 40 top-level tests of the small build (rows ``*_small_vl``), which share one compile of ``top_tests``. A row that passed in ``make test`` with the same arguments on a binary that has not been built again since is taken from that run. The runs are merged with verilator_coverage. Both shipped builds are translated to C++ by Verilator without a compile while the rows run, and every line and branch point found there joins the figures with a count of zero, so a file of ``rtl/hsl_small.f`` or ``rtl/hsl_large.f`` that no run reaches counts as missed rather than absent. The report has a row for every file of the two lists, and a file with no point of its own, such as a wrapper that holds instances alone, is marked "no statement". Verilator counts a block of lines and each arm of an if or case statement as separate points, so lines and branches are reported apart. A line counts as covered when any block that holds it ran in any instance of any testbench.
 
 The top-level build reads ``dv/tests/top/top_small.vlt``, which keeps ``hsl_pea_pe``, the rows and their sub-units, and the wrappers that are instanced many times (RAMs, FIFOs, skid buffers, arbiters, PE chaining stages, bank maps, scratchpad rings, counters, feeder lanes, traceback walkers) as classes of their own instead of flattening them into their parents. Its C++ came to 60 MB against 99 MB flattened. The rows still differ by ``ROW_INDEX``, so each row is a class of its own, but their sub-units are shared.
 
