@@ -202,6 +202,96 @@ package hsl_top_error_tests_pkg;
     env.collect('{job}, name, timeout_cycles);
   endtask
 
+  // COMPLETION WRITE ERRORS
+  localparam longint HALT_WATCH_CYCLES = 20_000;  // from the failed B
+  localparam longint HALT_QUIET_CYCLES = 5_000;  // from the last read
+  localparam longint HALT_WATCH_LIMIT = 100_000;
+
+  task automatic wait_failed_b(hsl_tb_env env, int entry, bit [1:0] resp, string where,
+                               longint timeout_cycles, output hsl_tb_write_event failed);
+    longint address = env.cq_base + 32 * entry;
+    longint start = env.ctrl.cycle;
+    failed = null;
+    while (failed == null && env.ctrl.cycle - start < timeout_cycles) begin
+      @(posedge env.ctrl.clk);
+      foreach (env.monitor.write_events[n])
+      if (env.monitor.write_events[n].address == address
+          && env.monitor.write_events[n].b_cycle >= 0)
+        failed = env.monitor.write_events[n];
+    end
+    hsl_tb_log::check(failed != null, $sformatf("%s: no B for completion entry %0d", where,
+                                                entry));
+    if (failed == null) return;
+    hsl_tb_log::equal(failed.resp, resp, $sformatf("%s: response of completion entry %0d",
+                                                   where, entry));
+    $display("%s: completion entry %0d AW at cycle %0d, failed B at cycle %0d", where, entry,
+             failed.aw_cycle, failed.b_cycle);
+  endtask
+
+  // From the failed B: the fatal state, irq held, and no AW of any kind
+  // offered, including one still waiting at the end. SQ_HEAD must end
+  // between sq_head_low and sq_head_high.
+  task automatic watch_halt(hsl_tb_env env, hsl_tb_write_event failed, int cq_tail,
+                            int sq_head_low, int sq_head_high, string where);
+    longint last_read;
+    longint irq_low = 0;
+    bit [31:0] data = 0;
+    int late = 0;
+    string first = "";
+
+    for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
+    hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed completion B"});
+    env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
+    env.regs.read_ok(REG_IRQ_STATUS, data);
+    hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
+    env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the entry whose write failed");
+    last_read = env.monitor.cycle;
+    while (env.monitor.cycle < failed.b_cycle + HALT_WATCH_CYCLES
+           || (env.monitor.cycle < last_read + HALT_QUIET_CYCLES
+               && env.monitor.cycle < failed.b_cycle + HALT_WATCH_LIMIT)) begin
+      @(posedge env.ctrl.clk);
+      if (env.axi.arvalid === 1'b1) last_read = env.monitor.cycle;
+      if (env.axil.irq !== 1'b1) irq_low++;
+    end
+    hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
+
+    foreach (env.monitor.write_events[n]) begin
+      hsl_tb_write_event entry = env.monitor.write_events[n];
+      if (entry.offer_cycle <= failed.b_cycle) continue;
+      $display("%s: AW of class %0d at %h, %0d beats, offered at cycle %0d", where,
+               env.monitor.class_of(entry.address), entry.address, entry.beats,
+               entry.offer_cycle);
+      if (late++ == 0)
+        first = $sformatf("the first of class %0d at cycle %0d",
+                          env.monitor.class_of(entry.address), entry.offer_cycle);
+    end
+    if (env.monitor.aw_offered > failed.b_cycle) begin
+      $display("%s: AW at %h offered from cycle %0d and not taken", where, env.axi.awaddr,
+               env.monitor.aw_offered);
+      if (late++ == 0)
+        first = $sformatf("the first at cycle %0d, not taken", env.monitor.aw_offered);
+    end
+    hsl_tb_log::check(late == 0, $sformatf(
+                      "%s: %0d AW offered after the failed completion B at cycle %0d, %s",
+                      where, late, failed.b_cycle, first));
+    $display("%s: watched to cycle %0d", where, env.monitor.cycle);
+
+    // the failed job's slot is still taken and the ring is not full
+    env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
+    env.regs.read_ok(REG_STATUS, data);
+    hsl_tb_log::check(data[2:0] == 3'b011, $sformatf(
+                      "%s: STATUS %h at the end of the watch, FATAL and BUSY alone expected",
+                      where, data));
+    env.regs.read_ok(REG_IRQ_STATUS, data);
+    hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not held"});
+    env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the end of the watch");
+    env.regs.read_ok(REG_SQ_HEAD, data);
+    hsl_tb_log::check(data >= sq_head_low && data <= sq_head_high, $sformatf(
+                      "%s: SQ_HEAD %0d at the end of the watch, %0d to %0d expected",
+                      where, data, sq_head_low, sq_head_high));
+    hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+  endtask
+
   // Counters that the interface defines exactly, against the testbench's counts,
   // and bounds on the others.
   task automatic check_all_counters(hsl_tb_env env, int tiles, int jobs, longint anchors,
@@ -1284,9 +1374,6 @@ package hsl_top_error_tests_pkg;
     localparam int POINTS = 8;
     localparam int EXTRA_BATCHES = 6;
     localparam longint POINT_CYCLES = 400_000;
-    localparam longint WATCH_CYCLES = 20_000;  // from the failed B
-    localparam longint QUIET_CYCLES = 5_000;  // from the last read
-    localparam longint WATCH_LIMIT = 100_000;
 
     hsl_tb_job images[$];  // jobs whose placed images later jobs may name
     longint tiles_counted;
@@ -1608,11 +1695,6 @@ package hsl_top_error_tests_pkg;
       bit [1:0] resp = env.random.chance(50) ? 2'b10 : 2'b11;
       string where = $sformatf("%s (completion entry %0d)", name, entry);
       longint address;
-      longint start;
-      longint last_read;
-      longint irq_low = 0;
-      int late = 0;
-      bit [31:0] data = 0;
 
       env.reset(8);
       env.slave.error_ranges.delete();
@@ -1628,65 +1710,9 @@ package hsl_top_error_tests_pkg;
       env.submit(jobs);
       for (int n = 0; n < entry; n++) env.collect('{jobs[n]}, where, 1_500_000);
 
-      // THE FAILED B
-      failed = null;
-      start = env.ctrl.cycle;
-      while (failed == null && env.ctrl.cycle - start < 1_500_000) begin
-        @(posedge env.ctrl.clk);
-        foreach (env.monitor.write_events[n])
-        if (env.monitor.write_events[n].address == address
-            && env.monitor.write_events[n].b_cycle >= 0)
-          failed = env.monitor.write_events[n];
-      end
-      hsl_tb_log::check(failed != null, {where, ": no B for the completion entry"});
+      wait_failed_b(env, entry, resp, where, 1_500_000, failed);
       if (failed == null) return;
-      hsl_tb_log::equal(failed.resp, resp, {where, ": response of the completion entry"});
-      $display("%s: AW at cycle %0d, failed B at cycle %0d", where, failed.aw_cycle,
-               failed.b_cycle);
-
-      // FATAL STATE
-      for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
-      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed B"});
-      env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
-      env.regs.read_ok(REG_IRQ_STATUS, data);
-      hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
-
-      // WATCH FOR WRITES
-      last_read = env.monitor.cycle;
-      while (env.monitor.cycle < failed.b_cycle + WATCH_CYCLES
-             || (env.monitor.cycle < last_read + QUIET_CYCLES
-                 && env.monitor.cycle < failed.b_cycle + WATCH_LIMIT)) begin
-        @(posedge env.ctrl.clk);
-        if (env.axi.arvalid === 1'b1) last_read = env.monitor.cycle;
-        if (env.axil.irq !== 1'b1) irq_low++;
-      end
-      hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
-      foreach (env.monitor.write_events[n])
-      if (env.monitor.write_events[n].offer_cycle > failed.b_cycle) begin
-        $display("%s: AW of class %0d at %h offered at cycle %0d", where,
-                 env.monitor.class_of(env.monitor.write_events[n].address),
-                 env.monitor.write_events[n].address, env.monitor.write_events[n].offer_cycle);
-        late++;
-      end
-      if (env.monitor.aw_offered > failed.b_cycle) begin
-        $display("%s: AW at %h offered from cycle %0d and not taken", where, env.axi.awaddr,
-                 env.monitor.aw_offered);
-        late++;
-      end
-      hsl_tb_log::equal(late, 0, {where, ": AW offered after the failed completion B"});
-
-      // REGISTERS AT THE END OF THE WATCH
-      env.regs.read_ok(REG_STATUS, data);
-      hsl_tb_log::check(data[2:0] == 3'b011, $sformatf(
-                        "%s: STATUS %h at the end of the watch, FATAL and BUSY alone expected",
-                        where, data));
-      env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
-      env.regs.expect_reg(REG_CQ_TAIL, entry, "CQ_TAIL at the entry whose write failed");
-      env.regs.read_ok(REG_SQ_HEAD, data);
-      hsl_tb_log::check(data >= entry + 1 && data <= entry + 3 && data <= count, $sformatf(
-                        "%s: SQ_HEAD %0d with entry %0d failed, %0d jobs and three slots",
-                        where, data, entry, count));
-      hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
+      watch_halt(env, failed, entry, entry + 1, (entry + 3 < count) ? entry + 3 : count, where);
       env.check_traffic = 1;
     endtask
 
@@ -1820,9 +1846,6 @@ package hsl_top_error_tests_pkg;
   // A normal job runs after the last reset.
   class top_fatal_halt extends hsl_tb_test;
     localparam int JOBS = 5;
-    localparam longint WATCH_CYCLES = 20_000;  // from the failed B
-    localparam longint QUIET_CYCLES = 5_000;  // from the last read
-    localparam longint WATCH_LIMIT = 100_000;
 
     function new();
       super.new("top_fatal_halt");
@@ -1839,87 +1862,6 @@ package hsl_top_error_tests_pkg;
       jobs.push_back(same_image_job(env, jobs[0], (n == 3) ? fourth_tiles : 1, 200, 400));
     endfunction
 
-    task wait_failed_b(hsl_tb_env env, int entry, bit [1:0] resp, string where,
-                       output hsl_tb_write_event failed);
-      longint address = env.cq_base + 32 * entry;
-      longint start = env.ctrl.cycle;
-      failed = null;
-      while (failed == null && env.ctrl.cycle - start < 600_000) begin
-        @(posedge env.ctrl.clk);
-        foreach (env.monitor.write_events[n])
-        if (env.monitor.write_events[n].address == address
-            && env.monitor.write_events[n].b_cycle >= 0)
-          failed = env.monitor.write_events[n];
-      end
-      hsl_tb_log::check(failed != null, $sformatf("%s: no B for completion entry %0d", where,
-                                                  entry));
-      if (failed == null) return;
-      hsl_tb_log::equal(failed.resp, resp, $sformatf("%s: response of completion entry %0d",
-                                                     where, entry));
-      $display("%s: completion entry %0d AW at cycle %0d, failed B at cycle %0d", where, entry,
-               failed.aw_cycle, failed.b_cycle);
-    endtask
-
-    // From the failed B: the fatal state, irq held, and no AW of any kind
-    // offered, including one still waiting at the end.
-    task watch_halt(hsl_tb_env env, hsl_tb_write_event failed, int cq_tail, int sq_head,
-                    string where);
-      longint last_read;
-      longint irq_low = 0;
-      bit [31:0] data = 0;
-      int late = 0;
-      string first = "";
-
-      for (int n = 0; n < 100 && !data[1]; n++) env.regs.read_ok(REG_STATUS, data);
-      hsl_tb_log::check(data[1], {where, ": STATUS.FATAL not set after the failed completion B"});
-      env.regs.expect_reg(REG_FATAL, 2, "FATAL code after a completion write error");
-      env.regs.read_ok(REG_IRQ_STATUS, data);
-      hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not set"});
-      env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the entry whose write failed");
-      last_read = env.monitor.cycle;
-      while (env.monitor.cycle < failed.b_cycle + WATCH_CYCLES
-             || (env.monitor.cycle < last_read + QUIET_CYCLES
-                 && env.monitor.cycle < failed.b_cycle + WATCH_LIMIT)) begin
-        @(posedge env.ctrl.clk);
-        if (env.axi.arvalid === 1'b1) last_read = env.monitor.cycle;
-        if (env.axil.irq !== 1'b1) irq_low++;
-      end
-      hsl_tb_log::equal(irq_low, 0, {where, ": cycles with irq low after FATAL"});
-
-      foreach (env.monitor.write_events[n]) begin
-        hsl_tb_write_event entry = env.monitor.write_events[n];
-        if (entry.offer_cycle <= failed.b_cycle) continue;
-        $display("%s: AW of class %0d at %h, %0d beats, offered at cycle %0d", where,
-                 env.monitor.class_of(entry.address), entry.address, entry.beats,
-                 entry.offer_cycle);
-        if (late++ == 0)
-          first = $sformatf("the first of class %0d at cycle %0d",
-                            env.monitor.class_of(entry.address), entry.offer_cycle);
-      end
-      if (env.monitor.aw_offered > failed.b_cycle) begin
-        $display("%s: AW at %h offered from cycle %0d and not taken", where, env.axi.awaddr,
-                 env.monitor.aw_offered);
-        if (late++ == 0)
-          first = $sformatf("the first at cycle %0d, not taken", env.monitor.aw_offered);
-      end
-      hsl_tb_log::check(late == 0, $sformatf(
-                        "%s: %0d AW offered after the failed completion B at cycle %0d, %s",
-                        where, late, failed.b_cycle, first));
-      $display("%s: watched to cycle %0d", where, env.monitor.cycle);
-
-      // the failed job's slot is still taken and the ring is not full
-      env.regs.expect_reg(REG_FATAL, 2, "FATAL code at the end of the watch");
-      env.regs.read_ok(REG_STATUS, data);
-      hsl_tb_log::check(data[2:0] == 3'b011, $sformatf(
-                        "%s: STATUS %h at the end of the watch, FATAL and BUSY alone expected",
-                        where, data));
-      env.regs.read_ok(REG_IRQ_STATUS, data);
-      hsl_tb_log::check(data[1], {where, ": IRQ_STATUS.FATAL not held"});
-      env.regs.expect_reg(REG_CQ_TAIL, cq_tail, "CQ_TAIL at the end of the watch");
-      env.regs.expect_reg(REG_SQ_HEAD, sq_head, "SQ_HEAD with three slots held");
-      hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
-    endtask
-
     // Completion entry 0 fails with three jobs held on rings of eight entries.
     task halt_case(hsl_tb_env env, bit [1:0] resp, string where);
       hsl_tb_job jobs[$];
@@ -1928,9 +1870,9 @@ package hsl_top_error_tests_pkg;
       env.slave.add_error(env.cq_base, env.cq_base + 32, resp, 0, 1);
       bin_jobs(env, 1, jobs);
       env.submit(jobs);
-      wait_failed_b(env, 0, resp, where, failed);
+      wait_failed_b(env, 0, resp, where, 600_000, failed);
       if (failed == null) return;
-      watch_halt(env, failed, 0, 3, where);
+      watch_halt(env, failed, 0, 3, 3, where);
     endtask
 
     // Completion entry 1 fails on a ring of two entries. The host keeps the
@@ -1979,7 +1921,7 @@ package hsl_top_error_tests_pkg;
       hsl_tb_log::check(seen, {where, ": no record write of the fourth job"});
       env.regs.write_ok(REG_CQ_HEAD, env.host.cq_head);
 
-      wait_failed_b(env, 1, resp, where, failed);
+      wait_failed_b(env, 1, resp, where, 600_000, failed);
       if (failed == null) return;
       foreach (writing.tiles[t])
       foreach (env.monitor.write_events[n])
@@ -1991,7 +1933,7 @@ package hsl_top_error_tests_pkg;
       hsl_tb_log::check(issued < writing.tiles.size(), $sformatf(
                         "%s: every record of job %0d written before the failed B", where,
                         writing.tag));
-      watch_halt(env, failed, 1, 4, where);
+      watch_halt(env, failed, 1, 4, 4, where);
     endtask
 
     // Submission entry 2 fails with jobs 0 and 1 held. Both complete as the
@@ -2017,7 +1959,7 @@ package hsl_top_error_tests_pkg;
       wait_cq_tail(env, 2, where);
       env.regs.write_ok(REG_IRQ_STATUS, 32'h3);
       env.regs.expect_reg(REG_IRQ_STATUS, 32'h2, "IRQ_STATUS after clearing both bits");
-      for (int n = 0; n < QUIET_CYCLES; n++) begin
+      for (int n = 0; n < HALT_QUIET_CYCLES; n++) begin
         @(posedge env.ctrl.clk);
         if (env.axil.irq !== 1'b1) irq_low++;
       end
