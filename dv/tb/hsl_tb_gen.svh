@@ -65,6 +65,21 @@ class hsl_tb_job_knobs;
   endfunction
 endclass
 
+// Shape of a bubble-dense bin. A unit is a listed bubble or a sequential vertex.
+class hsl_tb_dense_knobs;
+  int units = 40;
+  int bubble_percent = 90;
+  int sequential_min = 20;
+  int sequential_max = 80;
+  int allele_min = 50;
+  int allele_max = 160;
+  int max_allele_vertices = 2;
+  int max_alleles = 4;
+  int snp_percent = 20;
+  int nested_per_alleles = 7;  // one allele in this many holds a nested bubble
+  int empty_percent = 25;  // zero-length allele beside two or more drawn alleles
+endclass
+
 // ==========================================================================
 // PANGENOME BINS
 // ==========================================================================
@@ -263,6 +278,101 @@ class hsl_tb_graph_gen;
     return graph;
   endfunction
 
+  function void edge_once(int from_vertex, int to_vertex);
+    foreach (graph.vertices[from_vertex].edges[n])
+    if (graph.vertices[from_vertex].edges[n] == to_vertex) return;
+    graph.add_edge(from_vertex, to_vertex);
+  endfunction
+
+  // An allele of one or more vertices of allele_min to allele_max bases in a line. One allele
+  // in nested_per_alleles is two vertices around a listed bubble of two one-base alleles, and
+  // gives the outer bubble both of its paths.
+  function void dense_allele(hsl_tb_dense_knobs knobs, ref hsl_vertex_list paths[$]);
+    if (random.below(knobs.nested_per_alleles) == 0) begin
+      int head = random_vertex(random.range(knobs.allele_min, knobs.allele_max));
+      int inner_first = random_vertex(1);
+      int inner_second = graph.add_vertex(
+          '{byte'((graph.vertices[inner_first].bases[0] + 1 + random.below(3)) % 4)}
+      );
+      int tail = random_vertex(random.range(knobs.allele_min, knobs.allele_max));
+      hsl_vertex_list inner[$] = '{list_of(1, inner_first), list_of(1, inner_second)};
+      graph.add_edge(head, inner_first);
+      graph.add_edge(head, inner_second);
+      graph.add_edge(inner_first, tail);
+      graph.add_edge(inner_second, tail);
+      maybe_list(head, tail, inner, 100);
+      paths.push_back(list_of(3, head, inner_first, tail));
+      paths.push_back(list_of(3, head, inner_second, tail));
+      nested++;
+    end else begin
+      hsl_vertex_list path = new();
+      int count = random.range(1, knobs.max_allele_vertices);
+      for (int n = 0; n < count; n++) begin
+        path.vertices.push_back(random_vertex(random.range(knobs.allele_min, knobs.allele_max)));
+        if (n > 0) graph.add_edge(path.vertices[n-1], path.vertices[n]);
+      end
+      paths.push_back(path);
+    end
+  endfunction
+
+  // Listed bubbles between sequential vertices, with a sequential vertex in place of a bubble
+  // now and then. Allele bases are drawn afresh, so the alleles of a bubble are unrelated. A
+  // bubble of one drawn allele also gets a zero-length allele, so every listed bubble has two
+  // paths or more.
+  function hsl_bin_graph build_dense(hsl_tb_dense_knobs knobs);
+    int entry;
+    graph = new();
+    entry = random_vertex(random.range(knobs.sequential_min, knobs.sequential_max));
+    for (int u = 0; u < knobs.units; u++) begin
+      hsl_vertex_list paths[$];
+      int exit_vertex;
+      if (!random.chance(knobs.bubble_percent)) begin
+        exit_vertex = random_vertex(random.range(knobs.sequential_min, knobs.sequential_max));
+        graph.add_edge(entry, exit_vertex);
+        entry = exit_vertex;
+        continue;
+      end
+
+      if (random.chance(knobs.snp_percent)) begin
+        // SNP: two to four alleles of distinct single bases
+        byte unsigned bases[4] = '{0, 1, 2, 3};
+        int count = random.range(2, (knobs.max_alleles < 4) ? knobs.max_alleles : 4);
+        for (int n = 0; n < count; n++) begin
+          int pick = n + random.below(4 - n);
+          byte unsigned keep = bases[n];
+          bases[n] = bases[pick];
+          bases[pick] = keep;
+          paths.push_back(list_of(1, graph.add_vertex('{bases[n]})));
+        end
+        snps++;
+      end else begin
+        int count = random.range(1, knobs.max_alleles);
+        bit empty = (count == 1) || random.chance(knobs.empty_percent);
+        for (int n = 0; n < count; n++) dense_allele(knobs, paths);
+        if (empty) begin
+          paths.push_back(list_of(0));
+          empties++;
+        end
+        multi++;
+      end
+
+      // edges, once for the two paths of a nested allele
+      exit_vertex = random_vertex(random.range(knobs.sequential_min, knobs.sequential_max));
+      foreach (paths[p]) begin
+        int path_vertices[$] = paths[p].vertices;
+        if (path_vertices.size() == 0) begin
+          edge_once(entry, exit_vertex);
+        end else begin
+          edge_once(entry, path_vertices[0]);
+          edge_once(path_vertices[path_vertices.size()-1], exit_vertex);
+        end
+      end
+      maybe_list(entry, exit_vertex, paths, 100);
+      entry = exit_vertex;
+    end
+    return graph;
+  endfunction
+
 endclass
 
 // ==========================================================================
@@ -283,8 +393,11 @@ class hsl_tb_read_gen;
   int insertion_per_mille = 3;
   int deletion_per_mille = 3;
   int kmer = 17;
+  int kmer_max = 0;  // anchor length drawn from kmer to kmer_max when larger than kmer
   int stride = 0;  // bases between anchors of a clean run, kmer when 0
+  int stride_max = 0;  // spacing drawn from stride to stride_max when larger than stride
   int spurious = 2;
+  int spurious_percent = 0;  // spurious anchors per hundred true ones when nonzero
 
   function new(hsl_tb_random random);
     this.random = random;
@@ -312,6 +425,10 @@ class hsl_tb_read_gen;
     end
   endfunction
 
+  function int anchor_length();
+    return (kmer_max > kmer) ? random.range(kmer, kmer_max) : kmer;
+  endfunction
+
   // Random walk from vertex 0 to a sink.
   function void haplotype(hsl_bin_graph graph, ref int walk[$]);
     int vertex = 0;
@@ -332,6 +449,7 @@ class hsl_tb_read_gen;
     int query_offset[$];
     int start;
     int stop;
+    int spurious_count = spurious;
     hsl_anchor anchors[$];
 
     // haplotype sequence with the origin of every base
@@ -376,9 +494,10 @@ class hsl_tb_read_gen;
       query_offset.push_back(origin_offset[start]);
     end
 
-    // exact k-mer match_ends along the true path, one per k bases of a clean run
+    // exact matches along the true path, spaced along every clean run
     for (int q = 0; q < read.tile.query.size();) begin
       int run = 0;
+      int a = 0;
       while (q + run < read.tile.query.size() && query_vertex[q+run] >= 0
              && query_vertex[q+run] == query_vertex[q]
              && query_offset[q+run] == query_offset[q] + run)
@@ -387,19 +506,29 @@ class hsl_tb_read_gen;
         q++;
         continue;
       end
-      for (int a = 0; a + kmer <= run; a += (stride > 0) ? stride : kmer) begin
-        hsl_anchor anchor = new(query_vertex[q], query_offset[q] + a + kmer, q + a + kmer, kmer);
+      forever begin
+        int span = anchor_length();
+        hsl_anchor anchor;
+        if (a + span > run) break;
+        anchor = new(query_vertex[q], query_offset[q] + a + span, q + a + span, span);
         anchors.push_back(anchor);
+        if (stride_max > stride) a += random.range((stride > 0) ? stride : 1, stride_max);
+        else a += (stride > 0) ? stride : kmer;
       end
       q += run;
     end
     read.true_anchors = anchors.size();
+    if (spurious_percent > 0) begin
+      spurious_count = (read.true_anchors * spurious_percent + 50) / 100;
+      if (spurious_count < 1) spurious_count = 1;
+    end
 
     // spurious hits anywhere in the bin
-    for (int n = 0; n < spurious || anchors.size() == 0; n++) begin
+    for (int n = 0; n < spurious_count || anchors.size() == 0; n++) begin
       int vertex = random.below(graph.vertices.size());
-      int span = (graph.length(vertex) < kmer) ? graph.length(vertex) : kmer;
+      int span = anchor_length();
       hsl_anchor anchor;
+      if (span > graph.length(vertex)) span = graph.length(vertex);
       if (span > read.tile.query.size()) span = read.tile.query.size();
       anchor = new(
           vertex,
