@@ -209,6 +209,14 @@ Measurements
      - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, in both builds. The whole figure follows the measurement rule from counters 16 to 31, 38 and 39. The figure of each mode comes from ``hsl_tb_row_probe``, which adds the rows busy in each cycle (from the item handshakes and item ends, as ``hsl_tb_prf_row_probe`` counts them) to the array's mode of that cycle (``pea_prf_mode``). Their sum must equal counters 16 to 31. The whole figure and both mode figures must reach 75%. The path-finder wait (counter 40) and the traceback wait are reported beside them. The traceback wait is the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from ``hsl_tb_tbk_probe`` on the end handshake at ``hsl_tbk``, plus the row-cycles in which a row waits for ring words (``pea_spad_alloc_valid[r]`` without ``spad_pea_alloc_ready[r]``, every allocation of an item). Counter 41, which counts only the first allocation and in cycles, is printed as well. The model's edit-distance and alignment item counts of every tile are printed, and the test fails if the model ends a tile with IR_OVERFLOW. The cycles from take to end of every item (median, mean, 10th and 90th percentile) are printed from ``hsl_tb_row_probe``. The same figures of each mode, the path-finder wait and the traceback wait are printed for every tile from ``hsl_tb_tile_probe``, and the mode cycles and busy row-cycles of the tiles must add up to the job's. For each tile ``hsl_tb_row_align_probe`` reports the alignment items against the rows, the cycles over which they enter the scheduler, the cycles of alignment mode after the last one enters, the busy row-cycles spent computing and holding an end, and the item that computes longest with the count of later items that end before it.
    * - ``perf_rows_short``
      - the rule and checks of ``perf_rows`` on a bin of short bubbles, whose items take a few tens of cycles each. The bin has 130 listed bubbles of two to four alleles of 1 to 14 bases between backbone vertices of 24 to 40 bases. The alleles of a bubble differ from its first allele by one substitution, insertion or deletion, and a bubble whose first allele has one base may have a zero-length allele. Two reads of 4,000 bases carry exact 15-mer anchors every 2 bases, so no allele holds an anchor, and K_gc is 1, so every pair spans exactly one bubble. The large build runs k = 4 with the split 2, 8, 1 and 5 banks (A, I, S, T) and the small build k = 2 with 2, 10, 1 and 3.
+   * - ``perf_rows_sweep``
+     - the rule, checks and printed figures of ``perf_rows`` on one tile of a fixed kind in the large build, with one summary line of the read length, the bin's vertices, bases, listed bubbles and paths, and the three figures. The rows ``perf_rows_sweep_large_s1`` to ``perf_rows_sweep_large_s12`` of ``make test-long`` run seeds 1 to 12, and the seed draws both the bin and the read. The bin is a sequential vertex followed by 40 units, each a listed bubble with probability 0.9 and otherwise a sequential vertex. Sequential vertices have 20 to 80 bases, and every bubble ends in one. One bubble in five is a SNP bubble of two to four distinct one-base alleles. Every other bubble has one to four alleles of one or two vertices of 50 to 160 bases, except that one allele in seven is a vertex of 50 to 160 bases, a bubble of two differing one-base alleles and another such vertex. The outer bubble lists both paths through a nested allele, and the inner bubble is listed as well, as ``hsl_tb_graph_gen::build`` lists its nested bubbles, because neither the algorithm specification (Bubble table) nor the interface specification (Bin image) forbids a listed bubble inside an allele of another. We chose the following where the requirement is silent:
+
+       * allele bases are drawn per vertex, so the alleles of a bubble are not variants of each other,
+       * a bubble of one drawn allele always gets a zero-length allele too, so every listed bubble has two paths or more, and a bubble of two to four drawn alleles gets one with chance 1 in 4,
+       * the first row of every listed bubble is drawn uniformly over the rows.
+
+       No draw can break a limit of the interface specification. A bubble has at most nine paths of at most three interior vertices, no vertex is longer than 160 bases, and the largest bin the draws allow takes 37,600 bytes, within the 64 KiB of two topology banks. The read has 1,600 to 1,800 bases, drawn uniformly, and is sampled along a haplotype with the generator's usual 1% substitutions, 0.3% insertions and 0.3% deletions. Anchors of 11 to 31 bases start every 3 to 12 bases along each error-free run, with length and spacing drawn per anchor, so a read has at most 600 true anchors. Spurious anchors of 11 to 31 bases are placed at random, 2% of the true anchor count, rounded, and at least one. The memory latency is a fixed 60 cycles. The job runs k = 4, K_gc = 4, threshold factor 2.0, slack 30, minimum chain score 0, G = 2,000, x = 4, o1/e1 = 6/2, o2/e2 = 24/1 and the split 2, 10, 2 and 2 banks (A, I, S, T). The test fails if it runs on the small build.
    * - ``seq_feed_rate``
      - one path feed every 3.0 cycles or fewer (microarchitecture specification, Feed rate) on 64 back-to-back paths of 16 short bubbles of four paths, each path the suffix of the entry vertex, an allele of 0 to 14 bases and the prefix of the exit vertex, with every request granted and data ``HSL_GLB_RD_LAT`` cycles after the grant. ``tb_hsl_seq_feed`` drives ``hsl_seq_feed`` alone and counts from the first path command taken to the last path done. It then feeds paths of up to nine stretches of up to 1,200 bases, some past the item limit, and more bubbles under random grants over two topology halves. Every feed's bases are checked against the records and the sequence area when its done arrives. ``seq_feed_small`` runs the same stimulus on four rows, where each row takes a new feed only after its last one is done, and prints the rate without checking it.
    * - ``gpf_heap``

@@ -900,27 +900,36 @@ package hsl_top_path_tests_pkg;
   // traceback wait is the row-cycles in which a row holds an end that hsl_tbk does not take,
   // from a probe on hsl_tbk, plus the row-cycles in which a row waits for ring words, from
   // the allocation handshakes at the array's port. perf_rows_short runs a bin of short
-  // bubbles instead, whose items take tens of cycles.
+  // bubbles instead, whose items take tens of cycles, and perf_rows_sweep one tile of the
+  // sweep's own kind in the large build.
   class perf_rows extends hsl_tb_test;
     localparam real TARGET = 0.75;
     localparam int MODE_ALIGN = 1;
     localparam int MODE_EDIT = 2;
+    localparam int KIND_DENSE = 0;
+    localparam int KIND_SHORT = 1;
+    localparam int KIND_SWEEP = 2;
+    localparam longint SWEEP_WATCHDOG = 1_000_000;
     int tiles_count;
     int read_length;
     int rows;
-    bit short_bubbles;
+    int kind;
 
     // Named by a function for the same Verilator fault as perf_lc.
-    static function string test_name(bit short_bubbles);
-      return short_bubbles ? "perf_rows_short" : "perf_rows";
+    static function string test_name(int kind);
+      case (kind)
+        KIND_SHORT: return "perf_rows_short";
+        KIND_SWEEP: return "perf_rows_sweep";
+        default: return "perf_rows";
+      endcase
     endfunction
 
-    function new(bit short_bubbles = 0, int read_length = 4000, int tiles_count = 2);
-      super.new(test_name(short_bubbles));
-      this.short_bubbles = short_bubbles;
+    function new(int kind = KIND_DENSE, int read_length = 4000, int tiles_count = 2);
+      super.new(test_name(kind));
+      this.kind = kind;
       this.read_length = read_length;
       this.tiles_count = tiles_count;
-      watchdog_cycles = 8_000_000;
+      watchdog_cycles = (kind == KIND_SWEEP) ? SWEEP_WATCHDOG : 8_000_000;
     endfunction
 
     // Bubbles of two to four alleles of 1 to 14 bases between backbone vertices of 24 to 40, with
@@ -951,6 +960,46 @@ package hsl_top_path_tests_pkg;
       job = single_job(env, graph, read_gen.sample(graph, read_length, 32'h5257_0000).tile, 4, 4);
       for (int t = 1; t < tiles_count; t++)
         job.add_tile(read_gen.sample(graph, read_length, 32'h5257_0000 + t).tile);
+      return job;
+    endfunction
+
+    // One read of 1,600 to 1,800 bases on a bin of build_dense, seeded with anchors of 11 to
+    // 31 bases every 3 to 12 bases and 2% spurious ones, at a memory latency of 60 cycles.
+    function hsl_tb_job sweep_job(hsl_tb_env env);
+      hsl_tb_dense_knobs knobs = new();
+      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+      hsl_tb_read_gen read_gen = new(env.random);
+      hsl_bin_graph graph = graph_gen.build_dense(knobs);
+      hsl_tb_read read;
+      hsl_tb_job job;
+      read_gen.kmer = 11;
+      read_gen.kmer_max = 31;
+      read_gen.stride = 3;
+      read_gen.stride_max = 12;
+      read_gen.spurious_percent = 2;
+      read = read_gen.sample(graph, env.random.range(1600, 1800), 32'h5257_0000);
+      job = single_job(env, graph, read.tile, 4, 4);
+      job.max_gap = 2000;
+      job.params.max_gap = 2000;
+      job.params.x = 4;
+      job.params.o1 = 6;
+      job.params.e1 = 2;
+      job.params.o2 = 24;
+      job.params.e2 = 1;
+      job.params.factor = 'h20;
+      job.params.slack = 30;
+      job.params.min_score = 0;
+      job.anchor_banks = 2;
+      job.ir_banks = 10;
+      job.seq_banks = 2;
+      job.topo_banks = 2;
+      env.slave.fixed_latency(60);
+      $display(
+          "%s: bin of %0d units, %0d SNP bubbles, %0d other bubbles, %0d nested and %0d zero-length alleles, image %0d bytes, read of %0d true and %0d spurious anchors",
+          name, knobs.units, graph_gen.snps, graph_gen.multi, graph_gen.nested, graph_gen.empties,
+          graph.image_bytes(), read.true_anchors, read.spurious_anchors);
+      hsl_tb_log::check(env.rows == 16, {name, ": the sweep's tile is defined for the large build"
+                        });
       return job;
     endfunction
 
@@ -1061,7 +1110,8 @@ package hsl_top_path_tests_pkg;
       real utilization;
       real align_utilization;
       real edit_utilization;
-      hsl_tb_job job = short_bubbles ? short_job(env) : dense_job(env);
+      hsl_tb_job job = (kind == KIND_SHORT) ? short_job(env) :
+          (kind == KIND_SWEEP) ? sweep_job(env) : dense_job(env);
       rows = env.rows;
 
       // The small build's IR half holds the path records of fewer pairs.
@@ -1075,7 +1125,7 @@ package hsl_top_path_tests_pkg;
       end
 
       // one bubble per pair
-      if (short_bubbles) job.params.kgc = 1;
+      if (kind == KIND_SHORT) job.params.kgc = 1;
       foreach (job.tiles[t]) begin
         hsl_record rec = model_record(job, t);
         int edit_items = 0;

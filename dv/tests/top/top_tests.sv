@@ -112,6 +112,12 @@ module top_tests #(
         automatic hsl_top_path_tests_pkg::perf_rows selected = new(1);
         test = selected;
       end
+      "perf_rows_sweep": begin
+        automatic hsl_top_path_tests_pkg::perf_rows selected = new(
+            hsl_top_path_tests_pkg::perf_rows::KIND_SWEEP, 0, 1
+        );
+        test = selected;
+      end
       "top_long_items": begin
         automatic hsl_top_item_tests_pkg::top_long_items selected = new();
         test = selected;
