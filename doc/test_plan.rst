@@ -35,6 +35,8 @@ The model is tested on its own before it checks the design. These tests use hand
      - edit distance on known pairs, Gotoh against a brute-force enumerator of every alignment on 300 random tiny pairs, wavefront word counts worked by hand, overflow by words and by length, and the CIGAR checker on good and bad run lists, merged gaps and random tracebacks
    * - ``model_record``
      - mapping quality corners and its error against the real ratio, whole records for a line, a searched SNP diamond, a listed bubble with a zero-length allele, bin 0 of the eight-unit partition, the three-path bubble and an unmapped tile, and the capacity and traffic sums
+   * - ``gen_dense_selftest``
+     - the generator of bubble-dense bins and reads for the row-utilization sweep, without the design, on 200 bins of 40 units with one read of 1,600 to 1,800 bases each (k-mers of 11 to 31 bases every 3 to 12 bases, 2% spurious anchors). Everything is judged from the graph and the tile. A bin must be a DAG in topological order with one source and one sink, its backbone of 20 to 80 bp vertices must give 40 units, and every unit that is not a backbone vertex must be a listed bubble whose paths are exactly the routes through it. A SNP bubble has two to four different one-base alleles. Any other bubble has one to four alleles, each of one or two vertices of 50 to 160 bp or a nested bubble of two different one-base alleles between two such vertices, and at most one zero-length path, which a single allele always gets. Listed bubbles per unit (90%), SNP bubbles (20%), nested alleles (one in seven), zero-length paths beside two or more alleles (25%) and equal bases of two alleles (25%) must lie within four standard deviations over all bins, and every length range must be reached at both ends. An anchor is true when it is exact and on the read's haplotype. True anchors must span 11 to 31 bases, lie in order along the haplotype and start 3 to 12 bases apart within a clean run, and the spurious anchors of a read must be 2% of the true ones, rounded, and at least one. One read per run may hold a spurious anchor that fell on the read's own alignment. The query length must lie within five standard deviations of the indel drift. Bins and tiles must keep the limits of the interface specification (Memory formats) and the algorithm specification (Bubble table), and every image passes the decoder of ``gen_selftest``.
 
 Directed tests
 --------------
