@@ -206,7 +206,7 @@ Measurements
    * - ``perf_traffic``
      - AXI bytes within 5% of equation 5 for one job of β reads on one generated bin (the large build's rows in ``make test-long``, outside CI), with the query term, both excess figures and the bytes of every request class beside its term reported, and the counters read at the end. Each row runs one batch. The reads are sampled by the read generator at its usual settings (1% substitutions, 0.3% insertions, 0.3% deletions, one exact 17-mer anchor per 17 bases of each error-free run and two spurious anchors), which gives one anchor per 23 bases. The bin gets as many bubbles as it takes for its shortest haplotype to hold a whole read. K_gc and k are capped at 2 and the split is 1, 12, 1 and 2 banks (A, I, S, T), so that the path records of a long read fit the IR half, and the test fails if the model leaves any read without a path and CIGAR. ``perf_traffic_large_b10`` runs 10 reads of 10,000 bases, the reference paper's representative length. ``perf_traffic_large_b50`` runs 50 reads of 2,000 bases, the same 100,000 bases, because the block took 12 cycles per base at β = 50 (6 at β = 10), so 50 reads of 10,000 bases would take about 6 million cycles, several times the 1,200 s that a row may run on a loaded machine. The small build took 15 and 25 cycles per base, so ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` run reads of 4,000 and 1,000 bases. Ten reads of 10,000 bases would take about 1.5 million cycles there, and their bin image (25 KB) would also need four topology banks of 8 KiB, where the split gives two, so the job would fail its descriptor check with BIN_SIZE. Each row took 5 to 8 minutes, two rows at a time, on a heavily loaded 8-core machine.
    * - ``perf_rows``
-     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, in both builds. The whole figure follows the measurement rule from counters 16 to 31, 38 and 39. The figure of each mode comes from ``hsl_tb_row_probe``, which adds the rows busy in each cycle (from the item handshakes and item ends, as ``hsl_tb_prf_row_probe`` counts them) to the array's mode of that cycle (``pea_prf_mode``). Their sum must equal counters 16 to 31. The whole figure and both mode figures must reach 75%. The path-finder wait (counter 40) and the traceback wait are reported beside them. The traceback wait is the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from ``hsl_tb_tbk_probe`` on the end handshake at ``hsl_tbk``, plus the row-cycles in which a row waits for ring words (``pea_spad_alloc_valid[r]`` without ``spad_pea_alloc_ready[r]``, every allocation of an item). Counter 41, which counts only the first allocation and in cycles, is printed as well. The model's edit-distance and alignment item counts of every tile are printed, and the test fails if the model ends a tile with IR_OVERFLOW. The cycles from take to end of every item (median, mean, 10th and 90th percentile) are printed from ``hsl_tb_row_probe``. The same figures of each mode, the path-finder wait and the traceback wait are printed for every tile from ``hsl_tb_tile_probe``, and the mode cycles and busy row-cycles of the tiles must add up to the job's. For each tile ``hsl_tb_row_align_probe`` reports the alignment items against the rows, the cycles over which they enter the scheduler, the cycles of alignment mode after the last one enters, the busy row-cycles spent computing and holding an end, and the item that computes longest with the count of later items that end before it.
+     - PE-row utilization of 75% in alignment and edit-distance modes on two 4,000-base reads of a bin of 40 listed bubbles, in both builds. The whole figure follows the measurement rule from counters 16 to 31, 38 and 39. The figure of each mode comes from ``hsl_tb_row_probe``, which adds the rows busy in each cycle (from the item handshakes and item ends, as ``hsl_tb_prf_row_probe`` counts them) to the array's mode of that cycle (``pea_prf_mode``). Their sum must equal counters 16 to 31. The whole figure and both mode figures must reach 75%. The path-finder wait (counter 40) and the traceback wait are reported beside them. The traceback wait is the row-cycles in which a row holds an end that ``hsl_tbk`` does not take, from ``hsl_tb_tbk_probe`` on the end handshake at ``hsl_tbk``, plus the row-cycles in which a row waits for ring words (``pea_spad_alloc_valid[r]`` without ``spad_pea_alloc_ready[r]``, every allocation of an item). Counter 41, which counts only the first allocation and in cycles, is printed as well. The model's edit-distance and alignment item counts of every tile are printed, and the test fails if the model ends a tile with IR_OVERFLOW. The cycles from take to end of every item (median, mean, 10th and 90th percentile) are printed from ``hsl_tb_row_probe``. The same figures of each mode, the path-finder wait and the traceback wait are printed for every tile from ``hsl_tb_tile_probe``, and the mode cycles and busy row-cycles of the tiles must add up to the job's. For each tile ``hsl_tb_row_align_probe`` reports the alignment items against the rows, the cycles over which they enter the scheduler, the cycles of alignment mode after the last one enters, the busy row-cycles spent computing and holding an end, and the item that computes longest with the count of later items that end before it. For every tile and mode ``hsl_tb_row_probe`` also prints the best figure that any order of the tile's items could reach with one item per row and their measured run times, and list schedules of the items in take order, longest first, by the longer side and by the squared length difference plus three times the longer side, and the busy row-cycles of the items must equal those of the tile probe.
    * - ``perf_rows_short``
      - the rule and checks of ``perf_rows`` on a bin of short bubbles, whose items take a few tens of cycles each. The bin has 130 listed bubbles of two to four alleles of 1 to 14 bases between backbone vertices of 24 to 40 bases. The alleles of a bubble differ from its first allele by one substitution, insertion or deletion, and a bubble whose first allele has one base may have a zero-length allele. Two reads of 4,000 bases carry exact 15-mer anchors every 2 bases, so no allele holds an anchor, and K_gc is 1, so every pair spans exactly one bubble. The large build runs k = 4 with the split 2, 8, 1 and 5 banks (A, I, S, T) and the small build k = 2 with 2, 10, 1 and 3.
    * - ``seq_feed_rate``

@@ -127,6 +127,95 @@ package hsl_tb_row_pkg;
     $display("%s: alignment mode idle row-cycles %0d with the scheduler empty, %0d with an item held",
              name, align_idle_empty - idle_empty_before, align_idle_held - idle_held_before);
   endfunction
+
+  // ORDER BOUNDS
+  // Makespan of the items on the rows when every item is free at the mode's first cycle and
+  // each goes to the first free row, highest key first and equal keys in take order.
+  function automatic longint list_schedule(hsl_tb_row_item picked[$], longint keys[$], int rows);
+    longint order[$];
+    longint free_at[] = new[rows];
+    longint span = 0;
+    foreach (picked[n]) order.push_back((keys[n] << 20) | longint'((1 << 20) - 1 - n));
+    order.rsort();
+    foreach (order[k]) begin
+      int n = (1 << 20) - 1 - int'(order[k] & ((1 << 20) - 1));
+      int row = 0;
+      for (int r = 1; r < rows; r++) if (free_at[r] < free_at[row]) row = r;
+      free_at[row] += picked[n].ended - picked[n].taken;
+      if (free_at[row] > span) span = free_at[row];
+    end
+    return span;
+  endfunction
+
+  function automatic real row_figure(longint work, int rows, real cycles);
+    return (cycles > 0) ? real'(work) / (real'(rows) * cycles) : 0.0;
+  endfunction
+
+  // The items of one tile in one mode, those taken from its first to its last cycle, against
+  // the best figure any order of them could reach with their measured run times, and against
+  // list schedules in take order, longest first and by keys known before an item runs.
+  function automatic void order_report(string name, int tile, bit edit, int rows,
+                                       longint first_cycle, longint last_cycle, longint cycles,
+                                       longint busy);
+    string mode = edit ? "edit-distance" : "alignment";
+    hsl_tb_row_item picked[$];
+    hsl_tb_row_item longest;
+    longint work = 0;
+    longint take_keys[$];
+    longint run_keys[$];
+    longint side_keys[$];
+    longint gap_keys[$];
+    longint spans[4];
+    real bound_cycles;
+    foreach (items[n]) begin
+      if (items[n].edit != edit || items[n].ended < 0 || first_cycle < 0) continue;
+      if (items[n].taken < first_cycle || items[n].taken > last_cycle) continue;
+      picked.push_back(items[n]);
+      work += items[n].ended - items[n].taken;
+      if (longest == null || items[n].ended - items[n].taken > longest.ended - longest.taken)
+        longest = items[n];
+    end
+    hsl_tb_pkg::hsl_tb_log::equal(work, busy, $sformatf(
+                                  "%s: tile %0d %s mode busy row-cycles of its items against the tile probe",
+                                  name, tile, mode));
+    if (picked.size() == 0) begin
+      $display("%s: tile %0d %s mode: no item ended", name, tile, mode);
+      return;
+    end
+
+    // keys
+    foreach (picked[n]) begin
+      int longer = (picked[n].q_len > picked[n].p_len) ? picked[n].q_len : picked[n].p_len;
+      int difference = (picked[n].q_len > picked[n].p_len) ? picked[n].q_len - picked[n].p_len :
+          picked[n].p_len - picked[n].q_len;
+      take_keys.push_back(0);
+      run_keys.push_back(picked[n].ended - picked[n].taken);
+      // with no edit at all the extension still walks the longer side base by base
+      side_keys.push_back(longer);
+      // unit costs lift the score to at least d = |q_len - p_len|, and the passes up to it cost roughly d*d/3 cycles
+      gap_keys.push_back(longint'(difference) * difference + 3 * longer);
+    end
+    spans[0] = list_schedule(picked, take_keys, rows);
+    spans[1] = list_schedule(picked, run_keys, rows);
+    spans[2] = list_schedule(picked, side_keys, rows);
+    spans[3] = list_schedule(picked, gap_keys, rows);
+    bound_cycles = real'(work) / real'(rows);
+    if (real'(longest.ended - longest.taken) > bound_cycles)
+      bound_cycles = real'(longest.ended - longest.taken);
+
+    $display("%s: tile %0d %s mode: %0d items, %0d busy row-cycles, longest item %0d cycles (query %0d and path %0d bases) taken %0d cycles into the mode, %0d mode cycles, %0.3f",
+             name, tile, mode, picked.size(), work, longest.ended - longest.taken, longest.q_len,
+             longest.p_len, longest.taken - first_cycle, cycles, row_figure(work, rows, cycles));
+    $display("%s: tile %0d %s mode: any order of these items needs at least %0.1f cycles, %0.3f",
+             name, tile, mode, bound_cycles, row_figure(work, rows, bound_cycles));
+    $display("%s: tile %0d %s mode: list schedules of %0d, %0d, %0d and %0d cycles in take order, longest first, longer side first and squared difference first",
+             name, tile, mode, spans[0], spans[1], spans[2], spans[3]);
+    $display("%s: tile %0d %s mode: measured %0.3f, any-order bound %0.3f, take-order estimate %0.3f, longest-first estimate %0.3f, longer-side estimate %0.3f, squared-difference estimate %0.3f",
+             name, tile, mode, row_figure(work, rows, cycles),
+             row_figure(work, rows, bound_cycles), row_figure(work, rows, spans[0]),
+             row_figure(work, rows, spans[1]), row_figure(work, rows, spans[2]),
+             row_figure(work, rows, spans[3]));
+  endfunction
 endpackage
 
 // An alignment item ends with its handshake on the row's end stream and an edit-distance

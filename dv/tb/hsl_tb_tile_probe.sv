@@ -8,6 +8,15 @@ package hsl_tb_tile_pkg;
     longint end_wait;  // row-cycles with an end that traceback does not take
     longint ring_wait;  // row-cycles with an allocation of ring words waiting
     longint gpf_wait;  // path-finder wait before and during the tile's runs
+    longint first_cycle[4];  // first cycle of each mode, -1 for none
+    longint last_cycle[4];
+
+    function new();
+      foreach (first_cycle[m]) begin
+        first_cycle[m] = -1;
+        last_cycle[m]  = -1;
+      end
+    endfunction
   endclass
 
   hsl_tb_tile_figures tiles[$];  // in the order of their runs since time 0
@@ -34,6 +43,8 @@ package hsl_tb_tile_pkg;
       foreach (tile.mode_cycles[m]) begin
         tile.mode_cycles[m] += run.mode_cycles[m];
         tile.mode_busy[m] += run.mode_busy[m];
+        if (tile.first_cycle[m] < 0) tile.first_cycle[m] = run.first_cycle[m];
+        if (run.last_cycle[m] >= 0) tile.last_cycle[m] = run.last_cycle[m];
       end
       tile.end_wait += run.end_wait + pending.end_wait;
       tile.ring_wait += run.ring_wait + pending.ring_wait;
@@ -60,12 +71,14 @@ module hsl_tb_tile_probe #(
 );
   `include "hsl_if.vh"
 
+  longint cycle;  // rising edges since time 0, as hsl_tb_row_pkg counts them
   longint end_seen;
   longint gpf_seen;
 
   // The wait tallies of the other probes move in the same edge, so a wait can land in the
   // neighbouring cycle, and the per-tile sums still add up to the job's.
   always @(posedge clk) begin
+    cycle++;
     if (rst_n) begin
       automatic int mode = int'(pea_prf_mode);
       automatic int busy = 0;
@@ -96,6 +109,8 @@ module hsl_tb_tile_probe #(
       target.end_wait += end_delta;
       target.ring_wait += ring;
       target.gpf_wait += gpf_delta;
+      if (target.first_cycle[mode] < 0) target.first_cycle[mode] = cycle;
+      target.last_cycle[mode] = cycle;
       for (int r = 0; r < ROWS; r++)
       if (seq_pea_item_valid[r] && pea_seq_item_ready[r] && hsl_tb_tile_pkg::run.parity < 0)
         hsl_tb_tile_pkg::run.parity = int'(seq_pea_item[HSL_ITEM_PARITY_BIT]);

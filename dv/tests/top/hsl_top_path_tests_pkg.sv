@@ -1003,6 +1003,12 @@ package hsl_top_path_tests_pkg;
             tile.mode_busy[MODE_EDIT], tile.mode_cycles[MODE_EDIT],
             ratio(tile.mode_busy[MODE_EDIT], tile.mode_cycles[MODE_EDIT]), tile.gpf_wait,
             tile.end_wait + tile.ring_wait, tile.end_wait, tile.ring_wait);
+        hsl_tb_row_pkg::order_report(name, t - first, 0, rows, tile.first_cycle[MODE_ALIGN],
+                                     tile.last_cycle[MODE_ALIGN], tile.mode_cycles[MODE_ALIGN],
+                                     tile.mode_busy[MODE_ALIGN]);
+        hsl_tb_row_pkg::order_report(name, t - first, 1, rows, tile.first_cycle[MODE_EDIT],
+                                     tile.last_cycle[MODE_EDIT], tile.mode_cycles[MODE_EDIT],
+                                     tile.mode_busy[MODE_EDIT]);
       end
       foreach (cycles_sum[m]) begin
         if (m != MODE_ALIGN && m != MODE_EDIT) continue;
