@@ -498,6 +498,7 @@ class hsl_tb_read_gen;
     for (int q = 0; q < read.tile.query.size();) begin
       int run = 0;
       int a = 0;
+      int last_end = 0;
       while (q + run < read.tile.query.size() && query_vertex[q+run] >= 0
              && query_vertex[q+run] == query_vertex[q]
              && query_offset[q+run] == query_offset[q] + run)
@@ -509,7 +510,10 @@ class hsl_tb_read_gen;
       forever begin
         int span = anchor_length();
         hsl_anchor anchor;
+        // a drawn length can end where the anchor before ends, and the tile keeps one of the two
+        if (a + span <= last_end) span = last_end - a + 1;
         if (a + span > run) break;
+        last_end = a + span;
         anchor = new(query_vertex[q], query_offset[q] + a + span, q + a + span, span);
         anchors.push_back(anchor);
         if (stride_max > stride) a += random.range((stride > 0) ? stride : 1, stride_max);

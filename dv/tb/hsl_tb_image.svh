@@ -81,7 +81,8 @@ class hsl_tb_image;
         foreach (bubble.paths[p].vertices[n])
         put(area, path_bytes + 4 + 2 * n, bubble.paths[p].vertices[n], 2);
         path_bytes += 4 + 4 * ((count + 1) / 2);
-        put(area, path_bytes - 1, 0, 1);
+        // pad an odd vertex count only, or the last ID's high byte is cleared
+        if (count % 2 == 1) put(area, path_bytes - 1, 0, 1);
       end
     end
     sequence_offset = path_offset + hsl_bin_graph::pad32(path_bytes);

@@ -166,6 +166,7 @@ package hsl_tb_row_pkg;
     longint side_keys[$];
     longint gap_keys[$];
     longint spans[4];
+    longint lengths[$];
     real bound_cycles;
     foreach (items[n]) begin
       if (items[n].edit != edit || items[n].ended < 0 || first_cycle < 0) continue;
@@ -199,9 +200,13 @@ package hsl_tb_row_pkg;
     spans[1] = list_schedule(picked, run_keys, rows);
     spans[2] = list_schedule(picked, side_keys, rows);
     spans[3] = list_schedule(picked, gap_keys, rows);
+    // two of the rows + 1 longest items share a row
+    foreach (picked[n]) lengths.push_back(picked[n].ended - picked[n].taken);
+    lengths.rsort();
     bound_cycles = real'(work) / real'(rows);
-    if (real'(longest.ended - longest.taken) > bound_cycles)
-      bound_cycles = real'(longest.ended - longest.taken);
+    if (real'(lengths[0]) > bound_cycles) bound_cycles = real'(lengths[0]);
+    if (lengths.size() > rows && real'(lengths[rows-1] + lengths[rows]) > bound_cycles)
+      bound_cycles = real'(lengths[rows-1] + lengths[rows]);
 
     $display("%s: tile %0d %s mode: %0d items, %0d busy row-cycles, longest item %0d cycles (query %0d and path %0d bases) taken %0d cycles into the mode, %0d mode cycles, %0.3f",
              name, tile, mode, picked.size(), work, longest.ended - longest.taken, longest.q_len,
