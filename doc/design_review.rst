@@ -533,7 +533,7 @@ The change that reads edit-distance pairs in passes by query gap class and folds
      - The gap class is not the run time. An indel bubble with a 20-base query gap and a 108-base allele runs at least 2,820 cycles, is read in the last pass and leaves 15 rows idle at the end of the step.
      - medium
      - Not fixed. The specification says that the gap is a proxy, and the known issues list the case. Keying the class on the longest path distance of the pair as well needs that distance in the path finder's pair result.
-     - none yet, listed in the known issues
+     - ``perf_rows_sweep_large_s1`` to ``_s12`` (``make test-long``), which print the figure that any order and orders by other keys would reach on each tile. The miss is listed in the known issues.
    * - ES-4
      - The text said that a tile ending with IR_OVERFLOW has an empty mask, but pair words of several paths written before the overflow set their class bits.
      - medium

@@ -22,6 +22,8 @@ Failing tests
      - PE-row utilization in alignment mode of 0.307, 0.348 and 0.331 on one read of about 1,700 bases (missed targets). Every record equals the model.
    * - ``perf_rows_read1300_small``, ``perf_rows_read1300_small_s3``
      - PE-row utilization in alignment mode of 0.736 (seed 1), and 0.545 whole and 0.535 in edit-distance mode (seed 3), on one read of about 1,300 bases (missed targets). Every record equals the model.
+   * - ``perf_rows_sweep_large_s1`` to ``perf_rows_sweep_large_s12``
+     - PE-row utilization below 75% in alignment mode on all twelve tiles, and overall and in edit-distance mode on seeds 1, 6, 7, 8, 10 and 12 (missed targets). Every record equals the model. The rows run in ``make test-long``.
    * - ``perf_traffic_small_b10``, ``perf_traffic_small_b50``, ``perf_traffic_large_b10``, ``perf_traffic_large_b50``
      - AXI bytes above equation 5 as written, because the packed query is outside it (missed targets). Every record equals the model. The large rows run in ``make test-long``.
 
@@ -55,6 +57,10 @@ Missed targets
      - 75% in each mode
      - large, one read of 1,699 to 1,703 bases: whole 0.773, 0.889 and 0.904, alignment mode 0.307, 0.348 and 0.331, edit-distance mode 0.800, 0.918 and 0.943 (seeds 1 to 3). Small, one read of 1,298 to 1,304 bases: whole 0.847, 0.990 and 0.545, alignment mode 0.736, 0.762 and 0.750, edit-distance mode 0.914, 0.996 and 0.535
      - edit-distance mode is 95% of the cycles or more, and its rows idle while nothing waits in the scheduler, behind the mode's last long items. On seed 1 of the large build that is 42,823 of the 44,106 idle row-cycles, against 235 idle while items waited, 196 waiting for a feed command and 601 with a feed in flight. A tile ends badly in two ways. Items of 3,000 to 7,000 cycles (6,125 at most on that seed) from searched pairs of the last passes start late, because the passes order the items by query gap, which says little of their run time. Or one item runs for most of the mode, such as a pair of query gap 597 to 654 bases with paths of 81 to 149, whose wavefront takes about 60,000 cycles, which no order of the items can hide (32,922 cycles on seed 3 of the small build, which bounds its mode at 0.565). Alignment mode has about 100 items here, six per row in the large build, and ends in a drain of about 480 of its 780 cycles. ``make test`` (``perf_rows_read1700_large*``, ``perf_rows_read1300_small*``).
+   * - PE-row utilization on the sweep of bubble-dense tiles, large build
+     - 75% in each mode
+     - overall 0.635 to 0.866 with 6 of 12 tiles below 75%, edit-distance mode 0.638 to 0.875 with the same 6 below, alignment mode 0.398 to 0.494 with all 12 below. The lowest tile (seed 8) has a read of 1,686 bases on a bin of 185 vertices, 12,088 bases and 45 listed bubbles.
+     - one tile per seed of the kind that the test plan gives for ``perf_rows_sweep``, reads of 1,642 to 1,779 bases on bins of 41 to 52 listed bubbles with alleles of 50 to 160 bases. Edit-distance mode takes 97% to 99% of the cycles of the two modes. Its miss comes from the order of the items, not their run times. On every tile the any-order bound that ``perf_rows`` prints is 0.997 or more, and a list schedule of the measured items in their take order comes within 0.002 of the measured figure. Taken longest first by their measured run times, the same items would reach 0.905 to 0.999, but a run time is known only when the item ends. Of the orders by keys known before an item runs, the longer of query and path first gives 0.695 to 0.939 (5 of 12 below 75%), and the squared difference of the two lengths plus three times the longer gives 0.797 to 0.967 (none below). Both figures sort single items, which passes of whole pairs only approximate. Such a key needs the path lengths of a pair when its pass is set, which the path finder's pair result does not carry (review finding ES-3), and that change to the plan was not made. Alignment mode holds 121 to 174 items, 8 to 11 per row, and ends in a drain of 474 to 876 cycles after its last item enters, as on the shorter reads above. ``make test-long`` (``perf_rows_sweep_large_s1`` to ``_s12``).
    * - AXI bytes against equation 5 as written
      - within 5%
      - 23.0% and 28.2% (small, β = 10 and 50), 22.1% and 28.0% (large)
@@ -91,7 +97,7 @@ Design:
 
 - The first anchor of linear chaining issues ``HSL_GLB_RD_LAT`` + 2 cycles after the LC command is taken, because the anchor stream starts its reads then (review finding PB-9). The 3-cycle mode switch is measured to the command.
 - Each path lane keeps its own word store, so a bubble whose paths go to both lanes reads its shared words twice (review finding PF2-2).
-- The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). No test has such a pair.
+- The edit-distance pass order keys on the query gap, not the run time of the items, so a short gap with a long allele can run last (review finding ES-3). The tiles of ``perf_rows_sweep`` have such pairs, and the order costs them the target on half of the twelve seeds (Missed targets).
 - A long edit-distance item can wait in a busy row's second slot behind another long item while the filter still supplies items (microarchitecture specification, Rows and items).
 - An alignment item placed in a busy row's second slot is never taken over, because traceback needs every row's ends in item order (review finding RP-7).
 - Before the first alignment item, the back-pointer walk of the best graph chain and the record path read one chain word at a time, about 27 cycles per chain of the best graph chain (1,077 cycles for 40 chains, ``flt_align_rate``), while the rows wait in chaining mode (review finding SG-5).

@@ -218,7 +218,7 @@ Measurements
        * a bubble of one drawn allele always gets a zero-length allele too, so every listed bubble has two paths or more, and a bubble of two to four drawn alleles gets one with chance 1 in 4,
        * the first row of every listed bubble is drawn uniformly over the rows.
 
-       No draw can break a limit of the interface specification. A bubble has at most nine paths of at most three interior vertices, no vertex is longer than 160 bases, and the largest bin the draws allow takes 37,600 bytes, within the 64 KiB of two topology banks. The read has 1,600 to 1,800 bases, drawn uniformly, and is sampled along a haplotype with the generator's usual 1% substitutions, 0.3% insertions and 0.3% deletions. Anchors of 11 to 31 bases start every 3 to 12 bases along each error-free run, with length and spacing drawn per anchor, so a read has at most 600 true anchors. Spurious anchors of 11 to 31 bases are placed at random, 2% of the true anchor count, rounded, and at least one. The memory latency is a fixed 60 cycles. The job runs k = 4, K_gc = 4, threshold factor 2.0, slack 30, minimum chain score 0, G = 2,000, x = 4, o1/e1 = 6/2, o2/e2 = 24/1 and the split 2, 10, 2 and 2 banks (A, I, S, T). The test fails if it runs on the small build.
+       No draw can break a limit of the interface specification. A bubble has at most nine paths of at most three interior vertices, no vertex is longer than 160 bases, and the largest bin the draws allow takes 37,600 bytes, within the 64 KiB of two topology banks. The read has 1,600 to 1,800 bases, drawn uniformly, and is sampled along a haplotype with the generator's usual 1% substitutions, 0.3% insertions and 0.3% deletions. Anchors of 11 to 31 bases start every 3 to 12 bases along each error-free run, with length and spacing drawn per anchor, and an anchor whose drawn length would not take it past the end of the anchor before it is lengthened to end one base later, so no two anchors share an end. A read has at most 600 true anchors. Spurious anchors of 11 to 31 bases are placed at random, 2% of the true anchor count, rounded, and at least one. The memory latency is a fixed 60 cycles. The job runs k = 4, K_gc = 4, threshold factor 2.0, slack 30, minimum chain score 0, G = 2,000, x = 4, o1/e1 = 6/2, o2/e2 = 24/1 and the split 2, 10, 2 and 2 banks (A, I, S, T). The test fails if it runs on the small build.
    * - ``seq_feed_rate``
      - one path feed every 3.0 cycles or fewer (microarchitecture specification, Feed rate) on 64 back-to-back paths of 16 short bubbles of four paths, each path the suffix of the entry vertex, an allele of 0 to 14 bases and the prefix of the exit vertex, with every request granted and data ``HSL_GLB_RD_LAT`` cycles after the grant. ``tb_hsl_seq_feed`` drives ``hsl_seq_feed`` alone and counts from the first path command taken to the last path done. It then feeds paths of up to nine stretches of up to 1,200 bases, some past the item limit, and more bubbles under random grants over two topology halves. Every feed's bases are checked against the records and the sequence area when its done arrives. ``seq_feed_small`` runs the same stimulus on four rows, where each row takes a new feed only after its last one is done, and prints the rate without checking it.
    * - ``gpf_heap``
