@@ -59,7 +59,7 @@ Missed targets
      - edit-distance mode is 95% of the cycles or more, and its rows idle while nothing waits in the scheduler, behind the mode's last long items. On seed 1 of the large build that is 42,823 of the 44,106 idle row-cycles, against 235 idle while items waited, 196 waiting for a feed command and 601 with a feed in flight. A tile ends badly in two ways. Items of 3,000 to 7,000 cycles (6,125 at most on that seed) from searched pairs of the last passes start late, because the passes order the items by query gap, which says little of their run time. Or one item runs for most of the mode, such as a pair of query gap 597 to 654 bases with paths of 81 to 149, whose wavefront takes about 60,000 cycles, which no order of the items can hide (32,922 cycles on seed 3 of the small build, which bounds its mode at 0.565). Alignment mode has about 100 items here, six per row in the large build, and ends in a drain of about 480 of its 780 cycles. ``make test`` (``perf_rows_read1700_large*``, ``perf_rows_read1300_small*``).
    * - PE-row utilization on the sweep of bubble-dense tiles, large build
      - 75% in each mode
-     - overall 0.635 to 0.866 with 6 of 12 tiles below 75%, edit-distance mode 0.638 to 0.875 with the same 6 below, alignment mode 0.398 to 0.494 with all 12 below. The lowest tile (seed 8) has a read of 1,686 bases on a bin of 185 vertices, 12,088 bases and 45 listed bubbles.
+     - overall 0.635 to 0.866 with 6 of 12 tiles below 75%, edit-distance mode 0.638 to 0.875 with the same 6 below (seed 1 at 0.74999), alignment mode 0.398 to 0.494 with all 12 below. The lowest tile (seed 8) has a read of 1,686 bases on a bin of 185 vertices, 12,088 bases and 45 listed bubbles.
      - one tile per seed of the kind that the test plan gives for ``perf_rows_sweep``, reads of 1,642 to 1,779 bases on bins of 41 to 52 listed bubbles with alleles of 50 to 160 bases. Edit-distance mode takes 97% to 99% of the cycles of the two modes. Its miss comes from the order of the items, not their run times. On every tile the any-order bound that ``perf_rows`` prints is 0.997 or more, and a list schedule of the measured items in their take order comes within 0.002 of the measured figure. Taken longest first by their measured run times, the same items would reach 0.905 to 0.999, but a run time is known only when the item ends. Of the orders by keys known before an item runs, the longer of query and path first gives 0.695 to 0.939 (5 of 12 below 75%), and the squared difference of the two lengths plus three times the longer gives 0.797 to 0.967 (none below). Both figures sort single items, which passes of whole pairs only approximate. Such a key needs the path lengths of a pair when its pass is set, which the path finder's pair result does not carry (review finding ES-3), and that change to the plan was not made. Alignment mode holds 121 to 174 items, 8 to 11 per row, and ends in a drain of 474 to 876 cycles after its last item enters, as on the shorter reads above. ``make test-long`` (``perf_rows_sweep_large_s1`` to ``_s12``).
    * - AXI bytes against equation 5 as written
      - within 5%
