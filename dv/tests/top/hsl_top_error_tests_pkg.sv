@@ -292,6 +292,50 @@ package hsl_top_error_tests_pkg;
     hsl_tb_log::equal(env.axil.irq, 1, {where, ": irq at the end of the watch"});
   endtask
 
+  // READS AFTER AN ABORT
+  function automatic bit in_range(longint address, longint lo, longint bytes);
+    return address >= lo && address < lo + bytes;
+  endfunction
+
+  // No AR of the job's tile table, anchors or query is offered after the
+  // ABORT's B, apart from the rest of an anchor load whose first burst was
+  // offered by then. Image reads are left out, as a prefetch in flight
+  // completes and other jobs may name the same image.
+  function automatic void check_abort_reads(hsl_tb_env env, hsl_tb_job job, longint abort_b,
+                                            string where);
+    int late = 0;
+    string first = "";
+    foreach (env.monitor.read_events[n]) begin
+      hsl_tb_read_event entry = env.monitor.read_events[n];
+      string kind = "";
+      if (entry.offer_cycle <= abort_b) continue;
+      if (in_range(entry.address, job.tile_table_address, 32 * job.tiles.size()))
+        kind = "tile table read";
+      foreach (job.tiles[t]) begin
+        longint anchor_bytes = hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size());
+        longint query_bytes = hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4);
+        if (in_range(entry.address, job.anchor_address[t], anchor_bytes)) begin
+          bit begun = 0;
+          foreach (env.monitor.read_events[m])
+          if (env.monitor.read_events[m].offer_cycle <= abort_b
+              && in_range(env.monitor.read_events[m].address, job.anchor_address[t],
+                          anchor_bytes))
+            begun = 1;
+          if (!begun) kind = $sformatf("anchor read of tile %0d", t);
+        end
+        if (in_range(entry.address, job.query_address[t], query_bytes))
+          kind = $sformatf("query read of tile %0d", t);
+      end
+      if (kind == "") continue;
+      $display("%s: %s of job %0d at %h, %0d beats, offered at cycle %0d", where, kind, job.tag,
+               entry.address, entry.beats, entry.offer_cycle);
+      if (late++ == 0) first = $sformatf(", the first a %s at cycle %0d", kind, entry.offer_cycle);
+    end
+    hsl_tb_log::check(late == 0, $sformatf(
+                      "%s: %0d reads of aborted job %0d offered after the ABORT's B at cycle %0d%s",
+                      where, late, job.tag, abort_b, first));
+  endfunction
+
   // Counters that the interface defines exactly, against the testbench's counts,
   // and bounds on the others.
   task automatic check_all_counters(hsl_tb_env env, int tiles, int jobs, longint anchors,
@@ -1188,52 +1232,6 @@ package hsl_top_error_tests_pkg;
       return found;
     endfunction
 
-    // No read of the job's tile table, anchors or query is offered after the
-    // ABORT's B, except the rest of an anchor load whose first burst was offered
-    // by then. Image reads may go on, because a prefetch in flight completes.
-    function void check_reads(hsl_tb_env env, hsl_tb_job job, longint abort_b, string where);
-      string first = "";
-      int late = 0;
-      foreach (env.monitor.read_events[n]) begin
-        hsl_tb_read_event entry = env.monitor.read_events[n];
-        string kind = "";
-        int tile = -1;
-        if (entry.offer_cycle <= abort_b) continue;
-        if (entry.address >= job.tile_table_address
-            && entry.address < job.tile_table_address + 32 * job.tiles.size())
-          kind = "tile table";
-        foreach (job.tiles[t]) begin
-          longint anchor_bytes = hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size());
-          longint query_bytes = hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4);
-          if (entry.address >= job.anchor_address[t]
-              && entry.address < job.anchor_address[t] + anchor_bytes) begin
-            bit begun = 0;
-            foreach (env.monitor.read_events[m])
-            if (env.monitor.read_events[m].offer_cycle <= abort_b
-                && env.monitor.read_events[m].address >= job.anchor_address[t]
-                && env.monitor.read_events[m].address < job.anchor_address[t] + anchor_bytes)
-              begun = 1;
-            if (!begun) kind = "anchor";
-            tile = t;
-          end
-          if (entry.address >= job.query_address[t]
-              && entry.address < job.query_address[t] + query_bytes) begin
-            kind = "query";
-            tile = t;
-          end
-        end
-        if (kind == "") continue;
-        if (tile >= 0) kind = $sformatf("%s read of tile %0d", kind, tile);
-        else kind = {kind, " read"};
-        $display("%s: %s of job %0d at %h, %0d beats, offered at cycle %0d", where, kind, job.tag,
-                 entry.address, entry.beats, entry.offer_cycle);
-        if (late++ == 0) first = $sformatf("first %s at cycle %0d", kind, entry.offer_cycle);
-      end
-      hsl_tb_log::check(late == 0, $sformatf(
-                        "%s: %0d reads of aborted job %0d offered after the ABORT's B at cycle %0d, %s",
-                        where, late, job.tag, abort_b, first));
-    endfunction
-
     // Reads of the job's tile table, anchors and query offered after a cycle.
     function int reads_after(hsl_tb_env env, hsl_tb_job job, longint cycle);
       int count = 0;
@@ -1276,7 +1274,7 @@ package hsl_top_error_tests_pkg;
       hsl_tb_log::check(back > abort_b, $sformatf(
                         "%s: %s burst of %h to %h back at cycle %0d, before the ABORT's B",
                         where, last ? "last" : "first", lo, hi, back));
-      check_reads(env, job, abort_b, where);
+      check_abort_reads(env, job, abort_b, where);
     endtask
 
     task body(hsl_tb_env env);
@@ -1427,10 +1425,6 @@ package hsl_top_error_tests_pkg;
       return entry[56] == phase;
     endfunction
 
-    function bit in_range(longint address, longint lo, longint bytes);
-      return address >= lo && address < lo + bytes;
-    endfunction
-
     // Waits for the point at which the target is aborted. Returns with seen
     // clear when the target completed first.
     task wait_point(hsl_tb_env env, int point, hsl_tb_job jobs[$], int position, int tile,
@@ -1486,44 +1480,6 @@ package hsl_top_error_tests_pkg;
       end
     endfunction
 
-    // No AR of the job's tile table, anchors or query is offered after the
-    // ABORT's B, apart from the rest of an anchor load whose first burst was
-    // offered by then. Image reads are left out, as a prefetch in flight
-    // completes and other jobs may name the same image.
-    function void check_reads(hsl_tb_env env, hsl_tb_job job, longint abort_b, string where);
-      int late = 0;
-      string first = "";
-      foreach (env.monitor.read_events[n]) begin
-        hsl_tb_read_event entry = env.monitor.read_events[n];
-        string kind = "";
-        if (entry.offer_cycle <= abort_b) continue;
-        if (in_range(entry.address, job.tile_table_address, 32 * job.tiles.size()))
-          kind = "tile table read";
-        foreach (job.tiles[t]) begin
-          longint anchor_bytes = hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size());
-          longint query_bytes = hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4);
-          if (in_range(entry.address, job.anchor_address[t], anchor_bytes)) begin
-            bit begun = 0;
-            foreach (env.monitor.read_events[m])
-            if (env.monitor.read_events[m].offer_cycle <= abort_b
-                && in_range(env.monitor.read_events[m].address, job.anchor_address[t],
-                            anchor_bytes))
-              begun = 1;
-            if (!begun) kind = $sformatf("anchor read of tile %0d", t);
-          end
-          if (in_range(entry.address, job.query_address[t], query_bytes))
-            kind = $sformatf("query read of tile %0d", t);
-        end
-        if (kind == "") continue;
-        $display("%s: %s of job %0d at %h, %0d beats, offered at cycle %0d", where, kind, job.tag,
-                 entry.address, entry.beats, entry.offer_cycle);
-        if (late++ == 0) first = $sformatf(", the first a %s at cycle %0d", kind, entry.offer_cycle);
-      end
-      hsl_tb_log::check(late == 0, $sformatf(
-                        "%s: %0d reads of aborted job %0d offered after the ABORT's B at cycle %0d%s",
-                        where, late, job.tag, abort_b, first));
-    endfunction
-
     // A record begun by the ABORT's B is written in full, and no other record
     // slot of the job is written at all.
     function void check_records(hsl_tb_env env, hsl_tb_job job, longint abort_b,
@@ -1567,7 +1523,7 @@ package hsl_top_error_tests_pkg;
       $display("%s: job %0d, %0d of %0d records begun by the ABORT's B at cycle %0d", where,
                job.tag, begun, job.tiles.size(), abort_b);
       env.collect('{job}, where, 100_000);
-      check_reads(env, job, abort_b, where);
+      check_abort_reads(env, job, abort_b, where);
       check_records(env, job, abort_b, offers, where);
     endtask
 
