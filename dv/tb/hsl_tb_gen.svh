@@ -278,7 +278,7 @@ class hsl_tb_graph_gen;
     return graph;
   endfunction
 
-  function void edge_once(int from_vertex, int to_vertex);
+  static function void edge_once(hsl_bin_graph graph, int from_vertex, int to_vertex);
     foreach (graph.vertices[from_vertex].edges[n])
     if (graph.vertices[from_vertex].edges[n] == to_vertex) return;
     graph.add_edge(from_vertex, to_vertex);
@@ -361,10 +361,10 @@ class hsl_tb_graph_gen;
       foreach (paths[p]) begin
         int path_vertices[$] = paths[p].vertices;
         if (path_vertices.size() == 0) begin
-          edge_once(entry, exit_vertex);
+          edge_once(graph, entry, exit_vertex);
         end else begin
-          edge_once(entry, path_vertices[0]);
-          edge_once(path_vertices[path_vertices.size()-1], exit_vertex);
+          edge_once(graph, entry, path_vertices[0]);
+          edge_once(graph, path_vertices[path_vertices.size()-1], exit_vertex);
         end
       end
       maybe_list(entry, exit_vertex, paths, 100);
@@ -581,12 +581,6 @@ class hsl_tb_hub_gen;
     return graph.add_vertex(bases);
   endfunction
 
-  function void edge_once(hsl_bin_graph graph, int from_vertex, int to_vertex);
-    foreach (graph.vertices[from_vertex].edges[n])
-    if (graph.vertices[from_vertex].edges[n] == to_vertex) return;
-    graph.add_edge(from_vertex, to_vertex);
-  endfunction
-
   // Every interior vertex has an edge in from the hub or an earlier interior vertex and
   // an edge out to a later one or the next hub. Edge order is shuffled per vertex.
   function hsl_bin_graph build(int hub_count, int max_interior, int max_length);
@@ -602,14 +596,16 @@ class hsl_tb_hub_gen;
       hubs.push_back(next_hub);
       for (int n = 0; n < count; n++) begin
         int vertex = first + n;
-        if (n == 0 || random.chance(50)) edge_once(graph, hubs[h-1], vertex);
-        else edge_once(graph, first + random.below(n), vertex);
+        if (n == 0 || random.chance(50)) hsl_tb_graph_gen::edge_once(graph, hubs[h-1], vertex);
+        else hsl_tb_graph_gen::edge_once(graph, first + random.below(n), vertex);
         for (int m = n + 1; m < count; m++)
-        if (random.chance(40)) edge_once(graph, vertex, first + m);
-        if (n + 1 == count || random.chance(50)) edge_once(graph, vertex, next_hub);
-        else edge_once(graph, vertex, vertex + 1 + random.below(count - n - 1));
+        if (random.chance(40)) hsl_tb_graph_gen::edge_once(graph, vertex, first + m);
+        if (n + 1 == count || random.chance(50))
+          hsl_tb_graph_gen::edge_once(graph, vertex, next_hub);
+        else
+          hsl_tb_graph_gen::edge_once(graph, vertex, vertex + 1 + random.below(count - n - 1));
       end
-      if (random.chance(30)) edge_once(graph, hubs[h-1], next_hub);
+      if (random.chance(30)) hsl_tb_graph_gen::edge_once(graph, hubs[h-1], next_hub);
     end
     foreach (graph.vertices[v]) begin
       int edges[$] = graph.vertices[v].edges;
