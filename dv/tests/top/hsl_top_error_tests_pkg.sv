@@ -120,6 +120,39 @@ package hsl_top_error_tests_pkg;
     end
   endfunction
 
+  // Shortest source-to-sink sequence of a generated bin. Vertex IDs are topological.
+  function automatic longint shortest_haplotype(hsl_bin_graph graph);
+    longint distance[$];
+    longint shortest = -1;
+    foreach (graph.vertices[v]) distance.push_back(-1);
+    distance[0] = graph.length(0);
+    foreach (graph.vertices[v]) begin
+      if (distance[v] < 0) continue;
+      if (graph.vertices[v].edges.size() == 0 && (shortest < 0 || distance[v] < shortest))
+        shortest = distance[v];
+      foreach (graph.vertices[v].edges[e]) begin
+        int successor = graph.vertices[v].edges[e];
+        longint through = distance[v] + graph.length(successor);
+        if (distance[successor] < 0 || through < distance[successor])
+          distance[successor] = through;
+      end
+    end
+    return shortest;
+  endfunction
+
+  // A bin whose every haplotype holds a whole read, so no read is cut short.
+  function automatic hsl_bin_graph long_bin(hsl_tb_env env, hsl_tb_bin_knobs knobs,
+                                            int read_length);
+    hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
+    hsl_bin_graph graph;
+    knobs.bubbles = read_length / 60 + 1;
+    forever begin
+      graph = graph_gen.build(knobs);
+      if (shortest_haplotype(graph) >= read_length) return graph;
+      knobs.bubbles += knobs.bubbles / 8 + 1;
+    end
+  endfunction
+
   function automatic void set_split(hsl_tb_job job, int anchor_banks, int ir_banks,
                                     int seq_banks, int topo_banks);
     job.anchor_banks = anchor_banks;
@@ -529,6 +562,221 @@ package hsl_top_error_tests_pkg;
         below.place(env.mem, env.alloc, env.monitor, 1);
         env.submit('{below});
         env.collect('{below}, $sformatf("%s (capacity %0d)", name, capacity), 600_000);
+      end
+    endtask
+  endclass
+
+  // Tiles refused for a result capacity below the header between running tiles of
+  // one job, and a second job on the same image, submitted with it, whose first and
+  // last tiles are refused. Every running tile has a read of its own that crosses a
+  // bubble, so a query or anchors loaded for the wrong tile show in its record.
+  class top_refused_between extends hsl_tb_test;
+    localparam int RUN = -1;  // a running tile, with room for the model's record
+    localparam int TRIES = 60;
+    localparam int MIN_READ = 400;
+    localparam int MAX_READ = 900;
+    localparam int EDIT_PAIRS = 3;  // pairs of several paths per running tile
+
+    hsl_tile drawn[$];
+    longint taken_cycles[4][$];  // monitor cycles of the LC, GC, EDIT and ALIGN commands
+    bit watching;
+
+    function new();
+      super.new("top_refused_between");
+      watchdog_cycles = 4_000_000;
+    endfunction
+
+    static function int edit_pairs(hsl_record rec);
+      int count = 0;
+      foreach (rec.pairs[p]) if (rec.pairs[p].paths.size() > 1) count++;
+      return count;
+    endfunction
+
+    function bit new_query(hsl_tile tile);
+      foreach (drawn[n]) if (drawn[n].query == tile.query) return 0;
+      return 1;
+    endfunction
+
+    // A read that the model maps to a path and CIGAR after edit distance on at least
+    // three pairs of several paths. Returns null when no draw gives one.
+    function hsl_tile running_read(hsl_tb_env env, hsl_tb_job job, hsl_tb_read_gen read_gen,
+                                   int read_id);
+      job.params.max_gap = job.max_gap;
+      job.params.ir_banks = job.ir_banks;
+      for (int attempt = 0; attempt < TRIES; attempt++) begin
+        hsl_tb_read read = read_gen.sample(
+            job.graph, env.random.range(MIN_READ, MAX_READ), read_id
+        );
+        hsl_model model = new(job.params, job.graph);
+        hsl_record rec;
+        if (read.tile.query.size() < MIN_READ || !new_query(read.tile)) continue;
+        rec = model.map_tile(read.tile);
+        if (rec.ir_overflow || rec.flags[FLAG_UNMAPPED] || rec.cigar.size() == 0) continue;
+        if (edit_pairs(rec) >= EDIT_PAIRS) return read.tile;
+      end
+      return null;
+    endfunction
+
+    // Tiles in the order of the pattern, a capacity of 0 or 1 unit for each refused tile.
+    function bit fill(hsl_tb_env env, hsl_tb_job job, int pattern[$]);
+      hsl_tb_read_gen read_gen = new(env.random);
+      foreach (pattern[t]) begin
+        int read_id = 32'h1000 * job.tag + t;
+        hsl_tile tile = null;
+        if (pattern[t] == RUN) tile = running_read(env, job, read_gen, read_id);
+        else
+          for (int attempt = 0; attempt < TRIES && tile == null; attempt++) begin
+            hsl_tb_read read = read_gen.sample(
+                job.graph, env.random.range(MIN_READ, MAX_READ), read_id
+            );
+            if (new_query(read.tile)) tile = read.tile;
+          end
+        if (tile == null) return 0;
+        drawn.push_back(tile);
+        job.add_tile(tile);
+        job.record_capacity.push_back(pattern[t] == RUN ? job.default_capacity(tile) : pattern[t]);
+      end
+      return 1;
+    endfunction
+
+    task watch_commands(hsl_tb_env env);
+      longint seen[4];
+      foreach (seen[op]) seen[op] = hsl_tb_phase_pkg::taken[op];
+      while (watching) begin
+        @(posedge env.ctrl.clk);
+        foreach (seen[op])
+        if (hsl_tb_phase_pkg::taken[op] != seen[op]) begin
+          taken_cycles[op].push_back(env.monitor.cycle);
+          seen[op] = hsl_tb_phase_pkg::taken[op];
+        end
+      end
+    endtask
+
+    function longint first_read(hsl_tb_env env, longint address, longint bytes);
+      longint first = -1;
+      foreach (env.monitor.read_events[n])
+      if (in_range(env.monitor.read_events[n].address, address, bytes)
+          && (first < 0 || env.monitor.read_events[n].offer_cycle < first))
+        first = env.monitor.read_events[n].offer_cycle;
+      return first;
+    endfunction
+
+    function longint header_aw(hsl_tb_env env, hsl_tb_job job, int t);
+      longint first = -1;
+      foreach (env.monitor.write_events[n])
+      if (in_range(env.monitor.write_events[n].address, job.record_address[t], 64)
+          && (first < 0 || env.monitor.write_events[n].aw_cycle < first))
+        first = env.monitor.write_events[n].aw_cycle;
+      return first;
+    endfunction
+
+    // A refused tile is turned away before its loads, so no AR may name its anchors or query.
+    function void check_unloaded(hsl_tb_env env, hsl_tb_job job, int t);
+      longint anchors = first_read(env, job.anchor_address[t],
+                                   hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size()));
+      longint query = first_read(env, job.query_address[t],
+                                 hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4));
+      hsl_tb_log::check(anchors < 0 && query < 0, $sformatf(
+                        "%s job %0d tile %0d: refused, yet anchors offered at %0d, query at %0d",
+                        name, job.tag, t, anchors, query));
+    endfunction
+
+    task body(hsl_tb_env env);
+      int between[$] = '{RUN, 0, RUN, 1, 0, RUN, 1, RUN};
+      int ends[$] = '{1, RUN, 0, RUN, 0};
+      hsl_tb_job jobs[$];
+      int running = 0;
+      int draws = 0;
+      longint align_before;
+      longint edit_before;
+      longint align_after;
+      longint edit_after;
+      longint start;
+      env.setup(2'b00);
+      env.monitor.log_reads = 1;
+
+      // bins until every tile of both patterns finds its read
+      forever begin
+        hsl_tb_bin_knobs knobs = new();
+        hsl_tb_job_knobs job_knobs = new();
+        hsl_job_params params = env.default_params();
+        hsl_tb_job first;
+        hsl_tb_job second;
+        if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
+        if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
+        job_knobs.apply(params);
+        first = env.new_job(params, long_bin(env, knobs, MAX_READ));
+        roomy_split(env, first);
+        drawn.delete();
+        draws++;
+        if (!fill(env, first, between)) continue;
+        first.place(env.mem, env.alloc, env.monitor);
+        second = same_image_job(env, first, 0, 0, 0);
+        if (!fill(env, second, ends)) continue;
+        second.place(env.mem, env.alloc, env.monitor, 1);
+        jobs = '{first, second};
+        break;
+      end
+      $display("%s: %0d bins drawn, %0d vertices, %0d listed bubbles", name, draws,
+               jobs[0].graph.vertices.size(), jobs[0].graph.bubbles.size());
+      foreach (jobs[j])
+      foreach (jobs[j].tiles[t]) begin
+        hsl_model  model = new(jobs[j].params, jobs[j].graph);
+        hsl_record rec = model.map_tile(jobs[j].tiles[t]);
+        $display("%s: job %0d tile %0d, %0d bases, %0d anchors, %0d edit-distance pairs",
+                 name, jobs[j].tag, t, jobs[j].tiles[t].query.size(),
+                 jobs[j].tiles[t].anchors.size(), edit_pairs(rec));
+        $display("%s: job %0d tile %0d model record %0d units, capacity %0d", name, jobs[j].tag,
+                 t, int'(rec.bytes() / 32), jobs[j].record_capacity[t]);
+      end
+
+      // both jobs in one doorbell, with the execute commands watched
+      read_counter(env, PRF_ALIGN_CYCLES, align_before);
+      read_counter(env, PRF_EDIT_CYCLES, edit_before);
+      start = env.ctrl.cycle;
+      watching = 1;
+      fork
+        begin
+          env.submit(jobs);
+          env.collect(jobs, name, 3_000_000);
+          watching = 0;
+        end
+        watch_commands(env);
+      join
+      read_counter(env, PRF_ALIGN_CYCLES, align_after);
+      read_counter(env, PRF_EDIT_CYCLES, edit_after);
+      $display("%s: %0d cycles, %0d in alignment mode, %0d in edit-distance mode", name,
+               env.ctrl.cycle - start, align_after - align_before, edit_after - edit_before);
+
+      foreach (jobs[j])
+      foreach (jobs[j].tiles[t])
+      if (jobs[j].record_capacity[t] < 2) check_unloaded(env, jobs[j], t);
+
+      // The commands are matched to the running tiles in order, so the figures hold
+      // only when each running tile took one command of each kind.
+      foreach (jobs[j]) foreach (jobs[j].tiles[t]) if (jobs[j].record_capacity[t] >= 2) running++;
+      foreach (taken_cycles[op])
+      if (taken_cycles[op].size() != running) begin
+        $display("%s: %0d running tiles took %0d LC, %0d GC, %0d EDIT and %0d ALIGN commands",
+                 name, running, taken_cycles[0].size(), taken_cycles[1].size(),
+                 taken_cycles[2].size(), taken_cycles[3].size());
+        return;
+      end
+      running = 0;
+      foreach (jobs[j])
+      foreach (jobs[j].tiles[t])
+      if (jobs[j].record_capacity[t] >= 2) begin
+        longint anchors = first_read(env, jobs[j].anchor_address[t], 32);
+        longint header = header_aw(env, jobs[j], t);
+        longint lc = taken_cycles[0][running];
+        longint gc = taken_cycles[1][running];
+        longint edit = taken_cycles[2][running];
+        longint align = taken_cycles[3][running];
+        $display("%s: job %0d tile %0d, anchors at %0d, LC %0d, EDIT %0d, GC %0d, ALIGN %0d",
+                 name, jobs[j].tag, t, anchors, lc, edit, gc, align);
+        $display("%s: job %0d tile %0d, header %0d, EDIT to GC %0d, GC to ALIGN %0d, to header %0d",
+                 name, jobs[j].tag, t, header, gc - edit, align - gc, header - align);
+        running++;
       end
     endtask
   endclass
@@ -2274,38 +2522,6 @@ package hsl_top_error_tests_pkg;
       this.read_length = read_length;
       this.drawn_knobs = drawn_knobs;
       watchdog_cycles = 40 * longint'(beta) * read_length + 1_000_000;
-    endfunction
-
-    // Shortest source-to-sink sequence of a generated bin. Vertex IDs are topological.
-    static function longint shortest_haplotype(hsl_bin_graph graph);
-      longint distance[$];
-      longint shortest = -1;
-      foreach (graph.vertices[v]) distance.push_back(-1);
-      distance[0] = graph.length(0);
-      foreach (graph.vertices[v]) begin
-        if (distance[v] < 0) continue;
-        if (graph.vertices[v].edges.size() == 0 && (shortest < 0 || distance[v] < shortest))
-          shortest = distance[v];
-        foreach (graph.vertices[v].edges[e]) begin
-          int successor = graph.vertices[v].edges[e];
-          longint through = distance[v] + graph.length(successor);
-          if (distance[successor] < 0 || through < distance[successor])
-            distance[successor] = through;
-        end
-      end
-      return shortest;
-    endfunction
-
-    // A bin whose every haplotype holds a whole read, so no read is cut short.
-    function hsl_bin_graph long_bin(hsl_tb_env env, hsl_tb_bin_knobs knobs, int read_length);
-      hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
-      hsl_bin_graph graph;
-      knobs.bubbles = read_length / 60 + 1;
-      forever begin
-        graph = graph_gen.build(knobs);
-        if (shortest_haplotype(graph) >= read_length) return graph;
-        knobs.bubbles += knobs.bubbles / 8 + 1;
-      end
     endfunction
 
     task measure(hsl_tb_env env, int beta, int read_length, ref hsl_tb_job jobs[$]);

@@ -166,6 +166,10 @@ module top_tests #(
         automatic hsl_top_error_tests_pkg::top_truncated selected = new();
         test = selected;
       end
+      "top_refused_between": begin
+        automatic hsl_top_error_tests_pkg::top_refused_between selected = new();
+        test = selected;
+      end
       "top_capacity": begin
         automatic hsl_top_error_tests_pkg::top_capacity selected = new();
         test = selected;
