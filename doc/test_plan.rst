@@ -91,6 +91,8 @@ Directed tests
      - a line of five vertices read end to end with 8-base anchors back to back, so that the best graph chain holds chains of 64, 65, 63, 3 and 123 anchors in that order (chains on both sides of 64 anchors, the length of an earlier anchor stack, and a short chain after a long one). Four substitutions, each at the start of an anchor block, give four items a mismatch. The model must give these chain sizes, no overflow and a penalty of 4x, and the record must equal it.
    * - ``top_truncated``
      - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
+   * - ``top_refused_between``
+     - tiles refused for a result capacity of 0 or 1 unit between tiles that run, in one job of eight tiles (run, 0, run, 1, 0, run, 1, run), and a job on the same image whose first and last tiles are refused (1, run, 0, run, 0). Both jobs are submitted together, so the second job opens with a refused tile right after the first job's last running tile. Every tile is a generator read of 400 to 900 bases with a query of its own on a bin whose every haplotype holds 900 bases, and the model must map each running tile to a path and CIGAR after at least three pairs of several paths, so that the next running tile can load while the one before is still in edit distance, graph chaining or alignment. A refused tile must end as TRUNCATED with its record slot untouched and no read of its anchors or query, and every record and both completions are checked against the model. The test prints each tile's capacity and model record size and the cycles of each running tile's phases.
    * - ``top_capacity``
      - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE).
    * - ``top_first_error``
@@ -524,7 +526,7 @@ Review cases
    * - DR-14
      - ``rmq_small``, ``rmq_large``, ``gpf_heap`` and synthesis of hsl_rmq and hsl_gpf with memories mapped
    * - DR-15
-     - ``top_truncated``
+     - ``top_truncated``, ``top_refused_between``
    * - whole-chain items
      - ``top_item_stretches`` and ``model_record`` (items per anchor pair)
    * - bin rewritten at the same address
