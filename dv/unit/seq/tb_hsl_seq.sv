@@ -136,6 +136,13 @@ package seq_tb_pkg;
     int result_code;
     int result_class;
     longint result_bytes;
+    // half ownership as seen at the ports
+    int loads_out;  // loads taken whose done has not come
+    bit load_failed;
+    bit lc_done;  // the array answered LC
+    bit align_done;  // traceback answered ALIGN or RELEASE
+    bit ended;  // writeback issued
+    int loads_taken;
   endclass
 
   class job_spec;
@@ -164,6 +171,8 @@ package seq_tb_pkg;
     bit abandoned;  // live at a reset, so never completes
     int done_cycle;
     int first_request_cycle;
+    bit abort_seen;  // cmd_seq_abort of its slot was high
+    bit image_failed;  // its image came back with an error or a bad magic
   endclass
 
   // Independent word-address map of a job's split.
@@ -477,6 +486,8 @@ module tb_hsl_seq #(
 
   // Grants and read data of feeder ports 4 and 5. A granted read takes its word at the
   // grant and returns it GLB_RD_LAT cycles later, whatever the feeder does meanwhile.
+  // The model also keeps the tile that holds each anchor and query half and
+  // fails a load that writes into a half another tile still holds.
   class glb_model;
     virtual hsl_seq_if #(ROWS) vif;
     memory_model mem;
@@ -484,6 +495,14 @@ module tb_hsl_seq #(
     bit path_valid[GLB_RD_LAT];
     logic [255:0] query_word[GLB_RD_LAT];
     logic [255:0] path_word[GLB_RD_LAT];
+    // half owners, [kind][half] with kind 0 the anchor bank and 1 the sequence bank
+    job_spec owner_job[2][2];
+    tile_spec owner_tile[2][2];
+    int owner_base[2][2];
+    int owner_words[2][2];
+    int owner_since[2][2];
+    int given_back[2][2];  // cycle of the last give-back, -1 when none
+    int failures_shown;
 
     function new(virtual hsl_seq_if #(ROWS) vif, memory_model mem);
       this.vif = vif;
@@ -498,6 +517,55 @@ module tb_hsl_seq #(
         query_word[n]  = '0;
         path_word[n]   = '0;
       end
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int h = 0; h < 2; h++) begin
+          owner_job[kind][h]  = null;
+          owner_tile[kind][h] = null;
+          given_back[kind][h] = -1;
+        end
+      end
+    endfunction
+
+    // HALF OWNERSHIP
+    function void claim(int kind, int half, job_spec job, tile_spec tile, int cycle);
+      int bank = (kind == 0) ? 0 : 2;
+      if (owner_tile[kind][half] == tile) return;
+      owner_job[kind][half] = job;
+      owner_tile[kind][half] = tile;
+      owner_base[kind][half] = half_base(job.banks, bank, half, GLB_ROW_W);
+      owner_words[kind][half] = job.banks[bank] << GLB_ROW_W;
+      owner_since[kind][half] = cycle;
+    endfunction
+
+    function void give_back(int kind, int half, int cycle);
+      owner_job[kind][half] = null;
+      owner_tile[kind][half] = null;
+      given_back[kind][half] = cycle;
+    endfunction
+
+    // A load may write any word of its range from the cycle its request is
+    // taken, so the whole range is checked then.
+    function int check_write(int addr, int words, job_spec job, tile_spec tile, int cycle);
+      int found = 0;
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int h = 0; h < 2; h++) begin
+          int base = owner_base[kind][h];
+          if (owner_tile[kind][h] == null || owner_tile[kind][h] == tile) continue;
+          if (addr + words <= base || addr >= base + owner_words[kind][h]) continue;
+          found++;
+          if (failures_shown < 10) begin
+            $display(
+                "FAIL: cycle %0d: load of job %0d tile %0d writes buffer words %0h to %0h into %s half %0d (%0h to %0h), held by job %0d tile %0d since cycle %0d and not given back: %s",
+                cycle, job.id, tile.index, addr, addr + words - 1, (kind == 0) ? "anchor" : "query",
+                h, base, base + owner_words[kind][h] - 1, owner_job[kind][h].id,
+                owner_tile[kind][h].index, owner_since[kind][h], (kind == 0) ?
+                "\"the anchor half is released when the array finishes chaining\" (Microarchitecture, IR half layout), so it is held until hsl_pea answers the tile's LC" :
+                "\"Execute ends after the last item's traceback\" (Design review, DR-4), so the query half that the feeder reads for the tile's items is held until hsl_tbk answers its ALIGN or RELEASE");
+            failures_shown++;
+          end
+        end
+      end
+      return found;
     endfunction
 
     function void sample ();
@@ -559,6 +627,7 @@ module tb_hsl_seq #(
   int tbk_due = -1;
   bit tbk_wait_items;
   bit align_items_made;
+  int phase_hold = 0;  // extra cycles before the EDIT and ALIGN answers
   logic [251:0] cur_xcmd;
   int wb_due_q[$];
   logic [69:0] wb_tres_q[$];
@@ -583,6 +652,14 @@ module tb_hsl_seq #(
   job_spec seq_owner[2];
   job_spec ir_owner[2];
   int wb_parity_q[$];
+  // half owners as the ports show them
+  tile_spec load_tile_q[$];  // loads taken, in done order
+  job_spec pf_job_q[$];
+  int pf_addr_q[$];
+  tile_spec pea_tile;
+  tile_spec tbk_tile;
+  int loads_waited = 0;  // loads into a half given back shortly before
+  int waits_behind_refused = 0;  // of those, loads of a tile right after a refused one
   int cur_parity;
   int swaps = 0;
   int overlap_seen = 0;
@@ -870,9 +947,145 @@ module tb_hsl_seq #(
     end
   endtask
 
+  // HALF OWNERSHIP
+  function automatic tile_spec xcmd_tile();
+    return tile_of(job_of_slot(int'(vif.seq_xcmd[4:3])), int'(vif.seq_xcmd[20:5]));
+  endfunction
+
+  // The tile whose anchors or query a load reads, found by its host address.
+  function automatic tile_spec tile_of_load(job_spec job, int kind, longint addr);
+    foreach (job.tiles[i]) begin
+      tile_spec tile = job.tiles[i];
+      longint base = (kind == 0) ? tile.anchor_addr : tile.query_addr;
+      longint bytes = (kind == 0) ? 16 * tile.anchors : (tile.query_len + 3) / 4;
+      if (addr >= base && addr < base + bytes) return tile;
+    end
+    return null;
+  endfunction
+
+  function automatic int half_of(job_spec job, int kind, int addr);
+    int bank = (kind == 0) ? 0 : 2;
+    for (int h = 0; h < 2; h++) begin
+      int base = half_base(job.banks, bank, h, GLB_ROW_W);
+      if (addr >= base && addr < base + (job.banks[bank] << GLB_ROW_W)) return h;
+    end
+    return -1;
+  endfunction
+
+  // A tile holds its halves while its loads are in flight and, if it can
+  // still run, the anchor half to the array's LC answer and the query half
+  // to the traceback answer.
+  function automatic bit holds(job_spec job, tile_spec tile, int kind);
+    if (tile.loads_out > 0) return 1'b1;
+    if (tile.load_failed || tile.ended || job.abort_seen || job.image_failed) return 1'b0;
+    return (kind == 0) ? !tile.lc_done : !tile.align_done;
+  endfunction
+
+  function automatic void track_halves();
+    job_spec  job;
+    tile_spec tile;
+
+    // answers and load dones
+    if (vif.pea_seq_done_valid && vif.seq_pea_done_ready && vif.pea_seq_done_op == OP_LC &&
+        pea_tile != null)
+      pea_tile.lc_done = 1'b1;
+    if (vif.tbk_seq_done_valid && vif.seq_tbk_done_ready && tbk_tile != null)
+      tbk_tile.align_done = 1'b1;
+    if (vif.dma_seq_done_valid[0] && load_tile_q.size() > 0) begin
+      tile = load_tile_q.pop_front();
+      tile.loads_out--;
+      if (vif.dma_rd_done[5]) tile.load_failed = 1'b1;
+    end
+    if (vif.glb_fill_valid) begin
+      foreach (pf_addr_q[i])
+      if (pf_addr_q[i] == int'(vif.glb_fill_addr) && vif.glb_fill_magic != BIN_MAGIC)
+        pf_job_q[i].image_failed = 1'b1;
+    end
+    if (vif.dma_seq_done_valid[1] && pf_job_q.size() > 0) begin
+      job = pf_job_q.pop_front();
+      void'(pf_addr_q.pop_front());
+      if (vif.dma_rd_done[5]) job.image_failed = 1'b1;
+    end
+
+    // commands
+    if (vif.seq_pea_cmd_valid && vif.pea_seq_cmd_ready) pea_tile = xcmd_tile();
+    if (vif.seq_tbk_cmd_valid && vif.tbk_seq_cmd_ready) tbk_tile = xcmd_tile();
+    if (vif.seq_flt_cmd_valid && vif.flt_seq_cmd_ready && vif.seq_xcmd[2:0] == OP_WB) begin
+      tile = xcmd_tile();
+      if (tile != null) tile.ended = 1'b1;
+    end
+    for (int s = 0; s < 3; s++) begin
+      if (vif.cmd_seq_abort[s] && slot_job[s] != null) slot_job[s].abort_seen = 1'b1;
+    end
+
+    // halves given back
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (glb.owner_tile[kind][h] != null &&
+            !holds(glb.owner_job[kind][h], glb.owner_tile[kind][h], kind))
+          glb.give_back(kind, h, cycle);
+      end
+    end
+
+    // loads taken
+    if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
+      int kind = (vif.seq_dma_load_req[67:64] == CLASS_ANCHOR) ? 0 : 1;
+      int addr = int'(vif.seq_dma_load_req[89:74]);
+      int words = (int'(vif.seq_dma_load_req[63:40]) + 31) / 32;
+      int half = -1;
+      job  = job_of_slot(int'(vif.seq_dma_load_req[69:68]));
+      tile = (job != null) ? tile_of_load(job, kind, longint'(vif.seq_dma_load_req[39:0])) : null;
+      if (tile != null) half = half_of(job, kind, addr);
+      if (tile == null || half < 0) begin
+        $display("FAIL: cycle %0d: load request %h names no tile or no half", cycle,
+                 vif.seq_dma_load_req);
+        errors++;
+      end else begin
+        int bank = (kind == 0) ? 0 : 2;
+        int given = glb.given_back[kind][half];
+        if (addr + words > half_base(job.banks, bank, half, GLB_ROW_W) +
+            (job.banks[bank] << GLB_ROW_W)) begin
+          $display("FAIL: cycle %0d: load of job %0d tile %0d runs past the end of its half",
+                   cycle, job.id, tile.index);
+          errors++;
+        end
+        errors += glb.check_write(addr, words, job, tile, cycle);
+        if (given >= 0 && cycle - given <= 40 && glb.owner_tile[kind][half] == null) begin
+          loads_waited++;
+          if (tile.index > 0 && job.tiles[tile.index-1].capacity < 2) waits_behind_refused++;
+        end
+        glb.claim(kind, half, job, tile, cycle);
+        tile.loads_out++;
+        tile.loads_taken++;
+        load_tile_q.push_back(tile);
+      end
+    end
+    if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready &&
+        job_of_slot(int'(vif.seq_dma_pf_req[69:68])) != null) begin
+      pf_job_q.push_back(job_of_slot(int'(vif.seq_dma_pf_req[69:68])));
+      pf_addr_q.push_back(int'(vif.seq_dma_pf_req[89:74]));
+    end
+
+    // job results: every half of the job must be back
+    if (vif.seq_cmd_job_valid && vif.cmd_seq_job_done_ready) begin
+      job = job_of_slot(int'(vif.seq_cmd_job[1:0]));
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int h = 0; h < 2; h++) begin
+          if (job != null && glb.owner_job[kind][h] == job) begin
+            $display("FAIL: cycle %0d: job %0d ended while its tile %0d holds %s half %0d", cycle,
+                     job.id, glb.owner_tile[kind][h].index, (kind == 0) ? "anchor" : "query", h);
+            errors++;
+            glb.give_back(kind, h, cycle);
+          end
+        end
+      end
+    end
+  endfunction
+
   task automatic sample ();
     int parity;
     job_spec job;
+    track_halves();
     pea_cmd_fire = vif.seq_pea_cmd_valid && vif.pea_seq_cmd_ready;
     gpf_cmd_fire = vif.seq_gpf_cmd_valid && vif.gpf_seq_cmd_ready;
     flt_cmd_fire = vif.seq_flt_cmd_valid && vif.flt_seq_cmd_ready;
@@ -1243,7 +1456,7 @@ module tb_hsl_seq #(
     vif.flt_seq_cmd_ready = ($urandom_range(99) < 70);
     if (flt_wait_items && items_open == 0 && item_out_q.size() == 0) begin
       flt_wait_items = 1'b0;
-      flt_due = cycle + $urandom_range(10, 1);
+      flt_due = cycle + $urandom_range(10, 1) + phase_hold;
     end
     vif.flt_seq_done_valid = 1'b0;
     vif.flt_seq_done_op = 3'(flt_op);
@@ -1268,7 +1481,7 @@ module tb_hsl_seq #(
         !vif.flt_seq_item_valid && flt_due < 0) begin
       tbk_wait_items = 1'b0;
       align_items_made = 1'b0;
-      tbk_due = cycle + $urandom_range(10, 1);
+      tbk_due = cycle + $urandom_range(10, 1) + phase_hold;
     end
     vif.tbk_seq_done_valid = (tbk_due >= 0 && cycle >= tbk_due);
     if (vif.tbk_seq_done_valid) begin
@@ -1438,6 +1651,11 @@ module tb_hsl_seq #(
       ir_owner[h] = null;
     end
     wb_parity_q.delete();
+    load_tile_q.delete();
+    pf_job_q.delete();
+    pf_addr_q.delete();
+    pea_tile = null;
+    tbk_tile = null;
     cur_parity = 0;
     executing = 1'b0;
     last_load_parity = 0;
@@ -1575,6 +1793,62 @@ module tb_hsl_seq #(
     issue_q.push_back(job);
   endtask
 
+  // Tiles refused for a result capacity below the header, between tiles that
+  // run. The filter and traceback models hold their EDIT and ALIGN answers, so
+  // a running tile stays in Execute while the tiles behind it are loaded.
+  task automatic run_refused();
+    int caps[] = '{0, 64, 64, 1, 64, 0, 64, 64, 0, 1, 64, 64, 1, 64, 0};
+    int next_caps[] = '{1, 64, 0, 64, 1};
+    longint bin = make_bin(64);
+    job_spec job = make_job(0, bin, 1, caps.size(), 4, 4, 4, 4);
+    job_spec next = make_job(1, bin, 1, next_caps.size(), 4, 4, 4, 4);
+    int start = cycle;
+    int tiles = 0;
+    foreach (caps[k]) job.tiles[k].capacity = caps[k];
+    foreach (next_caps[k]) next.tiles[k].capacity = next_caps[k];
+    job.expect_prefetch = 1'b1;
+    for (int j = 0; j < 2; j++) begin
+      job_spec spec = (j == 0) ? job : next;
+      spec.expect_status = JOB_TILE_ERRORS;
+      spec.expect_code = ERR_TRUNCATED;
+      spec.expect_class = CLASS_RECORD;
+      tiles += spec.tiles.size();
+    end
+
+    phase_hold = 800;
+    submit(job);
+    submit(next);
+    wait_jobs(2);
+    phase_hold = 0;
+    check_records();
+
+    if (job.prefetches != 1 || next.prefetches != 0) begin
+      $display("FAIL: prefetches %0d and %0d, expected 1 and 0", job.prefetches, next.prefetches);
+      errors++;
+    end
+    foreach (jobs[j]) begin
+      foreach (jobs[j].tiles[k]) begin
+        tile_spec tile = jobs[j].tiles[k];
+        if ((tile.capacity < 2) != (tile.loads_taken == 0)) begin
+          $display("FAIL: job %0d tile %0d of capacity %0d took %0d loads", jobs[j].id, k,
+                   tile.capacity, tile.loads_taken);
+          errors++;
+        end
+      end
+    end
+    $display("halves: %0d loads went into a half given back within 40 cycles, %0d %s",
+             loads_waited, waits_behind_refused, "of them for the tile after a refused one");
+    if (waits_behind_refused == 0) begin
+      $display("FAIL: no tile after a refused one waited for a half of a running tile");
+      errors++;
+    end
+    if (errors == 0)
+      $display("PASS: tb_hsl_seq refused ROWS=%0d, %0d jobs, %0d tiles, %0d cycles", ROWS,
+               jobs.size(), tiles, cycle - start);
+    else $display("FAIL: tb_hsl_seq refused with %0d errors", errors);
+    if (errors != 0) $fatal(1, "tb_hsl_seq failed");
+  endtask
+
   initial begin
     // Locals of this static block carry no initializers, because an
     // initializer would run at time zero before the models exist.
@@ -1583,6 +1857,7 @@ module tb_hsl_seq #(
     logic [255:0] bad_header;
     longint bin_list[3];
     int reset_cycle;
+    string test_name;
     mem = new();
     dma = new(vif, mem);
     glb = new(vif, mem);
@@ -1594,6 +1869,14 @@ module tb_hsl_seq #(
     vif.rst_n = 1'b0;
     hold_reset(3);
     vif.rst_n = 1'b1;
+
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (test_name == "refused") begin
+      run_refused();
+      $finish;
+    end else if (test_name != "all") begin
+      $fatal(1, "FAIL: unknown test %s", test_name);
+    end
 
     bin_x = make_bin(64);
     bin_y = make_bin(64);
@@ -1848,6 +2131,7 @@ module tb_hsl_seq #(
     end
     $display("mode switches: %0d measured at 3 cycles, %0d longer (idle between tiles)",
              switch_exact, switch_other);
+    $display("halves: %0d loads went into a half given back within 40 cycles", loads_waited);
     if (errors == 0)
       $display(
           "PASS: tb_hsl_seq ROWS=%0d, %0d jobs, %0d items, %0d swaps",
