@@ -560,7 +560,7 @@ module tb_hsl_seq #(
                 h, base, base + owner_words[kind][h] - 1, owner_job[kind][h].id,
                 owner_tile[kind][h].index, owner_since[kind][h], (kind == 0) ?
                 "\"the anchor half is released when the array finishes chaining\" (Microarchitecture, IR half layout), so it is held until hsl_pea answers the tile's LC" :
-                "\"Execute ends after the last item's traceback\" (Design review, DR-4), so the query half that the feeder reads for the tile's items is held until hsl_tbk answers its ALIGN or RELEASE");
+                "\"The sequence half is held until the tile leaves alignment\" (Microarchitecture, Job and tile flow), so it is held until hsl_tbk answers its ALIGN or RELEASE");
             failures_shown++;
           end
         end
