@@ -404,6 +404,13 @@ Waived rows
 - m001 differs only when ``clear`` meets an update, which the interface forbids and ``hsl_rmq_chk`` asserts (``a_clear_alone``).
 - m037 differs only when a result meets its own rank as the best of its pair. The ranks of a pair are distinct (``a_rank_once`` of ``hsl_flt_edit_fold_chk``), so no legal stimulus kills it. The miter ``flt_fold_rank`` holds the fold with two pair entries, four pair indices and four paths in flight under that rule and passes to a depth of 10 cycles (``scripts/mutants_eqy.sh m037``), and without the rule it fails in 9 steps. Nothing shows that 10 cycles reach every state of the fold, and abc pdr did not end within 20 minutes, so the row is waived rather than proved. m018 held that waiver until it was proved.
 
+Added rows
+~~~~~~~~~~
+
+A fault that passed every test stays in the table with the test written to catch it, with the status added.
+
+- m039 gives the sequence half back in every cycle in which the loader's ready tile is not header-only. A tile behind one refused for a result capacity below the header then claims the sequence half of the tile still in Execute (Microarchitecture, Job and tile flow) and overwrites its query during edit distance and alignment. ``seq_small_refused`` kills it with the half owner check. On a copy, ``top_refused_between_small``, ``top_refused_between_small_vl`` and ``top_refused_between_large`` also fail on it, each by record mismatches of its running tiles (status, penalty, path vertices and CIGAR) and not by the watchdog. ``make mutants-ci`` runs only the unit row. The fault also gives back the half of a dropped header-only tile, which by our reading of ``hsl_seq_exec`` and ``hsl_seq_load`` changes no output: such a tile holds no half and is dropped only while Execute is idle and the loader still holds it, so no tile holds or claims that half in that cycle. No test was run for that part.
+
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
