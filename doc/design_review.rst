@@ -85,7 +85,7 @@ The architecture was reviewed before design work by reviewers who had no part in
      - A record whose path and CIGAR exceed the result capacity had no defined outcome.
      - medium
      - Written up to the capacity with status TRUNCATED, and the header gives the full counts. A capacity below the 64 B header is refused before Load and nothing is written.
-     - ``flt_s1`` (truncation), ``seq_small_s1`` (capacities 0 and 1), ``top_truncated``, ``top_tile_checks`` (capacity 1 on a tile that would fail BAD_TILE)
+     - ``flt_s1`` (truncation), ``seq_small_s1`` (capacities 0 and 1), ``top_truncated``, ``top_tile_checks`` (capacity 1 on a tile that would fail BAD_TILE), ``seq_small_refused`` and ``top_refused_between`` (refused tiles between running tiles, with the sequence half of the tile before still held)
    * - SR-1
      - A chain over 1,000 bases with 30 mismatches is aligned as one item. Its wavefront overflows the row's slice and the item falls back to one insertion plus one deletion.
      - high

@@ -382,7 +382,7 @@ The mutant table, ``mutants/table.tsv``, holds deliberate test bugs: one-line fa
 
 The target ends with the counts of killed, proved, waived and open rows. It fails on a survivor, an error, a failed proof or a third waiver.
 
-``make mutants-ci`` on the whole table killed 24 rows, proved m017, m018, m019, m030 and m036, and listed m001 and m037 as waived. On two cores of a shared machine it took 2 min 32 s and 296 CPU-seconds (README, CI time). By eqy's own count of process time the five proofs take 221 of those CPU-seconds, and m030 and m036 take 83 and 84 each, because eqy cuts ``hsl_tbk_walk`` into 1,245 partitions and starts a SAT proof for each. Each proof has a time-out of 1,200 s, which only guards against a hung proof.
+``make mutants-ci`` on the whole table killed 25 rows, proved m017, m018, m019, m030 and m036, and listed m001 and m037 as waived. Before m039 was added, on two cores of a shared machine it took 2 min 32 s and 296 CPU-seconds (README, CI time). By eqy's own count of process time the five proofs take 221 of those CPU-seconds, and m030 and m036 take 83 and 84 each, because eqy cuts ``hsl_tbk_walk`` into 1,245 partitions and starts a SAT proof for each. Each proof has a time-out of 1,200 s, which only guards against a hung proof.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
