@@ -476,7 +476,7 @@ Test runs
 Rows outside CI
 ~~~~~~~~~~~~~~~
 
-``make test-long`` runs the rows of ``dv/tests_long.list``, which CI does not run. They are the large build's top-level rows, except ``perf_rows_large``, ``perf_rows_short_large``, ``perf_lc_large``, ``perf_lc_repeat_large`` and ``top_long_overflow_large``, which stay in CI. Every test among them but ``perf_rows_sweep``, whose tile is defined for the large build, has its small-build row in ``dv/tests.list``, so each check and each target is still taken in CI on at least one build, and the large build still runs in CI in its unit rows (``rmq_large``, ``pea_chain_large``, ``pea_mode_large``, ``tbk_large_*``) and in those five top-level rows. They moved because they took more than half of the CPU time of ``make test``, which on two cores would not end in time. ``perf_lc_repeat_large`` stays because it is the one row that meets the tandem-repeat target and takes half a CPU-minute. ``perf_traffic_large_b10`` and ``perf_traffic_large_b50`` run for several minutes each, and ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` measure their target in CI (``perf_traffic`` above). ``top_long_overflow_large`` has no small-build row and stays in CI. On the final RTL ``make test-long JOBS=3`` passed 52 of its 66 rows in 725 seconds (62.3 CPU-minutes), and the other 14 were the listed misses of ``perf_traffic_large_b10`` (22.15%), ``perf_traffic_large_b50`` (28.03%) and the twelve ``perf_rows_sweep_large`` rows.
+``make test-long`` runs the rows of ``dv/tests_long.list``, which CI does not run. They are the large build's top-level rows, except ``perf_rows_large``, ``perf_rows_short_large``, ``perf_lc_large``, ``perf_lc_repeat_large`` and ``top_long_overflow_large``, which stay in CI. Every test among them but ``perf_rows_sweep``, whose tile is defined for the large build, has its small-build row in ``dv/tests.list``, so each check and each target is still taken in CI on at least one build, and the large build still runs in CI in its unit rows (``rmq_large``, ``pea_chain_large``, ``pea_mode_large``, ``tbk_large_*``) and in those five top-level rows. They moved because they took more than half of the CPU time of ``make test``, which on two cores would not end in time. ``perf_lc_repeat_large`` stays because it is the one row that meets the tandem-repeat target and takes half a CPU-minute. ``perf_traffic_large_b10`` and ``perf_traffic_large_b50`` run for several minutes each, and ``perf_traffic_small_b10`` and ``perf_traffic_small_b50`` measure their target in CI (``perf_traffic`` above). ``top_long_overflow_large`` has no small-build row and stays in CI. On the final RTL ``make test-long JOBS=3`` passed 53 of its 67 rows in 919 seconds (78.8 CPU-minutes, on a machine shared with other runs), and the other 14 were the listed misses of ``perf_traffic_large_b10`` (22.15%), ``perf_traffic_large_b50`` (28.03%) and the twelve ``perf_rows_sweep_large`` rows.
 
 Known failures
 ~~~~~~~~~~~~~~
