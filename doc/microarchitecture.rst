@@ -250,7 +250,9 @@ Job and tile flow
 
 A tile result leaves ``hsl_seq`` only once the job's topology half is valid, including the result of a tile that never runs. ``hsl_seq`` watches the fill writes of port 0 (``glb_fill_valid``, ``glb_fill_addr`` and the magic field of the write data) for the word written at the base of a loading topology half, and a half turns valid on the prefetch's done, only if that word holds the image magic and every beat came back OKAY (Write visibility). A bad magic fails the loading job like a prefetch error, with code BIN_FORMAT.
 
-``hsl_seq`` loads a tile's anchors and query into the anchor and sequence halves of one parity, and every tile whose descriptor read came back without error takes the next parity in turn. A tile claims both halves of its parity at its first load request, and only when both are free. The anchor half is given back when ``hsl_pea`` answers the tile's LC. The sequence half is held until the tile leaves alignment, when ``hsl_flt`` and ``hsl_tbk`` have answered ALIGN (``hsl_tbk`` alone for an aborted tile), because the feeder reads the query from it for the edit-distance and the alignment items. A tile that ends before alignment gives both halves back when it ends, and a tile whose load fails or whose job is aborted during its loads gives them back once its loads are done. A tile refused for a result capacity below the record header still takes a parity but loads nothing and claims no half, so the tile after it can take the parity of a tile still in Execute and waits before its first load request until that tile gives the halves back.
+``hsl_seq`` loads a tile's anchors and query into the anchor and sequence halves of one parity. Every tile whose descriptor read came back without error and whose job is not aborted takes the next parity in turn. A tile claims both halves of its parity at its first load request, and only when both are free. The anchor half is given back when ``hsl_pea`` answers the tile's LC. The sequence half is held until the tile leaves alignment, when ``hsl_flt`` and ``hsl_tbk`` have answered ALIGN (``hsl_tbk`` alone for an aborted tile), because the feeder reads the query from it for the edit-distance and the alignment items. A tile that ends before alignment gives both halves back when it ends. A tile whose load fails, or whose job is aborted during its loads, gives them back once its loads are done, and a loaded tile whose job is aborted before Execute takes it gives them back when Execute drops it.
+
+The loader holds one loaded tile, which waits until Execute takes it, so it is at most one tile ahead of Execute. A header-only tile (BAD_TILE or CAPACITY) also takes a parity and claims no half, a tile whose load failed has given its halves back, and both leave through Execute. A tile refused for a result capacity below the record header takes a parity but leaves the loader without passing through Execute. The tile after it can therefore take the parity of a tile still in Execute, and it waits before its first load request until that tile gives the halves back.
 
 Execute operations
 ------------------
