@@ -113,6 +113,9 @@ package seq_tb_pkg;
   // load error of a header-only tile, over the topology base of its tile context
   localparam int XCMD_LOAD_CODE_LSB = 3 + 223, XCMD_LOAD_CLASS_LSB = 3 + 231;
   localparam int MAX_BASES = 2048;
+  // buffer banks of the split, and the two kinds of half a load writes
+  localparam int BANK_ANCHOR = 0, BANK_IR = 1, BANK_SEQ = 2, BANK_TOPOLOGY = 3;
+  localparam int KIND_ANCHOR = 0, KIND_QUERY = 1;
 
   // One tile of a job as the host wrote it.
   class tile_spec;
@@ -136,11 +139,16 @@ package seq_tb_pkg;
     int result_code;
     int result_class;
     longint result_bytes;
+    int result_cycle;
     // half ownership as seen at the ports
     int loads_out;  // loads taken whose done has not come
     bit load_failed;
+    bit taken;  // Execute issued a command of it
+    int ops_open;  // LC, EDIT, GC and ALIGN commands not yet answered
     bit lc_done;  // the array answered LC
-    bit align_done;  // traceback answered ALIGN or RELEASE
+    bit align_issued;
+    bit flt_aligned;  // the filter answered ALIGN
+    bit tbk_answered;  // traceback answered ALIGN or RELEASE
     bit ended;  // writeback issued
     int loads_taken;
   endclass
@@ -160,7 +168,6 @@ package seq_tb_pkg;
     bit abort_on_prefetch;
     bit abort_on_load;
     int abort_after_ops;
-    bit expect_prefetch;
     int expect_status;
     int expect_code;  // -1 when not checked
     int expect_class;
@@ -174,6 +181,10 @@ package seq_tb_pkg;
     bit abort_seen;  // cmd_seq_abort of its slot was high
     bit image_failed;  // its image came back with an error or a bad magic
   endclass
+
+  function automatic int bank_of_kind(int kind);
+    return (kind == KIND_ANCHOR) ? BANK_ANCHOR : BANK_SEQ;
+  endfunction
 
   // Independent word-address map of a job's split.
   function automatic int half_base(int banks[4], int which, int half, int row_w);
@@ -193,6 +204,7 @@ module tb_hsl_seq #(
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int GLB_RD_LAT = 5;  // buffer grant to read data
+  localparam int WAIT_WINDOW = 40;  // cycles from a give-back to a load that waited for it
   localparam longint BANK_BYTES = 64'd32 << GLB_ROW_W;
 
   logic clk = 1'b0;
@@ -528,7 +540,7 @@ module tb_hsl_seq #(
 
     // HALF OWNERSHIP
     function void claim(int kind, int half, job_spec job, tile_spec tile, int cycle);
-      int bank = (kind == 0) ? 0 : 2;
+      int bank = bank_of_kind(kind);
       if (owner_tile[kind][half] == tile) return;
       owner_job[kind][half] = job;
       owner_tile[kind][half] = tile;
@@ -555,12 +567,10 @@ module tb_hsl_seq #(
           found++;
           if (failures_shown < 10) begin
             $display(
-                "FAIL: cycle %0d: load of job %0d tile %0d writes buffer words %0h to %0h into %s half %0d (%0h to %0h), held by job %0d tile %0d since cycle %0d and not given back: %s",
-                cycle, job.id, tile.index, addr, addr + words - 1, (kind == 0) ? "anchor" : "query",
-                h, base, base + owner_words[kind][h] - 1, owner_job[kind][h].id,
-                owner_tile[kind][h].index, owner_since[kind][h], (kind == 0) ?
-                "\"the anchor half is released when the array finishes chaining\" (Microarchitecture, IR half layout), so it is held until hsl_pea answers the tile's LC" :
-                "\"The sequence half is held until the tile leaves alignment\" (Microarchitecture, Job and tile flow), so it is held until hsl_tbk answers its ALIGN or RELEASE");
+                "FAIL: cycle %0d: load of job %0d tile %0d writes buffer words %0h to %0h into %s half %0d (%0h to %0h), held by job %0d tile %0d since cycle %0d",
+                cycle, job.id, tile.index, addr, addr + words - 1,
+                (kind == KIND_ANCHOR) ? "anchor" : "query", h, base, base + owner_words[kind][h] - 1,
+                owner_job[kind][h].id, owner_tile[kind][h].index, owner_since[kind][h]);
             failures_shown++;
           end
         end
@@ -644,7 +654,10 @@ module tb_hsl_seq #(
   int stall_count = 0;
   int switch_exact = 0;
   int switch_other = 0;
-  // half ownership
+  // half ownership per parity
+  // These flags stay beside the owner tables below because they also fail a
+  // second load of one tile to the base of a half it already holds, which the
+  // tables accept.
   bit anchor_owned[2];
   bit seq_owned[2];
   bit ir_owned[2];
@@ -657,9 +670,10 @@ module tb_hsl_seq #(
   job_spec pf_job_q[$];
   int pf_addr_q[$];
   tile_spec pea_tile;
+  tile_spec gpf_tile;
+  tile_spec flt_tile;  // last command other than WRITEBACK
   tile_spec tbk_tile;
-  int loads_waited = 0;  // loads into a half given back shortly before
-  int waits_behind_refused = 0;  // of those, loads of a tile right after a refused one
+  int hazard_waits = 0;  // tiles behind a refused one that waited for a running tile's halves
   int cur_parity;
   int swaps = 0;
   int overlap_seen = 0;
@@ -827,7 +841,7 @@ module tb_hsl_seq #(
     tile_spec tile = tile_of(job, int'(cur_xcmd[20:5]));
     int parity = int'(cur_xcmd[3+239]);
     int count = edit ? 11 : $urandom_range(6, 2);
-    int ir_base = half_base(job.banks, 1, parity, GLB_ROW_W);
+    int ir_base = half_base(job.banks, BANK_IR, parity, GLB_ROW_W);
     longint seq_area = job.bin_addr + 64;
     int bubble_q_start = $urandom_range(int'(tile.query_len) - 1, 0);
     int bubble_q_len = $urandom_range(300, 0);
@@ -956,15 +970,15 @@ module tb_hsl_seq #(
   function automatic tile_spec tile_of_load(job_spec job, int kind, longint addr);
     foreach (job.tiles[i]) begin
       tile_spec tile = job.tiles[i];
-      longint base = (kind == 0) ? tile.anchor_addr : tile.query_addr;
-      longint bytes = (kind == 0) ? 16 * tile.anchors : (tile.query_len + 3) / 4;
+      longint base = (kind == KIND_ANCHOR) ? tile.anchor_addr : tile.query_addr;
+      longint bytes = (kind == KIND_ANCHOR) ? 16 * tile.anchors : (tile.query_len + 3) / 4;
       if (addr >= base && addr < base + bytes) return tile;
     end
     return null;
   endfunction
 
   function automatic int half_of(job_spec job, int kind, int addr);
-    int bank = (kind == 0) ? 0 : 2;
+    int bank = bank_of_kind(kind);
     for (int h = 0; h < 2; h++) begin
       int base = half_base(job.banks, bank, h, GLB_ROW_W);
       if (addr >= base && addr < base + (job.banks[bank] << GLB_ROW_W)) return h;
@@ -972,25 +986,103 @@ module tb_hsl_seq #(
     return -1;
   endfunction
 
-  // A tile holds its halves while its loads are in flight and, if it can
-  // still run, the anchor half to the array's LC answer and the query half
-  // to the traceback answer.
+  // The tile before this one in submission order, across jobs.
+  function automatic tile_spec tile_before(job_spec job, tile_spec tile);
+    if (tile.index > 0) return job.tiles[tile.index-1];
+    foreach (jobs[j]) begin
+      if (jobs[j] == job) return (j > 0 && jobs[j-1].tiles.size() > 0) ?
+          jobs[j-1].tiles[jobs[j-1].tiles.size()-1] : null;
+    end
+    return null;
+  endfunction
+
+  // Give-back rule of Microarchitecture, Job and tile flow.
+  // An aborted or failed-image tile that Execute has not taken is let go when
+  // the abort or failure is seen, because the ports do not show when Execute
+  // drops it.
   function automatic bit holds(job_spec job, tile_spec tile, int kind);
     if (tile.loads_out > 0) return 1'b1;
-    if (tile.load_failed || tile.ended || job.abort_seen || job.image_failed) return 1'b0;
-    return (kind == 0) ? !tile.lc_done : !tile.align_done;
+    if (tile.load_failed || tile.ended) return 1'b0;
+    if (!tile.taken) return !(job.abort_seen || job.image_failed);
+    if (kind == KIND_ANCHOR) return !tile.lc_done;
+    if (job.abort_seen) return tile.align_issued ? !tile.tbk_answered : (tile.ops_open > 0);
+    return !(tile.flt_aligned && tile.tbk_answered);
+  endfunction
+
+  function automatic void note_command(tile_spec tile, bit counted);
+    if (tile == null) return;
+    tile.taken = 1'b1;
+    if (counted) tile.ops_open++;
+  endfunction
+
+  function automatic void note_answer(tile_spec tile);
+    if (tile != null && tile.ops_open > 0) tile.ops_open--;
   endfunction
 
   function automatic void track_halves();
     job_spec  job;
     tile_spec tile;
+    int op = int'(vif.seq_xcmd[2:0]);
 
-    // answers and load dones
-    if (vif.pea_seq_done_valid && vif.seq_pea_done_ready && vif.pea_seq_done_op == OP_LC &&
-        pea_tile != null)
-      pea_tile.lc_done = 1'b1;
+    // loads taken, checked against the owners before this cycle's answers
+    if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
+      int kind = (vif.seq_dma_load_req[67:64] == CLASS_ANCHOR) ? KIND_ANCHOR : KIND_QUERY;
+      int addr = int'(vif.seq_dma_load_req[89:74]);
+      int words = (int'(vif.seq_dma_load_req[63:40]) + 31) / 32;
+      int half = -1;
+      job  = job_of_slot(int'(vif.seq_dma_load_req[69:68]));
+      tile = (job != null) ? tile_of_load(job, kind, longint'(vif.seq_dma_load_req[39:0])) : null;
+      if (tile != null) half = half_of(job, kind, addr);
+      if (tile == null || half < 0) begin
+        $display("FAIL: cycle %0d: load request %h names no tile or no half", cycle,
+                 vif.seq_dma_load_req);
+        errors++;
+      end else begin
+        int bank = bank_of_kind(kind);
+        if (addr + words > half_base(job.banks, bank, half, GLB_ROW_W) +
+            (job.banks[bank] << GLB_ROW_W)) begin
+          $display("FAIL: cycle %0d: load of job %0d tile %0d runs past the end of its half",
+                   cycle, job.id, tile.index);
+          errors++;
+        end
+        errors += glb.check_write(addr, words, job, tile, cycle);
+
+        // first load of a tile behind a refused one that waited for the halves
+        if (tile.loads_taken == 0) begin
+          tile_spec previous = tile_before(job, tile);
+          int given = glb.given_back[KIND_ANCHOR][half];
+          if (glb.given_back[KIND_QUERY][half] > given) given = glb.given_back[KIND_QUERY][half];
+          if (previous != null && previous.capacity < 2 && previous.result_seen && given >= 0 &&
+              previous.result_cycle < given && cycle - given <= WAIT_WINDOW)
+            hazard_waits++;
+        end
+
+        glb.claim(kind, half, job, tile, cycle);
+        tile.loads_out++;
+        tile.loads_taken++;
+        load_tile_q.push_back(tile);
+      end
+    end
+    if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready &&
+        job_of_slot(int'(vif.seq_dma_pf_req[69:68])) != null) begin
+      pf_job_q.push_back(job_of_slot(int'(vif.seq_dma_pf_req[69:68])));
+      pf_addr_q.push_back(int'(vif.seq_dma_pf_req[89:74]));
+    end
+
+    // answers
+    if (vif.pea_seq_done_valid && vif.seq_pea_done_ready) begin
+      if (vif.pea_seq_done_op == OP_LC && pea_tile != null) pea_tile.lc_done = 1'b1;
+      note_answer(pea_tile);
+    end
+    if (vif.gpf_seq_done_valid && vif.seq_gpf_done_ready) note_answer(gpf_tile);
+    if (vif.flt_seq_done_valid && vif.seq_flt_done_ready && vif.flt_seq_done_op != OP_WB) begin
+      if (vif.flt_seq_done_op == OP_ALIGN && flt_tile != null) flt_tile.flt_aligned = 1'b1;
+      note_answer(flt_tile);
+    end
     if (vif.tbk_seq_done_valid && vif.seq_tbk_done_ready && tbk_tile != null)
-      tbk_tile.align_done = 1'b1;
+      tbk_tile.tbk_answered = 1'b1;
+
+    // load and image dones
     if (vif.dma_seq_done_valid[0] && load_tile_q.size() > 0) begin
       tile = load_tile_q.pop_front();
       tile.loads_out--;
@@ -1008,11 +1100,24 @@ module tb_hsl_seq #(
     end
 
     // commands
-    if (vif.seq_pea_cmd_valid && vif.pea_seq_cmd_ready) pea_tile = xcmd_tile();
-    if (vif.seq_tbk_cmd_valid && vif.tbk_seq_cmd_ready) tbk_tile = xcmd_tile();
-    if (vif.seq_flt_cmd_valid && vif.flt_seq_cmd_ready && vif.seq_xcmd[2:0] == OP_WB) begin
+    if (vif.seq_pea_cmd_valid && vif.pea_seq_cmd_ready) begin
+      pea_tile = xcmd_tile();
+      note_command(pea_tile, 1'b1);
+    end
+    if (vif.seq_gpf_cmd_valid && vif.gpf_seq_cmd_ready) begin
+      gpf_tile = xcmd_tile();
+      note_command(gpf_tile, 1'b1);
+    end
+    if (vif.seq_flt_cmd_valid && vif.flt_seq_cmd_ready) begin
       tile = xcmd_tile();
-      if (tile != null) tile.ended = 1'b1;
+      note_command(tile, op == OP_LC || op == OP_EDIT || op == OP_GC || op == OP_ALIGN);
+      if (op == OP_WB && tile != null) tile.ended = 1'b1;
+      if (op != OP_WB) flt_tile = tile;
+    end
+    if (vif.seq_tbk_cmd_valid && vif.tbk_seq_cmd_ready) begin
+      tbk_tile = xcmd_tile();
+      note_command(tbk_tile, 1'b0);
+      if (op == OP_ALIGN && tbk_tile != null) tbk_tile.align_issued = 1'b1;
     end
     for (int s = 0; s < 3; s++) begin
       if (vif.cmd_seq_abort[s] && slot_job[s] != null) slot_job[s].abort_seen = 1'b1;
@@ -1027,45 +1132,6 @@ module tb_hsl_seq #(
       end
     end
 
-    // loads taken
-    if (vif.seq_dma_load_req_valid && vif.dma_seq_load_req_ready) begin
-      int kind = (vif.seq_dma_load_req[67:64] == CLASS_ANCHOR) ? 0 : 1;
-      int addr = int'(vif.seq_dma_load_req[89:74]);
-      int words = (int'(vif.seq_dma_load_req[63:40]) + 31) / 32;
-      int half = -1;
-      job  = job_of_slot(int'(vif.seq_dma_load_req[69:68]));
-      tile = (job != null) ? tile_of_load(job, kind, longint'(vif.seq_dma_load_req[39:0])) : null;
-      if (tile != null) half = half_of(job, kind, addr);
-      if (tile == null || half < 0) begin
-        $display("FAIL: cycle %0d: load request %h names no tile or no half", cycle,
-                 vif.seq_dma_load_req);
-        errors++;
-      end else begin
-        int bank = (kind == 0) ? 0 : 2;
-        int given = glb.given_back[kind][half];
-        if (addr + words > half_base(job.banks, bank, half, GLB_ROW_W) +
-            (job.banks[bank] << GLB_ROW_W)) begin
-          $display("FAIL: cycle %0d: load of job %0d tile %0d runs past the end of its half",
-                   cycle, job.id, tile.index);
-          errors++;
-        end
-        errors += glb.check_write(addr, words, job, tile, cycle);
-        if (given >= 0 && cycle - given <= 40 && glb.owner_tile[kind][half] == null) begin
-          loads_waited++;
-          if (tile.index > 0 && job.tiles[tile.index-1].capacity < 2) waits_behind_refused++;
-        end
-        glb.claim(kind, half, job, tile, cycle);
-        tile.loads_out++;
-        tile.loads_taken++;
-        load_tile_q.push_back(tile);
-      end
-    end
-    if (vif.seq_dma_pf_req_valid && vif.dma_seq_pf_req_ready &&
-        job_of_slot(int'(vif.seq_dma_pf_req[69:68])) != null) begin
-      pf_job_q.push_back(job_of_slot(int'(vif.seq_dma_pf_req[69:68])));
-      pf_addr_q.push_back(int'(vif.seq_dma_pf_req[89:74]));
-    end
-
     // job results: every half of the job must be back
     if (vif.seq_cmd_job_valid && vif.cmd_seq_job_done_ready) begin
       job = job_of_slot(int'(vif.seq_cmd_job[1:0]));
@@ -1073,7 +1139,8 @@ module tb_hsl_seq #(
         for (int h = 0; h < 2; h++) begin
           if (job != null && glb.owner_job[kind][h] == job) begin
             $display("FAIL: cycle %0d: job %0d ended while its tile %0d holds %s half %0d", cycle,
-                     job.id, glb.owner_tile[kind][h].index, (kind == 0) ? "anchor" : "query", h);
+                     job.id, glb.owner_tile[kind][h].index,
+                     (kind == KIND_ANCHOR) ? "anchor" : "query", h);
             errors++;
             glb.give_back(kind, h, cycle);
           end
@@ -1205,7 +1272,7 @@ module tb_hsl_seq #(
       for (int h = 0; h < 2; h++) begin
         int glb_addr = int'(vif.seq_dma_load_req[89:74]);
         if (vif.seq_dma_load_req[67:64] == CLASS_ANCHOR && glb_addr == half_base(
-                job.banks, 0, h, GLB_ROW_W
+                job.banks, BANK_ANCHOR, h, GLB_ROW_W
             )) begin
           if (anchor_owned[h] && !abort_live() && !anchor_owner[h].abort) begin
             $display("FAIL: anchors loaded into half %0d before its LC finished", h);
@@ -1215,7 +1282,7 @@ module tb_hsl_seq #(
           anchor_owner[h] = job;
         end
         if (vif.seq_dma_load_req[67:64] == CLASS_QUERY && glb_addr == half_base(
-                job.banks, 2, h, GLB_ROW_W
+                job.banks, BANK_SEQ, h, GLB_ROW_W
             )) begin
           if (seq_owned[h] && !abort_live() && !seq_owner[h].abort) begin
             $display("FAIL: query loaded into half %0d before its alignment finished", h);
@@ -1227,8 +1294,8 @@ module tb_hsl_seq #(
       end
       if (executing) overlap_seen++;
       last_load_parity = (int'(vif.seq_dma_load_req[89:74]) ==
-                          half_base(job.banks, 0, 1, GLB_ROW_W)) ? 1 : last_load_parity;
-      if (int'(vif.seq_dma_load_req[89:74]) == half_base(job.banks, 0, 0, GLB_ROW_W))
+                          half_base(job.banks, BANK_ANCHOR, 1, GLB_ROW_W)) ? 1 : last_load_parity;
+      if (int'(vif.seq_dma_load_req[89:74]) == half_base(job.banks, BANK_ANCHOR, 0, GLB_ROW_W))
         last_load_parity = 0;
       job.loads_seen++;
       if (job.first_request_cycle < 0) job.first_request_cycle = cycle;
@@ -1244,7 +1311,7 @@ module tb_hsl_seq #(
       end
       if (job.first_request_cycle < 0) job.first_request_cycle = cycle;
       if (int'(vif.seq_dma_pf_req[89:74]) != half_base(
-              job.banks, 3, int'(vif.seq_dma_pf_req[70]), GLB_ROW_W
+              job.banks, BANK_TOPOLOGY, int'(vif.seq_dma_pf_req[70]), GLB_ROW_W
           )) begin
         $display("FAIL: prefetch of job %0d to buffer address %0h", job.id,
                  vif.seq_dma_pf_req[89:74]);
@@ -1268,6 +1335,7 @@ module tb_hsl_seq #(
         errors++;
       end else begin
         tile.result_seen = 1'b1;
+        tile.result_cycle = cycle;
         tile.result_status = int'(vif.seq_cmd_tile[25:18]);
         tile.result_code = int'(vif.seq_cmd_tile[33:26]);
         tile.result_class = int'(vif.seq_cmd_tile[37:34]);
@@ -1655,6 +1723,8 @@ module tb_hsl_seq #(
     pf_job_q.delete();
     pf_addr_q.delete();
     pea_tile = null;
+    gpf_tile = null;
+    flt_tile = null;
     tbk_tile = null;
     cur_parity = 0;
     executing = 1'b0;
@@ -1797,22 +1867,33 @@ module tb_hsl_seq #(
   // run. The filter and traceback models hold their EDIT and ALIGN answers, so
   // a running tile stays in Execute while the tiles behind it are loaded.
   task automatic run_refused();
-    int caps[] = '{0, 64, 64, 1, 64, 0, 64, 64, 0, 1, 64, 64, 1, 64, 0};
+    int caps[] = '{0, 64, 64, 1, 64, 0, 64, 64, 0, 1, 64, 64, 1, 64, 64};
     int next_caps[] = '{1, 64, 0, 64, 1};
     longint bin = make_bin(64);
     job_spec job = make_job(0, bin, 1, caps.size(), 4, 4, 4, 4);
     job_spec next = make_job(1, bin, 1, next_caps.size(), 4, 4, 4, 4);
     int start = cycle;
     int tiles = 0;
+    int hazards = 0;
+    int last_running = -1;
     foreach (caps[k]) job.tiles[k].capacity = caps[k];
     foreach (next_caps[k]) next.tiles[k].capacity = next_caps[k];
-    job.expect_prefetch = 1'b1;
     for (int j = 0; j < 2; j++) begin
       job_spec spec = (j == 0) ? job : next;
       spec.expect_status = JOB_TILE_ERRORS;
       spec.expect_code = ERR_TRUNCATED;
       spec.expect_class = CLASS_RECORD;
       tiles += spec.tiles.size();
+    end
+
+    // Every tile takes the next parity, so a running tile shares the parity of
+    // the running tile before it across an odd number of refused tiles. It
+    // must then wait for that tile, which is still in Execute.
+    for (int k = 0; k < caps.size() + next_caps.size(); k++) begin
+      int capacity = (k < caps.size()) ? caps[k] : next_caps[k-caps.size()];
+      if (capacity < 2) continue;
+      if (last_running >= 0 && (k - last_running) % 2 == 0) hazards++;
+      last_running = k;
     end
 
     phase_hold = 800;
@@ -1836,15 +1917,14 @@ module tb_hsl_seq #(
         end
       end
     end
-    $display("halves: %0d loads went into a half given back within 40 cycles, %0d %s",
-             loads_waited, waits_behind_refused, "of them for the tile after a refused one");
-    if (waits_behind_refused == 0) begin
-      $display("FAIL: no tile after a refused one waited for a half of a running tile");
+    if (hazard_waits != hazards) begin
+      $display("FAIL: %0d tiles behind a refused one waited for the halves of a running tile, expected %0d",
+               hazard_waits, hazards);
       errors++;
     end
     if (errors == 0)
-      $display("PASS: tb_hsl_seq refused ROWS=%0d, %0d jobs, %0d tiles, %0d cycles", ROWS,
-               jobs.size(), tiles, cycle - start);
+      $display("PASS: tb_hsl_seq refused ROWS=%0d, %0d jobs, %0d tiles, %0d waits, %0d cycles",
+               ROWS, jobs.size(), tiles, hazard_waits, cycle - start);
     else $display("FAIL: tb_hsl_seq refused with %0d errors", errors);
     if (errors != 0) $fatal(1, "tb_hsl_seq failed");
   endtask
@@ -1884,7 +1964,6 @@ module tb_hsl_seq #(
 
     // NORMAL JOB, THEN THE SAME IMAGE WITH BAD AND OVERSIZED TILES
     a = make_job(0, bin_x, 1, 4, 4, 4, 4, 4);
-    a.expect_prefetch = 1'b1;
     b = make_job(1, bin_x, 1, 4, 4, 4, 4, 4);
     b.tiles[0].anchors = 0;
     b.tiles[0].expect_status = REC_BAD_TILE;
@@ -1902,7 +1981,6 @@ module tb_hsl_seq #(
     c.tiles[0].anchors = 0;
     c.tiles[1].desc_error = 1'b1;
     c.pf_error = 1'b1;
-    c.expect_prefetch = 1'b1;
     c.expect_status = JOB_BUS_ERROR;
     d = make_job(3, bin_x, 1, 3, 4, 4, 4, 4);
     d.tiles[1].desc_error = 1'b1;
@@ -1930,7 +2008,6 @@ module tb_hsl_seq #(
     // SPLIT CHANGE IS A BARRIER
     e = make_job(4, bin_x, 1, 3, 4, 4, 4, 4);
     f = make_job(5, bin_x, 1, 3, 3, 5, 4, 4);
-    f.expect_prefetch = 1'b1;
     submit(e);
     submit(f);
     wait_jobs(6);
@@ -2007,7 +2084,6 @@ module tb_hsl_seq #(
     dma.load_latency_min = 10;
     dma.load_latency_max = 80;
     fresh = make_job(21, bin_x, 1, 3, 4, 4, 4, 4);
-    fresh.expect_prefetch = 1'b1;
     submit(fresh);
     wait_jobs(jobs.size());
     if (fresh.prefetches != 1 || fresh.first_request_cycle <= reset_cycle) begin
@@ -2021,7 +2097,6 @@ module tb_hsl_seq #(
     submit(same_old);
     wait_jobs(jobs.size());
     same_new = make_job(23, bin_x, 2, 1, 4, 4, 4, 4);
-    same_new.expect_prefetch = 1'b1;
     submit(same_new);
     wait_jobs(jobs.size());
     if (same_new.prefetches != 1) begin
@@ -2043,17 +2118,14 @@ module tb_hsl_seq #(
     x.tiles[1].capacity = 1;
     x2 = make_job(26, bin_bad, 1, 2, 4, 4, 4, 4);
     x2.bad_magic = 1'b1;
-    x2.expect_prefetch = 1'b1;
     x2.expect_status = JOB_BAD_DESC;
     x2.expect_code = ERR_BIN_FORMAT;
     x2.expect_class = CLASS_TOPOLOGY;
     x2.tiles[0].capacity = 0;
-    x.expect_prefetch = 1'b1;
     x.expect_status = JOB_BAD_DESC;
     x.expect_code = ERR_BIN_FORMAT;
     x.expect_class = CLASS_TOPOLOGY;
     y = make_job(27, bin_x, 1, 4, 4, 4, 4, 4);
-    y.expect_prefetch = 1'b1;
     y.tiles[1].capacity = 1;
     y.tiles[2].capacity = 0;
     y.tiles[3].capacity = 2;
@@ -2131,7 +2203,6 @@ module tb_hsl_seq #(
     end
     $display("mode switches: %0d measured at 3 cycles, %0d longer (idle between tiles)",
              switch_exact, switch_other);
-    $display("halves: %0d loads went into a half given back within 40 cycles", loads_waited);
     if (errors == 0)
       $display(
           "PASS: tb_hsl_seq ROWS=%0d, %0d jobs, %0d items, %0d swaps",
