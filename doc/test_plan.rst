@@ -170,7 +170,7 @@ Directed tests
    * - ``flt_edit_port_s3``, ``flt_edit_port_small_s5``
      - ``hsl_flt`` in the filter unit test's environment, on the tile of ``flt_edit_rate``, a tile of listed bubbles of 5, 8, 17 and 32 alleles of several words each, a tile of two pairs of several paths in passes 1 and 3 and single-path pairs between them (shorter than the list credits, review finding SG-2), a tile whose searched pair stores records 0, 2 and 3 of its k = 4 target pops (review finding SG-1) and 12 random tiles, with buffer ports 2 and 6 that return read words ``HSL_GLB_RD_LAT`` cycles after a grant they give in 40% of the cycles and a scheduler, results and DMA that hold back at random (review cases ES-2 and IS-3). From the EDIT command to its done the accesses of the tile's IR half are counted by address on both ports: every path record of a pair of several paths must be read exactly once on port 2, and the last record of a pair of more than four paths once more, every pair word of several paths once on port 2 and no other pair word, and every pair word of several paths read and written once on port 6, and nothing else of the half may be touched. Every record read on port 2 must land on a record header. A pair result of LC whose word write is still queued when EDIT is taken is allowed only before the first EDIT read. A tile that ends with IR_OVERFLOW must make no access.
    * - ``seq_small_refused``, ``seq_refused_vl``
-     - ``hsl_seq`` in its unit testbench with a job of 15 tiles and a job of 5 tiles on one image. Tiles refused for a result capacity of 0 or 1 unit come first in the first job, last in the second, alone and two in a row between tiles that run. The first job ends with a running tile and the second opens with a refused one, so a tile of the second job takes the parity of a tile of the first. The filter and traceback models hold their EDIT and ALIGN answers for 800 more cycles, so a running tile is still in Execute when the tiles behind it are loaded. A refused tile must take no load and report TRUNCATED with 0 bytes, every other tile must run LC, EDIT, GC, ALIGN and WRITEBACK, and both jobs must end with TILE_ERRORS. The buffer model keeps the owner of every anchor and query half from the ports alone. A load request names its tile by its host address and its half by its buffer address. A tile holds both halves while any of its loads waits for its done, and holds none once a load of it failed or its writeback was issued. A loaded tile holds them until Execute takes it, and then the anchor half until ``hsl_pea`` answers its LC and the query half until ``hsl_flt`` and ``hsl_tbk`` have both answered its ALIGN. An aborted tile that Execute has taken holds its query half until ``hsl_tbk`` answers, if its ALIGN was issued, and otherwise until every LC, EDIT and GC command of it is answered. Loads are checked against the owners as they stood before the answers of the same cycle. A load into a half that another tile still holds fails with both tiles, the half, the word range and the cycle, and so does a job result while a tile of the job still holds a half. One exception remains: a loaded tile of an aborted job or of a failed image that Execute has not taken is taken to give its halves back when the abort or the failure is seen, because no port shows when Execute drops it, so an overwrite of such a tile is not caught. A running tile with an odd number of refused tiles between it and the running tile before it takes that tile's parity and must wait for it. Such a tile counts as waiting when its first load request comes within 40 cycles of the later give-back of its two halves and the refused tile just before it reported its result before that give-back. The count must equal the number of such positions in the tile pattern, which is five. The ownership check also runs in every other ``tb_hsl_seq`` row, beside an older check per parity that also fails a second load of one tile to the base of a half it holds.
+     - ``hsl_seq`` in its unit testbench with a job of 15 tiles and a job of 5 tiles on one image. Tiles refused for a result capacity of 0 or 1 unit come first in the first job, last in the second, alone and two in a row between tiles that run. The first job ends with a running tile and the second opens with a refused one, so a tile of the second job takes the parity of a tile of the first. The filter and traceback models hold their EDIT and ALIGN answers for 800 more cycles, so a running tile is still in Execute when the tile behind it is ready to load. A refused tile must take no load and report TRUNCATED with 0 bytes, every other tile must run LC, EDIT, GC, ALIGN and WRITEBACK, and both jobs must end with TILE_ERRORS. The buffer model keeps the owner of every anchor and query half from the ports alone. A load request names its tile by its host address and its half by its buffer address. A tile holds both halves while any of its loads waits for its done, and holds none once a load of it failed or its writeback was issued. A loaded tile holds them until Execute takes it, and then the anchor half until ``hsl_pea`` answers its LC and the query half until ``hsl_flt`` and ``hsl_tbk`` have both answered its ALIGN. An aborted tile that Execute has taken holds its query half until ``hsl_tbk`` answers, if its ALIGN was issued, and otherwise until every LC, EDIT and GC command of it is answered. Loads are checked against the owners as they stood before the answers of the same cycle. A load into a half that another tile still holds fails with both tiles, the half, the word range and the cycle, and so does a job result while a tile of the job still holds a half. One exception remains: a loaded tile of an aborted job or of a failed image that Execute has not taken is taken to give its halves back when the abort or the failure is seen, because no port shows when Execute drops it, so an overwrite of such a tile is not caught. A running tile with an odd number of refused tiles between it and the running tile before it takes that tile's parity and must wait for it. Such a tile counts as waiting when its first load request comes within 40 cycles of the later give-back of its two halves and the refused tile just before it reported its result before that give-back. The count must equal the number of such positions in the tile pattern, which is five. The ownership check also runs in every other ``tb_hsl_seq`` row, beside an older check per parity that also fails a second load of one tile to the base of a half it holds.
 
 Random tests
 ------------
