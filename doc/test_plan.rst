@@ -92,7 +92,7 @@ Directed tests
    * - ``top_truncated``
      - result capacities one unit short of the model's record, half of it and exactly the header, each with status TRUNCATED and the full counts in the header, then capacities of 1 and 0 units, which must write nothing
    * - ``top_refused_between``
-     - tiles refused for a result capacity of 0 or 1 unit between tiles that run, in one job of eight tiles (run, 0, run, 1, 0, run, 1, run), and a job on the same image whose first and last tiles are refused (1, run, 0, run, 0). Both jobs are submitted together, so the second job opens with a refused tile right after the first job's last running tile. Every tile is a generator read of 400 to 900 bases with a query of its own on a bin whose every haplotype holds 900 bases, and the model must map each running tile to a path and CIGAR after at least three pairs of several paths, so that the next running tile can load while the one before is still in edit distance, graph chaining or alignment. A refused tile must end as TRUNCATED with its record slot untouched and no read of its anchors or query, and every record and both completions are checked against the model. The test prints each tile's capacity and model record size and the cycles of each running tile's phases.
+     - tiles refused for a result capacity of 0 or 1 unit between tiles that run, in one job of eight tiles (run, 0, run, 1, 0, run, 1, run), and a job on the same image whose first and last tiles are refused (1, run, 0, run, 0). Both jobs are submitted together, so the second job opens with a refused tile right after the first job's last running tile. Every tile is a generator read with a query of its own, drawn at 400 to 900 bases on a bin whose every haplotype holds 900 bases. Only the reads of running tiles are redrawn when they come out shorter than 400 bases. The model must map each running tile to a path and CIGAR after at least three pairs of several paths, so that the next running tile can load while the one before is still in edit distance, graph chaining or alignment. A refused tile must end as TRUNCATED with its record slot untouched and no read of its anchors or query, and every record and both completions are checked against the model. Every running tile must take exactly one LC, GC, EDIT and ALIGN command at the filter. By the parity rule of Microarchitecture, Job and tile flow, job 0 tiles 2 and 7 and job 1 tiles 1 and 3 take the halves of the running tile before them, so each of them is ready to load and waits for those halves. The test requires the first anchor or query read of each of these four tiles to come after the filter took the ALIGN command of that earlier tile, and it must check exactly as many tiles as the pattern gives. The answers to ALIGN are not visible to the test, so this is a lower bound of the give-back. The test prints each tile's capacity and model record size and the cycles of each running tile's phases as figures. The bin and read draws are bounded, and running out of them fails the test.
    * - ``top_capacity``
      - tiles that meet each inequality of the capacity bound exactly and tiles one step past it: anchors with one anchor bank, the query with one sequence bank, the IR term with one IR bank and rho codes that put it at B and at B + 1 bytes, and an image padded to one topology bank (32 B more fails the descriptor with BIN_SIZE).
    * - ``top_first_error``

@@ -143,14 +143,18 @@ package hsl_top_error_tests_pkg;
   // A bin whose every haplotype holds a whole read, so no read is cut short.
   function automatic hsl_bin_graph long_bin(hsl_tb_env env, hsl_tb_bin_knobs knobs,
                                             int read_length);
+    localparam int GROWTH_STEPS = 40;
     hsl_tb_graph_gen graph_gen = new(env.random, env.rows);
     hsl_bin_graph graph;
     knobs.bubbles = read_length / 60 + 1;
-    forever begin
+    for (int step = 0; step < GROWTH_STEPS; step++) begin
       graph = graph_gen.build(knobs);
       if (shortest_haplotype(graph) >= read_length) return graph;
       knobs.bubbles += knobs.bubbles / 8 + 1;
     end
+    $fatal(1, "no bin of up to %0d bubbles holds %0d bases on every haplotype", knobs.bubbles,
+           read_length);
+    return null;
   endfunction
 
   function automatic void set_split(hsl_tb_job job, int anchor_banks, int ir_banks,
@@ -576,6 +580,7 @@ package hsl_top_error_tests_pkg;
     localparam int MIN_READ = 400;
     localparam int MAX_READ = 900;
     localparam int EDIT_PAIRS = 3;  // pairs of several paths per running tile
+    localparam int BIN_DRAWS = 10;
 
     hsl_tile drawn[$];
     longint taken_cycles[4][$];  // monitor cycles of the LC, GC, EDIT and ALIGN commands
@@ -624,13 +629,14 @@ package hsl_top_error_tests_pkg;
         int read_id = 32'h1000 * job.tag + t;
         hsl_tile tile = null;
         if (pattern[t] == RUN) tile = running_read(env, job, read_gen, read_id);
-        else
+        else begin
           for (int attempt = 0; attempt < TRIES && tile == null; attempt++) begin
             hsl_tb_read read = read_gen.sample(
                 job.graph, env.random.range(MIN_READ, MAX_READ), read_id
             );
             if (new_query(read.tile)) tile = read.tile;
           end
+        end
         if (tile == null) return 0;
         drawn.push_back(tile);
         job.add_tile(tile);
@@ -670,6 +676,34 @@ package hsl_top_error_tests_pkg;
       return first;
     endfunction
 
+    // Running tiles behind one or more refused tiles that take the parity of the running
+    // tile before them. Every tile of both jobs takes the next parity in turn.
+    static function int waiting_tiles(int first[$], int second[$]);
+      int pattern[$] = first;
+      int count = 0;
+      int last_parity = -1;
+      bit refused = 0;
+      foreach (second[t]) pattern.push_back(second[t]);
+      foreach (pattern[t]) begin
+        if (pattern[t] != RUN) refused = 1;
+        else begin
+          if (refused && t % 2 == last_parity) count++;
+          last_parity = t % 2;
+          refused = 0;
+        end
+      end
+      return count;
+    endfunction
+
+    function longint first_load(hsl_tb_env env, hsl_tb_job job, int t);
+      longint anchors = first_read(env, job.anchor_address[t],
+                                   hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size()));
+      longint query = first_read(env, job.query_address[t],
+                                 hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4));
+      if (anchors < 0 || (query >= 0 && query < anchors)) return query;
+      return anchors;
+    endfunction
+
     // A refused tile is turned away before its loads, so no AR may name its anchors or query.
     function void check_unloaded(hsl_tb_env env, hsl_tb_job job, int t);
       longint anchors = first_read(env, job.anchor_address[t],
@@ -686,7 +720,16 @@ package hsl_top_error_tests_pkg;
       int ends[$] = '{1, RUN, 0, RUN, 0};
       hsl_tb_job jobs[$];
       int running = 0;
+      int run_index = 0;
       int draws = 0;
+      int waits = waiting_tiles(between, ends);
+      int checked = 0;
+      int parity = 0;
+      int last_parity = -1;
+      int last_job = -1;
+      int last_tile = -1;
+      bit refused = 0;
+      bit commands_match = 1;
       longint align_before;
       longint edit_before;
       longint align_after;
@@ -696,12 +739,14 @@ package hsl_top_error_tests_pkg;
       env.monitor.log_reads = 1;
 
       // bins until every tile of both patterns finds its read
-      forever begin
+      while (jobs.size() == 0) begin
         hsl_tb_bin_knobs knobs = new();
         hsl_tb_job_knobs job_knobs = new();
         hsl_job_params params = env.default_params();
         hsl_tb_job first;
         hsl_tb_job second;
+        if (draws == BIN_DRAWS)
+          $fatal(1, "%s: none of %0d bins gives a read to every tile", name, BIN_DRAWS);
         if (!knobs.randomize()) hsl_tb_log::fail("bin knobs do not solve");
         if (!job_knobs.randomize()) hsl_tb_log::fail("job knobs do not solve");
         job_knobs.apply(params);
@@ -715,7 +760,6 @@ package hsl_top_error_tests_pkg;
         if (!fill(env, second, ends)) continue;
         second.place(env.mem, env.alloc, env.monitor, 1);
         jobs = '{first, second};
-        break;
       end
       $display("%s: %0d bins drawn, %0d vertices, %0d listed bubbles", name, draws,
                jobs[0].graph.vertices.size(), jobs[0].graph.bubbles.size());
@@ -752,32 +796,49 @@ package hsl_top_error_tests_pkg;
       foreach (jobs[j].tiles[t])
       if (jobs[j].record_capacity[t] < 2) check_unloaded(env, jobs[j], t);
 
-      // The commands are matched to the running tiles in order, so the figures hold
-      // only when each running tile took one command of each kind.
+      // commands, one of each kind per running tile, matched to the tiles in order
       foreach (jobs[j]) foreach (jobs[j].tiles[t]) if (jobs[j].record_capacity[t] >= 2) running++;
-      foreach (taken_cycles[op])
-      if (taken_cycles[op].size() != running) begin
-        $display("%s: %0d running tiles took %0d LC, %0d GC, %0d EDIT and %0d ALIGN commands",
-                 name, running, taken_cycles[0].size(), taken_cycles[1].size(),
-                 taken_cycles[2].size(), taken_cycles[3].size());
-        return;
-      end
-      running = 0;
+      foreach (taken_cycles[op]) if (taken_cycles[op].size() != running) commands_match = 0;
+      hsl_tb_log::check(commands_match, $sformatf(
+                        "%s: %0d running tiles took %0d LC, %0d GC, %0d EDIT and %0d ALIGN commands",
+                        name, running, taken_cycles[0].size(), taken_cycles[1].size(),
+                        taken_cycles[2].size(), taken_cycles[3].size()));
+
+      // Phase figures, and the wait of each tile that takes the halves of the running tile
+      // before it. Neither answer to ALIGN is visible at the ports or to the phase probe, so
+      // the bound is the filter taking that tile's ALIGN command. The filter answers only
+      // after it, and the sequence half is given back only after the answer.
+      if (commands_match)
       foreach (jobs[j])
-      foreach (jobs[j].tiles[t])
-      if (jobs[j].record_capacity[t] >= 2) begin
-        longint anchors = first_read(env, jobs[j].anchor_address[t], 32);
-        longint header = header_aw(env, jobs[j], t);
-        longint lc = taken_cycles[0][running];
-        longint gc = taken_cycles[1][running];
-        longint edit = taken_cycles[2][running];
-        longint align = taken_cycles[3][running];
-        $display("%s: job %0d tile %0d, anchors at %0d, LC %0d, EDIT %0d, GC %0d, ALIGN %0d",
-                 name, jobs[j].tag, t, anchors, lc, edit, gc, align);
-        $display("%s: job %0d tile %0d, header %0d, EDIT to GC %0d, GC to ALIGN %0d, to header %0d",
-                 name, jobs[j].tag, t, header, gc - edit, align - gc, header - align);
-        running++;
+      foreach (jobs[j].tiles[t]) begin
+        if (jobs[j].record_capacity[t] < 2) refused = 1;
+        else begin
+          longint load = first_load(env, jobs[j], t);
+          longint header = header_aw(env, jobs[j], t);
+          longint lc = taken_cycles[0][run_index];
+          longint gc = taken_cycles[1][run_index];
+          longint edit = taken_cycles[2][run_index];
+          longint align = taken_cycles[3][run_index];
+          $display("%s: job %0d tile %0d, first load %0d, LC %0d, EDIT %0d, GC %0d, ALIGN %0d",
+                   name, jobs[j].tag, t, load, lc, edit, gc, align);
+          $display("%s: job %0d tile %0d, header %0d, EDIT to GC %0d, GC to ALIGN %0d, to header %0d",
+                   name, jobs[j].tag, t, header, gc - edit, align - gc, header - align);
+          if (refused && parity == last_parity) begin
+            longint previous_align = taken_cycles[3][run_index - 1];
+            hsl_tb_log::check(load > previous_align, $sformatf(
+                              "%s job %0d tile %0d: first load at %0d, not after the ALIGN of job %0d tile %0d at %0d",
+                              name, jobs[j].tag, t, load, last_job, last_tile, previous_align));
+            checked++;
+          end
+          last_parity = parity;
+          last_job = jobs[j].tag;
+          last_tile = t;
+          refused = 0;
+          run_index++;
+        end
+        parity ^= 1;
       end
+      hsl_tb_log::equal(checked, waits, $sformatf("%s: tiles checked to wait for the halves", name));
     endtask
   endclass
 
