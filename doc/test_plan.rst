@@ -409,7 +409,7 @@ Added rows
 
 A fault that passed every test stays in the table with status added, and its test is the one written to catch it.
 
-- m039 gives back the sequence half of the tile in Execute in every cycle in which the loader's latest tile is not header-only, whether or not a tile is ready. A tile behind one refused for a result capacity below the header then claims the sequence half of the tile still in Execute (Microarchitecture, Job and tile flow) and overwrites its query during edit distance and alignment. ``seq_small_refused`` kills it with the half owner check. On a copy, ``top_refused_between_small``, ``top_refused_between_small_vl`` and ``top_refused_between_large`` also fail on it, each by record mismatches of its running tiles (status, penalty, path vertices and CIGAR) and not by the watchdog. ``make mutants-ci`` runs only the unit row. The fault also gives back the half of a dropped header-only tile, which by our reading of ``hsl_seq_exec`` and ``hsl_seq_load`` changes no output: such a tile holds no half and is dropped only while Execute is idle and the loader still holds it, so no tile holds or claims that half in that cycle. No test was run for that part.
+- m039 gives back the sequence half of the tile in Execute in every cycle in which the loader's latest tile is not header-only, whether or not a tile is ready. A tile behind one refused for a result capacity below the header then claims the sequence half of the tile still in Execute (Microarchitecture, Job and tile flow) and overwrites its query during edit distance and alignment. ``seq_small_refused`` kills it with the half owner check. On a copy, ``top_refused_between_small``, ``top_refused_between_small_vl`` and ``top_refused_between_large`` also fail on it, each by record mismatches of its running tiles (status, penalty, path vertices and CIGAR) and by its load order check at every position it checks, and not by the watchdog. ``make mutants-ci`` runs only the unit row. The fault also gives back the half of a dropped header-only tile, which by our reading of ``hsl_seq_exec`` and ``hsl_seq_load`` changes no output: such a tile holds no half and is dropped only while Execute is idle and the loader still holds it, so no tile holds or claims that half in that cycle. No test was run for that part.
 
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
