@@ -695,21 +695,28 @@ package hsl_top_error_tests_pkg;
       return count;
     endfunction
 
+    // first AR offer of a tile's anchors and of its query, -1 for none
+    function void first_tile_reads(hsl_tb_env env, hsl_tb_job job, int t, output longint anchors,
+                                   output longint query);
+      anchors = first_read(env, job.anchor_address[t],
+                           hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size()));
+      query = first_read(env, job.query_address[t],
+                         hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4));
+    endfunction
+
     function longint first_load(hsl_tb_env env, hsl_tb_job job, int t);
-      longint anchors = first_read(env, job.anchor_address[t],
-                                   hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size()));
-      longint query = first_read(env, job.query_address[t],
-                                 hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4));
+      longint anchors;
+      longint query;
+      first_tile_reads(env, job, t, anchors, query);
       if (anchors < 0 || (query >= 0 && query < anchors)) return query;
       return anchors;
     endfunction
 
     // A refused tile is turned away before its loads, so no AR may name its anchors or query.
     function void check_unloaded(hsl_tb_env env, hsl_tb_job job, int t);
-      longint anchors = first_read(env, job.anchor_address[t],
-                                   hsl_bin_graph::pad32(16 * job.tiles[t].anchors.size()));
-      longint query = first_read(env, job.query_address[t],
-                                 hsl_bin_graph::pad32((job.tiles[t].query.size() + 3) / 4));
+      longint anchors;
+      longint query;
+      first_tile_reads(env, job, t, anchors, query);
       hsl_tb_log::check(anchors < 0 && query < 0, $sformatf(
                         "%s job %0d tile %0d: refused, yet anchors offered at %0d, query at %0d",
                         name, job.tag, t, anchors, query));
