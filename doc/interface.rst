@@ -789,4 +789,4 @@ A reset has the same effect whatever the jobs are doing. No completion entry, re
 Topology reuse
 --------------
 
-The two halves of the topology bank are tagged with the image address, size, generation and the split's topology banks. A job whose image matches the tag of a valid half reuses it without loading, so the host must change the generation whenever it rewrites an image in place. A job whose buffer split differs from the previous job's waits until the previous job's last record is written, and always loads its image afresh.
+The two halves of the topology bank are tagged with the image address, size, generation and the split's topology banks. A job whose image matches the tag of a valid half reuses it without loading, so the host must change the generation whenever it rewrites an image in place. A job whose buffer split differs from the previous job's waits until the previous job's last record is written, and always loads its image afresh. The previous job is the last earlier job that passed the descriptor checks (`Errors`_). A job aborted before its first read (image or tile table) may or may not count as one, and a job aborted after it counts.
