@@ -677,17 +677,23 @@ package hsl_top_error_tests_pkg;
     endfunction
 
     // Running tiles behind one or more refused tiles that take the parity of the running
-    // tile before them. Every tile of both jobs takes the next parity in turn.
-    static function int waiting_tiles(int first[$], int second[$]);
+    // tile before them: waits holds a flag per tile of both patterns in submission order,
+    // and the count is returned. Every tile of both jobs takes the next parity in turn.
+    static function int waiting_tiles(int first[$], int second[$], ref bit waits[$]);
       int pattern[$] = first;
       int count = 0;
       int last_parity = -1;
       bit refused = 0;
       foreach (second[t]) pattern.push_back(second[t]);
+      waits.delete();
       foreach (pattern[t]) begin
+        waits.push_back(0);
         if (pattern[t] != RUN) refused = 1;
         else begin
-          if (refused && t % 2 == last_parity) count++;
+          if (refused && t % 2 == last_parity) begin
+            waits[t] = 1;
+            count++;
+          end
           last_parity = t % 2;
           refused = 0;
         end
@@ -729,13 +735,12 @@ package hsl_top_error_tests_pkg;
       int running = 0;
       int run_index = 0;
       int draws = 0;
-      int waits = waiting_tiles(between, ends);
+      bit waiting[$];
+      int waits = waiting_tiles(between, ends, waiting);
       int checked = 0;
-      int parity = 0;
-      int last_parity = -1;
+      int tile_index = 0;  // across both jobs, in submission order
       int last_job = -1;
       int last_tile = -1;
-      bit refused = 0;
       bit commands_match = 1;
       longint align_before;
       longint edit_before;
@@ -818,8 +823,7 @@ package hsl_top_error_tests_pkg;
       if (commands_match)
       foreach (jobs[j])
       foreach (jobs[j].tiles[t]) begin
-        if (jobs[j].record_capacity[t] < 2) refused = 1;
-        else begin
+        if (jobs[j].record_capacity[t] >= 2) begin
           longint load = first_load(env, jobs[j], t);
           longint header = header_aw(env, jobs[j], t);
           longint lc = taken_cycles[0][run_index];
@@ -830,20 +834,18 @@ package hsl_top_error_tests_pkg;
                    name, jobs[j].tag, t, load, lc, edit, gc, align);
           $display("%s: job %0d tile %0d, header %0d, EDIT to GC %0d, GC to ALIGN %0d, to header %0d",
                    name, jobs[j].tag, t, header, gc - edit, align - gc, header - align);
-          if (refused && parity == last_parity) begin
+          if (waiting[tile_index]) begin
             longint previous_align = taken_cycles[3][run_index - 1];
             hsl_tb_log::check(load > previous_align, $sformatf(
                               "%s job %0d tile %0d: first load at %0d, not after the ALIGN of job %0d tile %0d at %0d",
                               name, jobs[j].tag, t, load, last_job, last_tile, previous_align));
             checked++;
           end
-          last_parity = parity;
           last_job = jobs[j].tag;
           last_tile = t;
-          refused = 0;
           run_index++;
         end
-        parity ^= 1;
+        tile_index++;
       end
       hsl_tb_log::equal(checked, waits, $sformatf("%s: tiles checked to wait for the halves", name));
     endtask
